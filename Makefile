@@ -1,0 +1,61 @@
+# Tacking-AM build, lint, elaboration and tests
+SHELL := /bin/bash
+ROOT := $(CURDIR)
+BUILD_DIR ?= $(ROOT)/build
+BUILDS := full one formal
+TOP := tak_top
+export TMPDIR ?= /tmp
+
+UNIT_TESTS := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs)))
+TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
+
+.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants clean
+
+all: lint elab test
+
+# Verilator waivers are in rtl/lint.vlt, each with its reason
+lint:
+	@for b in $(BUILDS); do \
+	  echo "lint $$b: verilator"; \
+	  verilator --lint-only -Wall rtl/lint.vlt -f rtl/tak_$$b.f --top-module $(TOP) || exit 1; \
+	  echo "lint $$b: slang"; \
+	  slang -q -f rtl/tak_$$b.f --top $(TOP) || exit 1; \
+	done
+	@echo "lint passed on builds: $(BUILDS)"
+
+lint-unit:
+	verilator --lint-only -Wall rtl/lint.vlt +incdir+rtl rtl/lib/*.v rtl/$(UNIT)*.v --top-module $(UNIT)
+	slang -q +incdir+rtl rtl/lib/*.v rtl/$(UNIT)*.v --top $(UNIT)
+
+elab:
+	@for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  yosys -q -l $(BUILD_DIR)/elab_$$b.log -p "read_slang -f rtl/tak_$$b.f --top $(TOP); \
+	    hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert" \
+	    >/dev/null || { echo "elab $$b failed, see $(BUILD_DIR)/elab_$$b.log"; exit 1; }; \
+	done
+	@echo "elab passed on builds: $(BUILDS)"
+
+$(BUILD_DIR):
+	mkdir -p $@
+
+elab: | $(BUILD_DIR)
+
+test: model-test
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS))
+
+test-unit:
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh dv/unit/$(UNIT)
+
+test-top:
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh $(addprefix dv/top/,$(TOP_TESTS))
+
+model-test:
+	$(MAKE) -C dv/model test BUILD_DIR=$(BUILD_DIR)/model
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+# The test command that CI runs
+ci: lint elab test
