@@ -1,0 +1,379 @@
+Tacking-AM design
+=================
+
+Tacking-AM is a straight pipeline. An event enters on eight layer streams, its hits are mapped to
+superstrips and broadcast into an associative memory of 4,096 patterns, the fired patterns are read
+out in address order as roads, and every road is expanded into hit combinations that a fixed-point
+fitter turns into tracks. Events never overtake each other, and inside an event nothing is
+reordered. Two events can be in flight behind the ingress at once: while one is being read out and
+fitted, the next one loads its hits. The port-level behaviour is specified in the interface
+document (Tacking-AM interface), and this page explains how we build it.
+
+::
+
+   s_hit[0..7]
+       |
+   tak_ingress --IG--> tak_ssmap --SM--+--> tak_bank ==> tak_penc --PE--> tak_rw --RM--> tak_mon --> m_mon
+    (8 FIFOs)                          |    (2 contexts)                    |
+                                       +--> tak_hitbuf (2 pages)           RC
+                                                 ^                          |
+                                                 +------- reads -------- tak_comb
+                                                                            | CH, CC
+                                                                         tak_fit --FD--> tak_dedup --> m_track
+
+   s_axil, s_load --> tak_csr (registers, counters, loading, check-pattern) --> irq
+   tak_spy taps: layer words popped by the ingress, m_mon, m_track
+
+Everything runs on one 360 MHz clock (2.78 ns) with a synchronous active-low reset. RAMs are
+instantiated only through the library wrappers, which have one port or one read and one write port
+and a registered read.
+
+Framed streams
+--------------
+
+Between units an event is framed as a header item, its data items and a trailer item. Every stream
+carries a 2-bit kind (data 0, header 1, trailer 2). The header holds the 64-bit event descriptor,
+which is the event's tag, its mode generation, its context and the mode fields that later units
+need (eight layers, threshold, required mask, don't-care widths, bitmap, recovery and monitor
+enables, combination cap and hit-sharing threshold). Units take their mode from the descriptor and
+never from the registers, so a mode change can only ever apply to a whole event.
+
+The trailer is a 144-bit record with the event flags and the counts. Each unit ORs its own flags
+into it and fills its own counts, and passes the other fields through.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Trailer fields it fills
+   * - tak_ingress
+     - flags PARITY, TAG_AHEAD, TAG_BAD, TAG_BEHIND, TIMEOUT, HIT_CAP, UPSTREAM, JOIN_DROP, count
+       DROPPED
+   * - tak_ssmap
+     - flag SS_RANGE, counts HITS and OUT_SECTOR
+   * - tak_penc
+     - count ROADS_FIRED
+   * - tak_rw
+     - count ROADS_KEPT
+   * - tak_comb
+     - flags ROAD_HITS and COMB_CAP, counts ROADS_UNFIT and COMBS
+   * - tak_fit
+     - flag FIT_SAT
+   * - tak_dedup
+     - count TRACKS, and FLUSHED on a flushed end-event word
+
+The streams are listed below. The first two have no ready signal, because the ingress start gate
+(next section) guarantees that their receivers always have room.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 18 52
+
+   * - Stream
+     - From, to
+     - Handshake
+     - Data items
+   * - IG
+     - ingress to ssmap
+     - valid only
+     - eight hit lanes with a valid bit each, lane {module, coordinate}
+   * - SM
+     - ssmap to bank and hitbuf
+     - valid only, same beat to both
+     - eight lanes {superstrip, coordinate}, stored hits only
+   * - PE
+     - penc to rw
+     - valid, ready
+     - one road per item, {bitmap, road}, in ascending address
+   * - RC
+     - rw to comb
+     - valid, ready
+     - kept roads only, {layer words, bitmap, road}
+   * - RM
+     - rw to mon
+     - valid, ready
+     - every road, {dropped, bitmap, road}
+   * - CH
+     - comb to fit
+     - valid, ready
+     - a road's hits, up to eight per beat, with the road's sector, hit layers, class and flags
+       on the first beat
+   * - CC
+     - comb to fit
+     - valid, ready
+     - up to two combinations per beat as hit selections, and the event framing
+   * - FD
+     - fit to dedup
+     - two items per cycle, ready per item
+     - track words, and the event framing
+
+CH carries no framing. The fitter pairs the n-th road on CH with the n-th road on CC, and comb
+sends a road on CH only when it has at least one combination.
+
+Contexts and pages
+------------------
+
+The bank has two contexts of match flops and the hitbuf has two pages. We give event n (counting
+from the port reset or the last flush) context n mod 2 and page n mod 2. The ingress starts an
+event only when both are free, and that single check is what lets IG and SM run without ready.
+
+Two release pulses run against the data flow. ``ctx_release`` comes from penc when the event's
+trailer leaves it, that is, when the context has been read out (possibly with no road at all).
+``page_release`` comes from comb when fit accepts the event's trailer, so an event with no kept
+roads still frees its page. Nothing else flows backwards apart from ready.
+
+Mode sets
+---------
+
+tak_csr holds the shadow and pending sets and the generation counter. tak_ingress holds the active
+set and applies the pending one when it starts an event that the commit names, then announces
+this with ``pend_taken`` so the csr can clear pending. The active set is written into the header
+of every event, so each unit sees the snapshot of its own event even while the next event runs
+with another set. In practice the tag form of a commit is the one to use from software and from
+the testbench, because it makes the boundary independent of how many events are queued.
+
+Units
+-----
+
+tak_ingress
+~~~~~~~~~~~
+
+Each layer has a 512-word FIFO (tag, tlast and 32 data bits) in a 1R1W RAM. The write side
+decides whether an accepted word is pushed. It keeps the in-event bit, push mode and, after run is
+cleared, the stop tag, so that the layers all stop at the same event boundary. The read side pops
+all active layers of the current event in parallel, one word per layer per cycle, classifies each
+head tag, checks parity, applies the hit cap and runs the timeout counter. It emits the header,
+then at most one hit per lane per cycle, then the trailer once every active layer is finished.
+Words of layers 6 and 7 in a 6-layer event are popped and dropped on the read side and never at the
+port, so a later change to eight layers finds its words queued.
+
+The FIFO depth comes from the rate case below, where no layer held more than 325 words. A full
+FIFO is the only reason for the ingress to lower tready in normal running.
+
+tak_ssmap
+~~~~~~~~~
+
+A module table per layer (256 entries of 54 bits in RAM, valid bits in reset flops) turns each hit
+into a superstrip with one subtract, one shift, one range compare and one add, pipelined at a fixed
+latency. Out-of-sector hits and hits that fail the range check are removed from the lane here,
+so the bank and the hitbuf see exactly the same stored hits on the same beat.
+
+tak_bank
+~~~~~~~~
+
+Eight banks of 512 patterns in flops. Each pattern has its 144-bit word (not reset), an enable flop
+(reset, and set when a nonzero pattern is written), and per context eight match flops and a kill
+flop. The eight hit lanes, the context init and the end-of-event marker travel one registered
+fan-out tree (top, bank, group), so the init always reaches a pattern before the event's first hit
+and the end marker after its last. Each pattern has one ternary comparator per layer, fed by that
+layer's lane. Each context keeps its own copy of the event's don't-care widths, threshold, required
+mask and active layers, and the fire condition is evaluated from the match flops when the end
+marker has passed. Pattern writes from the load port use the same tree, one pattern per cycle.
+
+tak_penc
+~~~~~~~~
+
+The priority readout is hierarchical. A leaf encoder covers one group of patterns and keeps its
+lowest unread fired pattern in a register. When that road is taken, its kill flop is set and the
+next candidate is computed with the taken pattern already masked, so at one road per cycle no road
+is read twice and none is skipped. The upper levels pick the lowest group with a candidate. The
+output is PE: header, the roads with their bitmaps, and the trailer with ROADS_FIRED.
+
+tak_rw
+~~~~~~
+
+The road warrior needs each road's layer words, which the bank cannot give out at one road per
+cycle, so we keep a second copy of the patterns in a 4096 x 144 RAM written together with the bank.
+A road stays in a 64-entry window and is compared with its 63 neighbours on either side. Since the
+rule is pairwise, a road's fate is final once 63 later roads have entered or the event has ended.
+Every road goes to RM with its dropped bit, and the kept ones go to RC with their words. When
+either output stalls, the whole road path stalls.
+
+tak_mon
+~~~~~~~
+
+The monitor formatter turns RM into m_mon words. It uses the monitor and bitmap enables of the
+descriptor and computes the error bit from the trailer flags as they leave rw (PARITY to SS_RANGE).
+
+tak_hitbuf
+~~~~~~~~~~
+
+Each page stores up to 256 hits per layer (coordinate, superstrip and a next-but-one pointer). The
+hit index is simply the hit's address. Hits of a layer are chained by key, the superstrip shifted
+right by the event's don't-care width, into 512 buckets taken from the key's low nine bits. A
+pattern layer word can only match hits of one key, so comb needs to walk one chain per layer.
+
+A bucket head holds the two newest hit pointers of the bucket. Inserting hit h writes h's
+next-but-one pointer from the old second pointer and makes (h, old first) the new head, which is a
+read-modify-write of the head RAM every cycle, with a bypass for back-to-back hits into one bucket.
+Each page has two copies of its hit store, written together, so a reader gets two hits per cycle:
+the first two from the head, and then the two next-but-one pointers of those. Chains are newest
+first, so the walk visits hits in descending hit index. Bucket valid bits are flops and are
+cleared in one cycle at page release.
+
+The last write of an event lands before the bank can report the event's first road, so comb never
+reads a chain that is still being built.
+
+tak_comb
+~~~~~~~~
+
+For each kept road comb reads the sector from the 4096 x 8 sector table and starts eight fetch
+engines, one per layer, each with a small queue of road requests so that the layers run decoupled
+and several roads are in flight. An engine reads the bucket head one road ahead and walks the chain
+at two hits per cycle, keeping the hits whose superstrip matches the road's layer word by the
+ternary rule. It then applies the per-layer limit of 8 and the road limit of 16 with the fill rule
+(each fired layer keeps its first hit, the spare places go to layers 7 down to 0). Because the
+odometer runs fastest on the highest layer, this keeps the first combinations of a trimmed road.
+
+Comb classifies the road (full, majority or unfit), sends the hits once on CH and then the
+combinations on CC, two per beat, in odometer order up to the cap. A combination is a selection of
+one hit per layer, each field holding the hit index for the track word and the hit's position in
+the road for the fitter. A road must take no more than max(ceil(hits / 8), ceil(combinations / 2))
+cycles, and at least one.
+
+tak_fit
+~~~~~~~
+
+The fit is linear in the coordinates, so a row sum of a combination is the sum of per-hit column
+products, and a hit shared by many combinations needs its products only once. The fitter reads the
+road's constant set in one cycle (256 sets of 1,536 bits in one RAM). The 64 multipliers form eight
+hit slots of eight rows, so a road's products take ceil(hits / 8) cycles. They go into a
+double-buffered product store of 16 hits, so the next road's products are formed while the current
+road's combinations are summed.
+
+Two combination slots each add the selected column products into eight 42-bit row accumulators
+per cycle. Since the products are exact, these sums equal a direct 8 x 8 product bit for bit. From
+there each slot is a fixed-latency pipeline that never stalls. It rounds the residual rows, restores
+the missing coordinate of a majority combination, corrects every row by the restored coordinate
+times its missing-layer constant, and rounds and saturates the parameters and the chi-square.
+Recovery and chi-square take about fifteen smaller multipliers per slot (three for d, one for t,
+eight for the correction and three squares). Every multiplier is split over two stages, for example
+an 18 x 16 product as two 9 x 16 partial products and an add, to keep each stage under 1.5 ns at
+the slow corner.
+
+Because the back end never stalls, every item that enters it (combinations, headers and trailers
+alike) must hold a credit of the track FIFO at its output. The earlier combination of a cycle, or a
+lone one, always takes slot 0, and the FIFO reads slot 0 before slot 1, so the combination order
+survives odd counts and backpressure.
+
+tak_dedup
+~~~~~~~~~
+
+Dedup takes up to two tracks per cycle from FD, in combination order, and compares each track with
+its 31 neighbours on either side. As in rw the rule is pairwise, so a track's fate is final once 31
+later tracks have arrived or the event has ended. Survivors go to an output FIFO and leave one per
+cycle on m_track. After the event's last track it builds the end-event word from the trailer, with
+TRACKS filled and the sticky field taken from the csr, and reports the accepted word to the csr on
+``ee_valid`` and ``ee_trl`` for STICKY and the counters.
+
+tak_csr
+~~~~~~~
+
+The csr holds the AXI4-Lite registers, the counters, STICKY and ``irq``. Its load engine parses
+s_load packets and drives the write ports of the bank and rw (patterns), ssmap (module tables), comb
+(sector table) and fit (constant sets). Pattern writes are only issued while the datapath is idle,
+and never to an address hole, so the bank needs no hole logic. Check-pattern will drive its words
+through the bank tree as a private event and read the fired addresses through penc.
+
+tak_spy
+~~~~~~~
+
+The spy keeps a circular buffer per tap (the words popped by the ingress on each layer, the m_mon
+words and the m_track words) and freezes them all when the end-event word of a flagged event leaves
+the block.
+
+Flow control
+------------
+
+Backpressure runs from m_track through dedup and the track FIFO credits back to comb, from comb and
+tak_mon through rw and penc to the bank context, and from there through the ingress start gate to
+the input FIFOs. Nothing is dropped for lack of space anywhere. A data error never stops the flow:
+bad words and hits are dropped and flagged, a late layer is closed by the timeout, and saturated
+results are sent with their flags.
+
+Flush
+-----
+
+A flush is a one-cycle pulse ``dp_flush`` from the csr to every unit. Each unit drops whatever it
+holds of any event and returns to its idle state, keeping its tables and configuration. The
+ingress empties its FIFOs and leaves push mode on every layer, and the event counter that picks
+contexts and pages starts again at 0. The in-event bits on the write side are kept, so a layer that
+was cut mid-event drops its words up to the tlast before it joins again.
+
+tak_mon and tak_dedup keep their output stage. A beat already valid is held until accepted, and a
+frame that has started is closed with a flushed end-event word. Each raises its flush-busy output
+until that is done, and the csr reports the flush as busy until both are low and every unit is
+idle.
+
+Rate budget
+-----------
+
+The rate case is 400 kHz Poisson events (900 cycles apart on average), 64 hits per layer, 128
+roads and 4 combinations per road, so 512 combinations per event. The target is an end-event word
+within 6 us of the event's last input word at the 99th percentile, with ``s_hit_tready`` never low.
+
+A fitter finishing one combination per cycle would be busy 57% of the time, and our planning queue
+model of the rate case puts its 99th-percentile latency near 2,750 cycles (7.6 us), which misses
+the target.
+That is why the fitter has two combination slots. A rate-case road has 10 or 11 hits, so its
+products take 2 cycles of the 64 multipliers and its 4 combinations take 2 cycles of the two
+slots. The hit fetch also takes 2 cycles when one layer holds 4 of the road's hits, thanks to the
+two-hit chain walk. At 256 to 300 cycles per event the same model gives 860 to 1,100 cycles at the
+99th percentile, and no input FIFO above 325 words.
+
+Every other stage must keep its rate without bubbles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Sustained rate per cycle
+   * - ingress, ssmap, bank, hitbuf
+     - 8 hits
+   * - penc, rw
+     - 1 road
+   * - comb, fitter slots
+     - 2 combinations
+   * - fit to dedup
+     - 2 tracks
+   * - m_track
+     - 1 track
+
+m_track sends one track per beat, so the rate case runs with a hit-sharing threshold of 6, which
+removes the duplicate combinations of a road, and the rate test states that setting.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Unit
+     - Size
+   * - input FIFOs
+     - ingress
+     - 8 x 512 x 41 bits, 1R1W
+   * - module tables
+     - ssmap
+     - 8 x 256 x 54 bits
+   * - hit store
+     - hitbuf
+     - 8 layers x 2 pages x 2 copies x 256 x 41 bits
+   * - bucket heads
+     - hitbuf
+     - 8 layers x 2 pages x 512 x two pointers, 1R1W
+   * - pattern copy
+     - rw
+     - 4096 x 144 bits
+   * - sector table
+     - comb
+     - 4096 x 8 bits
+   * - constant sets
+     - fit
+     - 256 x 1,536 bits
+   * - spy buffers
+     - spy
+     - one per tap, depth a build parameter
+
+Arrays above 4,096 bits map to ASAP7 macros in the layout build.

@@ -1,0 +1,1337 @@
+Tacking-AM interface
+====================
+
+Tacking-AM receives the silicon hits of one event on eight layer streams, maps each hit to a
+superstrip, and matches the superstrips against up to 4,096 stored patterns. Every pattern that
+fires is a road. Duplicate roads are removed, every hit combination of a kept road is fitted with
+linearized fixed-point sector constants, duplicate tracks are removed, and the tracks leave on
+m_track followed by one end-event word per event. Roads are also reported on m_mon. Events leave
+in the order they arrived, and nothing is reordered inside an event.
+
+This page is the specification of everything seen at the ports and registers of the first
+release. Check-pattern and the spy buffers are specified here but not yet built.
+
+Clock, reset and builds
+-----------------------
+
+The block has one clock ``clk`` (360 MHz) and one reset ``rst_n``, synchronous and active low,
+which resets the whole block. Its effect is described under `Port reset`_.
+
+The pattern memory is sized by two parameters of ``tak_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - NUM_BANKS
+     - BANK_PATTERNS
+     - BUILD register
+   * - full
+     - 8
+     - 512
+     - 0x0002_0008
+   * - one bank
+     - 1
+     - 512
+     - 0x0002_0001
+   * - formal
+     - 1
+     - 16
+     - 0x0000_1001
+
+The road ID is always the 12-bit pattern address, address = bank * 512 + index. An address at or
+above NUM_BANKS * BANK_PATTERNS is an address hole, and so is every address whose index is at or
+above BANK_PATTERNS. In the formal build, for example, addresses 16 to 4095 are holes.
+
+Ports
+-----
+
+All streams are AXI4-Stream and follow its handshake rules. Lane ``l`` of a vector port is the
+stream of layer ``l``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - port reset, synchronous, active low
+   * - ``s_hit_tdata``
+     - in
+     - 256
+     - layer ``l`` at [32l+31:32l]
+   * - ``s_hit_tuser``
+     - in
+     - 64
+     - event tag, layer ``l`` at [8l+7:8l]
+   * - ``s_hit_tlast``
+     - in
+     - 8
+     - marks the input end-event word
+   * - ``s_hit_tvalid``
+     - in
+     - 8
+     -
+   * - ``s_hit_tready``
+     - out
+     - 8
+     -
+   * - ``m_track_tdata``
+     - out
+     - 256
+     - track word or end-event word
+   * - ``m_track_tlast``
+     - out
+     - 1
+     - set on the end-event word
+   * - ``m_track_tvalid``, ``m_track_tready``
+     - out, in
+     - 1
+     -
+   * - ``m_mon_tdata``
+     - out
+     - 32
+     - monitor word
+   * - ``m_mon_tlast``
+     - out
+     - 1
+     - set on the monitor end-event word
+   * - ``m_mon_tvalid``, ``m_mon_tready``
+     - out, in
+     - 1
+     -
+   * - ``s_load_tdata``
+     - in
+     - 64
+     - load packet beat
+   * - ``s_load_tlast``, ``s_load_tvalid``
+     - in
+     - 1
+     -
+   * - ``s_load_tready``
+     - out
+     - 1
+     -
+   * - ``s_axil_awaddr``, ``s_axil_araddr``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     -
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     -
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - ignored, every write is a full-word write
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     -
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - always OKAY
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     -
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     -
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     -
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - always OKAY
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     -
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+An unmapped address reads 0, and a write to it, or to a read-only register, is ignored. Every
+access completes with OKAY. The AXI4-Lite slave takes at most one write per cycle.
+
+Hit input
+---------
+
+Each layer sends every event, in tag order. An event on one layer is a run of hit words followed
+by one input end-event word with tlast set, and an empty event is a lone end-event word. Every word
+of an event carries the event's tag in tuser, and the tags of successive events are consecutive
+modulo 256. Every word is covered by even parity: the XOR of all 32 bits of tdata must be 0.
+tuser is not covered.
+
+.. list-table:: Hit word (tlast = 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [15:0]
+     - coordinate, signed
+   * - [23:16]
+     - module ID
+   * - [30:24]
+     - reserved, ignored
+   * - [31]
+     - parity
+
+.. list-table:: Input end-event word (tlast = 1)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [7:0]
+     - upstream flags
+   * - [30:8]
+     - reserved, ignored
+   * - [31]
+     - parity
+
+The end-event word carries no hit. Nonzero upstream flags set UPSTREAM. An end-event word with bad
+parity still ends the layer's event and sets PARITY, and its upstream flags are ignored. It is not
+counted as a dropped word. A hit word with bad parity is dropped, counted and flagged PARITY.
+
+Each layer has a 512-word input FIFO. ``s_hit_tready`` of a layer is low only while its FIFO is
+full, while a flush is busy, or during the port reset. Words are never dropped at the port for lack
+of space.
+
+Active layers
+~~~~~~~~~~~~~
+
+An event with eight layers (MODE0[12] set) has active layers A = 0xFF. A 6-layer event has
+A = 0x3F, and layers 6 and 7 are inactive. Only active layers take part in the tag rule, the hit
+cap, matching, combinations and fits. For an inactive layer the ingress pops and drops, without
+count or flag, the words of the current event up to and including their tlast, and any word that
+is behind (d >= 128 below). Other words of an inactive layer stay queued, and the event never
+waits for an inactive layer.
+
+Event tags
+~~~~~~~~~~
+
+While the event with expected tag E is current, the word at the head of each active layer's FIFO
+is classified by d = (tag - E) mod 256. The tag rule is applied before the parity check, so parity
+is checked only for words of the current event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - d
+     - Class
+     - Action
+   * - 0
+     - current
+     - the word belongs to the event
+   * - 1 to 4
+     - ahead
+     - the word stays at the head, the layer contributes no hits and counts as finished, TAG_AHEAD
+   * - 5 to 127
+     - bad tag
+     - the word is popped, dropped and counted, TAG_BAD, and the layer goes on with its next word
+   * - 128 to 255
+     - behind
+     - the word is popped, dropped and counted, TAG_BEHIND
+
+For example, with E = 254 a head tag of 254 is current, tags 0 and 2 are ahead (d = 2 and 4),
+tag 3 is bad (d = 5), and tags 253 and 126 are behind (d = 255 and 128). The limit of 4 keeps a
+single corrupted tag from stalling a layer. It costs one dropped word.
+
+A layer that was closed by the timeout drops its later words with the closed tag, up to and
+including their tlast, without a flag (see `Timeout`_). This takes precedence over the behind
+class.
+
+Joining, run and the expected tag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port side of each layer keeps an in-event bit. It is cleared by the port reset, set by an
+accepted word with tlast clear, and cleared by an accepted word with tlast set. A flush does not
+change it.
+
+An accepted word is pushed into the FIFO only while the layer is in push mode. Every layer leaves
+push mode at the port reset and at a flush. A layer enters push mode, while run (CTRL[0]) is set
+and no flush is busy, at an event boundary: with the next accepted word whose in-event bit is
+clear, and that word is pushed. A word accepted while the layer is not in push mode is dropped:
+
+* while run is set (a layer finishing an event that was cut), it sets JOIN_DROP on the next event
+  started and is counted in that event's dropped words,
+* while run is clear, it is counted in the IDLE_DROPS counter only.
+
+Clearing run takes effect at a common event boundary. When run goes from 1 to 0 the stop tag S is
+the newest tag for which any layer has pushed a word, newest relative to the expected tag. Each
+layer goes on pushing words whose tag is at or before S (``(tag - S) mod 256`` is 0 or at least
+128) up to and including the tlast of tag S, and then leaves push mode. Words with later tags are
+dropped and counted in IDLE_DROPS. If no word was ever pushed, every layer leaves push mode at once.
+If run is set again before a layer has reached the tlast of S, that layer stays in push mode, and
+layers that have already left rejoin at their next event boundary. Events already pushed are
+processed normally whether run is set or not.
+
+After the port reset and after a flush the expected tag is taken from the first event started. It
+is the head tag of the lowest-numbered active layer whose FIFO holds a word. From then on E is
+incremented by one per event started. STATUS[31:24] shows E.
+
+Event start and end
+~~~~~~~~~~~~~~~~~~~
+
+An event starts when no event is current, at least one active layer holds a word, check-pattern is
+not busy, and the internal resources for the event are free (two events can be in flight behind
+the ingress). The start does not depend on run. At the start the ingress applies a pending mode
+set, if it is due (see `Modes`_). The active layers used to decide the start, and to take the first
+tag after a reset or flush, are those of the set in force before that start.
+
+A layer is finished for the event when it has popped the event's tlast, when it is ahead, or when
+it was closed by the timeout. The event ends when every active layer is finished.
+
+Hit cap
+~~~~~~~
+
+The hits of each active layer with good parity are kept in arrival order up to the hit cap
+(MODE1[24:16], values above 256 act as 256). Further hits are dropped, counted, and flagged
+HIT_CAP. A hit cap of 0 keeps no hits.
+
+Timeout
+~~~~~~~
+
+The timeout (TIMEOUT[15:0], 0 disables it) starts when the first active layer pops the event's
+tlast. From then on it counts the cycles in which at least one unfinished active layer has an empty
+FIFO, so words that are waiting in a FIFO keep the count still. When the count reaches TIMEOUT,
+every unfinished active layer is closed and the event is flagged TIMEOUT. The late words of a
+closed layer with that tag are dropped up to and including their tlast, without a flag, and each is
+counted in the dropped words of the event that is current when it is dropped, or of the next event
+started when none is current.
+
+Dropped words
+~~~~~~~~~~~~~
+
+The trailer count DROPPED of an event counts the words dropped for parity, bad tag, behind, hit cap,
+joining and lateness. It saturates at 0xFFFF.
+
+Modes
+-----
+
+The mode set is two 32-bit words. Software writes the shadow set (MODE0, MODE1). A write to COMMIT
+copies both shadow words, as they stand before any write of that cycle, into the pending set,
+increments the 8-bit generation counter (0 after reset, wrapping) and gives the pending set that
+generation. COMMIT[8] (by tag) and COMMIT[7:0] (tag) say when the pending set applies. A commit
+while one is pending replaces it, and the older set never applies.
+
+When an event starts and a commit is pending, the ingress copies the pending set into the active
+set if by tag is clear, or if the event's tag equals the commit's tag. A commit that arrives in the
+same cycle as an event start applies to a later event. Every event runs with the active set taken
+at its start, and its end-event word carries that set's generation. A by-tag commit whose tag has
+just passed waits until the tag comes round again, 256 events later.
+
+After the port reset the active set holds the reset values of MODE0 and MODE1 with generation 0,
+and nothing is pending.
+
+.. list-table:: MODE0 (reset 0x0010_9008)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [3:0]
+     - threshold
+     - matched active layers needed to fire, 0 acts as 1, above 8 never fires
+   * - [11:4]
+     - required
+     - layers that must match, used as required & A
+   * - [12]
+     - eight layers
+     - 1: layers 0 to 7 active, 0: layers 0 to 5 active
+   * - [13]
+     - bitmap enable
+     - a bitmap word follows each road word on m_mon
+   * - [14]
+     - recovery enable
+     - majority roads are fitted
+   * - [15]
+     - monitor enable
+     - the event is reported on m_mon
+   * - [23:16]
+     - combination cap
+     - combinations fitted per road, 0 means 256
+   * - [27:24]
+     - hit-sharing threshold
+     - shared hits that make a track a duplicate, 0 disables removal
+   * - [31:28]
+     - reserved
+     - read as 0
+
+.. list-table:: MODE1 (reset 0x0100_0000)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - don't-care width
+     - layer ``l`` at [2l+1:2l], 0 to 2, a value of 3 acts as 2
+   * - [24:16]
+     - hit cap
+     - hits kept per layer and event
+   * - [31:25]
+     - reserved
+     - read as 0
+
+The reset set has threshold 8, no required layers, eight layers, monitor on, bitmap and recovery
+off, combination cap 16, duplicate removal off, don't-care width 0 and hit cap 256.
+
+Superstrip mapping
+------------------
+
+Each layer has a table of 256 module entries. Entry (l, m) is loaded at address l * 256 + m.
+
+.. list-table:: Module-table entry (54 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [15:0]
+     - origin, signed
+   * - [19:16]
+     - shift, unsigned
+   * - [35:20]
+     - base, unsigned
+   * - [51:36]
+     - count, unsigned
+   * - [52]
+     - in sector
+   * - [53]
+     - valid
+
+A kept hit with coordinate x on module m of layer l uses entry e = table[l][m]:
+
+1. If e.valid is 0, the hit is dropped and flagged SS_RANGE.
+2. If e.in_sector is 0, the hit is neither compared nor stored, and is counted in OUT_SECTOR
+   without a flag.
+3. off = x - origin, as a 17-bit signed value. If off < 0 or (off >> shift) >= count, the hit is
+   dropped and flagged SS_RANGE.
+4. Otherwise the superstrip is (base + (off >> shift)) mod 2^16, and the hit is stored and compared.
+
+Stored hits are counted in HITS. The hit index of a stored hit is its position among the stored
+hits of its layer in the event (0, 1, 2 and so on), so it is at most 255.
+
+For example, an entry with origin -1000, shift 3, base 0x0400 and count 250 maps a hit at
+x = -1000 to superstrip 0x0400 and x = 995 to 0x0400 + 249 = 0x04F9. A hit at x = 1000 gives
+(2000 >> 3) = 250 and is dropped with SS_RANGE.
+
+Pattern matching
+----------------
+
+A pattern is 144 bits, eight 18-bit layer words with layer ``l`` at [18l+17:18l].
+
+.. list-table:: Pattern layer word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [15:0]
+     - superstrip ``ss``
+   * - [17:16]
+     - don't-care bits ``dc``
+
+Layer l of a pattern matches a stored hit with superstrip h when ``((h ^ ss) & ~mask) == 0``, where
+``mask = dc & ((1 << dcw_l) - 1)`` and dcw_l is the event's don't-care width for the layer. Only
+superstrip bits 0 and 1 can be masked. For example, a layer word with ss = 0x1234 and dc = 0b10
+matches hits 0x1234 and 0x1236 when dcw_l is 2, and only 0x1234 when dcw_l is 1 or 0. With
+dc = 0b11 and dcw_l = 2 it matches 0x1234 to 0x1237.
+
+A pattern whose 144 bits are all zero is disabled and never fires. After the port reset every
+pattern is disabled until it is loaded. A pattern fires in an event when it is enabled, the number
+of its active layers that matched a stored hit is at least max(threshold, 1), and every layer of
+required & A matched. Its bitmap is the set of matched active layers. Note that a 6-layer event
+fires nothing with a threshold of 7 or 8, so a change to six layers normally lowers the threshold
+in the same commit.
+
+Roads
+-----
+
+The roads of an event are the fired patterns, each exactly once, in ascending pattern address.
+ROADS_FIRED counts them. Their position in this order (0, 1, 2 and so on) is used by the
+road-warrior rule.
+
+Road warrior
+~~~~~~~~~~~~
+
+The fired set of a road R is F(R) = {(l, word_l) : l in bitmap(R)}, with the full 18-bit layer
+words. R is dropped when another road Q of the same event, with ``|pos(Q) - pos(R)| <= 63``, has
+
+* F(R) a proper subset of F(Q), or
+* F(R) equal to F(Q) and pos(Q) < pos(R).
+
+The rule is pairwise, so a dropped road still drops others. ROADS_KEPT counts the roads kept.
+For example, a road at address 10 with bitmap 0x7F is dropped by a road at address 20 with bitmap
+0xFF whose words on layers 0 to 6 equal its own. Two roads with the same bitmap and words drop the
+later one.
+
+Monitor stream
+~~~~~~~~~~~~~~
+
+When the event's monitor enable is set, m_mon carries, for each road in order, a road word and, with
+bitmap enable set, a bitmap word after it. The event closes with a monitor end-event word with
+tlast set. With monitor enable clear the event sends nothing on m_mon. m_mon is lossless: when it
+stalls, the road path stalls behind it. Bits not listed are 0.
+
+.. list-table:: Monitor words
+   :header-rows: 1
+
+   * - Word
+     - [31:30]
+     - Fields
+   * - road
+     - 0
+     - [11:0] road ID, [12] dropped by the road warrior, [20:13] event tag
+   * - bitmap
+     - 1
+     - [7:0] bitmap
+   * - end-event
+     - 2
+     - [7:0] event tag, [20:8] number of road words sent, [21] flushed, [22] error
+
+The error bit is set when the event has any of the flags PARITY to SS_RANGE (bits 0 to 8).
+
+Combinations
+------------
+
+The sector of a road is sector_table[road], an 8-bit entry of a 4,096-entry table. A road's hits on
+one of its fired active layers are the stored hits of that layer that match the road's layer word
+by the ternary rule above, in descending hit index order (newest first).
+
+Per-road limits
+~~~~~~~~~~~~~~~
+
+A layer keeps n_l = min(matching hits, 8) hits. If the sum of n_l exceeds 16, each fired layer
+keeps its first hit, and the remaining 16 - F places (F being the number of fired layers) go to the
+layers in the order 7, 6 down to 0, each taking up to n_l - 1 further hits in its hit order. A
+layer with more than 8 matching hits, or a sum above 16, sets ROAD_HITS.
+
+For example, take a full 8-layer road with three matching hits on every layer (24 hits). Each layer
+first keeps its newest hit (8 places). The remaining 8 places go to layers 7, 6, 5 and 4, two each,
+so layers 4 to 7 keep three hits and layers 0 to 3 keep one. The road has 81 combinations, the same
+as the first 81 of the untrimmed road.
+
+Road class
+~~~~~~~~~~
+
+With F_act = bitmap & A, a road is
+
+* full when F_act equals A,
+* majority when it has exactly one active layer fewer than A, the missing layer m being that layer,
+* unfit otherwise.
+
+Majority roads are fitted only with recovery enable set. A majority road with recovery off, and
+every unfit road, gives no combinations and is counted in ROADS_UNFIT. Such roads set neither
+ROAD_HITS nor COMB_CAP.
+
+Order and cap
+~~~~~~~~~~~~~
+
+The combinations of a road run in odometer order over its hit layers (the fired active layers),
+the lowest layer slowest and the highest fastest, each digit running over the layer's kept hits in
+their order. The first min(total, cap) combinations are fitted, and COMB_CAP is set on the event
+when the total exceeds the cap. COMBS counts the fitted combinations.
+
+For example, a full road of a 6-layer event has one hit on layers 0, 2, 3 and 5, hits with index 4
+and 2 on layer 1, and hits 7, 5 and 1 on layer 4. Its six combinations, given as (layer 1,
+layer 4), are (4,7), (4,5), (4,1), (2,7), (2,5), (2,1). With a cap of 4 the first four are fitted
+and COMB_CAP is set.
+
+Fit
+---
+
+Constant set
+~~~~~~~~~~~~
+
+Each of the 256 sectors has a constant set of 1,536 bits, loaded as 24 beats of 64 bits (beat i
+holds bits [64i+63:64i]). Rows 0 to 2 are residual rows, and rows 3 to 7 give the parameters p0 to
+p4.
+
+.. list-table:: Constant-set layout
+   :header-rows: 1
+
+   * - Field
+     - Type
+     - Position
+   * - C[r][l], row r 0..7, layer l 0..7
+     - s18
+     - bit 18 * (8r + l), bits [1151:0]
+   * - e_r, row exponent
+     - u5
+     - bit 1152 + 5r
+   * - O_r, row offset
+     - s18
+     - bit 1192 + 18r
+   * - R_l, reciprocal mantissa
+     - u18
+     - bit 1336 + 18l
+   * - q_l, reciprocal shift
+     - u6
+     - bit 1480 + 6l
+   * - zero
+     -
+     - bits [1535:1528]
+
+Arithmetic
+~~~~~~~~~~
+
+Three helpers are used:
+
+* rhu(v, s) = floor((v + 2^(s-1)) / 2^s) for s > 0, and v for s = 0 (round half up),
+* rne(v, s) = v / 2^s rounded to nearest with ties to even, and v for s = 0,
+* satN(v) = v clamped to the N-bit signed range.
+
+A combination has a coordinate x_l on each of its hit layers S (for a majority road S excludes m).
+Every product and sum is exact.
+
+1. A_r = sum over l in S of C[r][l] * x_l, for every row (fits 42 bits).
+2. h_j = max(e_j - 6, 0) and s_j = sat18(rhu(A_j, h_j) + O_j) for j = 0..2.
+3. Majority only: d = sum over j = 0..2 of C[j][m] * s_j (38 bits), t = d * R_m (56 bits) and
+   x_rest = sat22(-rhu(t, q_m)), with 4 fractional bits. REST_SAT is set if sat22 clamps. For a
+   full road x_rest = 0.
+4. B_r = A_r * 16 + C[r][m] * x_rest for a majority road, B_r = A_r * 16 for a full road.
+5. s'_j = sat18(rhu(B_j, h_j + 4) + O_j), and chi2 = min(sum over j of s'_j^2, 2^24 - 1) with 12
+   fractional bits. CHI2_SAT is set if the minimum clamps.
+6. p_k = sat18(rne(B_(3+k), e_(3+k) + 4) + O_(3+k)) for k = 0..4. PSAT bit k is set if sat18
+   clamps.
+7. The restored coordinate is sat16(rne(x_rest, 4)) for a majority road and 0 for a full road.
+   REST_SAT is also set if this sat16 clamps.
+
+The event flag FIT_SAT is set when any fitted track of the event, before duplicate removal, has a
+PSAT bit, CHI2_SAT or REST_SAT set. Constant generation should give the three residual rows one
+exponent, so that step 3 gives the true chi-square minimizer, with
+R_m * 2^-q_m close to 2^(e - 2) / sum over j of C[j][m]^2.
+
+Worked fit
+~~~~~~~~~~
+
+Take a sector with residual rows C[0] = (1, -2, 1, 0, 0, 0, 0, 0), C[1] = (0, 0, 0, 1, -2, 1, 0, 0)
+and C[2] = (0, 0, 0, 0, 0, 1, -2, 1), all with e = 6, and parameter rows C[3] = 32 on every layer and
+C[4] = (-28, -20, -12, -4, 4, 12, 20, 28), both with e = 12. Rows 5 to 7 are zero, every offset is
+0, and layer 5 has R = 2^17 and q = 14 (a factor of 8). A majority combination misses layer 5 and
+has x = (100, 203, 298, 401, 502, -, 695, 803).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Values
+   * - 1
+     - A = (-8, -603, -587, 96064, 26352, 0, 0, 0)
+   * - 2
+     - h = (0, 0, 0), s = (-8, -603, -587)
+   * - 3
+     - d = -1190, t = -155975680, x_rest = 9520 (595.0)
+   * - 4
+     - B = (-128, -128, 128, 1841664, 535872, 0, 0, 0)
+   * - 5
+     - s' = (-8, -8, 8), chi2 = 192
+   * - 6
+     - p = (28, 8, 0, 0, 0)
+   * - 7
+     - restored = 595
+
+The restored coordinate is the mean of the values that rows 1 and 2 alone would give (603 and 587).
+
+Tracks
+------
+
+Every fitted combination gives a track, and duplicate removal (below) decides which are sent. Bits
+not listed are 0.
+
+.. list-table:: Track word (m_track, tlast = 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [11:0]
+     - road ID
+   * - [19:12]
+     - sector
+   * - [20+18k+17:20+18k]
+     - parameter p_k, k = 0..4 (bits [109:20])
+   * - [133:110]
+     - chi2
+   * - [141:134]
+     - bitmap, the combination's hit layers
+   * - [142+8l+7:142+8l]
+     - hit index on layer l, 0 where the layer has no hit (bits [205:142])
+   * - [221:206]
+     - restored coordinate, 0 for a full road
+   * - [224:222]
+     - missing layer, 0 for a full road
+   * - [225]
+     - majority
+   * - [233:226]
+     - event tag
+   * - [238:234]
+     - PSAT, bit k for p_k
+   * - [239]
+     - CHI2_SAT
+   * - [240]
+     - REST_SAT
+   * - [241]
+     - ROAD_HITS of the road
+   * - [242]
+     - COMB_CAP of the road
+   * - [255]
+     - type, 0
+
+Duplicate tracks
+~~~~~~~~~~~~~~~~
+
+The tracks of an event have positions 0, 1, 2 and so on in combination order, counted before any
+removal. Two tracks share a hit on layer l when both bitmaps hold l and their hit indices on l are
+equal. A restored coordinate never counts. Track T is removed when another track U of the same
+event with ``|pos(U) - pos(T)| <= 31`` shares at least ``share`` hits with T (MODE0[27:24]) and
+
+* chi2(U) < chi2(T), or
+* chi2(U) = chi2(T) and pos(U) < pos(T).
+
+The rule is pairwise, so a removed track still removes others. A share of 0 disables removal.
+TRACKS counts the tracks sent.
+
+End-event word
+--------------
+
+Every event closes on m_track with one end-event word (tlast set), after its last track. End-event
+words leave in event order. The only events that give none are those discarded by a flush before
+any of their words was sent on m_track.
+
+.. list-table:: End-event word (m_track, tlast = 1)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [7:0]
+     - event tag
+   * - [15:8]
+     - generation of the event's mode set
+   * - [47:16]
+     - event flags
+   * - [79:48]
+     - sticky flags, the STICKY register OR this event's flags
+   * - [190:80]
+     - trailer counts
+   * - [255]
+     - type, 1
+
+.. list-table:: Trailer counts
+   :header-rows: 1
+
+   * - End-event bits
+     - Count
+     - Content
+   * - [95:80]
+     - DROPPED
+     - dropped input words, saturating
+   * - [107:96]
+     - HITS
+     - stored hits
+   * - [119:108]
+     - OUT_SECTOR
+     - hits on modules outside the sector
+   * - [132:120]
+     - ROADS_FIRED
+     - fired patterns
+   * - [145:133]
+     - ROADS_KEPT
+     - roads kept by the road warrior
+   * - [158:146]
+     - ROADS_UNFIT
+     - kept roads that gave no combinations
+   * - [174:159]
+     - COMBS
+     - fitted combinations, saturating at 0xFFFF
+   * - [190:175]
+     - TRACKS
+     - tracks sent, saturating at 0xFFFF
+
+Flags
+-----
+
+A data error never stops the flow. The offending word or hit is dropped, or the result is sent with
+its flag. Event flags go into the event's end-event word, into STICKY when that word is sent, and
+into the flag counters. Flags 16 to 18 are sticky only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 14 45 36
+
+   * - Bit
+     - Name
+     - Set when
+     - Action
+   * - 0
+     - PARITY
+     - a word of the current event has bad parity
+     - hit word dropped and counted, end-event word still ends the layer
+   * - 1
+     - TAG_AHEAD
+     - an active layer is ahead
+     - layer contributes no hits, word kept for a later event
+   * - 2
+     - TAG_BAD
+     - a head tag is 5 to 127 ahead
+     - word dropped and counted
+   * - 3
+     - TAG_BEHIND
+     - a head tag is behind
+     - word dropped and counted
+   * - 4
+     - TIMEOUT
+     - a layer was closed by the timeout
+     - late words with that tag dropped and counted
+   * - 5
+     - HIT_CAP
+     - a layer exceeded the hit cap
+     - further hits dropped and counted
+   * - 6
+     - UPSTREAM
+     - an input end-event word has nonzero upstream flags
+     - none
+   * - 7
+     - JOIN_DROP
+     - words of a cut event were dropped while run was set
+     - words dropped and counted
+   * - 8
+     - SS_RANGE
+     - invalid module entry or coordinate outside the module
+     - hit dropped
+   * - 9
+     - ROAD_HITS
+     - a road reached its hit limit
+     - hits trimmed, flag set on each track of the road
+   * - 10
+     - COMB_CAP
+     - the combination cap cut a road
+     - later combinations not fitted, flag set on each track of the road
+   * - 11
+     - FIT_SAT
+     - a fitted result saturated
+     - track sent with its saturation bits
+   * - 12
+     - FLUSHED
+     - an end-event word closes a frame cut by a flush
+     - see `Flush`_
+   * - 16
+     - LOAD_HOLE
+     - a load entry falls into an address hole
+     - entry dropped, packet goes on
+   * - 17
+     - LOAD_FORMAT
+     - bad load target, or tlast not on the last beat
+     - see `Loading`_
+   * - 18
+     - CHECK_OVF
+     - the check-pattern result FIFO overflowed
+     - further addresses only counted
+
+Registers
+---------
+
+Registers are 32 bits at byte offsets. Reserved bits read 0 and writes to them are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 14 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x5441_4B31
+     - block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [7:0] NUM_BANKS, [23:8] BANK_PATTERNS
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - control, below
+   * - 0x00C
+     - STATUS
+     - RO
+     -
+     - status, below
+   * - 0x010
+     - STICKY
+     - W1C
+     - 0
+     - flag bits 0 to 12 and 16 to 18
+   * - 0x014
+     - IRQ_MASK
+     - RW
+     - 0
+     - flags that raise ``irq``, 32 bits
+   * - 0x018
+     - FREEZE_MASK
+     - RW
+     - 0
+     - event flags that freeze the spy buffers, 32 bits
+   * - 0x01C
+     - TIMEOUT
+     - RW
+     - 1024
+     - [15:0] timeout in cycles, 0 disables
+   * - 0x020
+     - MODE0
+     - RW
+     - 0x0010_9008
+     - shadow mode word 0
+   * - 0x024
+     - MODE1
+     - RW
+     - 0x0100_0000
+     - shadow mode word 1
+   * - 0x028
+     - COMMIT
+     - W, R
+     - 0
+     - commit, below
+   * - 0x030
+     - PEND_MODE0
+     - RO
+     - 0x0010_9008
+     - last committed mode word 0
+   * - 0x034
+     - PEND_MODE1
+     - RO
+     - 0x0100_0000
+     - last committed mode word 1
+   * - 0x038
+     - ACT_MODE0
+     - RO
+     - 0x0010_9008
+     - active mode word 0
+   * - 0x03C
+     - ACT_MODE1
+     - RO
+     - 0x0100_0000
+     - active mode word 1
+   * - 0x080 + 4k
+     - CHECK_WORDk, k = 0..7
+     - RW
+     - 0
+     - [17:0] layer word for layer k
+   * - 0x0A0
+     - CHECK_CTRL
+     - RW
+     - 0
+     - [7:0] layer mask, [8] start (write 1, reads 0)
+   * - 0x0A4
+     - CHECK_STATUS
+     - RO
+     - 0
+     - [12:0] fired count, [16] busy, [17] done, [18] refused
+   * - 0x0A8
+     - CHECK_RESULT
+     - RO, read pops
+     - 0
+     - [11:0] address, [31] valid
+   * - 0x0C0
+     - SPY_CTRL
+     - RW
+     - 0
+     - spy control, see `Spy buffers`_
+   * - 0x0C4
+     - SPY_STATUS
+     - RO
+     - 0
+     - spy status
+   * - 0x0C8
+     - SPY_ADDR
+     - RW
+     - 0
+     - spy read address
+   * - 0x0CC
+     - SPY_DATA
+     - RO
+     - 
+     - spy read data
+   * - 0x100 + 4k
+     - COUNTERk, k = 0..22
+     - RO
+     - 0
+     - counters, below
+
+.. list-table:: CTRL
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - run
+     - hits are taken in (see `Joining, run and the expected tag`_)
+   * - [1]
+     - flush
+     - write 1 starts a flush, reads 1 while it is busy
+   * - [2]
+     - counter clear
+     - write 1 clears every counter, reads 0
+
+Every CTRL write also writes run, so a flush while running is started by writing 0x3.
+
+.. list-table:: STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - datapath idle: no event current or in flight, every input FIFO empty, no flush and no
+       check-pattern busy
+   * - [1]
+     - commit pending
+   * - [2]
+     - flush busy
+   * - [3]
+     - load packet open
+   * - [4]
+     - check-pattern busy
+   * - [5]
+     - spy frozen
+   * - [15:8]
+     - generation of the active mode set
+   * - [23:16]
+     - generation of the last commit
+   * - [31:24]
+     - expected tag E, 0 after the port reset
+
+.. list-table:: COMMIT
+   :header-rows: 1
+
+   * - Bits
+     - Write
+     - Read
+   * - [7:0]
+     - tag
+     - tag of the last commit
+   * - [8]
+     - by tag
+     - by tag of the last commit
+   * - [9]
+     -
+     - commit pending
+
+PEND_MODE0 and PEND_MODE1 hold the last committed set after it has been applied, and the reset
+values of MODE0 and MODE1 before the first commit.
+
+Counters
+~~~~~~~~
+
+The counters are 32 bits and wrap. CTRL[2] clears them. Counters 0 to 8 and 10 to 22 are updated
+when an end-event word is sent on m_track, including one that closes a flushed frame. Counters 1 to
+8 add the trailer count of that word. IDLE_DROPS is updated as words are dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Offset
+     - Name
+     - Increment
+   * - 0
+     - 0x100
+     - EVENTS
+     - 1 per end-event word
+   * - 1
+     - 0x104
+     - DROPPED
+     - DROPPED
+   * - 2
+     - 0x108
+     - HITS
+     - HITS
+   * - 3
+     - 0x10C
+     - OUT_SECTOR
+     - OUT_SECTOR
+   * - 4
+     - 0x110
+     - ROADS_FIRED
+     - ROADS_FIRED
+   * - 5
+     - 0x114
+     - ROADS_KEPT
+     - ROADS_KEPT
+   * - 6
+     - 0x118
+     - ROADS_UNFIT
+     - ROADS_UNFIT
+   * - 7
+     - 0x11C
+     - COMBS
+     - COMBS
+   * - 8
+     - 0x120
+     - TRACKS
+     - TRACKS
+   * - 9
+     - 0x124
+     - IDLE_DROPS
+     - words dropped while run is clear
+   * - 10 + f
+     - 0x128 + 4f
+     - FLAG_f, f = 0..12
+     - 1 per end-event word with event flag f set
+
+Loading
+-------
+
+Tables and patterns are loaded through s_load as packets: a header beat, then the data beats,
+with tlast on the last beat. The address increments by one per entry, modulo 2^16.
+
+.. list-table:: Load header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [7:0]
+     - target
+   * - [15:8]
+     - ignored
+   * - [31:16]
+     - start address
+   * - [47:32]
+     - entry count
+   * - [63:48]
+     - ignored
+
+.. list-table:: Load targets
+   :header-rows: 1
+
+   * - Target
+     - Table
+     - Beats per entry
+     - Entry format
+     - Holes
+   * - 0
+     - patterns
+     - 3
+     - beat 0 pattern[63:0], beat 1 pattern[127:64], beat 2 [15:0] pattern[143:128]
+     - see `Clock, reset and builds`_
+   * - 1
+     - module table
+     - 1
+     - [53:0] module-table entry
+     - address >= 2048
+   * - 2
+     - sector table
+     - 1
+     - [7:0] sector
+     - address >= 4096
+   * - 3
+     - constant sets
+     - 24
+     - beat i holds constant-set bits [64i+63:64i], address = sector
+     - address >= 256
+
+Unused data bits are ignored. A pattern write also sets the pattern's enable, which is clear when
+the pattern is all zero. The sector table and the constant sets are not reset, so software must
+load every sector and constant set that loaded patterns refer to before use.
+
+An entry whose address is a hole is dropped and sets LOAD_HOLE, and the packet goes on. Format
+errors set LOAD_FORMAT:
+
+* an unknown target drops the beats up to and including tlast,
+* tlast before the last beat keeps the complete entries and drops the partial one,
+* a missing tlast on the last beat drops the further beats up to and including tlast.
+
+A header with count 0 and tlast set is a valid empty packet.
+
+``s_load_tready`` is high when run is clear, no flush is busy, and either the datapath is idle or
+a packet is open. A packet is open from its accepted header to its accepted tlast (STATUS[3]).
+
+Check-pattern
+-------------
+
+Check-pattern drives CHECK_WORD0 to CHECK_WORD7 through the pattern bank as a private event. Its
+required and active layers are the CHECK_CTRL mask, its threshold is the popcount of the mask, and
+its don't-care width is 0 on every layer, so a pattern fires when its superstrip equals the check
+word's bits [15:0] on every masked layer. Bits [17:16] of a check word are stored but not compared.
+
+Writing CHECK_CTRL[8] = 1 starts a check when run is clear, the datapath is idle and no load packet
+is open. An accepted start empties the result FIFO, clears the fired count, done and refused, and
+sets busy. The fired addresses go in ascending order into a 256-entry result FIFO, and the fired
+count counts all of them. An address that finds the FIFO full is counted but not stored, and sets
+CHECK_OVF. Done is set when the last address is known. A start that is not accepted sets refused
+and changes nothing else. A read of CHECK_RESULT returns the oldest address with bit 31 set and
+pops it, or 0 when the FIFO is empty. Events do not start while a check is busy.
+
+Spy buffers
+-----------
+
+The spy keeps one circular buffer per tap, with a depth set by a build parameter (256 entries in
+every shipped build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap
+     - Source
+     - Entry words (SPY_ADDR[19:16])
+   * - 0 to 7
+     - layer 0 to 7, every word popped by the ingress
+     - 0: tdata, 1: [7:0] tag, [8] tlast
+   * - 8
+     - every word accepted on m_mon
+     - 0: tdata, 1: [8] tlast
+   * - 9
+     - every word accepted on m_track
+     - 0 to 7: tdata[32w+31:32w], 8: [8] tlast
+
+All buffers freeze together when the end-event word of the first event with a flag in FREEZE_MASK
+(bits 0 to 12 take effect) is sent on m_track. Later events do not change a frozen buffer. Each buffer keeps the start positions of the events
+it holds, so software can find the failing event, and a status bit says when the failing event's
+first word in the selected tap was already overwritten.
+
+.. list-table:: Spy registers
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - SPY_CTRL
+     - [3:0]
+     - tap select
+   * - SPY_CTRL
+     - [8]
+     - release, write 1 to release the freeze and restart recording, reads 0
+   * - SPY_CTRL
+     - [9]
+     - read only, the selected buffer has wrapped
+   * - SPY_CTRL
+     - [31:16]
+     - read only, next write position of the selected buffer
+   * - SPY_STATUS
+     - [0]
+     - frozen
+   * - SPY_STATUS
+     - [1]
+     - failing event overwritten in the selected tap
+   * - SPY_STATUS
+     - [15:8]
+     - tag of the failing event
+   * - SPY_STATUS
+     - [31:16]
+     - position of the failing event's first word in the selected tap
+   * - SPY_ADDR
+     - [15:0]
+     - entry position
+   * - SPY_ADDR
+     - [19:16]
+     - word within the entry
+   * - SPY_DATA
+     - [31:0]
+     - the addressed word of the selected tap
+
+Tap selects 10 to 15 read 0. The oldest entry of a wrapped buffer is at the next write position. Entries of a buffer that has
+not wrapped are valid below that position only.
+
+Flush
+-----
+
+Writing CTRL[1] = 1 starts a flush. Every event in flight is discarded: the input FIFOs are
+emptied, internal resources are freed and the pipelines are cleared. Configuration, mode sets
+(including a pending commit), the generation counter, tables, STICKY and the counters are kept.
+``s_hit_tready`` is low while the flush is busy.
+
+The m_track and m_mon output stages are not reset. A valid beat is held until it is accepted. A
+frame that has sent at least one word but not its end-event word is closed by an end-event word:
+
+* on m_track, with the tag and generation of the cut event, flags FLUSHED only, counts 0 and the
+  sticky field as usual,
+* on m_mon, with the tag, the number of road words sent, flushed set and error clear.
+
+STATUS[2] clears when both ports are closed. Afterwards the layers join again, the expected tag is
+taken from the next event, and events restart as after the port reset.
+
+Interrupt
+---------
+
+``irq`` is high while STICKY & IRQ_MASK is nonzero.
+
+Port reset
+----------
+
+While ``rst_n`` is low, every ``s_`` port holds tready low, every ``m_`` port holds tvalid low, and the
+AXI4-Lite slave holds awready, wready, arready, bvalid and rvalid low. Every register, counter,
+mode set and generation returns to its reset value, pattern enables and module-table valid bits are
+cleared, an open load packet is abandoned, and the spy and check-pattern return to their reset
+state. Every port may accept a transfer at the first clock edge at which ``rst_n`` is sampled high.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - shadow write in the cycle of a COMMIT write
+     - cannot happen, the slave takes one write per cycle, and COMMIT copies the shadow words as
+       they stand before that write
+   * - COMMIT while a commit is pending
+     - the new set replaces the pending one with a new generation, and the older set never
+       applies
+   * - COMMIT in the cycle the ingress applies the pending set
+     - the ingress applies the older set, and the new one stays pending
+   * - shadow writes during an event
+     - only the shadow set changes, never the running event
+   * - counter read in a cycle the counter is updated
+     - the read returns the value before the update
+   * - counter clear in a cycle a counter is updated
+     - the clear wins, and the update is lost
+   * - read and write of one register in one cycle
+     - the read returns the value before the write
+   * - W1C write to STICKY in the cycle a flag is set
+     - the new flag stays set (set wins, bit by bit)
+   * - load while run is set or the datapath is not idle
+     - ``s_load_tready`` stays low until run is clear and the datapath idle, and a packet already
+       started goes on while run stays clear
+   * - run set while a load packet is open
+     - s_load stalls until run is clear again, then the packet goes on
+   * - check-pattern start while running, not idle, with a packet open or a check busy
+     - refused (CHECK_STATUS[18]), nothing else changes
+   * - load while check-pattern is busy
+     - ``s_load_tready`` stays low until the check ends
+   * - flush during a load
+     - the load is not affected, and ``s_load_tready`` is low while the flush is busy
+   * - flush write while a flush is busy
+     - no further effect
+   * - COMMIT during a flush
+     - taken as usual, and the pending set survives the flush
+   * - flush while check-pattern is busy
+     - the check is not affected
+   * - spy release in the cycle a freeze is triggered
+     - the release wins, and that event does not freeze the buffers
+   * - port reset during anything
+     - everything returns to its reset value, and an open load packet is abandoned
