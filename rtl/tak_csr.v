@@ -1,0 +1,363 @@
+`include "tak_defs.vh"
+
+// Control and status registers on AXI4-Lite. It holds run, the flush
+// sequencer, the shadow and pending mode sets with the generation counter,
+// the sticky flags with the interrupt, and the event counters, which are
+// updated from the trailer of each end-event word as it leaves the block.
+module tak_csr #(
+    parameter NUM_BANKS     = 8,
+    parameter BANK_PATTERNS = 512
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [           11:0] s_axil_awaddr,
+    input  wire                   s_axil_awvalid,
+    output wire                   s_axil_awready,
+    input  wire [           31:0] s_axil_wdata,
+    input  wire [            3:0] s_axil_wstrb,
+    input  wire                   s_axil_wvalid,
+    output wire                   s_axil_wready,
+    output wire [            1:0] s_axil_bresp,
+    output wire                   s_axil_bvalid,
+    input  wire                   s_axil_bready,
+    input  wire [           11:0] s_axil_araddr,
+    input  wire                   s_axil_arvalid,
+    output wire                   s_axil_arready,
+    output wire [           31:0] s_axil_rdata,
+    output wire [            1:0] s_axil_rresp,
+    output wire                   s_axil_rvalid,
+    input  wire                   s_axil_rready,
+    output wire                   irq,
+    output wire                   run,
+    output wire                   dp_flush,
+    output wire                   flush_busy,
+    output wire [           15:0] timeout,
+    output wire                   pend_valid,
+    output wire                   pend_by_tag,
+    output wire [  `TAK_TAG_W-1:0] pend_tag,
+    output wire [           31:0] pend_mode0,
+    output wire [           31:0] pend_mode1,
+    output wire [  `TAK_GEN_W-1:0] pend_gen,
+    input  wire                   pend_taken,
+    input  wire [           31:0] act_mode0,
+    input  wire [           31:0] act_mode1,
+    input  wire [  `TAK_GEN_W-1:0] act_gen,
+    input  wire [  `TAK_TAG_W-1:0] expected_tag,
+    input  wire                   dp_idle,
+    input  wire                   mon_flush_busy,
+    input  wire                   trk_flush_busy,
+    output wire [`TAK_FLAGS_W-1:0] sticky,
+    input  wire                   ee_valid,
+    input  wire [  `TAK_TRL_W-1:0] ee_trl,
+    input  wire [            3:0] idle_drops,
+    input  wire                   load_open,
+    input  wire                   load_flag_hole,
+    input  wire                   load_flag_format,
+    output wire                   load_allow
+);
+
+  localparam FL_IDLE = 2'd0;
+  localparam FL_PULSE = 2'd1;
+  localparam FL_SETTLE = 2'd2;
+  localparam FL_WAIT = 2'd3;
+
+  localparam COUNTERS = 10 + `TAK_EVENT_FLAGS;
+  localparam C_EVENTS = 0;
+  localparam C_DROPPED = 1;
+  localparam C_HITS = 2;
+  localparam C_OUT_SECTOR = 3;
+  localparam C_ROADS_FIRED = 4;
+  localparam C_ROADS_KEPT = 5;
+  localparam C_ROADS_UNFIT = 6;
+  localparam C_COMBS = 7;
+  localparam C_TRACKS = 8;
+  localparam C_IDLE_DROPS = 9;
+  localparam C_FLAG0 = 10;
+
+  localparam [31:0] BUILD_VALUE = {8'd0, BANK_PATTERNS[15:0], NUM_BANKS[7:0]};
+
+  integer i;
+
+  // AXI4-Lite write channel
+  reg aw_full_reg;
+  reg [11:2] aw_addr_reg;
+  reg w_full_reg;
+  reg [31:0] w_data_reg;
+  reg bvalid_reg;
+
+  assign s_axil_awready = !aw_full_reg;
+  assign s_axil_wready = !w_full_reg;
+  assign s_axil_bvalid = bvalid_reg;
+  assign s_axil_bresp = 2'b00;
+
+  wire write_fire = aw_full_reg && w_full_reg && !bvalid_reg;
+
+  // Byte strobes and the byte offset are not used, every access is a full word
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] unused_wstrb = s_axil_wstrb;
+  wire [1:0] unused_awaddr = s_axil_awaddr[1:0];
+  wire [1:0] unused_araddr = s_axil_araddr[1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [11:0] write_addr = {aw_addr_reg, 2'b00};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_full_reg <= 1'b0;
+      w_full_reg  <= 1'b0;
+      bvalid_reg  <= 1'b0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_full_reg <= 1'b1;
+      end else if (write_fire) begin
+        aw_full_reg <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_full_reg <= 1'b1;
+      end else if (write_fire) begin
+        w_full_reg <= 1'b0;
+      end
+      if (write_fire) begin
+        bvalid_reg <= 1'b1;
+      end else if (s_axil_bready) begin
+        bvalid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_addr_reg <= s_axil_awaddr[11:2];
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      w_data_reg <= s_axil_wdata;
+    end
+  end
+
+  wire write_ctrl = write_fire && (write_addr == `TAK_R_CTRL);
+  wire write_sticky = write_fire && (write_addr == `TAK_R_STICKY);
+  wire write_commit = write_fire && (write_addr == `TAK_R_COMMIT);
+
+  // Control and configuration registers
+  reg run_reg;
+  reg [31:0] irq_mask_reg;
+  reg [31:0] freeze_mask_reg;
+  reg [15:0] timeout_reg;
+  reg [31:0] mode0_reg;
+  reg [31:0] mode1_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg         <= 1'b0;
+      irq_mask_reg    <= 32'd0;
+      freeze_mask_reg <= 32'd0;
+      timeout_reg     <= `TAK_TIMEOUT_RESET;
+      mode0_reg       <= `TAK_M0_RESET;
+      mode1_reg       <= `TAK_M1_RESET;
+    end else if (write_fire) begin
+      case (write_addr)
+        `TAK_R_CTRL:        run_reg <= w_data_reg[0];
+        `TAK_R_IRQ_MASK:    irq_mask_reg <= w_data_reg;
+        `TAK_R_FREEZE_MASK: freeze_mask_reg <= w_data_reg;
+        `TAK_R_TIMEOUT:     timeout_reg <= w_data_reg[15:0];
+        `TAK_R_MODE0:       mode0_reg <= w_data_reg;
+        `TAK_R_MODE1:       mode1_reg <= w_data_reg;
+        default:            ;
+      endcase
+    end
+  end
+
+  assign run = run_reg;
+  assign timeout = timeout_reg;
+
+  // Pending mode set
+  reg pend_valid_reg;
+  reg pend_by_tag_reg;
+  reg [`TAK_TAG_W-1:0] pend_tag_reg;
+  reg [31:0] pend_mode0_reg;
+  reg [31:0] pend_mode1_reg;
+  reg [`TAK_GEN_W-1:0] gen_reg;
+
+  // A commit in the cycle the ingress takes the older set stays pending
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid_reg  <= 1'b0;
+      pend_by_tag_reg <= 1'b0;
+      pend_tag_reg    <= {`TAK_TAG_W{1'b0}};
+      pend_mode0_reg  <= `TAK_M0_RESET;
+      pend_mode1_reg  <= `TAK_M1_RESET;
+      gen_reg         <= {`TAK_GEN_W{1'b0}};
+    end else if (write_commit) begin
+      pend_valid_reg  <= 1'b1;
+      pend_by_tag_reg <= w_data_reg[8];
+      pend_tag_reg    <= w_data_reg[7:0];
+      pend_mode0_reg  <= mode0_reg;
+      pend_mode1_reg  <= mode1_reg;
+      gen_reg         <= gen_reg + 1'b1;
+    end else if (pend_taken) begin
+      pend_valid_reg <= 1'b0;
+    end
+  end
+
+  assign pend_valid = pend_valid_reg;
+  assign pend_by_tag = pend_by_tag_reg;
+  assign pend_tag = pend_tag_reg;
+  assign pend_mode0 = pend_mode0_reg;
+  assign pend_mode1 = pend_mode1_reg;
+  assign pend_gen = gen_reg;
+
+  // Flush sequencer
+  reg [1:0] flush_state_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_state_reg <= FL_IDLE;
+    end else begin
+      case (flush_state_reg)
+        FL_IDLE: begin
+          if (write_ctrl && w_data_reg[1]) begin
+            flush_state_reg <= FL_PULSE;
+          end
+        end
+        FL_PULSE: flush_state_reg <= FL_SETTLE;
+        FL_SETTLE: flush_state_reg <= FL_WAIT;
+        default: begin
+          if (!mon_flush_busy && !trk_flush_busy) begin
+            flush_state_reg <= FL_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign dp_flush = (flush_state_reg == FL_PULSE);
+  assign flush_busy = (flush_state_reg != FL_IDLE);
+  assign load_allow = !run_reg && !flush_busy && (load_open || dp_idle);
+
+  // Sticky flags, set wins over clear
+  reg [`TAK_FLAGS_W-1:0] sticky_reg;
+  reg [`TAK_FLAGS_W-1:0] sticky_set;
+  reg irq_reg;
+
+  always @(*) begin
+    sticky_set = {`TAK_FLAGS_W{1'b0}};
+    if (ee_valid) begin
+      sticky_set = ee_trl[`TAK_T_FLAGS];
+    end
+    sticky_set[`TAK_F_LOAD_HOLE]   = load_flag_hole;
+    sticky_set[`TAK_F_LOAD_FORMAT] = load_flag_format;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sticky_reg <= {`TAK_FLAGS_W{1'b0}};
+      irq_reg    <= 1'b0;
+    end else begin
+      if (write_sticky) begin
+        sticky_reg <= (sticky_reg & ~w_data_reg) | sticky_set;
+      end else begin
+        sticky_reg <= sticky_reg | sticky_set;
+      end
+      irq_reg <= |(sticky_reg & irq_mask_reg);
+    end
+  end
+
+  assign sticky = sticky_reg;
+  assign irq = irq_reg;
+
+  // Event counters
+  reg [31:0] counter_reg[0:COUNTERS-1];
+  reg [31:0] counter_add[0:COUNTERS-1];
+  wire counter_clear = write_ctrl && w_data_reg[2];
+
+  always @(*) begin
+    for (i = 0; i < COUNTERS; i = i + 1) begin
+      counter_add[i] = 32'd0;
+    end
+    if (ee_valid) begin
+      counter_add[C_EVENTS]      = 32'd1;
+      counter_add[C_DROPPED]     = {16'd0, ee_trl[`TAK_T_DROPPED]};
+      counter_add[C_HITS]        = {20'd0, ee_trl[`TAK_T_HITS]};
+      counter_add[C_OUT_SECTOR]  = {20'd0, ee_trl[`TAK_T_OUT_SECTOR]};
+      counter_add[C_ROADS_FIRED] = {19'd0, ee_trl[`TAK_T_ROADS_FIRED]};
+      counter_add[C_ROADS_KEPT]  = {19'd0, ee_trl[`TAK_T_ROADS_KEPT]};
+      counter_add[C_ROADS_UNFIT] = {19'd0, ee_trl[`TAK_T_ROADS_UNFIT]};
+      counter_add[C_COMBS]       = {16'd0, ee_trl[`TAK_T_COMBS]};
+      counter_add[C_TRACKS]      = {16'd0, ee_trl[`TAK_T_TRACKS]};
+      for (i = 0; i < `TAK_EVENT_FLAGS; i = i + 1) begin
+        counter_add[C_FLAG0+i] = {31'd0, ee_trl[i]};
+      end
+    end
+    counter_add[C_IDLE_DROPS] = {28'd0, idle_drops};
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < COUNTERS; i = i + 1) begin
+      if (!rst_n || counter_clear) begin
+        counter_reg[i] <= 32'd0;
+      end else begin
+        counter_reg[i] <= counter_reg[i] + counter_add[i];
+      end
+    end
+  end
+
+  // AXI4-Lite read channel
+  reg rvalid_reg;
+  reg [31:0] rdata_reg;
+  reg [31:0] read_value;
+  wire [11:0] read_addr = {s_axil_araddr[11:2], 2'b00};
+  wire read_fire = s_axil_arvalid && s_axil_arready;
+  localparam [11:0] COUNTER_BASE = `TAK_R_COUNTER0;
+  wire counter_window = (read_addr[11:7] == COUNTER_BASE[11:7]);
+  wire [4:0] counter_index = read_addr[6:2];
+
+  assign s_axil_arready = !rvalid_reg;
+  assign s_axil_rvalid = rvalid_reg;
+  assign s_axil_rdata = rdata_reg;
+  assign s_axil_rresp = 2'b00;
+
+  always @(*) begin
+    read_value = 32'd0;
+    case (read_addr)
+      `TAK_R_ID:          read_value = `TAK_ID_VALUE;
+      `TAK_R_BUILD:       read_value = BUILD_VALUE;
+      `TAK_R_CTRL:        read_value = {29'd0, 1'b0, flush_busy, run_reg};
+      `TAK_R_STATUS: begin
+        read_value = {expected_tag, gen_reg, act_gen, 4'd0, load_open, flush_busy, pend_valid_reg,
+                      dp_idle};
+      end
+      `TAK_R_STICKY:      read_value = sticky_reg;
+      `TAK_R_IRQ_MASK:    read_value = irq_mask_reg;
+      `TAK_R_FREEZE_MASK: read_value = freeze_mask_reg;
+      `TAK_R_TIMEOUT:     read_value = {16'd0, timeout_reg};
+      `TAK_R_MODE0:       read_value = mode0_reg;
+      `TAK_R_MODE1:       read_value = mode1_reg;
+      `TAK_R_COMMIT:      read_value = {22'd0, pend_valid_reg, pend_by_tag_reg, pend_tag_reg};
+      `TAK_R_PEND_MODE0:  read_value = pend_mode0_reg;
+      `TAK_R_PEND_MODE1:  read_value = pend_mode1_reg;
+      `TAK_R_ACT_MODE0:   read_value = act_mode0;
+      `TAK_R_ACT_MODE1:   read_value = act_mode1;
+      default: begin
+        if (counter_window && ({27'd0, counter_index} < COUNTERS)) begin
+          read_value = counter_reg[counter_index];
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid_reg <= 1'b0;
+    end else if (read_fire) begin
+      rvalid_reg <= 1'b1;
+    end else if (s_axil_rready) begin
+      rvalid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_fire) begin
+      rdata_reg <= read_value;
+    end
+  end
+
+endmodule
