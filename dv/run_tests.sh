@@ -16,7 +16,7 @@ for dir in "$@"; do
   mkdir -p "$out"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j "$jobs" \
-      +incdir+"$root"/rtl -f "$root/$dir/files.f" --top-module "tb_$name" \
+      +incdir+"$root"/rtl +incdir+"$root"/dv/model -f "$root/$dir/files.f" --top-module "tb_$name" \
       -CFLAGS "-O1 -I$root/dv/model" -Mdir "$out/obj" -o "$out/sim" >"$out/build.log" 2>&1; then
     echo "BUILD FAILED $name (see $out/build.log)"
     tail -n 20 "$out/build.log"
