@@ -1,0 +1,1155 @@
+/* Tacking-AM whole-block reference model, one event at a time */
+#include <stdlib.h>
+#include <string.h>
+#include "tak_model.h"
+
+#define LAYERS 8
+#define PATTERNS 4096
+#define MODULES 256
+#define SECTORS 256
+#define HITS_PER_LAYER 256
+#define TAG_AHEAD_LIMIT 4
+#define RW_WINDOW 63
+#define DEDUP_WINDOW 31
+#define ROAD_LAYER_HITS 8
+#define ROAD_HITS 16
+
+#define F_PARITY 0
+#define F_TAG_AHEAD 1
+#define F_TAG_BAD 2
+#define F_TAG_BEHIND 3
+#define F_TIMEOUT 4
+#define F_HIT_CAP 5
+#define F_UPSTREAM 6
+#define F_JOIN_DROP 7
+#define F_SS_RANGE 8
+#define F_ROAD_HITS 9
+#define F_COMB_CAP 10
+#define F_FIT_SAT 11
+#define F_FLUSHED 12
+#define F_LOAD_HOLE 16
+#define F_LOAD_FORMAT 17
+#define EVENT_FLAG_COUNT 13
+#define RW_FLAGS 0x1FFu
+
+#define MODE0_RESET 0x00109008u
+#define MODE1_RESET 0x01000000u
+#define TIMEOUT_RESET 1024u
+#define ID_VALUE 0x54414B31u
+
+#define BIT(n) (1u << (n))
+
+/* Growable queues */
+
+typedef struct {
+  uint32_t data;
+  int tag;
+  int last;
+} in_word;
+
+typedef struct {
+  in_word *items;
+  size_t head, tail, size;
+} in_queue;
+
+typedef struct {
+  uint32_t word[8];
+  int last;
+  uint32_t flags;   /* event flags of an end-event word, ORed into sticky when popped */
+  uint32_t counts[8];
+  int tag, gen;
+} track_entry;
+
+typedef struct {
+  track_entry *items;
+  size_t head, tail, size;
+} track_queue;
+
+typedef struct {
+  uint32_t word;
+  int last;
+} mon_entry;
+
+typedef struct {
+  mon_entry *items;
+  size_t head, tail, size;
+} mon_queue;
+
+#define QUEUE_PUSH(q, type, value)                                                   \
+  do {                                                                               \
+    if ((q)->tail == (q)->size) {                                                    \
+      if ((q)->head > 0) {                                                           \
+        memmove((q)->items, (q)->items + (q)->head,                                  \
+                ((q)->tail - (q)->head) * sizeof(type));                             \
+        (q)->tail -= (q)->head;                                                      \
+        (q)->head = 0;                                                               \
+      }                                                                              \
+      if ((q)->tail == (q)->size) {                                                  \
+        (q)->size = (q)->size ? 2 * (q)->size : 64;                                  \
+        (q)->items = (type *)realloc((q)->items, (q)->size * sizeof(type));          \
+      }                                                                              \
+    }                                                                                \
+    (q)->items[(q)->tail++] = (value);                                               \
+  } while (0)
+
+#define QUEUE_COUNT(q) ((q)->tail - (q)->head)
+
+/* Block state */
+
+typedef struct {
+  uint32_t mode0, mode1;
+  int gen;
+} mode_set;
+
+typedef struct {
+  int in_event;
+  int push;
+  int stopping;
+  int pushed_any;
+  int last_tag;
+  int late;       /* closed by the timeout, late words of late_tag follow */
+  int late_tag;
+  in_queue fifo;
+} layer_state;
+
+typedef struct {
+  int16_t coord;
+  uint8_t module;
+} kept_hit;
+
+typedef struct {
+  int16_t coord;
+  uint16_t ss;
+} stored_hit;
+
+typedef struct {
+  int started;
+  int tag;
+  mode_set mode;
+  unsigned active;
+  unsigned finished;
+  unsigned inactive_done;
+  uint32_t flags;
+  uint32_t dropped;
+  int kept_count[LAYERS];
+  kept_hit kept[LAYERS][HITS_PER_LAYER];
+} event_state;
+
+typedef struct {
+  int road;
+  unsigned bitmap;
+  int dropped;
+} road;
+
+typedef struct {
+  uint32_t word[8];
+  unsigned bitmap;
+  int hit_index[LAYERS];
+  uint32_t chi2;
+  int sat;
+} track;
+
+static struct {
+  int num_banks, bank_patterns;
+
+  uint32_t pattern[PATTERNS][LAYERS];
+  int enabled[PATTERNS];
+  uint64_t module_entry[LAYERS][MODULES];
+  uint8_t sector_table[PATTERNS];
+  uint64_t constants[SECTORS][24];
+
+  /* registers */
+  int run;
+  uint32_t sticky, irq_mask, freeze_mask, timeout;
+  uint32_t shadow0, shadow1;
+  mode_set active, pending;
+  int pending_valid, pending_by_tag, pending_tag;
+  int last_commit_tag, last_commit_by_tag;
+  int generation;
+  uint32_t counter[10 + EVENT_FLAG_COUNT];
+
+  /* ingress */
+  layer_state layer[LAYERS];
+  int expected_valid, expected_tag;
+  int stop_tag;
+  uint32_t join_drops;
+  event_state event;
+
+  /* load parser */
+  int load_state;  /* 0 header, 1 data, 2 drop to tlast */
+  int load_target;
+  uint32_t load_address, load_remaining;
+  int load_beat;
+  uint64_t load_buffer[24];
+
+  /* outputs */
+  track_queue tracks;
+  mon_queue mon;
+  int track_open, track_open_tag, track_open_gen;
+  int mon_open, mon_open_tag, mon_open_roads;
+} m;
+
+static road roads[PATTERNS];
+static track *tracks;
+static size_t track_capacity;
+
+/* Helpers */
+
+static int popcount(unsigned v)
+{
+  int n = 0;
+  for (; v; v &= v - 1)
+    n++;
+  return n;
+}
+
+static int parity_ok(uint32_t data)
+{
+  data ^= data >> 16;
+  data ^= data >> 8;
+  data ^= data >> 4;
+  data ^= data >> 2;
+  data ^= data >> 1;
+  return (data & 1) == 0;
+}
+
+static void set_bits(uint32_t *word, unsigned lsb, unsigned width, uint64_t value)
+{
+  unsigned i;
+  for (i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    if ((value >> i) & 1)
+      word[bit / 32] |= 1u << (bit % 32);
+    else
+      word[bit / 32] &= ~(1u << (bit % 32));
+  }
+}
+
+static uint32_t saturate(uint32_t value, unsigned width)
+{
+  uint32_t top = (1u << width) - 1;
+  return value > top ? top : value;
+}
+
+static unsigned active_layers(uint32_t mode0)
+{
+  return (mode0 & BIT(12)) ? 0xFFu : 0x3Fu;
+}
+
+static int dc_width(uint32_t mode1, int layer)
+{
+  int width = (int)((mode1 >> (2 * layer)) & 3);
+  return width == 3 ? 2 : width;
+}
+
+static int layer_matches(uint32_t word, uint16_t ss, int dcw)
+{
+  uint32_t mask = (word >> 16) & ((1u << dcw) - 1);
+  return (((uint32_t)ss ^ (word & 0xFFFFu)) & ~mask & 0xFFFFu) == 0;
+}
+
+static int pattern_hole(uint32_t address)
+{
+  return address >= (uint32_t)(m.num_banks * 512) ||
+         (address % 512) >= (uint32_t)m.bank_patterns;
+}
+
+/* Outputs */
+
+static void emit_mon(uint32_t word, int last)
+{
+  mon_entry entry;
+  entry.word = word;
+  entry.last = last;
+  QUEUE_PUSH(&m.mon, mon_entry, entry);
+}
+
+static void emit_track(const track *t, int gen)
+{
+  track_entry entry;
+  memset(&entry, 0, sizeof entry);
+  memcpy(entry.word, t->word, sizeof entry.word);
+  entry.tag = (int)((t->word[7] >> 2) & 0xFF);
+  entry.gen = gen;
+  QUEUE_PUSH(&m.tracks, track_entry, entry);
+}
+
+static void emit_end(int tag, int gen, uint32_t flags, const uint32_t counts[8])
+{
+  track_entry entry;
+  memset(&entry, 0, sizeof entry);
+  entry.last = 1;
+  entry.flags = flags;
+  entry.tag = tag;
+  entry.gen = gen;
+  memcpy(entry.counts, counts, sizeof entry.counts);
+  set_bits(entry.word, 0, 8, (uint64_t)tag);
+  set_bits(entry.word, 8, 8, (uint64_t)gen);
+  set_bits(entry.word, 16, 32, flags);
+  set_bits(entry.word, 80, 16, counts[0]);
+  set_bits(entry.word, 96, 12, counts[1]);
+  set_bits(entry.word, 108, 12, counts[2]);
+  set_bits(entry.word, 120, 13, counts[3]);
+  set_bits(entry.word, 133, 13, counts[4]);
+  set_bits(entry.word, 146, 13, counts[5]);
+  set_bits(entry.word, 159, 16, counts[6]);
+  set_bits(entry.word, 175, 16, counts[7]);
+  set_bits(entry.word, 255, 1, 1);
+  QUEUE_PUSH(&m.tracks, track_entry, entry);
+}
+
+/* Event processing after the ingress */
+
+static void process_event(const event_state *ev)
+{
+  static stored_hit stored[LAYERS][HITS_PER_LAYER];
+  int stored_count[LAYERS];
+  uint32_t mode0 = ev->mode.mode0, mode1 = ev->mode.mode1;
+  unsigned active = ev->active;
+  int threshold = (int)(mode0 & 0xF);
+  unsigned required = ((mode0 >> 4) & 0xFF) & active;
+  int bitmap_on = (mode0 >> 13) & 1, recovery = (mode0 >> 14) & 1, monitor = (mode0 >> 15) & 1;
+  int cap = (int)((mode0 >> 16) & 0xFF);
+  int share = (int)((mode0 >> 24) & 0xF);
+  int dcw[LAYERS];
+  uint32_t flags = ev->flags;
+  uint32_t hits = 0, out_sector = 0, combs = 0, sent = 0, unfit = 0, kept_roads = 0;
+  int road_count = 0, track_count = 0;
+  int l, i, j, address;
+  uint32_t counts[8];
+
+  if (threshold == 0)
+    threshold = 1;
+  if (cap == 0)
+    cap = 256;
+  for (l = 0; l < LAYERS; l++)
+    dcw[l] = dc_width(mode1, l);
+
+  /* superstrip map */
+  for (l = 0; l < LAYERS; l++) {
+    stored_count[l] = 0;
+    for (i = 0; i < ev->kept_count[l]; i++) {
+      uint64_t entry = m.module_entry[l][ev->kept[l][i].module];
+      int32_t origin = (int16_t)(entry & 0xFFFF);
+      int shift = (int)((entry >> 16) & 0xF);
+      uint32_t base = (uint32_t)((entry >> 20) & 0xFFFF);
+      uint32_t count = (uint32_t)((entry >> 36) & 0xFFFF);
+      int32_t off = (int32_t)ev->kept[l][i].coord - origin;
+      if (!((entry >> 53) & 1)) {
+        flags |= BIT(F_SS_RANGE);
+        continue;
+      }
+      if (!((entry >> 52) & 1)) {
+        out_sector++;
+        continue;
+      }
+      if (off < 0 || ((uint32_t)off >> shift) >= count) {
+        flags |= BIT(F_SS_RANGE);
+        continue;
+      }
+      stored[l][stored_count[l]].coord = ev->kept[l][i].coord;
+      stored[l][stored_count[l]].ss = (uint16_t)((base + ((uint32_t)off >> shift)) & 0xFFFF);
+      stored_count[l]++;
+      hits++;
+    }
+  }
+
+  /* fired patterns in ascending address */
+  for (address = 0; address < PATTERNS; address++) {
+    unsigned bitmap = 0;
+    if (!m.enabled[address])
+      continue;
+    for (l = 0; l < LAYERS; l++) {
+      if (!(active & BIT(l)))
+        continue;
+      for (i = 0; i < stored_count[l]; i++)
+        if (layer_matches(m.pattern[address][l], stored[l][i].ss, dcw[l])) {
+          bitmap |= BIT(l);
+          break;
+        }
+    }
+    if (threshold > 8 || popcount(bitmap) < threshold || (required & ~bitmap))
+      continue;
+    roads[road_count].road = address;
+    roads[road_count].bitmap = bitmap;
+    roads[road_count].dropped = 0;
+    road_count++;
+  }
+
+  /* road warrior */
+  for (i = 0; i < road_count; i++) {
+    for (j = (i > RW_WINDOW ? i - RW_WINDOW : 0); j < road_count && j <= i + RW_WINDOW; j++) {
+      unsigned bi = roads[i].bitmap, bj = roads[j].bitmap;
+      int subset = 1;
+      if (j == i || (bi & ~bj))
+        continue;
+      for (l = 0; l < LAYERS && subset; l++)
+        if ((bi & BIT(l)) && m.pattern[roads[i].road][l] != m.pattern[roads[j].road][l])
+          subset = 0;
+      if (subset && (bi != bj || j < i)) {
+        roads[i].dropped = 1;
+        break;
+      }
+    }
+    if (!roads[i].dropped)
+      kept_roads++;
+  }
+
+  /* monitor stream */
+  if (monitor) {
+    for (i = 0; i < road_count; i++) {
+      emit_mon((uint32_t)roads[i].road | ((uint32_t)roads[i].dropped << 12) |
+               ((uint32_t)ev->tag << 13), 0);
+      if (bitmap_on)
+        emit_mon((1u << 30) | roads[i].bitmap, 0);
+    }
+    emit_mon((2u << 30) | (uint32_t)ev->tag | ((uint32_t)road_count << 8) |
+             ((flags & RW_FLAGS) ? BIT(22) : 0), 1);
+  }
+
+  /* combinations and fits */
+  for (i = 0; i < road_count; i++) {
+    int hit_list[LAYERS][ROAD_LAYER_HITS];
+    int n[LAYERS], total = 1, fits, sector, missing = 0, majority, k;
+    unsigned bitmap = roads[i].bitmap & active;
+    uint32_t road_flags = 0;
+    int fired = popcount(bitmap);
+
+    if (roads[i].dropped)
+      continue;
+    if (bitmap == active)
+      majority = 0;
+    else if (fired == popcount(active) - 1 && recovery) {
+      majority = 1;
+      for (l = 0; l < LAYERS; l++)
+        if ((active & ~bitmap) & BIT(l))
+          missing = l;
+    } else {
+      unfit++;
+      continue;
+    }
+    sector = m.sector_table[roads[i].road];
+
+    /* hit fetch, newest first, with the per-road limits */
+    {
+      int sum = 0, places;
+      for (l = 0; l < LAYERS; l++) {
+        n[l] = 0;
+        if (!(bitmap & BIT(l)))
+          continue;
+        for (k = stored_count[l] - 1; k >= 0; k--)
+          if (layer_matches(m.pattern[roads[i].road][l], stored[l][k].ss, dcw[l])) {
+            if (n[l] == ROAD_LAYER_HITS) {
+              road_flags |= BIT(F_ROAD_HITS);
+              break;
+            }
+            hit_list[l][n[l]++] = k;
+          }
+        sum += n[l];
+      }
+      if (sum > ROAD_HITS) {
+        road_flags |= BIT(F_ROAD_HITS);
+        places = ROAD_HITS - fired;
+        for (l = LAYERS - 1; l >= 0; l--) {
+          int extra;
+          if (!(bitmap & BIT(l)))
+            continue;
+          extra = n[l] - 1 < places ? n[l] - 1 : places;
+          places -= extra;
+          n[l] = 1 + extra;
+        }
+      }
+      for (l = 0; l < LAYERS; l++)
+        if (bitmap & BIT(l))
+          total *= n[l];
+    }
+
+    fits = total;
+    if (total > cap) {
+      road_flags |= BIT(F_COMB_CAP);
+      fits = cap;
+    }
+    flags |= road_flags;
+
+    /* odometer, highest layer fastest */
+    for (k = 0; k < fits; k++) {
+      int digit[LAYERS], rest = k;
+      int16_t x[LAYERS];
+      tak_fit_result fit;
+      track *t;
+
+      if ((size_t)track_count == track_capacity) {
+        track_capacity = track_capacity ? 2 * track_capacity : 1024;
+        tracks = (track *)realloc(tracks, track_capacity * sizeof(track));
+      }
+      t = &tracks[track_count];
+
+      for (l = LAYERS - 1; l >= 0; l--) {
+        digit[l] = 0;
+        x[l] = 0;
+        if (!(bitmap & BIT(l)))
+          continue;
+        digit[l] = rest % n[l];
+        rest /= n[l];
+        x[l] = stored[l][hit_list[l][digit[l]]].coord;
+      }
+      tak_fit_ref(m.constants[sector], x, bitmap, majority, missing, &fit);
+
+      memset(t, 0, sizeof *t);
+      t->bitmap = bitmap;
+      t->chi2 = fit.chi2;
+      set_bits(t->word, 0, 12, (uint64_t)roads[i].road);
+      set_bits(t->word, 12, 8, (uint64_t)sector);
+      for (j = 0; j < 5; j++)
+        set_bits(t->word, 20 + 18 * j, 18, (uint64_t)(uint32_t)fit.p[j]);
+      set_bits(t->word, 110, 24, fit.chi2);
+      set_bits(t->word, 134, 8, bitmap);
+      for (l = 0; l < LAYERS; l++) {
+        t->hit_index[l] = (bitmap & BIT(l)) ? hit_list[l][digit[l]] : -1;
+        if (bitmap & BIT(l))
+          set_bits(t->word, 142 + 8 * l, 8, (uint64_t)hit_list[l][digit[l]]);
+      }
+      set_bits(t->word, 206, 16, (uint64_t)(uint32_t)fit.restored);
+      set_bits(t->word, 222, 3, (uint64_t)missing);
+      set_bits(t->word, 225, 1, (uint64_t)majority);
+      set_bits(t->word, 226, 8, (uint64_t)ev->tag);
+      set_bits(t->word, 234, 5, fit.psat);
+      set_bits(t->word, 239, 1, fit.chi2_sat);
+      set_bits(t->word, 240, 1, fit.rest_sat);
+      set_bits(t->word, 241, 1, (road_flags >> F_ROAD_HITS) & 1);
+      set_bits(t->word, 242, 1, (road_flags >> F_COMB_CAP) & 1);
+      if (fit.psat || fit.chi2_sat || fit.rest_sat)
+        flags |= BIT(F_FIT_SAT);
+      track_count++;
+      combs++;
+    }
+  }
+
+  /* duplicate tracks */
+  for (i = 0; i < track_count; i++) {
+    int removed = 0;
+    for (j = (i > DEDUP_WINDOW ? i - DEDUP_WINDOW : 0);
+         share && !removed && j < track_count && j <= i + DEDUP_WINDOW; j++) {
+      int shared = 0;
+      if (j == i)
+        continue;
+      for (l = 0; l < LAYERS; l++)
+        if (tracks[i].hit_index[l] >= 0 && tracks[i].hit_index[l] == tracks[j].hit_index[l])
+          shared++;
+      if (shared >= share &&
+          (tracks[j].chi2 < tracks[i].chi2 || (tracks[j].chi2 == tracks[i].chi2 && j < i)))
+        removed = 1;
+    }
+    if (!removed) {
+      emit_track(&tracks[i], ev->mode.gen);
+      sent++;
+    }
+  }
+
+  counts[0] = saturate(ev->dropped, 16);
+  counts[1] = hits;
+  counts[2] = out_sector;
+  counts[3] = (uint32_t)road_count;
+  counts[4] = kept_roads;
+  counts[5] = unfit;
+  counts[6] = saturate(combs, 16);
+  counts[7] = saturate(sent, 16);
+  emit_end(ev->tag, ev->mode.gen, flags, counts);
+}
+
+/* Ingress */
+
+static int try_start(void)
+{
+  unsigned active = active_layers(m.active.mode0);
+  int l, tag = -1;
+  event_state *ev = &m.event;
+
+  for (l = 0; l < LAYERS; l++)
+    if ((active & BIT(l)) && QUEUE_COUNT(&m.layer[l].fifo) > 0) {
+      layer_state *ls = &m.layer[l];
+      tag = ls->fifo.items[ls->fifo.head].tag;
+      break;
+    }
+  if (tag < 0)
+    return 0;
+  if (!m.expected_valid) {
+    m.expected_valid = 1;
+    m.expected_tag = tag;
+  }
+
+  if (m.pending_valid && (!m.pending_by_tag || m.pending_tag == m.expected_tag)) {
+    m.active = m.pending;
+    m.pending_valid = 0;
+  }
+
+  memset(ev, 0, sizeof *ev);
+  ev->started = 1;
+  ev->tag = m.expected_tag;
+  ev->mode = m.active;
+  ev->active = active_layers(m.active.mode0);
+  if (m.join_drops) {
+    ev->flags |= BIT(F_JOIN_DROP);
+    ev->dropped += m.join_drops;
+    m.join_drops = 0;
+  }
+  return 1;
+}
+
+/* Drops the head word when it is a late word of a layer closed by the timeout */
+static int drop_late(layer_state *ls, const in_word *w, uint32_t *dropped)
+{
+  if (!ls->late)
+    return 0;
+  if (w->tag != ls->late_tag) {
+    ls->late = 0;
+    return 0;
+  }
+  if (w->last)
+    ls->late = 0;
+  ls->fifo.head++;
+  (*dropped)++;
+  return 1;
+}
+
+static void consume_active(int l)
+{
+  event_state *ev = &m.event;
+  layer_state *ls = &m.layer[l];
+  int hit_cap = (int)((ev->mode.mode1 >> 16) & 0x1FF);
+
+  if (hit_cap > HITS_PER_LAYER)
+    hit_cap = HITS_PER_LAYER;
+
+  while (!(ev->finished & BIT(l)) && QUEUE_COUNT(&ls->fifo) > 0) {
+    in_word w = ls->fifo.items[ls->fifo.head];
+    int d = (w.tag - ev->tag) & 0xFF;
+
+    if (drop_late(ls, &w, &ev->dropped))
+      continue;
+    if (d >= 1 && d <= TAG_AHEAD_LIMIT) {
+      ev->flags |= BIT(F_TAG_AHEAD);
+      ev->finished |= BIT(l);
+      break;
+    }
+    ls->fifo.head++;
+    if (d != 0) {
+      ev->flags |= BIT(d < 128 ? F_TAG_BAD : F_TAG_BEHIND);
+      ev->dropped++;
+      continue;
+    }
+    if (w.last) {
+      if (!parity_ok(w.data))
+        ev->flags |= BIT(F_PARITY);
+      else if (w.data & 0xFF)
+        ev->flags |= BIT(F_UPSTREAM);
+      ev->finished |= BIT(l);
+      break;
+    }
+    if (!parity_ok(w.data)) {
+      ev->flags |= BIT(F_PARITY);
+      ev->dropped++;
+    } else if (ev->kept_count[l] >= hit_cap) {
+      ev->flags |= BIT(F_HIT_CAP);
+      ev->dropped++;
+    } else {
+      kept_hit *hit = &ev->kept[l][ev->kept_count[l]++];
+      hit->coord = (int16_t)(w.data & 0xFFFF);
+      hit->module = (uint8_t)((w.data >> 16) & 0xFF);
+    }
+  }
+}
+
+static void consume_inactive(int l)
+{
+  event_state *ev = &m.event;
+  layer_state *ls = &m.layer[l];
+
+  while (QUEUE_COUNT(&ls->fifo) > 0) {
+    in_word w = ls->fifo.items[ls->fifo.head];
+    int d = (w.tag - ev->tag) & 0xFF;
+    if (drop_late(ls, &w, &ev->dropped))
+      continue;
+    if (d == 0 && !(ev->inactive_done & BIT(l))) {
+      ls->fifo.head++;
+      if (w.last)
+        ev->inactive_done |= BIT(l);
+    } else if (d >= 128) {
+      ls->fifo.head++;
+    } else {
+      break;
+    }
+  }
+}
+
+static void advance(void)
+{
+  for (;;) {
+    int l;
+    if (!m.event.started && !try_start())
+      return;
+    for (l = 0; l < LAYERS; l++) {
+      if (m.event.active & BIT(l))
+        consume_active(l);
+      else
+        consume_inactive(l);
+    }
+    if ((m.event.finished & m.event.active) != m.event.active)
+      return;
+    m.event.started = 0;
+    m.expected_tag = (m.expected_tag + 1) & 0xFF;
+    process_event(&m.event);
+  }
+}
+
+/* Run clear stops at the newest pushed tag relative to the expected tag */
+static void stop_run(void)
+{
+  int l, reference = -1, best = -1000;
+
+  for (l = 0; l < LAYERS; l++)
+    if (m.layer[l].pushed_any && reference < 0)
+      reference = m.expected_valid ? m.expected_tag : m.layer[l].last_tag;
+  if (reference < 0) {
+    for (l = 0; l < LAYERS; l++)
+      m.layer[l].push = 0;
+    return;
+  }
+  for (l = 0; l < LAYERS; l++)
+    if (m.layer[l].pushed_any) {
+      int d = (int)(int8_t)(uint8_t)((m.layer[l].last_tag - reference) & 0xFF);
+      if (d > best)
+        best = d;
+    }
+  m.stop_tag = (reference + best) & 0xFF;
+
+  for (l = 0; l < LAYERS; l++) {
+    layer_state *ls = &m.layer[l];
+    if (!ls->push)
+      continue;
+    if (!ls->in_event && ls->pushed_any && ls->last_tag == m.stop_tag)
+      ls->push = 0;
+    else
+      ls->stopping = 1;
+  }
+}
+
+/* Load packets */
+
+static void load_entry(void)
+{
+  uint32_t address = m.load_address;
+  int hole = 0, l;
+
+  switch (m.load_target) {
+  case 0:
+    hole = pattern_hole(address);
+    if (!hole) {
+      uint64_t low = m.load_buffer[0], mid = m.load_buffer[1], high = m.load_buffer[2] & 0xFFFF;
+      for (l = 0; l < LAYERS; l++) {
+        unsigned lsb = 18 * (unsigned)l;
+        uint32_t word = 0;
+        unsigned b;
+        for (b = 0; b < 18; b++) {
+          unsigned bit = lsb + b;
+          uint64_t v = bit < 64 ? low >> bit : bit < 128 ? mid >> (bit - 64) : high >> (bit - 128);
+          word |= (uint32_t)(v & 1) << b;
+        }
+        m.pattern[address][l] = word;
+      }
+      m.enabled[address] = (low | mid | high) != 0;
+    }
+    break;
+  case 1:
+    hole = address >= 2048;
+    if (!hole)
+      m.module_entry[address / MODULES][address % MODULES] =
+          m.load_buffer[0] & ((UINT64_C(1) << 54) - 1);
+    break;
+  case 2:
+    hole = address >= PATTERNS;
+    if (!hole)
+      m.sector_table[address] = (uint8_t)(m.load_buffer[0] & 0xFF);
+    break;
+  default:
+    hole = address >= SECTORS;
+    if (!hole)
+      memcpy(m.constants[address], m.load_buffer, sizeof m.constants[address]);
+    break;
+  }
+  if (hole)
+    m.sticky |= BIT(F_LOAD_HOLE);
+  m.load_address = (m.load_address + 1) & 0xFFFF;
+}
+
+void tak_model_load_beat(uint64_t data, int last)
+{
+  static const int beats_per_entry[4] = {3, 1, 1, 24};
+
+  if (m.load_state == 2) {
+    if (last)
+      m.load_state = 0;
+    return;
+  }
+  if (m.load_state == 0) {
+    m.load_target = (int)(data & 0xFF);
+    m.load_address = (uint32_t)((data >> 16) & 0xFFFF);
+    m.load_remaining = (uint32_t)((data >> 32) & 0xFFFF);
+    m.load_beat = 0;
+    if (m.load_target > 3) {
+      m.sticky |= BIT(F_LOAD_FORMAT);
+      m.load_state = last ? 0 : 2;
+    } else if (m.load_remaining == 0) {
+      if (!last) {
+        m.sticky |= BIT(F_LOAD_FORMAT);
+        m.load_state = 2;
+      }
+    } else if (last) {
+      m.sticky |= BIT(F_LOAD_FORMAT);
+    } else {
+      m.load_state = 1;
+    }
+    return;
+  }
+
+  m.load_buffer[m.load_beat++] = data;
+  if (m.load_beat == beats_per_entry[m.load_target]) {
+    load_entry();
+    m.load_beat = 0;
+    m.load_remaining--;
+    if (m.load_remaining == 0) {
+      if (last) {
+        m.load_state = 0;
+      } else {
+        m.sticky |= BIT(F_LOAD_FORMAT);
+        m.load_state = 2;
+      }
+      return;
+    }
+  }
+  if (last) {
+    m.sticky |= BIT(F_LOAD_FORMAT);
+    m.load_state = 0;
+  }
+}
+
+/* Public entry points */
+
+static void free_queues(void)
+{
+  int l;
+  for (l = 0; l < LAYERS; l++)
+    free(m.layer[l].fifo.items);
+  free(m.tracks.items);
+  free(m.mon.items);
+}
+
+void tak_model_init(int num_banks, int bank_patterns)
+{
+  static int initialised;
+  if (initialised)
+    free_queues();
+  initialised = 1;
+  memset(&m, 0, sizeof m);
+  m.num_banks = num_banks;
+  m.bank_patterns = bank_patterns;
+  m.timeout = TIMEOUT_RESET;
+  m.shadow0 = MODE0_RESET;
+  m.shadow1 = MODE1_RESET;
+  m.active.mode0 = MODE0_RESET;
+  m.active.mode1 = MODE1_RESET;
+  m.pending = m.active;
+}
+
+void tak_model_reg_write(uint32_t addr, uint32_t data)
+{
+  switch (addr & 0xFFC) {
+  case 0x008: {
+    int run = (int)(data & 1);
+    int l;
+    if (m.run && !run)
+      stop_run();
+    if (!m.run && run)
+      for (l = 0; l < LAYERS; l++)
+        m.layer[l].stopping = 0;
+    m.run = run;
+    if (data & 4)
+      memset(m.counter, 0, sizeof m.counter);
+    break;
+  }
+  case 0x010:
+    m.sticky &= ~data;
+    break;
+  case 0x014:
+    m.irq_mask = data;
+    break;
+  case 0x018:
+    m.freeze_mask = data;
+    break;
+  case 0x01C:
+    m.timeout = data & 0xFFFF;
+    break;
+  case 0x020:
+    m.shadow0 = data & 0x0FFFFFFFu;
+    break;
+  case 0x024:
+    m.shadow1 = data & 0x01FFFFFFu;
+    break;
+  case 0x028:
+    m.generation = (m.generation + 1) & 0xFF;
+    m.pending.mode0 = m.shadow0;
+    m.pending.mode1 = m.shadow1;
+    m.pending.gen = m.generation;
+    m.pending_valid = 1;
+    m.pending_by_tag = (int)((data >> 8) & 1);
+    m.pending_tag = (int)(data & 0xFF);
+    m.last_commit_by_tag = m.pending_by_tag;
+    m.last_commit_tag = m.pending_tag;
+    break;
+  default:
+    break;
+  }
+  advance();
+}
+
+void tak_model_hit(int layer, uint32_t data, int tag, int last)
+{
+  layer_state *ls = &m.layer[layer & 7];
+  int boundary = !ls->in_event;
+  int push = 0;
+  in_word w;
+
+  ls->in_event = !last;
+  tag &= 0xFF;
+
+  if (ls->push) {
+    if (ls->stopping) {
+      int d = (tag - m.stop_tag) & 0xFF;
+      if (d == 0 || d >= 128) {
+        push = 1;
+        if (last && d == 0) {
+          ls->push = 0;
+          ls->stopping = 0;
+        }
+      } else {
+        ls->push = 0;
+        ls->stopping = 0;
+      }
+    } else {
+      push = 1;
+    }
+  } else if (m.run && boundary) {
+    ls->push = 1;
+    push = 1;
+  }
+
+  if (!push) {
+    if (m.run)
+      m.join_drops++;
+    else
+      m.counter[9]++;
+    return;
+  }
+
+  w.data = data;
+  w.tag = tag;
+  w.last = last;
+  QUEUE_PUSH(&ls->fifo, in_word, w);
+  ls->pushed_any = 1;
+  ls->last_tag = tag;
+  advance();
+}
+
+void tak_model_timeout_layer(int layer)
+{
+  event_state *ev = &m.event;
+  layer &= 7;
+  if (!ev->started || !(ev->active & BIT(layer)) || (ev->finished & BIT(layer)))
+    return;
+  ev->finished |= BIT(layer);
+  ev->flags |= BIT(F_TIMEOUT);
+  m.layer[layer].late = 1;
+  m.layer[layer].late_tag = ev->tag;
+  advance();
+}
+
+static void flush_stream_track(int held)
+{
+  int open = m.track_open, tag = m.track_open_tag, gen = m.track_open_gen;
+  size_t keep = 0;
+  if (held && QUEUE_COUNT(&m.tracks) > 0) {
+    track_entry *e = &m.tracks.items[m.tracks.head];
+    keep = 1;
+    open = !e->last;
+    tag = e->tag;
+    gen = e->gen;
+  }
+  m.tracks.tail = m.tracks.head + keep;
+  if (open) {
+    uint32_t zero[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+    emit_end(tag, gen, BIT(F_FLUSHED), zero);
+  }
+}
+
+static void flush_stream_mon(int held)
+{
+  int open = m.mon_open, tag = m.mon_open_tag, sent = m.mon_open_roads;
+  size_t keep = 0;
+  if (held && QUEUE_COUNT(&m.mon) > 0) {
+    mon_entry *e = &m.mon.items[m.mon.head];
+    keep = 1;
+    if (e->last) {
+      open = 0;
+    } else {
+      int road_word = ((e->word >> 30) & 3) == 0;
+      if (!m.mon_open) {
+        sent = 0;
+        tag = road_word ? (int)((e->word >> 13) & 0xFF) : tag;
+      }
+      sent += road_word;
+      open = 1;
+    }
+  }
+  m.mon.tail = m.mon.head + keep;
+  if (open)
+    emit_mon((2u << 30) | (uint32_t)tag | ((uint32_t)sent << 8) | BIT(21), 1);
+}
+
+void tak_model_flush_held(int track_held, int mon_held)
+{
+  int l;
+
+  flush_stream_track(track_held);
+  flush_stream_mon(mon_held);
+
+  for (l = 0; l < LAYERS; l++) {
+    layer_state *ls = &m.layer[l];
+    ls->fifo.head = ls->fifo.tail = 0;
+    ls->push = 0;
+    ls->stopping = 0;
+    ls->pushed_any = 0;
+    ls->late = 0;
+  }
+  memset(&m.event, 0, sizeof m.event);
+  m.expected_valid = 0;
+  m.join_drops = 0;
+}
+
+void tak_model_flush(void)
+{
+  tak_model_flush_held(0, 0);
+}
+
+int tak_model_track_avail(void)
+{
+  return (int)QUEUE_COUNT(&m.tracks);
+}
+
+void tak_model_track_pop(uint32_t word[8], int *last)
+{
+  track_entry *e;
+  int f;
+
+  if (QUEUE_COUNT(&m.tracks) == 0) {
+    memset(word, 0, 8 * sizeof word[0]);
+    *last = 0;
+    return;
+  }
+  e = &m.tracks.items[m.tracks.head++];
+  if (e->last) {
+    m.sticky |= e->flags;
+    set_bits(e->word, 48, 32, m.sticky);
+    m.counter[0]++;
+    for (f = 0; f < 8; f++)
+      m.counter[1 + f] += e->counts[f];
+    for (f = 0; f < EVENT_FLAG_COUNT; f++)
+      if (e->flags & BIT(f))
+        m.counter[10 + f]++;
+    m.track_open = 0;
+  } else {
+    if (!m.track_open) {
+      m.track_open_tag = e->tag;
+      m.track_open_gen = e->gen;
+    }
+    m.track_open = 1;
+  }
+  memcpy(word, e->word, 8 * sizeof word[0]);
+  *last = e->last;
+}
+
+int tak_model_mon_avail(void)
+{
+  return (int)QUEUE_COUNT(&m.mon);
+}
+
+void tak_model_mon_pop(uint32_t *word, int *last)
+{
+  mon_entry *e;
+  if (QUEUE_COUNT(&m.mon) == 0) {
+    *word = 0;
+    *last = 0;
+    return;
+  }
+  e = &m.mon.items[m.mon.head++];
+  if (e->last) {
+    m.mon_open = 0;
+  } else {
+    if (!m.mon_open) {
+      m.mon_open_roads = 0;
+      m.mon_open_tag = (int)((e->word >> 13) & 0xFF);
+    }
+    if (((e->word >> 30) & 3) == 0)
+      m.mon_open_roads++;
+    m.mon_open = 1;
+  }
+  *word = e->word;
+  *last = e->last;
+}
+
+uint32_t tak_model_reg_read(uint32_t addr)
+{
+  addr &= 0xFFC;
+  if (addr >= 0x100 && addr < 0x100 + 4 * (10 + EVENT_FLAG_COUNT))
+    return m.counter[(addr - 0x100) / 4];
+  switch (addr) {
+  case 0x000:
+    return ID_VALUE;
+  case 0x004:
+    return (uint32_t)m.num_banks | ((uint32_t)m.bank_patterns << 8);
+  case 0x008:
+    return (uint32_t)m.run;
+  case 0x00C:
+    return ((uint32_t)m.pending_valid << 1) | ((uint32_t)m.active.gen << 8) |
+           ((uint32_t)m.generation << 16) | ((uint32_t)m.expected_tag << 24);
+  case 0x010:
+    return m.sticky;
+  case 0x014:
+    return m.irq_mask;
+  case 0x018:
+    return m.freeze_mask;
+  case 0x01C:
+    return m.timeout;
+  case 0x020:
+    return m.shadow0;
+  case 0x024:
+    return m.shadow1;
+  case 0x028:
+    return (uint32_t)m.last_commit_tag | ((uint32_t)m.last_commit_by_tag << 8) |
+           ((uint32_t)m.pending_valid << 9);
+  case 0x030:
+    return m.pending.mode0;
+  case 0x034:
+    return m.pending.mode1;
+  case 0x038:
+    return m.active.mode0;
+  case 0x03C:
+    return m.active.mode1;
+  default:
+    return 0;
+  }
+}
+
+int tak_model_irq(void)
+{
+  return (m.sticky & m.irq_mask) != 0;
+}

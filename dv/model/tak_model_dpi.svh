@@ -1,0 +1,23 @@
+// DPI-C imports of the reference model
+`ifndef TAK_MODEL_DPI_SVH
+`define TAK_MODEL_DPI_SVH
+
+import "DPI-C" function void tak_dpi_fit(input bit [1535:0] cset, input bit [127:0] coords,
+    input int layers, input int majority, input int missing, output bit [255:0] track_fields);
+
+import "DPI-C" function void tak_model_init(input int num_banks, input int bank_patterns);
+import "DPI-C" function void tak_model_load_beat(input longint unsigned data, input int last);
+import "DPI-C" function void tak_model_reg_write(input int unsigned addr, input int unsigned data);
+import "DPI-C" function void tak_model_hit(input int layer, input int unsigned data, input int tag,
+    input int last);
+import "DPI-C" function void tak_model_timeout_layer(input int layer);
+import "DPI-C" function void tak_model_flush();
+import "DPI-C" function void tak_model_flush_held(input int track_held, input int mon_held);
+import "DPI-C" function int tak_model_track_avail();
+import "DPI-C" function void tak_model_track_pop(output bit [255:0] word, output int last);
+import "DPI-C" function int tak_model_mon_avail();
+import "DPI-C" function void tak_model_mon_pop(output int unsigned word, output int last);
+import "DPI-C" function int unsigned tak_model_reg_read(input int unsigned addr);
+import "DPI-C" function int tak_model_irq();
+
+`endif

@@ -1,0 +1,891 @@
+/* Whole-block model on hand-worked events */
+#include <stdio.h>
+#include <string.h>
+#include "tak_model.h"
+
+static int passes, failures;
+
+static void check(const char *name, int ok, const char *what)
+{
+  if (ok) {
+    passes++;
+  } else {
+    failures++;
+    printf("FAIL %s: %s\n", name, what);
+  }
+}
+
+/* Words and fields */
+
+static void put(uint32_t *w, unsigned lsb, unsigned width, uint64_t value)
+{
+  unsigned i;
+  for (i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    if ((value >> i) & 1)
+      w[bit / 32] |= 1u << (bit % 32);
+    else
+      w[bit / 32] &= ~(1u << (bit % 32));
+  }
+}
+
+static uint32_t with_parity(uint32_t w)
+{
+  uint32_t x = w;
+  x ^= x >> 16;
+  x ^= x >> 8;
+  x ^= x >> 4;
+  x ^= x >> 2;
+  x ^= x >> 1;
+  return (x & 1) ? w ^ 0x80000000u : w;
+}
+
+static uint32_t hit_word(int coord, int module)
+{
+  return with_parity(((uint32_t)coord & 0xFFFF) | ((uint32_t)module << 16));
+}
+
+static uint32_t end_word(int upstream)
+{
+  return with_parity((uint32_t)upstream & 0xFF);
+}
+
+typedef struct {
+  int road, sector, p[5], chi2, bitmap, hidx[8], restored, missing, majority, tag;
+  int psat, chi2_sat, rest_sat, road_hits, comb_cap;
+} track_fields;
+
+static void make_track(const track_fields *t, uint32_t w[8])
+{
+  int k;
+  memset(w, 0, 8 * sizeof w[0]);
+  put(w, 0, 12, (uint64_t)t->road);
+  put(w, 12, 8, (uint64_t)t->sector);
+  for (k = 0; k < 5; k++)
+    put(w, 20 + 18 * k, 18, (uint64_t)(uint32_t)t->p[k]);
+  put(w, 110, 24, (uint64_t)t->chi2);
+  put(w, 134, 8, (uint64_t)t->bitmap);
+  for (k = 0; k < 8; k++)
+    put(w, 142 + 8 * k, 8, (uint64_t)t->hidx[k]);
+  put(w, 206, 16, (uint64_t)(uint32_t)t->restored);
+  put(w, 222, 3, (uint64_t)t->missing);
+  put(w, 225, 1, (uint64_t)t->majority);
+  put(w, 226, 8, (uint64_t)t->tag);
+  put(w, 234, 5, (uint64_t)t->psat);
+  put(w, 239, 1, (uint64_t)t->chi2_sat);
+  put(w, 240, 1, (uint64_t)t->rest_sat);
+  put(w, 241, 1, (uint64_t)t->road_hits);
+  put(w, 242, 1, (uint64_t)t->comb_cap);
+}
+
+/* counts in the order dropped, hits, out_sector, fired, kept, unfit, combs, tracks */
+static void make_end(int tag, int gen, uint32_t flags, uint32_t sticky, const int counts[8],
+                     uint32_t w[8])
+{
+  memset(w, 0, 8 * sizeof w[0]);
+  put(w, 0, 8, (uint64_t)tag);
+  put(w, 8, 8, (uint64_t)gen);
+  put(w, 16, 32, flags);
+  put(w, 48, 32, sticky);
+  put(w, 80, 16, (uint64_t)counts[0]);
+  put(w, 96, 12, (uint64_t)counts[1]);
+  put(w, 108, 12, (uint64_t)counts[2]);
+  put(w, 120, 13, (uint64_t)counts[3]);
+  put(w, 133, 13, (uint64_t)counts[4]);
+  put(w, 146, 13, (uint64_t)counts[5]);
+  put(w, 159, 16, (uint64_t)counts[6]);
+  put(w, 175, 16, (uint64_t)counts[7]);
+  put(w, 255, 1, 1);
+}
+
+static void expect_track_word(const char *name, const uint32_t want[8], int want_last)
+{
+  uint32_t got[8];
+  int last, k;
+  char what[400];
+  if (!tak_model_track_avail()) {
+    check(name, 0, "m_track word missing");
+    return;
+  }
+  tak_model_track_pop(got, &last);
+  for (k = 0; k < 8 && got[k] == want[k]; k++)
+    ;
+  snprintf(what, sizeof what, "m_track %s, word %d got %08x expected %08x (last %d/%d)",
+           want_last ? "end-event word" : "track", k < 8 ? k : 0, got[k < 8 ? k : 0],
+           want[k < 8 ? k : 0], last, want_last);
+  check(name, k == 8 && last == want_last, what);
+}
+
+static void expect_track(const char *name, const track_fields *t)
+{
+  uint32_t w[8];
+  make_track(t, w);
+  expect_track_word(name, w, 0);
+}
+
+static void expect_end(const char *name, int tag, int gen, uint32_t flags, uint32_t sticky,
+                       const int counts[8])
+{
+  uint32_t w[8];
+  make_end(tag, gen, flags, sticky, counts, w);
+  expect_track_word(name, w, 1);
+}
+
+static void expect_mon(const char *name, uint32_t want, int want_last)
+{
+  uint32_t got;
+  int last;
+  char what[200];
+  if (!tak_model_mon_avail()) {
+    check(name, 0, "m_mon word missing");
+    return;
+  }
+  tak_model_mon_pop(&got, &last);
+  snprintf(what, sizeof what, "m_mon got %08x/%d expected %08x/%d", got, last, want, want_last);
+  check(name, got == want && last == want_last, what);
+}
+
+static void expect_idle(const char *name)
+{
+  char what[100];
+  snprintf(what, sizeof what, "%d m_track and %d m_mon words left over",
+           tak_model_track_avail(), tak_model_mon_avail());
+  check(name, !tak_model_track_avail() && !tak_model_mon_avail(), what);
+}
+
+static void skip_track(void)
+{
+  uint32_t w[8];
+  int last;
+  tak_model_track_pop(w, &last);
+}
+
+static void expect_reg(const char *name, uint32_t addr, uint32_t want)
+{
+  char what[100];
+  uint32_t got = tak_model_reg_read(addr);
+  snprintf(what, sizeof what, "register %03x got %08x expected %08x", addr, got, want);
+  check(name, got == want, what);
+}
+
+/* Stimulus */
+
+static void load_module(int layer, int module, int origin, int shift, int base, int count,
+                        int in_sector)
+{
+  uint64_t entry = ((uint64_t)(uint16_t)origin) | ((uint64_t)shift << 16) |
+                   ((uint64_t)base << 20) | ((uint64_t)count << 36) |
+                   ((uint64_t)in_sector << 52) | (UINT64_C(1) << 53);
+  tak_model_load_beat(1 | ((uint64_t)(layer * 256 + module) << 16) | (UINT64_C(1) << 32), 0);
+  tak_model_load_beat(entry, 1);
+}
+
+static void load_pattern(int address, const int words[8])
+{
+  uint32_t bits[5] = {0, 0, 0, 0, 0};
+  int l;
+  for (l = 0; l < 8; l++)
+    put(bits, 18 * (unsigned)l, 18, (uint64_t)words[l]);
+  tak_model_load_beat(0 | ((uint64_t)address << 16) | (UINT64_C(1) << 32), 0);
+  tak_model_load_beat(bits[0] | ((uint64_t)bits[1] << 32), 0);
+  tak_model_load_beat(bits[2] | ((uint64_t)bits[3] << 32), 0);
+  tak_model_load_beat(bits[4] & 0xFFFF, 1);
+}
+
+static void load_sector(int address, int sector)
+{
+  tak_model_load_beat(2 | ((uint64_t)address << 16) | (UINT64_C(1) << 32), 0);
+  tak_model_load_beat((uint64_t)sector, 1);
+}
+
+typedef struct {
+  int c[8][8], e[8], o[8], r[8], q[8];
+} constants;
+
+static void load_constants(int sector, const constants *k)
+{
+  uint32_t bits[48];
+  int r, l, i;
+  memset(bits, 0, sizeof bits);
+  for (r = 0; r < 8; r++) {
+    for (l = 0; l < 8; l++)
+      put(bits, 18 * (unsigned)(8 * r + l), 18, (uint64_t)(uint32_t)k->c[r][l]);
+    put(bits, 1152 + 5 * (unsigned)r, 5, (uint64_t)k->e[r]);
+    put(bits, 1192 + 18 * (unsigned)r, 18, (uint64_t)(uint32_t)k->o[r]);
+  }
+  for (l = 0; l < 8; l++) {
+    put(bits, 1336 + 18 * (unsigned)l, 18, (uint64_t)k->r[l]);
+    put(bits, 1480 + 6 * (unsigned)l, 6, (uint64_t)k->q[l]);
+  }
+  tak_model_load_beat(3 | ((uint64_t)sector << 16) | (UINT64_C(1) << 32), 0);
+  for (i = 0; i < 24; i++)
+    tak_model_load_beat(bits[2 * i] | ((uint64_t)bits[2 * i + 1] << 32), i == 23);
+}
+
+static void commit(uint32_t mode0, uint32_t mode1, int by_tag, int tag)
+{
+  tak_model_reg_write(0x020, mode0);
+  tak_model_reg_write(0x024, mode1);
+  tak_model_reg_write(0x028, ((uint32_t)by_tag << 8) | (uint32_t)tag);
+}
+
+/* One layer's hits of an event and its end-event word */
+static void send_layer(int layer, int tag, const int *coords, const int *modules, int count,
+                       int upstream)
+{
+  int i;
+  for (i = 0; i < count; i++)
+    tak_model_hit(layer, hit_word(coords[i], modules ? modules[i] : 0), tag, 0);
+  tak_model_hit(layer, end_word(upstream), tag, 1);
+}
+
+/* One hit per layer at coords[l] on module 0, or none where the coordinate is negative */
+static void send_simple(int tag, const int coords[8], unsigned layers)
+{
+  int l;
+  for (l = 0; l < 8; l++)
+    if (layers & (1u << l))
+      send_layer(l, tag, &coords[l], NULL, coords[l] >= 0, 0);
+}
+
+/* Module 0 of every layer maps x >= 0 to superstrip x. Sector 3 gives p0 = sum of x, p1 = x0
+   and chi2 = x7^2, and sector 4 holds the worked fit of the interface document. */
+static void setup_build(int banks, int patterns)
+{
+  constants k;
+  int l;
+
+  tak_model_init(banks, patterns);
+  for (l = 0; l < 8; l++)
+    load_module(l, 0, 0, 0, 0, 0x8000, 1);
+  load_module(7, 1, 0, 1, 0x1000, 0x4000, 1);
+
+  memset(&k, 0, sizeof k);
+  k.c[0][7] = 1;
+  k.e[0] = k.e[1] = k.e[2] = 6;
+  for (l = 0; l < 8; l++)
+    k.c[3][l] = 1;
+  k.c[4][0] = 2;
+  k.e[4] = 1;
+  load_constants(3, &k);
+
+  memset(&k, 0, sizeof k);
+  k.c[0][0] = 1; k.c[0][1] = -2; k.c[0][2] = 1;
+  k.c[1][3] = 1; k.c[1][4] = -2; k.c[1][5] = 1;
+  k.c[2][5] = 1; k.c[2][6] = -2; k.c[2][7] = 1;
+  k.e[0] = k.e[1] = k.e[2] = 6;
+  for (l = 0; l < 8; l++) {
+    k.c[3][l] = 32;
+    k.c[4][l] = -28 + 8 * l;
+  }
+  k.e[3] = k.e[4] = 12;
+  k.r[5] = 1 << 17;
+  k.q[5] = 14;
+  load_constants(4, &k);
+}
+
+static void setup(void)
+{
+  setup_build(1, 512);
+}
+
+static const int straight[8] = {10, 11, 12, 13, 14, 15, 16, 17};
+
+/* A road fires and gives one track */
+static void test_road_fires(void)
+{
+  const char *name = "road fires";
+  static const int noise = 300;
+  track_fields t;
+  static const int counts[8] = {0, 9, 0, 1, 1, 0, 1, 1};
+
+  setup();
+  load_pattern(5, straight);
+  load_sector(5, 3);
+  commit(0x0010B008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  send_simple(7, straight, 0xF7);
+  tak_model_hit(3, hit_word(13, 0), 7, 0);
+  tak_model_hit(3, hit_word(noise, 0), 7, 0);
+  tak_model_hit(3, end_word(0), 7, 1);
+
+  expect_mon(name, 0x0000E005, 0);
+  expect_mon(name, 0x400000FF, 0);
+  expect_mon(name, 0x80000107, 1);
+  memset(&t, 0, sizeof t);
+  t.road = 5; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF; t.tag = 7;
+  expect_track(name, &t);
+  expect_end(name, 7, 1, 0, 0, counts);
+  expect_idle(name);
+  expect_reg(name, 0x100, 1);
+  expect_reg(name, 0x108, 9);
+  expect_reg(name, 0x120, 1);
+}
+
+/* The road warrior drops a subset road and a later equal road */
+static void test_road_warrior(void)
+{
+  const char *name = "road warrior";
+  int subset[8], equal[8], l;
+  track_fields t;
+  static const int counts[8] = {0, 8, 0, 3, 1, 0, 1, 1};
+
+  setup();
+  for (l = 0; l < 8; l++)
+    subset[l] = equal[l] = straight[l];
+  subset[7] = 999;
+  load_pattern(5, straight);
+  load_pattern(9, subset);
+  load_pattern(12, equal);
+  load_sector(5, 3);
+  commit(0x0010B007, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  send_simple(20, straight, 0xFF);
+
+  expect_mon(name, 0x00028005, 0);
+  expect_mon(name, 0x400000FF, 0);
+  expect_mon(name, 0x00029009, 0);
+  expect_mon(name, 0x4000007F, 0);
+  expect_mon(name, 0x0002900C, 0);
+  expect_mon(name, 0x400000FF, 0);
+  expect_mon(name, 0x80000314, 1);
+  memset(&t, 0, sizeof t);
+  t.road = 5; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF;
+  t.tag = 20;
+  expect_track(name, &t);
+  expect_end(name, 20, 1, 0, 0, counts);
+  expect_idle(name);
+}
+
+/* Two combinations share seven hits, and the one with the larger chi-square is removed */
+static void test_dedup(void)
+{
+  const char *name = "dedup";
+  int words[8], l;
+  static const int layer7[2] = {16, 17}, module7[2] = {1, 1};
+  track_fields t;
+  static const int counts[8] = {0, 9, 0, 1, 1, 0, 2, 1};
+
+  setup();
+  for (l = 0; l < 8; l++)
+    words[l] = straight[l];
+  words[7] = 0x1008;
+  load_pattern(40, words);
+  load_sector(40, 3);
+  commit(0x07101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  send_simple(100, straight, 0x7F);
+  send_layer(7, 100, layer7, module7, 2, 0);
+
+  memset(&t, 0, sizeof t);
+  t.road = 40; t.sector = 3; t.p[0] = 107; t.p[1] = 10; t.chi2 = 256; t.bitmap = 0xFF;
+  t.tag = 100;
+  expect_track(name, &t);
+  expect_end(name, 100, 1, 0, 0, counts);
+  expect_idle(name);
+}
+
+/* Six-layer road, odometer order and the combination cap */
+static void test_combination_order(void)
+{
+  const char *name = "combination order";
+  static const int layer1[5] = {50, 51, 11, 52, 11};
+  static const int layer4[8] = {60, 14, 61, 62, 63, 14, 64, 14};
+  static const int order[4][2] = {{4, 7}, {4, 5}, {4, 1}, {2, 7}};
+  static const int counts[8] = {0, 17, 0, 1, 1, 0, 4, 4};
+  track_fields t;
+  int i;
+
+  setup();
+  load_pattern(30, straight);
+  load_sector(30, 3);
+  commit(0x00048006, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  send_simple(50, straight, 0xED);
+  send_layer(1, 50, layer1, NULL, 5, 0);
+  send_layer(4, 50, layer4, NULL, 8, 0);
+
+  expect_mon(name, 0x0006401E, 0);
+  expect_mon(name, 0x80000132, 1);
+  for (i = 0; i < 4; i++) {
+    memset(&t, 0, sizeof t);
+    t.road = 30; t.sector = 3; t.p[0] = 75; t.p[1] = 10; t.chi2 = 0; t.bitmap = 0x3F;
+    t.hidx[1] = order[i][0];
+    t.hidx[4] = order[i][1];
+    t.tag = 50;
+    t.comb_cap = 1;
+    expect_track(name, &t);
+  }
+  expect_end(name, 50, 1, 1u << 10, 1u << 10, counts);
+  expect_idle(name);
+}
+
+/* Majority road with recovery, then the same road unfit after a commit by tag */
+static void test_majority(void)
+{
+  const char *name = "majority";
+  static const int coords[8] = {100, 203, 298, 401, 502, -1, 695, 803};
+  static const int words[8] = {100, 203, 298, 401, 502, 595, 695, 803};
+  static const int counts_fit[8] = {0, 7, 0, 1, 1, 0, 1, 1};
+  static const int counts_unfit[8] = {0, 7, 0, 1, 1, 1, 0, 0};
+  track_fields t;
+
+  setup();
+  load_pattern(20, words);
+  load_sector(20, 4);
+  commit(0x00105007, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  /* the second commit waits for tag 0 while event 255 runs */
+  send_simple(255, coords, 0xFF);
+  commit(0x00101007, 0x01000000, 1, 0);
+  send_simple(0, coords, 0xFF);
+
+  memset(&t, 0, sizeof t);
+  t.road = 20; t.sector = 4; t.p[0] = 28; t.p[1] = 8; t.chi2 = 192; t.bitmap = 0xDF;
+  t.restored = 595; t.missing = 5; t.majority = 1; t.tag = 255;
+  expect_track(name, &t);
+  expect_end(name, 255, 1, 0, 0, counts_fit);
+  expect_end(name, 0, 2, 0, 0, counts_unfit);
+  expect_idle(name);
+}
+
+/* Ingress flags, counts, sticky bits and a W1C write */
+static void test_ingress_flags(void)
+{
+  const char *name = "ingress flags";
+  static const int one[1] = {10}, cap[3] = {15, 16, 17};
+  static const int counts10[8] = {4, 6, 0, 0, 0, 0, 0, 0};
+  static const int counts11[8] = {0, 1, 0, 0, 0, 0, 0, 0};
+  static const int counts12[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int l;
+
+  setup();
+  commit(0x00109008, 0x00020000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  /* event 10 */
+  tak_model_hit(0, hit_word(10, 0) ^ 0x80000000u, 10, 0);
+  tak_model_hit(0, end_word(0), 10, 1);
+  send_layer(1, 10, one, NULL, 1, 0x05);
+  tak_model_hit(2, hit_word(99, 0), 20, 0);
+  send_layer(2, 10, one, NULL, 1, 0);
+  tak_model_hit(3, end_word(0), 9, 1);
+  send_layer(3, 10, NULL, NULL, 0, 0);
+  send_layer(4, 11, one, NULL, 1, 0);
+  send_layer(5, 10, cap, NULL, 3, 0);
+  send_layer(6, 10, one, NULL, 1, 0);
+  send_layer(7, 10, one, NULL, 1, 0);
+
+  /* event 11, layer 4 already queued */
+  for (l = 0; l < 8; l++)
+    if (l != 4)
+      send_layer(l, 11, NULL, NULL, 0, 0);
+
+  expect_mon(name, 0x8040000A, 1);
+  expect_mon(name, 0x8000000B, 1);
+  expect_end(name, 10, 1, 0x6F, 0x6F, counts10);
+  expect_end(name, 11, 1, 0, 0x6F, counts11);
+
+  tak_model_reg_write(0x010, 0x0F);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 12, NULL, NULL, 0, 0);
+  expect_mon(name, 0x8000000C, 1);
+  expect_end(name, 12, 1, 0, 0x60, counts12);
+  expect_idle(name);
+
+  expect_reg(name, 0x100, 3);
+  expect_reg(name, 0x104, 4);
+  expect_reg(name, 0x128, 1);
+  expect_reg(name, 0x12C, 1);
+  expect_reg(name, 0x010, 0x60);
+}
+
+/* Superstrip map outcomes, and a road with one layer is unfit */
+static void test_ssmap(void)
+{
+  const char *name = "ssmap";
+  static const int coords0[4] = {5, 6, -4, 10}, modules0[4] = {2, 3, 0, 0};
+  static const int coords1[2] = {11, 12}, modules1[2] = {4, 4};
+  static const int words[8] = {0xFFFF, 0x22, 0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF};
+  static const int counts[8] = {0, 2, 1, 1, 1, 1, 0, 0};
+  int l;
+
+  setup();
+  load_module(0, 2, 0, 0, 0, 0x8000, 0);
+  load_module(1, 4, 0, 2, 0x20, 3, 1);
+  load_pattern(7, words);
+  commit(0x0010B001, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  send_layer(0, 33, coords0, modules0, 4, 0);
+  send_layer(1, 33, coords1, modules1, 2, 0);
+  for (l = 2; l < 8; l++)
+    send_layer(l, 33, NULL, NULL, 0, 0);
+
+  expect_mon(name, 0x00042007, 0);
+  expect_mon(name, 0x40000002, 0);
+  expect_mon(name, 0x80400121, 1);
+  expect_end(name, 33, 1, 1u << 8, 1u << 8, counts);
+  expect_idle(name);
+}
+
+/* Load holes and format errors reach the sticky field */
+static void test_loads(void)
+{
+  const char *name = "loads";
+  int words[8], l;
+  uint32_t bits[5];
+  static const int counts[8] = {0, 8, 0, 1, 1, 0, 1, 1};
+  track_fields t;
+
+  setup();
+  for (l = 0; l < 8; l++)
+    words[l] = straight[l];
+  load_pattern(600, words);
+  tak_model_load_beat(9 | (UINT64_C(1) << 32), 0);
+  tak_model_load_beat(0x1234, 1);
+
+  /* two patterns announced, tlast in the second */
+  memset(bits, 0, sizeof bits);
+  for (l = 0; l < 8; l++)
+    put(bits, 18 * (unsigned)l, 18, (uint64_t)straight[l]);
+  tak_model_load_beat(0 | (UINT64_C(100) << 16) | (UINT64_C(2) << 32), 0);
+  tak_model_load_beat(bits[0] | ((uint64_t)bits[1] << 32), 0);
+  tak_model_load_beat(bits[2] | ((uint64_t)bits[3] << 32), 0);
+  tak_model_load_beat(bits[4] & 0xFFFF, 0);
+  tak_model_load_beat(bits[0] | ((uint64_t)bits[1] << 32), 1);
+  load_sector(100, 3);
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  send_simple(1, straight, 0xFF);
+
+  memset(&t, 0, sizeof t);
+  t.road = 100; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF;
+  t.tag = 1;
+  expect_track(name, &t);
+  expect_end(name, 1, 1, 0, 0x30000, counts);
+  expect_idle(name);
+}
+
+/* Flush closes open frames, and a cut event gives JOIN_DROP after the layers join again */
+static void test_flush(void)
+{
+  const char *name = "flush";
+  uint32_t word;
+  int last;
+  track_fields t;
+  static const int zero[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  static const int counts[8] = {1, 8, 0, 1, 1, 0, 1, 1};
+
+  setup();
+  load_pattern(5, straight);
+  load_sector(5, 3);
+  commit(0x0010B008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  /* m_mon cut after its road word, m_track not started */
+  send_simple(7, straight, 0xFF);
+  tak_model_mon_pop(&word, &last);
+  check(name, word == 0x0000E005, "first road word");
+  tak_model_flush();
+  expect_mon(name, 0x80200107, 1);
+  expect_idle(name);
+
+  /* m_track cut after its track, m_mon holding its road word */
+  send_simple(8, straight, 0xFF);
+  memset(&t, 0, sizeof t);
+  t.road = 5; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF; t.tag = 8;
+  expect_track(name, &t);
+  tak_model_flush_held(0, 1);
+  expect_end(name, 8, 1, 1u << 12, 1u << 12, zero);
+  expect_mon(name, 0x00010005, 0);
+  expect_mon(name, 0x80200108, 1);
+  expect_idle(name);
+
+  /* layer 0 is cut inside event 9, and the first event after the flush is 10 */
+  tak_model_hit(0, hit_word(10, 0), 9, 0);
+  tak_model_flush();
+  tak_model_hit(0, end_word(0), 9, 1);
+  send_simple(10, straight, 0xFF);
+  expect_mon(name, 0x00014005, 0);
+  expect_mon(name, 0x400000FF, 0);
+  expect_mon(name, 0x8040010A, 1);
+  t.tag = 10;
+  expect_track(name, &t);
+  expect_end(name, 10, 1, 1u << 7, (1u << 12) | (1u << 7), counts);
+  expect_idle(name);
+}
+
+/* Run clear stops every layer after the newest pushed event */
+static void test_run_stop(void)
+{
+  const char *name = "run stop";
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  static const int counts3[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts4[8] = {0, 1, 0, 0, 0, 0, 0, 0};
+  static const int one[1] = {10};
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  send_simple(3, straight, 0xFF);
+  tak_model_hit(0, hit_word(10, 0), 4, 0);
+  tak_model_reg_write(0x008, 0);
+  tak_model_hit(0, end_word(0), 4, 1);
+  for (l = 1; l < 8; l++)
+    send_layer(l, 4, NULL, NULL, 0, 0);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 5, one, NULL, 1, 0);
+
+  expect_end(name, 3, 1, 0, 0, counts3);
+  expect_end(name, 4, 1, 0, 0, counts4);
+  expect_idle(name);
+  expect_reg(name, 0x124, 16);
+
+  /* rejoin at event 6: event 5 never came, so it ends at once with every layer ahead */
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 6, NULL, NULL, 0, 0);
+  expect_end(name, 5, 1, 1u << 1, 1u << 1, counts_empty);
+  expect_end(name, 6, 1, 0, 1u << 1, counts_empty);
+  expect_idle(name);
+}
+
+/* Timeout closes a layer; its late words are dropped and counted in the next event */
+static void test_timeout(void)
+{
+  const char *name = "timeout";
+  static const int counts40[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  static const int counts41[8] = {2, 0, 0, 0, 0, 0, 0, 0};
+  static const int late[1] = {17};
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  send_simple(40, straight, 0x7F);
+  check(name, !tak_model_track_avail(), "event waits for layer 7");
+  tak_model_timeout_layer(7);
+  expect_end(name, 40, 1, 1u << 4, 1u << 4, counts40);
+  send_layer(7, 40, late, NULL, 1, 0);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 41, NULL, NULL, 0, 0);
+  expect_end(name, 41, 1, 0, 1u << 4, counts41);
+  expect_idle(name);
+}
+
+
+/* Per-road hit limits: 24 matching hits keep the first 81 combinations */
+static void test_road_limits(void)
+{
+  const char *name = "road limits";
+  static const int counts24[8] = {0, 24, 0, 1, 1, 0, 81, 81};
+  static const int counts10[8] = {0, 17, 0, 1, 1, 0, 8, 8};
+  int coords[10], l, i, total = 0;
+  track_fields t;
+
+  setup();
+  load_pattern(5, straight);
+  load_sector(5, 3);
+  commit(0x00001008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  /* three equal hits per layer, newest first gives indices 2, 1, 0 */
+  for (l = 0; l < 8; l++) {
+    coords[0] = coords[1] = coords[2] = straight[l];
+    send_layer(l, 1, coords, NULL, 3, 0);
+  }
+  memset(&t, 0, sizeof t);
+  t.road = 5; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF;
+  t.tag = 1; t.road_hits = 1;
+  for (l = 0; l < 8; l++)
+    t.hidx[l] = 2;
+  expect_track(name, &t);
+  t.hidx[7] = 1;
+  expect_track(name, &t);
+  t.hidx[7] = 0;
+  expect_track(name, &t);
+  t.hidx[6] = 1;
+  t.hidx[7] = 2;
+  expect_track(name, &t);
+  while (tak_model_track_avail() > 2) {
+    skip_track();
+    total++;
+  }
+  check(name, total == 76, "81 combinations");
+  for (l = 4; l < 8; l++)
+    t.hidx[l] = 0;
+  expect_track(name, &t);
+  expect_end(name, 1, 1, 1u << 9, 1u << 9, counts24);
+
+  /* ten matching hits on layer 0 keep the newest eight */
+  for (i = 0; i < 10; i++)
+    coords[i] = straight[0];
+  send_layer(0, 2, coords, NULL, 10, 0);
+  send_simple(2, straight, 0xFE);
+  memset(&t, 0, sizeof t);
+  t.road = 5; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF;
+  t.tag = 2; t.road_hits = 1;
+  for (i = 9; i >= 2; i--) {
+    t.hidx[0] = i;
+    expect_track(name, &t);
+  }
+  expect_end(name, 2, 1, 1u << 9, 1u << 9, counts10);
+  expect_idle(name);
+}
+
+/* Don't-care width per layer, with 3 acting as 2 */
+static void test_dont_care(void)
+{
+  const char *name = "don't care";
+  int words[8], l;
+  static const int fired[8] = {0, 8, 0, 1, 1, 0, 1, 1};
+  static const int none[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+
+  setup();
+  for (l = 0; l < 8; l++)
+    words[l] = straight[l];
+  words[0] = (3 << 16) | 8;
+  load_pattern(50, words);
+  load_sector(50, 3);
+  commit(0x00101008, 0x01000002, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  send_simple(70, straight, 0xFF);
+  commit(0x00101008, 0x01000001, 0, 0);
+  send_simple(71, straight, 0xFF);
+  commit(0x00101008, 0x01000003, 0, 0);
+  send_simple(72, straight, 0xFF);
+
+  skip_track();
+  expect_end(name, 70, 1, 0, 0, fired);
+  expect_end(name, 71, 2, 0, 0, none);
+  skip_track();
+  expect_end(name, 72, 3, 0, 0, fired);
+  expect_idle(name);
+}
+
+/* A bad-parity input end-event word ends the layer, uncounted, upstream flags ignored */
+static void test_end_parity(void)
+{
+  const char *name = "end-word parity";
+  static const int counts[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  tak_model_hit(0, end_word(0x01) ^ 0x80000000u, 3, 1);
+  for (l = 1; l < 8; l++)
+    send_layer(l, 3, &straight[l], NULL, 1, 0);
+  expect_end(name, 3, 1, 1u << 0, 1u << 0, counts);
+  expect_idle(name);
+}
+
+/* Six-layer event drops layers 6 and 7 of its own tag and leaves the next event queued */
+static void test_six_layers(void)
+{
+  const char *name = "six layers";
+  static const int counts60[8] = {0, 6, 0, 0, 0, 0, 0, 0};
+  static const int counts61[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+
+  setup();
+  commit(0x00100006, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  send_simple(60, straight, 0xC0);
+  commit(0x00101008, 0x01000000, 1, 61);
+  send_simple(61, straight, 0xC0);
+  send_simple(60, straight, 0x3F);
+  check(name, tak_model_track_avail() == 1, "event 60 ends without layers 6 and 7");
+  send_simple(61, straight, 0x3F);
+  expect_end(name, 60, 1, 0, 0, counts60);
+  expect_end(name, 61, 2, 0, 0, counts61);
+  expect_idle(name);
+}
+
+/* Required layers, and road order across banks with holes */
+static void test_required_and_order(void)
+{
+  const char *name = "required and order";
+  static const int fired0[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  static const int fired1[8] = {0, 7, 0, 1, 1, 1, 0, 0};
+  static const int fired3[8] = {0, 8, 0, 3, 1, 0, 1, 1};
+  static const int holes[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int no_layer7[8] = {10, 11, 12, 13, 14, 15, 16, -1};
+  track_fields t;
+
+  setup();
+  load_pattern(5, straight);
+  commit(0x00109807, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  send_simple(1, no_layer7, 0xFF);
+  commit(0x00109017, 0x01000000, 0, 0);
+  send_simple(2, no_layer7, 0xFF);
+  expect_mon(name, 0x80000001, 1);
+  expect_mon(name, 0x00004005, 0);
+  expect_mon(name, 0x80000102, 1);
+  expect_end(name, 1, 1, 0, 0, fired0);
+  expect_end(name, 2, 2, 0, 0, fired1);
+  expect_idle(name);
+
+  /* one bank of 16 patterns: 20 and 600 are holes */
+  setup_build(1, 16);
+  load_pattern(20, straight);
+  load_pattern(600, straight);
+  commit(0x00109008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  send_simple(1, straight, 0xFF);
+  expect_mon(name, 0x80000001, 1);
+  expect_end(name, 1, 1, 0, 1u << 16, holes);
+  tak_model_reg_write(0x010, 0xFFFFFFFFu);
+  expect_idle(name);
+
+  /* eight banks: roads leave in ascending address */
+  setup_build(8, 512);
+  load_pattern(4095, straight);
+  load_pattern(3, straight);
+  load_pattern(600, straight);
+  load_sector(3, 3);
+  commit(0x00109008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  send_simple(9, straight, 0xFF);
+  expect_mon(name, 0x00012003, 0);
+  expect_mon(name, 0x00013258, 0);
+  expect_mon(name, 0x00013FFF, 0);
+  expect_mon(name, 0x80000309, 1);
+  memset(&t, 0, sizeof t);
+  t.road = 3; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF; t.tag = 9;
+  expect_track(name, &t);
+  expect_end(name, 9, 1, 0, 0, fired3);
+  expect_idle(name);
+}
+
+int main(void)
+{
+  test_road_fires();
+  test_road_warrior();
+  test_dedup();
+  test_combination_order();
+  test_majority();
+  test_ingress_flags();
+  test_ssmap();
+  test_loads();
+  test_flush();
+  test_run_stop();
+  test_timeout();
+  test_road_limits();
+  test_dont_care();
+  test_end_parity();
+  test_six_layers();
+  test_required_and_order();
+  printf("whole-block events: %d checks passed, %d failed\n", passes, failures);
+  return failures != 0;
+}
