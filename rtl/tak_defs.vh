@@ -140,6 +140,27 @@
 `define TAK_RI_DROPPED      20
 `define TAK_RI_WORDS        163:20
 
+// Hit buffer read data
+`define TAK_HB_HEAD_W       18
+`define TAK_HB_HIT_W        41
+
+// Road hits, comb to fit
+`define TAK_CH_ROAD_W       39
+`define TAK_CH_HIT_W        19
+`define TAK_CR_ROAD         11:0
+`define TAK_CR_SECTOR       19:12
+`define TAK_CR_LAYERS       27:20
+`define TAK_CR_MAJORITY     28
+`define TAK_CR_MISSING      31:29
+`define TAK_CR_ROAD_HITS    32
+`define TAK_CR_COMB_CAP     33
+`define TAK_CR_NHITS        38:34
+
+// Combinations, comb to fit
+`define TAK_CC_DATA_W       211
+`define TAK_CC_COMB_W       104
+`define TAK_CC_LAYER_W      13
+
 // Sector constant set (24 words of 64 bits)
 `define TAK_CSET_W          1536
 `define TAK_CSET_WORDS      24

@@ -1,0 +1,15 @@
+rtl/lib/tak_fifo.v
+rtl/lib/tak_ram_1r1w.v
+rtl/lib/tak_ram_1r1w_model.v
+rtl/tak_hitbuf.v
+rtl/tak_hitbuf_layer.v
+rtl/tak_comb.v
+rtl/tak_comb_fetch.v
+rtl/tak_comb_gather.v
+rtl/tak_comb_emit.v
+dv/check/tak_hitbuf_chk.sv
+dv/check/tak_hitbuf_layer_chk.sv
+dv/check/tak_comb_chk.sv
+dv/check/tak_comb_fetch_chk.sv
+dv/check/tak_comb_emit_chk.sv
+dv/unit/tak_comb/tb_tak_comb.sv
