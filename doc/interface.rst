@@ -313,8 +313,10 @@ Timeout
 
 The timeout (TIMEOUT[15:0], 0 disables it) starts when the first active layer pops the event's
 tlast. From then on it counts the cycles in which at least one unfinished active layer has an empty
-FIFO, so words that are waiting in a FIFO keep the count still. When the count reaches TIMEOUT,
-every unfinished active layer is closed and the event is flagged TIMEOUT. The late words of a
+FIFO. Once the count has reached TIMEOUT, every unfinished active layer whose FIFO is empty is
+closed and the event is flagged TIMEOUT. A layer with a word waiting is never closed by the
+timeout, so buffered words are never cut. It goes on popping, and is closed as soon as its FIFO
+runs empty before its tlast. The late words of a
 closed layer with that tag are dropped up to and including their tlast, without a flag, and each is
 counted in the dropped words of the event that is current when it is dropped, or of the next event
 started when none is current.
@@ -1161,7 +1163,9 @@ An entry whose address is a hole is dropped and sets LOAD_HOLE, and the packet g
 errors set LOAD_FORMAT:
 
 * an unknown target drops the beats up to and including tlast,
-* tlast before the last beat keeps the complete entries and drops the partial one,
+* tlast before the last beat keeps the complete entries and drops a partial pattern, module or
+  sector entry. A constant set is written one beat at a time, so the beats of a partial set that
+  arrived are written,
 * a missing tlast on the last beat drops the further beats up to and including tlast.
 
 A header with count 0 and tlast set is a valid empty packet.

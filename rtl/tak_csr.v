@@ -323,7 +323,7 @@ module tak_csr #(
       `TAK_R_CTRL:        read_value = {29'd0, 1'b0, flush_busy, run_reg};
       `TAK_R_STATUS: begin
         read_value = {expected_tag, gen_reg, act_gen, 4'd0, load_open, flush_busy, pend_valid_reg,
-                      dp_idle};
+                      dp_idle && !flush_busy};
       end
       `TAK_R_STICKY:      read_value = sticky_reg;
       `TAK_R_IRQ_MASK:    read_value = irq_mask_reg;

@@ -42,8 +42,8 @@ module tak_load #(
   localparam MODULE_ENTRIES = 2048;
   localparam SECTOR_ENTRIES = 4096;
   localparam CONST_ENTRIES = 256;
-  localparam [7:0] BANK_LIMIT = NUM_BANKS;
-  localparam [9:0] PATTERN_LIMIT = BANK_PATTERNS;
+  localparam [7:0] BANK_LIMIT = NUM_BANKS[7:0];
+  localparam [9:0] PATTERN_LIMIT = BANK_PATTERNS[9:0];
 
   reg [1:0] state_reg;
   reg [7:0] target_reg;

@@ -16,10 +16,14 @@ module tak_fifo #(
     output wire [COUNT_W-1:0] count
 );
 
+  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
   reg [COUNT_W-1:0] count_reg;
-  reg [COUNT_W-1:0] rd_ptr_reg;
-  reg [COUNT_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [PTR_W-1:0] wr_ptr_reg;
 
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
@@ -29,11 +33,11 @@ module tak_fifo #(
   assign m_data  = mem_reg[rd_ptr_reg];
   assign count   = count_reg;
 
-  function [COUNT_W-1:0] next_ptr;
-    input [COUNT_W-1:0] ptr;
+  function [PTR_W-1:0] next_ptr;
+    input [PTR_W-1:0] ptr;
     begin
-      if (ptr == DEPTH[COUNT_W-1:0] - 1'b1) begin
-        next_ptr = {COUNT_W{1'b0}};
+      if (ptr == LAST) begin
+        next_ptr = {PTR_W{1'b0}};
       end else begin
         next_ptr = ptr + 1'b1;
       end
@@ -49,8 +53,8 @@ module tak_fifo #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       count_reg  <= {COUNT_W{1'b0}};
-      rd_ptr_reg <= {COUNT_W{1'b0}};
-      wr_ptr_reg <= {COUNT_W{1'b0}};
+      rd_ptr_reg <= {PTR_W{1'b0}};
+      wr_ptr_reg <= {PTR_W{1'b0}};
     end else begin
       if (push) begin
         wr_ptr_reg <= next_ptr(wr_ptr_reg);
