@@ -1,0 +1,1193 @@
+// Ingress testbench: layer sources, a downstream release model and an event model
+`timescale 1ns / 1ps
+`include "tak_defs.vh"
+
+module tb_tak_ingress;
+
+  localparam LAYERS = `TAK_LAYERS;
+  localparam real PERIOD = 2.778;
+
+  // Flags the ingress owns
+  localparam F_PARITY = 0;
+  localparam F_AHEAD = 1;
+  localparam F_BAD = 2;
+  localparam F_BEHIND = 3;
+  localparam F_TIMEOUT = 4;
+  localparam F_CAP = 5;
+  localparam F_UPSTREAM = 6;
+  localparam F_JOIN = 7;
+
+  logic clk = 1'b0;
+  always #1.389 clk = ~clk;
+
+  logic rst_n = 1'b0;
+  logic dp_flush = 1'b0;
+  logic flush_busy = 1'b0;
+  logic run = 1'b1;
+  logic [15:0] timeout = 16'd1024;
+  logic [LAYERS*32-1:0] s_hit_tdata = '0;
+  logic [LAYERS*8-1:0] s_hit_tuser = '0;
+  logic [LAYERS-1:0] s_hit_tlast = '0;
+  logic [LAYERS-1:0] s_hit_tvalid = '0;
+  logic [LAYERS-1:0] s_hit_tready;
+  logic pend_valid = 1'b0;
+  logic pend_by_tag = 1'b0;
+  logic [7:0] pend_tag = '0;
+  logic [31:0] pend_mode0 = '0;
+  logic [31:0] pend_mode1 = '0;
+  logic [7:0] pend_gen = '0;
+  logic pend_taken;
+  logic [31:0] act_mode0;
+  logic [31:0] act_mode1;
+  logic [7:0] act_gen;
+  logic [7:0] expected_tag;
+  logic [1:0] ctx_release = '0;
+  logic [1:0] page_release = '0;
+  logic [3:0] idle_drops;
+  logic ig_valid;
+  logic [1:0] ig_kind;
+  logic [LAYERS-1:0] ig_lane_valid;
+  logic [LAYERS*24-1:0] ig_data;
+  logic idle;
+
+  tak_ingress dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush     (dp_flush),
+      .flush_busy   (flush_busy),
+      .run          (run),
+      .timeout      (timeout),
+      .s_hit_tdata  (s_hit_tdata),
+      .s_hit_tuser  (s_hit_tuser),
+      .s_hit_tlast  (s_hit_tlast),
+      .s_hit_tvalid (s_hit_tvalid),
+      .s_hit_tready (s_hit_tready),
+      .pend_valid   (pend_valid),
+      .pend_by_tag  (pend_by_tag),
+      .pend_tag     (pend_tag),
+      .pend_mode0   (pend_mode0),
+      .pend_mode1   (pend_mode1),
+      .pend_gen     (pend_gen),
+      .pend_taken   (pend_taken),
+      .act_mode0    (act_mode0),
+      .act_mode1    (act_mode1),
+      .act_gen      (act_gen),
+      .expected_tag (expected_tag),
+      .ctx_release  (ctx_release),
+      .page_release (page_release),
+      .idle_drops   (idle_drops),
+      .ig_valid     (ig_valid),
+      .ig_kind      (ig_kind),
+      .ig_lane_valid(ig_lane_valid),
+      .ig_data      (ig_data),
+      .idle         (idle)
+  );
+
+  function automatic int now();
+    return int'($floor(($realtime + 0.5) / PERIOD));
+  endfunction
+
+  int errors = 0;
+  int max_cycles;
+
+  always @(posedge clk) begin
+    if (now() > max_cycles) $fatal(1, "watchdog: cycle budget of %0d exceeded", max_cycles);
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors < 30) $display("ERROR cycle %0d: %s", now(), message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Events and the model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [31:0] data;
+    logic [7:0]  tag;
+    bit          last;
+    int          pause;
+  } word_t;
+
+  class Event;
+    int           idx;
+    bit    [ 7:0] tag;
+    bit    [31:0] mode0;
+    bit    [31:0] mode1;
+    word_t        words         [LAYERS][$];
+    logic  [23:0] hits          [LAYERS][$];
+    bit    [ 7:0] flags;
+    int           dropped;
+    bit    [ 7:0] loose_flags;
+    bit           loose_dropped;
+    bit    [ 7:0] prefix;
+    bit           optional;
+    bit           loose_hits;
+  endclass
+
+  Event expected[int];
+
+  function automatic logic [31:0] hit_word(logic [15:0] coord, logic [7:0] module_id, bit bad);
+    logic [31:0] d;
+    d = {1'b0, 7'($urandom()), module_id, coord};
+    d[31] = ^d[30:0] ^ bad;
+    return d;
+  endfunction
+
+  function automatic logic [31:0] end_word(logic [7:0] upflags, bit bad);
+    logic [31:0] d;
+    d = {1'b0, 23'($urandom()), upflags};
+    d[31] = ^d[30:0] ^ bad;
+    return d;
+  endfunction
+
+  function automatic Event make_event(int idx, bit [7:0] tag, bit [31:0] mode0, bit [31:0] mode1,
+                                      int max_hits, int parity_pct, int upstream_pct,
+                                      int fixed_hits = -1);
+    Event ev = new();
+    ev.idx   = idx;
+    ev.tag   = tag;
+    ev.mode0 = mode0;
+    ev.mode1 = mode1;
+    for (int l = 0; l < LAYERS; l++) begin
+      int n;
+      word_t w;
+      n = (fixed_hits >= 0) ? fixed_hits : $urandom_range(max_hits);
+      for (int h = 0; h < n; h++) begin
+        logic [15:0] coord;
+        case ($urandom_range(
+            7
+        ))
+          0: coord = 16'h8000;
+          1: coord = 16'h7FFF;
+          default: coord = $urandom();
+        endcase
+        w.data  = hit_word(coord, $urandom(), ($urandom_range(99) < parity_pct));
+        w.tag   = tag;
+        w.last  = 1'b0;
+        w.pause = 0;
+        ev.words[l].push_back(w);
+      end
+      w.data = end_word(
+          ($urandom_range(
+              99
+          ) < upstream_pct) ? 8'($urandom_range(
+              1, 255
+          )) : 8'h00,
+          ($urandom_range(
+              199) < parity_pct)
+      );
+      w.tag = tag;
+      w.last = 1'b1;
+      w.pause = 0;
+      ev.words[l].push_back(w);
+    end
+    return ev;
+  endfunction
+
+  function automatic bit layer_active(Event ev, int l);
+    return ev.mode0[`TAK_M0_EIGHT] || (l < 6);
+  endfunction
+
+  // Expected hits, flags and dropped count from the event's own words
+  function automatic void compute(Event ev);
+    int cap;
+    cap = (ev.mode1[`TAK_M1_HIT_CAP] > 256) ? 256 : int'(ev.mode1[`TAK_M1_HIT_CAP]);
+    ev.flags = '0;
+    ev.dropped = 0;
+    for (int l = 0; l < LAYERS; l++) begin
+      int kept;
+      ev.hits[l].delete();
+      if (!layer_active(ev, l)) continue;
+      kept = 0;
+      if (ev.words[l].size() == 0) begin
+        ev.flags[F_AHEAD] = 1'b1;
+        continue;
+      end
+      foreach (ev.words[l][i]) begin
+        word_t w;
+        bit [7:0] d;
+        w = ev.words[l][i];
+        d = w.tag - ev.tag;
+        if (d == 0) begin
+          if (w.last) begin
+            if (^w.data) ev.flags[F_PARITY] = 1'b1;
+            else if (w.data[7:0] != 0) ev.flags[F_UPSTREAM] = 1'b1;
+          end else if (^w.data) begin
+            ev.dropped++;
+            ev.flags[F_PARITY] = 1'b1;
+          end else if (kept < cap) begin
+            ev.hits[l].push_back(w.data[23:0]);
+            kept++;
+          end else begin
+            ev.dropped++;
+            ev.flags[F_CAP] = 1'b1;
+          end
+        end else if (d >= 128) begin
+          ev.dropped++;
+          ev.flags[F_BEHIND] = 1'b1;
+        end else if (d > `TAK_TAG_AHEAD_LIMIT) begin
+          ev.dropped++;
+          ev.flags[F_BAD] = 1'b1;
+        end else begin
+          $fatal(1, "generator made an ahead word inside an event");
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Layer sources
+  // ---------------------------------------------------------------------------
+
+  word_t source[LAYERS][$];
+  int valid_pct[LAYERS];
+  bit [LAYERS-1:0] source_hold = '0;
+  bit [LAYERS-1:0] took = '0;
+  longint accepted[LAYERS];
+  int accept_cycle[LAYERS];
+  int words_queued = 0;
+
+  task automatic enqueue(Event ev, bit register = 1);
+    if (register) expected[ev.idx] = ev;
+    for (int l = 0; l < LAYERS; l++) begin
+      foreach (ev.words[l][i]) source[l].push_back(ev.words[l][i]);
+      words_queued += ev.words[l].size();
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int l = 0; l < LAYERS; l++) begin
+      took[l] = s_hit_tvalid[l] && s_hit_tready[l];
+      if (took[l]) begin
+        void'(source[l].pop_front());
+        accepted[l]++;
+        accept_cycle[l] = now();
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int l = 0; l < LAYERS; l++) begin
+      if (!(s_hit_tvalid[l] && !took[l])) begin
+        s_hit_tvalid[l] = 1'b0;
+        if (source[l].size() > 0 && !source_hold[l]) begin
+          if (source[l][0].pause > 0) begin
+            source[l][0].pause--;
+          end else if ($urandom_range(99) < valid_pct[l]) begin
+            s_hit_tvalid[l] = 1'b1;
+            s_hit_tdata[l*32+:32] = source[l][0].data;
+            s_hit_tuser[l*8+:8] = source[l][0].tag;
+            s_hit_tlast[l] = source[l][0].last;
+          end
+        end
+      end
+      took[l] = 1'b0;
+    end
+  end
+
+  function automatic bit sources_empty();
+    for (int l = 0; l < LAYERS; l++) if (source[l].size() > 0) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_sources_empty();
+    while (!sources_empty()) @(posedge clk);
+  endtask
+
+  // Drop whatever the sources still hold, including a word on the bus
+  task automatic clear_sources();
+    @(negedge clk);
+    for (int l = 0; l < LAYERS; l++) source[l].delete();
+    s_hit_tvalid = '0;
+    took = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Downstream release model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int ctx;
+    int due;
+  } job_t;
+
+  job_t ctx_jobs[$];
+  job_t page_jobs[$];
+  int release_min = 0;
+  int release_max = 20;
+  bit release_hold = 0;
+
+  task automatic schedule_release(int ctx);
+    job_t j;
+    j.ctx = ctx;
+    j.due = now() + $urandom_range(release_min, release_max);
+    if (ctx_jobs.size() > 0 && ctx_jobs[$].due > j.due) j.due = ctx_jobs[$].due;
+    ctx_jobs.push_back(j);
+    j.due = now() + $urandom_range(release_min, release_max);
+    if (page_jobs.size() > 0 && page_jobs[$].due > j.due) j.due = page_jobs[$].due;
+    page_jobs.push_back(j);
+  endtask
+
+  always @(negedge clk) begin
+    ctx_release  = '0;
+    page_release = '0;
+    if (!release_hold) begin
+      while (ctx_jobs.size() > 0 && ctx_jobs[0].due <= now() && !ctx_release[ctx_jobs[0].ctx]) begin
+        ctx_release[ctx_jobs[0].ctx] = 1'b1;
+        void'(ctx_jobs.pop_front());
+      end
+      while (page_jobs.size() > 0 && page_jobs[0].due <= now() &&
+             !page_release[page_jobs[0].ctx]) begin
+        page_release[page_jobs[0].ctx] = 1'b1;
+        void'(page_jobs.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Mode commits
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit        by_tag;
+    int        target;
+    bit [31:0] mode0;
+    bit [31:0] mode1;
+  } commit_t;
+
+  commit_t commits[$];
+  int gen_counter = 0;
+  int last_started = -1;
+
+  // Issue each commit after the previous one was taken
+  task automatic commit_driver();
+    while (commits.size() > 0) begin
+      commit_t c;
+      c = commits.pop_front();
+      if (!c.by_tag) begin
+        repeat ($urandom_range(0, 100)) @(posedge clk);
+        // Only if it cannot run into the next tag-targeted commit
+        if (commits.size() > 0 && last_started + 5 >= commits[0].target) continue;
+      end
+      @(negedge clk);
+      gen_counter = (gen_counter + 1) % 256;
+      pend_valid = 1'b1;
+      pend_by_tag = c.by_tag;
+      pend_tag = tag_of(c.target);
+      pend_mode0 = c.mode0;
+      pend_mode1 = c.mode1;
+      pend_gen = 8'(gen_counter);
+      @(posedge clk);
+      while (!pend_taken) @(posedge clk);
+      @(negedge clk);
+      pend_valid = 1'b0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // IG monitor and scoreboard
+  // ---------------------------------------------------------------------------
+
+  int base_tag_idx = 0;
+  bit [7:0] base_tag = 0;
+
+  function automatic bit [7:0] tag_of(int idx);
+    return 8'(int'(base_tag) + idx - base_tag_idx);
+  endfunction
+
+  // Tracked active mode set
+  bit [31:0] mon_mode0 = `TAK_M0_RESET;
+  bit [31:0] mon_mode1 = `TAK_M1_RESET;
+  bit [7:0] mon_gen = 0;
+  int mon_target_tag = -1;
+  int mon_ctx = 0;
+  bit mon_open = 0;
+  bit [63:0] obs_desc;
+  logic [23:0] obs_hits[LAYERS][$];
+  int next_idx = 0;
+  bit resync = 0;
+  int resync_limit = 0;
+  int events_seen = 0;
+  int events_checked = 0;
+  longint hits_seen = 0;
+  int first_hdr_cycle = -1;
+  int last_trl_cycle = 0;
+  int dropped_seen[int];
+  bit [7:0] flags_seen[int];
+  int idle_drop_total = 0;
+  int commits_taken = 0;
+  int hit_cycles = 0;
+  int tag_seen[int];
+
+  always @(posedge clk) begin
+    if (rst_n && idle_drops != 0) idle_drop_total += idle_drops;
+  end
+
+  function automatic void check_header(bit [63:0] d);
+    if (d[`TAK_D_GEN] != mon_gen)
+      fail($sformatf("header gen %0d, expected %0d", d[`TAK_D_GEN], mon_gen));
+    if (d[`TAK_D_CTX] != mon_ctx[0]) fail("header context out of order");
+    if (d[`TAK_D_EIGHT] != mon_mode0[`TAK_M0_EIGHT] ||
+        d[`TAK_D_THRESHOLD] != mon_mode0[`TAK_M0_THRESHOLD] ||
+        d[`TAK_D_REQUIRED] != mon_mode0[`TAK_M0_REQUIRED] ||
+        d[`TAK_D_DCW] != mon_mode1[`TAK_M1_DCW] ||
+        d[`TAK_D_BITMAP_EN] != mon_mode0[`TAK_M0_BITMAP_EN] ||
+        d[`TAK_D_RECOVERY_EN] != mon_mode0[`TAK_M0_RECOVERY_EN] ||
+        d[`TAK_D_MON_EN] != mon_mode0[`TAK_M0_MON_EN] ||
+        d[`TAK_D_CAP] != mon_mode0[`TAK_M0_CAP] ||
+        d[`TAK_D_SHARE] != mon_mode0[`TAK_M0_SHARE] || d[63:61] != 0)
+      fail($sformatf("header %016h does not match mode set %08h %08h", d, mon_mode0, mon_mode1));
+    if (mon_target_tag >= 0 && d[`TAK_D_TAG] != mon_target_tag[7:0])
+      fail($sformatf("commit for tag %0d applied at tag %0d", mon_target_tag, d[`TAK_D_TAG]));
+    mon_target_tag = -1;
+    mon_ctx++;
+  endfunction
+
+  function automatic void finish_event(bit [143:0] trl);
+    bit [7:0] tag;
+    int idx;
+    Event ev;
+    tag = obs_desc[`TAK_D_TAG];
+    idx = -1;
+    if (resync) begin
+      for (int i = next_idx; i <= resync_limit; i++) begin
+        if (expected.exists(i) && expected[i].tag == tag) begin
+          idx = i;
+          break;
+        end
+      end
+      if (idx < 0) begin
+        fail($sformatf("event tag %0d does not belong to the resumed traffic", tag));
+        return;
+      end
+      resync = 0;
+    end else begin
+      idx = next_idx;
+    end
+    // Earlier events may only be missing when they are optional
+    for (int i = next_idx; i < idx; i++) begin
+      if (expected.exists(i)) begin
+        if (!expected[i].optional) fail($sformatf("event %0d (tag %0d) lost", i, expected[i].tag));
+        expected.delete(i);
+      end
+    end
+    next_idx = idx + 1;
+    events_seen++;
+    tag_seen[idx] = 1;
+    dropped_seen[idx] = trl[`TAK_T_DROPPED];
+    flags_seen[idx] = trl[7:0];
+    if (!expected.exists(idx)) begin
+      fail($sformatf("unexpected event tag %0d", tag));
+      return;
+    end
+    ev = expected[idx];
+    expected.delete(idx);
+    if (ev.tag != tag) begin
+      fail($sformatf("event tag %0d, expected %0d", tag, ev.tag));
+      return;
+    end
+    if (obs_desc[`TAK_D_EIGHT] != ev.mode0[`TAK_M0_EIGHT] ||
+        mon_mode1[`TAK_M1_HIT_CAP] != ev.mode1[`TAK_M1_HIT_CAP])
+      fail($sformatf(
+           "tag %0d ran with mode %08h %08h, expected %08h %08h",
+           tag,
+           mon_mode0,
+           mon_mode1,
+           ev.mode0,
+           ev.mode1
+           ));
+    for (int l = 0; l < LAYERS; l++) begin
+      bit same;
+      same = (obs_hits[l].size() == ev.hits[l].size());
+      if (ev.prefix[l] && obs_hits[l].size() <= ev.hits[l].size()) same = 1;
+      if (ev.loose_hits && obs_hits[l].size() == 0) same = 1;
+      for (int i = 0; i < obs_hits[l].size() && i < ev.hits[l].size(); i++)
+      if (obs_hits[l][i] !== ev.hits[l][i]) same = 0;
+      if (!same) begin
+        fail($sformatf(
+             "tag %0d layer %0d: %0d hits, expected %0d",
+             tag,
+             l,
+             obs_hits[l].size(),
+             ev.hits[l].size()
+             ));
+        for (int i = 0; i < obs_hits[l].size() && i < ev.hits[l].size(); i++)
+        if (obs_hits[l][i] !== ev.hits[l][i]) begin
+          fail($sformatf("  hit %0d: %06h expected %06h", i, obs_hits[l][i], ev.hits[l][i]));
+          break;
+        end
+      end
+    end
+    if (((trl[7:0] ^ ev.flags) & ~ev.loose_flags) != 0 || trl[31:8] != 0)
+      fail(
+          $sformatf(
+          "tag %0d flags %08h, expected %02h (loose %02h)", tag, trl[31:0], ev.flags, ev.loose_flags
+          ));
+    if (!ev.loose_dropped && trl[`TAK_T_DROPPED] != ev.dropped)
+      fail($sformatf("tag %0d dropped %0d, expected %0d", tag, trl[`TAK_T_DROPPED], ev.dropped));
+    if (trl[143:48] != 0) fail($sformatf("tag %0d trailer counts not zero", tag));
+    events_checked++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) begin
+      mon_open = 0;
+    end else if (ig_valid) begin
+      case (ig_kind)
+        `TAK_K_HDR: begin
+          if (mon_open) fail("header inside an event");
+          mon_open = 1;
+          obs_desc = ig_data[63:0];
+          check_header(obs_desc);
+          for (int l = 0; l < LAYERS; l++) obs_hits[l].delete();
+          if (first_hdr_cycle < 0) first_hdr_cycle = now();
+        end
+        `TAK_K_DATA: begin
+          if (!mon_open) fail("hits outside an event");
+          hit_cycles++;
+          for (int l = 0; l < LAYERS; l++) begin
+            if (ig_lane_valid[l]) begin
+              obs_hits[l].push_back(ig_data[l*24+:24]);
+              hits_seen++;
+            end
+          end
+        end
+        `TAK_K_TRL: begin
+          if (!mon_open) fail("trailer outside an event");
+          mon_open = 0;
+          finish_event(ig_data[143:0]);
+          schedule_release(obs_desc[`TAK_D_CTX]);
+          last_trl_cycle = now();
+        end
+        default: fail("bad item kind");
+      endcase
+    end
+    if (rst_n && pend_taken) begin
+      commits_taken++;
+      mon_mode0 = pend_mode0;
+      mon_mode1 = pend_mode1;
+      mon_gen = pend_gen;
+      mon_target_tag = pend_by_tag ? int'(pend_tag) : -1;
+    end
+    if (rst_n && ig_valid && ig_kind == `TAK_K_HDR) last_started = next_idx;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenario helpers
+  // ---------------------------------------------------------------------------
+
+  int seed;
+  string test_name;
+  int events;
+  int max_hits;
+  int parity_pct;
+  int upstream_pct;
+  int inject_pct;
+  int six_pct;
+  int late_pct;
+  bit [31:0] mode0_now;
+  bit [31:0] mode1_now;
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // The monitor and the model restart after a port reset or a flush
+  task automatic restart_model(bit port_reset);
+    ctx_jobs.delete();
+    page_jobs.delete();
+    mon_ctx  = 0;
+    mon_open = 0;
+    if (port_reset) begin
+      mon_mode0 = `TAK_M0_RESET;
+      mon_mode1 = `TAK_M1_RESET;
+      mon_gen = 0;
+      mon_target_tag = -1;
+    end
+  endtask
+
+  // Random injection of a stale word and a word with a corrupted tag
+  task automatic inject(Event ev);
+    for (int l = 0; l < LAYERS; l++) begin
+      if (!layer_active(ev, l) || ev.words[l].size() < 2) continue;
+      if ($urandom_range(99) < inject_pct) begin
+        word_t w;
+        w.data  = hit_word($urandom(), $urandom(), 0);
+        w.tag   = ev.tag - 8'($urandom_range(1, 60));
+        w.last  = 1'b0;
+        w.pause = 0;
+        ev.words[l].insert($urandom_range(1, ev.words[l].size() - 1), w);
+      end
+      if ($urandom_range(99) < inject_pct) begin
+        word_t w;
+        w.data  = hit_word($urandom(), $urandom(), 0);
+        w.tag   = ev.tag + 8'($urandom_range(`TAK_TAG_AHEAD_LIMIT + 1, 127));
+        w.last  = 1'b0;
+        w.pause = 0;
+        ev.words[l].insert($urandom_range(1, ev.words[l].size() - 1), w);
+      end
+    end
+  endtask
+
+  function automatic bit [31:0] random_mode0(bit eight);
+    bit [31:0] m;
+    m = $urandom();
+    m[31:28] = 0;
+    m[`TAK_M0_EIGHT] = eight;
+    return m;
+  endfunction
+
+  function automatic bit [31:0] random_mode1(int cap_kind);
+    bit [31:0] m;
+    m = $urandom();
+    m[31:25] = 0;
+    case (cap_kind)
+      0: m[`TAK_M1_HIT_CAP] = 9'($urandom_range(0, 511));
+      1: m[`TAK_M1_HIT_CAP] = 9'($urandom_range(0, 30));
+      default: m[`TAK_M1_HIT_CAP] = 9'd256;
+    endcase
+    return m;
+  endfunction
+
+  // Random traffic with tag-targeted and next-event commits
+  task automatic scenario_random(int cap_kind);
+    int target;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    next_idx = 0;
+    mode0_now = `TAK_M0_RESET;
+    mode1_now = `TAK_M1_RESET;
+    // Commit schedule
+    target = $urandom_range(1, 8);
+    while (target < events) begin
+      commit_t c;
+      c.by_tag = 1;
+      c.target = target;
+      c.mode0  = random_mode0($urandom_range(99) >= six_pct);
+      c.mode1  = random_mode1(cap_kind);
+      commits.push_back(c);
+      if ($urandom_range(1)) begin
+        commit_t n;
+        n = c;
+        n.by_tag = 0;
+        n.target = target + 1;
+        n.mode0 = random_mode0(c.mode0[`TAK_M0_EIGHT]);
+        n.mode1 = random_mode1(cap_kind);
+        n.mode1[`TAK_M1_HIT_CAP] = c.mode1[`TAK_M1_HIT_CAP];
+        commits.push_back(n);
+      end
+      target += $urandom_range(8, 30);
+    end
+    fork
+      commit_driver();
+    join_none
+    for (int i = 0; i < events; i++) begin
+      Event ev;
+      foreach (commits[k])
+      if (commits[k].by_tag && commits[k].target == i) begin
+        mode0_now = commits[k].mode0;
+        mode1_now = commits[k].mode1;
+      end
+      ev = make_event(i, tag_of(i), mode0_now, mode1_now, max_hits, parity_pct, upstream_pct);
+      inject(ev);
+      for (int l = 0; l < LAYERS; l++) begin
+        if ($urandom_range(99) < late_pct) ev.words[l][0].pause = $urandom_range(50, 300);
+      end
+      compute(ev);
+      enqueue(ev);
+    end
+  endtask
+
+  // Plain traffic of n events from index first, with the reset mode set
+  task automatic plain_events(int first, int n, int hits = -1);
+    for (int i = first; i < first + n; i++) begin
+      Event ev;
+      ev = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, max_hits, 0, 0, hits);
+      compute(ev);
+      enqueue(ev);
+    end
+  endtask
+
+  task automatic wait_idle(int limit);
+    int start;
+    start = now();
+    while (!(idle && expected.size() == 0 && sources_empty())) begin
+      @(posedge clk);
+      if (now() - start > limit) begin
+        fail($sformatf(
+             "not idle after %0d cycles: %0d events outstanding, idle %0b",
+             limit,
+             expected.size(),
+             idle
+             ));
+        break;
+      end
+    end
+  endtask
+
+  // Tag errors around expected tag 10
+  task automatic scenario_tags();
+    base_tag = 8;
+    base_tag_idx = 0;
+    for (int i = 0; i < 24; i++) begin
+      Event ev;
+      ev = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, 12, 0, 0);
+      if (tag_of(i) == 10) begin
+        // One corrupted layer-3 tag far ahead: that word alone is lost
+        ev.words[3].delete();
+        for (int h = 0; h < 6; h++) begin
+          word_t w;
+          w.data  = hit_word($urandom(), $urandom(), 0);
+          w.tag   = (h == 2) ? 8'd74 : 8'd10;
+          w.last  = 0;
+          w.pause = 0;
+          ev.words[3].push_back(w);
+        end
+        ev.words[3].push_back('{data: end_word(0, 0), tag: 8'd10, last: 1, pause: 0});
+      end
+      if (tag_of(i) == 13) ev.words[2].delete();  // layer 2 skips an event: ahead
+      if (tag_of(i) == 15) begin
+        // stale word in the middle of layer 4
+        ev.words[4].insert(ev.words[4].size() - 1,
+                           '{data: hit_word(1, 2, 0), tag: 8'd14, last: 0, pause: 0});
+      end
+      if (tag_of(i) >= 17 && tag_of(i) <= 20) ev.words[1].delete();  // four ahead, the limit
+      if (tag_of(i) == 22) begin
+        // tag far behind
+        ev.words[5].insert(0, '{data: hit_word(1, 2, 0), tag: 8'd150, last: 0, pause: 0});
+      end
+      compute(ev);
+      enqueue(ev);
+    end
+  endtask
+
+  // One layer ends an event late; the others wait for it before the next event
+  task automatic scenario_late(bit cut);
+    int   late_layer;
+    int   half;
+    Event ev;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    late_layer = 5;
+    timeout = cut ? 16'd100 : 16'd1000;
+    plain_events(0, 3);
+    ev = make_event(3, tag_of(3), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 40);
+    half = 20;
+    ev.words[late_layer][half].pause = 400;
+    compute(ev);
+    if (cut) begin
+      int late_words;
+      late_words = ev.words[late_layer].size() - half;
+      while (ev.hits[late_layer].size() > half) void'(ev.hits[late_layer].pop_back());
+      ev.flags[F_TIMEOUT] = 1;
+      ev.prefix[late_layer] = 0;
+      ev.loose_dropped = 1;
+      $display("late layer: %0d words expected to be dropped after the timeout", late_words);
+    end
+    enqueue(ev);
+    wait_sources_empty();
+    for (int i = 4; i < 10; i++) begin
+      Event e2;
+      e2 = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, 20, 0, 0);
+      compute(e2);
+      if (cut && i < 6) e2.loose_dropped = 1;
+      enqueue(e2);
+    end
+    wait_idle(20000);
+    if (cut) begin
+      int total;
+      total = 0;
+      for (int i = 3; i < 6; i++) if (dropped_seen.exists(i)) total += dropped_seen[i];
+      if (total != 21) fail($sformatf("late words dropped %0d, expected 21", total));
+      else $display("late words dropped after the timeout: %0d", total);
+      if (!flags_seen.exists(3) || !flags_seen[3][F_TIMEOUT]) fail("no timeout on the late event");
+    end else begin
+      for (int i = 0; i < 10; i++)
+      if (flags_seen.exists(i) && flags_seen[i][F_TIMEOUT])
+        fail("timeout although nothing was late beyond it");
+    end
+  endtask
+
+  // One layer with 240 buffered hits, the others with few, under a short timeout
+  task automatic scenario_buffered();
+    Event ev;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    timeout = 16'd50;
+    release_hold = 1;
+    plain_events(0, 2, 3);
+    ev = make_event(2, tag_of(2), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 4);
+    ev.words[0].delete();
+    for (int h = 0; h < 240; h++)
+      ev.words[0].push_back('{data: hit_word($urandom(), $urandom(), 0), tag: tag_of(2), last: 0,
+                            pause: 0});
+    ev.words[0].push_back('{data: end_word(0, 0), tag: tag_of(2), last: 1, pause: 0});
+    compute(ev);
+    enqueue(ev);
+    wait_sources_empty();
+    repeat (20) @(posedge clk);
+    release_hold = 0;
+    plain_events(3, 4);
+    wait_idle(20000);
+    for (int i = 0; i < 7; i++)
+      if (flags_seen.exists(i) && flags_seen[i][F_TIMEOUT])
+        fail("buffered hits were cut by the timeout");
+  endtask
+
+  // Change from 6 to 8 layers while events are queued
+  task automatic scenario_six_to_eight();
+    commit_t c;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    release_hold = 1;
+    c.by_tag = 1;
+    c.target = 0;
+    c.mode0 = `TAK_M0_RESET;
+    c.mode0[`TAK_M0_EIGHT] = 0;
+    c.mode1 = `TAK_M1_RESET;
+    commits.push_back(c);
+    c.target = 5;
+    c.mode0[`TAK_M0_EIGHT] = 1;
+    commits.push_back(c);
+    c.target = 9;
+    c.mode0[`TAK_M0_EIGHT] = 0;
+    commits.push_back(c);
+    c.target = 12;
+    c.mode0[`TAK_M0_EIGHT] = 1;
+    commits.push_back(c);
+    fork
+      commit_driver();
+    join_none
+    for (int i = 0; i < 16; i++) begin
+      Event ev;
+      bit [31:0] m0;
+      m0 = `TAK_M0_RESET;
+      m0[`TAK_M0_EIGHT] = !((i < 5) || (i >= 9 && i < 12));
+      ev = make_event(i, tag_of(i), m0, `TAK_M1_RESET, 16, 0, 0);
+      compute(ev);
+      enqueue(ev);
+    end
+    // Everything queued before the first event may run
+    wait_sources_empty();
+    repeat (20) @(posedge clk);
+    release_hold = 0;
+    wait_idle(20000);
+  endtask
+
+  // Run cleared with 30 of 65 words of an event delivered on every layer. With
+  // lag set, layer 7 has delivered only part of the event before, so it must
+  // keep pushing words older than the stop tag.
+  task automatic scenario_run_clear(bit lag);
+    Event ev[$];
+    int n;
+    int dropped_words;
+    int sent[LAYERS];
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    n = 4;
+    for (int i = 0; i <= n; i++) begin
+      Event e;
+      e = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, 10, 0, 0, (i == n) ? 64 : -1);
+      compute(e);
+      expected[i] = e;
+      ev.push_back(e);
+    end
+    // Words delivered before run is cleared
+    for (int l = 0; l < LAYERS; l++) begin
+      sent[l] = 0;
+      for (int i = 0; i < n; i++) begin
+        foreach (ev[i].words[l][k]) begin
+          if (lag && l == LAYERS - 1 && i == n - 1 && k >= 2) break;
+          source[l].push_back(ev[i].words[l][k]);
+          sent[l]++;
+        end
+      end
+      if (!(lag && l == LAYERS - 1))
+        for (int k = 0; k < 30; k++) begin
+          source[l].push_back(ev[n].words[l][k]);
+          sent[l]++;
+        end
+    end
+    wait_sources_empty();
+    repeat (2) @(negedge clk);
+    run = 1'b0;
+    idle_drop_total = 0;
+    // The rest of the traffic
+    for (int l = 0; l < LAYERS; l++) begin
+      int skip;
+      skip = sent[l];
+      for (int i = 0; i <= n; i++) begin
+        foreach (ev[i].words[l][k]) begin
+          if (skip > 0) skip--;
+          else source[l].push_back(ev[i].words[l][k]);
+        end
+      end
+    end
+    dropped_words = 0;
+    for (int i = n + 1; i < n + 3; i++) begin
+      Event later;
+      later = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, 10, 0, 0);
+      enqueue(later, 0);
+      for (int l = 0; l < LAYERS; l++) dropped_words += later.words[l].size();
+    end
+    wait_idle(20000);
+    repeat (10) @(posedge clk);
+    if (!idle) fail("not idle after run clear");
+    if (idle_drop_total != dropped_words)
+      fail($sformatf("idle drops %0d, expected %0d", idle_drop_total, dropped_words));
+    else $display("idle drops after run clear: %0d", idle_drop_total);
+    if (!tag_seen.exists(n)) fail("event cut by run clear did not complete");
+    if (tag_seen.exists(n + 1)) fail("event after the stop tag was processed");
+    // Run again: layers join at the next boundary and the tag is learned again
+    @(negedge clk);
+    run = 1'b1;
+    next_idx = n + 3;
+    base_tag_idx = n + 3;
+    base_tag = tag_of(n + 3) + 8'd40;
+    plain_events(n + 3, 3);
+    wait_idle(20000);
+  endtask
+
+  // Traffic cut by a port reset, resumed at an event boundary with another tag
+  task automatic scenario_reset(int count);
+    int first;
+    bit [7:0] bases[4] = '{8'd200, 8'd60, 8'd250, 8'd10};
+    first = 0;
+    base_tag = bases[0];
+    base_tag_idx = 0;
+    for (int r = 0; r < count; r++) begin
+      int n;
+      int first_cycle;
+      n = $urandom_range(6, 20);
+      plain_events(first, n);
+      // Cut somewhere in the middle of the traffic
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+      clear_sources();
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      // First word of the next traffic is on the bus when the reset ends
+      restart_model(1);
+      for (int i = first; i < first + n; i++) if (expected.exists(i)) expected[i].optional = 1;
+      first += n;
+      base_tag = bases[(r+1)%4];
+      base_tag_idx = first;
+      resync = 1;
+      resync_limit = first;
+      plain_events(first, 4);
+      for (int l = 0; l < LAYERS; l++) begin
+        s_hit_tvalid[l] = 1'b1;
+        s_hit_tdata[l*32+:32] = source[l][0].data;
+        s_hit_tuser[l*8+:8] = source[l][0].tag;
+        s_hit_tlast[l] = source[l][0].last;
+      end
+      rst_n = 1'b1;
+      first_cycle = now();
+      @(posedge clk);
+      #0.5;
+      for (int l = 0; l < LAYERS; l++)
+      if (accept_cycle[l] != first_cycle)
+        fail($sformatf("layer %0d: no transfer in the first cycle after reset", l));
+      first += 4;
+      wait_idle(20000);
+    end
+  endtask
+
+  // Events of the same size on every layer, sent in lock-step
+  task automatic lockstep_events(int first, int n);
+    for (int i = first; i < first + n; i++) plain_events(i, 1, $urandom_range(0, 20));
+  endtask
+
+  // Flushes in mid-traffic; the next transfer is on the bus when flush busy ends
+  task automatic scenario_flush(int count);
+    int first;
+    int join_checked = 0;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    first = 0;
+    for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
+    for (int r = 0; r < count; r++) begin
+      int n;
+      int first_cycle;
+      int resume[LAYERS];
+      int low;
+      int high;
+      int join_words;
+      n = $urandom_range(8, 20);
+      lockstep_events(first, n);
+      repeat ($urandom_range(5, 80)) @(posedge clk);
+      // Where each layer stands: the first event it will push after the flush
+      @(negedge clk);
+      dp_flush = 1'b1;
+      flush_busy = 1'b1;
+      low = first + n;
+      high = first;
+      join_words = 0;
+      for (int l = 0; l < LAYERS; l++) begin
+        int pos;
+        int rest;
+        pos = 0;
+        rest = source[l].size();
+        resume[l] = first + n;
+        // Walk back from the end of the queue to the event of the head word
+        for (int i = first + n - 1; i >= first; i--) begin
+          int size;
+          size = expected.exists(i) ? expected[i].words[l].size() : 0;
+          if (rest > size) begin
+            rest -= size;
+          end else begin
+            resume[l] = (rest == size) ? i : i + 1;
+            break;
+          end
+        end
+        if (rest == 0) resume[l] = first + n;
+        // Words left of the cut event are dropped while the layer joins
+        join_words += source[l].size();
+        for (int i = resume[l]; i < first + n; i++)
+        if (expected.exists(i)) join_words -= expected[i].words[l].size();
+        if (resume[l] < low) low = resume[l];
+        if (resume[l] > high) high = resume[l];
+      end
+      @(negedge clk);
+      dp_flush = 1'b0;
+      $display("flush at cycle %0d: events %0d to %0d queued, layers resume at %0d to %0d", now(),
+               first, first + n - 1, low, high);
+      restart_model(0);
+      for (int i = first; i < first + n; i++) begin
+        if (!expected.exists(i)) continue;
+        if (i < high) begin
+          expected[i].optional = 1;
+          expected[i].loose_hits = 1;
+          expected[i].loose_dropped = 1;
+          expected[i].loose_flags = 8'hFF;
+        end
+        if (i < high + 2) begin
+          expected[i].loose_dropped = 1;
+          expected[i].loose_flags |= (1 << F_JOIN) | (1 << F_BEHIND) | (1 << F_AHEAD);
+        end
+      end
+      resync = 1;
+      resync_limit = high;
+      repeat ($urandom_range(2, 12)) @(negedge clk);
+      flush_busy  = 1'b0;
+      first_cycle = now();
+      // Sources keep their words; every layer with a word waiting transfers now
+      @(posedge clk);
+      #0.5;
+      for (int l = 0; l < LAYERS; l++)
+      if (source[l].size() > 0 && s_hit_tvalid[l] && accept_cycle[l] != first_cycle)
+        fail($sformatf("layer %0d: no transfer in the first cycle after the flush", l));
+      lockstep_events(first + n, 4);
+      for (int i = first + n; i < first + n + 2; i++) begin
+        expected[i].loose_dropped = 1;
+        expected[i].loose_flags |= (1 << F_JOIN) | (1 << F_BEHIND) | (1 << F_AHEAD);
+      end
+      wait_idle(30000);
+      begin
+        int total;
+        total = 0;
+        for (int i = high; i < high + 2; i++) if (dropped_seen.exists(i)) total += dropped_seen[i];
+        if (total != join_words)
+          fail($sformatf("join drops %0d after the flush, expected %0d", total, join_words));
+        if (join_words > 0 && !(flags_seen.exists(high) && flags_seen[high][F_JOIN]))
+          fail("first event after the flush has no join flag");
+        if (join_words > 0) join_checked++;
+      end
+      first += n + 4;
+    end
+    $display("flushes with layers cut mid-event: %0d of %0d", join_checked, count);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int throughput_min;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("events=%d", events)) events = 300;
+    if (!$value$plusargs("max_hits=%d", max_hits)) max_hits = 24;
+    if (!$value$plusargs("parity=%d", parity_pct)) parity_pct = 3;
+    if (!$value$plusargs("upstream=%d", upstream_pct)) upstream_pct = 5;
+    if (!$value$plusargs("inject=%d", inject_pct)) inject_pct = 2;
+    if (!$value$plusargs("six=%d", six_pct)) six_pct = 40;
+    if (!$value$plusargs("late=%d", late_pct)) late_pct = 3;
+    if (!$value$plusargs("release_max=%d", release_max)) release_max = 20;
+    if (!$value$plusargs("throughput_min=%d", throughput_min)) throughput_min = 0;
+    max_cycles = 400000;
+    void'($urandom(seed));
+    for (int l = 0; l < LAYERS; l++) begin
+      int v;
+      if (!$value$plusargs("valid=%d", v)) v = $urandom_range(30, 100);
+      valid_pct[l] = v;
+      accepted[l] = 0;
+      accept_cycle[l] = -1;
+    end
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "random": begin
+        scenario_random(0);
+        wait_idle(300000);
+      end
+      "hitcap": begin
+        scenario_random(1);
+        wait_idle(300000);
+      end
+      "tags": begin
+        scenario_tags();
+        wait_idle(50000);
+      end
+      "timeout_long": scenario_late(0);
+      "timeout_cut": scenario_late(1);
+      "buffered": scenario_buffered();
+      "six_to_eight": scenario_six_to_eight();
+      "run_clear": scenario_run_clear(0);
+      "run_clear_lag": scenario_run_clear(1);
+      "reset": scenario_reset(4);
+      "flush": scenario_flush(6);
+      "throughput": begin
+        release_min = 1;
+        release_max = 3;
+        for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
+        base_tag = $urandom();
+        plain_events(0, events, 64);
+        wait_idle(300000);
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    repeat (20) @(posedge clk);
+    if (expected.size() != 0) fail($sformatf("%0d events never came out", expected.size()));
+    if (!idle) fail("not idle at the end");
+    $display("events %0d seen, %0d checked, %0d hits, %0d idle drops, %0d commits taken",
+             events_seen, events_checked, hits_seen, idle_drop_total, commits_taken);
+    begin
+      int flag_count[8];
+      foreach (flag_count[f]) flag_count[f] = 0;
+      foreach (flags_seen[i]) for (int f = 0; f < 8; f++) flag_count[f] += flags_seen[i][f];
+      $display(
+          "events flagged: parity %0d, ahead %0d, bad %0d, behind %0d, timeout %0d, cap %0d, upstream %0d, join %0d",
+          flag_count[0], flag_count[1], flag_count[2], flag_count[3], flag_count[4], flag_count[5],
+          flag_count[6], flag_count[7]);
+    end
+    if (last_trl_cycle > first_hdr_cycle && first_hdr_cycle >= 0) begin
+      real rate;
+      rate = real'(hits_seen) / real'(last_trl_cycle - first_hdr_cycle);
+      $display("throughput: %0.3f hits per cycle over %0d cycles, %0.3f per hit cycle", rate,
+               last_trl_cycle - first_hdr_cycle, real'(hits_seen) / real'(hit_cycles));
+      if (rate * 1000 < throughput_min) fail("throughput below its target");
+    end
+    if (errors == 0 && events_checked > 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/lib/tak_ram_1r1w.v
+rtl/lib/tak_ram_1r1w_model.v
+rtl/tak_ssmap.v
+dv/check/tak_ssmap_chk.sv
+dv/unit/tak_ssmap/tb_tak_ssmap.sv

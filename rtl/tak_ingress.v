@@ -1,0 +1,170 @@
+// Hit ingress: eight layer ports with their FIFOs, the run-stop tag tracker
+// and the event read side. Every port accepts at full rate until its FIFO is
+// full, and the read side aligns the layers by event tag and sends each event
+// as header, hits and trailer on the IG bus.
+`include "tak_defs.vh"
+
+module tak_ingress #(
+    parameter FIFO_DEPTH = `TAK_FIFO_DEPTH
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              dp_flush,
+    input  wire                              flush_busy,
+    input  wire                              run,
+    input  wire [                      15:0] timeout,
+    // s_hit
+    input  wire [        `TAK_LAYERS*32-1:0] s_hit_tdata,
+    input  wire [`TAK_LAYERS*`TAK_TAG_W-1:0] s_hit_tuser,
+    input  wire [           `TAK_LAYERS-1:0] s_hit_tlast,
+    input  wire [           `TAK_LAYERS-1:0] s_hit_tvalid,
+    output wire [           `TAK_LAYERS-1:0] s_hit_tready,
+    // mode sets
+    input  wire                              pend_valid,
+    input  wire                              pend_by_tag,
+    input  wire [            `TAK_TAG_W-1:0] pend_tag,
+    input  wire [                      31:0] pend_mode0,
+    input  wire [                      31:0] pend_mode1,
+    input  wire [            `TAK_GEN_W-1:0] pend_gen,
+    output wire                              pend_taken,
+    output wire [                      31:0] act_mode0,
+    output wire [                      31:0] act_mode1,
+    output wire [            `TAK_GEN_W-1:0] act_gen,
+    output wire [            `TAK_TAG_W-1:0] expected_tag,
+    // context and page status
+    input  wire [                       1:0] ctx_release,
+    input  wire [                       1:0] page_release,
+    output wire [                       3:0] idle_drops,
+    // IG stream
+    output wire                              ig_valid,
+    output wire [           `TAK_KIND_W-1:0] ig_kind,
+    output wire [           `TAK_LAYERS-1:0] ig_lane_valid,
+    output wire [ `TAK_LAYERS*`TAK_IL_W-1:0] ig_data,
+    output wire                              idle
+);
+
+  localparam LAYERS = `TAK_LAYERS;
+  localparam WORD_W = 34;
+  localparam ADDR_W = $clog2(FIFO_DEPTH);
+  localparam COUNT_W = ADDR_W + 1;
+
+  wire [           LAYERS-1:0] push;
+  wire [LAYERS*`TAK_TAG_W-1:0] push_tags;
+  wire [           LAYERS-1:0] join_drop;
+  wire [           LAYERS-1:0] idle_drop;
+  wire [           LAYERS-1:0] push_mode;
+  wire [           LAYERS-1:0] head_valid;
+  wire [    LAYERS*WORD_W-1:0] head_word;
+  wire [           LAYERS-1:0] pop;
+  wire [           LAYERS-1:0] port_empty;
+  wire [       `TAK_TAG_W-1:0] stop_tag;
+  wire                         stop_valid;
+  wire                         event_idle;
+
+  reg  [           LAYERS-1:0] join_drop_reg;
+  reg  [                  3:0] idle_drops_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < LAYERS; g = g + 1) begin : g_layer
+      tak_ingress_port #(
+          .FIFO_DEPTH(FIFO_DEPTH),
+          .ADDR_W    (ADDR_W),
+          .COUNT_W   (COUNT_W),
+          .WORD_W    (WORD_W)
+      ) u_port (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .dp_flush  (dp_flush),
+          .flush_busy(flush_busy),
+          .run       (run),
+          .s_tdata   (s_hit_tdata[32*g+:32]),
+          .s_tuser   (s_hit_tuser[`TAK_TAG_W*g+:`TAK_TAG_W]),
+          .s_tlast   (s_hit_tlast[g]),
+          .s_tvalid  (s_hit_tvalid[g]),
+          .s_tready  (s_hit_tready[g]),
+          .stop_tag  (stop_tag),
+          .stop_valid(stop_valid),
+          .push      (push[g]),
+          .push_tag  (push_tags[`TAK_TAG_W*g+:`TAK_TAG_W]),
+          .join_drop (join_drop[g]),
+          .idle_drop (idle_drop[g]),
+          .push_mode (push_mode[g]),
+          .head_valid(head_valid[g]),
+          .head_word (head_word[WORD_W*g+:WORD_W]),
+          .pop       (pop[g]),
+          .empty     (port_empty[g])
+      );
+    end
+  endgenerate
+
+  tak_ingress_newest u_newest (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (dp_flush),
+      .push        (push),
+      .push_tags   (push_tags),
+      .newest_tag  (stop_tag),
+      .newest_valid(stop_valid)
+  );
+
+  // Drop bits for the counters
+  integer l;
+  reg [3:0] idle_count;
+  always @(*) begin
+    idle_count = 4'd0;
+    for (l = 0; l < LAYERS; l = l + 1) begin
+      idle_count = idle_count + {3'd0, idle_drop[l]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      join_drop_reg  <= {LAYERS{1'b0}};
+      idle_drops_reg <= 4'd0;
+    end else begin
+      join_drop_reg  <= join_drop;
+      idle_drops_reg <= idle_count;
+    end
+  end
+
+  // Once run is clear, every layer has stopped and everything pushed is gone, the
+  // next traffic may start at any tag
+  wire tag_forget = !run && (push_mode == {LAYERS{1'b0}}) && (&port_empty);
+
+  tak_ingress_event #(
+      .WORD_W(WORD_W)
+  ) u_event (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush     (dp_flush),
+      .timeout      (timeout),
+      .tag_forget   (tag_forget),
+      .head_valid   (head_valid),
+      .head_word    (head_word),
+      .pop          (pop),
+      .join_drops   (join_drop_reg),
+      .pend_valid   (pend_valid),
+      .pend_by_tag  (pend_by_tag),
+      .pend_tag     (pend_tag),
+      .pend_mode0   (pend_mode0),
+      .pend_mode1   (pend_mode1),
+      .pend_gen     (pend_gen),
+      .pend_taken   (pend_taken),
+      .act_mode0    (act_mode0),
+      .act_mode1    (act_mode1),
+      .act_gen      (act_gen),
+      .expected_tag (expected_tag),
+      .ctx_release  (ctx_release),
+      .page_release (page_release),
+      .ig_valid     (ig_valid),
+      .ig_kind      (ig_kind),
+      .ig_lane_valid(ig_lane_valid),
+      .ig_data      (ig_data),
+      .event_idle   (event_idle)
+  );
+
+  assign idle_drops = idle_drops_reg;
+  assign idle       = (&port_empty) && event_idle;
+
+endmodule

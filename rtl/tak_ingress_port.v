@@ -1,0 +1,201 @@
+// Write side of one input layer. An accepted word is registered, checked for
+// parity and then pushed into the layer FIFO or dropped by the joining rules:
+// a layer pushes only in push mode, enters it at an event boundary while run is
+// set, and after run is cleared leaves it once the stop tag's tlast has passed.
+// The occupancy count covers the input register too, so tready falls only when
+// every place is taken.
+`include "tak_defs.vh"
+
+module tak_ingress_port #(
+    parameter FIFO_DEPTH = `TAK_FIFO_DEPTH,
+    parameter ADDR_W     = 9,
+    parameter COUNT_W    = 10,
+    parameter WORD_W     = 34
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  dp_flush,
+    input  wire                  flush_busy,
+    input  wire                  run,
+    input  wire [          31:0] s_tdata,
+    input  wire [`TAK_TAG_W-1:0] s_tuser,
+    input  wire                  s_tlast,
+    input  wire                  s_tvalid,
+    output wire                  s_tready,
+    input  wire [`TAK_TAG_W-1:0] stop_tag,
+    input  wire                  stop_valid,
+    output wire                  push,
+    output wire [`TAK_TAG_W-1:0] push_tag,
+    output wire                  join_drop,
+    output wire                  idle_drop,
+    output wire                  push_mode,
+    output wire                  head_valid,
+    output wire [    WORD_W-1:0] head_word,
+    input  wire                  pop,
+    output wire                  empty
+);
+
+  // FIFO word
+  localparam W_COORD_LSB = 0;
+  localparam W_PERR = 24;
+  localparam W_TAG_LSB = 25;
+  localparam W_LAST = 33;
+
+  // Input register
+  reg                   in_valid_reg;
+  reg  [          31:0] in_data_reg;
+  reg  [`TAK_TAG_W-1:0] in_tag_reg;
+  reg                   in_last_reg;
+
+  // Joining state
+  reg                   in_event_reg;
+  reg                   push_mode_reg;
+  reg                   push_mode_next;
+  reg                   last_valid_reg;
+  reg  [`TAK_TAG_W-1:0] last_tag_reg;
+
+  // Occupancy
+  reg  [   COUNT_W-1:0] count_reg;
+  reg  [   COUNT_W-1:0] count_next;
+  reg                   space_reg;
+
+  reg                   push_word;
+  reg                   drop_word;
+
+  wire                  fifo_empty;
+
+  assign s_tready = space_reg && !flush_busy && rst_n;
+
+  wire accept = s_tvalid && s_tready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      in_data_reg <= s_tdata;
+      in_tag_reg  <= s_tuser;
+      in_last_reg <= s_tlast;
+    end
+  end
+
+  // Stop at the common boundary
+  wire [`TAK_TAG_W-1:0] stop_distance = in_tag_reg - stop_tag;
+  wire at_or_before_stop = (stop_distance == {`TAK_TAG_W{1'b0}}) || stop_distance[`TAK_TAG_W-1];
+  wire stop_tlast = in_last_reg && (in_tag_reg == stop_tag);
+  wire stopped_at_boundary = !run && !in_event_reg &&
+      (!stop_valid || (last_valid_reg && (last_tag_reg == stop_tag)));
+  wire live_push_mode = push_mode_reg && !stopped_at_boundary;
+
+  always @(*) begin
+    push_word      = 1'b0;
+    drop_word      = 1'b0;
+    push_mode_next = live_push_mode;
+    if (in_valid_reg && !dp_flush) begin
+      if (live_push_mode) begin
+        if (run) begin
+          push_word = 1'b1;
+        end else if (at_or_before_stop) begin
+          push_word = 1'b1;
+          if (stop_tlast) begin
+            push_mode_next = 1'b0;
+          end
+        end else begin
+          drop_word = 1'b1;
+          if (!in_event_reg) begin
+            push_mode_next = 1'b0;
+          end
+        end
+      end else if (run && !flush_busy && !in_event_reg) begin
+        push_word      = 1'b1;
+        push_mode_next = 1'b1;
+      end else begin
+        drop_word = 1'b1;
+      end
+    end
+    if (dp_flush) begin
+      push_mode_next = 1'b0;
+    end
+  end
+
+  assign push      = push_word;
+  assign push_tag  = in_tag_reg;
+  assign join_drop = drop_word && run;
+  assign idle_drop = drop_word && !run;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_event_reg   <= 1'b0;
+      push_mode_reg  <= 1'b0;
+      last_valid_reg <= 1'b0;
+      last_tag_reg   <= {`TAK_TAG_W{1'b0}};
+    end else begin
+      if (in_valid_reg) begin
+        in_event_reg <= !in_last_reg;
+      end
+      push_mode_reg <= push_mode_next;
+      if (dp_flush) begin
+        last_valid_reg <= 1'b0;
+      end else if (push_word) begin
+        last_valid_reg <= 1'b1;
+        last_tag_reg   <= in_tag_reg;
+      end
+    end
+  end
+
+  // Occupancy and tready
+  wire in_leaves = in_valid_reg && (dp_flush || drop_word);
+  wire pop_taken = pop && head_valid && !dp_flush;
+
+  always @(*) begin
+    if (dp_flush) begin
+      count_next = {{(COUNT_W - 1) {1'b0}}, accept};
+    end else begin
+      count_next = count_reg + {{(COUNT_W - 1) {1'b0}}, accept} -
+          {{(COUNT_W - 1) {1'b0}}, in_leaves} - {{(COUNT_W - 1) {1'b0}}, pop_taken};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg <= {COUNT_W{1'b0}};
+      space_reg <= 1'b1;
+    end else begin
+      count_reg <= count_next;
+      space_reg <= (count_next < FIFO_DEPTH);
+    end
+  end
+
+  // Parity is checked here so that the read side sees one error bit
+  wire [WORD_W-1:0] fifo_word;
+  assign fifo_word[W_COORD_LSB+:24] = in_data_reg[23:0];
+  assign fifo_word[W_PERR]          = ^in_data_reg;
+  assign fifo_word[W_TAG_LSB+:8]    = in_tag_reg;
+  assign fifo_word[W_LAST]          = in_last_reg;
+
+  tak_ingress_fifo #(
+      .FIFO_DEPTH(FIFO_DEPTH),
+      .ADDR_W    (ADDR_W),
+      .COUNT_W   (COUNT_W),
+      .WORD_W    (WORD_W)
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (dp_flush),
+      .push      (push_word),
+      .push_word (fifo_word),
+      .head_valid(head_valid),
+      .head_word (head_word),
+      .pop       (pop_taken),
+      .empty     (fifo_empty)
+  );
+
+  assign empty     = fifo_empty && !in_valid_reg;
+  assign push_mode = push_mode_reg;
+
+endmodule
