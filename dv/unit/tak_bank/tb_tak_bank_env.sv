@@ -1,0 +1,564 @@
+// Bank and penc of one build, driven and checked against a pattern-match model
+`include "tak_defs.vh"
+
+module tb_tak_bank_env #(
+    parameter int NUM_BANKS     = 1,
+    parameter int BANK_PATTERNS = 512
+) (
+    input logic clk,
+    input logic enable
+);
+
+  localparam int GROUP_PATTERNS = (BANK_PATTERNS < 32) ? BANK_PATTERNS : 32;
+  localparam int NUM_GROUPS = NUM_BANKS * BANK_PATTERNS / GROUP_PATTERNS;
+  localparam int INDEX_W = $clog2(GROUP_PATTERNS);
+  localparam int ADDRESSES = 4096;
+  localparam int POOL = 24;
+  localparam int LONG_READOUT = (NUM_BANKS * BANK_PATTERNS >= 64) ? 32 : 8;
+
+  typedef struct packed {
+    logic [1:0]   kind;
+    logic [163:0] data;
+  } item_t;
+
+  // DUT
+  logic                                rst_n = 1'b0;
+  logic                                dp_flush = 1'b0;
+  logic                                sm_valid = 1'b0;
+  logic [             `TAK_KIND_W-1:0] sm_kind = '0;
+  logic [             `TAK_LAYERS-1:0] sm_lane_valid = '0;
+  logic [   `TAK_LAYERS*`TAK_SL_W-1:0] sm_data = '0;
+  logic                                pat_wr_en = 1'b0;
+  logic [             `TAK_ROAD_W-1:0] pat_wr_addr = '0;
+  logic [          `TAK_PATTERN_W-1:0] pat_wr_data = '0;
+  logic                                pe_valid;
+  logic                                pe_ready = 1'b0;
+  logic [             `TAK_KIND_W-1:0] pe_kind;
+  logic [        `TAK_ROAD_ITEM_W-1:0] pe_data;
+  logic [                         1:0] ctx_release;
+  logic                                bank_idle;
+  logic                                penc_idle;
+  logic [                         1:0] ctx_done;
+  logic                                fire_valid;
+  logic [           2*`TAK_DESC_W-1:0] ctx_desc;
+  logic [            2*`TAK_TRL_W-1:0] ctx_trl;
+  logic                                rd_ctx;
+  logic [                         1:0] ctx_read;
+  logic [              NUM_GROUPS-1:0] cand_valid;
+  logic [      NUM_GROUPS*INDEX_W-1:0] cand_index;
+  logic [NUM_GROUPS*`TAK_BITMAP_W-1:0] cand_bitmap;
+  logic                                leaf_load;
+  logic [              NUM_GROUPS-1:0] leaf_take;
+
+  tak_bank #(
+      .NUM_BANKS    (NUM_BANKS),
+      .BANK_PATTERNS(BANK_PATTERNS)
+  ) u_bank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush     (dp_flush),
+      .idle         (bank_idle),
+      .sm_valid     (sm_valid),
+      .sm_kind      (sm_kind),
+      .sm_lane_valid(sm_lane_valid),
+      .sm_data      (sm_data),
+      .pat_wr_en    (pat_wr_en),
+      .pat_wr_addr  (pat_wr_addr),
+      .pat_wr_data  (pat_wr_data),
+      .ctx_done     (ctx_done),
+      .fire_valid   (fire_valid),
+      .ctx_desc     (ctx_desc),
+      .ctx_trl      (ctx_trl),
+      .rd_ctx       (rd_ctx),
+      .ctx_read     (ctx_read),
+      .ctx_release  (ctx_release),
+      .cand_valid   (cand_valid),
+      .cand_index   (cand_index),
+      .cand_bitmap  (cand_bitmap),
+      .leaf_load    (leaf_load),
+      .leaf_take    (leaf_take)
+  );
+
+  tak_penc #(
+      .NUM_BANKS    (NUM_BANKS),
+      .BANK_PATTERNS(BANK_PATTERNS)
+  ) u_penc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dp_flush   (dp_flush),
+      .idle       (penc_idle),
+      .ctx_done   (ctx_done),
+      .fire_valid (fire_valid),
+      .ctx_desc   (ctx_desc),
+      .ctx_trl    (ctx_trl),
+      .rd_ctx     (rd_ctx),
+      .ctx_read   (ctx_read),
+      .cand_valid (cand_valid),
+      .cand_index (cand_index),
+      .cand_bitmap(cand_bitmap),
+      .leaf_load  (leaf_load),
+      .leaf_take  (leaf_take),
+      .pe_valid   (pe_valid),
+      .pe_ready   (pe_ready),
+      .pe_kind    (pe_kind),
+      .pe_data    (pe_data),
+      .ctx_release(ctx_release)
+  );
+
+  // Properties of the formal proof, run here at its size
+  generate
+    if (NUM_BANKS * BANK_PATTERNS <= 64) begin : g_ref
+      tak_bank_ref_chk #(
+          .NUM_BANKS    (NUM_BANKS),
+          .BANK_PATTERNS(BANK_PATTERNS)
+      ) u_ref (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .dp_flush     (dp_flush),
+          .sm_valid     (sm_valid),
+          .sm_kind      (sm_kind),
+          .sm_lane_valid(sm_lane_valid),
+          .sm_data      (sm_data),
+          .pat_wr_en    (pat_wr_en),
+          .pat_wr_addr  (pat_wr_addr),
+          .pat_wr_data  (pat_wr_data),
+          .pe_valid     (pe_valid),
+          .pe_ready     (pe_ready),
+          .pe_kind      (pe_kind),
+          .pe_data      (pe_data)
+      );
+    end
+  endgenerate
+
+  // Reference state
+  logic [`TAK_PATTERN_W-1:0] pattern[ADDRESSES];
+  logic [`TAK_SS_W-1:0] pool[`TAK_LAYERS][POOL];
+  item_t expected[$];
+  int expected_roads[$];
+  logic [1:0] ctx_free;
+  int event_count;
+  int errors;
+  longint cycle;
+
+  // Test knobs
+  int ready_percent;
+  int gap_percent;
+  int thr_low;
+  int events_per_batch;
+  longint max_cycles;
+
+  // Measurements
+  longint long_roads[2];
+  longint long_ready_cycles[2];
+  longint all_roads;
+  int phase_full_ready;
+  longint events_checked;
+  longint events_total;
+  longint overlap_cycles;
+  longint roads_checked;
+
+  function automatic bit in_build(int addr);
+    int bank = addr / 512;
+    int index = addr % 512;
+    return (bank < NUM_BANKS) && (index < BANK_PATTERNS);
+  endfunction
+
+  function automatic int rand_range(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  function automatic logic [`TAK_LWORD_W-1:0] random_word(int layer);
+    logic [`TAK_LWORD_W-1:0] w;
+    w[15:0]  = chance(90) ? pool[layer][$urandom%POOL] : 16'($urandom);
+    w[17:16] = chance(50) ? 2'd0 : 2'($urandom);
+    return w;
+  endfunction
+
+  function automatic logic [`TAK_PATTERN_W-1:0] random_pattern();
+    logic [`TAK_PATTERN_W-1:0] p;
+    if (chance(8)) return '0;
+    for (int l = 0; l < `TAK_LAYERS; l++) p[l*18+:18] = random_word(l);
+    // Zero apart from one don't-care bit still counts as loaded
+    if (chance(3)) begin
+      p = '0;
+      p[rand_range(0, 7)*18+16] = 1'b1;
+    end
+    return p;
+  endfunction
+
+  // Ternary match of one layer word against a hit superstrip
+  function automatic bit word_match(logic [17:0] w, logic [15:0] ss, int dcw);
+    logic [15:0] m;
+    int width = (dcw > 2) ? 2 : dcw;
+    m = 16'(w[17:16] & 2'((1 << width) - 1));
+    return ((ss ^ w[15:0]) & ~m) == 16'd0;
+  endfunction
+
+  task automatic write_pattern(int addr, logic [`TAK_PATTERN_W-1:0] data);
+    pat_wr_en   = 1'b1;
+    pat_wr_addr = 12'(addr);
+    pat_wr_data = data;
+    if (in_build(addr)) pattern[addr] = data;
+    @(negedge clk);
+    pat_wr_en = 1'b0;
+  endtask
+
+  task automatic load_all_patterns();
+    for (int a = 0; a < ADDRESSES; a++) begin
+      if (in_build(a)) write_pattern(a, random_pattern());
+    end
+  endtask
+
+  // Writes into address holes must change nothing
+  task automatic write_holes(int count);
+    if (NUM_BANKS * BANK_PATTERNS == ADDRESSES) return;
+    for (int i = 0; i < count; i++) begin
+      int a;
+      do a = rand_range(0, ADDRESSES - 1); while (in_build(a));
+      write_pattern(a, random_pattern());
+    end
+  endtask
+
+  task automatic rewrite_patterns(int count);
+    for (int i = 0; i < count; i++) begin
+      int a = rand_range(0, ADDRESSES - 1);
+      if (!in_build(a)) begin
+        // Hole writes must never create a road
+        if (chance(30)) write_pattern(a, random_pattern());
+        continue;
+      end
+      write_pattern(a, chance(25) ? '0 : random_pattern());
+    end
+  endtask
+
+  task automatic wait_idle();
+    int quiet = 0;
+    while (quiet < 4) begin
+      @(negedge clk);
+      if (bank_idle && penc_idle && expected.size() == 0 && ctx_free == 2'b11) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  // One event: header, hit beats, trailer, with the expected PE items queued first
+  task automatic send_event(int roads_bias);
+    logic [`TAK_DESC_W-1:0] desc;
+    logic [`TAK_TRL_W-1:0] trl;
+    logic [`TAK_TRL_W-1:0] trl_out;
+    logic [15:0] hits[`TAK_LAYERS][$];
+    logic [7:0] active;
+    logic [7:0] required;
+    int threshold;
+    int dcw[`TAK_LAYERS];
+    int ctx = event_count % 2;
+    int roads = 0;
+    bit eight;
+    int n;
+
+    eight = chance(70);
+    active = eight ? 8'hFF : 8'h3F;
+    threshold = roads_bias ? rand_range(0, 3) : (chance(10) ? rand_range(9, 15) : rand_range(0, 8));
+    required = chance(50) ? 8'h00 : (8'($urandom) & 8'($urandom) & 8'($urandom));
+    for (int l = 0; l < `TAK_LAYERS; l++) dcw[l] = chance(40) ? 0 : rand_range(1, 3);
+
+    desc = {$urandom, $urandom};
+    desc[`TAK_D_TAG] = 8'(event_count);
+    desc[`TAK_D_CTX] = 1'(ctx);
+    desc[`TAK_D_EIGHT] = eight;
+    desc[`TAK_D_THRESHOLD] = 4'(threshold);
+    desc[`TAK_D_REQUIRED] = required;
+    for (int l = 0; l < `TAK_LAYERS; l++) desc[`TAK_D_DCW][2*l+:2] = 2'(dcw[l]);
+    trl = {$urandom, $urandom, $urandom, $urandom, $urandom};
+
+    // Hits: pool values, planted pattern words with don't-care bits varied, repeats
+    for (int l = 0; l < `TAK_LAYERS; l++) begin
+      n = chance(10) ? 0 : rand_range(0, roads_bias ? 14 : 8);
+      if (!active[l] && !chance(30)) n = 0;
+      for (int i = 0; i < n; i++) begin
+        if (i > 0 && chance(10)) hits[l].push_back(hits[l][$urandom%hits[l].size()]);
+        else if (chance(85))
+          hits[l].push_back(pool[l][$urandom%POOL] ^ (chance(30) ? 16'($urandom % 4) : 16'd0));
+        else hits[l].push_back(16'($urandom));
+      end
+    end
+    n = rand_range(0, 8);
+    for (int k = 0; k < n; k++) begin
+      int a = rand_range(0, NUM_BANKS - 1) * 512 + rand_range(0, BANK_PATTERNS - 1);
+      if (pattern[a] == '0) continue;
+      for (int l = 0; l < `TAK_LAYERS; l++) begin
+        logic [17:0] w = pattern[a][l*18+:18];
+        logic [15:0] h = w[15:0] ^ (16'($urandom) & 16'h3 & {14'd0, w[17:16]});
+        if (chance(75)) hits[l].insert($urandom % (hits[l].size() + 1), h);
+      end
+    end
+
+    // Expected roads in ascending address
+    expected.push_back('{kind: `TAK_K_HDR, data: {100'd0, desc}});
+    for (int a = 0; a < ADDRESSES; a++) begin
+      logic [7:0] matched = '0;
+      int count = 0;
+      if (!in_build(a) || pattern[a] == '0) continue;
+      for (int l = 0; l < `TAK_LAYERS; l++) begin
+        if (!active[l]) continue;
+        foreach (hits[l][i]) begin
+          if (word_match(pattern[a][l*18+:18], hits[l][i], dcw[l])) matched[l] = 1'b1;
+        end
+        count += int'(matched[l]);
+      end
+      if (count >= ((threshold == 0) ? 1 : threshold) && ((required & active & ~matched) == 0)) begin
+        expected.push_back('{kind: `TAK_K_DATA, data: {144'd0, matched, 12'(a)}});
+        roads++;
+      end
+    end
+    trl_out = trl;
+    trl_out[`TAK_T_ROADS_FIRED] = 13'(roads);
+    expected.push_back('{kind: `TAK_K_TRL, data: {20'd0, trl_out}});
+    expected_roads.push_back(roads);
+    all_roads += roads;
+
+    // Context gate of the ingress
+    while (!ctx_free[ctx]) @(negedge clk);
+    ctx_free[ctx] = 1'b0;
+
+    sm_valid = 1'b1;
+    sm_kind = `TAK_K_HDR;
+    sm_data = {192'd0, desc};
+    sm_lane_valid = '0;
+    @(negedge clk);
+    forever begin
+      logic [7:0] lanes = '0;
+      logic [255:0] data = {8{$urandom}};
+      bit left = 0;
+      for (int l = 0; l < `TAK_LAYERS; l++) left |= (hits[l].size() != 0);
+      if (!left) break;
+      if (chance(gap_percent)) begin
+        sm_valid = 1'b0;
+        @(negedge clk);
+        continue;
+      end
+      for (int l = 0; l < `TAK_LAYERS; l++) begin
+        if (hits[l].size() != 0 && chance(70)) begin
+          lanes[l] = 1'b1;
+          data[32*l+16+:16] = hits[l].pop_front();
+        end
+      end
+      sm_valid = 1'b1;
+      sm_kind = `TAK_K_DATA;
+      sm_lane_valid = lanes;
+      sm_data = data;
+      @(negedge clk);
+    end
+    sm_valid = 1'b1;
+    sm_kind = `TAK_K_TRL;
+    sm_lane_valid = '0;
+    sm_data = {112'd0, trl};
+    @(negedge clk);
+    sm_valid = 1'b0;
+    event_count++;
+    if (chance(gap_percent)) repeat (rand_range(1, 20)) @(negedge clk);
+  endtask
+
+  // PE monitor and release check
+  int road_count_event;
+  longint ready_since_first;
+  longint ready_at_last_road;
+  logic [1:0] release_expected;
+  logic [1:0] trl_ctx_q[$];
+
+  always @(negedge clk) begin
+    if (enable) begin
+      cycle++;
+      if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles exceeded", max_cycles);
+    end
+    if (enable && rst_n && !dp_flush) begin
+      // Release exactly one cycle after the trailer is accepted
+      if (ctx_release !== release_expected) begin
+        $error("ctx_release %b, expected %b", ctx_release, release_expected);
+        errors++;
+      end
+      ctx_free |= ctx_release;
+      release_expected = 2'b00;
+
+      pe_ready = phase_full_ready ? 1'b1 : chance(ready_percent);
+      if (road_count_event > 0 && pe_ready) ready_since_first++;
+      if (pe_valid && pe_ready) begin
+        item_t got;
+        item_t want;
+        got = '{kind: pe_kind, data: pe_data};
+        if (expected.size() == 0) begin
+          $error("unexpected PE item kind %0d data %h", pe_kind, pe_data);
+          errors++;
+        end else begin
+          want = expected.pop_front();
+          if (got !== want) begin
+            $error("event %0d: PE item kind %0d data %h, expected kind %0d data %h",
+                   events_checked, got.kind, got.data, want.kind, want.data);
+            errors++;
+          end
+        end
+        if (pe_kind == `TAK_K_DATA) begin
+          // A road leaving while the next event is loading
+          if (sm_valid) overlap_cycles++;
+          if (road_count_event == 0) ready_since_first = 1;
+          road_count_event++;
+          ready_at_last_road = ready_since_first;
+          roads_checked++;
+        end
+        if (pe_kind == `TAK_K_TRL) begin
+          release_expected = events_checked[0] ? 2'b10 : 2'b01;
+          if (road_count_event >= LONG_READOUT) begin
+            long_roads[phase_full_ready] += road_count_event;
+            long_ready_cycles[phase_full_ready] += ready_at_last_road;
+          end
+          road_count_event = 0;
+          events_checked++;
+          events_total++;
+          void'(expected_roads.pop_front());
+        end
+      end
+    end else begin
+      pe_ready = 1'b0;
+      release_expected = 2'b00;
+    end
+  end
+
+  // Flush in the middle of traffic: everything in flight is dropped, patterns kept
+  task automatic flush_now();
+    @(negedge clk);
+    sm_valid = 1'b0;
+    dp_flush = 1'b1;
+    @(negedge clk);
+    dp_flush = 1'b0;
+    expected.delete();
+    expected_roads.delete();
+    ctx_free = 2'b11;
+    event_count = 0;
+    events_checked = 0;
+    road_count_event = 0;
+  endtask
+
+  task automatic reset_now();
+    @(negedge clk);
+    sm_valid = 1'b0;
+    pat_wr_en = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    expected.delete();
+    expected_roads.delete();
+    ctx_free = 2'b11;
+    event_count = 0;
+    events_checked = 0;
+    road_count_event = 0;
+    // Enables are reset, so the bank is unloaded
+    for (int a = 0; a < ADDRESSES; a++) pattern[a] = '0;
+  endtask
+
+  task automatic run_batch(int count, int roads_bias);
+    for (int i = 0; i < count; i++) send_event(roads_bias);
+  endtask
+
+  initial begin
+    @(posedge clk);
+    if (enable) begin
+      if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+      if (!$value$plusargs("gaps=%d", gap_percent)) gap_percent = 10;
+      if (!$value$plusargs("events=%d", events_per_batch)) events_per_batch = 60;
+      if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+      $display(
+          "tak_bank env: %0d bank(s) of %0d patterns, ready %0d%%, gaps %0d%%, %0d events per batch",
+          NUM_BANKS, BANK_PATTERNS, ready_percent, gap_percent, events_per_batch);
+      for (int l = 0; l < `TAK_LAYERS; l++)
+      for (int i = 0; i < POOL; i++) pool[l][i] = 16'($urandom);
+      // Superstrip 0 is a legal value, and it tells an enabled zero pattern apart
+      for (int l = 0; l < `TAK_LAYERS; l++) pool[l][0] = 16'd0;
+      for (int a = 0; a < ADDRESSES; a++) pattern[a] = '0;
+      ctx_free = 2'b11;
+      errors = 0;
+      cycle = 0;
+      phase_full_ready = 0;
+
+      @(negedge clk);
+      // Access in the first cycle after reset
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      write_pattern(0, random_pattern());
+      load_all_patterns();
+      write_holes(64);
+
+      // Random backpressure, both contexts overlapped
+      run_batch(events_per_batch, 0);
+      wait_idle();
+
+      // Full rate readout with many roads
+      phase_full_ready = 1;
+      rewrite_patterns(BANK_PATTERNS / 4);
+      run_batch(events_per_batch / 2, 1);
+      wait_idle();
+      phase_full_ready = 0;
+
+      // Flush in mid traffic, then more events on the same patterns
+      fork
+        run_batch(events_per_batch / 4, 1);
+        begin
+          repeat (rand_range(50, 400)) @(negedge clk);
+        end
+      join_any
+      disable fork;
+      flush_now();
+      run_batch(events_per_batch / 4, 0);
+      wait_idle();
+
+      // Reset in mid traffic: the bank comes back unloaded
+      fork
+        run_batch(events_per_batch / 4, 1);
+        begin
+          repeat (rand_range(50, 400)) @(negedge clk);
+        end
+      join_any
+      disable fork;
+      reset_now();
+      run_batch(4, 1);
+      wait_idle();
+      load_all_patterns();
+      write_holes(16);
+      rewrite_patterns(BANK_PATTERNS / 8);
+      run_batch(events_per_batch, 0);
+      wait_idle();
+
+      $display("events checked %0d, roads %0d, cycles %0d", events_total, roads_checked, cycle);
+      for (int p = 0; p < 2; p++) begin
+        if (long_ready_cycles[p] != 0)
+          $display(
+              "readout rate (%s, events with %0d roads or more): %0d roads in %0d ready cycles, %.3f roads per cycle",
+              p ? "pe_ready high" : "random pe_ready",
+              LONG_READOUT,
+              long_roads[p],
+              long_ready_cycles[p],
+              real'(long_roads[p]) / real'(long_ready_cycles[p])
+          );
+      end
+      $display("roads sent while the other context was loading: %0d", overlap_cycles);
+      if (overlap_cycles == 0) begin
+        $error("contexts never overlapped");
+        errors++;
+      end
+      if (long_ready_cycles[1] == 0) begin
+        $error("no long readout measured at full rate");
+        errors++;
+      end else if (real'(long_roads[1]) / real'(long_ready_cycles[1]) < 0.95) begin
+        $error("readout below 0.95 roads per cycle");
+        errors++;
+      end
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
+  end
+
+endmodule

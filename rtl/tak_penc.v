@@ -1,0 +1,240 @@
+// Road readout of the pattern bank, one context at a time in event order.
+// Once a context's end marker has passed the tree we send its header, load every
+// leaf encoder, then take the lowest group candidate each cycle (lowest group within
+// a bank, lowest bank overall) and finish with the trailer carrying the road count.
+// The context is released when its trailer has been accepted downstream.
+`include "tak_defs.vh"
+
+module tak_penc #(
+    parameter NUM_BANKS      = 8,
+    parameter BANK_PATTERNS  = 512,
+    // Derived, never overridden
+    parameter GROUP_PATTERNS = (BANK_PATTERNS < 32) ? BANK_PATTERNS : 32,
+    parameter GROUPS         = BANK_PATTERNS / GROUP_PATTERNS,
+    parameter NUM_GROUPS     = NUM_BANKS * GROUPS,
+    parameter INDEX_W        = $clog2(GROUP_PATTERNS)
+) (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                dp_flush,
+    output wire                                idle,
+    // Context state from the bank
+    input  wire [                         1:0] ctx_done,
+    input  wire                                fire_valid,
+    input  wire [           2*`TAK_DESC_W-1:0] ctx_desc,
+    input  wire [            2*`TAK_TRL_W-1:0] ctx_trl,
+    output wire                                rd_ctx,
+    output wire [                         1:0] ctx_read,
+    // Leaf encoders
+    input  wire [              NUM_GROUPS-1:0] cand_valid,
+    input  wire [      NUM_GROUPS*INDEX_W-1:0] cand_index,
+    input  wire [NUM_GROUPS*`TAK_BITMAP_W-1:0] cand_bitmap,
+    output wire                                leaf_load,
+    output wire [              NUM_GROUPS-1:0] leaf_take,
+    // PE stream
+    output wire                                pe_valid,
+    input  wire                                pe_ready,
+    output wire [             `TAK_KIND_W-1:0] pe_kind,
+    output wire [        `TAK_ROAD_ITEM_W-1:0] pe_data,
+    output wire [                         1:0] ctx_release
+);
+
+  localparam BANK_STRIDE = 512;
+  localparam COUNT_W = 13;
+  localparam ITEM_W = 1 + `TAK_KIND_W + `TAK_ROAD_ITEM_W;
+
+  localparam [1:0] S_WAIT = 2'd0;
+  localparam [1:0] S_PREP = 2'd1;
+  localparam [1:0] S_ROADS = 2'd2;
+
+  reg  [                        1:0] state_reg;
+  reg  [                        1:0] state_next;
+  reg                                rd_ctx_reg;
+  reg  [                COUNT_W-1:0] count_reg;
+  reg  [                        1:0] release_reg;
+
+  wire                               fifo_ready;
+  wire                               fifo_valid;
+  wire [                        1:0] fifo_count;
+  wire [                 ITEM_W-1:0] fifo_out;
+  reg                                push;
+  reg  [                 ITEM_W-1:0] push_item;
+  reg                                take;
+  reg                                send_trailer;
+
+  // Lowest group with a candidate in each bank
+  wire [              NUM_BANKS-1:0] bank_valid;
+  wire [  NUM_BANKS*`TAK_ROAD_W-1:0] bank_road;
+  wire [NUM_BANKS*`TAK_BITMAP_W-1:0] bank_bitmap;
+  wire [             NUM_GROUPS-1:0] group_pick;
+
+  genvar b;
+  genvar g;
+  generate
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
+      wire [GROUPS-1:0] valid = cand_valid[b*GROUPS+:GROUPS];
+      wire [GROUPS-1:0] pick = valid & (~valid + {{(GROUPS - 1) {1'b0}}, 1'b1});
+      wire [GROUPS*`TAK_ROAD_W-1:0] group_road;
+      reg [`TAK_ROAD_W-1:0] road;
+      reg [`TAK_BITMAP_W-1:0] bitmap;
+      integer j;
+
+      for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+        localparam integer BASE_VALUE = b * BANK_STRIDE + g * GROUP_PATTERNS;
+        localparam [`TAK_ROAD_W-1:0] BASE = BASE_VALUE[`TAK_ROAD_W-1:0];
+        assign group_road[g*`TAK_ROAD_W+:`TAK_ROAD_W] = BASE |
+            {{(`TAK_ROAD_W - INDEX_W) {1'b0}}, cand_index[(b*GROUPS+g)*INDEX_W+:INDEX_W]};
+      end
+
+      always @* begin
+        road   = {`TAK_ROAD_W{1'b0}};
+        bitmap = {`TAK_BITMAP_W{1'b0}};
+        for (j = 0; j < GROUPS; j = j + 1) begin
+          if (pick[j]) begin
+            road   = road | group_road[j*`TAK_ROAD_W+:`TAK_ROAD_W];
+            bitmap = bitmap | cand_bitmap[(b*GROUPS+j)*`TAK_BITMAP_W+:`TAK_BITMAP_W];
+          end
+        end
+      end
+
+      assign bank_valid[b] = |valid;
+      assign bank_road[b*`TAK_ROAD_W+:`TAK_ROAD_W] = road;
+      assign bank_bitmap[b*`TAK_BITMAP_W+:`TAK_BITMAP_W] = bitmap;
+      assign group_pick[b*GROUPS+:GROUPS] = pick;
+    end
+  endgenerate
+
+  // Lowest bank with a candidate
+  wire [NUM_BANKS-1:0] bank_pick = bank_valid & (~bank_valid + {{(NUM_BANKS - 1) {1'b0}}, 1'b1});
+  wire any_valid = |bank_valid;
+  reg [`TAK_ROAD_W-1:0] sel_road;
+  reg [`TAK_BITMAP_W-1:0] sel_bitmap;
+
+  integer k;
+  always @* begin
+    sel_road   = {`TAK_ROAD_W{1'b0}};
+    sel_bitmap = {`TAK_BITMAP_W{1'b0}};
+    for (k = 0; k < NUM_BANKS; k = k + 1) begin
+      if (bank_pick[k]) begin
+        sel_road   = sel_road | bank_road[k*`TAK_ROAD_W+:`TAK_ROAD_W];
+        sel_bitmap = sel_bitmap | bank_bitmap[k*`TAK_BITMAP_W+:`TAK_BITMAP_W];
+      end
+    end
+  end
+
+  genvar t;
+  generate
+    for (t = 0; t < NUM_GROUPS; t = t + 1) begin : g_take
+      assign leaf_take[t] = take && bank_pick[t/GROUPS] && group_pick[t];
+    end
+  endgenerate
+
+  // Sequencer
+  wire [  `TAK_DESC_W-1:0] desc = rd_ctx_reg ? ctx_desc[`TAK_DESC_W+:`TAK_DESC_W] :
+      ctx_desc[0+:`TAK_DESC_W];
+  wire [`TAK_TRL_W-1:0] trl = rd_ctx_reg ? ctx_trl[`TAK_TRL_W+:`TAK_TRL_W] : ctx_trl[0+:`TAK_TRL_W];
+  reg [`TAK_TRL_W-1:0] trl_out;
+
+  always @* begin
+    trl_out = trl;
+    trl_out[`TAK_T_ROADS_FIRED] = count_reg;
+  end
+
+  always @* begin
+    state_next   = state_reg;
+    push         = 1'b0;
+    take         = 1'b0;
+    send_trailer = 1'b0;
+    push_item    = {ITEM_W{1'b0}};
+    case (state_reg)
+      S_WAIT: begin
+        if (ctx_done[rd_ctx_reg] && fifo_ready) begin
+          push       = 1'b1;
+          push_item  = {rd_ctx_reg, `TAK_K_HDR, {(`TAK_ROAD_ITEM_W - `TAK_DESC_W) {1'b0}}, desc};
+          state_next = S_PREP;
+        end
+      end
+      S_PREP: begin
+        if (fire_valid) begin
+          state_next = S_ROADS;
+        end
+      end
+      S_ROADS: begin
+        if (any_valid) begin
+          if (fifo_ready) begin
+            push = 1'b1;
+            take = 1'b1;
+            push_item = {
+              rd_ctx_reg,
+              `TAK_K_DATA,
+              {(`TAK_ROAD_ITEM_W - `TAK_BITMAP_W - `TAK_ROAD_W) {1'b0}},
+              sel_bitmap,
+              sel_road
+            };
+          end
+        end else if (fifo_ready) begin
+          push = 1'b1;
+          send_trailer = 1'b1;
+          push_item = {rd_ctx_reg, `TAK_K_TRL, {(`TAK_ROAD_ITEM_W - `TAK_TRL_W) {1'b0}}, trl_out};
+          state_next = S_WAIT;
+        end
+      end
+      default: state_next = S_WAIT;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) begin
+      state_reg  <= S_WAIT;
+      rd_ctx_reg <= 1'b0;
+      count_reg  <= {COUNT_W{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      if (send_trailer) begin
+        rd_ctx_reg <= !rd_ctx_reg;
+        count_reg  <= {COUNT_W{1'b0}};
+      end else if (take) begin
+        count_reg <= count_reg + 1'b1;
+      end
+    end
+  end
+
+  // Output queue
+  tak_fifo #(
+      .WIDTH  (ITEM_W),
+      .DEPTH  (3),
+      .COUNT_W(2)
+  ) u_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (dp_flush),
+      .s_valid(push),
+      .s_ready(fifo_ready),
+      .s_data (push_item),
+      .m_valid(fifo_valid),
+      .m_ready(pe_ready),
+      .m_data (fifo_out),
+      .count  (fifo_count)
+  );
+
+  // Release a context the cycle after its trailer is accepted
+  wire trl_accept = fifo_valid && pe_ready && (fifo_out[`TAK_ROAD_ITEM_W+:`TAK_KIND_W] == `TAK_K_TRL);
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) begin
+      release_reg <= 2'b00;
+    end else begin
+      release_reg <= {trl_accept && fifo_out[ITEM_W-1], trl_accept && !fifo_out[ITEM_W-1]};
+    end
+  end
+
+  assign pe_valid    = fifo_valid;
+  assign pe_kind     = fifo_out[`TAK_ROAD_ITEM_W+:`TAK_KIND_W];
+  assign pe_data     = fifo_out[`TAK_ROAD_ITEM_W-1:0];
+  assign ctx_release = release_reg;
+  assign rd_ctx      = rd_ctx_reg;
+  assign ctx_read    = {send_trailer && rd_ctx_reg, send_trailer && !rd_ctx_reg};
+  assign leaf_load   = (state_reg == S_PREP) && fire_valid;
+  assign idle        = (state_reg == S_WAIT) && (fifo_count == 2'd0) && (release_reg == 2'b00);
+
+endmodule
