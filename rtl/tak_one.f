@@ -1,0 +1,37 @@
++incdir+rtl
+-GNUM_BANKS=1
+-GBANK_PATTERNS=512
+rtl/lib/tak_fifo.v
+rtl/lib/tak_ram_1p.v
+rtl/lib/tak_ram_1p_model.v
+rtl/lib/tak_ram_1r1w.v
+rtl/lib/tak_ram_1r1w_model.v
+rtl/tak_bank.v
+rtl/tak_bank_group.v
+rtl/tak_bank_leaf.v
+rtl/tak_bank_pattern.v
+rtl/tak_bank_slice.v
+rtl/tak_comb.v
+rtl/tak_comb_emit.v
+rtl/tak_comb_fetch.v
+rtl/tak_comb_gather.v
+rtl/tak_csr.v
+rtl/tak_dedup.v
+rtl/tak_fit.v
+rtl/tak_fit_delay.v
+rtl/tak_fit_prod.v
+rtl/tak_fit_slot.v
+rtl/tak_fit_trkfifo.v
+rtl/tak_hitbuf.v
+rtl/tak_hitbuf_layer.v
+rtl/tak_ingress.v
+rtl/tak_ingress_event.v
+rtl/tak_ingress_fifo.v
+rtl/tak_ingress_newest.v
+rtl/tak_ingress_port.v
+rtl/tak_load.v
+rtl/tak_mon.v
+rtl/tak_penc.v
+rtl/tak_rw.v
+rtl/tak_ssmap.v
+rtl/tak_top.v

@@ -1,0 +1,507 @@
+`include "tak_defs.vh"
+
+// Tacking-AM top level. Hits enter on eight layer streams, pass the ingress
+// and the superstrip map into the pattern bank and the hit buffer, and the
+// fired roads are read out, thinned by the road warrior, expanded into hit
+// combinations, fitted and thinned again before they leave on m_track. Roads
+// also leave on m_mon, and the CSR block owns control, loading and counters.
+module tak_top #(
+    parameter NUM_BANKS     = 8,
+    parameter BANK_PATTERNS = 512
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [`TAK_LAYERS*32-1:0]    s_hit_tdata,
+    input  wire [`TAK_LAYERS*8-1:0]     s_hit_tuser,
+    input  wire [`TAK_LAYERS-1:0]       s_hit_tlast,
+    input  wire [`TAK_LAYERS-1:0]       s_hit_tvalid,
+    output wire [`TAK_LAYERS-1:0]       s_hit_tready,
+    output wire [`TAK_TRACK_W-1:0]      m_track_tdata,
+    output wire                         m_track_tlast,
+    output wire                         m_track_tvalid,
+    input  wire                         m_track_tready,
+    output wire [31:0]                  m_mon_tdata,
+    output wire                         m_mon_tlast,
+    output wire                         m_mon_tvalid,
+    input  wire                         m_mon_tready,
+    input  wire [63:0]                  s_load_tdata,
+    input  wire                         s_load_tlast,
+    input  wire                         s_load_tvalid,
+    output wire                         s_load_tready,
+    input  wire [11:0]                  s_axil_awaddr,
+    input  wire                         s_axil_awvalid,
+    output wire                         s_axil_awready,
+    input  wire [31:0]                  s_axil_wdata,
+    input  wire [3:0]                   s_axil_wstrb,
+    input  wire                         s_axil_wvalid,
+    output wire                         s_axil_wready,
+    output wire [1:0]                   s_axil_bresp,
+    output wire                         s_axil_bvalid,
+    input  wire                         s_axil_bready,
+    input  wire [11:0]                  s_axil_araddr,
+    input  wire                         s_axil_arvalid,
+    output wire                         s_axil_arready,
+    output wire [31:0]                  s_axil_rdata,
+    output wire [1:0]                   s_axil_rresp,
+    output wire                         s_axil_rvalid,
+    input  wire                         s_axil_rready,
+    output wire                         irq
+);
+
+  // Control
+  wire run;
+  wire dp_flush;
+  wire flush_busy;
+  wire [15:0] timeout;
+  wire pend_valid;
+  wire pend_by_tag;
+  wire [`TAK_TAG_W-1:0] pend_tag;
+  wire [31:0] pend_mode0;
+  wire [31:0] pend_mode1;
+  wire [`TAK_GEN_W-1:0] pend_gen;
+  wire pend_taken;
+  wire [31:0] act_mode0;
+  wire [31:0] act_mode1;
+  wire [`TAK_GEN_W-1:0] act_gen;
+  wire [`TAK_TAG_W-1:0] expected_tag;
+  wire [3:0] idle_drops;
+  wire [`TAK_FLAGS_W-1:0] sticky;
+  wire ee_valid;
+  wire [`TAK_TRL_W-1:0] ee_trl;
+  wire mon_flush_busy;
+  wire trk_flush_busy;
+  wire [1:0] ctx_release;
+  wire [1:0] page_release;
+
+  // Unit idle bits
+  wire ingress_idle;
+  wire ssmap_idle;
+  wire hitbuf_idle;
+  wire bank_idle;
+  wire penc_idle;
+  wire rw_idle;
+  wire mon_idle;
+  wire comb_idle;
+  wire fit_idle;
+  wire dedup_idle;
+  wire dp_idle = ingress_idle && ssmap_idle && hitbuf_idle && bank_idle && penc_idle && rw_idle &&
+      mon_idle && comb_idle && fit_idle && dedup_idle;
+
+  // Load ports
+  wire load_allow;
+  wire load_open;
+  wire load_flag_hole;
+  wire load_flag_format;
+  wire pat_wr_en;
+  wire [`TAK_ROAD_W-1:0] pat_wr_addr;
+  wire [`TAK_PATTERN_W-1:0] pat_wr_data;
+  wire mt_wr_en;
+  wire [10:0] mt_wr_addr;
+  wire [`TAK_MT_W-1:0] mt_wr_data;
+  wire sec_wr_en;
+  wire [`TAK_ROAD_W-1:0] sec_wr_addr;
+  wire [`TAK_SECTOR_W-1:0] sec_wr_data;
+  wire cst_wr_en;
+  wire [`TAK_SECTOR_W-1:0] cst_wr_addr;
+  wire [4:0] cst_wr_word;
+  wire [63:0] cst_wr_data;
+
+  // Hit bus, ingress to ssmap
+  wire ig_valid;
+  wire [`TAK_KIND_W-1:0] ig_kind;
+  wire [`TAK_LAYERS-1:0] ig_lane_valid;
+  wire [`TAK_LAYERS*`TAK_IL_W-1:0] ig_data;
+
+  // Hit bus, ssmap to bank and hitbuf
+  wire sm_valid;
+  wire [`TAK_KIND_W-1:0] sm_kind;
+  wire [`TAK_LAYERS-1:0] sm_lane_valid;
+  wire [`TAK_LAYERS*`TAK_SL_W-1:0] sm_data;
+
+  // Hitbuf read ports
+  wire [`TAK_LAYERS-1:0] hb_head_rd_en;
+  wire [`TAK_LAYERS-1:0] hb_head_rd_page;
+  wire [`TAK_LAYERS*`TAK_BUCKET_W-1:0] hb_head_rd_bucket;
+  wire [`TAK_LAYERS*`TAK_HB_HEAD_W-1:0] hb_head_rd_data;
+  wire [2*`TAK_LAYERS-1:0] hb_hit_rd_en;
+  wire [2*`TAK_LAYERS-1:0] hb_hit_rd_page;
+  wire [2*`TAK_LAYERS*`TAK_HIDX_W-1:0] hb_hit_rd_addr;
+  wire [2*`TAK_LAYERS*`TAK_HB_HIT_W-1:0] hb_hit_rd_data;
+
+  // Bank to penc
+  localparam GROUP_PATTERNS = (BANK_PATTERNS < 32) ? BANK_PATTERNS : 32;
+  localparam NUM_GROUPS = NUM_BANKS * (BANK_PATTERNS / GROUP_PATTERNS);
+  localparam INDEX_W = $clog2(GROUP_PATTERNS);
+  wire [1:0] ctx_done;
+  wire fire_valid;
+  wire [2*`TAK_DESC_W-1:0] ctx_desc;
+  wire [2*`TAK_TRL_W-1:0] ctx_trl;
+  wire rd_ctx;
+  wire [1:0] ctx_read;
+  wire [NUM_GROUPS-1:0] cand_valid;
+  wire [NUM_GROUPS*INDEX_W-1:0] cand_index;
+  wire [NUM_GROUPS*`TAK_BITMAP_W-1:0] cand_bitmap;
+  wire leaf_load;
+  wire [NUM_GROUPS-1:0] leaf_take;
+
+  // Roads, penc to rw
+  wire pe_valid;
+  wire pe_ready;
+  wire [`TAK_KIND_W-1:0] pe_kind;
+  wire [`TAK_ROAD_ITEM_W-1:0] pe_data;
+
+  // Roads, rw to comb and to the monitor formatter
+  wire rc_valid;
+  wire rc_ready;
+  wire [`TAK_KIND_W-1:0] rc_kind;
+  wire [`TAK_ROAD_ITEM_W-1:0] rc_data;
+  wire rm_valid;
+  wire rm_ready;
+  wire [`TAK_KIND_W-1:0] rm_kind;
+  wire [`TAK_ROAD_ITEM_W-1:0] rm_data;
+
+  // Comb to fit
+  wire ch_valid;
+  wire ch_ready;
+  wire ch_first;
+  wire ch_last;
+  wire [`TAK_CH_ROAD_W-1:0] ch_road;
+  wire [`TAK_LAYERS-1:0] ch_hit_valid;
+  wire [`TAK_LAYERS*`TAK_CH_HIT_W-1:0] ch_hit;
+  wire cc_valid;
+  wire cc_ready;
+  wire [`TAK_KIND_W-1:0] cc_kind;
+  wire [`TAK_CC_DATA_W-1:0] cc_data;
+
+  // Fit to dedup
+  wire [1:0] fd_valid;
+  wire [1:0] fd_ready;
+  wire [2*`TAK_KIND_W-1:0] fd_kind;
+  wire [2*`TAK_TRACK_W-1:0] fd_data;
+
+  tak_csr #(
+      .NUM_BANKS    (NUM_BANKS),
+      .BANK_PATTERNS(BANK_PATTERNS)
+  ) u_csr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .irq             (irq),
+      .run             (run),
+      .dp_flush        (dp_flush),
+      .flush_busy      (flush_busy),
+      .timeout         (timeout),
+      .pend_valid      (pend_valid),
+      .pend_by_tag     (pend_by_tag),
+      .pend_tag        (pend_tag),
+      .pend_mode0      (pend_mode0),
+      .pend_mode1      (pend_mode1),
+      .pend_gen        (pend_gen),
+      .pend_taken      (pend_taken),
+      .act_mode0       (act_mode0),
+      .act_mode1       (act_mode1),
+      .act_gen         (act_gen),
+      .expected_tag    (expected_tag),
+      .dp_idle         (dp_idle),
+      .mon_flush_busy  (mon_flush_busy),
+      .trk_flush_busy  (trk_flush_busy),
+      .sticky          (sticky),
+      .ee_valid        (ee_valid),
+      .ee_trl          (ee_trl),
+      .idle_drops      (idle_drops),
+      .load_open       (load_open),
+      .load_flag_hole  (load_flag_hole),
+      .load_flag_format(load_flag_format),
+      .load_allow      (load_allow)
+  );
+
+  tak_load #(
+      .NUM_BANKS    (NUM_BANKS),
+      .BANK_PATTERNS(BANK_PATTERNS)
+  ) u_load (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .allow        (load_allow),
+      .s_load_tdata (s_load_tdata),
+      .s_load_tvalid(s_load_tvalid),
+      .s_load_tready(s_load_tready),
+      .s_load_tlast (s_load_tlast),
+      .open         (load_open),
+      .flag_hole    (load_flag_hole),
+      .flag_format  (load_flag_format),
+      .pat_wr_en    (pat_wr_en),
+      .pat_wr_addr  (pat_wr_addr),
+      .pat_wr_data  (pat_wr_data),
+      .mt_wr_en     (mt_wr_en),
+      .mt_wr_addr   (mt_wr_addr),
+      .mt_wr_data   (mt_wr_data),
+      .sec_wr_en    (sec_wr_en),
+      .sec_wr_addr  (sec_wr_addr),
+      .sec_wr_data  (sec_wr_data),
+      .cst_wr_en    (cst_wr_en),
+      .cst_wr_addr  (cst_wr_addr),
+      .cst_wr_word  (cst_wr_word),
+      .cst_wr_data  (cst_wr_data)
+  );
+
+  // Event path
+  tak_ingress u_ingress (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush     (dp_flush),
+      .flush_busy   (flush_busy),
+      .run          (run),
+      .timeout      (timeout),
+      .s_hit_tdata  (s_hit_tdata),
+      .s_hit_tuser  (s_hit_tuser),
+      .s_hit_tlast  (s_hit_tlast),
+      .s_hit_tvalid (s_hit_tvalid),
+      .s_hit_tready (s_hit_tready),
+      .pend_valid   (pend_valid),
+      .pend_by_tag  (pend_by_tag),
+      .pend_tag     (pend_tag),
+      .pend_mode0   (pend_mode0),
+      .pend_mode1   (pend_mode1),
+      .pend_gen     (pend_gen),
+      .pend_taken   (pend_taken),
+      .act_mode0    (act_mode0),
+      .act_mode1    (act_mode1),
+      .act_gen      (act_gen),
+      .expected_tag (expected_tag),
+      .ctx_release  (ctx_release),
+      .page_release (page_release),
+      .idle_drops   (idle_drops),
+      .ig_valid     (ig_valid),
+      .ig_kind      (ig_kind),
+      .ig_lane_valid(ig_lane_valid),
+      .ig_data      (ig_data),
+      .idle         (ingress_idle)
+  );
+
+  tak_ssmap u_ssmap (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush     (dp_flush),
+      .ig_valid     (ig_valid),
+      .ig_kind      (ig_kind),
+      .ig_lane_valid(ig_lane_valid),
+      .ig_data      (ig_data),
+      .mt_wr_en     (mt_wr_en),
+      .mt_wr_addr   (mt_wr_addr),
+      .mt_wr_data   (mt_wr_data),
+      .sm_valid     (sm_valid),
+      .sm_kind      (sm_kind),
+      .sm_lane_valid(sm_lane_valid),
+      .sm_data      (sm_data),
+      .idle         (ssmap_idle)
+  );
+
+  tak_hitbuf u_hitbuf (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dp_flush         (dp_flush),
+      .sm_valid         (sm_valid),
+      .sm_kind          (sm_kind),
+      .sm_lane_valid    (sm_lane_valid),
+      .sm_data          (sm_data),
+      .hb_head_rd_en    (hb_head_rd_en),
+      .hb_head_rd_page  (hb_head_rd_page),
+      .hb_head_rd_bucket(hb_head_rd_bucket),
+      .hb_head_rd_data  (hb_head_rd_data),
+      .hb_hit_rd_en     (hb_hit_rd_en),
+      .hb_hit_rd_page   (hb_hit_rd_page),
+      .hb_hit_rd_addr   (hb_hit_rd_addr),
+      .hb_hit_rd_data   (hb_hit_rd_data),
+      .page_release     (page_release),
+      .idle             (hitbuf_idle)
+  );
+
+  tak_bank #(
+      .NUM_BANKS    (NUM_BANKS),
+      .BANK_PATTERNS(BANK_PATTERNS)
+  ) u_bank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush     (dp_flush),
+      .idle         (bank_idle),
+      .sm_valid     (sm_valid),
+      .sm_kind      (sm_kind),
+      .sm_lane_valid(sm_lane_valid),
+      .sm_data      (sm_data),
+      .pat_wr_en    (pat_wr_en),
+      .pat_wr_addr  (pat_wr_addr),
+      .pat_wr_data  (pat_wr_data),
+      .ctx_done     (ctx_done),
+      .fire_valid   (fire_valid),
+      .ctx_desc     (ctx_desc),
+      .ctx_trl      (ctx_trl),
+      .rd_ctx       (rd_ctx),
+      .ctx_read     (ctx_read),
+      .ctx_release  (ctx_release),
+      .cand_valid   (cand_valid),
+      .cand_index   (cand_index),
+      .cand_bitmap  (cand_bitmap),
+      .leaf_load    (leaf_load),
+      .leaf_take    (leaf_take)
+  );
+
+  tak_penc #(
+      .NUM_BANKS    (NUM_BANKS),
+      .BANK_PATTERNS(BANK_PATTERNS)
+  ) u_penc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dp_flush   (dp_flush),
+      .idle       (penc_idle),
+      .ctx_done   (ctx_done),
+      .fire_valid (fire_valid),
+      .ctx_desc   (ctx_desc),
+      .ctx_trl    (ctx_trl),
+      .rd_ctx     (rd_ctx),
+      .ctx_read   (ctx_read),
+      .cand_valid (cand_valid),
+      .cand_index (cand_index),
+      .cand_bitmap(cand_bitmap),
+      .leaf_load  (leaf_load),
+      .leaf_take  (leaf_take),
+      .pe_valid   (pe_valid),
+      .pe_ready   (pe_ready),
+      .pe_kind    (pe_kind),
+      .pe_data    (pe_data),
+      .ctx_release(ctx_release)
+  );
+
+  tak_rw u_rw (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dp_flush   (dp_flush),
+      .idle       (rw_idle),
+      .pat_wr_en  (pat_wr_en),
+      .pat_wr_addr(pat_wr_addr),
+      .pat_wr_data(pat_wr_data),
+      .pe_valid   (pe_valid),
+      .pe_ready   (pe_ready),
+      .pe_kind    (pe_kind),
+      .pe_data    (pe_data),
+      .rc_valid   (rc_valid),
+      .rc_ready   (rc_ready),
+      .rc_kind    (rc_kind),
+      .rc_data    (rc_data),
+      .rm_valid   (rm_valid),
+      .rm_ready   (rm_ready),
+      .rm_kind    (rm_kind),
+      .rm_data    (rm_data)
+  );
+
+  tak_mon u_mon (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_flush      (dp_flush),
+      .idle          (mon_idle),
+      .rm_valid      (rm_valid),
+      .rm_ready      (rm_ready),
+      .rm_kind       (rm_kind),
+      .rm_data       (rm_data),
+      .m_mon_tdata   (m_mon_tdata),
+      .m_mon_tvalid  (m_mon_tvalid),
+      .m_mon_tready  (m_mon_tready),
+      .m_mon_tlast   (m_mon_tlast),
+      .mon_flush_busy(mon_flush_busy)
+  );
+
+  tak_comb u_comb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dp_flush         (dp_flush),
+      .rc_valid         (rc_valid),
+      .rc_ready         (rc_ready),
+      .rc_kind          (rc_kind),
+      .rc_data          (rc_data),
+      .sec_wr_en        (sec_wr_en),
+      .sec_wr_addr      (sec_wr_addr),
+      .sec_wr_data      (sec_wr_data),
+      .hb_head_rd_en    (hb_head_rd_en),
+      .hb_head_rd_page  (hb_head_rd_page),
+      .hb_head_rd_bucket(hb_head_rd_bucket),
+      .hb_head_rd_data  (hb_head_rd_data),
+      .hb_hit_rd_en     (hb_hit_rd_en),
+      .hb_hit_rd_page   (hb_hit_rd_page),
+      .hb_hit_rd_addr   (hb_hit_rd_addr),
+      .hb_hit_rd_data   (hb_hit_rd_data),
+      .ch_valid         (ch_valid),
+      .ch_ready         (ch_ready),
+      .ch_first         (ch_first),
+      .ch_last          (ch_last),
+      .ch_road          (ch_road),
+      .ch_hit_valid     (ch_hit_valid),
+      .ch_hit           (ch_hit),
+      .cc_valid         (cc_valid),
+      .cc_ready         (cc_ready),
+      .cc_kind          (cc_kind),
+      .cc_data          (cc_data),
+      .page_release     (page_release),
+      .idle             (comb_idle)
+  );
+
+  tak_fit u_fit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dp_flush    (dp_flush),
+      .idle        (fit_idle),
+      .ch_valid    (ch_valid),
+      .ch_ready    (ch_ready),
+      .ch_first    (ch_first),
+      .ch_last     (ch_last),
+      .ch_road     (ch_road),
+      .ch_hit_valid(ch_hit_valid),
+      .ch_hit      (ch_hit),
+      .cc_valid    (cc_valid),
+      .cc_ready    (cc_ready),
+      .cc_kind     (cc_kind),
+      .cc_data     (cc_data),
+      .cst_wr_en   (cst_wr_en),
+      .cst_wr_addr (cst_wr_addr),
+      .cst_wr_word (cst_wr_word),
+      .cst_wr_data (cst_wr_data),
+      .fd_valid    (fd_valid),
+      .fd_ready    (fd_ready),
+      .fd_kind     (fd_kind),
+      .fd_data     (fd_data)
+  );
+
+  tak_dedup u_dedup (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_flush      (dp_flush),
+      .idle          (dedup_idle),
+      .fd_valid      (fd_valid),
+      .fd_ready      (fd_ready),
+      .fd_kind       (fd_kind),
+      .fd_data       (fd_data),
+      .m_track_tdata (m_track_tdata),
+      .m_track_tvalid(m_track_tvalid),
+      .m_track_tready(m_track_tready),
+      .m_track_tlast (m_track_tlast),
+      .sticky        (sticky),
+      .ee_valid      (ee_valid),
+      .ee_trl        (ee_trl),
+      .trk_flush_busy(trk_flush_busy)
+  );
+
+endmodule
