@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs)))
 TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
-.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants clean
+.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal clean
 
 all: lint elab test
 
@@ -59,3 +59,12 @@ clean:
 
 # The test command that CI runs
 ci: lint elab test
+
+# Bounded proof of context swap and kill at 16 patterns, outside CI for now
+formal:
+	mkdir -p $(BUILD_DIR)
+	cd dv/formal/tak_bank && sby -f --prefix $(BUILD_DIR)/formal_tak_bank tak_bank.sby
+
+# Deliberate test bugs, each applied to a copy; see dv/mutants/table.tsv
+mutants:
+	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh
