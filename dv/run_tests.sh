@@ -4,20 +4,34 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build}
 jobs=${JOBS:-$(nproc)}
+parallel=${BUILD_PARALLEL:-4}
 known=$root/dv/known_failures
 passed=0; failed=0; known_failed=0
 failures=()
 
 is_known() { [ -f "$known" ] && grep -qx "$1" <(sed 's/[[:space:]]*#.*//' "$known"); }
 
-for dir in "$@"; do
+build_one() {
+  local dir=$1 name out
   name=$(basename "$dir")
   out=$build/$name
   mkdir -p "$out"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j "$jobs" \
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -j "$(( jobs / parallel > 0 ? jobs / parallel : 1 ))" \
       +incdir+"$root"/rtl +incdir+"$root"/dv/model -f "$root/$dir/files.f" --top-module "tb_$name" \
-      -CFLAGS "-O1 -I$root/dv/model" -Mdir "$out/obj" -o "$out/sim" >"$out/build.log" 2>&1; then
+      -CFLAGS "-O1 -I$root/dv/model" -Mdir "$out/obj" -o "$out/sim" >"$out/build.log" 2>&1
+  echo $? >"$out/build.rc"
+}
+export -f build_one
+export root build jobs parallel
+
+# Builds run side by side, runs one after another
+printf '%s\n' "$@" | (cd "$root" && xargs -P "$parallel" -I{} bash -c 'build_one "$@"' _ {})
+
+for dir in "$@"; do
+  name=$(basename "$dir")
+  out=$build/$name
+  if [ "$(cat "$out/build.rc" 2>/dev/null)" != 0 ]; then
     echo "BUILD FAILED $name (see $out/build.log)"
     tail -n 20 "$out/build.log"
     failed=$((failed + 1)); failures+=("$name:build")

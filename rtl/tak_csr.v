@@ -85,8 +85,9 @@ module tak_csr #(
   reg [31:0] w_data_reg;
   reg bvalid_reg;
 
-  assign s_axil_awready = !aw_full_reg;
-  assign s_axil_wready = !w_full_reg;
+  // No transfer is taken while the port reset is asserted
+  assign s_axil_awready = !aw_full_reg && rst_n;
+  assign s_axil_wready = !w_full_reg && rst_n;
   assign s_axil_bvalid = bvalid_reg;
   assign s_axil_bresp = 2'b00;
 
@@ -310,7 +311,7 @@ module tak_csr #(
   wire counter_window = (read_addr[11:7] == COUNTER_BASE[11:7]);
   wire [4:0] counter_index = read_addr[6:2];
 
-  assign s_axil_arready = !rvalid_reg;
+  assign s_axil_arready = !rvalid_reg && rst_n;
   assign s_axil_rvalid = rvalid_reg;
   assign s_axil_rdata = rdata_reg;
   assign s_axil_rresp = 2'b00;

@@ -57,7 +57,7 @@ module tak_load #(
   wire [15:0] header_addr = s_load_tdata[`TAK_LH_ADDR];
   wire [15:0] header_count = s_load_tdata[`TAK_LH_COUNT];
 
-  assign s_load_tready = allow;
+  assign s_load_tready = allow && rst_n;
   assign open = (state_reg != ST_HEADER);
 
   // Beats per entry

@@ -772,9 +772,8 @@ static void load_entry(void)
       m.sector_table[address] = (uint8_t)(m.load_buffer[0] & 0xFF);
     break;
   default:
+    /* Constant sets are written beat by beat as they arrive */
     hole = address >= SECTORS;
-    if (!hole)
-      memcpy(m.constants[address], m.load_buffer, sizeof m.constants[address]);
     break;
   }
   if (hole)
@@ -812,6 +811,8 @@ void tak_model_load_beat(uint64_t data, int last)
     return;
   }
 
+  if (m.load_target == 3 && m.load_address < SECTORS)
+    m.constants[m.load_address][m.load_beat] = data;
   m.load_buffer[m.load_beat++] = data;
   if (m.load_beat == beats_per_entry[m.load_target]) {
     load_entry();
@@ -869,9 +870,17 @@ void tak_model_reg_write(uint32_t addr, uint32_t data)
     int l;
     if (m.run && !run)
       stop_run();
-    if (!m.run && run)
+    if (!m.run && run) {
+      /* A stop that drained every layer forgets the expected tag */
+      int drained = !m.event.started;
+      for (l = 0; l < LAYERS; l++)
+        if (m.layer[l].push || QUEUE_COUNT(&m.layer[l].fifo) > 0)
+          drained = 0;
+      if (drained)
+        m.expected_valid = 0;
       for (l = 0; l < LAYERS; l++)
         m.layer[l].stopping = 0;
+    }
     m.run = run;
     if (data & 4)
       memset(m.counter, 0, sizeof m.counter);

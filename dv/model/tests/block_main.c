@@ -650,12 +650,11 @@ static void test_run_stop(void)
   expect_idle(name);
   expect_reg(name, 0x124, 16);
 
-  /* rejoin at event 6: event 5 never came, so it ends at once with every layer ahead */
+  /* the stop drained every layer, so the expected tag is taken again from event 6 */
   tak_model_reg_write(0x008, 1);
   for (l = 0; l < 8; l++)
     send_layer(l, 6, NULL, NULL, 0, 0);
-  expect_end(name, 5, 1, 1u << 1, 1u << 1, counts_empty);
-  expect_end(name, 6, 1, 0, 1u << 1, counts_empty);
+  expect_end(name, 6, 1, 0, 0, counts_empty);
   expect_idle(name);
 }
 

@@ -1,0 +1,23 @@
+-f rtl/tak_one.f
+dv/check/tak_bank_chk.sv
+dv/check/tak_comb_chk.sv
+dv/check/tak_comb_emit_chk.sv
+dv/check/tak_comb_fetch_chk.sv
+dv/check/tak_dedup_chk.sv
+dv/check/tak_fit_chk.sv
+dv/check/tak_fit_prod_chk.sv
+dv/check/tak_hitbuf_chk.sv
+dv/check/tak_hitbuf_layer_chk.sv
+dv/check/tak_ingress_chk.sv
+dv/check/tak_ingress_event_chk.sv
+dv/check/tak_ingress_fifo_chk.sv
+dv/check/tak_mon_chk.sv
+dv/check/tak_penc_chk.sv
+dv/check/tak_rw_chk.sv
+dv/check/tak_ssmap_chk.sv
++incdir+dv/top/tak_top
+dv/top/tak_top/tak_tb_pkg.sv
+dv/top/tak_top/tb_tak_top.sv
+dv/model/tak_fit_ref.c
+dv/model/tak_model.c
+dv/model/tak_dpi.c

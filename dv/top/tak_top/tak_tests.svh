@@ -1,0 +1,906 @@
+// Test cases of tb_tak_top, selected by +test=NAME
+
+  // Toy detector module tables and constant sets, when the case files exist
+  function automatic bit toy_modules();
+    int fd = $fopen("dv/tests/cases/toy_modules.txt", "r");
+    string line;
+    int most = 0;
+    if (fd == 0) return 0;
+    while ($fgets(line, fd) > 0) begin
+      int layer, module_id, origin, shift, base, count, in_sector, valid;
+      bit [63:0] word;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %d %d %d %d %d %d %h", layer, module_id, origin, shift, base, count,
+                  in_sector, valid, word) != 9) continue;
+      tables.module_entry[layer * 256 + module_id] = word[53:0];
+      tables.module_loaded[layer * 256 + module_id] = 1;
+      if (module_id + 1 > most) most = module_id + 1;
+    end
+    $fclose(fd);
+    tables.modules_per_layer = most;
+    return most > 0;
+  endfunction
+
+  function automatic bit toy_constants();
+    int fd = $fopen("dv/tests/cases/toy_constants.txt", "r");
+    string line;
+    int sets = 0;
+    if (fd == 0) return 0;
+    while ($fgets(line, fd) > 0 && sets < 256) begin
+      string rest = line;
+      if (line.len() == 0 || line[0] == "#") continue;
+      for (int w = 0; w < 24; w++) begin
+        bit [63:0] word;
+        int start = w * 17;
+        if (start + 16 > line.len()) break;
+        void'($sscanf(line.substr(start, start + 15), "%h", word));
+        tables.cset[sets][64 * w +: 64] = word;
+      end
+      sets++;
+    end
+    $fclose(fd);
+    tables.sectors_used = sets;
+    return sets > 0;
+  endfunction
+
+  // Random tables over a small superstrip space, or the toy detector's
+  // modules and constants under a random bank
+  function automatic void random_tables(bit toy = 0);
+    bit toy_set = toy && toy_modules();
+    if (!toy_set) tables.random_modules(16, 4000);
+    tables.random_bank(BANK_PATTERNS, 5, 30, 25);
+    if (toy && toy_constants()) begin
+      tables.random_sectors(BANK_PATTERNS, tables.sectors_used);
+      $display("toy detector modules %0s, constants for %0d sectors", toy_set ? "loaded" : "missing",
+               tables.sectors_used);
+    end else begin
+      tables.random_sectors(BANK_PATTERNS, 8);
+      tables.random_csets(8, 11);
+    end
+  endfunction
+
+  function automatic void clear_tag(bit [7:0] tag);
+    for (int l = 0; l < 8; l++) begin
+      tag_words[l][tag] = 0;
+      tag_ended[l][tag] = 0;
+    end
+  endfunction
+
+  function automatic bit layers_reached(bit [7:0] tag, int words);
+    for (int l = 0; l < 8; l++) if (tag_words[l][tag] < words) return 0;
+    return 1;
+  endfunction
+
+  task automatic send_next(tak_event ev, longint not_before = 0);
+    clear_tag(ev.tag);
+    send(ev, not_before);
+    next_tag = ev.tag + 1;
+  endtask
+
+  // A word already presented stays presented, so the wait for the lanes to
+  // go quiet is bounded: input FIFOs may be full behind stalled outputs
+  task automatic flush_datapath();
+    longint start = cycle;
+    hit_hold = 1;
+    while (hit_valid.or() != 0 && cycle < start + 200) @(posedge clk);
+    reg_write(`TAK_R_CTRL, {29'h0, 1'b0, 1'b1, tb_run});
+    fork
+      deliver_tails();
+      wait_flush_done();
+    join
+  endtask
+
+  // Clear sticky flags and counters with the block idle, in the block and
+  // in the model, so that later checks start from known values
+  task automatic clear_status();
+    wait_drained(100);
+    reg_write(`TAK_R_STICKY, 32'hFFFF_FFFF);
+    reg_write(`TAK_R_CTRL, {29'h0, 1'b1, 1'b0, tb_run});
+  endtask
+
+  // ------------------------------------------------------------------
+  // Rate bank. Four groups of 128 patterns on disjoint superstrips (group g,
+  // index i gives superstrip g*1024 + 8i). Each event hits every pattern of
+  // one group, so exactly 128 roads fire, all on eight layers. With the
+  // extra hits on one layer (A), A carries 16 superstrips of 4 hits and the
+  // other layers 64 superstrips of 1 hit: road r takes superstrip r%16 on A
+  // and r/2 elsewhere, so it has 4 x 1 = 4 combinations. With two layers
+  // (A, B), both carry 32 superstrips of 2 hits: road r takes r%32 on A,
+  // (r/4)%32 on B and r/2 elsewhere, giving 2 x 2 = 4 combinations. Both
+  // use 64 hits per layer, and roads 2k and 2k+1 always differ on A.
+  // ------------------------------------------------------------------
+  localparam int RATE_A = 2;
+  localparam int RATE_B = 5;
+
+  function automatic int rate_index(bit two_layers, int road, int layer);
+    if (layer == RATE_A) return two_layers ? road % 32 : road % 16;
+    if (two_layers && layer == RATE_B) return (road / 4) % 32;
+    return road / 2;
+  endfunction
+
+  function automatic bit [15:0] rate_ss(int group, int index);
+    return 16'(group * 1024 + index * 8 + 8);
+  endfunction
+
+  function automatic void rate_tables(bit two_layers);
+    tables.regular_modules(8);
+    for (int g = 0; g < 4; g++)
+      for (int r = 0; r < 128; r++) begin
+        int address = g * 128 + r;
+        tables.pattern[address] = 0;
+        for (int l = 0; l < 8; l++)
+          tables.pattern[address][18 * l +: 16] = rate_ss(g, rate_index(two_layers, r, l));
+      end
+    tables.random_sectors(BANK_PATTERNS, 8);
+    tables.random_csets(8, 11);
+  endfunction
+
+  function automatic void add_strip_hits(tak_event ev, int layer, bit [15:0] ss, int count);
+    int offsets[$];
+    for (int i = 0; i < 16; i++) offsets.push_back(i);
+    offsets.shuffle();
+    for (int h = 0; h < count; h++)
+      ev.add(layer, 8'(ss >> 11), 16'(-16384 + ((int'(ss) % 2048) << 4) + offsets[h]));
+  endfunction
+
+  function automatic tak_event rate_event(bit [7:0] tag, bit two_layers, int group);
+    tak_event ev = new(tag);
+    for (int l = 0; l < 8; l++) begin
+      int strips = 64;
+      int per_strip = 1;
+      if (l == RATE_A) begin
+        strips = two_layers ? 32 : 16;
+        per_strip = two_layers ? 2 : 4;
+      end else if (two_layers && l == RATE_B) begin
+        strips = 32;
+        per_strip = 2;
+      end
+      for (int i = 0; i < strips; i++) add_strip_hits(ev, l, rate_ss(group, i), per_strip);
+    end
+    ev.shuffle_hits();
+    return ev;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+  task automatic test_smoke();
+    int roads[$];
+    int expected[$] = '{17, 3, 511, 200};
+    tak_event ev;
+    max_cycles = 60000;
+    tables.regular_modules(8);
+    foreach (expected[i]) begin
+      int address = expected[i];
+      for (int l = 0; l < 8; l++) tables.pattern[address][18 * l +: 16] = 16'(address * 16 + l * 2 + 100);
+      tables.sector[address] = 8'(i);
+    end
+    if (!toy_constants()) begin
+      tables.sectors_used = 4;
+      tables.random_csets(4, 11);
+    end
+    bring_up(BANK_PATTERNS, mode0(7, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1024);
+
+    // One full road, an empty event, two roads (one with two hits on layer
+    // 0), a majority road, and noise alone
+    ev = new(0);
+    gen.plant(ev, 17, 8'hFF, 1, 1, 0);
+    send_next(ev);
+    ev = new(1);
+    send_next(ev);
+    ev = new(2);
+    gen.plant(ev, 3, 8'hFF, 1, 1, 0);
+    gen.plant(ev, 3, 8'h01, 1, 1, 0);
+    gen.plant(ev, 511, 8'hFF, 1, 1, 0);
+    send_next(ev);
+    ev = new(3);
+    gen.plant(ev, 200, 8'hFE, 1, 1, 0);
+    send_next(ev);
+    ev = new(4);
+    for (int l = 0; l < 8; l++) ev.add(l, 8'd7, 16'h7FF0);
+    send_next(ev);
+    wait_drained();
+
+    if (road_log.size() != expected.size()) sb.error($sformatf("smoke: %0d roads seen, 4 planted", road_log.size()));
+    else foreach (expected[i])
+      if (road_log[i] != expected[i]) sb.error($sformatf("smoke: road %0d is %0d, planted %0d", i, road_log[i], expected[i]));
+    if (sb.end_words != 5) sb.error($sformatf("smoke: %0d end-event words for 5 events", sb.end_words));
+  endtask
+
+  task automatic test_random();
+    load_beat_t beats[$];
+    max_cycles = 400000;
+    random_tables(1);
+    gen.parity_error_permille = 3;
+    gen.upstream_percent = 2;
+    track_ready_percent = 85;
+    mon_ready_percent = 85;
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 6), mode1(16'h0, 256), 8000);
+
+    // A few patterns in the address holes, which must never fire
+    set_run(0);
+    for (int a = 600; a < 604; a++) tables.pattern[a] = tables.random_pattern(0);
+    tables.pack_patterns(beats, 510, 2);
+    tables.pack_patterns(beats, 600, 4);
+    load(beats);
+    set_run(1);
+
+    for (int phase = 0; phase < 4; phase++) begin
+      random_events(18, 6, 25, 150);
+      for (int i = 0; i < 3; i++) begin
+        tak_event ev = gen.random_event(next_tag, 2, shadow1[15:0]);
+        gen.plant(ev, 600 + i, 8'hFF, 1, 1, 0);
+        send_next(ev);
+      end
+      commit_idle(random_mode0(), random_mode1());
+      reg_write(`TAK_R_MODE0, random_mode0());
+    end
+    random_events(10, 6, 20, 100);
+  endtask
+
+  task automatic test_backpressure();
+    max_cycles = 400000;
+    random_tables(1);
+    load_gap_percent = 50;
+    track_ready_percent = 40;
+    mon_ready_percent = 30;
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 12, 0), mode1(16'h0, 256), 8000);
+    random_events(40, 6, 15, 60);
+    track_ready_percent = 10;
+    mon_ready_percent = 70;
+    random_events(10, 6, 0, 20);
+  endtask
+
+  // Odd combination counts: layer hit counts 1, 3 and 5 and odd caps, with
+  // the track port stalling at random
+  task automatic test_odd_combs();
+    int caps[$] = '{7, 1, 9, 0, 3};
+    max_cycles = 400000;
+    random_tables();
+    track_ready_percent = 50;
+    bring_up(BANK_PATTERNS, mode0(7, 8'h0, 1, 0, 1, 1, 7, 0), mode1(16'h0, 256), 8000);
+    for (int round = 0; round < 5; round++) begin
+      commit(mode0(7, 8'h0, 1, chance(50), 1, 1, caps[round], round == 2 ? 6 : 0), mode1(16'h0, 256), 1, next_tag);
+      for (int i = 0; i < 8; i++) begin
+        tak_event ev = new(next_tag);
+        int roads = urange(1, 5);
+        for (int r = 0; r < roads; r++) begin
+          int address = urange(0, BANK_PATTERNS - 1);
+          if (tables.pattern[address] == 0) continue;
+          for (int l = 0; l < 8; l++) begin
+            int n = (l == urange(0, 7)) ? (chance(50) ? 3 : 5) : 1;
+            if (chance(10)) n = 3;
+            if (l == 0 && chance(15)) continue;
+            gen.plant(ev, address, 8'(1 << l), n, n, 0);
+          end
+        end
+        for (int l = 0; l < 8; l++) repeat (urange(0, 4)) gen.add_noise(ev, l);
+        ev.shuffle_hits();
+        send_next(ev, cycle + urange(0, 40));
+      end
+    end
+  endtask
+
+  // Long m_track and m_mon stalls at event boundaries
+  task automatic test_track_stall();
+    max_cycles = 400000;
+    random_tables();
+    boundary_stall_percent = 60;
+    boundary_stall_min = 300;
+    boundary_stall_max = 3000;
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(30, 5, 10, 30);
+  endtask
+
+  // Flush while both output ports are stalled inside a frame
+  function automatic string open_text(bit open);
+    if (open) return "open";
+    return "closed";
+  endfunction
+
+  task automatic test_flush_stalled();
+    max_cycles = 400000;
+    flush_exact = 1;
+    random_tables();
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    for (int round = 0; round < 3; round++) begin
+      int track_ends = sb.flushed_track_ends;
+      int mon_ends = sb.flushed_mon_ends;
+      bit track_close;
+      bit mon_close;
+      longint start = cycle;
+
+      // Hold m_track after the second word of a frame, then m_mon wherever
+      // it is, and let the pipeline settle behind them
+      track_hold_after = 2 + round;
+      while (!(track_hold && m_track_tvalid)) begin
+        if (queued_words() < 20) send_next(gen.random_event(next_tag, 6, shadow1[15:0]));
+        @(posedge clk);
+        if (cycle > start + 50000) $fatal(1, "TEST FAILED: m_track never stalled inside a frame");
+      end
+      start = cycle;
+      while (!(mon_open_words > 0 && m_mon_tvalid) && cycle < start + 2000) @(posedge clk);
+      mon_hold = 1;
+      clocks(200);
+
+      track_close = (track_open_words > 0 || m_track_tvalid) && !(m_track_tvalid && m_track_tlast);
+      mon_close = (mon_open_words > 0 || m_mon_tvalid) && !(m_mon_tvalid && m_mon_tlast);
+      $display("flush with the m_track frame %0s and the m_mon frame %0s", open_text(track_close),
+               open_text(mon_close));
+      fork
+        flush_datapath();
+        begin
+          clocks(urange(20, 300));
+          track_hold_after = 0;
+          track_hold = 0;
+          mon_hold = 0;
+        end
+      join
+      if (sb.flushed_track_ends != track_ends + (track_close ? 1 : 0))
+        sb.error($sformatf("m_track: %0d FLUSHED end-event words, expected %0d",
+                           sb.flushed_track_ends - track_ends, track_close));
+      if (sb.flushed_mon_ends != mon_ends + (mon_close ? 1 : 0))
+        sb.error($sformatf("m_mon: %0d flushed end words, expected %0d", sb.flushed_mon_ends - mon_ends,
+                           mon_close));
+      random_events(6, 5, 0, 40);
+      clear_status();
+    end
+  endtask
+
+  task automatic test_flush_mid();
+    max_cycles = 400000;
+    random_tables();
+    track_ready_percent = 80;
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 5), mode1(16'h0, 256), 8000);
+    for (int f = 0; f < 4; f++) begin
+      random_events(urange(3, 8), 5, 0, 40);
+      clocks(urange(10, 400));
+      $display("flush at cycle %0d, next tag %0d", cycle, next_tag);
+      flush_datapath();
+      wait_flush_done();
+    end
+    random_events(8, 5, 0, 40);
+    clear_status();
+    random_events(8, 5, 0, 40);
+  endtask
+
+  task automatic test_reset_mid();
+    max_cycles = 600000;
+    check_reset_ports = 1;
+    random_tables();
+    track_ready_percent = 80;
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 5), mode1(16'h0, 256), 8000);
+    for (int r = 0; r < 3; r++) begin
+      int read_id;
+      int write_id;
+      random_events(urange(3, 8), 5, 0, 40);
+      clocks(urange(10, 400));
+      $display("port reset at cycle %0d, next tag %0d", cycle, next_tag);
+
+      // An AXI read and write wait through the reset, the hit streams keep
+      // presenting words
+      reset_request = 12;
+      while (reset_left == 0) @(posedge clk);
+      read_id = axi_submit(0, `TAK_R_ID, 0);
+      write_id = axi_submit(1, `TAK_R_TIMEOUT, 32'd6000);
+      while (reset_left != 0) @(posedge clk);
+      axi_wait(read_id);
+      axi_wait(write_id);
+      if (axi_result[read_id] != `TAK_ID_VALUE) sb.error($sformatf("ID read after reset gives %08x", axi_result[read_id]));
+      $display("first AXI read accepted %0d cycles after reset", axi_accept_cycle[read_id] - reset_release_cycle);
+      expect_reg(`TAK_R_TIMEOUT, 32'd6000, 32'hFFFF, "TIMEOUT written after reset");
+      expect_reg(`TAK_R_ACT_MODE0, `TAK_M0_RESET, 32'hFFFF_FFFF, "ACT_MODE0 after reset");
+
+      // Tables again, then run
+      load_tables(BANK_PATTERNS);
+      commit(mode0(6, 8'h0, 1, 1, 1, 1, 16, 5), mode1(16'h0, 256), 0, 0);
+      set_run_quiet(1);
+    end
+    random_events(10, 5, 0, 40);
+  endtask
+
+  // Events without roads, with every road unfit, and with all but one road
+  // dropped by rw. Patterns use modules 0..3, noise modules 4..5, module 6
+  // is invalid and module 7 out of sector.
+  task automatic test_noroad();
+    int family = 100;
+    max_cycles = 400000;
+    tables.regular_modules(8);
+    tables.modules_per_layer = 4;
+    tables.random_bank(BANK_PATTERNS, 5, 0, 0);
+    for (int l = 0; l < 8; l++) begin
+      tables.module_entry[l * 256 + 6][`TAK_MT_VALID] = 1'b0;
+      tables.module_entry[l * 256 + 7][`TAK_MT_IN_SECTOR] = 1'b0;
+    end
+    tables.pattern[family] = tables.random_pattern(0);
+    for (int a = family + 1; a <= family + 3; a++) begin
+      tables.pattern[a] = tables.pattern[family];
+      tables.pattern[a][18 * (a - family) +: 16] = tables.random_ss(a - family);
+    end
+    tables.modules_per_layer = 8;
+    tables.random_sectors(BANK_PATTERNS, 8);
+    tables.random_csets(8, 11);
+    track_ready_percent = 50;
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 0, 1, 16, 0), mode1(16'h0, 256), 8000);
+
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) commit_idle(mode0(6, 8'h0, 1, 0, 1, 0, 16, 4), mode1(16'h0, 256));
+      for (int kind = 0; kind < 6; kind++)
+        for (int i = 0; i < 3; i++) begin
+          tak_event ev = new(next_tag);
+          case (kind)
+            0: ;
+            1: for (int l = 0; l < 8; l++) repeat (urange(1, 10)) ev.add(l, 8'(urange(4, 5)), 16'(urange(-16384, 16383)));
+            2: for (int l = 0; l < 8; l++) repeat (urange(1, 10)) ev.add(l, 8'(urange(6, 7)), 16'(urange(-16384, 16383)));
+            3: begin
+              int address = urange(0, BANK_PATTERNS - 1);
+              bit [7:0] mask = 8'hFF;
+              mask[urange(0, 7)] = 1'b0;
+              if (i == 1) mask[urange(0, 7)] = 1'b0;
+              if (i == 2) begin
+                mask = 8'hFF;
+                mask[urange(0, 3)] = 1'b0;
+                mask[urange(4, 7)] = 1'b0;
+              end
+              gen.plant(ev, address, mask, 1, 2, 0);
+            end
+            4: gen.plant(ev, family, 8'hFF, 1, 1, 0);
+            default: begin
+              gen.plant(ev, urange(0, BANK_PATTERNS - 1), 8'hFF, 1, 2, 0);
+              gen.plant(ev, family, 8'hFF, 1, 1, 0);
+            end
+          endcase
+          ev.shuffle_hits();
+          send_next(ev, cycle + urange(0, 30));
+        end
+    end
+  endtask
+
+  // Mode change requested by tag while the event before it is half sent
+  task automatic test_mode_tag();
+    bit [31:0] value;
+    max_cycles = 400000;
+    random_tables();
+    track_ready_percent = 80;
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(3, 4, 0, 20);
+    for (int k = 0; k < 8; k++) begin
+      bit [7:0] tag = next_tag;
+      bit [31:0] m0 = random_mode0();
+      bit [31:0] m1 = random_mode1();
+      tak_event ev = gen.random_event(tag, 4, shadow1[15:0]);
+      for (int l = 0; l < 8; l++) repeat (24) gen.add_noise(ev, l);
+      ev.pause_index = 12;
+      ev.pause_gap = 120;
+      send_next(ev);
+      while (!layers_reached(tag, 12)) @(posedge clk);
+      commit(m0, m1, 1, tag + 8'd1);
+      reg_read(`TAK_R_STATUS, value);
+      if (!value[1] || value[23:16] != 8'(tak_model_reg_read(32'h00C) >> 16))
+        sb.error($sformatf("STATUS %08x after a commit for tag %0d", value, tag + 8'd1));
+      expect_reg(`TAK_R_PEND_MODE0, m0, 32'hFFFF_FFFF, "PEND_MODE0");
+      expect_reg(`TAK_R_PEND_MODE1, m1, 32'hFFFF_FFFF, "PEND_MODE1");
+      reg_write(`TAK_R_MODE0, random_mode0());
+      reg_write(`TAK_R_MODE1, random_mode1());
+      expect_reg(`TAK_R_PEND_MODE0, m0, 32'hFFFF_FFFF, "PEND_MODE0 after a shadow write");
+      random_events(urange(1, 3), 4, 0, 20);
+    end
+
+    // A commit for the tag of the event being received stays pending; a
+    // later one replaces it
+    for (int k = 0; k < 2; k++) begin
+      bit [7:0] tag;
+      tak_event ev;
+      wait_drained(50);
+      tag = next_tag;
+      ev = gen.random_event(tag, 4, shadow1[15:0]);
+      for (int l = 0; l < 8; l++) repeat (24) gen.add_noise(ev, l);
+      ev.pause_index = 12;
+      ev.pause_gap = 120;
+      send_next(ev);
+      while (!layers_reached(tag, 12)) @(posedge clk);
+      commit(random_mode0(), random_mode1(), 1, tag);
+      random_events(4, 4, 0, 20);
+    end
+  endtask
+
+  // From six to eight layers with events queued behind stalled outputs
+  task automatic test_mode_6to8();
+    max_cycles = 400000;
+    random_tables();
+    bring_up(BANK_PATTERNS, mode0(5, 8'h0, 0, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(3, 5, 0, 20);
+    for (int round = 0; round < 2; round++) begin
+      bit eight = (round == 0);
+      wait_drained(50);
+      track_hold = 1;
+      mon_hold = 1;
+      random_events(5, 6, 0, 0);
+      commit(mode0(eight ? 7 : 5, 8'h0, eight, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1, next_tag);
+      random_events(6, 6, 0, 0);
+      wait_sent();
+      clocks(1500);
+      track_hold = 0;
+      mon_hold = 0;
+      random_events(3, 5, 0, 20);
+    end
+  endtask
+
+  // One layer ending late: under a long timeout nothing is cut, under a
+  // short one the layer is cut and the testbench declares it to the model
+  task automatic test_timeout_late();
+    tak_event ev;
+    bit [7:0] tag;
+    max_cycles = 400000;
+    random_tables();
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 2000);
+    random_events(3, 4, 0, 20);
+    wait_drained(50);
+
+    ev = gen.random_event(next_tag, 4, shadow1[15:0]);
+    ev.end_gap[3] = 600;
+    send_next(ev);
+    wait_drained(50);
+    ev = gen.random_event(next_tag, 4, shadow1[15:0]);
+    ev.start_gap[6] = 700;
+    send_next(ev);
+    random_events(2, 4, 0, 20);
+    wait_drained(50);
+
+    reg_write(`TAK_R_TIMEOUT, 150);
+    for (int k = 0; k < 3; k++) begin
+      int late[$];
+      tag = next_tag;
+      ev = gen.random_event(tag, 4, shadow1[15:0]);
+      case (k)
+        0: late = '{5};
+        1: late = '{0};
+        default: late = '{1, 6};
+      endcase
+      foreach (late[i]) begin
+        if (k == 1) ev.start_gap[late[i]] = 900;
+        else ev.end_gap[late[i]] = 900;
+      end
+      send_next(ev);
+      for (int l = 0; l < 8; l++) begin
+        bit is_late = 0;
+        foreach (late[i]) if (late[i] == l) is_late = 1;
+        if (!is_late) while (!tag_ended[l][tag]) @(posedge clk);
+      end
+      foreach (late[i]) tak_model_timeout_layer(late[i]);
+      wait_sent();
+      random_events(2, 4, 0, 20);
+      wait_drained(50);
+    end
+  endtask
+
+  // A layer with 240 buffered hits under a short timeout: nothing is cut.
+  // Two heavy events behind held output ports keep the third from starting
+  // until all its words are buffered.
+  task automatic test_timeout_busy();
+    max_cycles = 400000;
+    rate_tables(0);
+    bring_up(BANK_PATTERNS, mode0(8, 8'h0, 1, 0, 1, 1, 16, 0), mode1(16'h0, 256), 100);
+    for (int round = 0; round < 2; round++) begin
+      int busy = round == 0 ? 4 : 7;
+      tak_event ev;
+      track_hold = 1;
+      mon_hold = 1;
+      send_next(rate_event(next_tag, 0, urange(0, 3)));
+      send_next(rate_event(next_tag, 0, urange(0, 3)));
+      wait_sent();
+      ev = new(next_tag);
+      for (int h = 0; h < 239; h++) ev.add(busy, 8'(urange(2, 7)), 16'(urange(-16384, 16383)));
+      for (int l = 0; l < 8; l++) begin
+        bit [7:0] module_id;
+        bit [15:0] coord;
+        void'(tables.find_hit(l, tables.pattern[0][18 * l +: 16], module_id, coord));
+        ev.add(l, module_id, coord);
+        if (l != busy) repeat (round == 0 ? 2 : 0) ev.add(l, 8'(urange(2, 7)), 16'(urange(-16384, 16383)));
+      end
+      ev.skip = '{default: 1'b1};
+      ev.skip[busy] = 1'b0;
+      clear_tag(ev.tag);
+      send(ev);
+      while (!tag_ended[busy][ev.tag]) @(posedge clk);
+      ev.skip = '{default: 1'b0};
+      ev.skip[busy] = 1'b1;
+      send(ev);
+      next_tag = ev.tag + 1;
+      wait_sent();
+      clocks(600);
+      track_hold = 0;
+      mon_hold = 0;
+      wait_drained(50);
+    end
+  endtask
+
+  task automatic test_hit_cap();
+    int caps[$] = '{0, 1, 5, 17, 256, 300, 511, 3};
+    max_cycles = 400000;
+    random_tables();
+    gen.parity_error_permille = 40;
+    gen.noise_max = 40;
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    foreach (caps[c]) begin
+      commit(mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, caps[c]), 1, next_tag);
+      random_events(3, 5, 0, 30);
+    end
+    commit(mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1, next_tag);
+    begin
+      tak_event ev = gen.random_event(next_tag, 3, 16'h0);
+      repeat (262) gen.add_noise(ev, 4);
+      send_next(ev);
+    end
+    random_events(3, 5, 0, 30);
+  endtask
+
+  // Writes into address holes and malformed packets; nothing fires from a hole
+  task automatic test_holes();
+    load_beat_t beats[$];
+    int holes[$] = '{512, 513, 1000, 2047, 4095};
+    max_cycles = 400000;
+    random_tables();
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(3, 4, 0, 20);
+    wait_drained(50);
+    set_run(0);
+
+    // Holes in every table, some packets straddling the end
+    foreach (holes[i]) tables.pattern[holes[i]] = tables.random_pattern(0);
+    tables.pattern[510] = tables.random_pattern(0);
+    tables.pattern[511] = tables.random_pattern(0);
+    tables.pack_patterns(beats, 510, 4);
+    tables.pack_patterns(beats, 1000, 1);
+    tables.pack_patterns(beats, 2047, 1);
+    tables.pack_patterns(beats, 4095, 1);
+    tables.header(beats, 1, 2046, 3);
+    tables.data_beat(beats, {10'h0, tables.module_entry[2046]}, 0);
+    tables.data_beat(beats, {10'h0, tables.module_entry[2047]}, 0);
+    tables.data_beat(beats, 64'h003F_FFFF_FFFF_FFFF, 1);
+    tables.header(beats, 1, 65535, 1);
+    tables.data_beat(beats, 64'h003F_FFFF_FFFF_FFFF, 1);
+    tables.header(beats, 2, 4095, 2);
+    tables.data_beat(beats, {56'h0, tables.sector[4095]}, 0);
+    tables.data_beat(beats, 64'h5, 1);
+    tables.header(beats, 2, 40000, 1);
+    tables.data_beat(beats, 64'h3, 1);
+    tables.cset[255] = tables.make_cset(11, 10, 10, 17, 100);
+    tables.header(beats, 3, 255, 2);
+    for (int w = 0; w < 48; w++) tables.data_beat(beats, w < 24 ? tables.cset[255][64 * w +: 64] : 64'($urandom), w == 47);
+    load(beats);
+    expect_reg(`TAK_R_STICKY, 32'h1 << `TAK_F_LOAD_HOLE, 32'h1 << `TAK_F_LOAD_HOLE, "STICKY after hole writes");
+
+    // Malformed packets: unknown target, tlast inside the second entry,
+    // no tlast on the last beat, then an empty packet
+    beats.delete();
+    tables.header(beats, 9, 0, 2);
+    tables.data_beat(beats, 64'h1234, 0);
+    tables.data_beat(beats, 64'h5678, 1);
+    tables.pattern[40] = tables.random_pattern(0);
+    tables.header(beats, 0, 40, 2);
+    tables.data_beat(beats, tables.pattern[40][63:0], 0);
+    tables.data_beat(beats, tables.pattern[40][127:64], 0);
+    tables.data_beat(beats, {48'h0, tables.pattern[40][143:128]}, 0);
+    tables.data_beat(beats, 64'hFFFF_FFFF_FFFF_FFFF, 1);
+    tables.header(beats, 2, 7, 1);
+    tables.data_beat(beats, {56'h0, tables.sector[7]}, 0);
+    tables.data_beat(beats, 64'h1, 0);
+    tables.data_beat(beats, 64'h2, 1);
+    tables.header(beats, 1, 0, 0);
+    load(beats);
+    expect_reg(`TAK_R_STICKY, 32'h1 << `TAK_F_LOAD_FORMAT, 32'h1 << `TAK_F_LOAD_FORMAT, "STICKY after malformed packets");
+    set_run(1);
+
+    for (int round = 0; round < 3; round++) begin
+      foreach (holes[i]) begin
+        tak_event ev = gen.random_event(next_tag, 2, 16'h0);
+        gen.plant(ev, holes[i], 8'hFF, 1, 1, 0);
+        if (i == 0) gen.plant(ev, 40, 8'hFF, 1, 1, 0);
+        if (i == 1) gen.plant(ev, 511, 8'hFF, 1, 1, 0);
+        send_next(ev);
+      end
+    end
+  endtask
+
+  // Full-scale coordinates and constants that saturate the fit
+  task automatic test_saturate();
+    bit [15:0] extremes[$] = '{16'd0, 16'd1, 16'd65534, 16'd16383, 16'd16382, 16'd32768};
+    max_cycles = 400000;
+    tables.modules_per_layer = 2;
+    for (int l = 0; l < 8; l++) begin
+      tables.module_entry[l * 256] = tables.make_module(-32768, 0, 0, 65535, 1, 1);
+      tables.module_entry[l * 256 + 1] = tables.make_module(0, 1, 0, 16384, 1, 1);
+      tables.module_loaded[l * 256] = 1;
+      tables.module_loaded[l * 256 + 1] = 1;
+    end
+    for (int a = 0; a < 64; a++)
+      for (int l = 0; l < 8; l++)
+        tables.pattern[a][18 * l +: 16] = chance(70) ? extremes[urange(0, extremes.size() - 1)] : 16'($urandom);
+    tables.random_sectors(64, 8);
+    for (int s = 0; s < 8; s++)
+      tables.cset[s] = (s < 5) ? tables.make_cset(17, urange(2, 8), 0, 8, 131071)
+                               : tables.make_cset(12, 10, 12, 16, 1000);
+    bring_up(64, mode0(7, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    for (int i = 0; i < 30; i++) begin
+      tak_event ev = new(next_tag);
+      repeat (urange(1, 4)) begin
+        bit [7:0] mask = 8'hFF;
+        if (chance(50)) mask[urange(0, 7)] = 1'b0;
+        gen.plant(ev, urange(0, 63), mask, 1, 2, 0);
+      end
+      for (int l = 0; l < 8; l++) if (chance(30)) ev.add(l, 8'd1, 16'h7FFF);
+      ev.shuffle_hits();
+      send_next(ev, cycle + urange(0, 30));
+    end
+  endtask
+
+  // Many hits on one superstrip: the per-layer and per-road hit limits
+  task automatic test_repeated_ss();
+    max_cycles = 400000;
+    random_tables();
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 0, 0), mode1(16'h0, 256), 8000);
+    for (int round = 0; round < 3; round++) begin
+      if (round == 1) commit(mode0(6, 8'h0, 1, 1, 1, 1, 24, 5), mode1(16'h5555, 256), 1, next_tag);
+      if (round == 2) commit(mode0(7, 8'h0, 1, 0, 1, 1, 40, 0), mode1(16'h0, 256), 1, next_tag);
+      for (int i = 0; i < 8; i++) begin
+        tak_event ev = new(next_tag);
+        int address = urange(0, BANK_PATTERNS - 1);
+        case (i % 4)
+          0: begin
+            gen.plant(ev, address, 8'hFF, 1, 1, 0);
+            gen.plant(ev, address, 8'h04, 10, 10, 0);
+          end
+          1: gen.plant(ev, address, 8'hFF, 3, 3, 0);
+          2: begin
+            bit [7:0] module_id;
+            bit [15:0] coord;
+            gen.plant(ev, address, 8'hFF, 1, 2, 0);
+            if (tables.find_hit(3, tables.layer_word(address, 3), module_id, coord))
+              repeat (3) ev.add(3, module_id, coord);
+          end
+          default: begin
+            gen.plant(ev, address, 8'hFF, 2, 4, 0);
+            gen.plant(ev, urange(0, BANK_PATTERNS - 1), 8'hFF, 1, 3, 0);
+          end
+        endcase
+        for (int l = 0; l < 8; l++) repeat (urange(0, 3)) gen.add_noise(ev, l);
+        ev.shuffle_hits();
+        send_next(ev, cycle + urange(0, 30));
+      end
+    end
+  endtask
+
+  // Foreign tags: one word far ahead (bad), layers ahead by 1 and by 4,
+  // and a stale word behind
+  task automatic test_tag_bad();
+    max_cycles = 400000;
+    random_tables();
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    next_tag = 10;
+    for (int i = 0; i < 30; i++) begin
+      bit [7:0] tag = next_tag;
+      tak_event ev = gen.random_event(tag, 4, 16'h0);
+      while (ev.hits[3].size() < 4) gen.add_noise(ev, 3);
+      if (tag == 10 || tag == 17) begin
+        ev.odd_index[3] = 2;
+        ev.odd_tag[3] = tag + 8'd64;
+      end
+      if (tag == 12) ev.skip[5] = 1;
+      if (tag >= 20 && tag <= 23) ev.skip[4] = 1;
+      if (tag == 14 || tag == 26) begin
+        ev.stale_count[6] = 2;
+        ev.stale_tag[6] = tag - 8'd5;
+      end
+      if (tag == 27) begin
+        ev.stale_count[1] = 1;
+        ev.stale_tag[1] = tag - 8'd128;
+      end
+      send_next(ev, cycle + urange(0, 40));
+    end
+  endtask
+
+  // Run cleared while every layer is inside an event: the event completes,
+  // later events are dropped, the datapath goes idle and a load is accepted
+  task automatic test_run_clear_mid();
+    load_beat_t beats[$];
+    tak_event ev;
+    bit [7:0] tag;
+    max_cycles = 400000;
+    random_tables();
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    for (int round = 0; round < 2; round++) begin
+      random_events(4, 4, 0, 20);
+      wait_drained(50);
+      tag = next_tag;
+      ev = gen.random_event(tag, 5, 16'h0);
+      for (int l = 0; l < 8; l++) while (ev.hits[l].size() < 64) gen.add_noise(ev, l);
+      for (int l = 0; l < 8; l++) while (ev.hits[l].size() > 64) void'(ev.hits[l].pop_back());
+      ev.pause_index = 30;
+      ev.pause_gap = 200;
+      send_next(ev);
+      while (!layers_reached(tag, 30)) @(posedge clk);
+      reg_write(`TAK_R_CTRL, 32'h0);
+
+      // Second round: the sources go on sending while the run is clear
+      if (round == 1) random_events(2, 4, 0, 20);
+      wait_drained(50);
+      wait_status_idle();
+
+      for (int a = 0; a < 64; a++) tables.sector[a] = 8'(urange(0, tables.sectors_used - 1));
+      beats.delete();
+      tables.pack_sectors(beats, 0, 64);
+      load(beats);
+      set_run_quiet(1);
+    end
+    random_events(6, 4, 0, 20);
+  endtask
+
+  // Rate: 400 kHz Poisson events, 64 hits per layer, 128 roads of 4
+  // combinations, hit-sharing threshold 6 of 8 layers
+
+  task automatic test_rate(bit two_layers);
+    int events = 300;
+    longint start;
+    longint sorted[$];
+    longint p99;
+    int index;
+    void'($value$plusargs("events=%d", events));
+    max_cycles = 200000 + 1200 * events;
+    rate_tables(two_layers);
+    bring_up(BANK_PATTERNS, mode0(8, 8'h0, 1, 0, 1, 1, 16, 6), mode1(16'h0, 256), 1024);
+    if (two_layers) $display("rate: %0d events, two extra hits on layers 2 and 5, hit-sharing threshold 6", events);
+    else $display("rate: %0d events, three extra hits on layer 2, hit-sharing threshold 6", events);
+    start = cycle + 50;
+    count_backpressure = 1;
+    for (int i = 0; i < events; i++) begin
+      real u = real'($urandom) / 4294967296.0;
+      tak_event ev = rate_event(next_tag, two_layers, urange(0, 3));
+      send_next(ev, start);
+      start += longint'(-900.0 * $ln(1.0 - u));
+      while (queued_words() > 1000) @(posedge clk);
+    end
+    wait_drained(200);
+    count_backpressure = 0;
+
+    sorted = latencies;
+    sorted.sort();
+    index = (99 * sorted.size() + 99) / 100 - 1;
+    p99 = sorted.size() > 0 ? sorted[index] : 0;
+    $display("rate: %0d events, 99th-percentile latency %0d cycles (%0.2f us), max %0d cycles",
+             sorted.size(), p99, real'(p99) / 360.0, sorted.size() > 0 ? sorted[sorted.size() - 1] : 0);
+    $display("rate: s_hit backpressure in %0d lane-cycles", hit_backpressure);
+    if (sorted.size() != events) sb.error($sformatf("rate: %0d latencies for %0d events", sorted.size(), events));
+    if (tak_model_reg_read(32'h110) != 128 * events || tak_model_reg_read(32'h11C) != 512 * events)
+      sb.error($sformatf("rate: the bank gives %0d roads and %0d combinations over %0d events",
+                         tak_model_reg_read(32'h110), tak_model_reg_read(32'h11C), events));
+    if (p99 >= 2160) sb.error($sformatf("rate: 99th-percentile latency %0d cycles, limit 2160", p99));
+    if (hit_backpressure != 0) sb.error("rate: s_hit tready went low with a word waiting");
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "smoke": test_smoke();
+      "random": test_random();
+      "backpressure": test_backpressure();
+      "odd_combs": test_odd_combs();
+      "track_stall": test_track_stall();
+      "flush_stalled": test_flush_stalled();
+      "reset_mid": test_reset_mid();
+      "flush_mid": test_flush_mid();
+      "noroad": test_noroad();
+      "mode_tag": test_mode_tag();
+      "mode_6to8": test_mode_6to8();
+      "timeout_late": test_timeout_late();
+      "timeout_busy": test_timeout_busy();
+      "hit_cap": test_hit_cap();
+      "holes": test_holes();
+      "saturate": test_saturate();
+      "repeated_ss": test_repeated_ss();
+      "tag_bad": test_tag_bad();
+      "run_clear_mid": test_run_clear_mid();
+      "rate_one_layer": test_rate(0);
+      "rate_two_layers": test_rate(1);
+      default: $fatal(1, "TEST FAILED: unknown test %s", name);
+    endcase
+  endtask
