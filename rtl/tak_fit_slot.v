@@ -92,6 +92,17 @@ module tak_fit_slot (
     end
   endfunction
 
+  // Whether round_offset_sat clamps
+  function round_offset_clamps;
+    input [TW-1:0] value;
+    input [CW-1:0] offset;
+    reg [TW+1:0] sum;
+    begin
+      sum = {{2{value[TW-1]}}, value} + {{(TW + 2 - CW - 1) {offset[CW-1]}}, offset, 1'b1};
+      round_offset_clamps = (sum[TW+1:RW] != {(TW + 2 - RW) {sum[TW+1]}});
+    end
+  endfunction
+
   genvar r;
   genvar l;
   genvar j;
@@ -144,6 +155,7 @@ module tak_fit_slot (
   // Residuals for the restoration, stages 5 to 7
   reg [TW-1:0] res_t_s6_reg[0:RES-1];
   reg [RW-1:0] res_s7_reg  [0:RES-1];
+  reg [RES-1:0] res_clamp_s7_reg;
 
   generate
     for (j = 0; j < RES; j = j + 1) begin : g_res
@@ -151,8 +163,24 @@ module tak_fit_slot (
       wire [`TAK_EXP_W-1:0] shift = res_shift_s5[j*`TAK_EXP_W+:`TAK_EXP_W];
       wire [BW:0] shifted = $signed(doubled) >>> shift;
       always @(posedge clk) begin
-        res_t_s6_reg[j] <= clamp_tw(shifted);
-        res_s7_reg[j]   <= round_offset_sat(res_t_s6_reg[j], res_offset_s6[j*CW+:CW]);
+        res_t_s6_reg[j]     <= clamp_tw(shifted);
+        res_s7_reg[j]       <= round_offset_sat(res_t_s6_reg[j], res_offset_s6[j*CW+:CW]);
+        res_clamp_s7_reg[j] <= round_offset_clamps(res_t_s6_reg[j], res_offset_s6[j*CW+:CW]);
+      end
+    end
+  endgenerate
+
+  // A restoration from a clamped residual is flagged REST_SAT, stages 8 to 14
+  reg res_clamp_pipe_reg[8:14];
+
+  always @(posedge clk) begin
+    res_clamp_pipe_reg[8] <= |res_clamp_s7_reg;
+  end
+
+  generate
+    for (k = 9; k <= 14; k = k + 1) begin : g_res_clamp
+      always @(posedge clk) begin
+        res_clamp_pipe_reg[k] <= res_clamp_pipe_reg[k-1];
       end
     end
   endgenerate
@@ -238,7 +266,7 @@ module tak_fit_slot (
   always @(posedge clk) begin
     t_round_s14_reg  <= t_clamped;
     x_rest_s15_reg   <= majority_s14 ? x_saturated : {XR_W{1'b0}};
-    rest_sat_s15_reg <= majority_s14 && !x_fits;
+    rest_sat_s15_reg <= majority_s14 && (!x_fits || res_clamp_pipe_reg[14]);
   end
 
   // Rounded restored coordinate rne(x_rest, 4), stage 15

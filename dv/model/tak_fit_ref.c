@@ -90,9 +90,11 @@ void tak_fit_ref(const uint64_t cset[24], const int16_t x[8], unsigned layers,
 
   if (majority) {
     wide d = 0, t;
+    /* a restoration from a clamped residual is flagged */
     for (r = 0; r < 3; r++) {
       clamped = 0;
       d += (wide)c[r][m] * sat(rhu(a[r], h[r]) + offset[r], 18, &clamped);
+      out->rest_sat |= clamped;
     }
     t = d * recip[m];
     clamped = 0;
