@@ -36,6 +36,8 @@ module tak_ingress_chk (
   // Lanes only on hit items, and a hit item carries at least one hit
   a_lanes_kind :
   assert property (disable iff (!rst_n) ig_valid && ig_kind != `TAK_K_DATA |-> ig_lane_valid == '0);
+  a_lanes_quiet :
+  assert property (disable iff (!rst_n) !ig_valid |-> ig_lane_valid == '0);
   a_lanes_any :
   assert property (disable iff (!rst_n) ig_valid && ig_kind == `TAK_K_DATA |-> ig_lane_valid != '0);
   a_kind :

@@ -39,6 +39,15 @@ module tak_ssmap_chk (
   a_ig_lanes :
   assert property (ig_valid && ig_kind != `TAK_K_DATA |-> ig_lane_valid == '0);
 
+  // Idle exactly when no item is inside the pipeline
+  logic [LATENCY-1:0] flight_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n || dp_flush) flight_reg <= '0;
+    else flight_reg <= {flight_reg[LATENCY-2:0], ig_valid};
+  end
+  a_idle_empty :
+  assert property (idle == (flight_reg == '0));
+
   // Framing on the output
   logic open_reg;
   always_ff @(posedge clk) begin
