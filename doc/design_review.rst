@@ -24,8 +24,8 @@ runs are in dv/top/tak_top.
      - data corruption
      - The earlier combination of a cycle, or a lone one, always takes slot 0, and the track FIFO
        reads slot 0 first.
-     - odd_combs, track_stall (not yet written), consecutive positions in
-       dv/check/tak_dedup_chk.sv (not yet written)
+     - odd_combs, track_stall, a_positions (consecutive positions into dedup) in
+       dv/check/tak_dedup_chk.sv, dv/unit/tak_dedup lone_items
    * - 2
      - Comb walked a chain at one hit per cycle after the head read and overlapped only the next
        road. A road with 4 hits on one layer took 5 cycles, an event about 640, the 99th
@@ -33,7 +33,7 @@ runs are in dv/top/tak_top.
      - target miss
      - Two copies of the hit store and next-but-one pointers walk two hits per cycle, heads are
        read one road ahead, and per-layer fetch engines keep several roads in flight.
-     - rate_one_layer, rate_two_layers (not yet written)
+     - rate_one_layer, rate_two_layers, and the runs of the same names in dv/unit/tak_comb
    * - 3
      - The active mode set was copied from the shadow registers at the next event start. A shadow
        write between the commit and that start tore the set, and the event that took the commit
@@ -41,7 +41,7 @@ runs are in dv/top/tak_top.
      - data corruption
      - COMMIT copies the shadow set atomically into a pending set that applies at a named tag or
        at the next event. STATUS shows it pending, and the end-event word carries the generation.
-     - mode_tag, random (not yet written)
+     - mode_tag, random (three seeds)
    * - 4
      - Only combinations needed a track FIFO credit. With the FIFO full under m_track
        backpressure, comb still sent a trailer and the next header, the FIFO overflowed, and an
@@ -49,14 +49,14 @@ runs are in dv/top/tak_top.
      - loss, hang
      - Every item entering the non-stalling fitter back end holds a credit, headers and trailers
        included.
-     - track_stall (not yet written), track FIFO overflow in dv/check/tak_fit_chk.sv (not yet
-       written)
+     - track_stall, a_credit_conserved and a_fifo_no_overflow in dv/check/tak_fit_chk.sv,
+       dv/unit/tak_dedup edge_stalls
    * - 5
      - A page was freed when comb had fetched the event's last road. An event with no kept road
        never freed its page, and the block hung two events later.
      - hang
      - The page is freed when fit accepts the event's trailer from comb.
-     - noroad (not yet written)
+     - noroad, dv/unit/tak_comb directed (events with no road)
    * - 6
      - After the port reset or a flush the ingress expected a fixed tag. Traffic resuming at tag
        200 was dropped as behind for 56 events, traffic at tag 60 made 60 empty events, and an
@@ -65,14 +65,14 @@ runs are in dv/top/tak_top.
      - The expected tag comes from the first event started. A write-side in-event bit, cleared only
        by the port reset, makes a cut layer drop words to its tlast with JOIN_DROP, and layers join
        at an event boundary.
-     - reset_mid, flush_mid (not yet written), dv/unit/tak_ingress (not yet written)
+     - reset_mid, flush_mid, dv/unit/tak_ingress reset, flush and flush_b
    * - 7
      - The flush lowered tvalid on m_track and m_mon in mid-beat, which AXI4-Stream forbids
        outside reset, and left a frame open that the next event's words then joined.
      - data corruption
      - The flush does not reset the output stages. A valid beat is held until accepted, and an
        open frame is closed with an end-event word flagged FLUSHED.
-     - flush_stalled (not yet written)
+     - flush_stalled, dv/unit/tak_dedup flush_slow, dv/unit/tak_mon flush_slow
    * - 8
      - In 6-layer mode the words of layers 6 and 7 were dropped at the port. After a commit to
        eight layers the queued events had no words there, each waited for the timeout and lost
@@ -80,41 +80,44 @@ runs are in dv/top/tak_top.
      - loss, target miss
      - Nothing is dropped at the port. A 6-layer event pops and drops only the layer 6 and 7 words
        of its own tag and does not wait for them.
-     - mode_6to8 (not yet written)
+     - mode_6to8, dv/unit/tak_ingress six_to_eight
    * - 9
      - Two fitter lanes of 64 multipliers each broke the limit of 64 multipliers, and one lane at
        one combination per cycle missed the 6 us target (about 7.6 us).
      - target miss
      - One fitter forms each hit's column products once per road with the 64 multipliers, and two
        combination slots add them, two combinations per cycle, bit-identical to a direct product.
-     - dv/unit/tak_fit, rate_one_layer (not yet written)
+     - dv/unit/tak_fit (bit for bit against the model, accuracy against NumPy), rate_one_layer
    * - 10
      - The timeout started at the first tlast and counted every cycle. A layer with 240 buffered
        hits popped at one per cycle was cut by a 200-cycle timeout although no word was late.
      - loss
-     - The timeout counts only cycles in which an unfinished active layer has an empty FIFO.
-     - timeout_busy, timeout_late (not yet written)
+     - The timeout counts only cycles in which an unfinished active layer has an empty FIFO, and
+       it expires only in a cycle in which no unfinished layer pops, so it never cuts a layer
+       with words waiting.
+     - timeout_busy, timeout_late, dv/unit/tak_ingress buffered, timeout_long and timeout_cut
    * - 11
      - A corrupted tag far ahead of the expected tag made its layer count as ahead for up to 127
        events and stalled that input.
      - loss, hang
      - A tag more than 4 ahead is bad. The word is dropped with TAG_BAD and the layer goes on.
-     - tag_bad (not yet written), dv/unit/tak_ingress (not yet written)
+     - tag_bad, dv/unit/tak_ingress tags
    * - 12
      - The 16-hit road limit did not say which hits stay. Fired layers could be left with no hit,
        and the model could not match the design.
      - data corruption
      - Each fired layer keeps its first hit, and the remaining places fill in odometer order,
        layer 7 first.
-     - dv/unit/tak_comb (not yet written)
+     - dv/unit/tak_comb directed (24-hit road with cap 4), the model self-test of road limits
    * - 13
      - Clearing run in mid-event dropped the rest of the open event. The event never ended, the
        datapath never went idle and loads hung.
      - hang
      - Run clear takes effect at a common event boundary. Every layer goes on pushing through the
        newest tag begun on any layer.
-     - run_clear_mid (not yet written)
+     - run_clear_mid, dv/unit/tak_ingress run_clear and run_clear_lag
 
-The other planned runs exercise normal operation and limits rather than a review case: smoke,
-random, backpressure, hit_cap, holes, saturate and repeated_ss in dv/top/tak_top, and the unit test
-dv/unit/tak_dedup (none written yet).
+The other runs exercise normal operation and limits rather than a review case: smoke, random,
+backpressure, hit_cap, holes, saturate and repeated_ss in dv/top/tak_top, and the unit tests in
+dv/unit. Which of these runs pass today is in doc/known_issues.rst, where every failing run is
+listed.

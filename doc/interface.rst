@@ -222,9 +222,10 @@ Active layers
 An event with eight layers (MODE0[12] set) has active layers A = 0xFF. A 6-layer event has
 A = 0x3F, and layers 6 and 7 are inactive. Only active layers take part in the tag rule, the hit
 cap, matching, combinations and fits. For an inactive layer the ingress pops and drops, without
-count or flag, the words of the current event up to and including their tlast, and any word that
-is behind (d >= 128 below). Other words of an inactive layer stay queued, and the event never
-waits for an inactive layer.
+count or flag, the words of the current event up to and including their tlast, any word that is
+behind (d >= 128 below) and any word with a bad tag (d from 5 to 127). Words that are ahead stay
+queued, and the event never waits for an inactive layer. Words of a 6-layer event's tag that
+reach the head of layer 6 or 7 after that event has ended are still dropped, up to their tlast.
 
 Event tags
 ~~~~~~~~~~
@@ -287,7 +288,10 @@ processed normally whether run is set or not.
 
 After the port reset and after a flush the expected tag is taken from the first event started. It
 is the head tag of the lowest-numbered active layer whose FIFO holds a word. From then on E is
-incremented by one per event started. STATUS[31:24] shows E.
+incremented by one per event started. The expected tag is also forgotten, and taken again from the
+next event started, once run is clear, no layer is in push mode, every FIFO is empty and no event
+is open, so traffic may resume at any tag after a stop. STATUS[31:24] shows E, the tag of the open
+event if there is one, and 0 while E is not known.
 
 Event start and end
 ~~~~~~~~~~~~~~~~~~~
@@ -311,15 +315,15 @@ HIT_CAP. A hit cap of 0 keeps no hits.
 Timeout
 ~~~~~~~
 
-The timeout (TIMEOUT[15:0], 0 disables it) starts when the first active layer pops the event's
-tlast. From then on it counts the cycles in which at least one unfinished active layer has an empty
-FIFO. Once the count has reached TIMEOUT, every unfinished active layer whose FIFO is empty is
-closed and the event is flagged TIMEOUT. A layer with a word waiting is never closed by the
-timeout, so buffered words are never cut. It goes on popping, and is closed as soon as its FIFO
-runs empty before its tlast. The late words of a
-closed layer with that tag are dropped up to and including their tlast, without a flag, and each is
-counted in the dropped words of the event that is current when it is dropped, or of the next event
-started when none is current.
+The timeout (TIMEOUT[15:0], 0 disables it) starts in the cycle after the first active layer pops
+the event's tlast. From then on it counts the cycles in which at least one unfinished active layer
+has no word waiting. It expires in the first cycle in which the count has reached TIMEOUT and no
+unfinished active layer pops a word. Every unfinished active layer is then closed and the event is
+flagged TIMEOUT. A layer with a word waiting pops it, so expiry never cuts buffered words: it can
+only close layers that have nothing waiting. The late words of a closed layer with that tag are
+dropped up to and including their tlast, or up to a word whose tag is 1 to 127 later, without a
+flag. Each is counted in the dropped words of the event that is current when it is dropped, or of
+the next event started when none is current.
 
 Dropped words
 ~~~~~~~~~~~~~

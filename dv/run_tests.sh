@@ -5,6 +5,8 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build}
 jobs=${JOBS:-$(nproc)}
 parallel=${BUILD_PARALLEL:-4}
+[ "$#" -lt "$parallel" ] && parallel=$#
+[ "$parallel" -ge 1 ] || parallel=1
 known=$root/dv/known_failures
 passed=0; failed=0; known_failed=0
 failures=()
@@ -12,14 +14,17 @@ failures=()
 is_known() { [ -f "$known" ] && grep -qx "$1" <(sed 's/[[:space:]]*#.*//' "$known"); }
 
 build_one() {
-  local dir=$1 name out
+  local dir=$1 name out opt=-O1
   name=$(basename "$dir")
   out=$build/$name
   mkdir -p "$out"
+  # gcc needs minutes at -O1 for the single evaluation function of the whole block, and the
+  # top-level runs are short, so the top-level testbench is compiled at -O0
+  case "$dir" in dv/top/*) opt=-O0 ;; esac
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j "$(( jobs / parallel > 0 ? jobs / parallel : 1 ))" \
       +incdir+"$root"/rtl +incdir+"$root"/dv/model -f "$root/$dir/files.f" --top-module "tb_$name" \
-      -CFLAGS "-O1 -I$root/dv/model" -Mdir "$out/obj" -o "$out/sim" >"$out/build.log" 2>&1
+      -CFLAGS "$opt -I$root/dv/model" -Mdir "$out/obj" -o "$out/sim" >"$out/build.log" 2>&1
   echo $? >"$out/build.rc"
 }
 export -f build_one

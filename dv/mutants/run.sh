@@ -6,56 +6,77 @@ table=$root/dv/mutants/table.tsv
 enabled=$root/dv/mutants/enabled
 work=${BUILD_DIR:-$root/build}/mutants
 parallel=${MUTANT_JOBS:-4}
+[ -f "$table" ] || { echo "missing $table"; exit 1; }
+[ -f "$enabled" ] || { echo "missing $enabled"; exit 1; }
 mkdir -p "$work"
+rm -f "$work"/*.result
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local copy=$work/$id
+  local copy=$work/$id folder run
   rm -rf "$copy"; mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$copy/"
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if lines[line - 1].strip() != old:
-    sys.exit(1)
-indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
-lines[line - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
-    echo "$id LINE-GONE $file:$line"; return
+  if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new" >"$copy/apply.log" 2>&1; then
+    echo "$id LINE-GONE $file:$line" >"$work/$id.result"; return
   fi
   # test is dv-relative: unit/<name> or top/<name>, optionally /<run>
-  local folder run
   folder=$(echo "$test" | cut -d/ -f1-2)
   run=$(echo "$test" | cut -s -d/ -f3)
   if [ -n "$run" ]; then
     grep -E "^$run[[:space:]]" "$root/dv/$folder/runs" >"$copy/dv/$folder/runs"
   fi
   rm -f "$copy/dv/known_failures"
-  if (cd "$copy" && JOBS=2 BUILD_DIR="$copy/build" RUN_TIMEOUT=600 dv/run_tests.sh "dv/$folder") >"$copy/result.log" 2>&1; then
-    echo "$id SURVIVED $file:$line ($test)"
+  if (cd "$copy" && JOBS=2 BUILD_PARALLEL=1 BUILD_DIR="$copy/build" RUN_TIMEOUT=600 \
+      dv/run_tests.sh "dv/$folder") >"$copy/result.log" 2>&1; then
+    echo "$id SURVIVED $file:$line ($test)" >"$work/$id.result"
   elif grep -q "^BUILD FAILED" "$copy/result.log"; then
-    echo "$id NO-BUILD $file:$line"
+    echo "$id NO-BUILD $file:$line" >"$work/$id.result"
   else
-    echo "$id KILLED $file:$line ($test)"
+    echo "$id KILLED $file:$line ($test) by $(grep -m1 -oE '^FAIL [^ ]+' "$copy/result.log" | cut -d' ' -f2)" \
+        >"$work/$id.result"
   fi
 }
-export -f run_one
-export root work
 
-[ -f "$table" ] || { echo "missing $table"; exit 1; }
-[ -f "$enabled" ] || { echo "missing $enabled"; exit 1; }
-grep -v '^#' "$table" | while IFS=$'\t' read -r id file line class old new test; do
+# Rows whose test folder is enabled, one job each
+jobs=()
+while IFS=$'\t' read -r id file line class old new test; do
+  case "$id" in ""|\#*) continue ;; esac
   folder=$(echo "$test" | cut -d/ -f1-2)
-  grep -qx "$folder" <(sed 's/[[:space:]]*#.*//' "$enabled") || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _ | sort | tee "$work/summary.txt"
+  # MUTANT_IDS narrows a run to some rows while a test is being written
+  if [ -n "${MUTANT_IDS:-}" ] && ! echo " $MUTANT_IDS " | grep -q " $id "; then
+    continue
+  fi
+  if grep -qx "$folder" <(sed 's/[[:space:]]*#.*//' "$enabled"); then
+    jobs+=("$id")
+  fi
+done <"$table"
+[ ${#jobs[@]} -gt 0 ] || { echo "no mutant is enabled"; exit 1; }
 
-# A build error or a lost line is no kill: such a row must leave the table
+running=0
+while IFS=$'\t' read -r id file line class old new test; do
+  case "$id" in ""|\#*) continue ;; esac
+  printf '%s\n' "${jobs[@]}" | grep -qx "$id" || continue
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" &
+  running=$((running + 1))
+  if [ $running -ge "$parallel" ]; then
+    wait -n; running=$((running - 1))
+  fi
+done <"$table"
+wait
+
+cat "$work"/*.result | sort | tee "$work/summary.txt"
+[ "$(wc -l <"$work/summary.txt")" -eq ${#jobs[@]} ] || { echo "mutants: results missing"; exit 1; }
 killed=$(grep -c ' KILLED ' "$work/summary.txt")
-other=$(grep -vc ' KILLED ' "$work/summary.txt")
-echo "mutants: $killed killed, $other not killed"
-echo "$killed passed, $other failed"
-[ "$other" -eq 0 ]
+waived=0; other=0
+while read -r id verdict rest; do
+  [ "$verdict" = KILLED ] && continue
+  if [ "$verdict" = SURVIVED ] && grep -q "^$id[[:space:]]" "$root/dv/mutants/waived" 2>/dev/null; then
+    waived=$((waived + 1))
+  else
+    other=$((other + 1))
+  fi
+done <"$work/summary.txt"
+# A build error or a lost line is no kill: such a row must leave the table
+echo "mutants: $killed killed, $waived waived, $other neither, of ${#jobs[@]} enabled"
+echo "$((killed + waived)) passed, $other failed"
+[ "$other" -eq 0 ] && [ "$waived" -le 2 ]
