@@ -612,8 +612,9 @@ Every product and sum is exact.
 1. A_r = sum over l in S of C[r][l] * x_l, for every row (fits 42 bits).
 2. h_j = max(e_j - 6, 0) and s_j = sat18(rhu(A_j, h_j) + O_j) for j = 0..2.
 3. Majority only: d = sum over j = 0..2 of C[j][m] * s_j (38 bits), t = d * R_m (56 bits) and
-   x_rest = sat22(-rhu(t, q_m)), with 4 fractional bits. REST_SAT is set if sat22 clamps. For a
-   full road x_rest = 0.
+   x_rest = sat22(-rhu(t, q_m)), with 4 fractional bits. REST_SAT is set if sat22 clamps, and
+   also if any sat18 of step 2 clamps, because the restoration then starts from a wrong residual.
+   For a full road x_rest = 0.
 4. B_r = A_r * 16 + C[r][m] * x_rest for a majority road, B_r = A_r * 16 for a full road.
 5. s'_j = sat18(rhu(B_j, h_j + 4) + O_j), and chi2 = min(sum over j of s'_j^2, 2^24 - 1) with 12
    fractional bits. CHI2_SAT is set if the minimum clamps.
