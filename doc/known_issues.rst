@@ -1,12 +1,55 @@
 Known issues
 ============
 
-Each entry is a feature not yet built, a target not yet met or a test that fails, with its reason.
+Each entry is a feature not yet built, a target not yet met, a weakness or a test that fails, with
+its reason. A failing test stays in the suite and is listed in dv/known_failures as well as here.
+Today no test fails.
 
-* Check-pattern is not built. It comes after the datapath runs end to end at the top level.
-* The spy buffers are not built. They come last in the build order, after the two-context bank
-  and recovery.
-* The coverage, formal and mutant targets are not yet in CI. They are added once every unit runs
-  at the top level.
-* ``make pnr`` and ``make synth`` have not been run. The layout and full-size synthesis flow is
-  not set up yet.
+Features not built
+------------------
+
+* Check-pattern is not built. CHECK_WORD0 to CHECK_WORD7, CHECK_CTRL, CHECK_STATUS and CHECK_RESULT
+  read 0 and ignore writes, so use case 4 (diagnosis) is not met yet.
+* The spy buffers (tak_spy) are not built. The SPY registers read 0, and FREEZE_MASK is stored
+  but has no effect.
+* The coverage target does not exist, so the 90% line and branch figure is not measured.
+* ``make synth`` and ``make pnr`` do not exist. No timing, area or layout figure has been measured,
+  and the RAM wrappers have no ASAP7 macro mapping yet.
+* The formal proof of context swap and kill (``make formal``) is bounded at depth 17. That covers
+  the readout of the first event while the second loads, but not the second context's readout. It
+  runs outside CI.
+* The full-size build (8 banks) is linted and elaborated but not simulated. Every test runs on one
+  bank (or a smaller unit build).
+
+Targets not met
+---------------
+
+* The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
+  (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
+  (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.
+* Comb takes 2.017 cycles per rate-case road against a budget of 2, and 1.036 against 1 for
+  single-combination roads, because headers and trailers take their own beats on the
+  combination stream (``make test``, dv/unit/tak_comb rate runs).
+* The fitter's row accumulators are 37 bits wide instead of the 42 bits of the specification.
+  Every sum of eight 34-bit products fits 37 bits exactly, and the corrected sums B are 42 bits,
+  so the results are the same bit for bit.
+* An unbuffered, unplaced synthesis run during design (not a project target) put the worst stage
+  of a fitter combination slot at about 1.58 ns against the 1.5 ns limit. The paths start at
+  flops with high fanout that placement would buffer. This is to be measured by ``make synth``
+  once it exists.
+* CI takes longer than the ten minutes it aims at. The top-level testbench alone takes several
+  minutes to compile, and the mutant runs rebuild a unit test for each row.
+
+Weaknesses
+----------
+
+* After a flush, a layer whose upstream is more than four events ahead of the others has its
+  words dropped as bad tags, and the following events time out on that layer. This follows from
+  the ahead limit of 4 and is the specified behaviour.
+* The reference model starts each event as early as possible. A commit for the next event
+  therefore matches the block only when no event is queued behind a busy context, and the
+  top-level tests issue such commits only while the block is idle.
+* The toy detector's sector constants come from an SVD. Generating them again with another
+  LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
+* Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
+  reason: both change the reset value of a register that is never read before it is loaded.

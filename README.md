@@ -63,18 +63,36 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 The tools are Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy, and gcc.
 
 ```
-make lint    # Verilator -Wall and slang on every shipped build
-make elab    # Yosys: no latch, combinational loop, undriven or multiply driven net
-make test    # model self-test, unit and top-level tests
+make lint      # Verilator -Wall and slang on every shipped build
+make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
+make test      # model self-test, unit tests and top-level tests
+make mutants   # the deliberate test bugs of dv/mutants/table.tsv, each on a copy of the tree
+make ci        # all four, the command that CI runs
+make formal    # bounded proof of context swap and kill at 16 patterns (outside CI)
 ```
 
-Builds go to `build/` unless `BUILD_DIR` is given. A single unit test runs with
-`make test-unit UNIT=<name>`.
+The shipped builds are `rtl/tak_full.f` (8 banks of 512 patterns), `rtl/tak_one.f` (one bank of
+512) and `rtl/tak_formal.f` (one bank of 16). Top-level tests run on the one-bank build. Builds go
+to `build/` unless `BUILD_DIR` is given. A single unit test runs with `make test-unit UNIT=<name>`.
 
 ## Measured results
 
-No figures have been measured yet. Each figure entered here will name the make target that
-produced it.
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| 99th-percentile latency, last input word to end-event word, rate case with the extra hits on one layer (300 events) | under 6 us | 761 cycles, 2.11 us | `make test` (dv/top/tak_top rate_one_layer) |
+| the same with the extra hits on two layers (300 events) | under 6 us | 735 cycles, 2.04 us | `make test` (rate_two_layers) |
+| s_hit backpressure in both rate runs | none | none | `make test` |
+| unsaturated fit parameters within 1 LSB of the NumPy fit (209,950 combinations) | 99.9% | 100.000%, largest error 0.937 LSB | `make test` (dv/unit/tak_fit post) |
+| restored coordinates within 1 LSB (97,898 majority fits) | 99% | 99.61% | `make test` (dv/unit/tak_fit post) |
+| fitter output against the C model, bit for bit | every bit | every bit of about 290,000 combinations | `make test` (dv/unit/tak_fit) |
+| road readout rate of the bank and penc | 1 road per cycle | 1.000 | `make test` (dv/unit/tak_bank) |
+| road warrior rate | 1 road per cycle | 1.000 items per cycle | `make test` (dv/unit/tak_rw) |
+| comb cycles per rate-case road | 2 | 2.017 | `make test` (dv/unit/tak_comb rate_one_layer) |
+| ingress hits per cycle on 64-hit events | 8 | 8.00 within an event, 7.64 overall | `make test` (dv/unit/tak_ingress throughput) |
+| fitter combinations per cycle on rate-case roads | 2 | 1.999 within an event, 1.878 overall | `make test` (dv/unit/tak_fit rate) |
+| dedup tracks in per cycle | 2 | 1.979 | `make test` (dv/unit/tak_dedup rate_long) |
+
+Timing, area and layout have not been measured: `make synth` and `make pnr` do not exist yet.
 
 ## Known issues
 
