@@ -13,18 +13,17 @@ failures=()
 
 is_known() { [ -f "$known" ] && grep -qx "$1" <(sed 's/[[:space:]]*#.*//' "$known"); }
 
+# gcc needs minutes at -O1 or above for the large evaluation functions that Verilator writes,
+# while every run is short, so the testbenches are compiled at -O0
 build_one() {
-  local dir=$1 name out opt=-O1
+  local dir=$1 name out
   name=$(basename "$dir")
   out=$build/$name
   mkdir -p "$out"
-  # gcc needs minutes at -O1 for the single evaluation function of the whole block, and the
-  # top-level runs are short, so the top-level testbench is compiled at -O0
-  case "$dir" in dv/top/*) opt=-O0 ;; esac
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j "$(( jobs / parallel > 0 ? jobs / parallel : 1 ))" \
       +incdir+"$root"/rtl +incdir+"$root"/dv/model -f "$root/$dir/files.f" --top-module "tb_$name" \
-      -CFLAGS "$opt -I$root/dv/model" -Mdir "$out/obj" -o "$out/sim" >"$out/build.log" 2>&1
+      -CFLAGS "-O0 -I$root/dv/model" -Mdir "$out/obj" -o "$out/sim" >"$out/build.log" 2>&1
   echo $? >"$out/build.rc"
 }
 export -f build_one
