@@ -1,8 +1,8 @@
 // Combination slot of the fitter
 //
 // One combination enters every cycle as the column products of its hits and leaves 21 cycles
-// later as parameters, chi-square and restored coordinate, rounded and saturated exactly as
-// the fixed-point fit of the specification. The slot is a plain pipeline without stalls or
+// later as parameters, chi-square and restored coordinate, rounded and saturated at the same
+// points as the C reference model. The slot is a plain pipeline without stalls or
 // valid bits: the rows are summed, the residual rows rounded, the missing coordinate of a
 // majority fit restored through the stored reciprocal, every row corrected by it, and the
 // results rounded. Every multiplier is split into partial products and a sum in the next stage.
