@@ -241,8 +241,10 @@ hit slots of eight rows, so a road's products take ceil(hits / 8) cycles. They g
 double-buffered product store of 16 hits, so the next road's products are formed while the current
 road's combinations are summed.
 
-Two combination slots each add the selected column products into eight 42-bit row accumulators
-per cycle. Since the products are exact, these sums equal a direct 8 x 8 product bit for bit. From
+Two combination slots each add the selected column products into eight row accumulators per
+cycle. A sum of eight 34-bit products always fits 37 bits, so the accumulators are 37 bits wide
+and the corrected sums that follow are 42 bits. Since the products are exact, these sums equal a
+direct 8 x 8 product bit for bit. From
 there each slot is a fixed-latency pipeline that never stalls. It rounds the residual rows, restores
 the missing coordinate of a majority combination, corrects every row by the restored coordinate
 times its missing-layer constant, and rounds and saturates the parameters and the chi-square.
@@ -353,7 +355,7 @@ RAMs
      - Size
    * - input FIFOs
      - ingress
-     - 8 x 512 x 41 bits, 1R1W
+     - 8 x 512 x 34 bits, 1R1W (tlast, tag, a parity error bit and tdata[23:0])
    * - module tables
      - ssmap
      - 8 x 256 x 54 bits
