@@ -29,11 +29,14 @@ lint-unit:
 
 elab:
 	@for b in $(BUILDS); do \
-	  echo "elab $$b"; \
-	  yosys -q -l $(BUILD_DIR)/elab_$$b.log -p "read_slang -f rtl/tak_$$b.f --top $(TOP); \
+	  ( yosys -q -l $(BUILD_DIR)/elab_$$b.log -p "read_slang -f rtl/tak_$$b.f --top $(TOP); \
 	    hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert" \
-	    >/dev/null || { echo "elab $$b failed, see $(BUILD_DIR)/elab_$$b.log"; exit 1; }; \
+	    >/dev/null 2>&1; echo $$? >$(BUILD_DIR)/elab_$$b.rc ) & \
+	done; wait
+	@for b in $(BUILDS); do \
+	  if [ "$$(cat $(BUILD_DIR)/elab_$$b.rc)" = 0 ]; then echo "elab $$b passed"; \
+	  else echo "elab $$b failed, see $(BUILD_DIR)/elab_$$b.log"; tail -n 20 $(BUILD_DIR)/elab_$$b.log; exit 1; fi; \
 	done
 	@echo "elab passed on builds: $(BUILDS)"
 
@@ -58,7 +61,7 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # The test command that CI runs
-ci: lint elab test
+ci: lint elab test mutants
 
 # Bounded proof of context swap and kill at 16 patterns, outside CI for now
 formal:
