@@ -91,6 +91,7 @@ to `build/` unless `BUILD_DIR` is given. A single unit test runs with `make test
 | ingress hits per cycle on 64-hit events | 8 | 8.00 within an event, 7.64 overall | `make test` (dv/unit/tak_ingress throughput) |
 | fitter combinations per cycle on rate-case roads | 2 | 1.999 within an event, 1.878 overall | `make test` (dv/unit/tak_fit rate) |
 | dedup tracks in per cycle | 2 | 1.979 | `make test` (dv/unit/tak_dedup rate_long) |
+| deliberate test bugs of dv/mutants/table.tsv caught | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 
 Timing, area and layout have not been measured: `make synth` and `make pnr` do not exist yet.
 
