@@ -15,9 +15,9 @@ Features not built
 * The coverage target does not exist, so the 90% line and branch figure is not measured.
 * ``make synth`` and ``make pnr`` do not exist. No timing, area or layout figure has been measured,
   and the RAM wrappers have no ASAP7 macro mapping yet.
-* The formal proof of context swap and kill (``make formal``) is bounded at depth 17. That covers
-  the readout of the first event while the second loads, but not the second context's readout. It
-  runs outside CI.
+* The formal proof of context swap and kill (``make formal``, about 7 minutes) passes bounded at
+  depth 17. That covers the readout of the first event while the second loads, but not the second
+  context's readout. It runs outside CI.
 * The full-size build (8 banks) is linted and elaborated but not simulated. Every test runs on one
   bank (or a smaller unit build).
 
@@ -37,8 +37,9 @@ Targets not met
   of a fitter combination slot at about 1.58 ns against the 1.5 ns limit. The paths start at
   flops with high fanout that placement would buffer. This is to be measured by ``make synth``
   once it exists.
-* CI takes longer than the ten minutes it aims at. The top-level testbench alone takes several
-  minutes to compile, and the mutant runs rebuild a unit test for each row.
+* CI (``make ci``) takes about 24 minutes on 8 cores, longer than the ten minutes it aims at.
+  The testbenches are compiled at -O0 to keep the top-level build short, so the two rate runs take
+  about two and a half minutes each, and the mutant runs rebuild a unit test for each row.
 
 Weaknesses
 ----------
