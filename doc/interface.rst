@@ -8,8 +8,7 @@ linearized fixed-point sector constants, duplicate tracks are removed, and the t
 m_track followed by one end-event word per event. Roads are also reported on m_mon. Events leave
 in the order they arrived, and nothing is reordered inside an event.
 
-This page is the specification of everything seen at the ports and registers of the first
-release. Check-pattern and the spy buffers are specified here but not yet built.
+This page is the specification of everything seen at the ports and registers.
 
 Clock, reset and builds
 -----------------------
@@ -136,7 +135,7 @@ stream of layer ``l``.
    * - ``s_axil_wstrb``
      - in
      - 4
-     - ignored, every write is a full-word write
+     - byte strobes, see `Registers`_
    * - ``s_axil_wvalid``, ``s_axil_wready``
      - in, out
      - 1
@@ -345,6 +344,13 @@ set if by tag is clear, or if the event's tag equals the commit's tag. A commit 
 same cycle as an event start applies to a later event. Every event runs with the active set taken
 at its start, and its end-event word carries that set's generation. A by-tag commit whose tag has
 just passed waits until the tag comes round again, 256 events later.
+
+An untagged commit is taken by the first event that starts after the COMMIT write. The start of an
+event depends on how many events are queued, so software and the testbench learn which event that
+was from the ports and registers: the first end-event word on m_track that carries the new
+generation belongs to that event, and COMMIT[31:24] holds its tag once COMMIT[10] is set. Every
+event before it runs with the older set and every event from it on with the new one, until the
+next commit is taken. A by-tag commit is taken exactly by the event with its tag.
 
 After the port reset the active set holds the reset values of MODE0 and MODE1 with generation 0,
 and nothing is pending.
@@ -858,6 +864,14 @@ Registers
 
 Registers are 32 bits at byte offsets. Reserved bits read 0 and writes to them are ignored.
 
+A write changes only the bytes whose ``s_axil_wstrb`` bit is set, and the other bytes of the
+register keep their value. A command bit (CTRL flush and counter clear, CHECK_CTRL start, SPY_CTRL
+release) and a W1C bit of STICKY act only when their byte is strobed, and a write with no strobe
+bit set changes nothing. Run is written by every CTRL write that strobes byte 0. A write to COMMIT
+commits only when bytes 0 and 1 are both strobed, and is ignored otherwise. For example, a
+halfword write of 0x0100 to the upper half of MODE0 sets the combination cap to 1 and leaves the
+threshold, required mask and enables as they were.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 16 10 14 48
@@ -1046,6 +1060,12 @@ Every CTRL write also writes run, so a flush while running is started by writing
    * - [9]
      -
      - commit pending
+   * - [10]
+     -
+     - the last commit has been taken
+   * - [31:24]
+     -
+     - tag of the event that took the last commit, valid while [10] is set
 
 PEND_MODE0 and PEND_MODE1 hold the last committed set after it has been applied, and the reset
 values of MODE0 and MODE1 before the first commit.
@@ -1186,13 +1206,24 @@ required and active layers are the CHECK_CTRL mask, its threshold is the popcoun
 its don't-care width is 0 on every layer, so a pattern fires when its superstrip equals the check
 word's bits [15:0] on every masked layer. Bits [17:16] of a check word are stored but not compared.
 
-Writing CHECK_CTRL[8] = 1 starts a check when run is clear, the datapath is idle and no load packet
-is open. An accepted start empties the result FIFO, clears the fired count, done and refused, and
-sets busy. The fired addresses go in ascending order into a 256-entry result FIFO, and the fired
-count counts all of them. An address that finds the FIFO full is counted but not stored, and sets
-CHECK_OVF. Done is set when the last address is known. A start that is not accepted sets refused
-and changes nothing else. A read of CHECK_RESULT returns the oldest address with bit 31 set and
-pops it, or 0 when the FIFO is empty. Events do not start while a check is busy.
+Writing CHECK_CTRL[8] = 1 starts a check when run is clear, the datapath is idle, no load packet
+is open and no check is busy. The same write sets the layer mask. An accepted start empties the
+result FIFO, clears the fired count, done and refused, and sets busy. The fired addresses go in
+ascending order into a 256-entry result FIFO, and the fired count counts all of them. An address
+that finds the FIFO full is counted but not stored, and sets CHECK_OVF. When the last address is
+known, busy clears and done is set. A start that is not accepted sets refused and changes nothing
+else. A read of CHECK_RESULT returns the oldest address with bit 31 set and pops it, or 0 when the
+FIFO is empty. Events do not start while a check is busy. A mask of 0 fires no pattern.
+
+The check runs in the pattern context that the next event would take, and it leaves both event
+contexts free and the event sequence unchanged: the next event takes the context and hit-buffer
+page it would have taken without the check, and starts from cleared match and kill flops. No road,
+track, monitor word or end-event word leaves the ports for a check, and no counter moves.
+
+A flush ends a check in progress. Busy clears, done stays clear, and the fired count and the result
+FIFO keep what was read before the flush, which is a prefix of the full result. The port reset
+returns check-pattern to its reset state: check words and mask 0, status 0 and the result FIFO
+empty.
 
 Spy buffers
 -----------
@@ -1216,10 +1247,33 @@ every shipped build).
      - every word accepted on m_track
      - 0 to 7: tdata[32w+31:32w], 8: [8] tlast
 
+Every tap records from the port reset on. An entry is written at the next write position, which
+then advances by one modulo the depth, and the buffer has wrapped once the position has come back
+to 0. The spy never stalls the datapath.
+
 All buffers freeze together when the end-event word of the first event with a flag in FREEZE_MASK
-(bits 0 to 12 take effect) is sent on m_track. Later events do not change a frozen buffer. Each buffer keeps the start positions of the events
-it holds, so software can find the failing event, and a status bit says when the failing event's
-first word in the selected tap was already overwritten.
+(bits 0 to 12 take effect) is sent on m_track. That end-event word is the last entry of tap 9, and
+words accepted on other taps in the same cycle are still recorded. Later words do not change a
+frozen buffer. The event whose end-event word froze the buffers is the failing event.
+
+An event begins in a tap at a word that follows a word with tlast, or at the first word recorded
+since the port reset or a release. The event is named by the tag of that word: tuser for taps 0
+to 7, the road or end-event tag on m_mon, and the track or end-event tag on m_track. Each tap keeps
+the tags and start positions of the last 16 events that began in it, so software can find the
+failing event. SPY_STATUS[31:16] gives the start position of the newest kept event with the failing
+tag in the selected tap. SPY_STATUS[1] is set when that start was already overwritten, that is,
+when the tap has written the depth or more entries since it, and SPY_STATUS[2] is set when no kept
+event of the tap has the failing tag (for example m_mon with the monitor disabled). While the spy
+is not frozen, SPY_STATUS[2:1] and [31:8] read 0.
+
+Writing SPY_CTRL[8] = 1 releases the freeze. Every tap then restarts at position 0 with wrapped
+clear and no kept events. A flush does not change the spy, so a frozen spy stays frozen and a
+recording spy records the words that close flushed frames. The port reset returns the spy to
+recording from position 0 with nothing kept, and RAM contents are undefined until written.
+
+SPY_DATA returns the addressed word while the spy is frozen and 0 while it is recording. Its read
+takes a few cycles longer than other registers, and an entry position at or above the depth reads
+0.
 
 .. list-table:: Spy registers
    :header-rows: 1
@@ -1245,6 +1299,9 @@ first word in the selected tap was already overwritten.
    * - SPY_STATUS
      - [1]
      - failing event overwritten in the selected tap
+   * - SPY_STATUS
+     - [2]
+     - failing event not found in the selected tap
    * - SPY_STATUS
      - [15:8]
      - tag of the failing event
@@ -1339,7 +1396,7 @@ Requests that meet
    * - COMMIT during a flush
      - taken as usual, and the pending set survives the flush
    * - flush while check-pattern is busy
-     - the check is not affected
+     - the check ends with done clear, see `Check-pattern`_
    * - spy release in the cycle a freeze is triggered
      - the release wins, and that event does not freeze the buffers
    * - port reset during anything

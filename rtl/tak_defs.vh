@@ -67,6 +67,7 @@
 `define TAK_D_MON_EN        48
 `define TAK_D_CAP           56:49
 `define TAK_D_SHARE         60:57
+`define TAK_D_CHECK         61
 
 // Event flags (trailer, end-event word, sticky register)
 `define TAK_FLAGS_W         32
