@@ -5,17 +5,6 @@
 // and the event's page is released when its trailer is accepted on CC.
 `include "tak_defs.vh"
 
-// Queue entry widths inside comb
-`ifndef TAK_COMB_CHQ_W
-`define TAK_COMB_CHQ_W 360
-`endif
-`ifndef TAK_COMB_CCQ_W
-`define TAK_COMB_CCQ_W 213
-`endif
-`ifndef TAK_FETCH_HITS_W
-`define TAK_FETCH_HITS_W 192
-`endif
-
 module tak_comb (
     input  wire                                   clk,
     input  wire                                   rst_n,

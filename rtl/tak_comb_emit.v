@@ -4,14 +4,6 @@
 // until its last CH beat has been accepted, so the two streams stay paired.
 `include "tak_defs.vh"
 
-// Queue entry widths inside comb
-`ifndef TAK_COMB_CHQ_W
-`define TAK_COMB_CHQ_W 360
-`endif
-`ifndef TAK_COMB_CCQ_W
-`define TAK_COMB_CCQ_W 213
-`endif
-
 module tak_comb_emit (
     input  wire                                 clk,
     input  wire                                 rst_n,

@@ -5,11 +5,6 @@
 // chain order, up to eight, and the walk stops early at the ninth match.
 `include "tak_defs.vh"
 
-// Queue entry widths inside comb
-`ifndef TAK_FETCH_HITS_W
-`define TAK_FETCH_HITS_W 192
-`endif
-
 module tak_comb_fetch (
     input  wire                         clk,
     input  wire                         rst_n,

@@ -4,17 +4,6 @@
 // forms the combination count. Headers and trailers pass in order as markers.
 `include "tak_defs.vh"
 
-// Queue entry widths inside comb
-`ifndef TAK_COMB_CHQ_W
-`define TAK_COMB_CHQ_W 360
-`endif
-`ifndef TAK_COMB_CCQ_W
-`define TAK_COMB_CCQ_W 213
-`endif
-`ifndef TAK_FETCH_HITS_W
-`define TAK_FETCH_HITS_W 192
-`endif
-
 module tak_comb_gather (
     input  wire                                     clk,
     input  wire                                     rst_n,

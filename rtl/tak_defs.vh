@@ -162,6 +162,17 @@
 `define TAK_CC_COMB_W       104
 `define TAK_CC_LAYER_W      13
 
+// Queue entries inside comb
+`define TAK_COMB_COUNT_W    9
+`define TAK_KEEP_W          4
+`define TAK_FETCH_HITS_W    (`TAK_ROAD_HITS_LAYER * (`TAK_HIDX_W + `TAK_COORD_W))
+`define TAK_COMB_CHQ_W      (`TAK_ROAD_W + `TAK_SECTOR_W + `TAK_BITMAP_W + 1 + `TAK_LAYER_W + 1 \
+                             + 2 * `TAK_COMB_COUNT_W + `TAK_ROAD_HPOS_W + 1 \
+                             + `TAK_ROAD_HITS * `TAK_CH_HIT_W)
+`define TAK_COMB_CCQ_W      (`TAK_KIND_W + `TAK_ROAD_HITS * `TAK_HIDX_W \
+                             + `TAK_LAYERS * (`TAK_ROAD_HPOS_W + `TAK_KEEP_W) \
+                             + 2 * `TAK_COMB_COUNT_W + 1)
+
 // Sector constant set (24 words of 64 bits)
 `define TAK_CSET_W          1536
 `define TAK_CSET_WORDS      24
