@@ -28,50 +28,49 @@ module tak_bank_group #(
     output wire [ `TAK_BITMAP_W-1:0] cand_bitmap
 );
 
-  reg  [        `TAK_LAYERS-1:0] hit_reg;
-  reg                            init_reg;
-  reg                            wr_reg;
-  reg                            ctx_reg;
-  reg  [            INDEX_W-1:0] addr_reg;
-  reg  [     `TAK_PATTERN_W-1:0] payload_reg;
-  reg                            rd_ctx_reg;
-  reg  [                    3:0] threshold_reg;
-  reg  [        `TAK_LAYERS-1:0] required_reg;
-  reg  [        `TAK_LAYERS-1:0] active_reg;
+  wire [        `TAK_LAYERS-1:0] stage_hit;
+  wire                           stage_init;
+  wire                           stage_wr;
+  wire                           stage_ctx;
+  wire [            INDEX_W-1:0] stage_addr;
+  wire [     `TAK_PATTERN_W-1:0] stage_payload;
+  wire                           stage_rd_ctx;
+  wire [                    3:0] stage_threshold;
+  wire [        `TAK_LAYERS-1:0] stage_required;
+  wire [        `TAK_LAYERS-1:0] stage_active;
 
   wire [              WIDTH-1:0] avail;
   wire [WIDTH*`TAK_BITMAP_W-1:0] bitmaps;
   wire [              WIDTH-1:0] cand_onehot;
 
   // Group stage of the tree
-  always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
-      hit_reg  <= {`TAK_LAYERS{1'b0}};
-      init_reg <= 1'b0;
-    end else begin
-      hit_reg  <= in_hit;
-      init_reg <= in_init;
-    end
-  end
-
-  // A pattern write in flight is kept through a flush, since tables survive it
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_reg <= 1'b0;
-    end else begin
-      wr_reg <= in_wr;
-    end
-  end
-
-  always @(posedge clk) begin
-    ctx_reg       <= in_ctx;
-    addr_reg      <= in_addr;
-    payload_reg   <= in_payload;
-    rd_ctx_reg    <= in_rd_ctx;
-    threshold_reg <= in_threshold;
-    required_reg  <= in_required;
-    active_reg    <= in_active;
-  end
+  tak_bank_stage #(
+      .ADDR_W(INDEX_W)
+  ) u_stage (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush     (dp_flush),
+      .in_hit       (in_hit),
+      .in_init      (in_init),
+      .in_wr        (in_wr),
+      .in_ctx       (in_ctx),
+      .in_addr      (in_addr),
+      .in_payload   (in_payload),
+      .in_rd_ctx    (in_rd_ctx),
+      .in_threshold (in_threshold),
+      .in_required  (in_required),
+      .in_active    (in_active),
+      .out_hit      (stage_hit),
+      .out_init     (stage_init),
+      .out_wr       (stage_wr),
+      .out_ctx      (stage_ctx),
+      .out_addr     (stage_addr),
+      .out_payload  (stage_payload),
+      .out_rd_ctx   (stage_rd_ctx),
+      .out_threshold(stage_threshold),
+      .out_required (stage_required),
+      .out_active   (stage_active)
+  );
 
   // Patterns
   genvar p;
@@ -81,15 +80,15 @@ module tak_bank_group #(
       tak_bank_pattern u_pattern (
           .clk      (clk),
           .rst_n    (rst_n),
-          .wr_en    (wr_reg && (addr_reg == PATTERN_ID)),
-          .payload  (payload_reg),
-          .hit_valid(hit_reg),
-          .init     (init_reg),
-          .ctx      (ctx_reg),
-          .rd_ctx   (rd_ctx_reg),
-          .threshold(threshold_reg),
-          .required (required_reg),
-          .active   (active_reg),
+          .wr_en    (stage_wr && (stage_addr == PATTERN_ID)),
+          .payload  (stage_payload),
+          .hit_valid(stage_hit),
+          .init     (stage_init),
+          .ctx      (stage_ctx),
+          .rd_ctx   (stage_rd_ctx),
+          .threshold(stage_threshold),
+          .required (stage_required),
+          .active   (stage_active),
           .kill_set (leaf_take && cand_onehot[p]),
           .avail    (avail[p]),
           .bitmap   (bitmaps[p*`TAK_BITMAP_W+:`TAK_BITMAP_W])

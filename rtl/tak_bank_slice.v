@@ -31,45 +31,45 @@ module tak_bank_slice #(
     output wire [GROUPS*`TAK_BITMAP_W-1:0] cand_bitmap
 );
 
-  reg [   `TAK_LAYERS-1:0] hit_reg;
-  reg                      init_reg;
-  reg                      wr_reg;
-  reg                      ctx_reg;
-  reg [        ADDR_W-1:0] addr_reg;
-  reg [`TAK_PATTERN_W-1:0] payload_reg;
-  reg                      rd_ctx_reg;
-  reg [               3:0] threshold_reg;
-  reg [   `TAK_LAYERS-1:0] required_reg;
-  reg [   `TAK_LAYERS-1:0] active_reg;
+  wire [   `TAK_LAYERS-1:0] stage_hit;
+  wire                      stage_init;
+  wire                      stage_wr;
+  wire                      stage_ctx;
+  wire [        ADDR_W-1:0] stage_addr;
+  wire [`TAK_PATTERN_W-1:0] stage_payload;
+  wire                      stage_rd_ctx;
+  wire [               3:0] stage_threshold;
+  wire [   `TAK_LAYERS-1:0] stage_required;
+  wire [   `TAK_LAYERS-1:0] stage_active;
 
   // Bank stage of the tree
-  always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
-      hit_reg  <= {`TAK_LAYERS{1'b0}};
-      init_reg <= 1'b0;
-    end else begin
-      hit_reg  <= in_hit;
-      init_reg <= in_init;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_reg <= 1'b0;
-    end else begin
-      wr_reg <= in_wr;
-    end
-  end
-
-  always @(posedge clk) begin
-    ctx_reg       <= in_ctx;
-    addr_reg      <= in_addr;
-    payload_reg   <= in_payload;
-    rd_ctx_reg    <= in_rd_ctx;
-    threshold_reg <= in_threshold;
-    required_reg  <= in_required;
-    active_reg    <= in_active;
-  end
+  tak_bank_stage #(
+      .ADDR_W(ADDR_W)
+  ) u_stage (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush     (dp_flush),
+      .in_hit       (in_hit),
+      .in_init      (in_init),
+      .in_wr        (in_wr),
+      .in_ctx       (in_ctx),
+      .in_addr      (in_addr),
+      .in_payload   (in_payload),
+      .in_rd_ctx    (in_rd_ctx),
+      .in_threshold (in_threshold),
+      .in_required  (in_required),
+      .in_active    (in_active),
+      .out_hit      (stage_hit),
+      .out_init     (stage_init),
+      .out_wr       (stage_wr),
+      .out_ctx      (stage_ctx),
+      .out_addr     (stage_addr),
+      .out_payload  (stage_payload),
+      .out_rd_ctx   (stage_rd_ctx),
+      .out_threshold(stage_threshold),
+      .out_required (stage_required),
+      .out_active   (stage_active)
+  );
 
   // Groups
   genvar g;
@@ -78,9 +78,9 @@ module tak_bank_slice #(
       wire group_wr;
       if (GROUPS > 1) begin : g_decode
         localparam [ADDR_W-INDEX_W-1:0] GROUP_ID = g;
-        assign group_wr = wr_reg && (addr_reg[ADDR_W-1:INDEX_W] == GROUP_ID);
+        assign group_wr = stage_wr && (stage_addr[ADDR_W-1:INDEX_W] == GROUP_ID);
       end else begin : g_single
-        assign group_wr = wr_reg;
+        assign group_wr = stage_wr;
       end
 
       tak_bank_group #(
@@ -90,16 +90,16 @@ module tak_bank_slice #(
           .clk         (clk),
           .rst_n       (rst_n),
           .dp_flush    (dp_flush),
-          .in_hit      (hit_reg),
-          .in_init     (init_reg),
+          .in_hit      (stage_hit),
+          .in_init     (stage_init),
           .in_wr       (group_wr),
-          .in_ctx      (ctx_reg),
-          .in_addr     (addr_reg[INDEX_W-1:0]),
-          .in_payload  (payload_reg),
-          .in_rd_ctx   (rd_ctx_reg),
-          .in_threshold(threshold_reg),
-          .in_required (required_reg),
-          .in_active   (active_reg),
+          .in_ctx      (stage_ctx),
+          .in_addr     (stage_addr[INDEX_W-1:0]),
+          .in_payload  (stage_payload),
+          .in_rd_ctx   (stage_rd_ctx),
+          .in_threshold(stage_threshold),
+          .in_required (stage_required),
+          .in_active   (stage_active),
           .leaf_load   (leaf_load),
           .leaf_take   (leaf_take[g]),
           .cand_valid  (cand_valid[g]),

@@ -11,6 +11,7 @@ rtl/tak_bank_group.v
 rtl/tak_bank_leaf.v
 rtl/tak_bank_pattern.v
 rtl/tak_bank_slice.v
+rtl/tak_bank_stage.v
 rtl/tak_comb.v
 rtl/tak_comb_emit.v
 rtl/tak_comb_fetch.v

@@ -3,6 +3,7 @@ rtl/tak_bank_pattern.v
 rtl/tak_bank_leaf.v
 rtl/tak_bank_group.v
 rtl/tak_bank_slice.v
+rtl/tak_bank_stage.v
 rtl/tak_bank.v
 rtl/tak_penc.v
 dv/check/tak_bank_chk.sv
