@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/lib/tak_fifo.v
 rtl/lib/tak_ram_1r1w.v
 rtl/lib/tak_ram_1r1w_model.v

@@ -55,6 +55,11 @@ module tb_tak_dedup;
       .trk_flush_busy(trk_flush_busy)
   );
 
+  // Output port as the shared reset and flush tasks see it
+  wire port_valid = m_track_tvalid;
+  wire port_last = m_track_tlast;
+  wire port_flush_busy = trk_flush_busy;
+
   always #1 clk = ~clk;
 
   int seed;
@@ -378,30 +383,7 @@ module tb_tak_dedup;
     end
   end
 
-  task automatic stalled_flush();
-    int waited = 0;
-    hold_ready = 1;
-    while (!(m_track_tvalid && (!m_track_tlast || rx_open)) && waited < 3000) begin
-      @(posedge clk);
-      waited++;
-    end
-    repeat ($urandom_range(1, 5)) @(posedge clk);
-    flush_done = 0;
-    flush_req  = 1;
-    wait (flush_done);
-    @(posedge clk);
-    repeat ($urandom_range(0, 40)) @(posedge clk);
-    if (!trk_flush_busy && m_track_tvalid) begin
-      $error("flush done while a beat is held");
-      errors++;
-    end
-    hold_ready = 0;
-    waited = 0;
-    while (trk_flush_busy) begin
-      @(posedge clk);
-      if (++waited > 5000) $fatal(1, "flush busy never cleared");
-    end
-  endtask
+  `include "tak_reset_flush.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -436,24 +418,7 @@ module tb_tak_dedup;
     for (int e = 0; e < num_events; e++) begin
       while (in_q.size() > 300) @(posedge clk);
       make_event(e);
-      if (resets > 0 && e > 0 && (e % (num_events / (resets + 1))) == num_events / (resets + 1) / 2) begin
-        repeat ($urandom_range(0, 300)) @(posedge clk);
-        reset_clear = 0;
-        reset_req   = 1;
-        wait (reset_clear);
-      end
-      if (flushes > 0 && e > 0 && (e % (num_events / (flushes + 1))) == 0) begin
-        if ($urandom_range(0, 3) != 0) begin
-          stalled_flush();
-        end else begin
-          repeat ($urandom_range(0, 200)) @(posedge clk);
-          flush_done = 0;
-          flush_req  = 1;
-          wait (flush_done);
-          @(posedge clk);
-          @(posedge clk);
-        end
-      end
+      reset_and_flush(e);
     end
 
     while ((exp_q.size() > 0 || in_q.size() > 0 || offer.size() > 0) && errors == 0) @(posedge clk);

@@ -38,6 +38,11 @@ module tb_tak_mon;
       .mon_flush_busy(mon_flush_busy)
   );
 
+  // Output port as the shared reset and flush tasks see it
+  wire port_valid = m_mon_tvalid;
+  wire port_last = m_mon_tlast;
+  wire port_flush_busy = mon_flush_busy;
+
   always #1 clk = ~clk;
 
   int seed;
@@ -254,31 +259,7 @@ module tb_tak_mon;
     end
   end
 
-  // Flush with the port stalled in the middle of a frame
-  task automatic stalled_flush();
-    int wait_cycles = 0;
-    hold_ready = 1;
-    while (!(m_mon_tvalid && (!m_mon_tlast || rx_open)) && wait_cycles < 2000) begin
-      @(posedge clk);
-      wait_cycles++;
-    end
-    repeat ($urandom_range(1, 5)) @(posedge clk);
-    flush_done = 0;
-    flush_req  = 1;
-    wait (flush_done);
-    @(posedge clk);
-    repeat ($urandom_range(0, 40)) @(posedge clk);
-    if (!mon_flush_busy && m_mon_tvalid) begin
-      $error("flush done while a beat is still held");
-      errors++;
-    end
-    hold_ready  = 0;
-    wait_cycles = 0;
-    while (mon_flush_busy) begin
-      @(posedge clk);
-      if (++wait_cycles > 5000) $fatal(1, "flush busy never cleared");
-    end
-  endtask
+  `include "tak_reset_flush.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -308,24 +289,7 @@ module tb_tak_mon;
     for (int e = 0; e < num_events; e++) begin
       while (in_q.size() > 300) @(posedge clk);
       make_event(e);
-      if (resets > 0 && e > 0 && (e % (num_events / (resets + 1))) == num_events / (resets + 1) / 2) begin
-        repeat ($urandom_range(0, 300)) @(posedge clk);
-        reset_clear = 0;
-        reset_req   = 1;
-        wait (reset_clear);
-      end
-      if (flushes > 0 && e > 0 && (e % (num_events / (flushes + 1))) == 0) begin
-        if ($urandom_range(0, 3) != 0) begin
-          stalled_flush();
-        end else begin
-          repeat ($urandom_range(0, 200)) @(posedge clk);
-          flush_done = 0;
-          flush_req  = 1;
-          wait (flush_done);
-          @(posedge clk);
-          @(posedge clk);
-        end
-      end
+      reset_and_flush(e);
     end
 
     while ((exp_q.size() > 0 || in_q.size() > 0) && errors == 0) @(posedge clk);
