@@ -1,6 +1,10 @@
 +incdir+rtl
 -GNUM_BANKS=8
 -GBANK_PATTERNS=512
+rtl/lib/fakeram7_2048x39.v
+rtl/lib/fakeram_256x64.v
+rtl/lib/fakeregfile_128x64.v
+rtl/lib/fakeregfile_32x46.v
 rtl/lib/tak_fifo.v
 rtl/lib/tak_ram_1p.v
 rtl/lib/tak_ram_1p_model.v

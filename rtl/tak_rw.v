@@ -80,17 +80,19 @@ module tak_rw (
 
   assign in_ready = s2_ready;
 
-  tak_ram_1r1w #(
+  // One port is enough, because patterns are written only while no road is in flight.
+  wire                      pat_rd_en = in_pop && (in_kind == `TAK_K_DATA);
+
+  tak_ram_1p #(
       .WIDTH (`TAK_PATTERN_W),
       .DEPTH (1 << `TAK_ROAD_W),
       .ADDR_W(`TAK_ROAD_W)
   ) u_pattern_ram (
       .clk    (clk),
-      .wr_en  (pat_wr_en),
-      .wr_addr(pat_wr_addr),
+      .en     (pat_wr_en || pat_rd_en),
+      .wr     (pat_wr_en),
+      .addr   (pat_wr_en ? pat_wr_addr : in_data[`TAK_RI_ROAD]),
       .wr_data(pat_wr_data),
-      .rd_en  (in_pop && (in_kind == `TAK_K_DATA)),
-      .rd_addr(in_data[`TAK_RI_ROAD]),
       .rd_data(ram_rd_data)
   );
 
