@@ -71,3 +71,26 @@ formal:
 # Deliberate test bugs, each applied to a copy; see dv/mutants/table.tsv
 mutants:
 	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh
+
+# Synthesis with the ORFS flow, then OpenSTA at the slow corner before placement (outside CI).
+# SYNTH_TOP and SYNTH_PERIOD pick the design and the clock, synth-fit runs the fitter alone.
+SYNTH_TOP ?= tak_top
+SYNTH_PERIOD ?= 2778
+SYNTH_WORK = $(BUILD_DIR)/synth
+SYNTH_OUT = $(SYNTH_WORK)/$(SYNTH_TOP)
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
+  SYNTH_TOP=$(SYNTH_TOP) SYNTH_PERIOD=$(SYNTH_PERIOD)
+
+.PHONY: synth synth-fit
+synth:
+	mkdir -p $(SYNTH_OUT)
+	/usr/bin/time -v -o $(SYNTH_OUT)/yosys.time \
+	  $(ORFS) $(SYNTH_WORK)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v
+	SYNTH_TOP=$(SYNTH_TOP) SYNTH_PERIOD=$(SYNTH_PERIOD) SYNTH_OUT=$(SYNTH_OUT) \
+	  NETLIST=$(SYNTH_WORK)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
+	  STA_LIBS="$$($(ORFS) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  /usr/bin/time -v -o $(SYNTH_OUT)/sta.time sta -no_splash -exit syn/sta.tcl >$(SYNTH_OUT)/sta.log
+	python3 syn/report.py $(SYNTH_WORK) $(SYNTH_TOP)
+
+synth-fit:
+	$(MAKE) synth SYNTH_TOP=tak_fit SYNTH_PERIOD=1500

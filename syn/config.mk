@@ -1,0 +1,42 @@
+# ORFS design configuration, read with DESIGN_CONFIG from the top-level Makefile
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SYNTH_TOP ?= tak_top
+SYNTH_PERIOD ?= 2778
+RTL_LIST := $(shell cat $(SYN_ROOT)/rtl/tak_full.f)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_TOP)
+
+# Sources of the full-size build, with the macro models left out
+export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake%,$(filter %.v,$(RTL_LIST))))
+export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
+ifeq ($(SYNTH_TOP),tak_top)
+export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(RTL_LIST))))
+endif
+export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
+export ABC_CLOCK_PERIOD_IN_PS = $(SYNTH_PERIOD)
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+# Every RAM goes through the wrappers, which keep at most 4,096 bits in flops. The limit is raised
+# for two register arrays that are read in parallel and cannot be macros: the track FIFO of the
+# fitter (64 x 258, two writes and two reads per cycle) and the road window of rw (64 x 144).
+export SYNTH_MEMORY_MAX_BITS = 16512
+
+# RAM macros that the wrappers in rtl/lib instantiate
+MACROS = fakeram7_2048x39 fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

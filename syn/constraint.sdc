@@ -1,0 +1,20 @@
+# Tacking-AM timing constraints, one clock
+set clk_period 2778
+if {[info exists ::env(SYNTH_PERIOD)]} {
+  set clk_period $::env(SYNTH_PERIOD)
+}
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Port budgets
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $inputs
+set_input_delay -clock clk -min [expr {0.05 * $clk_period}] $inputs
+set_output_delay -clock clk -max [expr {0.4 * $clk_period}] [all_outputs]
+set_output_delay -clock clk -min 0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 3.898 [all_outputs]
+
+# The synchronous reset reaches every flop unbuffered until the reset tree is built in
+# placement, so its paths are excluded here and timed after placement.
+set_false_path -from [get_ports rst_n]
