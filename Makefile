@@ -74,23 +74,29 @@ mutants:
 
 # Synthesis with the ORFS flow, then OpenSTA at the slow corner before placement (outside CI).
 # SYNTH_TOP and SYNTH_PERIOD pick the design and the clock, synth-fit runs the fitter alone.
+# The top takes tak_fit as a black box and links the netlist that synth-fit makes at 1.5 ns.
 SYNTH_TOP ?= tak_top
 SYNTH_PERIOD ?= 2778
+FIT_PERIOD = 1500
 SYNTH_WORK = $(BUILD_DIR)/synth
 SYNTH_OUT = $(SYNTH_WORK)/$(SYNTH_TOP)
-ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
-  SYNTH_TOP=$(SYNTH_TOP) SYNTH_PERIOD=$(SYNTH_PERIOD)
+SYNTH_PARTS = $(if $(filter tak_top,$(SYNTH_TOP)),tak_fit) $(SYNTH_TOP)
+SYNTH_NETLIST = $(SYNTH_WORK)/results/asap7/$(1)/base/1_2_yosys.v
+ORFS = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  WORK_HOME=$(SYNTH_WORK)
 
 .PHONY: synth synth-fit
 synth:
 	mkdir -p $(SYNTH_OUT)
-	/usr/bin/time -v -o $(SYNTH_OUT)/yosys.time \
-	  $(ORFS) $(SYNTH_WORK)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v
+	$(foreach part,$(SYNTH_PARTS),$(ORFS) SYNTH_TOP=$(part) \
+	  SYNTH_PERIOD=$(if $(filter tak_fit,$(part)),$(FIT_PERIOD),$(SYNTH_PERIOD)) \
+	  $(call SYNTH_NETLIST,$(part)) &&) true
 	SYNTH_TOP=$(SYNTH_TOP) SYNTH_PERIOD=$(SYNTH_PERIOD) SYNTH_OUT=$(SYNTH_OUT) \
-	  NETLIST=$(SYNTH_WORK)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
-	  STA_LIBS="$$($(ORFS) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  NETLIST="$(foreach part,$(SYNTH_PARTS),$(call SYNTH_NETLIST,$(part)))" \
+	  STA_LIBS="$$($(ORFS) SYNTH_TOP=$(SYNTH_TOP) --no-print-directory print-LIB_FILES | \
+	    sed -n 's/^LIB_FILES: //p')" \
 	  /usr/bin/time -v -o $(SYNTH_OUT)/sta.time sta -no_splash -exit syn/sta.tcl >$(SYNTH_OUT)/sta.log
-	python3 syn/report.py $(SYNTH_WORK) $(SYNTH_TOP)
+	python3 syn/report.py $(SYNTH_WORK) $(SYNTH_TOP) $(SYNTH_PARTS)
 
 synth-fit:
-	$(MAKE) synth SYNTH_TOP=tak_fit SYNTH_PERIOD=1500
+	$(MAKE) synth SYNTH_TOP=tak_fit SYNTH_PERIOD=$(FIT_PERIOD)

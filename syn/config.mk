@@ -13,6 +13,8 @@ export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake%,$(fil
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
 ifeq ($(SYNTH_TOP),tak_top)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(RTL_LIST))))
+# The fitter is synthesized alone at its own clock and linked for timing
+export SYNTH_BLACKBOXES = tak_fit
 endif
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 export ABC_CLOCK_PERIOD_IN_PS = $(SYNTH_PERIOD)

@@ -2,7 +2,9 @@
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(NETLIST)
+foreach netlist $::env(NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(SYNTH_TOP)
 read_sdc [file dirname [info script]]/constraint.sdc
 set out $::env(SYNTH_OUT)
