@@ -281,8 +281,58 @@ tak_spy
 ~~~~~~~
 
 The spy keeps a circular buffer per tap (the words popped by the ingress on each layer, the m_mon
-words and the m_track words) and freezes them all when the end-event word of a flagged event leaves
-the block.
+words and the m_track words) and freezes them all when the end-event word of a flagged event
+leaves the block. Every tap word first goes through one register stage, so no datapath signal
+drives a RAM enable or an event list directly, and the whole spy runs one cycle behind the ports.
+The freeze is decoded on the port beat (tlast, type bit, and flags AND FREEZE_MASK) and delayed by
+the same stage, as is ``spy_release``, so a release and a freezing word of one port cycle still
+meet inside the spy, where the release wins.
+
+Each tap (tak_spy_tap) has its buffer in one tak_ram_1p. It is written while recording and read
+only while frozen, so one port is enough, and the address comes from the write position or from
+SPY_ADDR depending on the frozen flop alone. A tap also keeps the last 16 events that began in it
+in a shift register, newest first, each with its tag, start position and a lapped bit. The lapped
+bit is set when the tap writes the event's start position again, which is exactly the
+depth-th write after the start, so we need no counter per event. Every cycle the failing tag is
+compared with the 16 entries, the newest match is found by isolating the lowest set bit, and the
+result (found, start, lapped) is registered in the tap. The top only picks one of ten registered
+results for SPY_STATUS, so the search and the tap select never share a path.
+
+.. list-table:: Spy timing, for a word accepted at a port in cycle t
+   :header-rows: 1
+
+   * - Cycle
+     - Spy
+   * - t + 1
+     - the word is in the input stage, is written to its RAM and, if flagged, freezes
+   * - t + 2
+     - positions, event lists and the frozen flop hold the word, and the taps search
+   * - t + 3
+     - SPY_CTRL[9] and [31:16] count the word, and the search results are registered
+   * - t + 4
+     - ``frozen`` and the SPY_STATUS fields are set together
+
+The csr sees the spy through the signals below. A SPY_DATA read is a pulse on ``rd_req`` with
+SPY_ADDR and the tap select, and the csr completes the AXI4-Lite read when ``rd_valid`` comes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Timing
+   * - ``rd_req``, ``rd_pos``, ``rd_word``, ``tap_sel``
+     - sampled in the read cycle r, in which the selected RAM is read
+   * - ``rd_valid``, ``rd_data``
+     - one-cycle pulse in cycle r + 2, data 0 when the read was refused
+   * - ``spy_release``
+     - pulse in the cycle of the SPY_CTRL[8] write, clears the status outputs in the next cycle
+       and restarts the taps one cycle later
+   * - ``frozen``, ``fail_tag``, ``sel_*``
+     - registered, ``sel_*`` one cycle after a change of ``tap_sel``
+
+A read uses the RAM in the ``rd_req`` cycle itself and only while ``frozen`` is set, and a
+release restarts recording only two cycles after its pulse, so a read and a write never meet on
+the single port. The spy has no flush input.
 
 Flow control
 ------------
@@ -376,6 +426,6 @@ RAMs
      - 256 x 1,536 bits
    * - spy buffers
      - spy
-     - one per tap, depth a build parameter
+     - 8 x 256 x 41, 256 x 33 and 256 x 257 bits at the shipped depth, single port
 
 Arrays above 4,096 bits map to ASAP7 macros in the layout build.

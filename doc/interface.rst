@@ -1247,33 +1247,55 @@ every shipped build).
      - every word accepted on m_track
      - 0 to 7: tdata[32w+31:32w], 8: [8] tlast
 
-Every tap records from the port reset on. An entry is written at the next write position, which
+Every tap records from the port reset on, one entry per word, and all taps can record in the same
+cycle, so the spy never stalls the datapath. An entry is written at the next write position, which
 then advances by one modulo the depth, and the buffer has wrapped once the position has come back
-to 0. The spy never stalls the datapath.
+to 0. The oldest entry of a wrapped buffer is at the next write position, and a buffer that has
+not wrapped holds valid entries below that position only.
 
-All buffers freeze together when the end-event word of the first event with a flag in FREEZE_MASK
-(bits 0 to 12 take effect) is sent on m_track. That end-event word is the last entry of tap 9, and
-words accepted on other taps in the same cycle are still recorded. Later words do not change a
-frozen buffer. The event whose end-event word froze the buffers is the failing event.
+All buffers freeze together when the end-event word (tlast and type bit set) of the first event
+with a flag in FREEZE_MASK is accepted on m_track. Bits 0 to 12 of FREEZE_MASK take effect, as they
+stand in the cycle the word is accepted. That end-event word is the last entry of tap 9, and words
+accepted on other taps in the same cycle are still recorded. Later words do not change a frozen
+buffer. The event whose end-event word froze the buffers is the failing event.
 
 An event begins in a tap at a word that follows a word with tlast, or at the first word recorded
 since the port reset or a release. The event is named by the tag of that word: tuser for taps 0
-to 7, the road or end-event tag on m_mon, and the track or end-event tag on m_track. Each tap keeps
-the tags and start positions of the last 16 events that began in it, so software can find the
-failing event. SPY_STATUS[31:16] gives the start position of the newest kept event with the failing
-tag in the selected tap. SPY_STATUS[1] is set when that start was already overwritten, that is,
-when the tap has written the depth or more entries since it, and SPY_STATUS[2] is set when no kept
-event of the tap has the failing tag (for example m_mon with the monitor disabled). While the spy
-is not frozen, SPY_STATUS[2:1] and [31:8] read 0.
+to 7, the road or end-event tag on m_mon, and the track or end-event tag on m_track. A bitmap word
+on m_mon carries no tag, so an event that begins with one (only possible after a reset or release)
+never matches the failing tag. Each tap keeps the tags and start positions of the last 16 events
+that began in it, so software can find the failing event.
 
-Writing SPY_CTRL[8] = 1 releases the freeze. Every tap then restarts at position 0 with wrapped
-clear and no kept events. A flush does not change the spy, so a frozen spy stays frozen and a
-recording spy records the words that close flushed frames. The port reset returns the spy to
-recording from position 0 with nothing kept, and RAM contents are undefined until written.
+SPY_STATUS[31:16] gives the start position of the newest kept event with the failing tag in the
+selected tap. SPY_STATUS[1] is set when that start has already been overwritten, that is, when the
+tap has written the depth or more entries after it. SPY_STATUS[2] is set when no kept event of the
+tap has the failing tag, for example on m_mon with the monitor disabled, or on a layer that has
+begun 16 later events. SPY_STATUS[1] and [31:16] then read 0. For example, with a depth of 256, a
+failing event whose first m_track word went to position 250 and which had 300 more words up to
+and including its end-event word reads SPY_STATUS[31:16] = 250 with SPY_STATUS[1] set, and
+SPY_CTRL[31:16] = (250 + 301) mod 256 = 39.
 
-SPY_DATA returns the addressed word while the spy is frozen and 0 while it is recording. Its read
-takes a few cycles longer than other registers, and an entry position at or above the depth reads
-0.
+STATUS[5] and all of SPY_STATUS are set together in the fourth cycle after the freezing end-event
+word was accepted, so a read in between still sees a recording spy. While the spy is not frozen,
+SPY_STATUS reads 0. SPY_CTRL[9] and [31:16] count a word from the third cycle after it was
+accepted, and a change of tap select reaches them and SPY_STATUS one cycle after SPY_CTRL[3:0]
+changes.
+
+Writing SPY_CTRL[8] = 1 releases the freeze. A release while recording has the same effect. Every
+tap restarts at position 0 with wrapped clear and no kept events, and the words accepted in the
+cycle of the release write are not recorded, so the first word after it goes to position 0.
+STATUS[5], SPY_STATUS and SPY_CTRL[9] and [31:16] read 0 from the cycle after the write. A release
+in the cycle in which a freezing end-event word is accepted wins, and that event does not freeze
+the buffers. A flush does not change the spy, so a frozen spy stays frozen and a recording spy
+records the words that close flushed frames. The port reset returns the spy to recording from
+position 0 with nothing kept, and RAM contents are undefined until written.
+
+SPY_DATA returns the addressed word of the selected tap while the spy is frozen, and 0 while it is
+recording. It also reads 0 for tap selects 10 to 15, for a position at or above the depth, for a
+word that the entry does not have (word 2 of tap 0, for example), and for an entry that has not
+been written since the port reset or the last release. Its read takes a few cycles longer than
+other registers. The word is taken when the read is accepted, so a read accepted in the cycle of a
+release write still returns the frozen word.
 
 .. list-table:: Spy registers
    :header-rows: 1
@@ -1318,8 +1340,8 @@ takes a few cycles longer than other registers, and an entry position at or abov
      - [31:0]
      - the addressed word of the selected tap
 
-Tap selects 10 to 15 read 0. The oldest entry of a wrapped buffer is at the next write position. Entries of a buffer that has
-not wrapped are valid below that position only.
+With tap select 10 to 15, SPY_CTRL[9] and [31:16] and SPY_STATUS[2:1] and [31:16] read 0, while
+SPY_STATUS[0] and [15:8] still show the freeze.
 
 Flush
 -----

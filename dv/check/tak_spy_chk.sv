@@ -69,15 +69,26 @@ module tak_spy_chk #(
   a_read_zero :
   assert property (rd_req && !frozen |-> ##READ_LATENCY rd_data == '0);
 
-  // Freeze only two cycles after an accepted flagged end-event word without a release
+  // Port history, bit k is k + 1 cycles ago
+  logic [3:0] flagged_hist;
+  logic [3:0] release_hist;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flagged_hist <= '0;
+      release_hist <= '0;
+    end else begin
+      flagged_hist <= {flagged_hist[2:0], flagged_end};
+      release_hist <= {release_hist[2:0], spy_release};
+    end
+  end
+
+  // Freeze two cycles after a flagged end-event word without a release, shown two cycles later
   a_freeze_cause :
-  assert property (frozen_reg && !$past(
-      frozen_reg
-  ) |-> $past(
-      flagged_end, 2
-  ) && !$past(
-      spy_release, 2
-  ));
+  assert property (frozen_reg && !$past(frozen_reg) |-> flagged_hist[1] && !release_hist[1]);
+  a_freeze_shown :
+  assert property (flagged_hist[3] && release_hist == '0 |-> frozen);
+  a_freeze_shown_late :
+  assert property (frozen && !$past(frozen) |-> flagged_hist[3]);
   a_freeze_taken :
   assert property (flagged_end && !spy_release |-> ##2 frozen_reg);
 
