@@ -59,7 +59,7 @@ module tak_spy #(
   localparam [3:0] TRK_LAST_WORD = 4'd8;
   // tlast sits at bit 8 of the last word of an entry, above the tag of taps 0 to 7
   localparam LAST_BIT = 8;
-  localparam [POS_W:0] DEPTH_LIMIT = DEPTH;
+  localparam integer DEPTH_LIMIT = DEPTH;
 
   // Input stage
   reg [`TAK_LAYERS-1:0] hit_valid_reg;
@@ -303,7 +303,7 @@ module tak_spy #(
 
   // Read, first cycle: the RAM of the selected tap is read, and the address is checked
   // against the depth, the entry layout and the written part of the buffer
-  wire pos_in_range = ({1'b0, rd_pos} < DEPTH_LIMIT);
+  wire pos_in_range = ({{(32 - POS_W) {1'b0}}, rd_pos} < DEPTH_LIMIT);
   wire entry_written = tap_wrapped[tap_sel] || (rd_pos[ADDR_W-1:0] < sel_pos);
 
   reg  word_exists;
