@@ -1281,9 +1281,10 @@ SPY_STATUS reads 0. SPY_CTRL[9] and [31:16] count a word from the third cycle af
 accepted, and a change of tap select reaches them and SPY_STATUS one cycle after SPY_CTRL[3:0]
 changes.
 
-Writing SPY_CTRL[8] = 1 releases the freeze. A release while recording has the same effect. Every
-tap restarts at position 0 with wrapped clear and no kept events, and the words accepted in the
-cycle of the release write are not recorded, so the first word after it goes to position 0.
+Writing SPY_CTRL[8] = 1 releases the freeze, and restarts the buffers in the same way when the
+spy is recording. Every tap restarts at position 0 with wrapped clear and no kept events. The
+words accepted in the cycle of the release write are not recorded, so the first word after it
+goes to position 0.
 STATUS[5], SPY_STATUS and SPY_CTRL[9] and [31:16] read 0 from the cycle after the write. A release
 in the cycle in which a freezing end-event word is accepted wins, and that event does not freeze
 the buffers. A flush does not change the spy, so a frozen spy stays frozen and a recording spy
