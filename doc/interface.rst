@@ -1268,7 +1268,8 @@ that began in it, so software can find the failing event.
 
 SPY_STATUS[31:16] gives the start position of the newest kept event with the failing tag in the
 selected tap. SPY_STATUS[1] is set when that start has already been overwritten, that is, when the
-tap has written the depth or more entries after it. SPY_STATUS[2] is set when no kept event of the
+tap has written the depth or more entries after it (with a depth of 256, the first word survives
+255 later words and the 256th overwrites it). SPY_STATUS[2] is set when no kept event of the
 tap has the failing tag, for example on m_mon with the monitor disabled, or on a layer that has
 begun 16 later events. SPY_STATUS[1] and [31:16] then read 0. For example, with a depth of 256, a
 failing event whose first m_track word went to position 250 and which had 300 more words up to
