@@ -321,18 +321,22 @@ SPY_ADDR and the tap select, and the csr completes the AXI4-Lite read when ``rd_
    * - Signal
      - Timing
    * - ``rd_req``, ``rd_pos``, ``rd_word``, ``tap_sel``
-     - sampled in the read cycle r, in which the selected RAM is read
+     - sampled in the read cycle r, in which the selected RAM is read if ``frozen`` was set in
+       cycle r - 1
    * - ``rd_valid``, ``rd_data``
      - one-cycle pulse in cycle r + 2, data 0 when the read was refused
    * - ``spy_release``
-     - pulse in the cycle of the SPY_CTRL[8] write, clears the status outputs in the next cycle
-       and restarts the taps one cycle later
+     - one-cycle pulse, clears the status outputs in the next cycle and restarts the taps one
+       cycle later
    * - ``frozen``, ``fail_tag``, ``sel_*``
      - registered, ``sel_*`` one cycle after a change of ``tap_sel``
 
-A read uses the RAM in the ``rd_req`` cycle itself and only while ``frozen`` is set, and a
-release restarts recording only two cycles after its pulse, so a read and a write never meet on
-the single port. The spy has no flush input.
+The csr registers both pulses, so ``spy_release`` comes in the cycle in which it raises the write
+response and ``rd_req`` one cycle after it takes the read. That is why a read looks at ``frozen``
+of the cycle before: SPY_DATA then agrees with a STATUS read taken in the same cycle. A read uses
+the RAM in the ``rd_req`` cycle itself, and the taps write again only two cycles after a release
+pulse, so a read and a write never meet on the single port, even for a read that arrives in the
+cycle after the release. The spy has no flush input.
 
 Flow control
 ------------

@@ -1282,22 +1282,23 @@ SPY_STATUS reads 0. SPY_CTRL[9] and [31:16] count a word from the third cycle af
 accepted, and a change of tap select reaches them and SPY_STATUS one cycle after SPY_CTRL[3:0]
 changes.
 
-Writing SPY_CTRL[8] = 1 releases the freeze, and restarts the buffers in the same way when the
-spy is recording. Every tap restarts at position 0 with wrapped clear and no kept events. The
-words accepted in the cycle of the release write are not recorded, so the first word after it
-goes to position 0.
-STATUS[5], SPY_STATUS and SPY_CTRL[9] and [31:16] read 0 from the cycle after the write. A release
-in the cycle in which a freezing end-event word is accepted wins, and that event does not freeze
-the buffers. A flush does not change the spy, so a frozen spy stays frozen and a recording spy
-records the words that close flushed frames. The port reset returns the spy to recording from
-position 0 with nothing kept, and RAM contents are undefined until written.
+Writing SPY_CTRL[8] = 1 releases the freeze, and restarts the buffers in the same way when the spy
+is recording. The release takes effect in the cycle in which the write response is raised. Every tap
+restarts at position 0 with wrapped clear and no kept events. The words accepted in that cycle are
+not recorded, so the first word accepted after it goes to position 0. A read accepted up to and
+including that cycle still sees the spy as it was, and a later read sees it released, with
+STATUS[5], SPY_STATUS, SPY_CTRL[9] and [31:16] and SPY_DATA at 0. A release in the cycle in which a
+freezing end-event word is accepted wins, and that event does not freeze the buffers. A flush does
+not change the spy, so a frozen spy stays frozen and a recording spy records the words that close
+flushed frames. The port reset returns the spy to recording from position 0 with nothing kept, and
+RAM contents are undefined until written.
 
 SPY_DATA returns the addressed word of the selected tap while the spy is frozen, and 0 while it is
 recording. It also reads 0 for tap selects 10 to 15, for a position at or above the depth, for a
 word that the entry does not have (word 2 of tap 0, for example), and for an entry that has not
 been written since the port reset or the last release. Its read takes a few cycles longer than
-other registers. The word is taken when the read is accepted, so a read accepted in the cycle of a
-release write still returns the frozen word.
+other registers. A read of SPY_DATA returns the word exactly when a read of STATUS[5] accepted in
+the same cycle would show the spy frozen.
 
 .. list-table:: Spy registers
    :header-rows: 1

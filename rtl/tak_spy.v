@@ -90,6 +90,7 @@ module tak_spy #(
   reg [POS_W-1:0] sel_fail_pos_reg;
 
   // Read pipeline
+  reg read_frozen_reg;
   reg read_pending_reg;
   reg read_ok_reg;
   reg [3:0] read_tap_reg;
@@ -167,7 +168,9 @@ module tak_spy #(
   wire [MON_ENTRY_W-1:0] mon_read_entry;
   wire [TRK_ENTRY_W-1:0] trk_read_entry;
 
-  wire read = rd_req && frozen_out_reg;
+  // A read request sees the frozen flag of the cycle before it, the cycle in which the csr took
+  // the read. The RAMs are still held then, even in the cycle after a release.
+  wire read = rd_req && read_frozen_reg;
   wire [SEL_TAPS-1:0] sel_onehot = {{(SEL_TAPS - 1) {1'b0}}, 1'b1} << tap_sel;
   wire [SEL_TAPS-1:0] tap_read = sel_onehot & {SEL_TAPS{read}};
 
@@ -321,9 +324,11 @@ module tak_spy #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      read_frozen_reg  <= 1'b0;
       read_pending_reg <= 1'b0;
       read_ok_reg      <= 1'b0;
     end else begin
+      read_frozen_reg  <= frozen_out_reg;
       read_pending_reg <= rd_req;
       read_ok_reg      <= read && pos_in_range && word_exists && entry_written;
     end

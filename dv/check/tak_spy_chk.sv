@@ -43,7 +43,7 @@ module tak_spy_chk #(
   a_no_write_frozen :
   assert property (tap_write != '0 |-> !frozen_reg);
   a_no_read_recording :
-  assert property (tap_read != '0 |-> frozen_reg && frozen);
+  assert property (tap_read != '0 |-> frozen_reg && $past(frozen));
   a_frozen_view :
   assert property (frozen |-> frozen_reg);
 
@@ -67,7 +67,7 @@ module tak_spy_chk #(
   a_read_cause :
   assert property (rd_valid |-> $past(rd_req, READ_LATENCY));
   a_read_zero :
-  assert property (rd_req && !frozen |-> ##READ_LATENCY rd_data == '0);
+  assert property (rd_req && !$past(frozen) |-> ##READ_LATENCY rd_data == '0);
 
   // Port history, bit k is k + 1 cycles ago
   logic [3:0] flagged_hist;

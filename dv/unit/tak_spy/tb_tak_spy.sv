@@ -130,6 +130,10 @@ module tb_tak_spy;
   bit m_frozen = 0;
   logic [7:0] m_fail_tag = '0;
   longint change_cycle = 0;
+  // State before the last release, which a read in the next cycle still sees
+  longint snap_total[TAPS];
+  bit snap_frozen = 0;
+  longint release_edge = -10;
   longint word_cycle = 0;
   longint sel_cycle = 0;
   logic [3:0] last_sel = '0;
@@ -151,6 +155,7 @@ module tb_tak_spy;
   int cnt_long = 0;
   int cnt_full_cycles = 0;
   int latency = -1;
+  int cnt_read_after = 0;
 
   function automatic void model_clear();
     for (int t = 0; t < TAPS; t++) begin
@@ -178,8 +183,14 @@ module tb_tak_spy;
 
   function automatic logic [31:0] predict_read(int tap, int pos, int word);
     entry_t e;
-    if (!m_frozen || tap >= TAPS || pos >= DEPTH) return '0;
-    if (total[tap] < DEPTH && pos >= total[tap]) return '0;
+    bit held = m_frozen;
+    longint written = (tap < TAPS) ? total[tap] : 0;
+    if (cycle == release_edge + 1) begin
+      held = snap_frozen;
+      written = (tap < TAPS) ? snap_total[tap] : 0;
+    end
+    if (!held || tap >= TAPS || pos >= DEPTH) return '0;
+    if (written < DEPTH && pos >= written) return '0;
     e = ring[tap][pos];
     if (tap < `TAK_LAYERS) begin
       if (word == 0) return e[31:0];
@@ -419,8 +430,12 @@ module tb_tak_spy;
     if (!rst_n) begin
       model_clear();
       change_cycle = cycle;
+      release_edge = -10;
     end else if (spy_release) begin
       if (!m_frozen && trk_valid && flagged_end(trk_data, trk_last, freeze_mask)) cnt_races++;
+      for (int t = 0; t < TAPS; t++) snap_total[t] = total[t];
+      snap_frozen  = m_frozen;
+      release_edge = cycle;
       model_clear();
       change_cycle = cycle;
       cnt_releases++;
@@ -656,6 +671,14 @@ module tb_tak_spy;
           issue_read(TAP_TRK, $urandom_range(0, DEPTH - 1), $urandom_range(0, 8), 0);
           idle(2);
           continue;
+        end else if (action == 2) begin
+          // and in the cycle after it, the first one that the release clears in the status
+          release_req = 1;
+          idle(2);
+          issue_read($urandom_range(0, TAPS - 1), $urandom_range(0, DEPTH - 1), 1, 0);
+          cnt_read_after++;
+          idle(2);
+          continue;
         end
         if (race_permille > 0 && $urandom_range(0, 3) == 0) begin
           freeze_mask = pick_mask() | 32'(1 << $urandom_range(0, 12));
@@ -708,7 +731,8 @@ module tb_tak_spy;
     $display(
         "status checks %0d: failing event found %0d, overwritten %0d, missing %0d, wrapped %0d",
         cnt_status_checks, cnt_found, cnt_overwritten, cnt_missing, cnt_wrapped);
-    $display("reads %0d (%0d nonzero), latency %0d", cnt_reads, cnt_read_data, latency);
+    $display("reads %0d (%0d nonzero), reads just after a release %0d, latency %0d", cnt_reads,
+             cnt_read_data, cnt_read_after, latency);
 
     if (cnt_freezes < min_freezes) begin
       $error("%0d freezes, %0d needed", cnt_freezes, min_freezes);
