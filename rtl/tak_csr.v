@@ -74,6 +74,9 @@ module tak_csr #(
   localparam C_IDLE_DROPS = 9;
   localparam C_FLAG0 = 10;
 
+  localparam [31:0] MODE0_BITS = 32'h0FFF_FFFF;
+  localparam [31:0] MODE1_BITS = 32'h01FF_FFFF;
+
   localparam [31:0] BUILD_VALUE = {8'd0, BANK_PATTERNS[15:0], NUM_BANKS[7:0]};
 
   integer i;
@@ -83,6 +86,7 @@ module tak_csr #(
   reg [11:2] aw_addr_reg;
   reg w_full_reg;
   reg [31:0] w_data_reg;
+  reg [3:0] w_strb_reg;
   reg bvalid_reg;
 
   // No transfer is taken while the port reset is asserted
@@ -93,9 +97,8 @@ module tak_csr #(
 
   wire write_fire = aw_full_reg && w_full_reg && !bvalid_reg;
 
-  // Byte strobes and the byte offset are not used, every access is a full word
+  // The byte offset is not used, strobes select the bytes
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] unused_wstrb = s_axil_wstrb;
   wire [1:0] unused_awaddr = s_axil_awaddr[1:0];
   wire [1:0] unused_araddr = s_axil_araddr[1:0];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -131,12 +134,26 @@ module tak_csr #(
     end
     if (s_axil_wvalid && s_axil_wready) begin
       w_data_reg <= s_axil_wdata;
+      w_strb_reg <= s_axil_wstrb;
     end
   end
 
-  wire write_ctrl = write_fire && (write_addr == `TAK_R_CTRL);
+  // Byte lanes of the write
+  wire [31:0] write_bytes = {{8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}};
+  wire [31:0] write_set = w_data_reg & write_bytes;
+
+  function [31:0] merge;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [31:0] bytes;
+    begin
+      merge = (old_value & ~bytes) | (new_value & bytes);
+    end
+  endfunction
+
+  wire write_ctrl = write_fire && (write_addr == `TAK_R_CTRL) && w_strb_reg[0];
   wire write_sticky = write_fire && (write_addr == `TAK_R_STICKY);
-  wire write_commit = write_fire && (write_addr == `TAK_R_COMMIT);
+  wire write_commit = write_fire && (write_addr == `TAK_R_COMMIT) && (&w_strb_reg[1:0]);
 
   // Control and configuration registers
   reg run_reg;
@@ -156,12 +173,14 @@ module tak_csr #(
       mode1_reg       <= `TAK_M1_RESET;
     end else if (write_fire) begin
       case (write_addr)
-        `TAK_R_CTRL:        run_reg <= w_data_reg[0];
-        `TAK_R_IRQ_MASK:    irq_mask_reg <= w_data_reg;
-        `TAK_R_FREEZE_MASK: freeze_mask_reg <= w_data_reg;
-        `TAK_R_TIMEOUT:     timeout_reg <= w_data_reg[15:0];
-        `TAK_R_MODE0:       mode0_reg <= w_data_reg;
-        `TAK_R_MODE1:       mode1_reg <= w_data_reg;
+        `TAK_R_CTRL:        run_reg <= w_strb_reg[0] ? w_data_reg[0] : run_reg;
+        `TAK_R_IRQ_MASK:    irq_mask_reg <= merge(irq_mask_reg, w_data_reg, write_bytes);
+        `TAK_R_FREEZE_MASK: freeze_mask_reg <= merge(freeze_mask_reg, w_data_reg, write_bytes);
+        `TAK_R_TIMEOUT: begin
+          timeout_reg <= (timeout_reg & ~write_bytes[15:0]) | (w_data_reg[15:0] & write_bytes[15:0]);
+        end
+        `TAK_R_MODE0:       mode0_reg <= merge(mode0_reg, w_data_reg, write_bytes) & MODE0_BITS;
+        `TAK_R_MODE1:       mode1_reg <= merge(mode1_reg, w_data_reg, write_bytes) & MODE1_BITS;
         default:            ;
       endcase
     end
@@ -254,7 +273,7 @@ module tak_csr #(
       irq_reg    <= 1'b0;
     end else begin
       if (write_sticky) begin
-        sticky_reg <= (sticky_reg & ~w_data_reg) | sticky_set;
+        sticky_reg <= (sticky_reg & ~write_set) | sticky_set;
       end else begin
         sticky_reg <= sticky_reg | sticky_set;
       end
