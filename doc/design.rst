@@ -117,6 +117,11 @@ The bank has two contexts of match flops and the hitbuf has two pages. We give e
 from the port reset or the last flush) context n mod 2 and page n mod 2. The ingress starts an
 event only when both are free, and that single check is what lets IG and SM run without ready.
 
+A check-pattern run borrows the context that the next event would take and gives it back without
+counting it, so the event numbering, and with it every context and page choice, is the same as if
+the check had never run. The ingress does not start events while a check is busy, and it never sees
+the check's release.
+
 Two release pulses run against the data flow. ``ctx_release`` comes from penc when the event's
 trailer leaves it, that is, when the context has been read out (possibly with no road at all).
 ``page_release`` comes from comb when fit accepts the event's trailer, so an event with no kept
@@ -127,7 +132,8 @@ Mode sets
 
 tak_csr holds the shadow and pending sets and the generation counter. tak_ingress holds the active
 set and applies the pending one when it starts an event that the commit names, then announces
-this with ``pend_taken`` so the csr can clear pending. The active set is written into the header
+this with ``pend_taken`` and the event's tag (``taken_tag``), so the csr can clear pending and
+report which event took the commit in COMMIT. The active set is written into the header
 of every event, so each unit sees the snapshot of its own event even while the next event runs
 with another set. In practice the tag form of a commit is the one to use from software and from
 the testbench, because it makes the boundary independent of how many events are queued.
@@ -271,11 +277,33 @@ TRACKS filled and the sticky field taken from the csr, and reports the accepted 
 tak_csr
 ~~~~~~~
 
-The csr holds the AXI4-Lite registers, the counters, STICKY and ``irq``. Its load engine parses
+The csr holds the AXI4-Lite registers, the counters, STICKY and ``irq``. A write is applied byte by
+byte under its strobes, and a command bit only acts when its byte is strobed. Its load engine parses
 s_load packets and drives the write ports of the bank and rw (patterns), ssmap (module tables), comb
 (sector table) and fit (constant sets). Pattern writes are only issued while the datapath is idle,
-and never to an address hole, so the bank needs no hole logic. Check-pattern will drive its words
-through the bank tree as a private event and read the fired addresses through penc.
+and never to an address hole, so the bank needs no hole logic.
+
+Check-pattern (tak_csr_check) reuses the match path instead of a second comparator. An accepted
+start sends a private event straight into the bank input, three registered beats in a row:
+
+* a header whose descriptor has the check bit set, the next event's context, eight layers,
+  don't-care width 0, threshold = popcount(mask) and required = mask,
+* one hit beat with the masked lanes valid and superstrip = check word bits [15:0],
+* the trailer.
+
+While the check is busy the bank input is switched from SM to these beats. SM is quiet then,
+because a start needs an idle datapath and the ingress start gate holds every event back. penc
+sees the check bit when it picks the context up. It sends no header, roads or trailer on PE, hands
+the fired addresses to the csr at one per cycle on ``chk_valid`` and ``chk_road``, and at the end
+pulses ``chk_release`` for the bank and ``chk_done`` for the csr. It then stays on the same context,
+because the ingress has not moved on either. The csr registers each address once more before
+counting it and writing it into the result FIFO, so neither the penc output nor the FIFO write
+sits on the candidate path.
+
+The result FIFO is a 256 x 12 one-read one-write RAM with a two-word prefetch that holds the head
+in flops, so a CHECK_RESULT read pops without waiting for the RAM. Done is raised three cycles after
+``chk_done``, by which time the last stored address has reached the prefetch. A full build takes
+about 4,100 cycles for a check that fires every pattern.
 
 tak_spy
 ~~~~~~~
@@ -374,6 +402,9 @@ RAMs
    * - constant sets
      - fit
      - 256 x 1,536 bits
+   * - check-pattern results
+     - csr
+     - 256 x 12 bits, 1R1W
    * - spy buffers
      - spy
      - one per tap, depth a build parameter

@@ -1207,12 +1207,15 @@ its don't-care width is 0 on every layer, so a pattern fires when its superstrip
 word's bits [15:0] on every masked layer. Bits [17:16] of a check word are stored but not compared.
 
 Writing CHECK_CTRL[8] = 1 starts a check when run is clear, the datapath is idle, no load packet
-is open and no check is busy. The same write sets the layer mask. An accepted start empties the
-result FIFO, clears the fired count, done and refused, and sets busy. The fired addresses go in
-ascending order into a 256-entry result FIFO, and the fired count counts all of them. An address
-that finds the FIFO full is counted but not stored, and sets CHECK_OVF. When the last address is
-known, busy clears and done is set. A start that is not accepted sets refused and changes nothing
-else. A read of CHECK_RESULT returns the oldest address with bit 31 set and pops it, or 0 when the
+is open and no check is busy. The same write sets the layer mask, and a CHECK_CTRL write without
+the start bit sets only the mask. The check uses the mask and check words as they stand at the
+start. An accepted start empties the result FIFO, clears the fired count, done and refused, and
+sets busy. The fired addresses go in ascending order into a 256-entry result FIFO, and the fired
+count counts all of them. An address that finds the FIFO full is counted but not stored, and sets
+CHECK_OVF. When the last address is known and every stored address can be read, busy clears and
+done is set. The bank gives one address per cycle, so a check that fires all 4,096 patterns of the
+full build is busy for a little over 4,096 cycles. A start that is not accepted sets refused and
+changes nothing else. A read of CHECK_RESULT returns the oldest address with bit 31 set and pops it, or 0 when the
 FIFO is empty. Events do not start while a check is busy. A mask of 0 fires no pattern.
 
 The check runs in the pattern context that the next event would take, and it leaves both event
@@ -1386,7 +1389,11 @@ Requests that meet
    * - run set while a load packet is open
      - s_load stalls until run is clear again, then the packet goes on
    * - check-pattern start while running, not idle, with a packet open or a check busy
-     - refused (CHECK_STATUS[18]), nothing else changes
+     - refused (CHECK_STATUS[18]), nothing else changes, not even the mask
+   * - check word or mask write while a check is busy
+     - stored, and the running check keeps the values of its start
+   * - CHECK_RESULT read while a check is busy
+     - returns and pops the oldest address stored so far, or 0
    * - load while check-pattern is busy
      - ``s_load_tready`` stays low until the check ends
    * - flush during a load

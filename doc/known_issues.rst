@@ -8,8 +8,6 @@ Today no test fails.
 Features not built
 ------------------
 
-* Check-pattern is not built. CHECK_WORD0 to CHECK_WORD7, CHECK_CTRL, CHECK_STATUS and CHECK_RESULT
-  read 0 and ignore writes, so use case 4 (diagnosis) is not met yet.
 * The spy buffers (tak_spy) are not built. The SPY registers read 0, and FREEZE_MASK is stored
   but has no effect.
 * The coverage target does not exist, so the 90% line and branch figure is not measured.
@@ -52,5 +50,8 @@ Weaknesses
   top-level tests issue such commits only while the block is idle.
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
+* tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern and the spy
+  registers are exercised only by the top-level tests, and the check-pattern assertions of
+  dv/check/tak_csr_check_chk.sv run only where a testbench lists that file.
 * Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
   reason: both change the reset value of a register that is never read before it is loaded.

@@ -39,6 +39,7 @@ module tak_csr #(
     output wire [           31:0] pend_mode1,
     output wire [  `TAK_GEN_W-1:0] pend_gen,
     input  wire                   pend_taken,
+    input  wire [  `TAK_TAG_W-1:0] taken_tag,
     input  wire [           31:0] act_mode0,
     input  wire [           31:0] act_mode1,
     input  wire [  `TAK_GEN_W-1:0] act_gen,
@@ -53,7 +54,17 @@ module tak_csr #(
     input  wire                   load_open,
     input  wire                   load_flag_hole,
     input  wire                   load_flag_format,
-    output wire                   load_allow
+    output wire                   load_allow,
+    // check-pattern
+    input  wire                   next_ctx,
+    output wire                   check_busy,
+    output wire                   check_valid,
+    output wire [ `TAK_KIND_W-1:0] check_kind,
+    output wire [ `TAK_LAYERS-1:0] check_lane_valid,
+    output wire [`TAK_LAYERS*`TAK_SL_W-1:0] check_data,
+    input  wire                   check_road_valid,
+    input  wire [ `TAK_ROAD_W-1:0] check_road,
+    input  wire                   check_road_done
 );
 
   localparam FL_IDLE = 2'd0;
@@ -76,6 +87,9 @@ module tak_csr #(
 
   localparam [31:0] MODE0_BITS = 32'h0FFF_FFFF;
   localparam [31:0] MODE1_BITS = 32'h01FF_FFFF;
+
+  localparam [11:0] CHECK_WORD_BASE = `TAK_R_CHECK_WORD0;
+  localparam CHECK_WORD_W = `TAK_LWORD_W;
 
   localparam [31:0] BUILD_VALUE = {8'd0, BANK_PATTERNS[15:0], NUM_BANKS[7:0]};
 
@@ -189,6 +203,82 @@ module tak_csr #(
   assign run = run_reg;
   assign timeout = timeout_reg;
 
+  // Check-pattern registers
+  reg [CHECK_WORD_W-1:0] check_word_reg[0:`TAK_LAYERS-1];
+  reg [`TAK_LAYERS-1:0] check_mask_reg;
+  reg check_refused_reg;
+  wire check_done;
+  wire [12:0] check_count;
+  wire check_overflow;
+  wire check_result_valid;
+  wire [`TAK_ROAD_W-1:0] check_result_road;
+
+  wire check_pop;
+  wire write_check_word = write_fire && (write_addr[11:5] == CHECK_WORD_BASE[11:5]);
+  wire [2:0] write_check_index = write_addr[4:2];
+  wire write_check_ctrl = write_fire && (write_addr == `TAK_R_CHECK_CTRL);
+  wire check_request = write_check_ctrl && w_strb_reg[1] && w_data_reg[8];
+  wire check_allow = !run_reg && dp_idle && !flush_busy && !load_open && !check_busy;
+  wire check_start = check_request && check_allow;
+  wire [`TAK_LAYERS-1:0] check_start_mask = w_strb_reg[0] ? w_data_reg[7:0] : check_mask_reg;
+  wire [CHECK_WORD_W-1:0] check_word_bytes = write_bytes[CHECK_WORD_W-1:0];
+  wire [CHECK_WORD_W-1:0] check_word_merged = (check_word_reg[write_check_index] & ~check_word_bytes) |
+      (w_data_reg[CHECK_WORD_W-1:0] & check_word_bytes);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < `TAK_LAYERS; i = i + 1) begin
+        check_word_reg[i] <= {CHECK_WORD_W{1'b0}};
+      end
+      check_mask_reg    <= {`TAK_LAYERS{1'b0}};
+      check_refused_reg <= 1'b0;
+    end else begin
+      if (write_check_word) begin
+        check_word_reg[write_check_index] <= check_word_merged;
+      end
+      // A refused start leaves the mask as it was
+      if (write_check_ctrl && !(check_request && !check_allow)) begin
+        check_mask_reg <= check_start_mask;
+      end
+      if (check_start) begin
+        check_refused_reg <= 1'b0;
+      end else if (check_request) begin
+        check_refused_reg <= 1'b1;
+      end
+    end
+  end
+
+  reg [`TAK_LAYERS*`TAK_SS_W-1:0] check_ss;
+  always @(*) begin
+    for (i = 0; i < `TAK_LAYERS; i = i + 1) begin
+      check_ss[i*`TAK_SS_W+:`TAK_SS_W] = check_word_reg[i][`TAK_SS_W-1:0];
+    end
+  end
+
+  tak_csr_check u_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_flush       (dp_flush),
+      .start          (check_start),
+      .start_mask     (check_start_mask),
+      .words          (check_ss),
+      .next_ctx       (next_ctx),
+      .busy           (check_busy),
+      .done           (check_done),
+      .count          (check_count),
+      .overflow       (check_overflow),
+      .tree_valid     (check_valid),
+      .tree_kind      (check_kind),
+      .tree_lane_valid(check_lane_valid),
+      .tree_data      (check_data),
+      .road_valid     (check_road_valid),
+      .road           (check_road),
+      .road_done      (check_road_done),
+      .result_pop     (check_pop),
+      .result_valid   (check_result_valid),
+      .result_road    (check_result_road)
+  );
+
   // Pending mode set
   reg pend_valid_reg;
   reg pend_by_tag_reg;
@@ -215,6 +305,22 @@ module tak_csr #(
       gen_reg         <= gen_reg + 1'b1;
     end else if (pend_taken) begin
       pend_valid_reg <= 1'b0;
+    end
+  end
+
+  // Event that took the last commit
+  reg taken_reg;
+  reg [`TAK_TAG_W-1:0] taken_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_reg     <= 1'b0;
+      taken_tag_reg <= {`TAK_TAG_W{1'b0}};
+    end else if (write_commit) begin
+      taken_reg <= 1'b0;
+    end else if (pend_taken) begin
+      taken_reg     <= 1'b1;
+      taken_tag_reg <= taken_tag;
     end
   end
 
@@ -251,7 +357,7 @@ module tak_csr #(
 
   assign dp_flush = (flush_state_reg == FL_PULSE);
   assign flush_busy = (flush_state_reg != FL_IDLE);
-  assign load_allow = !run_reg && !flush_busy && (load_open || dp_idle);
+  assign load_allow = !run_reg && !flush_busy && !check_busy && (load_open || dp_idle);
 
   // Sticky flags, set wins over clear
   reg [`TAK_FLAGS_W-1:0] sticky_reg;
@@ -265,6 +371,7 @@ module tak_csr #(
     end
     sticky_set[`TAK_F_LOAD_HOLE]   = load_flag_hole;
     sticky_set[`TAK_F_LOAD_FORMAT] = load_flag_format;
+    sticky_set[`TAK_F_CHECK_OVF]   = check_overflow;
   end
 
   always @(posedge clk) begin
@@ -329,6 +436,9 @@ module tak_csr #(
   localparam [11:0] COUNTER_BASE = `TAK_R_COUNTER0;
   wire counter_window = (read_addr[11:7] == COUNTER_BASE[11:7]);
   wire [4:0] counter_index = read_addr[6:2];
+  wire check_word_window = (read_addr[11:5] == CHECK_WORD_BASE[11:5]);
+  wire [2:0] check_word_index = read_addr[4:2];
+  assign check_pop = read_fire && (read_addr == `TAK_R_CHECK_RESULT);
 
   assign s_axil_arready = !rvalid_reg && rst_n;
   assign s_axil_rvalid = rvalid_reg;
@@ -342,8 +452,8 @@ module tak_csr #(
       `TAK_R_BUILD:       read_value = BUILD_VALUE;
       `TAK_R_CTRL:        read_value = {29'd0, 1'b0, flush_busy, run_reg};
       `TAK_R_STATUS: begin
-        read_value = {expected_tag, gen_reg, act_gen, 4'd0, load_open, flush_busy, pend_valid_reg,
-                      dp_idle && !flush_busy};
+        read_value = {expected_tag, gen_reg, act_gen, 2'd0, 1'b0, check_busy, load_open, flush_busy,
+                      pend_valid_reg, dp_idle && !flush_busy && !check_busy};
       end
       `TAK_R_STICKY:      read_value = sticky_reg;
       `TAK_R_IRQ_MASK:    read_value = irq_mask_reg;
@@ -351,14 +461,25 @@ module tak_csr #(
       `TAK_R_TIMEOUT:     read_value = {16'd0, timeout_reg};
       `TAK_R_MODE0:       read_value = mode0_reg;
       `TAK_R_MODE1:       read_value = mode1_reg;
-      `TAK_R_COMMIT:      read_value = {22'd0, pend_valid_reg, pend_by_tag_reg, pend_tag_reg};
+      `TAK_R_COMMIT: begin
+        read_value = {taken_tag_reg, 13'd0, taken_reg, pend_valid_reg, pend_by_tag_reg, pend_tag_reg};
+      end
       `TAK_R_PEND_MODE0:  read_value = pend_mode0_reg;
       `TAK_R_PEND_MODE1:  read_value = pend_mode1_reg;
       `TAK_R_ACT_MODE0:   read_value = act_mode0;
       `TAK_R_ACT_MODE1:   read_value = act_mode1;
+      `TAK_R_CHECK_CTRL:  read_value = {24'd0, check_mask_reg};
+      `TAK_R_CHECK_STATUS: begin
+        read_value = {13'd0, check_refused_reg, check_done, check_busy, 3'd0, check_count};
+      end
+      `TAK_R_CHECK_RESULT: begin
+        read_value = {check_result_valid, 19'd0, check_result_valid ? check_result_road : 12'd0};
+      end
       default: begin
         if (counter_window && ({27'd0, counter_index} < COUNTERS)) begin
           read_value = counter_reg[counter_index];
+        end else if (check_word_window) begin
+          read_value = {14'd0, check_word_reg[check_word_index]};
         end
       end
     endcase

@@ -13,6 +13,7 @@ module tak_ingress_event #(
     input  wire                             dp_flush,
     input  wire [                     15:0] timeout,
     input  wire                             tag_forget,
+    input  wire                             check_busy,
     // layer heads
     input  wire [          `TAK_LAYERS-1:0] head_valid,
     input  wire [   `TAK_LAYERS*WORD_W-1:0] head_word,
@@ -26,6 +27,7 @@ module tak_ingress_event #(
     input  wire [                     31:0] pend_mode1,
     input  wire [           `TAK_GEN_W-1:0] pend_gen,
     output wire                             pend_taken,
+    output wire [           `TAK_TAG_W-1:0] taken_tag,
     output wire [                     31:0] act_mode0,
     output wire [                     31:0] act_mode1,
     output wire [           `TAK_GEN_W-1:0] act_gen,
@@ -33,6 +35,7 @@ module tak_ingress_event #(
     // context and page status
     input  wire [                      1:0] ctx_release,
     input  wire [                      1:0] page_release,
+    output wire                             next_ctx,
     // IG stream
     output wire                             ig_valid,
     output wire [          `TAK_KIND_W-1:0] ig_kind,
@@ -199,7 +202,7 @@ module tak_ingress_event #(
   wire [LAYERS-1:0] gate_layers = act_mode0_reg[`TAK_M0_EIGHT] ? LAYERS_EIGHT : LAYERS_SIX;
   wire [LAYERS-1:0] startable = head_valid & gate_layers & ~cut_valid_reg;
   wire start = !ev_open_reg && (|startable) && !ctx_busy_reg[evnum_reg] &&
-      !page_busy_reg[evnum_reg] && !dp_flush;
+      !page_busy_reg[evnum_reg] && !check_busy && !dp_flush;
 
   reg [TAG_W-1:0] first_tag;
   always @(*) begin
@@ -220,6 +223,7 @@ module tak_ingress_event #(
       start_mode1[`TAK_M1_HIT_CAP];
 
   assign pend_taken = start && apply;
+  assign taken_tag  = start_tag;
 
   wire [`TAK_DESC_W-1:0] descriptor;
   assign descriptor[`TAK_D_TAG]         = start_tag;
@@ -431,6 +435,7 @@ module tak_ingress_event #(
   assign act_mode1     = act_mode1_reg;
   assign act_gen       = act_gen_reg;
   assign expected_tag  = expected_tag_reg;
+  assign next_ctx      = evnum_reg;
   assign ig_valid      = out_valid_reg;
   assign ig_kind       = out_kind_reg;
   assign ig_lane_valid = out_lane_valid_reg;

@@ -2,7 +2,9 @@
 // Once a context's end marker has passed the tree we send its header, load every
 // leaf encoder, then take the lowest group candidate each cycle (lowest group within
 // a bank, lowest bank overall) and finish with the trailer carrying the road count.
-// The context is released when its trailer has been accepted downstream.
+// The context is released when its trailer has been accepted downstream. A
+// check-pattern context sends its roads to the csr instead, and we release it
+// without moving on to the other context, because the ingress never counted it.
 `include "tak_defs.vh"
 
 module tak_penc #(
@@ -36,7 +38,12 @@ module tak_penc #(
     input  wire                                pe_ready,
     output wire [             `TAK_KIND_W-1:0] pe_kind,
     output wire [        `TAK_ROAD_ITEM_W-1:0] pe_data,
-    output wire [                         1:0] ctx_release
+    output wire [                         1:0] ctx_release,
+    // Check-pattern roads to the csr
+    output wire                                chk_valid,
+    output wire [             `TAK_ROAD_W-1:0] chk_road,
+    output wire                                chk_done,
+    output wire [                         1:0] chk_release
 );
 
   localparam BANK_STRIDE = 512;
@@ -52,6 +59,10 @@ module tak_penc #(
   reg                                rd_ctx_reg;
   reg  [                COUNT_W-1:0] count_reg;
   reg  [                        1:0] release_reg;
+  reg                                check_reg;
+  reg                                chk_valid_reg;
+  reg  [            `TAK_ROAD_W-1:0] chk_road_reg;
+  reg  [                        1:0] chk_release_reg;
 
   wire                               fifo_ready;
   wire                               fifo_valid;
@@ -148,7 +159,9 @@ module tak_penc #(
     push_item    = {ITEM_W{1'b0}};
     case (state_reg)
       S_WAIT: begin
-        if (ctx_done[rd_ctx_reg] && fifo_ready) begin
+        if (ctx_done[rd_ctx_reg] && desc[`TAK_D_CHECK]) begin
+          state_next = S_PREP;
+        end else if (ctx_done[rd_ctx_reg] && fifo_ready) begin
           push       = 1'b1;
           push_item  = {rd_ctx_reg, `TAK_K_HDR, {(`TAK_ROAD_ITEM_W - `TAK_DESC_W) {1'b0}}, desc};
           state_next = S_PREP;
@@ -161,7 +174,9 @@ module tak_penc #(
       end
       S_ROADS: begin
         if (any_valid) begin
-          if (fifo_ready) begin
+          if (check_reg) begin
+            take = 1'b1;
+          end else if (fifo_ready) begin
             push = 1'b1;
             take = 1'b1;
             push_item = {
@@ -172,6 +187,9 @@ module tak_penc #(
               sel_road
             };
           end
+        end else if (check_reg) begin
+          send_trailer = 1'b1;
+          state_next = S_WAIT;
         end else if (fifo_ready) begin
           push = 1'b1;
           send_trailer = 1'b1;
@@ -188,11 +206,17 @@ module tak_penc #(
       state_reg  <= S_WAIT;
       rd_ctx_reg <= 1'b0;
       count_reg  <= {COUNT_W{1'b0}};
+      check_reg  <= 1'b0;
     end else begin
       state_reg <= state_next;
+      if (state_reg == S_WAIT) begin
+        check_reg <= desc[`TAK_D_CHECK];
+      end
       if (send_trailer) begin
-        rd_ctx_reg <= !rd_ctx_reg;
-        count_reg  <= {COUNT_W{1'b0}};
+        if (!check_reg) begin
+          rd_ctx_reg <= !rd_ctx_reg;
+        end
+        count_reg <= {COUNT_W{1'b0}};
       end else if (take) begin
         count_reg <= count_reg + 1'b1;
       end
@@ -228,6 +252,26 @@ module tak_penc #(
     end
   end
 
+  // Check-pattern outputs, registered
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) begin
+      chk_valid_reg   <= 1'b0;
+      chk_release_reg <= 2'b00;
+    end else begin
+      chk_valid_reg   <= take && check_reg;
+      chk_release_reg <= {2{send_trailer && check_reg}} & {rd_ctx_reg, !rd_ctx_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    chk_road_reg <= sel_road;
+  end
+
+  assign chk_valid   = chk_valid_reg;
+  assign chk_road    = chk_road_reg;
+  assign chk_done    = |chk_release_reg;
+  assign chk_release = chk_release_reg;
+
   assign pe_valid    = fifo_valid;
   assign pe_kind     = fifo_out[`TAK_ROAD_ITEM_W+:`TAK_KIND_W];
   assign pe_data     = fifo_out[`TAK_ROAD_ITEM_W-1:0];
@@ -235,6 +279,7 @@ module tak_penc #(
   assign rd_ctx      = rd_ctx_reg;
   assign ctx_read    = {send_trailer && rd_ctx_reg, send_trailer && !rd_ctx_reg};
   assign leaf_load   = (state_reg == S_PREP) && fire_valid;
-  assign idle        = (state_reg == S_WAIT) && (fifo_count == 2'd0) && (release_reg == 2'b00);
+  assign idle        = (state_reg == S_WAIT) && (fifo_count == 2'd0) && (release_reg == 2'b00) &&
+      !chk_valid_reg && (chk_release_reg == 2'b00);
 
 endmodule

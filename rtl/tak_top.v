@@ -60,6 +60,7 @@ module tak_top #(
   wire [31:0] pend_mode1;
   wire [`TAK_GEN_W-1:0] pend_gen;
   wire pend_taken;
+  wire [`TAK_TAG_W-1:0] taken_tag;
   wire [31:0] act_mode0;
   wire [31:0] act_mode1;
   wire [`TAK_GEN_W-1:0] act_gen;
@@ -72,6 +73,18 @@ module tak_top #(
   wire trk_flush_busy;
   wire [1:0] ctx_release;
   wire [1:0] page_release;
+
+  // Check-pattern
+  wire check_busy;
+  wire next_ctx;
+  wire check_valid;
+  wire [`TAK_KIND_W-1:0] check_kind;
+  wire [`TAK_LAYERS-1:0] check_lane_valid;
+  wire [`TAK_LAYERS*`TAK_SL_W-1:0] check_data;
+  wire check_road_valid;
+  wire [`TAK_ROAD_W-1:0] check_road;
+  wire check_road_done;
+  wire [1:0] check_release;
 
   // Unit idle bits
   wire ingress_idle;
@@ -214,6 +227,7 @@ module tak_top #(
       .pend_mode1      (pend_mode1),
       .pend_gen        (pend_gen),
       .pend_taken      (pend_taken),
+      .taken_tag       (taken_tag),
       .act_mode0       (act_mode0),
       .act_mode1       (act_mode1),
       .act_gen         (act_gen),
@@ -228,7 +242,16 @@ module tak_top #(
       .load_open       (load_open),
       .load_flag_hole  (load_flag_hole),
       .load_flag_format(load_flag_format),
-      .load_allow      (load_allow)
+      .load_allow      (load_allow),
+      .next_ctx        (next_ctx),
+      .check_busy      (check_busy),
+      .check_valid     (check_valid),
+      .check_kind      (check_kind),
+      .check_lane_valid(check_lane_valid),
+      .check_data      (check_data),
+      .check_road_valid(check_road_valid),
+      .check_road      (check_road),
+      .check_road_done (check_road_done)
   );
 
   tak_load #(
@@ -280,6 +303,7 @@ module tak_top #(
       .pend_mode1   (pend_mode1),
       .pend_gen     (pend_gen),
       .pend_taken   (pend_taken),
+      .taken_tag    (taken_tag),
       .act_mode0    (act_mode0),
       .act_mode1    (act_mode1),
       .act_gen      (act_gen),
@@ -287,6 +311,8 @@ module tak_top #(
       .ctx_release  (ctx_release),
       .page_release (page_release),
       .idle_drops   (idle_drops),
+      .check_busy   (check_busy),
+      .next_ctx     (next_ctx),
       .ig_valid     (ig_valid),
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),
@@ -332,6 +358,13 @@ module tak_top #(
       .idle             (hitbuf_idle)
   );
 
+  // The bank takes the check event while a check is busy, when SM is quiet
+  wire bank_valid = check_busy ? check_valid : sm_valid;
+  wire [`TAK_KIND_W-1:0] bank_kind = check_busy ? check_kind : sm_kind;
+  wire [`TAK_LAYERS-1:0] bank_lane_valid = check_busy ? check_lane_valid : sm_lane_valid;
+  wire [`TAK_LAYERS*`TAK_SL_W-1:0] bank_data = check_busy ? check_data : sm_data;
+  wire [1:0] bank_release = ctx_release | check_release;
+
   tak_bank #(
       .NUM_BANKS    (NUM_BANKS),
       .BANK_PATTERNS(BANK_PATTERNS)
@@ -340,10 +373,10 @@ module tak_top #(
       .rst_n        (rst_n),
       .dp_flush     (dp_flush),
       .idle         (bank_idle),
-      .sm_valid     (sm_valid),
-      .sm_kind      (sm_kind),
-      .sm_lane_valid(sm_lane_valid),
-      .sm_data      (sm_data),
+      .sm_valid     (bank_valid),
+      .sm_kind      (bank_kind),
+      .sm_lane_valid(bank_lane_valid),
+      .sm_data      (bank_data),
       .pat_wr_en    (pat_wr_en),
       .pat_wr_addr  (pat_wr_addr),
       .pat_wr_data  (pat_wr_data),
@@ -353,7 +386,7 @@ module tak_top #(
       .ctx_trl      (ctx_trl),
       .rd_ctx       (rd_ctx),
       .ctx_read     (ctx_read),
-      .ctx_release  (ctx_release),
+      .ctx_release  (bank_release),
       .cand_valid   (cand_valid),
       .cand_index   (cand_index),
       .cand_bitmap  (cand_bitmap),
@@ -384,7 +417,11 @@ module tak_top #(
       .pe_ready   (pe_ready),
       .pe_kind    (pe_kind),
       .pe_data    (pe_data),
-      .ctx_release(ctx_release)
+      .ctx_release(ctx_release),
+      .chk_valid  (check_road_valid),
+      .chk_road   (check_road),
+      .chk_done   (check_road_done),
+      .chk_release(check_release)
   );
 
   tak_rw u_rw (

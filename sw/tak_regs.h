@@ -102,11 +102,14 @@
 #define TAK_MODE1_HIT_CAP_SHIFT   16
 #define TAK_MODE1_HIT_CAP_MASK    0x01FF0000u
 
-/* COMMIT (write: tag, by tag; read adds pending) */
+/* COMMIT (write: tag, by tag; read adds pending and the event that took it) */
 #define TAK_COMMIT_TAG_SHIFT  0
 #define TAK_COMMIT_TAG_MASK   0x000000FFu
 #define TAK_COMMIT_BY_TAG     0x00000100u
 #define TAK_COMMIT_PENDING    0x00000200u
+#define TAK_COMMIT_TAKEN      0x00000400u
+#define TAK_COMMIT_TAKEN_TAG_SHIFT 24
+#define TAK_COMMIT_TAKEN_TAG_MASK  0xFF000000u
 
 /* TIMEOUT */
 #define TAK_TIMEOUT_MASK      0x0000FFFFu

@@ -31,8 +31,8 @@ module tak_bank_chk (
       next_ctx_reg <= 1'b0;
     end else begin
       if (sm_hdr) begin
-        open_reg     <= 1'b1;
-        next_ctx_reg <= !next_ctx_reg;
+        open_reg <= 1'b1;
+        if (!sm_data[`TAK_D_CHECK]) next_ctx_reg <= !next_ctx_reg;
       end
       if (sm_trl) open_reg <= 1'b0;
     end
@@ -50,7 +50,7 @@ module tak_bank_chk (
   a_item_open :
   assert property (sm_valid && !sm_hdr |-> open_reg);
 
-  // Events alternate contexts and start only in a free one
+  // Events alternate contexts and start only in a free one, and a check borrows the next one
   a_ctx_order :
   assert property (sm_hdr |-> sm_data[`TAK_D_CTX] == next_ctx_reg);
   a_ctx_free :

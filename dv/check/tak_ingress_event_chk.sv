@@ -18,7 +18,8 @@ module tak_ingress_event_chk (
     input logic [`TAK_LAYERS-1:0] head_valid,
     input logic [`TAK_LAYERS-1:0] keep,
     input logic [`TAK_LAYERS-1:0] active_reg,
-    input logic [`TAK_LAYERS-1:0] finished_reg
+    input logic [`TAK_LAYERS-1:0] finished_reg,
+    input logic                   check_busy
 );
 
   default clocking cb @(posedge clk);
@@ -34,6 +35,10 @@ module tak_ingress_event_chk (
   // Start only into a free context and page, and never inside an event
   a_start_free :
   assert property (start |-> !ctx_busy_reg[evnum_reg] && !page_busy_reg[evnum_reg] && !ev_open_reg);
+
+  // No event starts while check-pattern holds the bank
+  a_start_check :
+  assert property (start |-> !check_busy);
 
   a_pop_head :
   assert property ((pop & ~head_valid) == '0);

@@ -26,7 +26,11 @@ module tak_penc_chk #(
     input logic                        take,
     input logic [     `TAK_ROAD_W-1:0] sel_road,
     input logic                        send_trailer,
-    input logic [                12:0] count_reg
+    input logic [                12:0] count_reg,
+    input logic                        check_reg,
+    input logic                        chk_valid,
+    input logic                        chk_done,
+    input logic [                 1:0] chk_release
 );
 
   localparam logic [1:0] S_ROADS = 2'd2;
@@ -98,6 +102,16 @@ module tak_penc_chk #(
   assert property (leaf_load |-> fire_valid && ctx_done[rd_ctx] && cand_valid == '0);
   a_release_one :
   assert property (ctx_release != 2'b11);
+
+  // A check context never reaches PE, and its roads and release go to the csr
+  a_check_no_push :
+  assert property (push && state_reg != 2'd0 |-> !check_reg);
+  a_check_roads :
+  assert property (chk_valid |-> $past(take && check_reg));
+  a_check_release :
+  assert property (chk_release != 2'b11 && (chk_release & ctx_release) == 2'b00);
+  a_check_done :
+  assert property (chk_done == (chk_release != 2'b00));
 
 endmodule
 

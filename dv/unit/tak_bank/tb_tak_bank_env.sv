@@ -268,6 +268,7 @@ module tb_tak_bank_env #(
     desc = {$urandom, $urandom};
     desc[`TAK_D_TAG] = 8'(event_count);
     desc[`TAK_D_CTX] = 1'(ctx);
+    desc[`TAK_D_CHECK] = 1'b0;
     desc[`TAK_D_EIGHT] = eight;
     desc[`TAK_D_THRESHOLD] = 4'(threshold);
     desc[`TAK_D_REQUIRED] = required;

@@ -76,6 +76,7 @@ module tb_tak_ingress;
       .ctx_release  (ctx_release),
       .page_release (page_release),
       .idle_drops   (idle_drops),
+      .check_busy   (1'b0),
       .ig_valid     (ig_valid),
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),

@@ -1,0 +1,282 @@
+// Check-pattern sequencer and result FIFO. An accepted start sends a private
+// event into the bank tree (header, one hit beat with the check words, trailer)
+// in the context the next event would take, and tak_penc returns the fired
+// addresses of that context, which we count and keep in a 256-entry FIFO.
+`include "tak_defs.vh"
+
+module tak_csr_check (
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               dp_flush,
+    // Start and configuration
+    input  wire                               start,
+    input  wire [            `TAK_LAYERS-1:0] start_mask,
+    input  wire [`TAK_LAYERS*`TAK_SS_W-1:0]   words,
+    input  wire                               next_ctx,
+    // Status
+    output wire                               busy,
+    output wire                               done,
+    output wire [                       12:0] count,
+    output wire                               overflow,
+    // Check event into the bank tree
+    output wire                               tree_valid,
+    output wire [            `TAK_KIND_W-1:0] tree_kind,
+    output wire [            `TAK_LAYERS-1:0] tree_lane_valid,
+    output wire [`TAK_LAYERS*`TAK_SL_W-1:0]   tree_data,
+    // Fired addresses from tak_penc
+    input  wire                               road_valid,
+    input  wire [            `TAK_ROAD_W-1:0] road,
+    input  wire                               road_done,
+    // Result FIFO read side
+    input  wire                               result_pop,
+    output wire                               result_valid,
+    output wire [            `TAK_ROAD_W-1:0] result_road
+);
+
+  localparam LAYERS = `TAK_LAYERS;
+  localparam DATA_W = `TAK_LAYERS * `TAK_SL_W;
+  localparam RESULTS = 256;
+  localparam PTR_W = 8;
+  localparam TOTAL_W = 9;
+  localparam COUNT_W = 13;
+  localparam PREFETCH_DEPTH = 2;
+  localparam PREFETCH_CNT_W = 2;
+  localparam SL_SS_LSB = 16;
+  // Cycles from the last address at our input to its arrival in the prefetch
+  localparam DONE_DELAY = 3;
+
+  localparam [1:0] S_IDLE = 2'd0;
+  localparam [1:0] S_HIT = 2'd1;
+  localparam [1:0] S_TRAILER = 2'd2;
+  localparam [1:0] S_WAIT = 2'd3;
+
+  reg [1:0] state_reg;
+  reg busy_reg;
+  reg done_reg;
+  reg [DONE_DELAY-1:0] done_delay_reg;
+  reg [LAYERS-1:0] mask_reg;
+  reg [COUNT_W-1:0] count_reg;
+
+  reg out_valid_reg;
+  reg [`TAK_KIND_W-1:0] out_kind_reg;
+  reg [LAYERS-1:0] out_lane_valid_reg;
+  reg [DATA_W-1:0] out_data_reg;
+
+  // Descriptor of the check event
+  reg [3:0] mask_count;
+  integer l;
+  always @(*) begin
+    mask_count = 4'd0;
+    for (l = 0; l < LAYERS; l = l + 1) begin
+      mask_count = mask_count + {3'd0, start_mask[l]};
+    end
+  end
+
+  wire [`TAK_DESC_W-1:0] descriptor;
+  assign descriptor[`TAK_D_TAG]         = {`TAK_TAG_W{1'b0}};
+  assign descriptor[`TAK_D_GEN]         = {`TAK_GEN_W{1'b0}};
+  assign descriptor[`TAK_D_CTX]         = next_ctx;
+  assign descriptor[`TAK_D_EIGHT]       = 1'b1;
+  assign descriptor[`TAK_D_THRESHOLD]   = mask_count;
+  assign descriptor[`TAK_D_REQUIRED]    = start_mask;
+  assign descriptor[`TAK_D_DCW]         = {(LAYERS * `TAK_DC_W) {1'b0}};
+  assign descriptor[`TAK_D_BITMAP_EN]   = 1'b0;
+  assign descriptor[`TAK_D_RECOVERY_EN] = 1'b0;
+  assign descriptor[`TAK_D_MON_EN]      = 1'b0;
+  assign descriptor[`TAK_D_CAP]         = 8'd0;
+  assign descriptor[`TAK_D_SHARE]       = 4'd0;
+  assign descriptor[`TAK_D_CHECK]       = 1'b1;
+  assign descriptor[`TAK_DESC_W-1:62]   = {(`TAK_DESC_W - 62) {1'b0}};
+
+  // Hit beat, one superstrip per masked layer
+  reg [DATA_W-1:0] hit_data;
+  always @(*) begin
+    hit_data = {DATA_W{1'b0}};
+    for (l = 0; l < LAYERS; l = l + 1) begin
+      hit_data[l*`TAK_SL_W+SL_SS_LSB+:`TAK_SS_W] = words[l*`TAK_SS_W+:`TAK_SS_W];
+    end
+  end
+
+  // Sequencer
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) begin
+      state_reg      <= S_IDLE;
+      busy_reg       <= 1'b0;
+      done_delay_reg <= {DONE_DELAY{1'b0}};
+    end else begin
+      done_delay_reg <= {done_delay_reg[DONE_DELAY-2:0], road_done && (state_reg == S_WAIT)};
+      case (state_reg)
+        S_IDLE: begin
+          if (start) begin
+            state_reg <= S_HIT;
+            busy_reg  <= 1'b1;
+          end
+        end
+        S_HIT:     state_reg <= S_TRAILER;
+        S_TRAILER: state_reg <= S_WAIT;
+        default: begin
+          if (done_delay_reg[DONE_DELAY-1]) begin
+            state_reg <= S_IDLE;
+            busy_reg  <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_reg <= 1'b0;
+      mask_reg <= {LAYERS{1'b0}};
+    end else begin
+      if (start && (state_reg == S_IDLE)) begin
+        done_reg <= 1'b0;
+        mask_reg <= start_mask;
+      end else if (done_delay_reg[DONE_DELAY-1] && (state_reg == S_WAIT) && !dp_flush) begin
+        done_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Tree outputs, registered
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) begin
+      out_valid_reg      <= 1'b0;
+      out_kind_reg       <= `TAK_K_DATA;
+      out_lane_valid_reg <= {LAYERS{1'b0}};
+    end else begin
+      out_valid_reg      <= (start && (state_reg == S_IDLE)) || (state_reg == S_HIT) ||
+          (state_reg == S_TRAILER);
+      out_lane_valid_reg <= (state_reg == S_HIT) ? mask_reg : {LAYERS{1'b0}};
+      if (state_reg == S_HIT) begin
+        out_kind_reg <= `TAK_K_DATA;
+      end else if (state_reg == S_TRAILER) begin
+        out_kind_reg <= `TAK_K_TRL;
+      end else begin
+        out_kind_reg <= `TAK_K_HDR;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == S_IDLE) begin
+      out_data_reg <= {{(DATA_W - `TAK_DESC_W) {1'b0}}, descriptor};
+    end else if (state_reg == S_HIT) begin
+      out_data_reg <= hit_data;
+    end else begin
+      out_data_reg <= {DATA_W{1'b0}};
+    end
+  end
+
+  // Address stage, so the penc outputs only drive flops
+  reg in_valid_reg;
+  reg [`TAK_ROAD_W-1:0] in_road_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= road_valid && busy_reg;
+    end
+    in_road_reg <= road;
+  end
+
+  // Result FIFO: a RAM and a two-word prefetch that holds the head
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [TOTAL_W-1:0] total_reg;
+  reg [TOTAL_W-1:0] ram_count_reg;
+  reg inflight_reg;
+  reg overflow_reg;
+
+  wire [PREFETCH_CNT_W-1:0] prefetch_count;
+  wire [`TAK_ROAD_W-1:0] ram_rd_data;
+  wire unused_prefetch_ready;
+
+  wire fifo_clear = start && (state_reg == S_IDLE);
+  wire full = (total_reg == RESULTS[TOTAL_W-1:0]);
+  wire write = in_valid_reg && busy_reg && !full;
+  wire pop = result_pop && result_valid;
+  wire [PREFETCH_CNT_W:0] prefetch_claim = {1'b0, prefetch_count} +
+      {{PREFETCH_CNT_W{1'b0}}, inflight_reg};
+  wire rd_issue = (ram_count_reg != {TOTAL_W{1'b0}}) && (prefetch_claim < PREFETCH_DEPTH);
+
+  always @(posedge clk) begin
+    if (!rst_n || fifo_clear) begin
+      wr_ptr_reg    <= {PTR_W{1'b0}};
+      rd_ptr_reg    <= {PTR_W{1'b0}};
+      total_reg     <= {TOTAL_W{1'b0}};
+      ram_count_reg <= {TOTAL_W{1'b0}};
+      inflight_reg  <= 1'b0;
+      count_reg     <= {COUNT_W{1'b0}};
+      overflow_reg  <= 1'b0;
+    end else begin
+      if (write) begin
+        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      end
+      if (rd_issue) begin
+        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      end
+      case ({
+        write, rd_issue
+      })
+        2'b10:   ram_count_reg <= ram_count_reg + 1'b1;
+        2'b01:   ram_count_reg <= ram_count_reg - 1'b1;
+        default: ram_count_reg <= ram_count_reg;
+      endcase
+      case ({
+        write, pop
+      })
+        2'b10:   total_reg <= total_reg + 1'b1;
+        2'b01:   total_reg <= total_reg - 1'b1;
+        default: total_reg <= total_reg;
+      endcase
+      inflight_reg <= rd_issue;
+      if (in_valid_reg && busy_reg) begin
+        count_reg <= count_reg + 1'b1;
+      end
+      overflow_reg <= in_valid_reg && busy_reg && full;
+    end
+  end
+
+  tak_ram_1r1w #(
+      .WIDTH (`TAK_ROAD_W),
+      .DEPTH (RESULTS),
+      .ADDR_W(PTR_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (write),
+      .wr_addr(wr_ptr_reg),
+      .wr_data(in_road_reg),
+      .rd_en  (rd_issue),
+      .rd_addr(rd_ptr_reg),
+      .rd_data(ram_rd_data)
+  );
+
+  tak_fifo #(
+      .WIDTH  (`TAK_ROAD_W),
+      .DEPTH  (PREFETCH_DEPTH),
+      .COUNT_W(PREFETCH_CNT_W)
+  ) u_prefetch (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (fifo_clear),
+      .s_valid(inflight_reg),
+      .s_ready(unused_prefetch_ready),
+      .s_data (ram_rd_data),
+      .m_valid(result_valid),
+      .m_ready(pop),
+      .m_data (result_road),
+      .count  (prefetch_count)
+  );
+
+  assign busy            = busy_reg;
+  assign done            = done_reg;
+  assign count           = count_reg;
+  assign overflow        = overflow_reg;
+  assign tree_valid      = out_valid_reg;
+  assign tree_kind       = out_kind_reg;
+  assign tree_lane_valid = out_lane_valid_reg;
+  assign tree_data       = out_data_reg;
+
+endmodule
