@@ -144,12 +144,13 @@ Units
 tak_ingress
 ~~~~~~~~~~~
 
-Each layer has a 512-word FIFO (tag, tlast and 32 data bits) in a 1R1W RAM. The write side
-decides whether an accepted word is pushed. It keeps the in-event bit, push mode and, after run is
-cleared, the stop tag, so that the layers all stop at the same event boundary. The read side pops
-all active layers of the current event in parallel, one word per layer per cycle, classifies each
-head tag, checks parity, applies the hit cap and runs the timeout counter. It emits the header,
-then at most one hit per lane per cycle, then the trailer once every active layer is finished.
+Each layer has a 512-word FIFO (tag, tlast, 32 data bits and the parity result) in a 1R1W RAM.
+The write side decides whether an accepted word is pushed. It keeps the in-event bit, push mode
+and, after run is cleared, the stop tag, so that the layers all stop at the same event boundary.
+The read side pops all active layers of the current event in parallel, one word per layer per
+cycle, classifies each head tag, checks parity, applies the hit cap and runs the timeout counter.
+It emits the header, then at most one hit per lane per cycle, then the trailer once every active
+layer is finished.
 Words of layers 6 and 7 in a 6-layer event are popped and dropped on the read side and never at the
 port, so a later change to eight layers finds its words queued.
 
@@ -312,6 +313,13 @@ The spy keeps a circular buffer per tap (the words popped by the ingress on each
 words and the m_track words) and freezes them all when the end-event word of a flagged event leaves
 the block.
 
+The csr drives the spy's controls from SPY_CTRL and SPY_ADDR. A SPY_DATA read becomes a one-cycle
+``rd_req`` in the cycle after the address handshake, and the csr holds arready low and completes the
+read when ``rd_valid`` returns, a fixed few cycles later. Every other register is read as before.
+The layer taps come straight from the pop of each layer FIFO, with the word, its tag and tlast, so
+the FIFO keeps every bit of tdata. The m_mon and m_track taps see the beats accepted at the ports.
+STATUS[5] shows the spy's frozen bit.
+
 Flow control
 ------------
 
@@ -383,7 +391,7 @@ RAMs
      - Size
    * - input FIFOs
      - ingress
-     - 8 x 512 x 34 bits, 1R1W (tlast, tag, a parity error bit and tdata[23:0])
+     - 8 x 512 x 42 bits, 1R1W (tlast, tag, a parity error bit and tdata)
    * - module tables
      - ssmap
      - 8 x 256 x 54 bits

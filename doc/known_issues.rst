@@ -8,8 +8,6 @@ Today no test fails.
 Features not built
 ------------------
 
-* The spy buffers (tak_spy) are not built. The SPY registers read 0, and FREEZE_MASK is stored
-  but has no effect.
 * The coverage target does not exist, so the 90% line and branch figure is not measured.
 * ``make synth`` and ``make pnr`` do not exist. No timing, area or layout figure has been measured,
   and the RAM wrappers have no ASAP7 macro mapping yet.

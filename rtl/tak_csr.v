@@ -4,6 +4,7 @@
 // sequencer, the shadow and pending mode sets with the generation counter,
 // the sticky flags with the interrupt, and the event counters, which are
 // updated from the trailer of each end-event word as it leaves the block.
+// Check-pattern lives in tak_csr_check, and a SPY_DATA read waits for tak_spy.
 module tak_csr #(
     parameter NUM_BANKS     = 8,
     parameter BANK_PATTERNS = 512
@@ -64,7 +65,23 @@ module tak_csr #(
     output wire [`TAK_LAYERS*`TAK_SL_W-1:0] check_data,
     input  wire                   check_road_valid,
     input  wire [ `TAK_ROAD_W-1:0] check_road,
-    input  wire                   check_road_done
+    input  wire                   check_road_done,
+    // spy
+    output wire [           31:0] freeze_mask,
+    output wire [            3:0] spy_tap_sel,
+    output wire                   spy_release,
+    output wire                   spy_rd_req,
+    output wire [           15:0] spy_rd_pos,
+    output wire [            3:0] spy_rd_word,
+    input  wire                   spy_rd_valid,
+    input  wire [           31:0] spy_rd_data,
+    input  wire                   spy_frozen,
+    input  wire [            7:0] spy_fail_tag,
+    input  wire                   spy_sel_wrapped,
+    input  wire [           15:0] spy_sel_next_pos,
+    input  wire                   spy_sel_overwritten,
+    input  wire                   spy_sel_missing,
+    input  wire [           15:0] spy_sel_fail_pos
 );
 
   localparam FL_IDLE = 2'd0;
@@ -279,6 +296,36 @@ module tak_csr #(
       .result_road    (check_result_road)
   );
 
+  // Spy registers
+  reg [3:0] spy_tap_reg;
+  reg [19:0] spy_addr_reg;
+  reg spy_release_reg;
+
+  wire write_spy_ctrl = write_fire && (write_addr == `TAK_R_SPY_CTRL);
+  wire write_spy_addr = write_fire && (write_addr == `TAK_R_SPY_ADDR);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spy_tap_reg     <= 4'd0;
+      spy_addr_reg    <= 20'd0;
+      spy_release_reg <= 1'b0;
+    end else begin
+      if (write_spy_ctrl && w_strb_reg[0]) begin
+        spy_tap_reg <= w_data_reg[3:0];
+      end
+      if (write_spy_addr) begin
+        spy_addr_reg <= (spy_addr_reg & ~write_bytes[19:0]) | (w_data_reg[19:0] & write_bytes[19:0]);
+      end
+      spy_release_reg <= write_spy_ctrl && w_strb_reg[1] && w_data_reg[8];
+    end
+  end
+
+  assign freeze_mask = freeze_mask_reg;
+  assign spy_tap_sel = spy_tap_reg;
+  assign spy_release = spy_release_reg;
+  assign spy_rd_pos  = spy_addr_reg[15:0];
+  assign spy_rd_word = spy_addr_reg[19:16];
+
   // Pending mode set
   reg pend_valid_reg;
   reg pend_by_tag_reg;
@@ -440,7 +487,12 @@ module tak_csr #(
   wire [2:0] check_word_index = read_addr[4:2];
   assign check_pop = read_fire && (read_addr == `TAK_R_CHECK_RESULT);
 
-  assign s_axil_arready = !rvalid_reg && rst_n;
+  // A SPY_DATA read waits for the spy, and no other read is taken meanwhile
+  reg spy_wait_reg;
+  reg spy_req_reg;
+  wire spy_read = read_fire && (read_addr == `TAK_R_SPY_DATA);
+
+  assign s_axil_arready = !rvalid_reg && !spy_wait_reg && rst_n;
   assign s_axil_rvalid = rvalid_reg;
   assign s_axil_rdata = rdata_reg;
   assign s_axil_rresp = 2'b00;
@@ -452,7 +504,7 @@ module tak_csr #(
       `TAK_R_BUILD:       read_value = BUILD_VALUE;
       `TAK_R_CTRL:        read_value = {29'd0, 1'b0, flush_busy, run_reg};
       `TAK_R_STATUS: begin
-        read_value = {expected_tag, gen_reg, act_gen, 2'd0, 1'b0, check_busy, load_open, flush_busy,
+        read_value = {expected_tag, gen_reg, act_gen, 2'd0, spy_frozen, check_busy, load_open, flush_busy,
                       pend_valid_reg, dp_idle && !flush_busy && !check_busy};
       end
       `TAK_R_STICKY:      read_value = sticky_reg;
@@ -475,6 +527,14 @@ module tak_csr #(
       `TAK_R_CHECK_RESULT: begin
         read_value = {check_result_valid, 19'd0, check_result_valid ? check_result_road : 12'd0};
       end
+      `TAK_R_SPY_CTRL: begin
+        read_value = {spy_sel_next_pos, 6'd0, spy_sel_wrapped, 5'd0, spy_tap_reg};
+      end
+      `TAK_R_SPY_STATUS: begin
+        read_value = {32{spy_frozen}} & {spy_sel_fail_pos, spy_fail_tag, 5'd0, spy_sel_missing,
+                                         spy_sel_overwritten, spy_frozen};
+      end
+      `TAK_R_SPY_ADDR:    read_value = {12'd0, spy_addr_reg};
       default: begin
         if (counter_window && ({27'd0, counter_index} < COUNTERS)) begin
           read_value = counter_reg[counter_index];
@@ -487,18 +547,32 @@ module tak_csr #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rvalid_reg <= 1'b0;
-    end else if (read_fire) begin
-      rvalid_reg <= 1'b1;
-    end else if (s_axil_rready) begin
-      rvalid_reg <= 1'b0;
+      rvalid_reg   <= 1'b0;
+      spy_wait_reg <= 1'b0;
+      spy_req_reg  <= 1'b0;
+    end else begin
+      if ((read_fire && !spy_read) || (spy_wait_reg && spy_rd_valid)) begin
+        rvalid_reg <= 1'b1;
+      end else if (s_axil_rready) begin
+        rvalid_reg <= 1'b0;
+      end
+      if (spy_read) begin
+        spy_wait_reg <= 1'b1;
+      end else if (spy_rd_valid) begin
+        spy_wait_reg <= 1'b0;
+      end
+      spy_req_reg <= spy_read;
     end
   end
 
   always @(posedge clk) begin
-    if (read_fire) begin
+    if (spy_wait_reg && spy_rd_valid) begin
+      rdata_reg <= spy_rd_data;
+    end else if (read_fire) begin
       rdata_reg <= read_value;
     end
   end
+
+  assign spy_rd_req = spy_req_reg;
 
 endmodule

@@ -5,32 +5,32 @@
 `include "tak_defs.vh"
 
 module tak_csr_check (
-    input  wire                               clk,
-    input  wire                               rst_n,
-    input  wire                               dp_flush,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             dp_flush,
     // Start and configuration
-    input  wire                               start,
-    input  wire [            `TAK_LAYERS-1:0] start_mask,
-    input  wire [`TAK_LAYERS*`TAK_SS_W-1:0]   words,
-    input  wire                               next_ctx,
+    input  wire                             start,
+    input  wire [          `TAK_LAYERS-1:0] start_mask,
+    input  wire [`TAK_LAYERS*`TAK_SS_W-1:0] words,
+    input  wire                             next_ctx,
     // Status
-    output wire                               busy,
-    output wire                               done,
-    output wire [                       12:0] count,
-    output wire                               overflow,
+    output wire                             busy,
+    output wire                             done,
+    output wire [                     12:0] count,
+    output wire                             overflow,
     // Check event into the bank tree
-    output wire                               tree_valid,
-    output wire [            `TAK_KIND_W-1:0] tree_kind,
-    output wire [            `TAK_LAYERS-1:0] tree_lane_valid,
-    output wire [`TAK_LAYERS*`TAK_SL_W-1:0]   tree_data,
+    output wire                             tree_valid,
+    output wire [          `TAK_KIND_W-1:0] tree_kind,
+    output wire [          `TAK_LAYERS-1:0] tree_lane_valid,
+    output wire [`TAK_LAYERS*`TAK_SL_W-1:0] tree_data,
     // Fired addresses from tak_penc
-    input  wire                               road_valid,
-    input  wire [            `TAK_ROAD_W-1:0] road,
-    input  wire                               road_done,
+    input  wire                             road_valid,
+    input  wire [          `TAK_ROAD_W-1:0] road,
+    input  wire                             road_done,
     // Result FIFO read side
-    input  wire                               result_pop,
-    output wire                               result_valid,
-    output wire [            `TAK_ROAD_W-1:0] result_road
+    input  wire                             result_pop,
+    output wire                             result_valid,
+    output wire [          `TAK_ROAD_W-1:0] result_road
 );
 
   localparam LAYERS = `TAK_LAYERS;

@@ -34,5 +34,7 @@ rtl/tak_load.v
 rtl/tak_mon.v
 rtl/tak_penc.v
 rtl/tak_rw.v
+rtl/tak_spy.v
+rtl/tak_spy_tap.v
 rtl/tak_ssmap.v
 rtl/tak_top.v

@@ -39,6 +39,11 @@ module tak_ingress #(
     // check-pattern holds event starts and borrows the next context
     input  wire                              check_busy,
     output wire                              next_ctx,
+    // spy taps, every word popped from a layer FIFO
+    output wire [           `TAK_LAYERS-1:0] tap_valid,
+    output wire [        `TAK_LAYERS*32-1:0] tap_data,
+    output wire [`TAK_LAYERS*`TAK_TAG_W-1:0] tap_tag,
+    output wire [           `TAK_LAYERS-1:0] tap_last,
     // IG stream
     output wire                              ig_valid,
     output wire [           `TAK_KIND_W-1:0] ig_kind,
@@ -48,7 +53,10 @@ module tak_ingress #(
 );
 
   localparam LAYERS = `TAK_LAYERS;
-  localparam WORD_W = 34;
+  localparam WORD_W = 42;
+  localparam W_TAG_LSB = 25;
+  localparam W_LAST = 33;
+  localparam W_HIGH_LSB = 34;
   localparam ADDR_W = $clog2(FIFO_DEPTH);
   localparam COUNT_W = ADDR_W + 1;
 
@@ -97,8 +105,14 @@ module tak_ingress #(
           .head_valid(head_valid[g]),
           .head_word (head_word[WORD_W*g+:WORD_W]),
           .pop       (pop[g]),
+          .popped    (tap_valid[g]),
           .empty     (port_empty[g])
       );
+
+      wire [WORD_W-1:0] word = head_word[WORD_W*g+:WORD_W];
+      assign tap_data[32*g+:32] = {word[W_HIGH_LSB+:8], word[23:0]};
+      assign tap_tag[`TAK_TAG_W*g+:`TAK_TAG_W] = word[W_TAG_LSB+:`TAK_TAG_W];
+      assign tap_last[g] = word[W_LAST];
     end
   endgenerate
 

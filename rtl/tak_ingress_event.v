@@ -6,7 +6,7 @@
 `include "tak_defs.vh"
 
 module tak_ingress_event #(
-    parameter WORD_W = 34
+    parameter WORD_W = 42
 ) (
     input  wire                             clk,
     input  wire                             rst_n,

@@ -8,7 +8,7 @@ module tak_ingress_fifo #(
     parameter FIFO_DEPTH = `TAK_FIFO_DEPTH,
     parameter ADDR_W     = 9,
     parameter COUNT_W    = 10,
-    parameter WORD_W     = 34
+    parameter WORD_W     = 42
 ) (
     input  wire              clk,
     input  wire              rst_n,

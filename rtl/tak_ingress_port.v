@@ -3,14 +3,15 @@
 // a layer pushes only in push mode, enters it at an event boundary while run is
 // set, and after run is cleared leaves it once the stop tag's tlast has passed.
 // The occupancy count covers the input register too, so tready falls only when
-// every place is taken.
+// every place is taken. The FIFO keeps the whole word for the spy, and the read
+// side only looks at the low 24 bits, the parity result, the tag and tlast.
 `include "tak_defs.vh"
 
 module tak_ingress_port #(
     parameter FIFO_DEPTH = `TAK_FIFO_DEPTH,
     parameter ADDR_W     = 9,
     parameter COUNT_W    = 10,
-    parameter WORD_W     = 34
+    parameter WORD_W     = 42
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -32,6 +33,7 @@ module tak_ingress_port #(
     output wire                  head_valid,
     output wire [    WORD_W-1:0] head_word,
     input  wire                  pop,
+    output wire                  popped,
     output wire                  empty
 );
 
@@ -40,6 +42,7 @@ module tak_ingress_port #(
   localparam W_PERR = 24;
   localparam W_TAG_LSB = 25;
   localparam W_LAST = 33;
+  localparam W_HIGH_LSB = 34;
 
   // Input register
   reg                   in_valid_reg;
@@ -177,6 +180,7 @@ module tak_ingress_port #(
   assign fifo_word[W_PERR]          = ^in_data_reg;
   assign fifo_word[W_TAG_LSB+:8]    = in_tag_reg;
   assign fifo_word[W_LAST]          = in_last_reg;
+  assign fifo_word[W_HIGH_LSB+:8]   = in_data_reg[31:24];
 
   tak_ingress_fifo #(
       .FIFO_DEPTH(FIFO_DEPTH),
@@ -196,6 +200,7 @@ module tak_ingress_port #(
   );
 
   assign empty     = fifo_empty && !in_valid_reg;
+  assign popped    = pop_taken;
   assign push_mode = push_mode_reg;
 
 endmodule

@@ -189,7 +189,7 @@ module tak_penc #(
           end
         end else if (check_reg) begin
           send_trailer = 1'b1;
-          state_next = S_WAIT;
+          state_next   = S_WAIT;
         end else if (fifo_ready) begin
           push = 1'b1;
           send_trailer = 1'b1;
@@ -267,18 +267,18 @@ module tak_penc #(
     chk_road_reg <= sel_road;
   end
 
-  assign chk_valid   = chk_valid_reg;
-  assign chk_road    = chk_road_reg;
-  assign chk_done    = |chk_release_reg;
+  assign chk_valid = chk_valid_reg;
+  assign chk_road = chk_road_reg;
+  assign chk_done = |chk_release_reg;
   assign chk_release = chk_release_reg;
 
-  assign pe_valid    = fifo_valid;
-  assign pe_kind     = fifo_out[`TAK_ROAD_ITEM_W+:`TAK_KIND_W];
-  assign pe_data     = fifo_out[`TAK_ROAD_ITEM_W-1:0];
+  assign pe_valid = fifo_valid;
+  assign pe_kind = fifo_out[`TAK_ROAD_ITEM_W+:`TAK_KIND_W];
+  assign pe_data = fifo_out[`TAK_ROAD_ITEM_W-1:0];
   assign ctx_release = release_reg;
-  assign rd_ctx      = rd_ctx_reg;
-  assign ctx_read    = {send_trailer && rd_ctx_reg, send_trailer && !rd_ctx_reg};
-  assign leaf_load   = (state_reg == S_PREP) && fire_valid;
+  assign rd_ctx = rd_ctx_reg;
+  assign ctx_read = {send_trailer && rd_ctx_reg, send_trailer && !rd_ctx_reg};
+  assign leaf_load = (state_reg == S_PREP) && fire_valid;
   assign idle        = (state_reg == S_WAIT) && (fifo_count == 2'd0) && (release_reg == 2'b00) &&
       !chk_valid_reg && (chk_release_reg == 2'b00);
 

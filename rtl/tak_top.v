@@ -86,6 +86,27 @@ module tak_top #(
   wire check_road_done;
   wire [1:0] check_release;
 
+  // Spy
+  wire [`TAK_LAYERS-1:0] tap_valid;
+  wire [`TAK_LAYERS*32-1:0] tap_data;
+  wire [`TAK_LAYERS*`TAK_TAG_W-1:0] tap_tag;
+  wire [`TAK_LAYERS-1:0] tap_last;
+  wire [31:0] freeze_mask;
+  wire [3:0] spy_tap_sel;
+  wire spy_release;
+  wire spy_rd_req;
+  wire [15:0] spy_rd_pos;
+  wire [3:0] spy_rd_word;
+  wire spy_rd_valid;
+  wire [31:0] spy_rd_data;
+  wire spy_frozen;
+  wire [7:0] spy_fail_tag;
+  wire spy_sel_wrapped;
+  wire [15:0] spy_sel_next_pos;
+  wire spy_sel_overwritten;
+  wire spy_sel_missing;
+  wire [15:0] spy_sel_fail_pos;
+
   // Unit idle bits
   wire ingress_idle;
   wire ssmap_idle;
@@ -251,7 +272,22 @@ module tak_top #(
       .check_data      (check_data),
       .check_road_valid(check_road_valid),
       .check_road      (check_road),
-      .check_road_done (check_road_done)
+      .check_road_done (check_road_done),
+      .freeze_mask     (freeze_mask),
+      .spy_tap_sel     (spy_tap_sel),
+      .spy_release     (spy_release),
+      .spy_rd_req      (spy_rd_req),
+      .spy_rd_pos      (spy_rd_pos),
+      .spy_rd_word     (spy_rd_word),
+      .spy_rd_valid    (spy_rd_valid),
+      .spy_rd_data     (spy_rd_data),
+      .spy_frozen      (spy_frozen),
+      .spy_fail_tag    (spy_fail_tag),
+      .spy_sel_wrapped (spy_sel_wrapped),
+      .spy_sel_next_pos(spy_sel_next_pos),
+      .spy_sel_overwritten(spy_sel_overwritten),
+      .spy_sel_missing (spy_sel_missing),
+      .spy_sel_fail_pos(spy_sel_fail_pos)
   );
 
   tak_load #(
@@ -313,6 +349,10 @@ module tak_top #(
       .idle_drops   (idle_drops),
       .check_busy   (check_busy),
       .next_ctx     (next_ctx),
+      .tap_valid    (tap_valid),
+      .tap_data     (tap_data),
+      .tap_tag      (tap_tag),
+      .tap_last     (tap_last),
       .ig_valid     (ig_valid),
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),
@@ -539,6 +579,37 @@ module tak_top #(
       .ee_valid      (ee_valid),
       .ee_trl        (ee_trl),
       .trk_flush_busy(trk_flush_busy)
+  );
+
+  // Spy on the popped layer words and the accepted output beats
+  tak_spy u_spy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hit_valid      (tap_valid),
+      .hit_data       (tap_data),
+      .hit_tag        (tap_tag),
+      .hit_last       (tap_last),
+      .mon_valid      (m_mon_tvalid && m_mon_tready),
+      .mon_data       (m_mon_tdata),
+      .mon_last       (m_mon_tlast),
+      .trk_valid      (m_track_tvalid && m_track_tready),
+      .trk_data       (m_track_tdata),
+      .trk_last       (m_track_tlast),
+      .freeze_mask    (freeze_mask),
+      .tap_sel        (spy_tap_sel),
+      .spy_release    (spy_release),
+      .rd_req         (spy_rd_req),
+      .rd_pos         (spy_rd_pos),
+      .rd_word        (spy_rd_word),
+      .rd_valid       (spy_rd_valid),
+      .rd_data        (spy_rd_data),
+      .frozen         (spy_frozen),
+      .fail_tag       (spy_fail_tag),
+      .sel_wrapped    (spy_sel_wrapped),
+      .sel_next_pos   (spy_sel_next_pos),
+      .sel_overwritten(spy_sel_overwritten),
+      .sel_missing    (spy_sel_missing),
+      .sel_fail_pos   (spy_sel_fail_pos)
   );
 
 endmodule

@@ -43,7 +43,9 @@ ASAP7.
   end-event word.
 - Flags in every end-event word, a sticky register with interrupt, and counters.
 - A datapath flush that keeps configuration and closes open output frames.
-- Check-pattern and spy buffers are specified but not yet built.
+- Check-pattern, which runs eight check words through the pattern bank and returns the fired
+  addresses in ascending order.
+- Spy buffers on every layer input and on both output ports, frozen by a flagged event.
 
 The ports, registers and formats are specified in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst`, and the review of the plan in `doc/design_review.rst`.
