@@ -1,0 +1,64 @@
+// CSR checker: AXI4-Lite handshakes, strobes, check-pattern start and the spy read
+`include "tak_defs.vh"
+
+module tak_csr_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic        s_axil_arready,
+    input logic        write_fire,
+    input logic        write_commit,
+    input logic        write_ctrl,
+    input logic [ 3:0] w_strb_reg,
+    input logic        run_reg,
+    input logic        dp_idle,
+    input logic        flush_busy,
+    input logic        load_open,
+    input logic        load_allow,
+    input logic        check_start,
+    input logic        check_busy,
+    input logic        spy_wait_reg,
+    input logic        spy_rd_req,
+    input logic        spy_rd_valid,
+    input logic        spy_read
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Responses hold until taken
+  a_bvalid_hold :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid);
+  a_rvalid_hold :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata));
+
+  // Command writes need their bytes
+  a_commit_strobes :
+  assert property (write_commit |-> w_strb_reg[1:0] == 2'b11);
+  a_ctrl_strobe :
+  assert property (write_ctrl |-> w_strb_reg[0]);
+
+  // A check starts only on a stopped, idle block and holds the load port
+  a_check_start :
+  assert property (check_start |-> !run_reg && dp_idle && !flush_busy && !load_open && !check_busy);
+  a_check_load :
+  assert property (check_busy |-> !load_allow);
+
+  // A SPY_DATA read issues one request and holds the read channel until the spy answers
+  a_spy_request :
+  assert property (spy_read |=> spy_rd_req && spy_wait_reg);
+  a_spy_hold :
+  assert property (spy_wait_reg |-> !s_axil_arready && !s_axil_rvalid);
+  a_spy_one :
+  assert property (spy_rd_req |-> !$past(spy_rd_req));
+  a_spy_answer :
+  assert property (spy_wait_reg && spy_rd_valid |=> s_axil_rvalid && !spy_wait_reg);
+
+endmodule
+
+bind tak_csr tak_csr_chk u_chk (.*);
