@@ -32,6 +32,8 @@
 #define EVENT_FLAG_COUNT 13
 #define RW_FLAGS 0x1FFu
 
+#define COMMIT_QUEUE 64
+
 #define MODE0_RESET 0x00109008u
 #define MODE1_RESET 0x01000000u
 #define TIMEOUT_RESET 1024u
@@ -102,6 +104,11 @@ typedef struct {
 } mode_set;
 
 typedef struct {
+  mode_set mode;
+  int by_tag, tag;
+} commit_entry;
+
+typedef struct {
   int in_event;
   int push;
   int stopping;
@@ -165,7 +172,15 @@ static struct {
   mode_set active, pending;
   int pending_valid, pending_by_tag, pending_tag;
   int last_commit_tag, last_commit_by_tag;
+  int last_commit_taken, last_commit_taken_tag;
   int generation;
+
+  /* Commits not yet taken, oldest first. With external resolution an event that could take one
+     waits at its start until the testbench reports the generation the block gave it. */
+  commit_entry waiting[COMMIT_QUEUE];
+  int waiting_count;
+  int blocked, blocked_tag;
+  int decision;
   uint32_t counter[10 + EVENT_FLAG_COUNT];
 
   /* ingress */
@@ -188,6 +203,8 @@ static struct {
   int track_open, track_open_tag, track_open_gen;
   int mon_open, mon_open_tag, mon_open_roads;
 } m;
+
+static int resolve_external;
 
 static road roads[PATTERNS];
 static track *tracks;
@@ -559,6 +576,55 @@ static void process_event(const event_state *ev)
 
 /* Ingress */
 
+static int commit_eligible(int index)
+{
+  return !m.waiting[index].by_tag || m.waiting[index].tag == m.expected_tag;
+}
+
+static void apply_commit(int index)
+{
+  int i;
+  m.active = m.waiting[index].mode;
+  if (index == m.waiting_count - 1) {
+    m.last_commit_taken = 1;
+    m.last_commit_taken_tag = m.expected_tag;
+  }
+  for (i = index + 1; i < m.waiting_count; i++)
+    m.waiting[i - index - 1] = m.waiting[i];
+  m.waiting_count -= index + 1;
+  m.pending_valid = m.waiting_count > 0;
+}
+
+/* Mode set of the event about to start. Returns 0 while the event waits for a decision. */
+static int take_commit(void)
+{
+  int i, eligible = 0;
+
+  for (i = 0; i < m.waiting_count; i++)
+    if (commit_eligible(i))
+      eligible = 1;
+  if (!eligible && resolve_external < 2)
+    return 1;
+
+  /* Alone, the newest commit applies as soon as the event can start */
+  if (resolve_external == 0) {
+    if (commit_eligible(m.waiting_count - 1))
+      apply_commit(m.waiting_count - 1);
+    return 1;
+  }
+
+  if (m.decision == -2) {
+    m.blocked = 1;
+    m.blocked_tag = m.expected_tag;
+    return 0;
+  }
+  if (m.decision >= 0)
+    apply_commit(m.decision);
+  m.decision = -2;
+  m.blocked = 0;
+  return 1;
+}
+
 static int try_start(void)
 {
   unsigned active = active_layers(m.active.mode0);
@@ -578,10 +644,8 @@ static int try_start(void)
     m.expected_tag = tag;
   }
 
-  if (m.pending_valid && (!m.pending_by_tag || m.pending_tag == m.expected_tag)) {
-    m.active = m.pending;
-    m.pending_valid = 0;
-  }
+  if (!take_commit())
+    return 0;
 
   memset(ev, 0, sizeof *ev);
   ev->started = 1;
@@ -860,6 +924,38 @@ void tak_model_init(int num_banks, int bank_patterns)
   m.active.mode0 = MODE0_RESET;
   m.active.mode1 = MODE1_RESET;
   m.pending = m.active;
+  m.decision = -2;
+}
+
+void tak_model_resolve_external(int mode)
+{
+  resolve_external = mode;
+}
+
+int tak_model_blocked(void)
+{
+  return m.blocked ? m.blocked_tag : -1;
+}
+
+int tak_model_resolve(int gen)
+{
+  int i, result = -1;
+
+  if (!m.blocked)
+    return -2;
+  m.decision = -1;
+  if ((gen & 0xFF) == m.active.gen) {
+    result = 0;
+  } else {
+    for (i = 0; i < m.waiting_count; i++)
+      if (commit_eligible(i) && m.waiting[i].mode.gen == (gen & 0xFF)) {
+        m.decision = i;
+        result = 1;
+      }
+  }
+  m.blocked = 0;
+  advance();
+  return result;
 }
 
 void tak_model_reg_write(uint32_t addr, uint32_t data)
@@ -904,7 +1000,8 @@ void tak_model_reg_write(uint32_t addr, uint32_t data)
   case 0x024:
     m.shadow1 = data & 0x01FFFFFFu;
     break;
-  case 0x028:
+  case 0x028: {
+    commit_entry entry;
     m.generation = (m.generation + 1) & 0xFF;
     m.pending.mode0 = m.shadow0;
     m.pending.mode1 = m.shadow1;
@@ -914,7 +1011,20 @@ void tak_model_reg_write(uint32_t addr, uint32_t data)
     m.pending_tag = (int)(data & 0xFF);
     m.last_commit_by_tag = m.pending_by_tag;
     m.last_commit_tag = m.pending_tag;
+    m.last_commit_taken = 0;
+    entry.mode = m.pending;
+    entry.by_tag = m.pending_by_tag;
+    entry.tag = m.pending_tag;
+    /* Alone, a new commit replaces the pending one at once */
+    if (!resolve_external)
+      m.waiting_count = 0;
+    if (m.waiting_count == COMMIT_QUEUE) {
+      memmove(m.waiting, m.waiting + 1, (COMMIT_QUEUE - 1) * sizeof m.waiting[0]);
+      m.waiting_count--;
+    }
+    m.waiting[m.waiting_count++] = entry;
     break;
+  }
   default:
     break;
   }
@@ -1042,6 +1152,8 @@ void tak_model_flush_held(int track_held, int mon_held)
   memset(&m.event, 0, sizeof m.event);
   m.expected_valid = 0;
   m.join_drops = 0;
+  m.blocked = 0;
+  m.decision = -2;
 }
 
 void tak_model_flush(void)
@@ -1144,7 +1256,8 @@ uint32_t tak_model_reg_read(uint32_t addr)
     return m.shadow1;
   case 0x028:
     return (uint32_t)m.last_commit_tag | ((uint32_t)m.last_commit_by_tag << 8) |
-           ((uint32_t)m.pending_valid << 9);
+           ((uint32_t)m.pending_valid << 9) | ((uint32_t)m.last_commit_taken << 10) |
+           (m.last_commit_taken ? (uint32_t)m.last_commit_taken_tag << 24 : 0);
   case 0x030:
     return m.pending.mode0;
   case 0x034:

@@ -40,6 +40,19 @@ void tak_model_mon_pop(uint32_t *word, int *last);
 
 /* Flush with the beat each m_ port holds valid at the flush write (1 = held) */
 void tak_model_flush_held(int track_held, int mon_held);
+/* Commits under traffic. The block starts an event later than the model would, so the model
+   cannot tell alone which event takes a commit. In mode 1 an event that could take a pending
+   commit waits at its start until tak_model_resolve gives the generation that the block put in
+   the event's end-event word, the model's current set or that of an eligible pending commit. In
+   mode 2 every event waits so, which also covers commits written after the model would have
+   started the event. Mode 2 does not suit tak_model_timeout_layer or tak_model_flush_held,
+   which expect the event to be running. Mode 0 applies the newest commit at once.
+   tak_model_resolve returns 1 when a commit was taken, 0 when none was, -1 for a generation that
+   no rule allows (nothing is taken then) and -2 when no event is waiting. tak_model_blocked gives
+   the tag of the waiting event, or -1. The mode stays across tak_model_init. */
+void tak_model_resolve_external(int mode);
+int tak_model_blocked(void);
+int tak_model_resolve(int gen);
 /* Register file after the calls so far, with counters that follow the popped end-event words */
 uint32_t tak_model_reg_read(uint32_t addr);
 int tak_model_irq(void);

@@ -17,6 +17,9 @@ import "DPI-C" function int tak_model_track_avail();
 import "DPI-C" function void tak_model_track_pop(output bit [255:0] word, output int last);
 import "DPI-C" function int tak_model_mon_avail();
 import "DPI-C" function void tak_model_mon_pop(output int unsigned word, output int last);
+import "DPI-C" function void tak_model_resolve_external(input int mode);
+import "DPI-C" function int tak_model_blocked();
+import "DPI-C" function int tak_model_resolve(input int gen);
 import "DPI-C" function int unsigned tak_model_reg_read(input int unsigned addr);
 import "DPI-C" function int tak_model_irq();
 

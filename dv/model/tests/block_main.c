@@ -867,6 +867,55 @@ static void test_required_and_order(void)
   expect_idle(name);
 }
 
+/* Commits resolved from the block's generations: an untagged commit taken one event late, two
+   commits written while an event waits, and a generation that no commit allows */
+static void test_commit_resolution(void)
+{
+  const char *name = "commit resolution";
+  static const int six[8] = {0, 6, 0, 0, 0, 0, 0, 0};
+  static const int eight[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+
+  setup();
+  tak_model_resolve_external(1);
+  tak_model_reg_write(0x008, 1);
+  send_simple(20, straight, 0xFF);
+  check(name, tak_model_blocked() == -1, "no commit pending, event 20 does not wait");
+  expect_end(name, 20, 0, 0, 0, eight);
+
+  commit(0x00100006, 0x01000000, 0, 0);
+  send_simple(21, straight, 0xFF);
+  check(name, tak_model_blocked() == 21 && !tak_model_track_avail(), "event 21 waits");
+  check(name, tak_model_resolve(0) == 0, "event 21 keeps generation 0");
+  expect_end(name, 21, 0, 0, 0, eight);
+  send_simple(22, straight, 0xFF);
+  check(name, tak_model_blocked() == 22, "event 22 waits");
+  check(name, tak_model_resolve(1) == 1, "event 22 takes generation 1");
+  expect_end(name, 22, 1, 0, 0, six);
+  check(name, (tak_model_reg_read(0x028) & 0xFF000600u) == 0x16000400u,
+        "COMMIT shows the commit taken by tag 22");
+
+  commit(0x00101008, 0x01000000, 0, 0);
+  commit(0x00101008, 0x01000000, 1, 24);
+  send_simple(23, straight, 0xFF);
+  check(name, tak_model_blocked() == 23, "event 23 waits with two commits written");
+  check(name, tak_model_resolve(3) == -1, "a by-tag commit for tag 24 is refused for event 23");
+  expect_end(name, 23, 1, 0, 0, six);
+  send_simple(24, straight, 0xFF);
+  check(name, tak_model_resolve(2) == 1, "event 24 takes the untagged commit");
+  expect_end(name, 24, 2, 0, 0, eight);
+  send_simple(25, straight, 0xFF);
+  check(name, tak_model_blocked() == -1, "the commit for tag 24 has passed");
+  expect_end(name, 25, 2, 0, 0, eight);
+  check(name, (tak_model_reg_read(0x00C) & 0xFFFF02u) == 0x030202u, "commit for tag 24 still pending");
+  while (tak_model_mon_avail()) {
+    uint32_t word;
+    int last;
+    tak_model_mon_pop(&word, &last);
+  }
+  expect_idle(name);
+  tak_model_resolve_external(0);
+}
+
 int main(void)
 {
   test_road_fires();
@@ -885,6 +934,7 @@ int main(void)
   test_end_parity();
   test_six_layers();
   test_required_and_order();
+  test_commit_resolution();
   printf("whole-block events: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
 }
