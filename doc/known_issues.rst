@@ -47,9 +47,14 @@ Weaknesses
 * After a flush, a layer whose upstream is more than four events ahead of the others has its
   words dropped as bad tags, and the following events time out on that layer. This follows from
   the ahead limit of 4 and is the specified behaviour.
-* The reference model starts each event as early as possible. A commit for the next event
-  therefore matches the block only when no event is queued behind a busy context, and the
-  top-level tests issue such commits only while the block is idle.
+* The block starts an event later than the reference model would, so the model learns which
+  event took a commit from the generation in the block's end-event words. In the random test every
+  event waits in the model for its end-event word, which suits neither a layer cut by the timeout
+  nor a flush with the outputs held. Those are covered by their own tests, where commits are
+  written only at known event boundaries.
+* The testbench allows 8 cycles between a COMMIT write and an event start before it requires the
+  event to take the commit, because the interface does not give the delay from the write
+  handshake to the ingress.
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
 * Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its

@@ -18,6 +18,9 @@ package tak_tb_pkg;
   import "DPI-C" function void tak_model_flush_held(input int track_held, input int mon_held);
   import "DPI-C" function int unsigned tak_model_reg_read(input int unsigned addr);
   import "DPI-C" function int tak_model_irq();
+  import "DPI-C" function void tak_model_resolve_external(input int mode);
+  import "DPI-C" function int tak_model_blocked();
+  import "DPI-C" function int tak_model_resolve(input int gen);
 
   localparam int LAYERS = 8;
   localparam int COUNTERS = 23;
@@ -35,6 +38,32 @@ package tak_tb_pkg;
     bit        last;
     int        gap;
   } load_beat_t;
+
+  typedef struct {
+    bit [255:0] data;
+    bit         last;
+    longint     cycle;
+  } track_beat_t;
+
+  typedef struct {
+    bit [31:0] data;
+    bit        last;
+    longint    cycle;
+  } mon_beat_t;
+
+  typedef struct {
+    longint   cycle;
+    bit       by_tag;
+    bit [7:0] tag;
+    bit       taken;
+    bit [7:0] taken_tag;
+  } commit_record_t;
+
+  typedef struct {
+    int        count;
+    longint    cycle;
+    bit [31:0] value;
+  } commit_read_t;
 
   function automatic bit [31:0] with_parity(bit [31:0] word);
     word[31] = ^word[30:0];
@@ -93,10 +122,16 @@ package tak_tb_pkg;
     int          modules_per_layer = 16;
     int          sectors_used = 8;
 
+    // Addresses that pack_all loads, all by default. The full-size build
+    // simulates slowly, so its tests load only the patterns they use.
+    bit          marked[4096];
+    int          used[$];
+
     function void clear();
       foreach (pattern[i]) begin
         pattern[i] = 0;
         sector[i] = 0;
+        marked[i] = 1;
       end
       foreach (module_entry[i]) begin
         module_entry[i] = 0;
@@ -313,14 +348,30 @@ package tak_tb_pkg;
           data_beat(beats, cset[address + i][64 * w +: 64], (i == count - 1) && (w == 23));
     endfunction
 
-    // Every table the datapath reads, in packets of at most 64 entries
+    // Load only the patterns in use and a few all-zero ones
+    function void mark_used(int pattern_count, int zero_percent);
+      used.delete();
+      for (int a = 0; a < pattern_count; a++) begin
+        marked[a] = pattern[a] != 0 || chance(zero_percent);
+        if (pattern[a] != 0) used.push_back(a);
+      end
+    endfunction
+
+    // Every table the datapath reads, in packets of at most 64 patterns
+    // over runs of marked addresses
     function void pack_all(ref load_beat_t beats[$], input int pattern_count);
       for (int l = 0; l < LAYERS; l++)
         pack_modules(beats, l * 256, modules_per_layer);
-      for (int a = 0; a < pattern_count; a += 64)
-        pack_patterns(beats, a, (pattern_count - a < 64) ? pattern_count - a : 64);
-      for (int a = 0; a < pattern_count; a += 256)
-        pack_sectors(beats, a, (pattern_count - a < 256) ? pattern_count - a : 256);
+      for (int a = 0; a < pattern_count;) begin
+        int run = 0;
+        while (a + run < pattern_count && marked[a + run] && run < 256) run++;
+        if (run == 0) a++;
+        else begin
+          for (int b = a; b < a + run; b += 64) pack_patterns(beats, b, (a + run - b < 64) ? a + run - b : 64);
+          pack_sectors(beats, a, run);
+          a += run;
+        end
+      end
       pack_csets(beats, 0, sectors_used);
     endfunction
   endclass
@@ -405,6 +456,7 @@ package tak_tb_pkg;
     int out_of_range_percent = 3;
     int parity_error_permille = 0;
     int upstream_percent = 0;
+    bit sparse = 0;
 
     function new(tak_tables tables_handle);
       tables = tables_handle;
@@ -457,9 +509,10 @@ package tak_tb_pkg;
     function tak_event random_event(bit [7:0] tag, int planted, bit [15:0] dcw);
       tak_event ev = new(tag);
       for (int p = 0; p < planted; p++) begin
-        int address = urange(0, tables.bank_patterns - 1);
+        int address = urange(0, tables.num_banks * tables.bank_patterns - 1);
         bit [7:0] mask = 8'hFF;
         int drop = urange(0, 9);
+        if (sparse && tables.used.size() > 0) address = tables.used[urange(0, tables.used.size() - 1)];
         if (drop >= 6) mask[urange(0, 7)] = 1'b0;
         if (drop >= 9) mask[urange(0, 7)] = 1'b0;
         if (tables.pattern[address] != 0) plant(ev, address, mask, 1, chance(30) ? 3 : 1, dcw);
@@ -485,6 +538,7 @@ package tak_tb_pkg;
     int fatal_limit = 60;
 
     bit     skip = 0;
+    bit     verbose_commits = 0;
     longint track_words = 0;
     longint end_words = 0;
     longint mon_words = 0;
@@ -502,6 +556,20 @@ package tak_tb_pkg;
     int        flushed_mon_ends = 0;
     bit        any_end = 0;
     int        bank_limit = 512;
+
+    // Words held while the model waits to learn which set an event took
+    track_beat_t track_held[$];
+    mon_beat_t   mon_held[$];
+
+    // Commits since the port reset (generation = index + 1) and the set in
+    // force, as an index into them (0 is the reset set)
+    commit_record_t commits[$];
+    commit_read_t   commit_reads[$];
+    int             set_index = 0;
+    int             resolved = 0;
+    int             commit_margin = 8;
+    longint         first_in[256];
+    longint         first_out[256];
 
     function void error(string message);
       errors++;
@@ -581,28 +649,17 @@ package tak_tb_pkg;
       any_end = 1;
     endfunction
 
-    function void track_word(bit [255:0] got, bit last, longint cycle);
+    function void compare_track(bit [255:0] got, bit last, longint cycle);
       bit [255:0] exp;
       int exp_last;
-      track_words++;
-      if (last != got[255]) error($sformatf("m_track tlast %0d on a word of type %0d", last, got[255]));
-      if (skip) begin
-        skip_track(got, last);
-        return;
-      end
-      if (tak_model_track_avail() == 0) begin
-        error($sformatf("cycle %0d: m_track word not expected: %s", cycle,
-                        got[255] ? end_fields(got) : track_fields(got)));
-        return;
-      end
       tak_model_track_pop(exp, exp_last);
       if (exp[255]) begin
         got[48 +: 32] &= ~sticky_ignore;
         exp[48 +: 32] &= ~sticky_ignore;
       end
       if (got !== exp || last != exp_last[0]) begin
-        error($sformatf("cycle %0d: m_track word %0d differs in%s\n  seen     %s\n  expected %s",
-                        cycle, track_words - 1, track_diff(got, exp),
+        error($sformatf("cycle %0d: m_track word differs in%s\n  seen     %s\n  expected %s",
+                        cycle, track_diff(got, exp),
                         got[255] ? end_fields(got) : track_fields(got),
                         exp[255] ? end_fields(exp) : track_fields(exp)));
       end
@@ -612,9 +669,33 @@ package tak_tb_pkg;
       end
     endfunction
 
-    function void mon_word(bit [31:0] got, bit last, longint cycle);
+    function void compare_mon(bit [31:0] got, bit last, longint cycle);
       int unsigned exp;
       int exp_last;
+      tak_model_mon_pop(exp, exp_last);
+      if (got[31:30] == 2'd2 && got[21]) flushed_mon_ends++;
+      if (got !== exp || last != exp_last[0])
+        error($sformatf("cycle %0d: m_mon word differs\n  seen     %s\n  expected %s", cycle,
+                        mon_fields(got), mon_fields(exp)));
+    endfunction
+
+    function void track_word(bit [255:0] got, bit last, longint cycle);
+      track_beat_t beat;
+      track_words++;
+      if (last != got[255]) error($sformatf("m_track tlast %0d on a word of type %0d", last, got[255]));
+      if (skip) begin
+        skip_track(got, last);
+        return;
+      end
+      beat.data = got;
+      beat.last = last;
+      beat.cycle = cycle;
+      track_held.push_back(beat);
+      sync();
+    endfunction
+
+    function void mon_word(bit [31:0] got, bit last, longint cycle);
+      mon_beat_t beat;
       mon_words++;
       if (got[31:30] == 2'd0 && int'(got[11:0]) >= bank_limit)
         error($sformatf("cycle %0d: road %0d in an address hole", cycle, got[11:0]));
@@ -623,15 +704,128 @@ package tak_tb_pkg;
         skip_mon(got, last);
         return;
       end
-      if (tak_model_mon_avail() == 0) begin
-        error($sformatf("cycle %0d: m_mon word not expected: %s", cycle, mon_fields(got)));
-        return;
+      beat.data = got;
+      beat.last = last;
+      beat.cycle = cycle;
+      mon_held.push_back(beat);
+      sync();
+    endfunction
+
+    // Held words against the model. An event that may take a pending commit
+    // is released in the model by the generation of its end-event word.
+    function void sync();
+      forever begin
+        int waiting;
+        int index = -1;
+        while (track_held.size() > 0 && tak_model_track_avail() > 0) begin
+          track_beat_t beat = track_held.pop_front();
+          compare_track(beat.data, beat.last, beat.cycle);
+        end
+        while (mon_held.size() > 0 && tak_model_mon_avail() > 0) begin
+          mon_beat_t beat = mon_held.pop_front();
+          compare_mon(beat.data, beat.last, beat.cycle);
+        end
+        waiting = tak_model_blocked();
+        if (waiting < 0) break;
+        foreach (track_held[i])
+          if (track_held[i].last && track_held[i].data[255]) begin
+            index = i;
+            break;
+          end
+        if (index < 0) return;
+        resolve(8'(waiting), track_held[index].data, track_held[index].cycle);
       end
-      tak_model_mon_pop(exp, exp_last);
-      if (got[31:30] == 2'd2 && got[21]) flushed_mon_ends++;
-      if (got !== exp || last != exp_last[0])
-        error($sformatf("cycle %0d: m_mon word %0d differs\n  seen     %s\n  expected %s", cycle,
-                        mon_words - 1, mon_fields(got), mon_fields(exp)));
+      foreach (track_held[i])
+        error($sformatf("cycle %0d: m_track word not expected: %s", track_held[i].cycle,
+                        track_held[i].data[255] ? end_fields(track_held[i].data) : track_fields(track_held[i].data)));
+      foreach (mon_held[i])
+        error($sformatf("cycle %0d: m_mon word not expected: %s", mon_held[i].cycle, mon_fields(mon_held[i].data)));
+      track_held.delete();
+      mon_held.delete();
+    endfunction
+
+    // Commits as the block took them
+    function void note_commit(longint cycle, bit [31:0] data);
+      commit_record_t record;
+      record.cycle = cycle;
+      record.by_tag = data[8];
+      record.tag = data[7:0];
+      record.taken = 0;
+      record.taken_tag = 0;
+      commits.push_back(record);
+    endfunction
+
+    function void note_commit_read(longint cycle, bit [31:0] value);
+      commit_read_t read;
+      read.count = commits.size();
+      read.cycle = cycle;
+      read.value = value;
+      if (read.count > 0 && (value[7:0] != commits[read.count - 1].tag || value[8] != commits[read.count - 1].by_tag))
+        error($sformatf("cycle %0d: COMMIT reads %08x after commit %0d (by tag %0d, tag %0d)", cycle, value,
+                        read.count, commits[read.count - 1].by_tag, commits[read.count - 1].tag));
+      commit_reads.push_back(read);
+    endfunction
+
+    function bit eligible(int index, bit [7:0] tag);
+      return !commits[index - 1].by_tag || commits[index - 1].tag == tag;
+    endfunction
+
+    // The event with this tag ended with the given generation. The model
+    // checks that the set is its own or an eligible pending one; here the
+    // cycles of the commit writes bound which event may take each commit.
+    function void resolve(bit [7:0] tag, bit [255:0] end_word, longint cycle);
+      bit [7:0] gen = end_word[`TAK_EE_GEN];
+      int index = set_index;
+      int result;
+      resolved++;
+      if (end_word[`TAK_EE_TAG] != tag)
+        error($sformatf("cycle %0d: end-event word of tag %0d where the model waits for tag %0d", cycle,
+                        end_word[`TAK_EE_TAG], tag));
+      result = tak_model_resolve(int'(gen));
+      if (result < 0)
+        error($sformatf("cycle %0d: event %0d runs with generation %0d, which is neither the set in force (%0d) nor an eligible pending commit",
+                        cycle, tag, gen, set_index & 255));
+      if (result == 1)
+        for (int k = set_index + 1; k <= commits.size(); k++)
+          if (8'(k) == gen) begin
+            index = k;
+            break;
+          end
+
+      for (int k = set_index + 1; k <= commits.size(); k++) begin
+        longint written = commits[k - 1].cycle;
+        bit next_later = (k == commits.size()) || (first_out[tag] >= 0 && commits[k].cycle > first_out[tag]);
+        if (first_out[tag] >= 0 && first_out[tag] < written && index >= k)
+          error($sformatf("event %0d sent its first output word at cycle %0d, before commit %0d was written at cycle %0d, and runs with it",
+                          tag, first_out[tag], k, written));
+        if (eligible(k, tag) && first_in[tag] > written + commit_margin && next_later && index != k)
+          error($sformatf("event %0d began arriving at cycle %0d, after commit %0d (by tag %0d, tag %0d) was written at cycle %0d, and runs with generation %0d",
+                          tag, first_in[tag], k, commits[k - 1].by_tag, commits[k - 1].tag, written, gen));
+      end
+
+      if (index > set_index) begin
+        commits[index - 1].taken = 1;
+        commits[index - 1].taken_tag = tag;
+        foreach (commit_reads[i])
+          if (commit_reads[i].count == index) begin
+            if (commit_reads[i].value[10] && commit_reads[i].value[31:24] != tag)
+              error($sformatf("COMMIT read at cycle %0d gives %08x, but commit %0d was taken by event %0d",
+                              commit_reads[i].cycle, commit_reads[i].value, index, tag));
+            if (!commit_reads[i].value[10] && first_out[tag] >= 0 && first_out[tag] + commit_margin < commit_reads[i].cycle)
+              error($sformatf("COMMIT read at cycle %0d gives %08x, but event %0d took commit %0d and had sent output at cycle %0d",
+                              commit_reads[i].cycle, commit_reads[i].value, tag, index, first_out[tag]));
+          end
+        if (verbose_commits) $display("cycle %0d: event %0d took commit %0d (generation %0d)", cycle, tag, index, gen);
+        set_index = index;
+      end
+    endfunction
+
+    // A COMMIT read that saw the last commit taken must name an event that took it
+    function void check_commit_reads();
+      foreach (commit_reads[i])
+        if (commit_reads[i].value[10] && commit_reads[i].count > 0 && !commits[commit_reads[i].count - 1].taken)
+          error($sformatf("COMMIT read at cycle %0d gives %08x, but commit %0d was never seen taken",
+                          commit_reads[i].cycle, commit_reads[i].value, commit_reads[i].count));
     endfunction
 
     // Frame checks while a flush is in progress. Output words of events the
@@ -716,6 +910,8 @@ package tak_tb_pkg;
       mon_frame_roads = mon_open_roads;
       while (tak_model_track_avail() > 0) tak_model_track_pop(exp, last);
       while (tak_model_mon_avail() > 0) tak_model_mon_pop(mon, last);
+      track_held.delete();
+      mon_held.delete();
       sticky_ignore |= tak_model_reg_read(32'h010);
       counters_valid = 0;
     endfunction
@@ -735,10 +931,20 @@ package tak_tb_pkg;
       counters_valid = 1;
       skip = 0;
       any_end = 0;
+      track_held.delete();
+      mon_held.delete();
+      commits.delete();
+      commit_reads.delete();
+      set_index = 0;
+      foreach (first_in[t]) begin
+        first_in[t] = -1;
+        first_out[t] = -1;
+      end
     endfunction
 
     function bit drained();
-      return tak_model_track_avail() == 0 && tak_model_mon_avail() == 0;
+      return tak_model_track_avail() == 0 && tak_model_mon_avail() == 0 && tak_model_blocked() < 0 &&
+             track_held.size() == 0 && mon_held.size() == 0;
     endfunction
   endclass
 

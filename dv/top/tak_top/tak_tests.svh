@@ -48,13 +48,18 @@
   function automatic void random_tables(bit toy = 0);
     bit toy_set = toy && toy_modules();
     if (!toy_set) tables.random_modules(16, 4000);
-    tables.random_bank(BANK_PATTERNS, 5, 30, 25);
+    tables.random_bank(PATTERNS, 5, 30, 25);
+    if (NUM_BANKS > 1) begin
+      for (int a = 0; a < PATTERNS; a++) if (!chance(12)) tables.pattern[a] = 0;
+      tables.mark_used(PATTERNS, 1);
+      gen.sparse = 1;
+    end
     if (toy && toy_constants()) begin
-      tables.random_sectors(BANK_PATTERNS, tables.sectors_used);
+      tables.random_sectors(PATTERNS, tables.sectors_used);
       $display("toy detector modules %0s, constants for %0d sectors", toy_set ? "loaded" : "missing",
                tables.sectors_used);
     end else begin
-      tables.random_sectors(BANK_PATTERNS, 8);
+      tables.random_sectors(PATTERNS, 8);
       tables.random_csets(8, 11);
     end
   endfunction
@@ -122,16 +127,24 @@
     return 16'(group * 1024 + index * 8 + 8);
   endfunction
 
+  // On several banks road r of a group goes to bank r % NUM_BANKS, so
+  // every event fires roads in every bank
+  function automatic int rate_address(int group, int road);
+    if (NUM_BANKS == 1) return group * 128 + road;
+    return (road % NUM_BANKS) * 512 + group * (128 / NUM_BANKS) + road / NUM_BANKS;
+  endfunction
+
   function automatic void rate_tables(bit two_layers);
     tables.regular_modules(8);
     for (int g = 0; g < 4; g++)
       for (int r = 0; r < 128; r++) begin
-        int address = g * 128 + r;
+        int address = rate_address(g, r);
         tables.pattern[address] = 0;
         for (int l = 0; l < 8; l++)
           tables.pattern[address][18 * l +: 16] = rate_ss(g, rate_index(two_layers, r, l));
       end
-    tables.random_sectors(BANK_PATTERNS, 8);
+    if (NUM_BANKS > 1) tables.mark_used(PATTERNS, 0);
+    tables.random_sectors(PATTERNS, 8);
     tables.random_csets(8, 11);
   endfunction
 
@@ -168,18 +181,21 @@
     int roads[$];
     int expected[$] = '{17, 3, 511, 200};
     tak_event ev;
-    max_cycles = 60000;
+    max_cycles = 60000 + 20 * PATTERNS;
+    if (NUM_BANKS > 1) expected = '{17, 3, 511, 200, 512, 2600, 4095};
     tables.regular_modules(8);
     foreach (expected[i]) begin
       int address = expected[i];
-      for (int l = 0; l < 8; l++) tables.pattern[address][18 * l +: 16] = 16'(address * 16 + l * 2 + 100);
+      for (int l = 0; l < 8; l++)
+        tables.pattern[address][18 * l +: 16] = address < 512 ? 16'(address * 16 + l * 2 + 100) : 16'(address * 3 + l * 2);
       tables.sector[address] = 8'(i);
     end
+    if (NUM_BANKS > 1) tables.mark_used(PATTERNS, 0);
     if (!toy_constants()) begin
       tables.sectors_used = 4;
       tables.random_csets(4, 11);
     end
-    bring_up(BANK_PATTERNS, mode0(7, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1024);
+    bring_up(PATTERNS, mode0(7, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1024);
 
     // One full road, an empty event, two roads (one with two hits on layer
     // 0), a majority road, and noise alone
@@ -199,43 +215,152 @@
     ev = new(4);
     for (int l = 0; l < 8; l++) ev.add(l, 8'd7, 16'h7FF0);
     send_next(ev);
+    if (NUM_BANKS > 1) begin
+      ev = new(5);
+      for (int i = 4; i < expected.size(); i++) gen.plant(ev, expected[i], 8'hFF, 1, 1, 0);
+      send_next(ev);
+    end
     wait_drained();
 
-    if (road_log.size() != expected.size()) sb.error($sformatf("smoke: %0d roads seen, 4 planted", road_log.size()));
+    if (road_log.size() != expected.size())
+      sb.error($sformatf("smoke: %0d roads seen, %0d planted", road_log.size(), expected.size()));
     else foreach (expected[i])
       if (road_log[i] != expected[i]) sb.error($sformatf("smoke: road %0d is %0d, planted %0d", i, road_log[i], expected[i]));
-    if (sb.end_words != 5) sb.error($sformatf("smoke: %0d end-event words for 5 events", sb.end_words));
+    if (sb.end_words != next_tag) sb.error($sformatf("smoke: %0d end-event words for %0d events", sb.end_words, next_tag));
   endtask
 
-  task automatic test_random();
+  // Mode sets with every field drawn, for six or eight layers
+  function automatic bit [31:0] any_mode0(bit eight);
+    int layers = eight ? 8 : 6;
+    int threshold = chance(6) ? urange(0, 15) : urange(layers - 2, layers);
+    bit [7:0] required = 0;
+    if (chance(30)) required = 8'($urandom) & 8'($urandom) & 8'($urandom);
+    return mode0(threshold, required, eight, chance(50), chance(60), chance(80),
+                 chance(15) ? 0 : urange(1, 24), chance(30) ? 0 : urange(1, 8));
+  endfunction
+
+  function automatic bit [31:0] any_mode1();
+    bit [15:0] dcw = chance(40) ? 16'h0 : 16'($urandom);
+    int cap = 256;
+    if (chance(25)) cap = chance(20) ? urange(0, 3) : (chance(50) ? urange(4, 40) : urange(257, 511));
+    return mode1(dcw, cap);
+  endfunction
+
+  // Commit without waiting for an earlier one to be taken
+  task automatic commit_now(bit [31:0] m0, bit [31:0] m1, bit by_tag, bit [7:0] tag);
+    if (chance(85)) reg_write(`TAK_R_MODE0, m0);
+    if (chance(85)) reg_write(`TAK_R_MODE1, m1);
+    reg_write(`TAK_R_COMMIT, {23'h0, by_tag, tag});
+    if (verbose) $display("cycle %0d: commit %0d, by tag %0d, tag %0d", cycle, sb.commits.size(), by_tag, tag);
+  endtask
+
+  task automatic read_commit_reg();
+    int id = axi_submit(0, `TAK_R_COMMIT, 0);
+    axi_wait(id);
+    sb.note_commit_read(axi_accept_cycle[id], axi_result[id]);
+  endtask
+
+  // Patterns written into address holes, each with the address it would
+  // overwrite if the hole wrapped
+  bit [143:0] hole_pattern[$];
+  int         hole_address[$];
+
+  task automatic load_holes();
     load_beat_t beats[$];
-    max_cycles = 400000;
+    int candidates[$];
+    if (PATTERNS < 4096) candidates = '{PATTERNS + 88, 1000, 4095, 4096 + 17, 65535};
+    else candidates = '{4096 + 17, 4096 + 4000, 8191, 65535};
+    foreach (candidates[i]) begin
+      bit [143:0] word = tables.random_pattern(0);
+      tables.header(beats, 0, candidates[i], 1);
+      tables.data_beat(beats, word[63:0], 0);
+      tables.data_beat(beats, word[127:64], 0);
+      tables.data_beat(beats, {48'h0, word[143:128]}, 1);
+      hole_pattern.push_back(word);
+      hole_address.push_back(candidates[i]);
+    end
+    load(beats);
+  endtask
+
+  function automatic void plant_hole(tak_event ev, int index);
+    bit [143:0] saved = tables.pattern[0];
+    tables.pattern[0] = hole_pattern[index];
+    gen.plant(ev, 0, 8'hFF, 1, 1, 0);
+    tables.pattern[0] = saved;
+    gen.plant(ev, hole_address[index] % PATTERNS, 8'hFF, 1, 1, 0);
+  endfunction
+
+  // Random traffic with configuration changes between events and no drain:
+  // commits by tag for coming events, untagged commits, commits for the
+  // event being received, shadow writes while a commit is pending, late
+  // layers, parity and upstream errors, and stalls on both outputs
+  task automatic test_random();
+    int events = 120;
+    int until_change = 2;
+    void'($value$plusargs("events=%d", events));
+    max_cycles = 100000 + 4000 * events;
     random_tables(1);
     gen.parity_error_permille = 3;
     gen.upstream_percent = 2;
-    track_ready_percent = 85;
-    mon_ready_percent = 85;
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 6), mode1(16'h0, 256), 8000);
-
-    // A few patterns in the address holes, which must never fire
+    track_ready_percent = urange(60, 95);
+    mon_ready_percent = urange(60, 95);
+    boundary_stall_percent = 5;
+    boundary_stall_min = 20;
+    boundary_stall_max = 400;
+    shape_six = 1;
+    tak_model_resolve_external(2);
+    bring_up(PATTERNS, any_mode0(1), any_mode1(), 8000);
     set_run(0);
-    for (int a = 600; a < 604; a++) tables.pattern[a] = tables.random_pattern(0);
-    tables.pack_patterns(beats, 510, 2);
-    tables.pack_patterns(beats, 600, 4);
-    load(beats);
+    load_holes();
     set_run(1);
 
-    for (int phase = 0; phase < 4; phase++) begin
-      random_events(18, 6, 25, 150);
-      for (int i = 0; i < 3; i++) begin
-        tak_event ev = gen.random_event(next_tag, 2, shadow1[15:0]);
-        gen.plant(ev, 600 + i, 8'hFF, 1, 1, 0);
-        send_next(ev);
+    for (int i = 0; i < events; i++) begin
+      bit [7:0] tag = next_tag;
+      tak_event ev = gen.random_event(tag, urange(0, 8), shadow1[15:0]);
+      int kind = -1;
+      ev.word_gap_percent = 5;
+      ev.word_gap_max = 4;
+      if (chance(8)) ev.start_gap[urange(0, 5)] = urange(100, 1500);
+      if (chance(8)) ev.end_gap[urange(0, 5)] = urange(100, 1500);
+      if (chance(6)) plant_hole(ev, urange(0, hole_address.size() - 1));
+
+      until_change--;
+      if (until_change == 0) begin
+        until_change = urange(1, 4);
+        kind = urange(0, 9);
       end
-      commit_idle(random_mode0(), random_mode1());
-      reg_write(`TAK_R_MODE0, random_mode0());
+      case (kind)
+        0, 1, 2: begin
+          commit_now(any_mode0(chance(75)), any_mode1(), 1, tag + 8'(urange(0, 3)));
+          if (chance(50)) reg_write(`TAK_R_MODE0, any_mode0(chance(75)));
+          if (chance(50)) reg_write(`TAK_R_MODE1, any_mode1());
+        end
+        3, 4: commit_now(any_mode0(chance(75)), any_mode1(), 0, 8'(urange(0, 255)));
+        5: begin
+          commit_now(any_mode0(chance(75)), any_mode1(), 0, 0);
+          commit_now(any_mode0(chance(75)), any_mode1(), chance(50), tag + 8'(urange(0, 1)));
+        end
+        default: ;
+      endcase
+      if (commit_readback && kind >= 0 && chance(40)) read_commit_reg();
+
+      // Commit while this event arrives, by its tag or untagged
+      if (kind >= 6 && kind <= 8) begin
+        longint start = cycle;
+        int pause = 8;
+        for (int l = 0; l < 8; l++) while (ev.hits[l].size() < 2 * pause) gen.add_noise(ev, l);
+        ev.pause_index = pause;
+        ev.pause_gap = urange(20, 200);
+        send_next(ev, cycle + urange(0, 60));
+        while (tag_words[0][tag] < pause && cycle < start + 20000) @(posedge clk);
+        commit_now(any_mode0(chance(75)), any_mode1(), kind != 8, tag);
+        if (commit_readback && chance(50)) read_commit_reg();
+      end else send_next(ev, cycle + urange(0, 150));
+      while (queued_words() > 300) @(posedge clk);
     end
-    random_events(10, 6, 20, 100);
+    wait_drained(100);
+    $display("random: %0d commits, %0d events released by their generation, commit %0d in force at the end",
+             sb.commits.size(), sb.resolved, sb.set_index);
   endtask
 
   task automatic test_backpressure();
@@ -244,7 +369,7 @@
     load_gap_percent = 50;
     track_ready_percent = 40;
     mon_ready_percent = 30;
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 12, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 12, 0), mode1(16'h0, 256), 8000);
     random_events(40, 6, 15, 60);
     track_ready_percent = 10;
     mon_ready_percent = 70;
@@ -258,7 +383,7 @@
     max_cycles = 400000;
     random_tables();
     track_ready_percent = 50;
-    bring_up(BANK_PATTERNS, mode0(7, 8'h0, 1, 0, 1, 1, 7, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(7, 8'h0, 1, 0, 1, 1, 7, 0), mode1(16'h0, 256), 8000);
     for (int round = 0; round < 5; round++) begin
       commit(mode0(7, 8'h0, 1, chance(50), 1, 1, caps[round], round == 2 ? 6 : 0), mode1(16'h0, 256), 1, next_tag);
       for (int i = 0; i < 8; i++) begin
@@ -288,7 +413,7 @@
     boundary_stall_percent = 60;
     boundary_stall_min = 300;
     boundary_stall_max = 3000;
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
     random_events(30, 5, 10, 30);
   endtask
 
@@ -302,7 +427,13 @@
     max_cycles = 400000;
     flush_exact = 1;
     random_tables();
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+
+    // The model holds the first event until its end-event word shows that
+    // it took the bring-up commit, so that word must leave before a flush
+    // that the model predicts from the words it holds
+    random_events(2, 4, 0, 20);
+    wait_drained(50);
     for (int round = 0; round < 3; round++) begin
       int track_ends = sb.flushed_track_ends;
       int mon_ends = sb.flushed_mon_ends;
@@ -351,7 +482,7 @@
     max_cycles = 400000;
     random_tables();
     track_ready_percent = 80;
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 5), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 5), mode1(16'h0, 256), 8000);
     for (int f = 0; f < 4; f++) begin
       random_events(urange(3, 8), 5, 0, 40);
       clocks(urange(10, 400));
@@ -369,7 +500,7 @@
     check_reset_ports = 1;
     random_tables();
     track_ready_percent = 80;
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 5), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 5), mode1(16'h0, 256), 8000);
     for (int r = 0; r < 3; r++) begin
       int read_id;
       int write_id;
@@ -421,7 +552,7 @@
     tables.random_sectors(BANK_PATTERNS, 8);
     tables.random_csets(8, 11);
     track_ready_percent = 50;
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 0, 1, 16, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 0, 1, 16, 0), mode1(16'h0, 256), 8000);
 
     for (int round = 0; round < 2; round++) begin
       if (round == 1) commit_idle(mode0(6, 8'h0, 1, 0, 1, 0, 16, 4), mode1(16'h0, 256));
@@ -462,7 +593,7 @@
     max_cycles = 400000;
     random_tables();
     track_ready_percent = 80;
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
     random_events(3, 4, 0, 20);
     for (int k = 0; k < 8; k++) begin
       bit [7:0] tag = next_tag;
@@ -508,7 +639,7 @@
   task automatic test_mode_6to8();
     max_cycles = 400000;
     random_tables();
-    bring_up(BANK_PATTERNS, mode0(5, 8'h0, 0, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(5, 8'h0, 0, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
     random_events(3, 5, 0, 20);
     for (int round = 0; round < 2; round++) begin
       bit eight = (round == 0);
@@ -533,7 +664,7 @@
     bit [7:0] tag;
     max_cycles = 400000;
     random_tables();
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 2000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 2000);
     random_events(3, 4, 0, 20);
     wait_drained(50);
 
@@ -580,7 +711,7 @@
   task automatic test_timeout_busy();
     max_cycles = 400000;
     rate_tables(0);
-    bring_up(BANK_PATTERNS, mode0(8, 8'h0, 1, 0, 1, 1, 16, 0), mode1(16'h0, 256), 100);
+    bring_up(PATTERNS, mode0(8, 8'h0, 1, 0, 1, 1, 16, 0), mode1(16'h0, 256), 100);
     for (int round = 0; round < 2; round++) begin
       int busy = round == 0 ? 4 : 7;
       tak_event ev;
@@ -621,7 +752,7 @@
     random_tables();
     gen.parity_error_permille = 40;
     gen.noise_max = 40;
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
     foreach (caps[c]) begin
       commit(mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, caps[c]), 1, next_tag);
       random_events(3, 5, 0, 30);
@@ -641,7 +772,7 @@
     int holes[$] = '{512, 513, 1000, 2047, 4095};
     max_cycles = 400000;
     random_tables();
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
     random_events(3, 4, 0, 20);
     wait_drained(50);
     set_run(0);
@@ -739,7 +870,7 @@
   task automatic test_repeated_ss();
     max_cycles = 400000;
     random_tables();
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 0, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 0, 0), mode1(16'h0, 256), 8000);
     for (int round = 0; round < 3; round++) begin
       if (round == 1) commit(mode0(6, 8'h0, 1, 1, 1, 1, 24, 5), mode1(16'h5555, 256), 1, next_tag);
       if (round == 2) commit(mode0(7, 8'h0, 1, 0, 1, 1, 40, 0), mode1(16'h0, 256), 1, next_tag);
@@ -776,7 +907,7 @@
   task automatic test_tag_bad();
     max_cycles = 400000;
     random_tables();
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
     next_tag = 10;
     for (int i = 0; i < 30; i++) begin
       bit [7:0] tag = next_tag;
@@ -808,7 +939,7 @@
     bit [7:0] tag;
     max_cycles = 400000;
     random_tables();
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
     for (int round = 0; round < 2; round++) begin
       random_events(4, 4, 0, 20);
       wait_drained(50);
@@ -848,7 +979,7 @@
     void'($value$plusargs("events=%d", events));
     max_cycles = 200000 + 1200 * events;
     rate_tables(two_layers);
-    bring_up(BANK_PATTERNS, mode0(8, 8'h0, 1, 0, 1, 1, 16, 6), mode1(16'h0, 256), 1024);
+    bring_up(PATTERNS, mode0(8, 8'h0, 1, 0, 1, 1, 16, 6), mode1(16'h0, 256), 1024);
     if (two_layers) $display("rate: %0d events, two extra hits on layers 2 and 5, hit-sharing threshold 6", events);
     else $display("rate: %0d events, three extra hits on layer 2, hit-sharing threshold 6", events);
     start = cycle + 50;
@@ -878,6 +1009,279 @@
     if (hit_backpressure != 0) sb.error("rate: s_hit tready went low with a word waiting");
   endtask
 
+  // Register traffic in the background: reads of status and counters,
+  // writes of the interrupt and freeze masks
+  bit reg_traffic = 0;
+
+  task automatic register_traffic();
+    while (reg_traffic) begin
+      if (axi_queue.size() < 2) begin
+        if (chance(50)) void'(axi_submit(0, chance(50) ? `TAK_R_STATUS : 12'(`TAK_R_COUNTER0 + 4 * urange(0, 22)), 0));
+        else void'(axi_submit(1, chance(50) ? `TAK_R_IRQ_MASK : `TAK_R_FREEZE_MASK, $urandom));
+      end
+      clocks(urange(0, 6));
+    end
+  endtask
+
+  task automatic wait_axi_idle();
+    while (axi_queue.size() > 0 || axi_state != AXI_IDLE) @(posedge clk);
+  endtask
+
+  // Every register after a reset, as the model has it from the reset and
+  // the writes since
+  task automatic check_registers(string when);
+    check_reg(`TAK_R_CTRL, 32'h7, {"CTRL ", when});
+    check_reg(`TAK_R_STATUS, 32'hFFFF_FF02, {"STATUS ", when});
+    check_reg(`TAK_R_STICKY, 32'hFFFF_FFFF, {"STICKY ", when});
+    check_reg(`TAK_R_IRQ_MASK, 32'hFFFF_FFFF, {"IRQ_MASK ", when});
+    check_reg(`TAK_R_FREEZE_MASK, 32'hFFFF_FFFF, {"FREEZE_MASK ", when});
+    check_reg(`TAK_R_TIMEOUT, 32'hFFFF_FFFF, {"TIMEOUT ", when});
+    check_reg(`TAK_R_MODE0, 32'hFFFF_FFFF, {"MODE0 ", when});
+    check_reg(`TAK_R_MODE1, 32'hFFFF_FFFF, {"MODE1 ", when});
+    check_reg(`TAK_R_COMMIT, 32'h3FF, {"COMMIT ", when});
+    check_reg(`TAK_R_PEND_MODE0, 32'hFFFF_FFFF, {"PEND_MODE0 ", when});
+    check_reg(`TAK_R_PEND_MODE1, 32'hFFFF_FFFF, {"PEND_MODE1 ", when});
+    check_reg(`TAK_R_ACT_MODE0, 32'hFFFF_FFFF, {"ACT_MODE0 ", when});
+    check_reg(`TAK_R_ACT_MODE1, 32'hFFFF_FFFF, {"ACT_MODE1 ", when});
+    for (int k = 0; k < COUNTERS; k++)
+      check_reg(12'(`TAK_R_COUNTER0 + 4 * k), 32'hFFFF_FFFF, $sformatf("COUNTER%0d %s", k, when));
+  endtask
+
+  // Lanes left inside an event by a reset end it with a lone end-event
+  // word while run is clear, so that every layer is at an event boundary
+  task automatic close_lanes();
+    foreach (hit_queue[l]) hit_queue[l].delete();
+    while (hit_valid.or() != 0) @(posedge clk);
+    for (int l = 0; l < 8; l++)
+      if (lane_in_event[l]) begin
+        hit_item_t item;
+        item.data = with_parity(32'h0);
+        item.tag = hit_tag[l];
+        item.last = 1;
+        item.gap = 0;
+        item.not_before = 0;
+        hit_queue[l].push_back(item);
+      end
+    wait_sent();
+    clocks(4);
+  endtask
+
+  // After a reset: tables without patterns first, which must fire nothing,
+  // then the patterns, then traffic
+  task automatic recover_after_reset(bit [31:0] m0, bit [31:0] m1);
+    load_beat_t beats[$];
+    for (int l = 0; l < LAYERS; l++) tables.pack_modules(beats, l * 256, tables.modules_per_layer);
+    for (int a = 0; a < PATTERNS; a += 256) tables.pack_sectors(beats, a, 256);
+    tables.pack_csets(beats, 0, tables.sectors_used);
+    load(beats);
+    commit(m0, m1, 0, 0);
+    set_run_quiet(1);
+    for (int i = 0; i < 3; i++) begin
+      tak_event ev = gen.random_event(next_tag, 4, m1[15:0]);
+      send_next(ev);
+    end
+    wait_drained(50);
+    if (road_log.size() != 0) sb.error($sformatf("%0d roads fired after a reset before any pattern was loaded", road_log.size()));
+    set_run_quiet(0);
+    beats.delete();
+    tables.pack_all(beats, PATTERNS);
+    load(beats);
+    set_run_quiet(1);
+  endtask
+
+  // Port reset alone in mid-traffic: hits, a load, register accesses and
+  // both outputs stalling, all active when rst_n falls
+  task automatic test_reset_traffic();
+    bit [31:0] m0 = mode0(6, 8'h0, 1, 1, 1, 1, 16, 5);
+    bit [31:0] m1 = mode1(16'h0, 256);
+    max_cycles = 300000 + 60 * PATTERNS * 3;
+    check_reset_ports = 1;
+    random_tables();
+    track_ready_percent = 50;
+    mon_ready_percent = 50;
+    bring_up(PATTERNS, m0, m1, 8000);
+    random_events(4, 5, 0, 20);
+    for (int round = 0; round < 4; round++) begin
+      load_beat_t beats[$];
+      bit loading = round % 2 == 1;
+      int length = round == 0 ? 1 : urange(2, 20);
+
+      // Either events with a load waiting behind run, or a load with run
+      // clear while the sources go on sending
+      if (loading) begin
+        wait_drained(50);
+        set_run_quiet(0);
+        for (int a = 0; a < PATTERNS; a += 64) tables.pack_patterns(beats, a, 64);
+      end else begin
+        tables.pack_sectors(beats, 0, 64);
+      end
+      foreach (beats[i]) load_queue.push_back(beats[i]);
+      reg_traffic = 1;
+      fork
+        register_traffic();
+      join_none
+      repeat (urange(8, 14)) begin
+        tak_event ev = gen.random_event(next_tag, 5, 16'h0);
+        ev.word_gap_percent = 20;
+        ev.word_gap_max = 6;
+        send_next(ev, cycle + urange(0, 40));
+      end
+      begin
+        int left = urange(20, 300);
+        while (queued_words() > left) @(posedge clk);
+      end
+      $display("port reset for %0d cycles at cycle %0d, %0d hit words and %0d load beats queued, AXI state %0d",
+               length, cycle, queued_words(), load_queue.size(), axi_state);
+      port_reset(length);
+      reg_traffic = 0;
+      load_queue.delete();
+      road_log.delete();
+
+      // Close an open packet and every open lane, then check every register
+      while (load_valid) @(posedge clk);
+      beats.delete();
+      tables.data_beat(beats, 64'h9, 1);
+      load(beats);
+      close_lanes();
+      wait_axi_idle();
+      check_registers("after the reset");
+      recover_after_reset(m0, m1);
+      random_events(urange(4, 8), 5, 0, 30);
+    end
+  endtask
+
+  // A transfer on every port at the first clock edge with rst_n high
+  task automatic test_reset_first();
+    bit [11:0] registers[2] = '{`TAK_R_TIMEOUT, `TAK_R_MODE0};
+    bit [31:0] values[2] = '{32'd3000, 32'h0012_3007};
+    bit [31:0] reset_values[2] = '{`TAK_TIMEOUT_RESET, `TAK_M0_RESET};
+    bit [31:0] m0 = mode0(6, 8'h0, 1, 1, 1, 1, 16, 0);
+    bit [31:0] m1 = mode1(16'h0, 256);
+    max_cycles = 300000 + 60 * PATTERNS * 3;
+    check_reset_ports = 1;
+    random_tables();
+    bring_up(PATTERNS, m0, m1, 8000);
+    random_events(4, 5, 0, 20);
+    for (int round = 0; round < 2; round++) begin
+      load_beat_t beats[$];
+      int id;
+      bit [31:0] value;
+      tak_event ev;
+      longint release_cycle;
+      wait_drained(50);
+      track_ready_percent = 100;
+      mon_ready_percent = 100;
+
+      // Requests presented while rst_n is low
+      reset_request = urange(3, 12);
+      while (reset_left == 0) @(posedge clk);
+      clocks(1);
+      lane_first_accept = '{default: -1};
+      load_first_accept = -1;
+      road_log.delete();
+      id = axi_submit_pair(registers[round], values[round], registers[round]);
+      tables.pack_all(beats, PATTERNS);
+      foreach (beats[i]) load_queue.push_back(beats[i]);
+      ev = gen.random_event(next_tag, 4, 16'h0);
+      for (int l = 0; l < 8; l++) if (ev.hits[l].size() == 0) gen.add_noise(ev, l);
+      send_next(ev);
+      while (reset_left != 0) @(posedge clk);
+      @(posedge clk);
+      release_cycle = reset_release_cycle;
+
+      // Accepted at the first edge with rst_n high
+      axi_wait(id);
+      for (int l = 0; l < 8; l++)
+        if (lane_first_accept[l] != release_cycle)
+          sb.error($sformatf("s_hit lane %0d: first word after the reset taken at cycle %0d, reset ended at %0d", l,
+                             lane_first_accept[l], release_cycle));
+      while (load_first_accept < 0) @(posedge clk);
+      if (load_first_accept != release_cycle)
+        sb.error($sformatf("s_load: first beat after the reset taken at cycle %0d, reset ended at %0d", load_first_accept,
+                           release_cycle));
+      $display("reset ended at cycle %0d: write taken %0d cycles later, read %0d cycles later, reads %08x",
+               release_cycle, axi_accept_cycle[id] - release_cycle, axi_read_accept_cycle[id] - release_cycle, axi_result[id]);
+      if (axi_read_accept_cycle[id] <= axi_accept_cycle[id] && axi_result[id] != reset_values[round])
+        sb.error($sformatf("register %03x read with or before its first write after the reset gives %08x, expected %08x",
+                           registers[round], axi_result[id], reset_values[round]));
+      if (axi_read_accept_cycle[id] > axi_accept_cycle[id] && axi_result[id] != values[round])
+        sb.error($sformatf("register %03x read after its first write after the reset gives %08x, expected %08x",
+                           registers[round], axi_result[id], values[round]));
+      expect_reg(registers[round], values[round], 32'hFFFF_FFFF, "register written in the first cycle after the reset");
+
+      // The event whose first words were taken at the first edge is dropped
+      // at the port with run clear, then the next events run
+      while (load_queue.size() > 0 || load_valid) @(posedge clk);
+      wait_sent();
+      clocks(4);
+      check_registers("after the first transfers");
+      commit(m0, m1, 0, 0);
+      set_run_quiet(1);
+      track_ready_percent = 70;
+      mon_ready_percent = 70;
+      random_events(6, 5, 0, 20);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Readout order over every bank. Patterns sit at the edges of the
+  // banks and of their 32-pattern groups, plus random addresses, and each
+  // event fires a random subset while the one before is still read out
+  // under stalls on both outputs.
+  // ------------------------------------------------------------------
+  int edge_address[$];
+
+  function automatic void readout_tables();
+    tables.regular_modules(8);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int base = b * 512;
+      int group = urange(1, BANK_PATTERNS / 32 - 2);
+      int more[$] = '{0, 1, 31, 32, 32 * group - 1, 32 * group, 32 * group + 31, BANK_PATTERNS - 32,
+                      BANK_PATTERNS - 2, BANK_PATTERNS - 1};
+      foreach (more[i]) edge_address.push_back(base + more[i]);
+      repeat (12) edge_address.push_back(base + urange(0, BANK_PATTERNS - 1));
+    end
+    edge_address.sort();
+    foreach (edge_address[i]) begin
+      int address = edge_address[i];
+      for (int l = 0; l < 8; l++) tables.pattern[address][18 * l +: 16] = 16'(3 * address + l % 2);
+    end
+    tables.mark_used(PATTERNS, 0);
+    tables.random_sectors(PATTERNS, 8);
+    tables.random_csets(8, 11);
+  endfunction
+
+  task automatic test_readout_order();
+    int events = 40;
+    void'($value$plusargs("events=%d", events));
+    max_cycles = 200000 + 6000 * events;
+    readout_tables();
+    track_ready_percent = 40;
+    mon_ready_percent = 50;
+    bring_up(PATTERNS, mode0(7, 8'h0, 1, 1, 1, 1, 4, 0), mode1(16'h0, 256), 8000);
+    for (int i = 0; i < events; i++) begin
+      tak_event ev = new(next_tag);
+      int count = chance(20) ? edge_address.size() : urange(1, 40);
+      int chosen[$];
+      for (int r = 0; r < count; r++) chosen.push_back(edge_address[urange(0, edge_address.size() - 1)]);
+      if (i % 8 == 0) chosen = '{0, PATTERNS - 1};
+      if (NUM_BANKS > 1 && i % 8 == 1) chosen = '{511, 512, 4095, 0};
+      foreach (chosen[r]) begin
+        bit [7:0] mask = 8'hFF;
+        if (chance(25)) mask[urange(0, 7)] = 1'b0;
+        gen.plant(ev, chosen[r], mask, 1, chance(10) ? 2 : 1, 0);
+      end
+      for (int l = 0; l < 8; l++) repeat (urange(0, 3)) gen.add_noise(ev, l);
+      ev.shuffle_hits();
+      send_next(ev);
+      while (queued_words() > 400) @(posedge clk);
+    end
+    wait_drained(100);
+    $display("readout: %0d roads over %0d events, %0d edge patterns in %0d banks", road_log.size(), events,
+             edge_address.size(), NUM_BANKS);
+    if (road_log.size() < 10 * events) sb.error($sformatf("readout: only %0d roads over %0d events", road_log.size(), events));
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -899,6 +1303,9 @@
       "repeated_ss": test_repeated_ss();
       "tag_bad": test_tag_bad();
       "run_clear_mid": test_run_clear_mid();
+      "reset_traffic": test_reset_traffic();
+      "reset_first": test_reset_first();
+      "readout_order": test_readout_order();
       "rate_one_layer": test_rate(0);
       "rate_two_layers": test_rate(1);
       default: $fatal(1, "TEST FAILED: unknown test %s", name);

@@ -6,6 +6,7 @@ module tb_tak_top;
 
   parameter int NUM_BANKS = 1;
   parameter int BANK_PATTERNS = 512;
+  localparam int PATTERNS = NUM_BANKS * BANK_PATTERNS;
 
   // Clock, reset, cycle count
   logic   clk = 1'b0;
@@ -180,9 +181,11 @@ module tb_tak_top;
     bit [11:0] address;
     bit [31:0] data;
     int        id;
+    bit        pair;
+    bit [11:0] read_address;
   } axi_request_t;
 
-  typedef enum int {AXI_IDLE, AXI_WRITE, AXI_WRITE_RESP, AXI_READ, AXI_READ_DATA} axi_state_t;
+  typedef enum int {AXI_IDLE, AXI_WRITE, AXI_WRITE_RESP, AXI_READ, AXI_READ_DATA, AXI_PAIR} axi_state_t;
 
   axi_request_t axi_queue[$];
   axi_request_t axi_current;
@@ -199,6 +202,11 @@ module tb_tak_top;
   bit           axi_aborted[int];
   int           axi_next_id = 0;
   longint       axi_accept_cycle[int];
+  longint       axi_read_accept_cycle[int];
+  bit           axi_ar_done;
+  bit           axi_b_done;
+  bit           axi_r_done;
+  bit [31:0]    axi_pair_data;
 
   assign s_axil_awaddr = axi_awaddr;
   assign s_axil_awvalid = axi_awvalid;
@@ -243,6 +251,12 @@ module tb_tak_top;
   bit [31:0] shadow1 = `TAK_M1_RESET;
 
   // Layer count of each event as sent, from the commits in program order
+  bit        shape_six = 0;
+  longint    lane_first_accept[8];
+  longint    load_first_accept = 0;
+  bit [7:0]  last_road_tag;
+  int        last_road = -1;
+  bit        commit_readback = 0;
   bit        schedule_eight = 1;
   bit        schedule_pending = 0;
   bit        schedule_by_tag;
@@ -264,7 +278,7 @@ module tb_tak_top;
   bit        model_ready = 0;
   bit        verbose = 0;
   bit        check_reset_ports = 0;
-  int        reset_port_cycles[4];
+  int        reset_port_cycles[9];
   longint    reset_start_cycle = 0;
   bit        powered = 0;
   int        road_log[$];
@@ -287,6 +301,7 @@ module tb_tak_top;
         end
       end
       `TAK_R_STICKY: sb.sticky_ignore &= ~data;
+      `TAK_R_COMMIT: sb.note_commit(cycle, data);
       `TAK_R_MODE1: shadow1 = data;
       default: ;
     endcase
@@ -302,6 +317,8 @@ module tb_tak_top;
     track_open_words = 0;
     mon_open_words = 0;
     mon_open_roads = 0;
+    lane_in_event = '{default: 1'b0};
+    last_road = -1;
   endfunction
 
   // Central sampling: every handshake of the cycle that just ended goes to
@@ -323,15 +340,18 @@ module tb_tak_top;
       // Ports in reset: quiet from the second cycle with rst_n low, because
       // the reset is synchronous; reported per port when the reset ends
       if (!rst_n && check_reset_ports && cycle > reset_start_cycle) begin
-        bit [3:0] seen;
-        seen = {s_hit_tready != 8'h0, s_load_tready, m_track_tvalid, m_mon_tvalid};
-        for (int p = 0; p < 4; p++) if (seen[p]) reset_port_cycles[p]++;
+        bit [8:0] seen;
+        seen = {s_axil_rvalid, s_axil_bvalid, s_axil_arready, s_axil_wready, s_axil_awready,
+                s_hit_tready != 8'h0, s_load_tready, m_track_tvalid, m_mon_tvalid};
+        for (int p = 0; p < 9; p++) if (seen[p]) reset_port_cycles[p]++;
       end
 
       // Hits
       for (int l = 0; l < 8; l++) begin
         if (hit_valid[l] && s_hit_tready[l] && rst_n) begin
           tak_model_hit(l, hit_data[l], int'(hit_tag[l]), int'(hit_last[l]));
+          if (sb.first_in[hit_tag[l]] < 0) sb.first_in[hit_tag[l]] = cycle;
+          if (lane_first_accept[l] < 0) lane_first_accept[l] = cycle;
           lane_in_event[l] = !hit_last[l];
           tag_words[l][hit_tag[l]]++;
           if (hit_last[l]) begin
@@ -344,28 +364,48 @@ module tb_tak_top;
       end
 
       // Load beats
-      if (load_valid && s_load_tready && rst_n) tak_model_load_beat(load_data, int'(load_last));
+      if (load_valid && s_load_tready && rst_n) begin
+        tak_model_load_beat(load_data, int'(load_last));
+        if (load_first_accept < 0) load_first_accept = cycle;
+      end
       if (s_load_tready && rst_n && tb_run && cycle > run_set_cycle + 8)
         sb.error($sformatf("cycle %0d: s_load tready with run set", cycle));
 
       // AXI4-Lite
       if (!rst_n && (axi_state == AXI_WRITE_RESP || axi_state == AXI_READ_DATA ||
-                     (axi_state == AXI_WRITE && (axi_aw_done || axi_w_done)))) begin
+                     (axi_state == AXI_WRITE && (axi_aw_done || axi_w_done)) ||
+                     (axi_state == AXI_PAIR && (axi_aw_done || axi_w_done || axi_ar_done)))) begin
         axi_aborted[axi_current.id] = 1;
         axi_result[axi_current.id] = 0;
         axi_awvalid <= 1'b0;
         axi_wvalid <= 1'b0;
+        axi_arvalid <= 1'b0;
         axi_state = AXI_IDLE;
       end
-      if (rst_n && (s_axil_bvalid && axi_state != AXI_WRITE_RESP))
+      if (rst_n && (s_axil_bvalid && axi_state != AXI_WRITE_RESP &&
+                    !(axi_state == AXI_PAIR && axi_aw_done && axi_w_done && !axi_b_done)))
         sb.error($sformatf("cycle %0d: bvalid without a write", cycle));
-      if (rst_n && (s_axil_rvalid && axi_state != AXI_READ_DATA))
+      if (rst_n && (s_axil_rvalid && axi_state != AXI_READ_DATA &&
+                    !(axi_state == AXI_PAIR && axi_ar_done && !axi_r_done)))
         sb.error($sformatf("cycle %0d: rvalid without a read", cycle));
       case (axi_state)
         AXI_IDLE:
           if (axi_queue.size() > 0) begin
             axi_current = axi_queue.pop_front();
-            if (axi_current.write) begin
+            if (axi_current.pair) begin
+              axi_awvalid <= 1'b1;
+              axi_wvalid <= 1'b1;
+              axi_arvalid <= 1'b1;
+              axi_awaddr <= axi_current.address;
+              axi_wdata <= axi_current.data;
+              axi_araddr <= axi_current.read_address;
+              axi_aw_done = 0;
+              axi_w_done = 0;
+              axi_ar_done = 0;
+              axi_b_done = 0;
+              axi_r_done = 0;
+              axi_state = AXI_PAIR;
+            end else if (axi_current.write) begin
               axi_awvalid <= 1'b1;
               axi_wvalid <= 1'b1;
               axi_awaddr <= axi_current.address;
@@ -409,6 +449,44 @@ module tb_tak_top;
           axi_result[axi_current.id] = s_axil_rdata;
           axi_state = AXI_IDLE;
         end
+        // A write and a read presented together; responses may come in
+        // either order, each after its own request
+        AXI_PAIR: if (rst_n) begin
+          bit write_was_done;
+          bit read_was_done;
+          write_was_done = axi_aw_done && axi_w_done;
+          read_was_done = axi_ar_done;
+          if (write_was_done && s_axil_bvalid && !axi_b_done) begin
+            if (s_axil_bresp != 2'b00) sb.error($sformatf("bresp %0d at %03x", s_axil_bresp, axi_current.address));
+            axi_b_done = 1;
+          end
+          if (read_was_done && s_axil_rvalid && !axi_r_done) begin
+            if (s_axil_rresp != 2'b00) sb.error($sformatf("rresp %0d at %03x", s_axil_rresp, axi_current.read_address));
+            axi_pair_data = s_axil_rdata;
+            axi_r_done = 1;
+          end
+          if (axi_awvalid && s_axil_awready) begin
+            axi_awvalid <= 1'b0;
+            axi_aw_done = 1;
+          end
+          if (axi_wvalid && s_axil_wready) begin
+            axi_wvalid <= 1'b0;
+            axi_w_done = 1;
+          end
+          if (!write_was_done && axi_aw_done && axi_w_done) begin
+            axi_accept_cycle[axi_current.id] = cycle;
+            note_write(axi_current.address, axi_current.data);
+          end
+          if (axi_arvalid && s_axil_arready) begin
+            axi_arvalid <= 1'b0;
+            axi_ar_done = 1;
+            axi_read_accept_cycle[axi_current.id] = cycle;
+          end
+          if (axi_b_done && axi_r_done) begin
+            axi_result[axi_current.id] = axi_pair_data;
+            axi_state = AXI_IDLE;
+          end
+        end
         default: ;
       endcase
 
@@ -420,6 +498,9 @@ module tb_tak_top;
       track_pending_data = m_track_tdata;
       track_pending_last = m_track_tlast;
       if (rst_n && m_track_tvalid && track_ready) begin
+        bit [7:0] tag;
+        tag = m_track_tdata[255] ? m_track_tdata[`TAK_EE_TAG] : m_track_tdata[`TAK_TK_TAG];
+        if (sb.first_out[tag] < 0) sb.first_out[tag] = cycle;
         sb.track_word(m_track_tdata, m_track_tlast, cycle);
         if (m_track_tlast && m_track_tdata[255])
           latencies.push_back(cycle - tag_last_input[m_track_tdata[`TAK_EE_TAG]]);
@@ -440,8 +521,21 @@ module tb_tak_top;
       mon_pending_data = m_mon_tdata;
       mon_pending_last = m_mon_tlast;
       if (rst_n && m_mon_tvalid && mon_ready) begin
+        if (m_mon_tdata[31:30] != 2'd1) begin
+          bit [7:0] tag;
+          tag = m_mon_tdata[31:30] == 2'd0 ? m_mon_tdata[20:13] : m_mon_tdata[7:0];
+          if (sb.first_out[tag] < 0) sb.first_out[tag] = cycle;
+        end
         sb.mon_word(m_mon_tdata, m_mon_tlast, cycle);
-        if (m_mon_tdata[31:30] == 2'd0) road_log.push_back(int'(m_mon_tdata[11:0]));
+        if (m_mon_tdata[31:30] == 2'd0) begin
+          road_log.push_back(int'(m_mon_tdata[11:0]));
+          if (last_road >= 0 && m_mon_tdata[20:13] == last_road_tag && int'(m_mon_tdata[11:0]) <= last_road)
+            sb.error($sformatf("cycle %0d: road %0d of event %0d follows road %0d", cycle, m_mon_tdata[11:0],
+                               m_mon_tdata[20:13], last_road));
+          last_road = int'(m_mon_tdata[11:0]);
+          last_road_tag = m_mon_tdata[20:13];
+        end
+        if (m_mon_tlast) last_road = -1;
         if (m_mon_tlast) begin
           mon_open_words = 0;
           mon_open_roads = 0;
@@ -476,8 +570,9 @@ module tb_tak_top;
       if (reset_left > 0) begin
         reset_left--;
         if (reset_left == 0) begin
-          string names[4] = '{"m_mon tvalid", "m_track tvalid", "s_load tready", "s_hit tready"};
-          for (int p = 0; p < 4; p++)
+          string names[9] = '{"m_mon tvalid", "m_track tvalid", "s_load tready", "s_hit tready", "awready",
+                              "wready", "arready", "bvalid", "rvalid"};
+          for (int p = 0; p < 9; p++)
             if (reset_port_cycles[p] > 0)
               sb.error($sformatf("cycle %0d: %0s high in %0d of the %0d reset cycles after the first",
                                  cycle, names[p], reset_port_cycles[p], cycle - reset_start_cycle));
@@ -508,6 +603,20 @@ module tb_tak_top;
     request.address = address;
     request.data = data;
     request.id = axi_next_id++;
+    request.pair = 0;
+    request.read_address = 0;
+    axi_queue.push_back(request);
+    return request.id;
+  endfunction
+
+  function automatic int axi_submit_pair(bit [11:0] write_address, bit [31:0] data, bit [11:0] read_address);
+    axi_request_t request;
+    request.write = 1;
+    request.address = write_address;
+    request.data = data;
+    request.id = axi_next_id++;
+    request.pair = 1;
+    request.read_address = read_address;
     axi_queue.push_back(request);
     return request.id;
   endfunction
@@ -657,7 +766,11 @@ module tb_tak_top;
   endfunction
 
   task automatic send(tak_event ev, longint not_before = 0);
-    bit eight = eight_layers(ev.tag);
+    bit eight = eight_layers(ev.tag) && !shape_six;
+    if (ev.skip.or() == 0) begin
+      sb.first_in[ev.tag] = -1;
+      sb.first_out[ev.tag] = -1;
+    end
     if (verbose) $display("cycle %0d: event %0d queued, %0d hits, %0s layers", cycle, ev.tag, ev.hit_count(),
                           eight ? "eight" : "six");
     if (!eight) six_layer_shape(ev);
@@ -814,6 +927,10 @@ module tb_tak_top;
       check_reg(`TAK_R_PEND_MODE1, 32'hFFFF_FFFF, "PEND_MODE1");
       check_reg(`TAK_R_COMMIT, 32'h3FF, "COMMIT");
     end
+    if (commit_readback) begin
+      check_reg(`TAK_R_COMMIT, 32'hFF00_07FF, "COMMIT");
+      sb.check_commit_reads();
+    end
     check_reg(`TAK_R_TIMEOUT, 32'hFFFF, "TIMEOUT");
     check_reg(`TAK_R_MODE0, 32'hFFFF_FFFF, "MODE0");
     check_reg(`TAK_R_MODE1, 32'hFFFF_FFFF, "MODE1");
@@ -845,6 +962,7 @@ module tb_tak_top;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     verbose = $test$plusargs("verbose");
+    commit_readback = $test$plusargs("commit_readback");
     void'($urandom(seed));
     tables = new();
     tables.num_banks = NUM_BANKS;
@@ -855,7 +973,10 @@ module tb_tak_top;
     void'($value$plusargs("report_limit=%d", sb.report_limit));
     void'($value$plusargs("fatal_limit=%d", sb.fatal_limit));
     sb.bank_limit = NUM_BANKS * BANK_PATTERNS;
+    tak_model_resolve_external(1);
     tak_model_init(NUM_BANKS, BANK_PATTERNS);
+    sb.port_reset();
+    sb.verbose_commits = verbose;
     model_ready = 1;
     $display("test %s seed %0d", test_name, seed);
     run_test(test_name);
