@@ -1162,3 +1162,15 @@ int tak_model_irq(void)
 {
   return (m.sticky & m.irq_mask) != 0;
 }
+
+/* Pattern bank as loaded, for the check-pattern reference */
+
+int tak_model_pattern(int address, uint32_t words[8])
+{
+  int l;
+  if (address < 0 || address >= PATTERNS)
+    return 0;
+  for (l = 0; l < LAYERS; l++)
+    words[l] = m.pattern[address][l];
+  return m.enabled[address];
+}

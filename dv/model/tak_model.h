@@ -44,6 +44,12 @@ void tak_model_flush_held(int track_held, int mon_held);
 uint32_t tak_model_reg_read(uint32_t addr);
 int tak_model_irq(void);
 
+/* Stored layer words of a pattern, returns its enable */
+int tak_model_pattern(int address, uint32_t words[8]);
+
+/* Check-pattern: fired addresses in ascending order, returns the fired count */
+int tak_check_ref(const uint32_t check_words[8], unsigned mask, int *addresses, int max);
+
 #ifdef __cplusplus
 }
 #endif

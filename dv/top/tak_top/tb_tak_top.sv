@@ -839,6 +839,7 @@ module tb_tak_top;
   endtask
 
 `include "tak_tests.svh"
+`include "tak_tests_diag.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -858,7 +859,8 @@ module tb_tak_top;
     tak_model_init(NUM_BANKS, BANK_PATTERNS);
     model_ready = 1;
     $display("test %s seed %0d", test_name, seed);
-    run_test(test_name);
+    if (test_name.substr(0, 4) == "diag_") run_diag_test(test_name);
+    else run_test(test_name);
     end_checks();
     finish_test();
   end
