@@ -534,6 +534,53 @@
     write_check_words(words);
     check_run(8'hFF, "after refusals", fired);
 
+    // A load waits for a busy check
+    words = '{default: 18'h0};
+    words[0] = 18'h2222;
+    write_check_words(words);
+    fired = tak_model_check(packed_check_words(), 1);
+    beats.delete();
+    tables.pack_sectors(beats, 0, 8);
+    axi_wait(axi_submit(1, `TAK_R_CHECK_CTRL, 32'h101));
+    begin
+      longint load_start = 0;
+      longint busy_seen = 0;
+      fork
+        load(beats);
+        begin
+          while (!(load_valid && s_load_tready)) @(posedge clk);
+          load_start = cycle;
+        end
+        begin
+          int id;
+          do begin
+            id = axi_submit(0, `TAK_R_CHECK_STATUS, 0);
+            axi_wait(id);
+            status = axi_result[id];
+            if (status[16]) busy_seen = axi_accept_cycle[id];
+          end while (status[16]);
+        end
+      join
+      if (busy_seen == 0) sb.error("the check was over before the load came");
+      if (load_start <= busy_seen)
+        sb.error($sformatf("s_load took a beat at cycle %0d, the check was busy at %0d", load_start, busy_seen));
+    end
+    read_check_results(fired, 0, 256, "check with a load waiting");
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+
+    // Events wait for a busy check, and the check gives its full result
+    sb.sticky_ignore |= 32'h1 << `TAK_F_CHECK_OVF;
+    axi_wait(axi_submit(1, `TAK_R_CHECK_CTRL, 32'h101));
+    set_run(1);
+    random_events(3, 5, 0, 0);
+    wait_check_idle(status);
+    if (status[18:16] != 3'b010 || int'(status[12:0]) != fired)
+      sb.error($sformatf("CHECK_STATUS %08x with events waiting, expected done with %0d fired", status, fired));
+    read_check_results(fired, 0, 256, "check with events waiting");
+    wait_drained(50);
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    stop_for_check();
+
     set_run_quiet(1);
     random_events(6, 5, 0, 40);
   endtask
@@ -1007,18 +1054,25 @@
   task automatic strobe_register(bit [11:0] address, bit [31:0] writable, bit model_knows, string name);
     bit [31:0] value = $urandom & writable;
     bit [31:0] seen;
+    int wrong = 0;
     reg_write(address, value);
+    reg_read(address, seen);
+    if (seen != value) begin
+      sb.error($sformatf("%s: full write of %08x reads %08x", name, value, seen));
+      return;
+    end
     foreach (strobe_patterns[i]) begin
       bit [3:0] strobe = strobe_patterns[i];
       bit [31:0] data = $urandom;
       bit [31:0] merged = ((value & ~strobe_mask(strobe)) | (data & strobe_mask(strobe))) & writable;
       partial_write(address, data, strobe, model_knows ? address : UNMAPPED, merged);
       reg_read(address, seen);
-      if (seen != merged)
+      if (seen != merged && wrong++ == 0)
         sb.error($sformatf("%s: %08x written with strobes %04b over %08x reads %08x, expected %08x", name,
                            data, strobe, value, seen, merged));
-      value = merged;
+      value = seen;
     end
+    if (wrong > 1) sb.error($sformatf("%s: %0d of %0d partial writes wrong", name, wrong, strobe_patterns.size()));
   endtask
 
   task automatic test_diag_strobe();
