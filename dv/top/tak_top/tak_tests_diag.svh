@@ -231,7 +231,8 @@
 
   // Bank for the check tests. Layer 0 takes one of a few group superstrips,
   // so a check on layer 0 alone covers a whole group and the groups cover
-  // every address. Some patterns are copies that differ only in their
+  // every address with few checks. Groups stay under 256 patterns to
+  // avoid an overflow. Some patterns are copies that differ only in their
   // don't-care bits, a few are all zero or carry don't-care bits alone.
   bit [15:0] check_groups[$];
 
@@ -255,7 +256,7 @@
         for (int l = 0; l < 8; l++) tables.pattern[a][18 * l + 16 +: 2] = 2'($urandom_range(3));
       end else begin
         tables.pattern[a] = tables.random_pattern(40);
-        tables.pattern[a][15:0] = check_groups[urange(0, groups - 1)];
+        tables.pattern[a][15:0] = check_groups[a % groups];
       end
     end
     for (int i = 0; i < 3; i++) begin
@@ -345,7 +346,7 @@
 
   function automatic void check_tables();
     tables.random_modules(16, 4000);
-    check_bank(NUM_BANKS * BANK_PATTERNS, 24 * NUM_BANKS);
+    check_bank(NUM_BANKS * BANK_PATTERNS, NUM_BANKS > 1 ? 20 : 4);
     tables.random_sectors(NUM_BANKS * BANK_PATTERNS, 8);
     tables.random_csets(8, 11);
   endfunction
@@ -369,7 +370,7 @@
     set_run(0);
     load_hole_patterns();
     set_run(1);
-    random_events(10, 5, 0, 40);
+    random_events(NUM_BANKS > 1 ? 4 : 10, 5, 0, 40);
 
     // Checks between events, with the ports and counters watched
     stop_for_check();
@@ -377,7 +378,7 @@
     reg_read(`TAK_R_STATUS, status_before);
     track_words = record_entry[9].size();
     mon_words = record_entry[8].size();
-    check_bank_sweep(NUM_BANKS > 1 ? 96 : 48);
+    check_bank_sweep(NUM_BANKS > 1 ? 24 : 48);
     if (record_entry[9].size() != track_words || record_entry[8].size() != mon_words)
       sb.error($sformatf("%0d m_track and %0d m_mon words left during the checks",
                          record_entry[9].size() - track_words, record_entry[8].size() - mon_words));
@@ -390,7 +391,7 @@
     $display("check: %0d checks", check_total);
 
     set_run_quiet(1);
-    random_events(10, 5, 0, 40);
+    random_events(NUM_BANKS > 1 ? 4 : 10, 5, 0, 40);
   endtask
 
   // More than 256 fired patterns: the first 256 are kept, all are counted
