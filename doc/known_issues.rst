@@ -8,10 +8,6 @@ Today no test fails.
 Features not built
 ------------------
 
-* Check-pattern is not built. CHECK_WORD0 to CHECK_WORD7, CHECK_CTRL, CHECK_STATUS and CHECK_RESULT
-  read 0 and ignore writes, so use case 4 (diagnosis) is not met yet.
-* The spy buffers (tak_spy) are not built. The SPY registers read 0, and FREEZE_MASK is stored
-  but has no effect.
 * The coverage target does not exist, so the 90% line and branch figure is not measured.
 * ``make synth`` and ``make pnr`` do not exist. No timing, area or layout figure has been measured,
   and the RAM wrappers have no ASAP7 macro mapping yet.
@@ -47,10 +43,18 @@ Weaknesses
 * After a flush, a layer whose upstream is more than four events ahead of the others has its
   words dropped as bad tags, and the following events time out on that layer. This follows from
   the ahead limit of 4 and is the specified behaviour.
-* The reference model starts each event as early as possible. A commit for the next event
-  therefore matches the block only when no event is queued behind a busy context, and the
-  top-level tests issue such commits only while the block is idle.
+* The block starts an event later than the reference model would, so the model learns which
+  event took a commit from the generation in the block's end-event words. In the random test every
+  event waits in the model for its end-event word, which suits neither a layer cut by the timeout
+  nor a flush with the outputs held. Those are covered by their own tests, where commits are
+  written only at known event boundaries.
+* The testbench allows 8 cycles between a COMMIT write and an event start before it requires the
+  event to take the commit, because the interface does not give the delay from the write
+  handshake to the ingress.
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
+* tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern and the spy
+  registers are exercised only by the top-level tests, and the check-pattern assertions of
+  dv/check/tak_csr_check_chk.sv run only where a testbench lists that file.
 * Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
   reason: both change the reset value of a register that is never read before it is loaded.

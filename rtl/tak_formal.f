@@ -21,6 +21,7 @@ rtl/tak_comb_emit.v
 rtl/tak_comb_fetch.v
 rtl/tak_comb_gather.v
 rtl/tak_csr.v
+rtl/tak_csr_check.v
 rtl/tak_dedup.v
 rtl/tak_fit.v
 rtl/tak_fit_delay.v
@@ -38,5 +39,7 @@ rtl/tak_load.v
 rtl/tak_mon.v
 rtl/tak_penc.v
 rtl/tak_rw.v
+rtl/tak_spy.v
+rtl/tak_spy_tap.v
 rtl/tak_ssmap.v
 rtl/tak_top.v

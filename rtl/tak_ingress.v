@@ -27,6 +27,7 @@ module tak_ingress #(
     input  wire [                      31:0] pend_mode1,
     input  wire [            `TAK_GEN_W-1:0] pend_gen,
     output wire                              pend_taken,
+    output wire [            `TAK_TAG_W-1:0] taken_tag,
     output wire [                      31:0] act_mode0,
     output wire [                      31:0] act_mode1,
     output wire [            `TAK_GEN_W-1:0] act_gen,
@@ -35,6 +36,14 @@ module tak_ingress #(
     input  wire [                       1:0] ctx_release,
     input  wire [                       1:0] page_release,
     output wire [                       3:0] idle_drops,
+    // check-pattern holds event starts and borrows the next context
+    input  wire                              check_busy,
+    output wire                              next_ctx,
+    // spy taps, every word popped from a layer FIFO
+    output wire [           `TAK_LAYERS-1:0] tap_valid,
+    output wire [        `TAK_LAYERS*32-1:0] tap_data,
+    output wire [`TAK_LAYERS*`TAK_TAG_W-1:0] tap_tag,
+    output wire [           `TAK_LAYERS-1:0] tap_last,
     // IG stream
     output wire                              ig_valid,
     output wire [           `TAK_KIND_W-1:0] ig_kind,
@@ -44,7 +53,10 @@ module tak_ingress #(
 );
 
   localparam LAYERS = `TAK_LAYERS;
-  localparam WORD_W = 34;
+  localparam WORD_W = 42;
+  localparam W_TAG_LSB = 25;
+  localparam W_LAST = 33;
+  localparam W_HIGH_LSB = 34;
   localparam ADDR_W = $clog2(FIFO_DEPTH);
   localparam COUNT_W = ADDR_W + 1;
 
@@ -93,8 +105,14 @@ module tak_ingress #(
           .head_valid(head_valid[g]),
           .head_word (head_word[WORD_W*g+:WORD_W]),
           .pop       (pop[g]),
+          .popped    (tap_valid[g]),
           .empty     (port_empty[g])
       );
+
+      wire [WORD_W-1:0] word = head_word[WORD_W*g+:WORD_W];
+      assign tap_data[32*g+:32] = {word[W_HIGH_LSB+:8], word[23:0]};
+      assign tap_tag[`TAK_TAG_W*g+:`TAK_TAG_W] = word[W_TAG_LSB+:`TAK_TAG_W];
+      assign tap_last[g] = word[W_LAST];
     end
   endgenerate
 
@@ -140,6 +158,7 @@ module tak_ingress #(
       .dp_flush     (dp_flush),
       .timeout      (timeout),
       .tag_forget   (tag_forget),
+      .check_busy   (check_busy),
       .head_valid   (head_valid),
       .head_word    (head_word),
       .pop          (pop),
@@ -151,12 +170,14 @@ module tak_ingress #(
       .pend_mode1   (pend_mode1),
       .pend_gen     (pend_gen),
       .pend_taken   (pend_taken),
+      .taken_tag    (taken_tag),
       .act_mode0    (act_mode0),
       .act_mode1    (act_mode1),
       .act_gen      (act_gen),
       .expected_tag (expected_tag),
       .ctx_release  (ctx_release),
       .page_release (page_release),
+      .next_ctx     (next_ctx),
       .ig_valid     (ig_valid),
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),

@@ -60,6 +60,7 @@ module tak_top #(
   wire [31:0] pend_mode1;
   wire [`TAK_GEN_W-1:0] pend_gen;
   wire pend_taken;
+  wire [`TAK_TAG_W-1:0] taken_tag;
   wire [31:0] act_mode0;
   wire [31:0] act_mode1;
   wire [`TAK_GEN_W-1:0] act_gen;
@@ -72,6 +73,39 @@ module tak_top #(
   wire trk_flush_busy;
   wire [1:0] ctx_release;
   wire [1:0] page_release;
+
+  // Check-pattern
+  wire check_busy;
+  wire next_ctx;
+  wire check_valid;
+  wire [`TAK_KIND_W-1:0] check_kind;
+  wire [`TAK_LAYERS-1:0] check_lane_valid;
+  wire [`TAK_LAYERS*`TAK_SL_W-1:0] check_data;
+  wire check_road_valid;
+  wire [`TAK_ROAD_W-1:0] check_road;
+  wire check_road_done;
+  wire [1:0] check_release;
+
+  // Spy
+  wire [`TAK_LAYERS-1:0] tap_valid;
+  wire [`TAK_LAYERS*32-1:0] tap_data;
+  wire [`TAK_LAYERS*`TAK_TAG_W-1:0] tap_tag;
+  wire [`TAK_LAYERS-1:0] tap_last;
+  wire [31:0] freeze_mask;
+  wire [3:0] spy_tap_sel;
+  wire spy_release;
+  wire spy_rd_req;
+  wire [15:0] spy_rd_pos;
+  wire [3:0] spy_rd_word;
+  wire spy_rd_valid;
+  wire [31:0] spy_rd_data;
+  wire spy_frozen;
+  wire [7:0] spy_fail_tag;
+  wire spy_sel_wrapped;
+  wire [15:0] spy_sel_next_pos;
+  wire spy_sel_overwritten;
+  wire spy_sel_missing;
+  wire [15:0] spy_sel_fail_pos;
 
   // Unit idle bits
   wire ingress_idle;
@@ -214,6 +248,7 @@ module tak_top #(
       .pend_mode1      (pend_mode1),
       .pend_gen        (pend_gen),
       .pend_taken      (pend_taken),
+      .taken_tag       (taken_tag),
       .act_mode0       (act_mode0),
       .act_mode1       (act_mode1),
       .act_gen         (act_gen),
@@ -228,7 +263,31 @@ module tak_top #(
       .load_open       (load_open),
       .load_flag_hole  (load_flag_hole),
       .load_flag_format(load_flag_format),
-      .load_allow      (load_allow)
+      .load_allow      (load_allow),
+      .next_ctx        (next_ctx),
+      .check_busy      (check_busy),
+      .check_valid     (check_valid),
+      .check_kind      (check_kind),
+      .check_lane_valid(check_lane_valid),
+      .check_data      (check_data),
+      .check_road_valid(check_road_valid),
+      .check_road      (check_road),
+      .check_road_done (check_road_done),
+      .freeze_mask     (freeze_mask),
+      .spy_tap_sel     (spy_tap_sel),
+      .spy_release     (spy_release),
+      .spy_rd_req      (spy_rd_req),
+      .spy_rd_pos      (spy_rd_pos),
+      .spy_rd_word     (spy_rd_word),
+      .spy_rd_valid    (spy_rd_valid),
+      .spy_rd_data     (spy_rd_data),
+      .spy_frozen      (spy_frozen),
+      .spy_fail_tag    (spy_fail_tag),
+      .spy_sel_wrapped (spy_sel_wrapped),
+      .spy_sel_next_pos(spy_sel_next_pos),
+      .spy_sel_overwritten(spy_sel_overwritten),
+      .spy_sel_missing (spy_sel_missing),
+      .spy_sel_fail_pos(spy_sel_fail_pos)
   );
 
   tak_load #(
@@ -280,6 +339,7 @@ module tak_top #(
       .pend_mode1   (pend_mode1),
       .pend_gen     (pend_gen),
       .pend_taken   (pend_taken),
+      .taken_tag    (taken_tag),
       .act_mode0    (act_mode0),
       .act_mode1    (act_mode1),
       .act_gen      (act_gen),
@@ -287,6 +347,12 @@ module tak_top #(
       .ctx_release  (ctx_release),
       .page_release (page_release),
       .idle_drops   (idle_drops),
+      .check_busy   (check_busy),
+      .next_ctx     (next_ctx),
+      .tap_valid    (tap_valid),
+      .tap_data     (tap_data),
+      .tap_tag      (tap_tag),
+      .tap_last     (tap_last),
       .ig_valid     (ig_valid),
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),
@@ -332,6 +398,13 @@ module tak_top #(
       .idle             (hitbuf_idle)
   );
 
+  // The bank takes the check event while a check is busy, when SM is quiet
+  wire bank_valid = check_busy ? check_valid : sm_valid;
+  wire [`TAK_KIND_W-1:0] bank_kind = check_busy ? check_kind : sm_kind;
+  wire [`TAK_LAYERS-1:0] bank_lane_valid = check_busy ? check_lane_valid : sm_lane_valid;
+  wire [`TAK_LAYERS*`TAK_SL_W-1:0] bank_data = check_busy ? check_data : sm_data;
+  wire [1:0] bank_release = ctx_release | check_release;
+
   tak_bank #(
       .NUM_BANKS    (NUM_BANKS),
       .BANK_PATTERNS(BANK_PATTERNS)
@@ -340,10 +413,10 @@ module tak_top #(
       .rst_n        (rst_n),
       .dp_flush     (dp_flush),
       .idle         (bank_idle),
-      .sm_valid     (sm_valid),
-      .sm_kind      (sm_kind),
-      .sm_lane_valid(sm_lane_valid),
-      .sm_data      (sm_data),
+      .sm_valid     (bank_valid),
+      .sm_kind      (bank_kind),
+      .sm_lane_valid(bank_lane_valid),
+      .sm_data      (bank_data),
       .pat_wr_en    (pat_wr_en),
       .pat_wr_addr  (pat_wr_addr),
       .pat_wr_data  (pat_wr_data),
@@ -353,7 +426,7 @@ module tak_top #(
       .ctx_trl      (ctx_trl),
       .rd_ctx       (rd_ctx),
       .ctx_read     (ctx_read),
-      .ctx_release  (ctx_release),
+      .ctx_release  (bank_release),
       .cand_valid   (cand_valid),
       .cand_index   (cand_index),
       .cand_bitmap  (cand_bitmap),
@@ -384,7 +457,11 @@ module tak_top #(
       .pe_ready   (pe_ready),
       .pe_kind    (pe_kind),
       .pe_data    (pe_data),
-      .ctx_release(ctx_release)
+      .ctx_release(ctx_release),
+      .chk_valid  (check_road_valid),
+      .chk_road   (check_road),
+      .chk_done   (check_road_done),
+      .chk_release(check_release)
   );
 
   tak_rw u_rw (
@@ -502,6 +579,37 @@ module tak_top #(
       .ee_valid      (ee_valid),
       .ee_trl        (ee_trl),
       .trk_flush_busy(trk_flush_busy)
+  );
+
+  // Spy on the popped layer words and the accepted output beats
+  tak_spy u_spy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hit_valid      (tap_valid),
+      .hit_data       (tap_data),
+      .hit_tag        (tap_tag),
+      .hit_last       (tap_last),
+      .mon_valid      (m_mon_tvalid && m_mon_tready),
+      .mon_data       (m_mon_tdata),
+      .mon_last       (m_mon_tlast),
+      .trk_valid      (m_track_tvalid && m_track_tready),
+      .trk_data       (m_track_tdata),
+      .trk_last       (m_track_tlast),
+      .freeze_mask    (freeze_mask),
+      .tap_sel        (spy_tap_sel),
+      .spy_release    (spy_release),
+      .rd_req         (spy_rd_req),
+      .rd_pos         (spy_rd_pos),
+      .rd_word        (spy_rd_word),
+      .rd_valid       (spy_rd_valid),
+      .rd_data        (spy_rd_data),
+      .frozen         (spy_frozen),
+      .fail_tag       (spy_fail_tag),
+      .sel_wrapped    (spy_sel_wrapped),
+      .sel_next_pos   (spy_sel_next_pos),
+      .sel_overwritten(spy_sel_overwritten),
+      .sel_missing    (spy_sel_missing),
+      .sel_fail_pos   (spy_sel_fail_pos)
   );
 
 endmodule
