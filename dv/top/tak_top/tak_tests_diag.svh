@@ -760,7 +760,8 @@
     if (start < 0) begin
       if (!status[2]) sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, the failing tag is not kept", tap, status));
     end else begin
-      bit overwritten = (base + popped - start) >= SPY_DEPTH;
+      // The start entry itself goes only with the write one depth after it
+      bit overwritten = (base + popped - start) > SPY_DEPTH;
       int length = 0;
       while (start + length < base + popped && !entry_last(tap, record_entry[tap][start + length])) length++;
       if (tap < 8 && start + length >= base + popped)
