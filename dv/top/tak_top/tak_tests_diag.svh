@@ -485,9 +485,9 @@
     stop_for_check();
 
     // Run set
-    prepare_refusal(8'h01, 10, fired);
+    prepare_refusal(8'h03, 10, fired);
     set_run(1);
-    expect_refused("run set", 8'h01, fired);
+    expect_refused("run set", 8'h03, fired);
     set_run(0);
 
     // Datapath busy behind a held m_track
@@ -606,6 +606,8 @@
     write_check_words(words);
     fired = tak_model_check(packed_check_words(), 1);
     axi_wait(axi_submit(1, `TAK_R_CHECK_CTRL, 32'h101));
+    do reg_read(`TAK_R_CHECK_STATUS, status); while (status[16] && status[12:0] < 64);
+    if (!status[16]) sb.error($sformatf("CHECK_STATUS %08x: the check ended before the flush", status));
     axi_wait(axi_submit(1, `TAK_R_CTRL, 32'h2));
     wait_flush_done();
     reg_read(`TAK_R_CHECK_STATUS, status);
