@@ -16,8 +16,10 @@ Features not built
 * The formal proof of context swap and kill (``make formal``, about 7 minutes) passes bounded at
   depth 17. That covers the readout of the first event while the second loads, but not the second
   context's readout. It runs outside CI.
-* The full-size build (8 banks) is linted and elaborated but not simulated. Every test runs on one
-  bank (or a smaller unit build).
+* The full-size build (8 banks) simulates about ten times slower than the one-bank build, so it
+  runs only the short runs of dv/top/tak_top/runs.full. Its rate runs send 30 events, and the
+  latency they report is the largest of 30 rather than a 99th percentile over 300 events. The
+  other top-level tests run on one bank.
 
 Targets not met
 ---------------

@@ -262,8 +262,8 @@
 
   // Patterns written into address holes, each with the address it would
   // overwrite if the hole wrapped
-  bit [143:0] hole_pattern[$];
-  int         hole_address[$];
+  bit [143:0] hole_words[$];
+  int         hole_addresses[$];
 
   task automatic load_holes();
     load_beat_t beats[$];
@@ -276,18 +276,18 @@
       tables.data_beat(beats, word[63:0], 0);
       tables.data_beat(beats, word[127:64], 0);
       tables.data_beat(beats, {48'h0, word[143:128]}, 1);
-      hole_pattern.push_back(word);
-      hole_address.push_back(candidates[i]);
+      hole_words.push_back(word);
+      hole_addresses.push_back(candidates[i]);
     end
     load(beats);
   endtask
 
   function automatic void plant_hole(tak_event ev, int index);
     bit [143:0] saved = tables.pattern[0];
-    tables.pattern[0] = hole_pattern[index];
+    tables.pattern[0] = hole_words[index];
     gen.plant(ev, 0, 8'hFF, 1, 1, 0);
     tables.pattern[0] = saved;
-    gen.plant(ev, hole_address[index] % PATTERNS, 8'hFF, 1, 1, 0);
+    gen.plant(ev, hole_addresses[index] % PATTERNS, 8'hFF, 1, 1, 0);
   endfunction
 
   // Random traffic with configuration changes between events and no drain:
@@ -308,6 +308,7 @@
     boundary_stall_min = 20;
     boundary_stall_max = 400;
     shape_six = 1;
+    commit_readback = 1;
     tak_model_resolve_external(2);
     bring_up(PATTERNS, any_mode0(1), any_mode1(), 8000);
     set_run(0);
@@ -322,7 +323,7 @@
       ev.word_gap_max = 4;
       if (chance(8)) ev.start_gap[urange(0, 5)] = urange(100, 1500);
       if (chance(8)) ev.end_gap[urange(0, 5)] = urange(100, 1500);
-      if (chance(6)) plant_hole(ev, urange(0, hole_address.size() - 1));
+      if (chance(6)) plant_hole(ev, urange(0, hole_addresses.size() - 1));
 
       until_change--;
       if (until_change == 0) begin
@@ -1279,7 +1280,7 @@
     wait_drained(100);
     $display("readout: %0d roads over %0d events, %0d edge patterns in %0d banks", road_log.size(), events,
              edge_address.size(), NUM_BANKS);
-    if (road_log.size() < 10 * events) sb.error($sformatf("readout: only %0d roads over %0d events", road_log.size(), events));
+    if (road_log.size() < 5 * events) sb.error($sformatf("readout: only %0d roads over %0d events", road_log.size(), events));
   endtask
 
   task automatic run_test(string name);

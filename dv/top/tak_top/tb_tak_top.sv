@@ -927,10 +927,9 @@ module tb_tak_top;
       check_reg(`TAK_R_PEND_MODE1, 32'hFFFF_FFFF, "PEND_MODE1");
       check_reg(`TAK_R_COMMIT, 32'h3FF, "COMMIT");
     end
-    if (commit_readback) begin
-      check_reg(`TAK_R_COMMIT, 32'hFF00_07FF, "COMMIT");
-      sb.check_commit_reads();
-    end
+    check_reg(`TAK_R_COMMIT, tak_model_reg_read({20'h0, `TAK_R_COMMIT}) & 32'h400 ? 32'hFF00_07FF : 32'h7FF,
+              "COMMIT");
+    sb.check_commit_reads();
     check_reg(`TAK_R_TIMEOUT, 32'hFFFF, "TIMEOUT");
     check_reg(`TAK_R_MODE0, 32'hFFFF_FFFF, "MODE0");
     check_reg(`TAK_R_MODE1, 32'hFFFF_FFFF, "MODE1");
@@ -963,7 +962,6 @@ module tb_tak_top;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     verbose = $test$plusargs("verbose");
-    commit_readback = $test$plusargs("commit_readback");
     void'($urandom(seed));
     tables = new();
     tables.num_banks = NUM_BANKS;
