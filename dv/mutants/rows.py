@@ -1,0 +1,144 @@
+"""Mutant rows as jobs of the test pool: copy, apply, build the row's testbench, run its runs."""
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = ROOT / "dv" / "mutants"
+MAX_WAIVED = 2
+
+
+def listed(path):
+    names = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split("#")[0].split(None, 1) if not line.startswith("#") else []
+            if fields:
+                names[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
+    return names
+
+
+def read_table(path):
+    rows = []
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 7:
+            raise SystemExit(f"{path}: a row needs 7 tab-separated fields: {line}")
+        rows.append(dict(zip(("id", "file", "line", "class", "old", "new", "test"), fields)))
+    return rows
+
+
+class Row:
+    def __init__(self, fields, work):
+        self.__dict__.update(fields)
+        parts = self.test.split("/")
+        self.folder = "/".join(parts[:2])
+        self.run = parts[2] if len(parts) > 2 else None
+        self.work = work / self.id
+        self.tree = self.work / "tree"
+        self.bench = None
+        self.prepare = None
+        self.killer = None
+
+    def apply(self):
+        shutil.rmtree(self.work, ignore_errors=True)
+        self.tree.mkdir(parents=True)
+        shutil.copytree(ROOT / "rtl", self.tree / "rtl")
+        shutil.copytree(ROOT / "dv", self.tree / "dv", ignore=shutil.ignore_patterns("__pycache__"))
+        shutil.copy(ROOT / "Makefile", self.tree / "Makefile")
+        with open(self.work / "apply.log", "w") as log:
+            return subprocess.call([sys.executable, str(HERE / "apply.py"), str(self.tree / self.file),
+                                    self.line, self.old, self.new], stdout=log, stderr=log)
+
+    def verdict(self):
+        where = f"{self.file}:{self.line}"
+        if not self.prepare.ok:
+            return "LINE-GONE", where
+        if self.bench.build_failed() is not None:
+            return "NO-BUILD", where
+        if self.killer is not None:
+            return "KILLED", f"{where} ({self.test}) by {self.killer}"
+        timed_out = [job.name for job in self.bench.runs if job.timed_out]
+        if timed_out:
+            return "TIMEOUT", f"{where} ({self.test}) at {timed_out[0]}"
+        if any(job.state != "done" for job in self.bench.runs):
+            return "NOT-RUN", where
+        return "SURVIVED", f"{where} ({self.test})"
+
+
+class Mutants:
+    """Every enabled row builds only its own testbench and runs only its own run, if it names
+    one. A row stops at its first failing run. A build error or a wall-clock time-out is no kill,
+    while the testbench's cycle watchdog is one."""
+
+    def __init__(self, pool, times, runtime, work, testbench, job_type):
+        self.work = work
+        self.rows = []
+        enabled = listed(HERE / "enabled")
+        self.waived = listed(HERE / "waived")
+        only = os.environ.get("MUTANT_IDS", "").split()
+        timeout = float(os.environ.get("MUTANT_TIMEOUT", 600))
+        for fields in read_table(HERE / "table.tsv"):
+            row = Row(fields, work)
+            if row.folder not in enabled or (only and row.id not in only):
+                continue
+            row.prepare = pool.add(job_type(f"{row.id}/apply", "prepare", "mutants", action=row.apply,
+                                       estimate=1.0))
+            name = Path(row.folder).name
+            row.bench = testbench(pool, times, runtime, f"dv/{row.folder}", "one", row.tree,
+                                  row.work / name, "mutants", timeout, label=name,
+                                  prefix=f"{row.id}/", selected=[row.run] if row.run else None,
+                                  with_post=False)
+            if row.run and not row.bench.runs:
+                raise SystemExit(f"mutant {row.id}: no run {row.run} in dv/{row.folder}/runs")
+            row.bench.verilate.needs.append(row.prepare)
+            for job in row.bench.runs:
+                job.on_finish.append(lambda job, row=row: self.stop_at_kill(pool, row, job))
+            self.rows.append(row)
+
+    @staticmethod
+    def stop_at_kill(pool, row, job):
+        if job.state != "done" or job.timed_out or row.killer is not None:
+            return
+        if job.rc != 0 or not passed(job.log):
+            row.killer = job.name.split("/", 1)[1]
+            for other in row.bench.runs:
+                if other is not job:
+                    pool.cancel(other)
+
+    def summary(self):
+        lines = []
+        killed = waived = neither = 0
+        for row in self.rows:
+            verdict, detail = row.verdict()
+            jobs = [job for job in [row.prepare, row.bench.verilate, row.bench.plan,
+                                    row.bench.compile] + row.bench.runs if job.end is not None]
+            seconds = max(job.end for job in jobs) - row.prepare.start if jobs and row.prepare.start else 0.0
+            lines.append(f"{row.id} {verdict} {detail}, {seconds:.0f} s")
+            if verdict == "KILLED":
+                killed += 1
+            elif verdict == "SURVIVED" and row.id in self.waived:
+                waived += 1
+            else:
+                neither += 1
+        self.work.mkdir(parents=True, exist_ok=True)
+        (self.work / "summary.txt").write_text("\n".join(lines) + "\n")
+        print()
+        print("\n".join(lines))
+        print(f"mutants: {killed} killed, {waived} waived, {neither} neither, "
+              f"of {len(self.rows)} enabled")
+        if waived > MAX_WAIVED:
+            print(f"mutants: more than {MAX_WAIVED} rows waived")
+        return neither == 0 and waived <= MAX_WAIVED
+
+
+def passed(log):
+    try:
+        with open(log, errors="replace") as text:
+            return any(line.startswith("TEST PASSED") for line in text)
+    except OSError:
+        return False

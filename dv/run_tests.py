@@ -1,0 +1,558 @@
+#!/usr/bin/env python3
+"""Build every testbench once per configuration, then run every run side by side in one pool."""
+import argparse
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+import rows as mutant_rows  # noqa: E402
+from rows import passed  # noqa: E402
+
+VERILATOR_ARGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+                  "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+                  "--verilate-jobs", "1"]
+
+# Compile settings per configuration, chosen for the shortest build plus run, from CPU times
+# measured on the shared machine. The unit testbenches build in 20 to 140 s at -O0 and their
+# longest run is under 2 minutes, so -O1 costs them more build than it saves. The top-level
+# builds compile the design at -O1, which makes the one-bank runs 10 times faster (the rate run
+# drops from 200 s to 20 s) and the full-size runs 5 times faster (1,100 cycles per second on
+# the rate run), for 581 s of gcc CPU on the full build instead of 379 s at -O0. -O2 is another
+# 1.5 times faster on the full build but needs 988 s of gcc CPU, which pays off only above about
+# 20 minutes of full-size simulation. The full build takes 4 slots as it heads the longest chain.
+# The default --output-split keeps every other file under 1.4 MB. The Verilator runtime is
+# compiled once, at -O2, for every testbench.
+BUILD_SETTINGS = {
+    "unit": {"jobs": 2, "fast": "-O0", "slow": "-O0"},
+    "one": {"jobs": 3, "fast": "-O1", "slow": "-O0"},
+    "full": {"jobs": 4, "fast": "-O1", "slow": "-O0"},
+}
+RUNTIME_OPT = "-O2"
+BIG_FILE = 4 << 20
+
+# Ordering hints when a job has no recorded time, in seconds
+DEFAULT_ESTIMATE = {"verilate": 30, "compile": 60, "run": 120, "post": 30, "make": 60,
+                    "prepare": 1}
+
+
+def now():
+    return time.monotonic()
+
+
+def known_failures():
+    path = ROOT / "dv" / "known_failures"
+    names = set()
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.split("#")[0].strip()
+            if line:
+                names.add(line)
+    return names
+
+
+def read_runs(path):
+    runs = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) < 2:
+            raise SystemExit(f"{path}:{number}: a run needs a name and a seed")
+        runs.append((fields[0], fields[1], fields[2:]))
+    return runs
+
+
+def tail(path, count=15):
+    try:
+        lines = Path(path).read_text(errors="replace").splitlines()
+    except OSError:
+        return f"  ({path} missing)"
+    return "\n".join(lines[-count:])
+
+
+class Job:
+    def __init__(self, name, kind, group, command=None, action=None, weight=1, needs=(),
+                 after=(), cwd=ROOT, log=None, timeout=None, estimate=0.0):
+        self.name = name
+        self.kind = kind
+        self.group = group
+        self.command = command
+        self.action = action
+        self.weight = weight
+        self.needs = list(needs)
+        self.after = list(after)
+        self.cwd = cwd
+        self.log = log
+        self.timeout = timeout
+        self.estimate = estimate
+        self.state = "waiting"
+        self.rc = None
+        self.timed_out = False
+        self.start = None
+        self.end = None
+        self.process = None
+        self.priority = 0.0
+        self.on_finish = []
+
+    @property
+    def seconds(self):
+        if self.start is None or self.end is None:
+            return 0.0
+        return self.end - self.start
+
+    @property
+    def ok(self):
+        return self.state == "done" and self.rc == 0
+
+
+class Pool:
+    def __init__(self, slots):
+        self.slots = max(1, slots)
+        self.jobs = []
+        self.running = []
+
+    def add(self, job):
+        self.jobs.append(job)
+        return job
+
+    # Longest path to the end of the work, so long chains and long runs start first
+    def rank(self):
+        successors = {id(job): [] for job in self.jobs}
+        for job in self.jobs:
+            for dep in job.needs + job.after:
+                successors[id(dep)].append(job)
+        memo = {}
+
+        def path(job):
+            if id(job) not in memo:
+                rest = [path(next_job) for next_job in successors[id(job)]]
+                memo[id(job)] = job.estimate + (max(rest) if rest else 0.0)
+            return memo[id(job)]
+
+        for job in self.jobs:
+            job.priority = path(job)
+
+    def cancel(self, job):
+        if job.state == "waiting":
+            job.state = "cancelled"
+        elif job.state == "running" and job.process is not None:
+            self.kill(job)
+            job.state = "cancelled"
+
+    @staticmethod
+    def kill(job):
+        try:
+            os.killpg(job.process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    def launch(self, job):
+        job.state = "running"
+        job.start = now()
+        if job.action is not None:
+            job.rc = job.action()
+            self.finish(job)
+            return
+        if job.log is not None:
+            Path(job.log).parent.mkdir(parents=True, exist_ok=True)
+        output = open(job.log, "w") if job.log else subprocess.DEVNULL
+        job.process = subprocess.Popen(job.command, cwd=job.cwd, stdout=output,
+                                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                       start_new_session=True)
+        if output is not subprocess.DEVNULL:
+            output.close()
+        self.running.append(job)
+
+    def finish(self, job):
+        job.end = now()
+        if job.state == "running":
+            job.state = "done"
+        for callback in job.on_finish:
+            callback(job)
+
+    def free_slots(self):
+        return self.slots - sum(min(job.weight, self.slots) for job in self.running)
+
+    def run(self):
+        self.rank()
+        waiting = sorted(self.jobs, key=lambda job: -job.priority)
+        while waiting or self.running:
+            # Jobs whose inputs failed never start
+            for job in waiting:
+                if job.state == "waiting" and any(dep.state in ("done", "skipped", "cancelled")
+                                                  and not dep.ok for dep in job.needs):
+                    job.state = "skipped"
+            waiting = [job for job in waiting if job.state == "waiting"]
+
+            free = self.free_slots()
+            for job in waiting:
+                if free <= 0:
+                    break
+                if any(dep.state != "done" for dep in job.needs):
+                    continue
+                if any(dep.state in ("waiting", "running") for dep in job.after):
+                    continue
+                if min(job.weight, self.slots) > free:
+                    continue
+                self.launch(job)
+                free = self.free_slots()
+            waiting = [job for job in waiting if job.state == "waiting"]
+
+            for job in list(self.running):
+                if job.state == "cancelled":
+                    job.process.wait()
+                    self.running.remove(job)
+                    self.finish(job)
+                    continue
+                rc = job.process.poll()
+                if rc is None and job.timeout and now() - job.start > job.timeout:
+                    self.kill(job)
+                    job.process.wait()
+                    job.timed_out = True
+                    rc = 124
+                if rc is not None:
+                    job.rc = rc
+                    self.running.remove(job)
+                    self.finish(job)
+            if self.running:
+                time.sleep(0.2)
+
+
+class Times:
+    """Wall times of earlier runs, used only to order the pool."""
+
+    def __init__(self, build):
+        self.saved = ROOT / "dv" / "run_times.tsv"
+        self.latest = build / "run_times.tsv"
+        self.table = {}
+        for path in (self.saved, self.latest):
+            if path.exists():
+                for line in path.read_text().splitlines():
+                    fields = line.split("\t")
+                    if len(fields) == 2 and not line.startswith("#"):
+                        self.table[fields[0]] = float(fields[1])
+
+    def get(self, key, kind):
+        if key in self.table:
+            return self.table[key]
+        return DEFAULT_ESTIMATE[kind]
+
+    def longest(self, prefix, kind):
+        values = [seconds for key, seconds in self.table.items() if key.startswith(prefix)]
+        return max(values) if values else DEFAULT_ESTIMATE[kind]
+
+    def save(self, jobs, path):
+        table = dict(self.table)
+        for job in jobs:
+            if job.group != "mutants" and job.state == "done" and job.kind != "prepare":
+                table[job.name] = round(job.seconds, 1)
+        lines = [f"{key}\t{table[key]}" for key in sorted(table)]
+        header = ("# Wall times of the last run of dv/run_tests.sh, written by it with --save-times."
+                  "\n# They only decide which jobs start first.\n")
+        Path(path).write_text(header + "\n".join(lines) + "\n")
+
+
+class Runtime:
+    """The Verilator runtime library, compiled once and linked into every testbench."""
+
+    OBJECTS = ["verilated.o", "verilated_threads.o", "verilated_timing.o", "verilated_dpi.o"]
+
+    def __init__(self, pool, build):
+        self.out = build / "verilated"
+        top = "tak_runtime"
+        self.prepare = pool.add(Job("runtime/source", "prepare", "test", action=self.write_source,
+                                    estimate=0.0))
+        command = ["verilator", *VERILATOR_ARGS, str(self.out / f"{top}.sv"), "--top-module", top,
+                   "-Mdir", str(self.out / "obj")]
+        self.verilate = pool.add(Job("runtime/verilate", "verilate", "test", command=command,
+                                     needs=[self.prepare], log=self.out / "verilate.log",
+                                     estimate=2.0))
+        command = ["make", "-s", "-C", str(self.out / "obj"), "-f", f"V{top}.mk",
+                   f"-j{len(self.OBJECTS)}", f"OPT_GLOBAL={RUNTIME_OPT}", *self.OBJECTS]
+        self.compile = pool.add(Job("runtime/compile", "compile", "test", command=command,
+                                    weight=len(self.OBJECTS), needs=[self.verilate],
+                                    log=self.out / "compile.log", estimate=30.0))
+
+    def write_source(self):
+        self.out.mkdir(parents=True, exist_ok=True)
+        (self.out / "tak_runtime.sv").write_text(
+            "module tak_runtime;\n  initial #1 $finish;\nendmodule\n")
+        return 0
+
+    def link_command(self, obj):
+        objects = " ".join(self.OBJECTS)
+        return f'(cd "{self.out / "obj"}" && ln -f {objects} "{obj}"/)'
+
+
+class Testbench:
+    """One testbench folder in one configuration: its build jobs, runs and post check."""
+
+    def __init__(self, pool, times, runtime, folder, config, root, out, group, run_timeout,
+                 label=None, prefix="", selected=None, with_post=True):
+        self.folder = folder
+        self.config = config
+        self.name = Path(folder).name
+        self.label = label or (self.name if config == "one" else f"{self.name}.{config}")
+        self.prefix = prefix
+        self.root = root
+        self.out = out
+        self.runs = []
+        top = f"tb_{self.name}"
+        settings = dict(BUILD_SETTINGS["unit" if folder.startswith("dv/unit") else config])
+        if os.environ.get("TB_OPT"):
+            settings["fast"] = os.environ["TB_OPT"]
+        files = root / folder / "files.f"
+        if config != "one":
+            files = out / "files.f"
+
+        self.prepare = None
+        if config != "one":
+            self.prepare = pool.add(Job(f"{prefix}{self.label}/files", "prepare", group,
+                                        action=self.write_files, estimate=0.0))
+
+        command = ["verilator", *VERILATOR_ARGS,
+                   f"+incdir+{root}/rtl", f"+incdir+{root}/dv/model", "-f", str(files),
+                   "--top-module", top, "-CFLAGS", f"-I{root}/dv/model",
+                   "-Mdir", str(out / "obj"), "-o", str(out / "sim")]
+        self.verilate = pool.add(Job(
+            f"{prefix}{self.label}/verilate", "verilate", group, command=command, cwd=root,
+            needs=[self.prepare] if self.prepare else [], log=out / "verilate.log",
+            estimate=times.get(f"{self.label}/verilate", "verilate")))
+        self.top = top
+        self.plan = pool.add(Job(f"{prefix}{self.label}/plan", "prepare", group,
+                                 action=self.write_overrides, needs=[self.verilate],
+                                 estimate=0.0))
+        make = (f'make -s -C "{out / "obj"}" -f V{top}.mk -f tak_opt.mk -j{settings["jobs"]} '
+                f'OPT_FAST="{settings["fast"]}" OPT_SLOW="{settings["slow"]}" '
+                f'OPT_GLOBAL={RUNTIME_OPT}')
+        command = ["bash", "-c", f"{runtime.link_command(out / 'obj')} && {make}"]
+        self.compile = pool.add(Job(
+            f"{prefix}{self.label}/compile", "compile", group, command=command, cwd=root,
+            weight=settings["jobs"], needs=[self.plan, runtime.compile],
+            log=out / "compile.log",
+            estimate=times.get(f"{self.label}/compile", "compile")))
+
+        # A mutant's copy of the tree does not exist yet, and its runs are the product's
+        runs_file = ROOT / folder / ("runs" if config == "one" else f"runs.{config}")
+        for run, seed, args in read_runs(runs_file):
+            if selected is not None and run not in selected:
+                continue
+            key = f"{self.label}/{run}"
+            command = [str(out / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                       f"+seed={seed}", *args]
+            estimate = times.table.get(key, times.longest(f"{self.label}/", "run"))
+            self.runs.append(pool.add(Job(
+                prefix + key, "run", group, command=command, cwd=root, needs=[self.compile],
+                log=out / f"{run}.log", timeout=run_timeout, estimate=estimate)))
+
+        self.post = None
+        post = root / folder / "post"
+        if with_post and config == "one" and os.access(post, os.X_OK):
+            self.post = pool.add(Job(
+                f"{prefix}{self.label}/post", "post", group, command=[str(post), str(out)], cwd=root,
+                needs=[self.compile], after=self.runs, log=out / "post.log",
+                estimate=times.get(f"{self.label}/post", "post")))
+
+    def write_files(self):
+        source = self.root / self.folder / "files.f"
+        line = "-f rtl/tak_one.f"
+        text = source.read_text().splitlines()
+        if line not in [entry.strip() for entry in text]:
+            print(f"{self.folder}/files.f lacks the line {line}, so runs.{self.config} cannot build")
+            return 1
+        self.out.mkdir(parents=True, exist_ok=True)
+        lines = [f"-f rtl/tak_{self.config}.f" if entry.strip() == line else entry
+                 for entry in text]
+        (self.out / "files.f").write_text("\n".join(lines) + "\n")
+        return 0
+
+    # The testbench's initial block, every task inlined, becomes one function of some hundred
+    # thousand lines, and gcc needs many minutes for it above -O0. So a fast file above BIG_FILE
+    # is compiled like the slow files, with their precompiled header, because gcc refuses a
+    # header precompiled at another -O level.
+    def write_overrides(self):
+        obj = self.out / "obj"
+        lines = []
+        for path in sorted(obj.glob(f"V{self.top}*.cpp")):
+            if "__Slow" not in path.name and path.stat().st_size > BIG_FILE:
+                lines.append(f"{path.stem}.o: override OPT_FAST := $(OPT_SLOW)")
+                lines.append(f"{path.stem}.o: override VK_PCH_I_FAST := $(VK_PCH_I_SLOW)")
+                lines.append(f"{path.stem}.o: $(VK_PCH_H).slow.gch")
+        (obj / "tak_opt.mk").write_text("".join(line + "\n" for line in lines))
+        return 0
+
+    def build_failed(self):
+        stages = [self.prepare, self.verilate, self.plan, self.compile]
+        return next((stage for stage in stages if stage is not None and not stage.ok), None)
+
+
+def parse_arguments():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folders", nargs="*", help="testbench folders, e.g. dv/unit/tak_bank")
+    parser.add_argument("--mutants", action="store_true",
+                        help="also apply and run the enabled rows of dv/mutants/table.tsv")
+    parser.add_argument("--make", action="append", default=[], metavar="TARGET:WEIGHT",
+                        help="run a make target in the pool, taking WEIGHT slots")
+    parser.add_argument("--save-times", action="store_true",
+                        help="write the wall times to dv/run_times.tsv")
+    return parser.parse_args()
+
+
+def main():
+    arguments = parse_arguments()
+    build = Path(os.environ.get("BUILD_DIR", ROOT / "build")).resolve()
+    slots = int(os.environ.get("JOBS", os.cpu_count() or 1))
+    run_timeout = float(os.environ.get("RUN_TIMEOUT", 1800))
+    build.mkdir(parents=True, exist_ok=True)
+    start = now()
+
+    pool = Pool(slots)
+    times = Times(build)
+    known = known_failures()
+
+    # Make targets (lint, elab, model self-test)
+    steps = []
+    for request in arguments.make:
+        target, _, weight = request.partition(":")
+        steps.append(pool.add(Job(
+            target, "make", target,
+            command=["make", "--no-print-directory", target, f"BUILD_DIR={build}"],
+            weight=int(weight or 1), log=build / f"{target}.log",
+            estimate=times.get(target, "make"))))
+
+    # Testbenches, one per folder and configuration
+    runtime = Runtime(pool, build)
+    benches = []
+    for folder in arguments.folders:
+        folder = folder.rstrip("/")
+        if not (ROOT / folder / "runs").exists() or not (ROOT / folder / "files.f").exists():
+            print(f"FAIL {folder}: no runs or files.f")
+            return 1
+        configs = ["one"] + sorted(path.name.split(".", 1)[1]
+                                   for path in (ROOT / folder).glob("runs.*")
+                                   if re.fullmatch(r"runs\.\w+", path.name))
+        for config in configs:
+            name = Path(folder).name
+            label = name if config == "one" else f"{name}.{config}"
+            benches.append(Testbench(pool, times, runtime, folder, config, ROOT, build / label, "test",
+                                     run_timeout))
+
+    mutants = None
+    if arguments.mutants:
+        mutants = mutant_rows.Mutants(pool, times, runtime, build / "mutants", Testbench, Job)
+        if not mutants.rows:
+            print("no mutant is enabled")
+            return 1
+
+    for job in pool.jobs:
+        if job.kind in ("run", "post") and job.group == "test":
+            job.on_finish.append(lambda job: report_run(job, known))
+    for job in steps:
+        job.on_finish.append(report_step)
+
+    try:
+        pool.run()
+    finally:
+        for job in pool.running:
+            pool.kill(job)
+
+    # Verdicts
+    failures = []
+    passed_count = 0
+    known_count = 0
+    for job in steps:
+        if job.ok:
+            passed_count += 1
+        else:
+            failures.append(job.name)
+    for bench in benches:
+        broken = bench.build_failed()
+        if broken is not None:
+            print(f"BUILD FAILED {bench.label} (see {broken.log})")
+            if broken.log:
+                print(tail(broken.log, 20))
+            failures.append(f"{bench.label}:build")
+            continue
+        for job in bench.runs + ([bench.post] if bench.post else []):
+            verdict = run_verdict(job, known)
+            if verdict == "PASS":
+                passed_count += 1
+            elif verdict == "KNOWN FAIL":
+                known_count += 1
+            else:
+                failures.append(job.name)
+
+    print()
+    print("wall time per run, longest first:")
+    runs = [job for job in pool.jobs if job.group == "test" and job.kind in ("run", "post")]
+    for job in sorted(runs, key=lambda job: -job.seconds):
+        print(f"  {job.seconds:8.1f} s  {run_verdict(job, known):10}  {job.name}")
+    builds = [job for job in pool.jobs if job.group == "test" and job.kind in ("verilate", "compile")]
+    for job in sorted(builds, key=lambda job: -job.seconds):
+        print(f"  {job.seconds:8.1f} s  {'ok' if job.ok else 'FAILED':10}  {job.name}")
+
+    if mutants is not None:
+        mutant_ok = mutants.summary()
+        if mutant_ok:
+            passed_count += 1
+        else:
+            failures.append("mutants")
+
+    print()
+    for group in sorted({job.group for job in pool.jobs}):
+        members = [job for job in pool.jobs if job.group == group and job.start is not None]
+        if members:
+            span = max(job.end for job in members) - min(job.start for job in members)
+            print(f"step {group}: {span:.0f} s wall")
+    print(f"total wall time {now() - start:.0f} s on {slots} slots")
+
+    Times.save(times, pool.jobs, build / "run_times.tsv")
+    if arguments.save_times:
+        Times.save(times, pool.jobs, ROOT / "dv" / "run_times.tsv")
+
+    print(f"known failures: {known_count}")
+    if failures:
+        print("failed: " + " ".join(failures))
+    print(f"{passed_count} passed, {len(failures)} failed")
+    return 0 if not failures else 1
+
+
+def run_verdict(job, known):
+    if job.state in ("skipped", "cancelled", "waiting"):
+        return "NOT RUN"
+    if job.rc == 0 and passed(job.log):
+        return "PASS"
+    if job.name in known:
+        return "KNOWN FAIL"
+    return "FAIL"
+
+
+def report_run(job, known):
+    verdict = run_verdict(job, known)
+    if verdict == "PASS":
+        print(f"PASS {job.name} ({job.seconds:.0f}s)", flush=True)
+    elif verdict == "KNOWN FAIL":
+        print(f"KNOWN FAIL {job.name} (rc {job.rc}, listed in dv/known_failures)", flush=True)
+    elif verdict == "FAIL":
+        reason = "wall-clock time-out" if job.timed_out else f"rc {job.rc}"
+        print(f"FAIL {job.name} ({reason}, {job.seconds:.0f}s, see {job.log})\n{tail(job.log)}",
+              flush=True)
+
+
+def report_step(job):
+    if job.ok:
+        print(f"PASS {job.name} ({job.seconds:.0f}s)", flush=True)
+    else:
+        print(f"FAIL {job.name} (rc {job.rc}, see {job.log})\n{tail(job.log, 20)}", flush=True)
+
+
+if __name__ == "__main__":
+    signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(143))
+    sys.exit(main())
