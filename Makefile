@@ -13,13 +13,18 @@ TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
 all: lint elab test
 
-# Verilator waivers are in rtl/lint.vlt, each with its reason
-lint:
+# Verilator waivers are in rtl/lint.vlt, each with its reason. The builds are linted side by side.
+lint: | $(BUILD_DIR)
 	@for b in $(BUILDS); do \
-	  echo "lint $$b: verilator"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -f rtl/tak_$$b.f --top-module $(TOP) || exit 1; \
-	  echo "lint $$b: slang"; \
-	  slang -q -f rtl/tak_$$b.f --top $(TOP) || exit 1; \
+	  ( { echo "lint $$b: verilator"; \
+	      verilator --lint-only -Wall rtl/lint.vlt -f rtl/tak_$$b.f --top-module $(TOP) && \
+	      echo "lint $$b: slang" && \
+	      slang -q -f rtl/tak_$$b.f --top $(TOP); } >$(BUILD_DIR)/lint_$$b.log 2>&1; \
+	    echo $$? >$(BUILD_DIR)/lint_$$b.rc ) & \
+	done; wait
+	@for b in $(BUILDS); do \
+	  if [ "$$(cat $(BUILD_DIR)/lint_$$b.rc)" = 0 ]; then echo "lint $$b passed"; \
+	  else echo "lint $$b failed, see $(BUILD_DIR)/lint_$$b.log"; tail -n 30 $(BUILD_DIR)/lint_$$b.log; exit 1; fi; \
 	done
 	@echo "lint passed on builds: $(BUILDS)"
 
@@ -60,8 +65,13 @@ model-test:
 clean:
 	rm -rf $(BUILD_DIR)
 
-# The test command that CI runs
-ci: lint elab test mutants
+# The test command that CI runs. Lint, elaboration, the model self-test, the testbenches and the
+# mutants share one pool of JOBS slots (all cores by default), each step taking the slots it uses.
+ci: | $(BUILD_DIR)
+	@start=$$(date +%s); \
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --make lint:3 --make elab:3 --make model-test:1 \
+	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
+	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
 
 # Bounded proof of context swap and kill at 16 patterns, outside CI for now
 formal:
@@ -69,5 +79,5 @@ formal:
 	cd dv/formal/tak_bank && sby -f --prefix $(BUILD_DIR)/formal_tak_bank tak_bank.sby
 
 # Deliberate test bugs, each applied to a copy; see dv/mutants/table.tsv
-mutants:
+mutants: | $(BUILD_DIR)
 	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh
