@@ -245,7 +245,9 @@ class Times:
         return DEFAULT_ESTIMATE[kind]
 
     def longest(self, prefix, kind):
-        values = [seconds for key, seconds in self.table.items() if key.startswith(prefix)]
+        steps = ("verilate", "compile", "post")
+        values = [seconds for key, seconds in self.table.items()
+                  if key.startswith(prefix) and key[len(prefix):] not in steps]
         return max(values) if values else DEFAULT_ESTIMATE[kind]
 
     def save(self, jobs, path):
