@@ -199,8 +199,9 @@ class Pool:
                     continue
                 if any(dep.state in ("waiting", "running") for dep in job.after):
                     continue
+                # A wide job that does not fit yet keeps the free slots, so it is never starved
                 if min(job.weight, self.slots) > free:
-                    continue
+                    break
                 self.launch(job)
                 free = self.free_slots()
             waiting = [job for job in waiting if job.state == "waiting"]
