@@ -289,9 +289,11 @@ class Runtime:
             "module tak_runtime;\n  initial #1 $finish;\nendmodule\n")
         return 0
 
-    def link_command(self, obj):
+    # The objects are copied, not linked, because they must be newer than the testbench's own
+    # makefile or make builds them again
+    def copy_command(self, obj):
         objects = " ".join(self.OBJECTS)
-        return f'(cd "{self.out / "obj"}" && ln -f {objects} "{obj}"/)'
+        return f'(cd "{self.out / "obj"}" && cp -f {objects} "{obj}"/)'
 
 
 class Testbench:
@@ -335,7 +337,7 @@ class Testbench:
         make = (f'make -s -C "{out / "obj"}" -f V{top}.mk -f tak_opt.mk -j{settings["jobs"]} '
                 f'OPT_FAST="{settings["fast"]}" OPT_SLOW="{settings["slow"]}" '
                 f'OPT_GLOBAL={RUNTIME_OPT}')
-        command = ["bash", "-c", f"{runtime.link_command(out / 'obj')} && {make}"]
+        command = ["bash", "-c", f"{runtime.copy_command(out / 'obj')} && {make}"]
         self.compile = pool.add(Job(
             f"{prefix}{self.label}/compile", "compile", group, command=command, cwd=root,
             weight=settings["jobs"], needs=[self.plan, runtime.compile],
