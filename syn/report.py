@@ -5,9 +5,8 @@ import re
 import sys
 from pathlib import Path
 
-work, top = Path(sys.argv[1]), sys.argv[2]
+work, top, parts = Path(sys.argv[1]), sys.argv[2], sys.argv[3:]
 out = work / top
-stat_file = work / "reports/asap7" / top / "base/synth_stat.txt"
 netlist = work / "results/asap7" / top / "base/1_2_yosys.v"
 
 
@@ -21,33 +20,35 @@ def read(path):
     return path.read_text()
 
 
-# Local cells, area and submodules of every module
+# Local cells, area and submodules of every module, over the netlists that are linked
 modules = {}
-for name, body in re.findall(r"^=== (\S+) ===\n(.*?)(?=^=== )", read(stat_file) + "=== end ===",
-                             re.M | re.S):
+stats = "".join(read(work / "reports/asap7" / part / "base/synth_stat.txt") for part in parts)
+for name, body in re.findall(r"^=== (\S+) ===\n(.*?)(?=^=== )", stats + "=== end ===", re.M | re.S):
     if name == "design hierarchy":
         continue
     local = body.split("Count including submodules")[0]
-    cells = re.search(r"^\s+(\d+)\s+([\d.]+)?\s*cells$", local, re.M)
+    cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", local, re.M)
     area = re.search(r"Chip area for module .*?: ([\d.]+)", local)
-    subs = re.search(r"^\s+\d+\s+submodules\n((?:\s+\d+\s+\S+\n)*)", local, re.M)
+    subs = re.search(r"^\s+\d+\s+-\s+submodules\n((?:\s+\d+\s+-\s+\S+\n)*)", local, re.M)
     modules[name.lstrip("\\")] = {
         "cells": int(cells.group(1)) if cells else 0,
+        "macros": sum(int(n) for n in re.findall(r"^\s+(\d+)\s+\S+\s+fake\S+$", local, re.M)),
         "area": float(area.group(1)) if area else 0.0,
-        "subs": re.findall(r"(\d+)\s+(\S+)", subs.group(1)) if subs else [],
+        "subs": re.findall(r"(\d+)\s+-\s+(\S+)", subs.group(1)) if subs else [],
     }
 if top not in modules:
-    fail(f"no module {top} in {stat_file}")
+    fail(f"no module {top} in the statistics")
 
 
 def total(name):
     module = modules[name]
-    cells, area = module["cells"], module["area"]
+    cells, macros, area = module["cells"], module["macros"], module["area"]
     for count, sub in module["subs"]:
-        sub_cells, sub_area = total(sub.lstrip("\\"))
+        sub_cells, sub_macros, sub_area = total(sub.lstrip("\\"))
         cells += int(count) * sub_cells
+        macros += int(count) * sub_macros
         area += int(count) * sub_area
-    return cells, area
+    return cells, macros, area
 
 
 # Instances of the top module, from the netlist
@@ -67,20 +68,19 @@ for line in read(out / "slack.rpt").splitlines():
     fields = line.split()
     if len(fields) < 2:
         fail(f"unparsed line in slack.rpt: {line}")
-    slack[fields[0]] = fields[1]
+    value = float(fields[1]) if fields[1] != "unconstrained" else None
+    slack[fields[0].replace("\\", "")] = "-" if value is None else f"{value:.0f}"
 if "design" not in slack:
     fail("no design slack in slack.rpt")
 
-own_cells, own_area = modules[top]["cells"], modules[top]["area"]
-print(f"{'unit':<28} {'module':<22} {'cells':>10} {'area um2':>12} {'slack ps':>9}")
-for instance, module in sorted(instances.items()):
-    cells, area = total(module)
-    print(f"{instance:<28} {module.split('$')[0]:<22} {cells:>10} {area:>12.1f} "
-          f"{slack.get(instance, '-'):>9}")
-print(f"{'top':<28} {'(glue and ports)':<22} {own_cells:>10} {own_area:>12.1f} "
-      f"{slack.get('top', '-'):>9}")
-cells, area = total(top)
-print(f"{'design':<28} {top:<22} {cells:>10} {area:>12.1f} {slack['design']:>9}")
+mine = modules[top]
+print(f"{'unit':<38} {'module':<22} {'cells':>9} {'macros':>6} {'area um2':>10} {'slack ps':>8}")
+rows = [(i, m.split("$")[0], *total(m)) for i, m in sorted(instances.items())]
+rows.append(("top", "(glue and ports)", mine["cells"], mine["macros"], mine["area"]))
+rows.append(("design", top, *total(top)))
+for instance, module, cells, macros, area in rows:
+    print(f"{instance:<38} {module:<22} {cells:>9} {macros:>6} {area:>10.0f} "
+          f"{slack.get(instance, '-'):>8}")
 
 # Worst paths
 checks = json.loads(read(out / "paths.json")).get("checks")
@@ -99,10 +99,16 @@ for check in checks:
     print(f"{slack_ps:8.0f} {levels:3d}  {check['startpoint']}  ->  {check['endpoint']}")
 
 # Run time and peak memory
-for step in ("yosys", "sta"):
-    usage = read(out / f"{step}.time")
-    wall = re.search(r"Elapsed \(wall clock\) time.*: (\S+)", usage)
-    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", usage)
-    if not wall or not peak:
-        fail(f"unparsed {step}.time")
-    print(f"{step}: {wall.group(1)} wall, {int(peak.group(1)) / 1e6:.1f} GB peak")
+for part in parts:
+    for step in ("1_1_yosys_canonicalize", "1_2_yosys"):
+        usage = re.search(r"Elapsed time: (\S+)\[h:\]min:sec.*Peak memory: (\d+)KB",
+                          read(work / "logs/asap7" / part / f"base/{step}.log"))
+        if not usage:
+            fail(f"no run time in the {step} log of {part}")
+        print(f"{part} {step}: {usage.group(1)} wall, {int(usage.group(2)) / 1e6:.1f} GB peak")
+usage = read(out / "sta.time")
+wall = re.search(r"Elapsed \(wall clock\) time.*: (\S+)", usage)
+peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", usage)
+if not wall or not peak:
+    fail("unparsed sta.time")
+print(f"sta: {wall.group(1)} wall, {int(peak.group(1)) / 1e6:.1f} GB peak")
