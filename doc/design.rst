@@ -347,35 +347,106 @@ removes the duplicate combinations of a road, and the rate test states that sett
 RAMs
 ----
 
+Every RAM is instantiated through ``tak_ram_1p`` (one port) or ``tak_ram_1r1w`` (one read and one
+write port), both with a registered read. An array of up to 4,096 bits stays in flops. A larger
+one is tiled in width and depth from the ASAP7 macro of the right kind that gives the smallest
+total area, and the wrapper picks it from WIDTH and DEPTH at elaboration. The single-port macros
+have no write mask. The register files (one read and one write port) have one, so a narrow RAM is
+folded into them: with 512 x 18 bits, for example, two words share one 36-bit line of a 128 x 64
+register file, and a write sets only its own half.
+
 .. list-table::
    :header-rows: 1
 
    * - RAM
      - Unit
      - Size
+     - Wrapper
+     - Macro and tiling
+     - Macros
    * - input FIFOs
      - ingress
-     - 8 x 512 x 34 bits, 1R1W (tlast, tag, a parity error bit and tdata[23:0])
+     - 8 x 512 x 34 bits (tlast, tag, a parity error bit and tdata[23:0])
+     - 1R1W
+     - fakeregfile_128x64, 4 deep
+     - 32
    * - module tables
      - ssmap
-     - 8 x 256 x 54 bits
+     - 8 x 256 x 52 bits
+     - 1R1W
+     - fakeregfile_128x64, 2 deep
+     - 16
+   * - bucket heads
+     - hitbuf
+     - 8 layers x 2 pages x 512 x 18 bits (two pointers)
+     - 1R1W
+     - fakeregfile_128x64, 2 words a line, 2 deep
+     - 32
    * - hit store
      - hitbuf
      - 8 layers x 2 pages x 2 copies x 256 x 41 bits
-   * - bucket heads
-     - hitbuf
-     - 8 layers x 2 pages x 512 x two pointers, 1R1W
+     - 1R1W
+     - fakeregfile_128x64, 2 deep
+     - 64
    * - pattern copy
      - rw
      - 4096 x 144 bits
+     - 1P
+     - fakeram7_2048x39, 2 deep and 4 wide
+     - 8
    * - sector table
      - comb
      - 4096 x 8 bits
+     - 1R1W
+     - fakeregfile_128x64, 8 words a line, 4 deep
+     - 4
    * - constant sets
      - fit
-     - 256 x 1,536 bits
+     - 256 x 1,536 bits as 24 RAMs of 256 x 64
+     - 1P
+     - fakeram_256x64
+     - 24
+   * - side delay
+     - fit
+     - 32 x 170 bits
+     - 1R1W
+     - fakeregfile_32x46, 4 wide
+     - 4
+   * - accumulator delays
+     - fit
+     - 2 slots x 16 x 296 bits
+     - 1R1W
+     - fakeregfile_32x46, 7 wide
+     - 14
+   * - track store
+     - dedup
+     - 2 x 32 x 256 bits
+     - 1R1W
+     - fakeregfile_32x46, 6 wide
+     - 12
    * - spy buffers
      - spy
      - one per tap, depth a build parameter
+     - 1R1W
+     - by the same rule
+     -
 
-Arrays above 4,096 bits map to ASAP7 macros in the layout build.
+The two short delay lines of the fitter (16 x 144 and 16 x 189 bits) stay in flops. The track FIFO
+of the fitter (64 x 258 bits, two writes and two reads per cycle) and the road window of rw
+(64 x 144 bits, compared in parallel) are register arrays in their units, since no macro offers
+those ports. The synthesis limit on inferred arrays (SYNTH_MEMORY_MAX_BITS in syn/config.mk) is
+raised to 16,512 bits for them alone.
+
+The pattern copy of rw is the one RAM on a single-port macro, because one port is enough: its
+words are written by the load engine, which writes patterns only while the datapath is idle, and a
+single port needs 8 large macros where a register file needs 96 small ones. The sector table, which is
+loaded the same way, folds well into a register file and keeps its two ports. The constant store
+of the fitter was a single-port RAM from the start and still reads a sector's whole set of 1,536
+bits in one cycle, from all 24 macros at once.
+
+The macros have Verilog models of our own in rtl/lib (one module per macro, named like the cell),
+which the three file lists include, so every test simulates the same wrappers as the layout. The
+models hold their output while not read and on a write, and a read of the word written in the
+same cycle returns the old word. The liberty files give only timing, so these are our
+assumptions about the fake macros, and the wrappers need nothing else from them. Synthesis reads
+the wrappers with the macros as black boxes from their liberty and LEF files (``make synth``).
