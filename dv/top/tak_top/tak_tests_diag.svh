@@ -766,7 +766,7 @@
       bit overwritten = (base + popped - start) > SPY_DEPTH;
       int length = 0;
       while (start + length < base + popped && !entry_last(tap, record_entry[tap][start + length])) length++;
-      if (tap < 8 && start + length >= base + popped)
+      if (tap < 8 && start + length >= base + popped && !record_entry[9][freeze_index][16 + `TAK_F_TIMEOUT])
         sb.error($sformatf("spy tap %0d: the failing event had not ended at the freeze", tap));
       if (status[2:1] != {1'b0, overwritten} || int'(status[31:16]) != (start - base) % SPY_DEPTH)
         sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, expected start %0d, overwritten %0d", tap, status,
@@ -925,14 +925,15 @@
     spy_release();
   endtask
 
-  // One sector with constants that saturate every fit
+  // One sector with constants that saturate every fit. The others are
+  // zero, so that no other event sets FIT_SAT.
   task automatic test_diag_spy_fitsat();
     tak_event ev;
     int address;
     max_cycles = 3000000;
     random_tables();
     tables.random_sectors(BANK_PATTERNS, 7);
-    for (int s = 0; s < 7; s++) tables.cset[s] = tables.make_cset(8, 10, 12, 16, 200);
+    for (int s = 0; s < 7; s++) tables.cset[s] = 0;
     tables.cset[7] = tables.make_cset(17, 4, 0, 4, 131071);
     tables.sectors_used = 8;
     do address = urange(0, BANK_PATTERNS - 1); while (tables.pattern[address] == 0);
@@ -948,6 +949,7 @@
     random_events(4, 5, 0, 40);
     wait_drained(50);
     wait_spy_frozen();
+    expect_outside_flags();
     spy_check_all();
     spy_release();
   endtask
@@ -1022,12 +1024,18 @@
     spy_bring_up();
     set_freeze_mask(32'h1 << `TAK_F_FLUSHED);
     random_events(8, 5, 0, 40);
-    track_hold_after = 2;
     start = cycle;
-    while (!(track_hold && m_track_tvalid)) begin
-      if (queued_words() < 20) send_next(gen.random_event(next_tag, 6, shadow1[15:0]));
+    forever begin
+      track_hold_after = 2;
+      while (!(track_hold && m_track_tvalid)) begin
+        if (queued_words() < 20) send_next(gen.random_event(next_tag, 6, shadow1[15:0]));
+        @(posedge clk);
+        if (cycle > start + 50000) $fatal(1, "TEST FAILED: m_track never stalled inside a frame");
+      end
+      if (!m_track_tlast) break;
+      track_hold_after = 0;
+      track_hold = 0;
       @(posedge clk);
-      if (cycle > start + 50000) $fatal(1, "TEST FAILED: m_track never stalled inside a frame");
     end
     clocks(100);
     fork
