@@ -14,8 +14,10 @@ Features not built
 * The formal proof of context swap and kill (``make formal``, about 7 minutes) passes bounded at
   depth 17. That covers the readout of the first event while the second loads, but not the second
   context's readout. It runs outside CI.
-* The full-size build (8 banks) is linted and elaborated but not simulated. Every test runs on one
-  bank (or a smaller unit build).
+* The full-size build (8 banks) simulates about ten times slower than the one-bank build, so it
+  runs only the short runs of dv/top/tak_top/runs.full. Its rate runs send 30 events, and the
+  latency they report is the largest of 30 rather than a 99th percentile over 300 events. The
+  other top-level tests run on one bank.
 
 Targets not met
 ---------------
@@ -43,9 +45,14 @@ Weaknesses
 * After a flush, a layer whose upstream is more than four events ahead of the others has its
   words dropped as bad tags, and the following events time out on that layer. This follows from
   the ahead limit of 4 and is the specified behaviour.
-* The reference model starts each event as early as possible. A commit for the next event
-  therefore matches the block only when no event is queued behind a busy context, and the
-  top-level tests issue such commits only while the block is idle.
+* The block starts an event later than the reference model would, so the model learns which
+  event took a commit from the generation in the block's end-event words. In the random test every
+  event waits in the model for its end-event word, which suits neither a layer cut by the timeout
+  nor a flush with the outputs held. Those are covered by their own tests, where commits are
+  written only at known event boundaries.
+* The testbench allows 8 cycles between a COMMIT write and an event start before it requires the
+  event to take the commit, because the interface does not give the delay from the write
+  handshake to the ingress.
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
 * tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern and the spy
