@@ -248,10 +248,40 @@ direct 8 x 8 product bit for bit. From
 there each slot is a fixed-latency pipeline that never stalls. It rounds the residual rows, restores
 the missing coordinate of a majority combination, corrects every row by the restored coordinate
 times its missing-layer constant, and rounds and saturates the parameters and the chi-square.
-Recovery and chi-square take about fifteen smaller multipliers per slot (three for d, one for t,
-eight for the correction and three squares). Every multiplier is split over two stages, for example
-an 18 x 16 product as two 9 x 16 partial products and an add, to keep each stage under 1.5 ns at
-the slow corner.
+Recovery and chi-square take fifteen smaller multipliers per slot (three for d, one for t, eight
+for the correction and three squares). Every multiplier is split over two stages: the partial
+products are formed in one stage and added in the next, to keep each stage under 1.5 ns at the
+slow corner. A partial product is at most 13 x 9 bits in the slot and 9 x 16 bits in the front
+end, because a wider one was the deepest logic of the slot. For example, C[j][m] * s_j is formed as
+four 9 x 9 products. The low x low one is unsigned and below 2^18, so it is simply placed under the
+high x high one and the next stage adds three terms, not four. The same trick serves the
+corrections (9 x 11 products) and the squares, where the cross product is taken once and doubled
+by its shift. d * R_m is formed as six 13 x 9 products, summed per 13-bit chunk of d and then
+across the chunks.
+
+.. list-table:: Stages of a combination slot
+   :header-rows: 1
+
+   * - Stages
+     - Work
+   * - 3 to 5
+     - row sums of the eight column products, one level of the adder tree per stage
+   * - 6, 7
+     - residual rows shifted, clamped, rounded with their offset and saturated
+   * - 8 to 10
+     - d: 9 x 9 partial products, the product per residual row, the sum of the three
+   * - 11 to 13
+     - t: 13 x 9 partial products, the sum per chunk of d, the sum of the chunks
+   * - 14, 15
+     - x_rest: shift by q_m and clamp, then round, negate and saturate
+   * - 16 to 18
+     - B: 9 x 11 partial products, C[r][m] * x_rest, then 16 A_r added
+   * - 19, 20
+     - residuals and parameters shifted, clamped, rounded with their offset and saturated
+   * - 21 to 23
+     - chi-square: 9 x 9 partial products, the squares, their sum
+
+The track word is written into the track FIFO at stage 23.
 
 Because the back end never stalls, every item that enters it (combinations, headers and trailers
 alike) must hold a credit of the track FIFO at its output. The earlier combination of a cycle, or a

@@ -5,7 +5,8 @@
 // points as the C reference model. The slot is a plain pipeline without stalls or
 // valid bits: the rows are summed, the residual rows rounded, the missing coordinate of a
 // majority fit restored through the stored reciprocal, every row corrected by it, and the
-// results rounded. Every multiplier is split into partial products and a sum in the next stage.
+// results rounded. Every multiplier is split into partial products of at most 13 x 9 bits,
+// which are summed in the next stage.
 `include "tak_defs.vh"
 
 module tak_fit_slot (
@@ -41,14 +42,13 @@ module tak_fit_slot (
   localparam TW = 22;  // clamped shifted value before the final rounding step
   localparam RW = `TAK_RES_W;  // residual and parameter, 18
   localparam HALF_W = 9;  // split of an 18-bit factor
-  localparam DPART_W = HALF_W + RW;  // C[j][m] times a residual, partial, 27
+  localparam PP_W = 2 * HALF_W;  // 9 x 9 partial product, 18
   localparam DPROD_W = CW + RW;  // 36
   localparam DW = DPROD_W + 2;  // d, 38
-  localparam DLO_W = 19;  // d split for the reciprocal product
-  localparam DHI_W = DW - DLO_W;
-  localparam TPART_W = 28;  // 19 x 9 partials
-  localparam TLO_W = DLO_W + `TAK_REC_W;  // 37
-  localparam THI_W = DHI_W + `TAK_REC_W;  // 37
+  localparam DCHUNK_W = 13;  // d split in three for the reciprocal product
+  localparam DTOP_W = DW - 2 * DCHUNK_W;  // 12
+  localparam TPART_W = DCHUNK_W + HALF_W;  // 13 x 9 partials, 22
+  localparam TROW_W = DCHUNK_W + `TAK_REC_W;  // one d chunk times R, 31
   localparam TFULL_W = DW + `TAK_REC_W;  // t, 56
   localparam T3_W = 25;  // clamped t / 2^(q-1)
   localparam XR_W = `TAK_REST_W;  // restored coordinate with fraction, 22
@@ -57,7 +57,6 @@ module tak_fit_slot (
   localparam QPART_W = HALF_W + XLO_W + 1;  // 9 x 11 partials, 21
   localparam CX_W = CW + XR_W;  // 40
   localparam BW = `TAK_ACC_W;  // corrected row, 42
-  localparam SQPART_W = HALF_W + RW;  // 27
   localparam SQ_W = 2 * RW;  // 36
   localparam CHI_W = SQ_W + 1;
   localparam ROWS = `TAK_ROWS;
@@ -154,7 +153,7 @@ module tak_fit_slot (
 
   // Residuals for the restoration, stages 5 to 7
   reg [TW-1:0] res_t_s6_reg[0:RES-1];
-  reg [RW-1:0] res_s7_reg  [0:RES-1];
+  reg [RW-1:0] res_s7_reg[0:RES-1];
   reg [RES-1:0] res_clamp_s7_reg;
 
   generate
@@ -162,10 +161,13 @@ module tak_fit_slot (
       wire [BW:0] doubled = {{(BW - AW) {acc_s5_reg[j][AW-1]}}, acc_s5_reg[j], 1'b0};
       wire [`TAK_EXP_W-1:0] shift = res_shift_s5[j*`TAK_EXP_W+:`TAK_EXP_W];
       wire [BW:0] shifted = $signed(doubled) >>> shift;
+      wire [TW-1:0] clamped = clamp_tw(shifted);
+      wire [RW-1:0] rounded = round_offset_sat(res_t_s6_reg[j], res_offset_s6[j*CW+:CW]);
+      wire clamps = round_offset_clamps(res_t_s6_reg[j], res_offset_s6[j*CW+:CW]);
       always @(posedge clk) begin
-        res_t_s6_reg[j]     <= clamp_tw(shifted);
-        res_s7_reg[j]       <= round_offset_sat(res_t_s6_reg[j], res_offset_s6[j*CW+:CW]);
-        res_clamp_s7_reg[j] <= round_offset_clamps(res_t_s6_reg[j], res_offset_s6[j*CW+:CW]);
+        res_t_s6_reg[j]     <= clamped;
+        res_s7_reg[j]       <= rounded;
+        res_clamp_s7_reg[j] <= clamps;
       end
     end
   endgenerate
@@ -185,27 +187,40 @@ module tak_fit_slot (
     end
   endgenerate
 
-  // d = sum of C[j][m] * s_j, stages 7 to 10
-  reg [DPART_W-1:0] dlo_s8_reg  [0:RES-1];
-  reg [DPART_W-1:0] dhi_s8_reg  [0:RES-1];
+  // d = sum of C[j][m] * s_j, stages 7 to 10. Both factors are split into 9-bit halves. The
+  // low x low part is unsigned and below 2^18, so it is joined to the high x high part without
+  // an add.
+  reg [PP_W-1:0] d_ll_s8_reg[0:RES-1];
+  reg [PP_W-1:0] d_lh_s8_reg[0:RES-1];
+  reg [PP_W-1:0] d_hl_s8_reg[0:RES-1];
+  reg [PP_W-1:0] d_hh_s8_reg[0:RES-1];
   reg [DPROD_W-1:0] dprod_s9_reg[0:RES-1];
-  reg [     DW-1:0] d_s10_reg;
+  reg [DW-1:0] d_s10_reg;
 
   generate
     for (j = 0; j < RES; j = j + 1) begin : g_dot
       wire [CW-1:0] coefficient = res_column_s7[j*CW+:CW];
-      wire signed [DPART_W-1:0] low_factor = {{(DPART_W - HALF_W) {1'b0}}, coefficient[HALF_W-1:0]};
-      wire signed [DPART_W-1:0] high_factor = {
-        {(DPART_W - HALF_W) {coefficient[CW-1]}}, coefficient[CW-1:HALF_W]
+      wire [RW-1:0] residual = res_s7_reg[j];
+      wire signed [PP_W-1:0] c_lo = {{(PP_W - HALF_W) {1'b0}}, coefficient[HALF_W-1:0]};
+      wire signed [PP_W-1:0] c_hi = {
+        {(PP_W - HALF_W) {coefficient[CW-1]}}, coefficient[CW-1:HALF_W]
       };
-      wire signed [DPART_W-1:0] residual = {{(DPART_W - RW) {res_s7_reg[j][RW-1]}}, res_s7_reg[j]};
-      wire signed [DPART_W-1:0] low_part = low_factor * residual;
-      wire signed [DPART_W-1:0] high_part = high_factor * residual;
+      wire signed [PP_W-1:0] s_lo = {{(PP_W - HALF_W) {1'b0}}, residual[HALF_W-1:0]};
+      wire signed [PP_W-1:0] s_hi = {{(PP_W - HALF_W) {residual[RW-1]}}, residual[RW-1:HALF_W]};
+      wire signed [PP_W-1:0] part_ll = c_lo * s_lo;
+      wire signed [PP_W-1:0] part_lh = c_lo * s_hi;
+      wire signed [PP_W-1:0] part_hl = c_hi * s_lo;
+      wire signed [PP_W-1:0] part_hh = c_hi * s_hi;
+      wire [PP_W-1:0] lh = d_lh_s8_reg[j];
+      wire [PP_W-1:0] hl = d_hl_s8_reg[j];
+      wire [DPROD_W-1:0] lh_ext = {{(DPROD_W - PP_W - HALF_W) {lh[PP_W-1]}}, lh, {HALF_W{1'b0}}};
+      wire [DPROD_W-1:0] hl_ext = {{(DPROD_W - PP_W - HALF_W) {hl[PP_W-1]}}, hl, {HALF_W{1'b0}}};
       always @(posedge clk) begin
-        dlo_s8_reg[j] <= low_part;
-        dhi_s8_reg[j] <= high_part;
-        dprod_s9_reg[j] <= {dhi_s8_reg[j], {HALF_W{1'b0}}}
-                         + {{HALF_W{dlo_s8_reg[j][DPART_W-1]}}, dlo_s8_reg[j]};
+        d_ll_s8_reg[j]  <= part_ll;
+        d_lh_s8_reg[j]  <= part_lh;
+        d_hl_s8_reg[j]  <= part_hl;
+        d_hh_s8_reg[j]  <= part_hh;
+        dprod_s9_reg[j] <= {d_hh_s8_reg[j], d_ll_s8_reg[j]} + lh_ext + hl_ext;
       end
     end
   endgenerate
@@ -216,34 +231,46 @@ module tak_fit_slot (
                + {{2{dprod_s9_reg[2][DPROD_W-1]}}, dprod_s9_reg[2]};
   end
 
-  // t = d * R_m, stages 10 to 13
-  reg [TPART_W-1:0] t_ll_s11_reg;
-  reg [TPART_W-1:0] t_lh_s11_reg;
-  reg [TPART_W-1:0] t_hl_s11_reg;
-  reg [TPART_W-1:0] t_hh_s11_reg;
-  reg [TLO_W-1:0] t_lo_s12_reg;
-  reg [THI_W-1:0] t_hi_s12_reg;
+  // t = d * R_m, stages 10 to 13. d is cut into two unsigned 13-bit chunks and a signed
+  // 12-bit top, R into two 9-bit halves.
+  reg [TPART_W-1:0] t_lo_s11_reg [0:2];
+  reg [TPART_W-1:0] t_hi_s11_reg [0:2];
+  reg [ TROW_W-1:0] t_row_s12_reg[0:2];
   reg [TFULL_W-1:0] t_s13_reg;
 
-  wire [TPART_W-1:0] d_lo_ext = {{(TPART_W - DLO_W) {1'b0}}, d_s10_reg[DLO_W-1:0]};
-  wire [TPART_W-1:0] d_hi_ext = {{(TPART_W - DHI_W) {d_s10_reg[DW-1]}}, d_s10_reg[DW-1:DLO_W]};
-  wire [TPART_W-1:0] r_lo_ext = {{(TPART_W - HALF_W) {1'b0}}, recip_s10[HALF_W-1:0]};
-  wire [TPART_W-1:0] r_hi_ext = {{(TPART_W - HALF_W) {1'b0}}, recip_s10[`TAK_REC_W-1:HALF_W]};
-  wire [TPART_W-1:0] t_ll = d_lo_ext * r_lo_ext;
-  wire [TPART_W-1:0] t_lh = d_lo_ext * r_hi_ext;
-  wire signed [TPART_W-1:0] t_hl = $signed(d_hi_ext) * $signed(r_lo_ext);
-  wire signed [TPART_W-1:0] t_hh = $signed(d_hi_ext) * $signed(r_hi_ext);
+  generate
+    for (k = 0; k < 3; k = k + 1) begin : g_recip
+      localparam TOP = (k == 2);
+      localparam CHUNK_W = TOP ? DTOP_W : DCHUNK_W;
+      wire [CHUNK_W-1:0] chunk = d_s10_reg[DCHUNK_W*k+:CHUNK_W];
+      wire signed [TPART_W-1:0] chunk_ext = {
+        {(TPART_W - CHUNK_W) {TOP ? chunk[CHUNK_W-1] : 1'b0}}, chunk
+      };
+      wire signed [TPART_W-1:0] r_lo = {{(TPART_W - HALF_W) {1'b0}}, recip_s10[HALF_W-1:0]};
+      wire signed [TPART_W-1:0] r_hi = {
+        {(TPART_W - HALF_W) {1'b0}}, recip_s10[`TAK_REC_W-1:HALF_W]
+      };
+      wire signed [TPART_W-1:0] part_lo = chunk_ext * r_lo;
+      wire signed [TPART_W-1:0] part_hi = chunk_ext * r_hi;
+      wire [TPART_W-1:0] lo = t_lo_s11_reg[k];
+      wire [TPART_W-1:0] hi = t_hi_s11_reg[k];
+      wire top_sign = TOP ? lo[TPART_W-1] : 1'b0;
+      always @(posedge clk) begin
+        t_lo_s11_reg[k]  <= part_lo;
+        t_hi_s11_reg[k]  <= part_hi;
+        t_row_s12_reg[k] <= {hi, {HALF_W{1'b0}}} + {{HALF_W{top_sign}}, lo};
+      end
+    end
+  endgenerate
+
+  wire [TFULL_W-1:0] t_row0 = {{(TFULL_W - TROW_W) {1'b0}}, t_row_s12_reg[0]};
+  wire [TFULL_W-1:0] t_row1 = {
+    {(TFULL_W - TROW_W - DCHUNK_W) {1'b0}}, t_row_s12_reg[1], {DCHUNK_W{1'b0}}
+  };
+  wire [TFULL_W-1:0] t_row2 = {t_row_s12_reg[2][TFULL_W-2*DCHUNK_W-1:0], {(2 * DCHUNK_W) {1'b0}}};
 
   always @(posedge clk) begin
-    t_ll_s11_reg <= t_ll;
-    t_lh_s11_reg <= t_lh;
-    t_hl_s11_reg <= t_hl;
-    t_hh_s11_reg <= t_hh;
-    t_lo_s12_reg <= {t_lh_s11_reg[TLO_W-HALF_W-1:0], {HALF_W{1'b0}}}
-                  + {{(TLO_W - TPART_W) {1'b0}}, t_ll_s11_reg};
-    t_hi_s12_reg <= {t_hh_s11_reg[THI_W-HALF_W-1:0], {HALF_W{1'b0}}}
-                  + {{(THI_W - TPART_W) {t_hl_s11_reg[TPART_W-1]}}, t_hl_s11_reg};
-    t_s13_reg <= {t_hi_s12_reg, {DLO_W{1'b0}}} + {{(TFULL_W - TLO_W) {1'b0}}, t_lo_s12_reg};
+    t_s13_reg <= t_row0 + t_row1 + t_row2;
   end
 
   // Restored coordinate x_rest = sat22(-rhu(t, q_m)), stages 13 to 15
@@ -297,8 +324,10 @@ module tak_fit_slot (
   endgenerate
 
   // Corrected rows B_r = 16 A_r + C[r][m] * x_rest, stages 15 to 18. Both factors are split,
-  // so each row takes four 9 x 11 partial products. The high x high product fits 20 bits.
-  reg [QPART_W-1:0] cx_part_s16_reg[0:ROWS*3-1];
+  // so each row takes four 9 x 11 partial products. The high x high product fits 20 bits, and
+  // the low x low one is unsigned and below 2^20, so the two are joined without an add.
+  reg [QPART_W-1:0] cx_part_s16_reg[0:ROWS*2-1];
+  reg [QPART_W-2:0] cx_ll_s16_reg[0:ROWS-1];
   reg [QPART_W-2:0] cx_hh_s16_reg[0:ROWS-1];
   reg [CX_W-1:0] cx_s17_reg[0:ROWS-1];
   reg [BW-1:0] b_s18_reg[0:ROWS-1];
@@ -315,29 +344,30 @@ module tak_fit_slot (
       wire signed [QPART_W-1:0] c_hi_ext = {
         {(QPART_W - CW + HALF_W) {coefficient[CW-1]}}, coefficient[CW-1:HALF_W]
       };
-      wire signed [QPART_W-1:0] part_ll = c_lo_ext * x_lo_ext;
+      wire signed [QPART_W-2:0] c_lo_short = c_lo_ext[QPART_W-2:0];
+      wire signed [QPART_W-2:0] x_lo_short = x_lo_ext[QPART_W-2:0];
+      wire signed [QPART_W-2:0] part_ll = c_lo_short * x_lo_short;
       wire signed [QPART_W-1:0] part_lh = c_lo_ext * x_hi_ext;
       wire signed [QPART_W-1:0] part_hl = c_hi_ext * x_lo_ext;
       wire signed [QPART_W-2:0] c_hi_short = c_hi_ext[QPART_W-2:0];
       wire signed [QPART_W-2:0] x_hi_short = x_hi_ext[QPART_W-2:0];
       wire signed [QPART_W-2:0] part_hh = c_hi_short * x_hi_short;
 
-      wire [QPART_W-1:0] ll = cx_part_s16_reg[3*r];
-      wire [QPART_W-1:0] lh = cx_part_s16_reg[3*r+1];
-      wire [QPART_W-1:0] hl = cx_part_s16_reg[3*r+2];
+      wire [QPART_W-2:0] ll = cx_ll_s16_reg[r];
+      wire [QPART_W-1:0] lh = cx_part_s16_reg[2*r];
+      wire [QPART_W-1:0] hl = cx_part_s16_reg[2*r+1];
       wire [QPART_W-2:0] hh = cx_hh_s16_reg[r];
-      wire [CX_W-1:0] ll_ext = {{(CX_W - QPART_W) {ll[QPART_W-1]}}, ll};
       wire [CX_W-1:0] lh_ext = {{(CX_W - QPART_W - XLO_W) {lh[QPART_W-1]}}, lh, {XLO_W{1'b0}}};
       wire [CX_W-1:0] hl_ext = {{(CX_W - QPART_W - HALF_W) {hl[QPART_W-1]}}, hl, {HALF_W{1'b0}}};
-      wire [CX_W-1:0] hh_ext = {hh, {(HALF_W + XLO_W) {1'b0}}};
+      wire [CX_W-1:0] outer = {hh, ll};
       wire [AW-1:0] acc = acc_s17_flat[r*AW+:AW];
 
       always @(posedge clk) begin
-        cx_part_s16_reg[3*r] <= part_ll;
-        cx_part_s16_reg[3*r+1] <= part_lh;
-        cx_part_s16_reg[3*r+2] <= part_hl;
+        cx_ll_s16_reg[r] <= part_ll;
+        cx_part_s16_reg[2*r] <= part_lh;
+        cx_part_s16_reg[2*r+1] <= part_hl;
         cx_hh_s16_reg[r] <= part_hh;
-        cx_s17_reg[r] <= ll_ext + lh_ext + hl_ext + hh_ext;
+        cx_s17_reg[r] <= outer + lh_ext + hl_ext;
         b_s18_reg[r] <= {{(BW - AW - 4) {acc[AW-1]}}, acc, 4'b0000}
                       + {{(BW - CX_W) {cx_s17_reg[r][CX_W-1]}}, cx_s17_reg[r]};
       end
@@ -353,9 +383,11 @@ module tak_fit_slot (
       wire [BW:0] doubled = {b_s18_reg[j], 1'b0};
       wire [`TAK_EXP_W-1:0] shift = chi_shift_s18[j*`TAK_EXP_W+:`TAK_EXP_W];
       wire [BW:0] shifted = $signed(doubled) >>> shift;
+      wire [TW-1:0] clamped = clamp_tw(shifted);
+      wire [RW-1:0] rounded = round_offset_sat(chi_t_s19_reg[j], offset_s19[j*CW+:CW]);
       always @(posedge clk) begin
-        chi_t_s19_reg[j]   <= clamp_tw(shifted);
-        chi_res_s20_reg[j] <= round_offset_sat(chi_t_s19_reg[j], offset_s19[j*CW+:CW]);
+        chi_t_s19_reg[j]   <= clamped;
+        chi_res_s20_reg[j] <= rounded;
       end
     end
   endgenerate
@@ -379,8 +411,9 @@ module tak_fit_slot (
                       + {{(TW - CW + 1) {offset[CW-1]}}, offset}
                       + {{TW{1'b0}}, round_up};
       wire fits = (sum[TW:RW-1] == {(TW - RW + 2) {sum[TW]}});
+      wire [TW-1:0] clamped = clamp_tw(shifted);
       always @(posedge clk) begin
-        par_t_s19_reg[k] <= clamp_tw(shifted);
+        par_t_s19_reg[k] <= clamped;
         par_sticky_s19_reg[k] <= |(doubled & below);
         par_s20_reg[k] <= fits ? sum[RW-1:0] : {sum[TW], {(RW - 1) {~sum[TW]}}};
         psat_s20_reg[k] <= !fits;
@@ -409,27 +442,29 @@ module tak_fit_slot (
     psat_pipe_reg[23] <= psat_pipe_reg[22];
   end
 
-  // Chi-square, stages 20 to 23
-  reg [SQPART_W-1:0] sq_lo_s21_reg[0:RES-1];
-  reg [SQPART_W-1:0] sq_hi_s21_reg[0:RES-1];
-  reg [    SQ_W-1:0] sq_s22_reg   [0:RES-1];
-  reg [   CHI_W-1:0] chi_s23_reg;
+  // Chi-square, stages 20 to 23. Each residual is split into 9-bit halves, the cross
+  // product is taken once and doubled by its shift.
+  reg [PP_W-1:0] sq_ll_s21_reg[0:RES-1];
+  reg [PP_W-1:0] sq_lh_s21_reg[0:RES-1];
+  reg [PP_W-1:0] sq_hh_s21_reg[0:RES-1];
+  reg [SQ_W-1:0] sq_s22_reg   [0:RES-1];
+  reg [CHI_W-1:0] chi_s23_reg;
 
   generate
     for (j = 0; j < RES; j = j + 1) begin : g_square
       wire [RW-1:0] residual = chi_res_s20_reg[j];
-      wire signed [SQPART_W-1:0] residual_ext = {{(SQPART_W - RW) {residual[RW-1]}}, residual};
-      wire signed [SQPART_W-1:0] low_ext = {{(SQPART_W - HALF_W) {1'b0}}, residual[HALF_W-1:0]};
-      wire signed [SQPART_W-1:0] high_ext = {
-        {(SQPART_W - HALF_W) {residual[RW-1]}}, residual[RW-1:HALF_W]
-      };
-      wire signed [SQPART_W-1:0] low_part = residual_ext * low_ext;
-      wire signed [SQPART_W-1:0] high_part = residual_ext * high_ext;
+      wire signed [PP_W-1:0] low = {{(PP_W - HALF_W) {1'b0}}, residual[HALF_W-1:0]};
+      wire signed [PP_W-1:0] high = {{(PP_W - HALF_W) {residual[RW-1]}}, residual[RW-1:HALF_W]};
+      wire signed [PP_W-1:0] part_ll = low * low;
+      wire signed [PP_W-1:0] part_lh = low * high;
+      wire signed [PP_W-1:0] part_hh = high * high;
+      wire [PP_W-1:0] lh = sq_lh_s21_reg[j];
       always @(posedge clk) begin
-        sq_lo_s21_reg[j] <= low_part;
-        sq_hi_s21_reg[j] <= high_part;
-        sq_s22_reg[j] <= {sq_hi_s21_reg[j], {HALF_W{1'b0}}}
-                       + {{HALF_W{sq_lo_s21_reg[j][SQPART_W-1]}}, sq_lo_s21_reg[j]};
+        sq_ll_s21_reg[j] <= part_ll;
+        sq_lh_s21_reg[j] <= part_lh;
+        sq_hh_s21_reg[j] <= part_hh;
+        sq_s22_reg[j] <= {sq_hh_s21_reg[j], sq_ll_s21_reg[j]}
+                       + {{(SQ_W - PP_W - HALF_W - 1) {lh[PP_W-1]}}, lh, {(HALF_W + 1) {1'b0}}};
       end
     end
   endgenerate
