@@ -33,10 +33,16 @@ Targets not met
 * The fitter's row accumulators are 37 bits wide instead of the 42 bits of the specification.
   Every sum of eight 34-bit products fits 37 bits exactly, and the corrected sums B are 42 bits,
   so the results are the same bit for bit.
-* An unbuffered, unplaced synthesis run during design (not a project target) put the worst stage
-  of a fitter combination slot at about 1.58 ns against the 1.5 ns limit. The paths start at
-  flops with high fanout that placement would buffer. This is to be measured by ``make synth``
-  once it exists.
+* The fitter's stages have not been timed after placement. Synthesis of tak_fit alone at
+  1,500 ps (``make synth-fit``, before placement) gave a worst slack of -64 ps in a combination
+  slot, on the path from the row-sum delay RAM, which became a macro, to the correction add of
+  stage 18, and -37 ps on the 19 x 9 partial products of t. Both paths were changed after that
+  run (the RAM output is now registered, and t is formed from 13 x 9 partial products), so the
+  run must be repeated. Note that ABC pads every path of a module up to its slowest one, so before
+  placement most stages of a slot sit close to 1.45 ns whatever their logic depth.
+* In the same run the write enable of the constant store reaches the RAM address through one mux
+  and misses by 14 ps, because the port budget takes 40% of the period. Inside tak_top the enable
+  comes from a csr flop.
 * CI (``make ci``) takes about 24 minutes on 8 cores, longer than the ten minutes it aims at.
   The testbenches are compiled at -O0 to keep the top-level build short, so the two rate runs take
   about two and a half minutes each, and the mutant runs rebuild a unit test for each row.

@@ -112,7 +112,8 @@ module tak_fit_slot (
   reg  [ SUM2_W-1:0] sum2_s4_reg  [0:ROWS*2-1];
   reg  [     AW-1:0] acc_s5_reg   [  0:ROWS-1];
   wire [ROWS*AW-1:0] acc_s5_flat;
-  wire [ROWS*AW-1:0] acc_s17_flat;
+  wire [ROWS*AW-1:0] acc_s16_flat;
+  reg  [ROWS*AW-1:0] acc_s17_reg;
 
   generate
     for (r = 0; r < ROWS; r = r + 1) begin : g_row_sum
@@ -138,18 +139,23 @@ module tak_fit_slot (
     end
   endgenerate
 
-  // Row sums wait in a RAM until the correction in stage 17
+  // Row sums wait for the correction in a RAM and then one stage in flops. This RAM is large
+  // enough to become a macro, whose clock-to-output time would eat into the add of stage 18.
   tak_fit_delay #(
       .WIDTH (ROWS * AW),
-      .DELAY (12),
+      .DELAY (11),
       .ADDR_W(4)
   ) u_acc_delay (
       .clk     (clk),
       .rst_n   (rst_n),
       .in_valid(1'b1),
       .in_data (acc_s5_flat),
-      .out_data(acc_s17_flat)
+      .out_data(acc_s16_flat)
   );
+
+  always @(posedge clk) begin
+    acc_s17_reg <= acc_s16_flat;
+  end
 
   // Residuals for the restoration, stages 5 to 7
   reg [TW-1:0] res_t_s6_reg[0:RES-1];
@@ -360,7 +366,7 @@ module tak_fit_slot (
       wire [CX_W-1:0] lh_ext = {{(CX_W - QPART_W - XLO_W) {lh[QPART_W-1]}}, lh, {XLO_W{1'b0}}};
       wire [CX_W-1:0] hl_ext = {{(CX_W - QPART_W - HALF_W) {hl[QPART_W-1]}}, hl, {HALF_W{1'b0}}};
       wire [CX_W-1:0] outer = {hh, ll};
-      wire [AW-1:0] acc = acc_s17_flat[r*AW+:AW];
+      wire [AW-1:0] acc = acc_s17_reg[r*AW+:AW];
 
       always @(posedge clk) begin
         cx_ll_s16_reg[r] <= part_ll;
