@@ -608,6 +608,7 @@
     axi_wait(axi_submit(1, `TAK_R_CHECK_CTRL, 32'h101));
     do reg_read(`TAK_R_CHECK_STATUS, status); while (status[16] && status[12:0] < 64);
     if (!status[16]) sb.error($sformatf("CHECK_STATUS %08x: the check ended before the flush", status));
+    expect_reg(`TAK_R_STATUS, 32'h10, 32'h11, "STATUS busy and idle bits during a check");
     axi_wait(axi_submit(1, `TAK_R_CTRL, 32'h2));
     wait_flush_done();
     reg_read(`TAK_R_CHECK_STATUS, status);
@@ -761,6 +762,7 @@
       sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, expected frozen with tag %0d", tap, status, freeze_tag));
     if (start < 0) begin
       if (!status[2]) sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, the failing tag is not kept", tap, status));
+      $display("spy tap %0d: %0d entries, no event with the failing tag", tap, count);
     end else begin
       // The start entry itself goes only with the write one depth after it
       bit overwritten = (base + popped - start) > SPY_DEPTH;
@@ -859,8 +861,8 @@
     if (outside_mask_events == 0) sb.error("no event with a flag outside FREEZE_MASK came before the failing one");
   endtask
 
-  // Parity error freezes the spy; more traffic, a flush and a second
-  // parity error leave it frozen; a release records again
+  // A parity error freezes the spy. A second parity error, more traffic
+  // and a flush leave it frozen, and a release records again.
   task automatic test_diag_spy_parity();
     max_cycles = 3000000;
     spy_bring_up();
@@ -877,15 +879,13 @@
     send_next(parity_event(next_tag));
     random_events(6, 5, 0, 40);
     wait_drained(50);
-    spy_check_unchanged("after more traffic");
-
     random_events(4, 5, 0, 40);
     clocks(urange(50, 200));
     flush_datapath();
     random_events(4, 5, 0, 40);
     wait_drained(50);
     expect_reg(`TAK_R_STATUS, 32'h20, 32'h20, "STATUS frozen bit after a flush");
-    spy_check_unchanged("after a flush");
+    spy_check_unchanged("after more traffic and a flush");
 
     clear_status();
     spy_release();
@@ -898,7 +898,8 @@
     spy_release();
   endtask
 
-  // A layer that ends late is closed by the timeout
+  // A layer that ends late is closed by the timeout. The failing event
+  // runs with the monitor off, so m_mon has no event with its tag.
   task automatic test_diag_spy_timeout();
     tak_event ev;
     bit [7:0] tag;
@@ -908,6 +909,7 @@
     random_events(10, 5, 0, 20);
     wait_drained(50);
     tag = next_tag;
+    commit(mode0(6, 8'h0, 1, 1, 1, 0, 16, 0), mode1(16'h0, 256), 1, tag);
     ev = gen.random_event(tag, 4, shadow1[15:0]);
     ev.end_gap[5] = 900;
     send_next(ev);
