@@ -1,7 +1,7 @@
-+incdir+dv/unit
 rtl/lib/tak_fifo.v
 rtl/lib/tak_ram_1r1w.v
 rtl/lib/tak_ram_1r1w_model.v
 rtl/tak_dedup.v
 dv/check/tak_dedup_chk.sv
 dv/unit/tak_dedup/tb_tak_dedup.sv
++incdir+dv/unit
