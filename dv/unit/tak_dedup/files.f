@@ -1,4 +1,3 @@
-+incdir+dv/unit
 rtl/lib/fakeram7_2048x39.v
 rtl/lib/fakeram_256x64.v
 rtl/lib/fakeregfile_128x64.v
@@ -9,3 +8,4 @@ rtl/lib/tak_ram_1r1w_model.v
 rtl/tak_dedup.v
 dv/check/tak_dedup_chk.sv
 dv/unit/tak_dedup/tb_tak_dedup.sv
++incdir+dv/unit
