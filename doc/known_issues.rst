@@ -56,7 +56,8 @@ Weaknesses
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
 * tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern and the spy
-  registers are exercised only by the top-level tests, and the check-pattern assertions of
-  dv/check/tak_csr_check_chk.sv run only where a testbench lists that file.
+  registers are exercised only by the top-level tests. The csr assertions
+  (dv/check/tak_csr_chk.sv and tak_csr_check_chk.sv) and the spy assertions are not yet listed in
+  dv/top/tak_top/files.f, so ``make test`` does not run them.
 * Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
   reason: both change the reset value of a register that is never read before it is loaded.
