@@ -3,6 +3,8 @@ dv/check/tak_bank_chk.sv
 dv/check/tak_comb_chk.sv
 dv/check/tak_comb_emit_chk.sv
 dv/check/tak_comb_fetch_chk.sv
+dv/check/tak_csr_check_chk.sv
+dv/check/tak_csr_chk.sv
 dv/check/tak_dedup_chk.sv
 dv/check/tak_fit_chk.sv
 dv/check/tak_fit_prod_chk.sv
@@ -14,6 +16,8 @@ dv/check/tak_ingress_fifo_chk.sv
 dv/check/tak_mon_chk.sv
 dv/check/tak_penc_chk.sv
 dv/check/tak_rw_chk.sv
+dv/check/tak_spy_chk.sv
+dv/check/tak_spy_tap_chk.sv
 dv/check/tak_ssmap_chk.sv
 +incdir+dv/top/tak_top
 dv/top/tak_top/tak_tb_pkg.sv
