@@ -49,8 +49,8 @@ Weaknesses
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
 * tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern and the spy
-  registers are exercised only by the top-level tests, and the check-pattern assertions of
-  dv/check/tak_csr_check_chk.sv run only where a testbench lists that file.
+  registers are exercised only by the top-level tests, which also carry the assertions of
+  dv/check/tak_csr_chk.sv and dv/check/tak_csr_check_chk.sv.
 * The top-level testbench does not see when the ingress pops a word, so the spy tests match each
   layer tap against every write count that fits its position and the words accepted by the
   freeze. The m_mon and m_track taps are matched exactly.
@@ -58,8 +58,8 @@ Weaknesses
   ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes. A release of
   the spy in the cycle of a freeze is tested only in the spy unit test.
 * On the full-size build, the run diag_check_full of dv/top/tak_top/runs.full checks all 4,096
-  addresses in 21 group checks and 30 others. In two runs it took 197 and 223 s of CPU time (234
-  and 572 s of wall time on a loaded machine), run by hand on a binary built from rtl/tak_full.f, because
-  dv/run_tests.sh builds the one-bank binary only.
+  addresses in 21 group checks and 30 others. In two runs it took 197 and 223 s of CPU time
+  (234 and 572 s of wall time on a loaded machine). It was run by hand on a binary built from
+  rtl/tak_full.f, because dv/run_tests.sh builds the one-bank binary only.
 * Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
   reason: both change the reset value of a register that is never read before it is loaded.
