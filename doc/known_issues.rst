@@ -49,8 +49,8 @@ Weaknesses
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
 * tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern and the spy
-  registers are exercised only by the top-level tests, which also carry the assertions of
-  dv/check/tak_csr_chk.sv and dv/check/tak_csr_check_chk.sv.
+  registers are exercised only by the top-level tests, and the check-pattern assertions of
+  dv/check/tak_csr_check_chk.sv run only where a testbench lists that file.
 * The top-level testbench does not see when the ingress pops a word, so the spy tests match each
   layer tap against every write count that fits its position and the words accepted by the
   freeze. The m_mon and m_track taps are matched exactly.
