@@ -937,6 +937,20 @@ int tak_model_blocked(void)
   return m.blocked ? m.blocked_tag : -1;
 }
 
+int tak_model_commit_seen(int gen, int tag)
+{
+  int i;
+  for (i = 0; i < m.waiting_count; i++)
+    if (m.waiting[i].mode.gen == (gen & 0xFF) && (!m.waiting[i].by_tag || m.waiting[i].tag == (tag & 0xFF))) {
+      int expected = m.expected_tag;
+      m.expected_tag = tag & 0xFF;
+      apply_commit(i);
+      m.expected_tag = expected;
+      return 1;
+    }
+  return 0;
+}
+
 int tak_model_resolve(int gen)
 {
   int i, result = -1;

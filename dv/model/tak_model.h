@@ -53,6 +53,10 @@ void tak_model_flush_held(int track_held, int mon_held);
 void tak_model_resolve_external(int mode);
 int tak_model_blocked(void);
 int tak_model_resolve(int gen);
+/* An end-event word that the model did not predict, such as one closing a frame cut by a flush,
+   carries the generation of a pending commit: that commit was taken by the event with this tag.
+   Returns 1 when a pending commit had that generation. */
+int tak_model_commit_seen(int gen, int tag);
 /* Register file after the calls so far, with counters that follow the popped end-event words */
 uint32_t tak_model_reg_read(uint32_t addr);
 int tak_model_irq(void);

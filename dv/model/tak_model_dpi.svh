@@ -20,6 +20,7 @@ import "DPI-C" function void tak_model_mon_pop(output int unsigned word, output 
 import "DPI-C" function void tak_model_resolve_external(input int mode);
 import "DPI-C" function int tak_model_blocked();
 import "DPI-C" function int tak_model_resolve(input int gen);
+import "DPI-C" function int tak_model_commit_seen(input int gen, input int tag);
 import "DPI-C" function int unsigned tak_model_reg_read(input int unsigned addr);
 import "DPI-C" function int tak_model_irq();
 

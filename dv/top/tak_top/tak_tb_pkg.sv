@@ -21,6 +21,7 @@ package tak_tb_pkg;
   import "DPI-C" function void tak_model_resolve_external(input int mode);
   import "DPI-C" function int tak_model_blocked();
   import "DPI-C" function int tak_model_resolve(input int gen);
+  import "DPI-C" function int tak_model_commit_seen(input int gen, input int tag);
 
   localparam int LAYERS = 8;
   localparam int COUNTERS = 23;
@@ -771,8 +772,8 @@ package tak_tb_pkg;
     endfunction
 
     // The event with this tag ended with the given generation. The model
-    // checks that the set is its own or an eligible pending one; here the
-    // cycles of the commit writes bound which event may take each commit.
+    // checks that the set is its own or an eligible pending one, and here
+    // the cycles of the commit writes bound which event may take each one.
     function void resolve(bit [7:0] tag, bit [255:0] end_word, longint cycle);
       bit [7:0] gen = end_word[`TAK_EE_GEN];
       int index = set_index;
@@ -857,6 +858,16 @@ package tak_tb_pkg;
         skip_track_closed = 1;
       end
       $display("flush window: m_track end-event word %s", end_fields(got));
+      if (tak_model_commit_seen(int'(got[`TAK_EE_GEN]), int'(got[`TAK_EE_TAG]))) begin
+        $display("flush window: event %0d took the pending commit of generation %0d", got[`TAK_EE_TAG], got[`TAK_EE_GEN]);
+        for (int k = set_index + 1; k <= commits.size(); k++)
+          if (8'(k) == got[`TAK_EE_GEN]) begin
+            commits[k - 1].taken = 1;
+            commits[k - 1].taken_tag = got[`TAK_EE_TAG];
+            set_index = k;
+            break;
+          end
+      end
       sticky_ignore |= got[`TAK_EE_STICKY];
       counters_valid = 0;
       track_frame_words = 0;

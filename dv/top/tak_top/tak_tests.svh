@@ -1011,14 +1011,16 @@
   endtask
 
   // Register traffic in the background: reads of status and counters,
-  // writes of the interrupt and freeze masks
+  // writes of the interrupt and freeze masks. Freeze mask bits 13 and up
+  // have no effect, so the spy keeps recording.
   bit reg_traffic = 0;
 
   task automatic register_traffic();
     while (reg_traffic) begin
       if (axi_queue.size() < 2) begin
         if (chance(50)) void'(axi_submit(0, chance(50) ? `TAK_R_STATUS : 12'(`TAK_R_COUNTER0 + 4 * urange(0, 22)), 0));
-        else void'(axi_submit(1, chance(50) ? `TAK_R_IRQ_MASK : `TAK_R_FREEZE_MASK, $urandom));
+        else if (chance(50)) void'(axi_submit(1, `TAK_R_IRQ_MASK, $urandom));
+        else void'(axi_submit(1, `TAK_R_FREEZE_MASK, $urandom & 32'hFFFF_E000));
       end
       clocks(urange(0, 6));
     end

@@ -449,7 +449,7 @@ module tb_tak_top;
           axi_result[axi_current.id] = s_axil_rdata;
           axi_state = AXI_IDLE;
         end
-        // A write and a read presented together; responses may come in
+        // A write and a read presented together, whose responses may come in
         // either order, each after its own request
         AXI_PAIR: if (rst_n) begin
           bit write_was_done;
