@@ -15,9 +15,9 @@ Features not built
   depth 17. That covers the readout of the first event while the second loads, but not the second
   context's readout. It runs outside CI.
 * The full-size build (8 banks) simulates about ten times slower than the one-bank build, so it
-  runs only the short runs of dv/top/tak_top/runs.full. Its rate runs send 30 events, and the
-  latency they report is the largest of 30 rather than a 99th percentile over 300 events. The
-  other top-level tests run on one bank.
+  runs only the short runs of dv/top/tak_top/runs.full. Its rate runs send 100 events rather than
+  300, so the 99th-percentile latency they report is the second largest of 100. The other
+  top-level tests run on one bank.
 
 Targets not met
 ---------------
@@ -65,5 +65,15 @@ Weaknesses
   registers are exercised only by the top-level tests. The csr assertions
   (dv/check/tak_csr_chk.sv and tak_csr_check_chk.sv) and the spy assertions are not yet listed in
   dv/top/tak_top/files.f, so ``make test`` does not run them.
+* The top-level testbench does not see when the ingress pops a word, so the spy tests match each
+  layer tap against every write count that fits its position and the words accepted by the
+  freeze. The m_mon and m_track taps are matched exactly.
+* The testbench master always strobes all four bytes, so the strobe test (diag_strobe) forces
+  ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes. A release of
+  the spy in the cycle of a freeze is tested only in the spy unit test.
+* On the full-size build, the run diag_check_full of dv/top/tak_top/runs.full checks all 4,096
+  addresses in 21 group checks and 30 others. In two runs it took 197 and 223 s of CPU time
+  (234 and 572 s of wall time on a loaded machine). It was run by hand on a binary built from
+  rtl/tak_full.f, because dv/run_tests.sh builds the one-bank binary only.
 * Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
   reason: both change the reset value of a register that is never read before it is loaded.
