@@ -15,9 +15,9 @@ Features not built
   depth 17. That covers the readout of the first event while the second loads, but not the second
   context's readout. It runs outside CI.
 * The full-size build (8 banks) simulates about ten times slower than the one-bank build, so it
-  runs only the short runs of dv/top/tak_top/runs.full. Its rate runs send 100 events rather than
-  300, so the 99th-percentile latency they report is the second largest of 100. The other
-  top-level tests run on one bank.
+  runs only the short runs of dv/top/tak_top/runs.full. Its rate runs send 60 events rather than
+  300, so the 99th-percentile latency they report is the largest of 60. The other top-level tests
+  run on one bank.
 
 Targets not met
 ---------------
