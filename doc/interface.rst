@@ -1195,8 +1195,11 @@ errors set LOAD_FORMAT:
 
 A header with count 0 and tlast set is a valid empty packet.
 
-``s_load_tready`` is high when run is clear, no flush is busy, and either the datapath is idle or
-a packet is open. A packet is open from its accepted header to its accepted tlast (STATUS[3]).
+``s_load_tready`` is high when run is clear, no flush or check is busy, and the datapath is idle.
+A packet is open from its accepted header to its accepted tlast (STATUS[3]). A pattern write passes
+the bank tree in a few cycles, during which the datapath is not idle, so ``s_load_tready`` can drop
+for a few cycles inside a pattern packet. An open packet therefore never writes a table while an
+event is in flight.
 
 Check-pattern
 -------------
@@ -1409,10 +1412,10 @@ Requests that meet
    * - W1C write to STICKY in the cycle a flag is set
      - the new flag stays set (set wins, bit by bit)
    * - load while run is set or the datapath is not idle
-     - ``s_load_tready`` stays low until run is clear and the datapath idle, and a packet already
-       started goes on while run stays clear
+     - ``s_load_tready`` stays low until run is clear and the datapath idle, also inside a packet
+       that has already started
    * - run set while a load packet is open
-     - s_load stalls until run is clear again, then the packet goes on
+     - s_load stalls until run is clear and the datapath idle again, then the packet goes on
    * - check-pattern start while running, not idle, with a packet open or a check busy
      - refused (CHECK_STATUS[18]), nothing else changes, not even the mask
    * - check word or mask write while a check is busy

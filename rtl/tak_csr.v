@@ -404,7 +404,7 @@ module tak_csr #(
 
   assign dp_flush = (flush_state_reg == FL_PULSE);
   assign flush_busy = (flush_state_reg != FL_IDLE);
-  assign load_allow = !run_reg && !flush_busy && !check_busy && (load_open || dp_idle);
+  assign load_allow = !run_reg && !flush_busy && !check_busy && dp_idle;
 
   // Sticky flags, set wins over clear
   reg [`TAK_FLAGS_W-1:0] sticky_reg;
