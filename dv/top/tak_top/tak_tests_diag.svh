@@ -851,10 +851,10 @@
     return ev;
   endfunction
 
-  task automatic spy_bring_up(int timeout = 8000);
+  task automatic spy_bring_up(int timeout = 8000, bit monitor = 1);
     random_tables();
     gen.upstream_percent = 10;
-    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), timeout);
+    bring_up(BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, monitor, 16, 0), mode1(16'h0, 256), timeout);
   endtask
 
   task automatic expect_outside_flags();
@@ -898,18 +898,17 @@
     spy_release();
   endtask
 
-  // A layer that ends late is closed by the timeout. The failing event
-  // runs with the monitor off, so m_mon has no event with its tag.
+  // A layer that ends late is closed by the timeout. The monitor is off,
+  // so m_mon has no event with the failing tag.
   task automatic test_diag_spy_timeout();
     tak_event ev;
     bit [7:0] tag;
     max_cycles = 3000000;
-    spy_bring_up(150);
+    spy_bring_up(150, 0);
     set_freeze_mask(32'h1 << `TAK_F_TIMEOUT);
     random_events(10, 5, 0, 20);
     wait_drained(50);
     tag = next_tag;
-    commit(mode0(6, 8'h0, 1, 1, 1, 0, 16, 0), mode1(16'h0, 256), 1, tag);
     ev = gen.random_event(tag, 4, shadow1[15:0]);
     ev.end_gap[5] = 900;
     send_next(ev);
