@@ -66,8 +66,8 @@ Weaknesses
   ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes. A release of
   the spy in the cycle of a freeze is tested only in the spy unit test.
 * On the full-size build, the run diag_check_full of dv/top/tak_top/runs.full checks all 4,096
-  addresses in 21 group checks and 30 others. In two runs it took 197 and 223 s of CPU time
-  (234 and 572 s of wall time on a loaded machine). It was run by hand on a binary built from
-  rtl/tak_full.f, because dv/run_tests.sh builds the one-bank binary only.
+  addresses in 21 group checks and 30 others. In three runs it took 197 to 223 s of CPU time and
+  224 to 572 s of wall time, the longest on a loaded machine. It was run by hand on a binary
+  built from rtl/tak_full.f, because dv/run_tests.sh builds the one-bank binary only.
 * Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
   reason: both change the reset value of a register that is never read before it is loaded.
