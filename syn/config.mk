@@ -13,8 +13,10 @@ export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake%,$(fil
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
 ifeq ($(SYNTH_TOP),tak_top)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(RTL_LIST))))
-# The fitter is synthesized alone at its own clock and linked for timing
+# The fitter is synthesized alone at its own clock and linked for timing. Every module is kept,
+# because the size threshold of keep_hierarchy fails on a black box without a cost.
 export SYNTH_BLACKBOXES = tak_fit
+export SYNTH_MINIMUM_KEEP_SIZE =
 endif
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 export ABC_CLOCK_PERIOD_IN_PS = $(SYNTH_PERIOD)
