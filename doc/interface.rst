@@ -292,11 +292,16 @@ next event started, once run is clear, no layer is in push mode, every FIFO is e
 is open, so traffic may resume at any tag after a stop. STATUS[31:24] shows E, the tag of the open
 event if there is one, and 0 while E is not known.
 
+Note that a layer whose tlast of the stop tag S never arrives stays in push mode, even after the
+timeout has closed event S, so E is not forgotten. Traffic that then resumes at an unrelated tag
+is dropped as bad or behind until the tags come round. Software that restarts after such a stop
+should flush first, which forgets E.
+
 Event start and end
 ~~~~~~~~~~~~~~~~~~~
 
-An event starts when no event is current, at least one active layer holds a word, check-pattern is
-not busy, and the internal resources for the event are free (two events can be in flight behind
+An event starts when no event is current, at least one active layer holds a word that is not a
+late word of a layer closed by the timeout (see `Timeout`_), check-pattern is not busy, and the internal resources for the event are free (two events can be in flight behind
 the ingress). The start does not depend on run. At the start the ingress applies a pending mode
 set, if it is due (see `Modes`_). The active layers used to decide the start, and to take the first
 tag after a reset or flush, are those of the set in force before that start.
@@ -347,10 +352,13 @@ just passed waits until the tag comes round again, 256 events later.
 
 An untagged commit is taken by the first event that starts after the COMMIT write. The start of an
 event depends on how many events are queued, so software and the testbench learn which event that
-was from the ports and registers: the first end-event word on m_track that carries the new
-generation belongs to that event, and COMMIT[31:24] holds its tag once COMMIT[10] is set. Every
-event before it runs with the older set and every event from it on with the new one, until the
-next commit is taken. A by-tag commit is taken exactly by the event with its tag.
+was from the registers: COMMIT[31:24] holds its tag once COMMIT[10] is set. Every event before it
+runs with the older set and every event from it on with the new one, until the next commit is
+taken. Without a flush in between, the first end-event word on m_track that carries the new
+generation belongs to that event. A flush can discard the event that took the commit before its
+end-event word is sent, and the active set survives the flush, so the first end-event word with
+the new generation then belongs to a later event. A by-tag commit is taken exactly by the event
+with its tag.
 
 After the port reset the active set holds the reset values of MODE0 and MODE1 with generation 0,
 and nothing is pending.
@@ -869,8 +877,9 @@ register keep their value. A command bit (CTRL flush and counter clear, CHECK_CT
 release) and a W1C bit of STICKY act only when their byte is strobed, and a write with no strobe
 bit set changes nothing. Run is written by every CTRL write that strobes byte 0. A write to COMMIT
 commits only when bytes 0 and 1 are both strobed, and is ignored otherwise. For example, a
-halfword write of 0x0100 to the upper half of MODE0 sets the combination cap to 1 and leaves the
-threshold, required mask and enables as they were.
+halfword write of 0x0001 to the upper half of MODE0 (wdata 0x0001_0000, wstrb 0b1100) sets the
+combination cap to 1 and the hit-sharing threshold to 0, and leaves the threshold, required mask and
+enables as they were.
 
 .. list-table::
    :header-rows: 1
@@ -1018,7 +1027,8 @@ threshold, required mask and enables as they were.
      - counter clear
      - write 1 clears every counter, reads 0
 
-Every CTRL write also writes run, so a flush while running is started by writing 0x3.
+Every CTRL write that strobes byte 0 also writes run, so a flush while running is started by
+writing 0x3.
 
 .. list-table:: STATUS
    :header-rows: 1
@@ -1026,8 +1036,8 @@ Every CTRL write also writes run, so a flush while running is started by writing
    * - Bits
      - Field
    * - [0]
-     - datapath idle: no event current or in flight, every input FIFO empty, no flush and no
-       check-pattern busy
+     - datapath idle: no event current or in flight, every input FIFO empty, no pattern write in
+       the bank tree, no flush and no check-pattern busy
    * - [1]
      - commit pending
    * - [2]
@@ -1215,7 +1225,7 @@ the start bit sets only the mask. The check uses the mask and check words as the
 start. An accepted start empties the result FIFO, clears the fired count, done and refused, and
 sets busy. The fired addresses go in ascending order into a 256-entry result FIFO, and the fired
 count counts all of them. An address that finds the FIFO full is counted but not stored, and sets
-CHECK_OVF. When the last address is known and every stored address can be read, busy clears and
+CHECK_OVF. A CHECK_RESULT read in the same cycle does not make room for it. When the last address is known and every stored address can be read, busy clears and
 done is set. The bank gives one address per cycle, so a check that fires all 4,096 patterns of the
 full build is busy for a little over 4,096 cycles. A start that is not accepted sets refused and
 changes nothing else. A read of CHECK_RESULT returns the oldest address with bit 31 set and pops it, or 0 when the
@@ -1409,6 +1419,12 @@ Requests that meet
      - the clear wins, and the update is lost
    * - read and write of one register in one cycle
      - the read returns the value before the write
+   * - SPY_DATA read accepted in the cycle a SPY_ADDR or SPY_CTRL write takes effect
+     - the read takes the address and tap select of the cycle after it is accepted, so it
+       returns the word at the new address
+   * - CHECK_RESULT read in the cycle an address finds the result FIFO full
+     - the address is counted, not stored, and sets CHECK_OVF, and the read pops the oldest
+       address
    * - W1C write to STICKY in the cycle a flag is set
      - the new flag stays set (set wins, bit by bit)
    * - load while run is set or the datapath is not idle
