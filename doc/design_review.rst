@@ -4,8 +4,10 @@ Tacking-AM design review
 Before design work the plan was reviewed by working concrete cases through it: operations that
 meet on the same state, full queues, errors and resets in mid-operation, and the rate budget
 recomputed. Each row below is a case that broke the plan, with the fix now in the design and the
-test or run that covers it. Rows 11 to 13 come from a second review of the fixed plan. Top-level
-runs are in dv/top/tak_top.
+test or run that covers it. Rows 11 to 13 come from a second review of the fixed plan. Rows 14 to
+23 come from a review of check-pattern, the spy buffers, byte strobes, the commit rule and loading,
+after they were specified and built. A row without a covering test says so. Top-level runs are in
+dv/top/tak_top.
 
 .. list-table::
    :header-rows: 1
@@ -116,6 +118,73 @@ runs are in dv/top/tak_top.
      - Run clear takes effect at a common event boundary. Every layer goes on pushing through the
        newest tag begun on any layer.
      - run_clear_mid, dv/unit/tak_ingress run_clear and run_clear_lag
+   * - 14
+     - A pattern packet was opened with run clear, run was set and events were sent, and run was
+       cleared again while they were in flight. The open packet went on and wrote patterns into
+       the bank and the single-port pattern copy of rw while roads were read from them.
+     - data corruption
+     - An open packet also waits for an idle datapath, so no table is written while an event is in
+       flight.
+     - diag_load_run
+   * - 15
+     - The strobe example wrote 0x0100 to the upper half of MODE0 and promised a combination cap of
+       1, but that value sets the cap to 0 and the hit-sharing threshold to 1.
+     - documentation
+     - The example writes 0x0001 to the upper half.
+     - diag_strobe (partial writes of MODE0)
+   * - 16
+     - The CTRL table said that every CTRL write writes run, while the strobe rule writes it only
+       with byte 0 strobed.
+     - documentation
+     - Run is written by every CTRL write that strobes byte 0.
+     - diag_strobe (partial writes of CTRL)
+   * - 17
+     - An untagged commit was taken by an event that a flush then discarded before its end-event
+       word. The rule that the first end-event word with the new generation names the taking event
+       pointed at a later event, against COMMIT[31:24].
+     - undefined outcome
+     - COMMIT[31:24] is the reference, and the end-event rule holds only without a flush in
+       between.
+     - no dedicated run, the random test has no flush
+   * - 18
+     - A CHECK_RESULT read in the cycle an address met a full result FIFO. Whether the pop made room
+       was not said.
+     - undefined outcome
+     - A read in that cycle makes no room. The address is counted and sets CHECK_OVF.
+     - no dedicated run
+   * - 19
+     - A check start two cycles after a pattern packet ended. STATUS[0] said idle, while the bank
+       tree still carried the last pattern write and the start was refused.
+     - documentation
+     - STATUS[0] includes no pattern write in the bank tree.
+     - no dedicated run
+   * - 20
+     - After a stop, a late word of a layer closed by the timeout would have started an event that
+       never ends, which blocks loads and checks until a flush.
+     - hang (specification only, the design already ignored such words)
+     - An event starts only on a word that is not a late word of a closed layer.
+     - no dedicated run
+   * - 21
+     - A SPY_DATA read in the cycle a SPY_ADDR or SPY_CTRL write took effect had no stated outcome.
+     - undefined outcome
+     - The read takes the address and tap of the cycle after it is accepted.
+     - no dedicated run
+   * - 22
+     - A layer tap names an event by the tag of the word after a tlast. After a dropped bad-tag or
+       behind word without tlast, the failing event on that layer is named by the wrong tag and
+       SPY_STATUS reports it missing on exactly the layer that failed.
+     - loss of the diagnosis
+     - Not fixed. The layer taps should start an event at the first word popped for a new current
+       event and name it by the expected tag. Listed in doc/known_issues.rst.
+     - none
+   * - 23
+     - After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
+       expected tag is never forgotten, so traffic resuming at an unrelated tag is dropped for up
+       to about 250 events.
+     - loss
+     - Not fixed in the design. The specification tells software to flush before such a restart.
+       Listed in doc/known_issues.rst.
+     - none
 
 The other runs exercise normal operation and limits rather than a review case: smoke, random,
 backpressure, hit_cap, holes, saturate and repeated_ss in dv/top/tak_top, and the unit tests in

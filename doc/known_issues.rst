@@ -9,19 +9,29 @@ Features not built
 ------------------
 
 * The coverage target does not exist, so the 90% line and branch figure is not measured.
-* ``make synth`` and ``make pnr`` do not exist. No timing, area or layout figure has been measured,
-  and the RAM wrappers have no ASAP7 macro mapping yet.
-* The formal proof of context swap and kill (``make formal``, about 7 minutes) passes bounded at
-  depth 17. That covers the readout of the first event while the second loads, but not the second
-  context's readout. It runs outside CI.
+* ``make pnr`` does not exist, so no layout figure has been measured.
+* The formal proof of context swap and kill (``make formal``) passes bounded at depth 17. That
+  covers the readout of the first event while the second loads, but not the second context's
+  readout. It runs outside CI.
 * The full-size build (8 banks) simulates about ten times slower than the one-bank build, so it
-  runs only the short runs of dv/top/tak_top/runs.full. Its rate runs send 60 events rather than
+  runs only the seven runs of dv/top/tak_top/runs.full. Its rate runs send 60 events rather than
   300, so the 99th-percentile latency they report is the largest of 60. The other top-level tests
   run on one bank.
 
 Targets not met
 ---------------
 
+* The timing of the full-size design has not been measured. ``make synth`` synthesizes it
+  hierarchically, with the fitter linked from its own run, but the first run stopped after
+  45 minutes on the flow's module-size threshold, which needs an area for the black-boxed fitter.
+  The configuration now keeps every module, and the second run had not finished when this was
+  written. The synthesis of tak_fit alone takes about 70 minutes, and the slang front end gives
+  every instance of a parameterized module (the 128 bank groups, the 24 constant RAMs) its own copy,
+  so the full run takes well over an hour.
+* The fitter's stages do not yet stay under 1.5 ns. FIT_ISSUE
+* In the same runs the write enable of the constant store reaches the RAM address through one mux
+  and misses by 14 ps, because the port budget of the unit run takes 40% of the period. Inside
+  tak_top the enable comes from a flop.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
   (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.
@@ -31,23 +41,18 @@ Targets not met
 * The fitter's row accumulators are 37 bits wide instead of the 42 bits of the specification.
   Every sum of eight 34-bit products fits 37 bits exactly, and the corrected sums B are 42 bits,
   so the results are the same bit for bit.
-* The fitter's stages have not been timed after placement. Synthesis of tak_fit alone at
-  1,500 ps (``make synth-fit``, before placement) gave a worst slack of -64 ps in a combination
-  slot, on the path from the row-sum delay RAM, which became a macro, to the correction add of
-  stage 18, and -37 ps on the 19 x 9 partial products of t. Both paths were changed after that
-  run (the RAM output is now registered, and t is formed from 13 x 9 partial products), so the
-  run must be repeated. Note that ABC pads every path of a module up to its slowest one, so before
-  placement most stages of a slot sit close to 1.45 ns whatever their logic depth.
-* In the same run the write enable of the constant store reaches the RAM address through one mux
-  and misses by 14 ps, because the port budget takes 40% of the period. Inside tak_top the enable
-  comes from a csr flop.
-* CI (``make ci``) takes about 24 minutes on 8 cores, longer than the ten minutes it aims at.
-  The testbenches are compiled at -O0 to keep the top-level build short, so the two rate runs take
-  about two and a half minutes each, and the mutant runs rebuild a unit test for each row.
+* CI_ISSUE
 
 Weaknesses
 ----------
 
+* A layer tap of the spy names an event by the tag of the word that follows a tlast. After a
+  dropped bad-tag or behind word without tlast, the failing event on that layer carries the wrong
+  name, and SPY_STATUS reports it missing on exactly the layer that failed, although its words are
+  in the buffer (review row 22 in doc/design_review.rst).
+* After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
+  expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
+  about 250 events. The specification asks software to flush before such a restart (review row 23).
 * After a flush, a layer whose upstream is more than four events ahead of the others has its
   words dropped as bad tags, and the following events time out on that layer. This follows from
   the ahead limit of 4 and is the specified behaviour.
@@ -59,21 +64,23 @@ Weaknesses
 * The testbench allows 8 cycles between a COMMIT write and an event start before it requires the
   event to take the commit, because the interface does not give the delay from the write
   handshake to the ingress.
-* The toy detector's sector constants come from an SVD. Generating them again with another
-  LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
+* The random test shapes every event so that it can run as a six-layer event, so layers 6 and 7
+  are never longer than the shortest of layers 0 to 5.
 * tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern and the spy
-  registers are exercised only by the top-level tests. The csr assertions
-  (dv/check/tak_csr_chk.sv and tak_csr_check_chk.sv) and the spy assertions are not yet listed in
-  dv/top/tak_top/files.f, so ``make test`` does not run them.
+  registers are exercised by the top-level tests, with the csr, check-pattern and spy checkers
+  bound there.
 * The top-level testbench does not see when the ingress pops a word, so the spy tests match each
   layer tap against every write count that fits its position and the words accepted by the
   freeze. The m_mon and m_track taps are matched exactly.
 * The testbench master always strobes all four bytes, so the strobe test (diag_strobe) forces
   ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes. A release of
-  the spy in the cycle of a freeze is tested only in the spy unit test.
-* On the full-size build, the run diag_check_full of dv/top/tak_top/runs.full checks all 4,096
-  addresses in 21 group checks and 30 others. In three runs it took 197 to 223 s of CPU time and
-  224 to 572 s of wall time, the longest on a loaded machine. It was run by hand on a binary
-  built from rtl/tak_full.f, because dv/run_tests.sh builds the one-bank binary only.
-* Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
-  reason: both change the reset value of a register that is never read before it is loaded.
+  the spy in the cycle of a freeze is tested only in the spy unit test, and the overflow of the
+  check result FIFO only on the one-bank build.
+* Review rows 17 to 21 of doc/design_review.rst settle requests that meet in the specification,
+  and no run exercises them yet.
+* The simulation models of the ASAP7 RAM macros hold their output while not read and return the
+  old word on a read of the word being written. The macros' Liberty files give timing only, so
+  this behaviour is assumed, not taken from the macros.
+* The toy detector's sector constants come from an SVD. Generating them again with another
+  LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
+* MUTANT_ISSUE

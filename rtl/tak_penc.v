@@ -59,7 +59,6 @@ module tak_penc #(
   reg                                rd_ctx_reg;
   reg  [                COUNT_W-1:0] count_reg;
   reg  [                        1:0] release_reg;
-  reg                                check_reg;
   reg                                chk_valid_reg;
   reg  [            `TAK_ROAD_W-1:0] chk_road_reg;
   reg  [                        1:0] chk_release_reg;
@@ -143,6 +142,8 @@ module tak_penc #(
   // Sequencer
   wire [  `TAK_DESC_W-1:0] desc = rd_ctx_reg ? ctx_desc[`TAK_DESC_W+:`TAK_DESC_W] :
       ctx_desc[0+:`TAK_DESC_W];
+  // The descriptor of the context being read stays put until its release
+  wire check_event = desc[`TAK_D_CHECK];
   wire [`TAK_TRL_W-1:0] trl = rd_ctx_reg ? ctx_trl[`TAK_TRL_W+:`TAK_TRL_W] : ctx_trl[0+:`TAK_TRL_W];
   reg [`TAK_TRL_W-1:0] trl_out;
 
@@ -174,7 +175,7 @@ module tak_penc #(
       end
       S_ROADS: begin
         if (any_valid) begin
-          if (check_reg) begin
+          if (check_event) begin
             take = 1'b1;
           end else if (fifo_ready) begin
             push = 1'b1;
@@ -187,7 +188,7 @@ module tak_penc #(
               sel_road
             };
           end
-        end else if (check_reg) begin
+        end else if (check_event) begin
           send_trailer = 1'b1;
           state_next   = S_WAIT;
         end else if (fifo_ready) begin
@@ -206,14 +207,10 @@ module tak_penc #(
       state_reg  <= S_WAIT;
       rd_ctx_reg <= 1'b0;
       count_reg  <= {COUNT_W{1'b0}};
-      check_reg  <= 1'b0;
     end else begin
       state_reg <= state_next;
-      if (state_reg == S_WAIT) begin
-        check_reg <= desc[`TAK_D_CHECK];
-      end
       if (send_trailer) begin
-        if (!check_reg) begin
+        if (!check_event) begin
           rd_ctx_reg <= !rd_ctx_reg;
         end
         count_reg <= {COUNT_W{1'b0}};
@@ -258,8 +255,8 @@ module tak_penc #(
       chk_valid_reg   <= 1'b0;
       chk_release_reg <= 2'b00;
     end else begin
-      chk_valid_reg   <= take && check_reg;
-      chk_release_reg <= {2{send_trailer && check_reg}} & {rd_ctx_reg, !rd_ctx_reg};
+      chk_valid_reg   <= take && check_event;
+      chk_release_reg <= {2{send_trailer && check_event}} & {rd_ctx_reg, !rd_ctx_reg};
     end
   end
 

@@ -27,7 +27,7 @@ module tak_penc_chk #(
     input logic [     `TAK_ROAD_W-1:0] sel_road,
     input logic                        send_trailer,
     input logic [                12:0] count_reg,
-    input logic                        check_reg,
+    input logic                        check_event,
     input logic                        chk_valid,
     input logic                        chk_done,
     input logic [                 1:0] chk_release
@@ -105,9 +105,9 @@ module tak_penc_chk #(
 
   // A check context never reaches PE, and its roads and release go to the csr
   a_check_no_push :
-  assert property (push && state_reg != 2'd0 |-> !check_reg);
+  assert property (push && state_reg != 2'd0 |-> !check_event);
   a_check_roads :
-  assert property (chk_valid |-> $past(take && check_reg));
+  assert property (chk_valid |-> $past(take && check_event));
   a_check_release :
   assert property (chk_release != 2'b11 && (chk_release & ctx_release) == 2'b00);
   a_check_done :

@@ -654,6 +654,45 @@
     random_events(6, 4, 0, 40);
   endtask
 
+  // A flush written right behind the start, while the check event is still entering the bank
+  task automatic test_diag_check_flush_early();
+    bit [31:0] status;
+    bit [17:0] words[8];
+    int fired;
+    int start_id;
+    max_cycles = 2000000;
+    check_tables();
+    for (int a = 0; a < BANK_PATTERNS; a++) tables.pattern[a][15:0] = 16'h3333;
+    bring_up(NUM_BANKS * BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 4, 0, 40);
+    stop_for_check();
+
+    words = '{default: 18'h0};
+    words[0] = 18'h3333;
+    write_check_words(words);
+    for (int delay = 0; delay < 8; delay++) begin
+      start_id = axi_submit(1, `TAK_R_CHECK_CTRL, 32'h101);
+      clocks(delay);
+      axi_wait(axi_submit(1, `TAK_R_CTRL, 32'h2));
+      axi_wait(start_id);
+      wait_flush_done();
+      reg_read(`TAK_R_CHECK_STATUS, status);
+      if (status[18]) sb.error($sformatf("CHECK_STATUS %08x: start refused, delay %0d", status, delay));
+      if (status[17:16] != 2'b00)
+        sb.error($sformatf("CHECK_STATUS %08x after a flush %0d cycles behind the start", status, delay));
+      wait_status_idle();
+    end
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+
+    // A whole check and events afterwards
+    check_words_of(5, words);
+    write_check_words(words);
+    check_run(8'hFF, "after the early flushes", fired);
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    set_run_quiet(1);
+    random_events(6, 4, 0, 40);
+  endtask
+
   // ------------------------------------------------------------------
   // Spy buffers
   // ------------------------------------------------------------------
@@ -1232,6 +1271,7 @@
       "diag_check_ovf": test_diag_check_ovf();
       "diag_check_refuse": test_diag_check_refuse();
       "diag_check_flush": test_diag_check_flush();
+      "diag_check_flush_early": test_diag_check_flush_early();
       "diag_spy_parity": test_diag_spy_parity();
       "diag_spy_timeout": test_diag_spy_timeout();
       "diag_spy_fitsat": test_diag_spy_fitsat();
