@@ -654,7 +654,7 @@
     random_events(6, 4, 0, 40);
   endtask
 
-  // A flush written right behind the start, while the check event is still entering the bank
+  // A flush, then a one-cycle reset, right behind the start while the check event enters the bank
   task automatic test_diag_check_flush_early();
     bit [31:0] status;
     bit [17:0] words[8];
@@ -684,11 +684,29 @@
     end
     reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
 
-    // A whole check and events afterwards
+    // A whole check
     check_words_of(5, words);
     write_check_words(words);
     check_run(8'hFF, "after the early flushes", fired);
     reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+
+    // A one-cycle port reset while the check event enters the bank
+    for (int delay = 0; delay < 5; delay++) begin
+      write_check_words(words);
+      axi_wait(axi_submit(1, `TAK_R_CHECK_CTRL, 32'h1FF));
+      clocks(delay);
+      port_reset(1);
+      expect_reg(`TAK_R_CHECK_STATUS, 32'h0, 32'hFFFF_FFFF,
+                 $sformatf("CHECK_STATUS after a one-cycle reset %0d cycles behind the start", delay));
+      wait_status_idle();
+    end
+
+    // Loaded again, a check and events
+    load_tables(NUM_BANKS * BANK_PATTERNS);
+    write_check_words(words);
+    check_run(8'hFF, "after the resets", fired);
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    commit(mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 0, 0);
     set_run_quiet(1);
     random_events(6, 4, 0, 40);
   endtask
