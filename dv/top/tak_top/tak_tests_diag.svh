@@ -1226,6 +1226,147 @@
     random_events(4, 5, 0, 40);
   endtask
 
+  // ------------------------------------------------------------------
+  // Load packet held open across a run
+  // ------------------------------------------------------------------
+  localparam int OPEN_BASE = 40;
+  localparam int OPEN_ENTRIES = 8;
+  localparam int OPEN_FIRST = 3;
+
+  longint load_accepts[$];
+  longint end_word_cycle[256];
+
+  always @(posedge clk)
+    if (rst_n) begin
+      if (load_valid && s_load_tready) load_accepts.push_back(cycle);
+      if (m_track_tvalid && track_ready && m_track_tlast && m_track_tdata[255])
+        end_word_cycle[m_track_tdata[`TAK_EE_TAG]] = cycle;
+    end
+
+  function automatic bit [143:0] open_word(int address, int offset);
+    bit [143:0] word = 0;
+    for (int l = 0; l < 8; l++) word[18 * l +: 16] = 16'(address * 16 + l * 2 + offset);
+    return word;
+  endfunction
+
+  // Header and the first entries go in with run clear. The later entries
+  // overwrite patterns that the events in flight fire, so a write taken too
+  // early changes their roads as well as breaking the order checked below.
+  task automatic test_diag_load_run();
+    load_beat_t beats[$];
+    bit [143:0] new_words[OPEN_ENTRIES];
+    int planted[4][$] = '{'{10, 41, 43}, '{12, 44, 45}, '{40, 46, 47}, '{44, 47}};
+    int expected[$];
+    bit [7:0] tags[3];
+    bit [31:0] status;
+    longint run_cycle;
+    longint last_end = 0;
+    int late_beats = 0;
+    tak_event ev;
+    max_cycles = 100000 + 20 * PATTERNS;
+    end_word_cycle = '{default: 0};
+
+    // Old bank and the words the packet brings
+    tables.regular_modules(8);
+    foreach (planted[e]) foreach (planted[e][i]) begin
+      tables.pattern[planted[e][i]] = open_word(planted[e][i], 100);
+      tables.sector[planted[e][i]] = 8'(planted[e][i] % 4);
+    end
+    for (int i = 0; i < OPEN_ENTRIES; i++) new_words[i] = open_word(OPEN_BASE + i, 9000);
+    tables.sectors_used = 4;
+    tables.random_csets(4, 11);
+    bring_up(PATTERNS, mode0(7, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1024);
+    set_run(0);
+    wait_status_idle();
+
+    // Open the packet
+    tables.header(beats, 0, OPEN_BASE, OPEN_ENTRIES);
+    for (int i = 0; i < OPEN_ENTRIES; i++) begin
+      tables.data_beat(beats, new_words[i][63:0], 0);
+      tables.data_beat(beats, new_words[i][127:64], 0);
+      tables.data_beat(beats, {48'h0, new_words[i][143:128]}, i == OPEN_ENTRIES - 1);
+    end
+    begin
+      load_beat_t head[$] = beats[0 : 3 * OPEN_FIRST];
+      beats = beats[3 * OPEN_FIRST + 1 : $];
+      load(head);
+    end
+    for (int i = 0; i < OPEN_FIRST; i++) tables.pattern[OPEN_BASE + i] = new_words[i];
+    clocks(10);
+    expect_reg(`TAK_R_STATUS, 32'h9, 32'h1D, "STATUS with the packet open");
+
+    // Events held in flight behind stalled outputs
+    track_hold = 1;
+    mon_hold = 1;
+    set_run(1);
+    run_cycle = run_set_cycle;
+    for (int e = 0; e < 3; e++) begin
+      ev = new(next_tag);
+      foreach (planted[e][i]) gen.plant(ev, planted[e][i], 8'hFF, 1, e == 1 ? 2 : 1, 0);
+      ev.shuffle_hits();
+      tags[e] = next_tag;
+      send_next(ev);
+    end
+    wait_sent();
+    clocks(200);
+    set_run(0);
+    foreach (beats[i]) load_queue.push_back(beats[i]);
+
+    // Nothing may be taken while the outputs hold every event
+    for (int i = 0; i < 6; i++) begin
+      clocks(40);
+      reg_read(`TAK_R_STATUS, status);
+      if (status[0] || !status[3])
+        sb.error($sformatf("STATUS %08x with events held and the packet open", status));
+    end
+    foreach (load_accepts[i])
+      if (load_accepts[i] > run_cycle)
+        sb.error($sformatf("cycle %0d: s_load beat taken with events held", load_accepts[i]));
+
+    // Slow drain while the rest of the packet is offered
+    track_ready_percent = 25;
+    mon_ready_percent = 25;
+    track_hold = 0;
+    mon_hold = 0;
+    while (load_queue.size() > 0 || load_valid) @(posedge clk);
+    track_ready_percent = 100;
+    mon_ready_percent = 100;
+    wait_drained(100);
+    for (int i = OPEN_FIRST; i < OPEN_ENTRIES; i++) tables.pattern[OPEN_BASE + i] = new_words[i];
+
+    // Every later beat after the last end-event word of the held events
+    foreach (tags[e]) begin
+      if (end_word_cycle[tags[e]] <= run_cycle)
+        sb.error($sformatf("no end-event word for event %0d", tags[e]));
+      else if (end_word_cycle[tags[e]] > last_end) last_end = end_word_cycle[tags[e]];
+    end
+    foreach (load_accepts[i])
+      if (load_accepts[i] > run_cycle) begin
+        late_beats++;
+        if (load_accepts[i] <= last_end)
+          sb.error($sformatf("cycle %0d: s_load beat taken before the last end-event word at cycle %0d",
+                             load_accepts[i], last_end));
+      end
+    if (late_beats != beats.size())
+      sb.error($sformatf("%0d s_load beats taken after run was set, %0d offered", late_beats, beats.size()));
+    expect_reg(`TAK_R_STATUS, 32'h1, 32'h1D, "STATUS after the packet");
+
+    // New words fire, the overwritten ones do not
+    set_run(1);
+    ev = new(next_tag);
+    foreach (planted[3][i]) gen.plant(ev, planted[3][i], 8'hFF, 1, 1, 0);
+    tables.pattern[45] = open_word(45, 100);
+    gen.plant(ev, 45, 8'hFF, 1, 1, 0);
+    tables.pattern[45] = new_words[45 - OPEN_BASE];
+    ev.shuffle_hits();
+    send_next(ev);
+    wait_drained(100);
+
+    foreach (planted[e]) foreach (planted[e][i]) expected.push_back(planted[e][i]);
+    if (road_log != expected)
+      sb.error($sformatf("roads %p, planted %p", road_log, expected));
+  endtask
+
   task automatic run_diag_test(string name);
     case (name)
       "diag_check": test_diag_check();
@@ -1239,6 +1380,7 @@
       "diag_spy_reset": test_diag_spy_reset();
       "diag_spy_flushed": test_diag_spy_flushed();
       "diag_strobe": test_diag_strobe();
+      "diag_load_run": test_diag_load_run();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask
