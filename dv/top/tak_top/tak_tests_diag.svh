@@ -1347,6 +1347,8 @@
           sb.error($sformatf("cycle %0d: s_load beat taken before the last end-event word at cycle %0d",
                              load_accepts[i], last_end));
       end
+    $display("load_run: run set at cycle %0d, last end-event word at %0d, %0d beats from cycle %0d", run_cycle,
+             last_end, late_beats, late_beats > 0 ? load_accepts[load_accepts.size() - late_beats] : 0);
     if (late_beats != beats.size())
       sb.error($sformatf("%0d s_load beats taken after run was set, %0d offered", late_beats, beats.size()));
     expect_reg(`TAK_R_STATUS, 32'h1, 32'h1D, "STATUS after the packet");
