@@ -28,8 +28,16 @@ Targets not met
   written. The synthesis of tak_fit alone takes about 70 minutes, and the slang front end gives
   every instance of a parameterized module (the 128 bank groups, the 24 constant RAMs) its own copy,
   so the full run takes well over an hour.
-* The fitter's stages do not yet stay under 1.5 ns. FIT_ISSUE
-* In the same runs the write enable of the constant store reaches the RAM address through one mux
+* The fitter's stages are not yet shown to stay under 1.5 ns. The first run of ``make synth-fit``
+  (tak_fit alone at 1,500 ps, slow corner, before placement) gave a worst slack of -64 ps in a
+  combination slot, on the path from the row-sum delay RAM, which became a macro, to the
+  correction add, and -37 ps on the 19 x 9 partial products of t. Both paths were changed after
+  that run: the row sums are registered after the delay RAM, and d, t and the squares are formed
+  from partial products of at most 13 x 9 bits. A quick check of the changed slot alone, outside
+  the project flow, gave +216 ps. The second run of ``make synth-fit``, on the changed RTL, had
+  not finished when this was written. Note that ABC pads every path of a module up to its slowest
+  one, so before placement most stages of a slot sit close to 1.45 ns whatever their logic depth.
+* In the first run the write enable of the constant store reaches the RAM address through one mux
   and misses by 14 ps, because the port budget of the unit run takes 40% of the period. Inside
   tak_top the enable comes from a flop.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
@@ -83,4 +91,7 @@ Weaknesses
   this behaviour is assumed, not taken from the macros.
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
-* MUTANT_ISSUE
+* Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
+  reason: both change the reset value of a register that is never read before it is loaded. Row
+  m32 left the table after it was drawn. It sat on a tak_penc register that was read only one
+  cycle after it was loaded either way, so no test could kill it, and that register is now a wire.

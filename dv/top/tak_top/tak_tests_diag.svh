@@ -691,14 +691,18 @@
     reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
 
     // A one-cycle port reset while the check event enters the bank
-    for (int delay = 0; delay < 5; delay++) begin
+    for (int delay = 0; delay < 12; delay++) begin
       write_check_words(words);
-      axi_wait(axi_submit(1, `TAK_R_CHECK_CTRL, 32'h1FF));
+      void'(axi_submit(1, `TAK_R_CHECK_CTRL, 32'h1FF));
       clocks(delay);
       port_reset(1);
-      expect_reg(`TAK_R_CHECK_STATUS, 32'h0, 32'hFFFF_FFFF,
-                 $sformatf("CHECK_STATUS after a one-cycle reset %0d cycles behind the start", delay));
+
+      // The start write may land before the reset or after it, on an empty bank
       wait_status_idle();
+      reg_read(`TAK_R_CHECK_STATUS, status);
+      if (status != 32'h0 && status != 32'h2_0000)
+        sb.error($sformatf("CHECK_STATUS %08x after a one-cycle reset %0d cycles behind the start",
+                           status, delay));
     end
 
     // Loaded again, a check and events
