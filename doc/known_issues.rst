@@ -3,7 +3,17 @@ Known issues
 
 Each entry is a feature not yet built, a target not yet met, a weakness or a test that fails, with
 its reason. A failing test stays in the suite and is listed in dv/known_failures as well as here.
-Today no test fails.
+
+Failing tests
+-------------
+
+* dv/top/tak_top diag_spy_timeout (seed 42) fails. Two events around the one that the timeout
+  closes end with counts that differ from the model: one reports 63 hits where the model expects
+  62, the next 1 dropped word where the model expects 3. Flags, roads and tracks agree. The run
+  passed on the spy test's own branch and fails since the scoreboard learned commits from the
+  block's generations, so it is not yet known whether the model's accounting of late words or the
+  ingress is wrong. Until that is settled, the hit and dropped counts of events next to a timeout
+  must be taken as unverified.
 
 Features not built
 ------------------
@@ -24,8 +34,8 @@ Targets not met
 * The timing of the full-size design has not been measured. ``make synth`` synthesizes it
   hierarchically, with the fitter linked from its own run, but the first run stopped after
   45 minutes on the flow's module-size threshold, which needs an area for the black-boxed fitter.
-  The configuration now keeps every module, and the second run had not finished when this was
-  written. The synthesis of tak_fit alone takes about 70 minutes, and the slang front end gives
+  The configuration now keeps every module. The second run was stopped unfinished, after
+  45 minutes in synthesis, to free the machine for the tests. The synthesis of tak_fit alone takes about 70 minutes, and the slang front end gives
   every instance of a parameterized module (the 128 bank groups, the 24 constant RAMs) its own copy,
   so the full run takes well over an hour.
 * The fitter's stages are not yet shown to stay under 1.5 ns. The first run of ``make synth-fit``
