@@ -59,7 +59,6 @@ Targets not met
 * The fitter's row accumulators are 37 bits wide instead of the 42 bits of the specification.
   Every sum of eight 34-bit products fits 37 bits exactly, and the corrected sums B are 42 bits,
   so the results are the same bit for bit.
-* CI_ISSUE
 
 Weaknesses
 ----------
@@ -99,6 +98,10 @@ Weaknesses
 * The simulation models of the ASAP7 RAM macros hold their output while not read and return the
   old word on a read of the word being written. The macros' Liberty files give timing only, so
   this behaviour is assumed, not taken from the macros.
+* ``make ci`` took 1,740 s (29 minutes) on 8 cores, just inside its 30 minutes, with a synthesis
+  job running beside it. The mutant rows on the top-level testbench and the bank's watchdog runs
+  make up the longest chain, and the job pool leaves slots idle while a wide build waits for them,
+  so the load stayed near 5 for much of the run.
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
 * Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
