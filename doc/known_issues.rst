@@ -38,16 +38,15 @@ Targets not met
   45 minutes in synthesis, to free the machine for the tests. The synthesis of tak_fit alone takes about 70 minutes, and the slang front end gives
   every instance of a parameterized module (the 128 bank groups, the 24 constant RAMs) its own copy,
   so the full run takes well over an hour.
-* The fitter's stages are not yet shown to stay under 1.5 ns. The first run of ``make synth-fit``
-  (tak_fit alone at 1,500 ps, slow corner, before placement) gave a worst slack of -64 ps in a
-  combination slot, on the path from the row-sum delay RAM, which became a macro, to the
-  correction add, and -37 ps on the 19 x 9 partial products of t. Both paths were changed after
-  that run: the row sums are registered after the delay RAM, and d, t and the squares are formed
-  from partial products of at most 13 x 9 bits. A quick check of the changed slot alone, outside
-  the project flow, gave +216 ps. The second run of ``make synth-fit``, on the changed RTL, had
-  not finished when this was written. Note that ABC pads every path of a module up to its slowest
-  one, so before placement most stages of a slot sit close to 1.45 ns whatever their logic depth.
-* In the first run the write enable of the constant store reaches the RAM address through one mux
+* The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
+  (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot,
+  on the path from the row-sum delay RAM, which became a macro, to the correction add, and -37 ps
+  on the 19 x 9 partial products of t. After the slot was changed (the row sums registered after
+  the delay RAM, d, t and the squares formed from partial products of at most 13 x 9 bits), the
+  second run gave +152 ps and +183 ps for the two slots. Placement, buffering and wires are not
+  in these figures. Note that ABC pads every path of a module up to its slowest one, so most
+  stages of a slot sit close to the worst figure whatever their logic depth.
+* In both runs the write enable of the constant store reaches the RAM address through one mux
   and misses by 14 ps, because the port budget of the unit run takes 40% of the period. Inside
   tak_top the enable comes from a flop.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event

@@ -111,7 +111,8 @@ and fakeregfile macros (see the RAM section of `doc/design.rst`).
 | fitter combinations per cycle on rate-case roads | 2 | 1.999 within an event, 1.878 overall | `make test` (dv/unit/tak_fit rate) |
 | dedup tracks in per cycle | 2 | 1.979 | `make test` (dv/unit/tak_dedup rate_long) |
 | deliberate test bugs of dv/mutants/table.tsv caught (39 rows) | all, at most two waived | 37 killed, 2 waived as equivalent | `make mutants` |
-| tak_fit alone, worst setup slack at the slow corner before placement, first RTL (the slot was restructured since, see `doc/known_issues.rst`) | every stage under 1.5 ns | -64 ps at 1,500 ps, 760,859 cells, 106,667 um2 | `make synth-fit` |
+| tak_fit alone at 1,500 ps, worst setup slack of the combination slots at the slow corner before placement | every stage under 1.5 ns | +152 ps (slot 0) and +183 ps (slot 1); 762,606 cells, 106,944 um2 | `make synth-fit` |
+| the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
 | full design, worst setup slack at 2,778 ps | no negative slack | not measured, see `doc/known_issues.rst` | `make synth` |
 | wall time of `make ci` on 8 cores | 30 minutes | 1,740 s (29 minutes), one run failing and listed | `make ci` |
 
