@@ -893,8 +893,8 @@ enables as they were.
    * - 0x000
      - ID
      - RO
-     - 0x5441_4B31
-     - block identifier
+     - 0x5441_4B10
+     - [31:8] block code 0x54414B ("TAK"), [7:4] major release 1, [3:0] minor release 0
    * - 0x004
      - BUILD
      - RO
@@ -945,6 +945,11 @@ enables as they were.
      - W, R
      - 0
      - commit, below
+   * - 0x02C
+     - SIZES
+     - RO
+     - build
+     - [7:0] layers (8), [19:8] sectors (256), [31:20] hits kept per layer per event (256)
    * - 0x030
      - PEND_MODE0
      - RO
@@ -1275,11 +1280,20 @@ stand in the cycle the word is accepted. That end-event word is the last entry o
 accepted on other taps in the same cycle are still recorded. Later words do not change a frozen
 buffer. The event whose end-event word froze the buffers is the failing event.
 
-An event begins in a tap at a word that follows a word with tlast, or at the first word recorded
-since the port reset or a release. The event is named by the tag of that word: tuser for taps 0
-to 7, the road or end-event tag on m_mon, and the track or end-event tag on m_track. A bitmap word
-on m_mon carries no tag, so an event that begins with one (only possible after a reset or release)
-never matches the failing tag. Each tap keeps the tags and start positions of the last 16 events
+In a layer tap (0 to 7) every word belongs to the event that was current when the ingress popped
+it, and it is named by that event's tag E, whatever the word's own tag. A word popped while no
+event is current belongs to the event named by its own tag. An event begins at the first word of
+the tap whose event differs from that of the word before, or at the first word recorded since the
+port reset or a release. So the words of an event that were dropped as bad, behind or late, and
+the words of an event whose tlast was lost, are found with that event. For example, with E = 10 on
+layer 3, the words tag 10, tag 10, tag 74 (dropped as a bad tag) and tag 10 with tlast form one
+event named 10 that begins at the first of them.
+
+On m_mon and m_track an event begins at a word that follows a word with tlast, or at the first
+word recorded since the port reset or a release. It is named by the tag of that word: the road or
+end-event tag on m_mon, and the track or end-event tag on m_track. A bitmap word on m_mon carries
+no tag, so an event that begins with one (only possible after a reset or release) never matches
+the failing tag. Each tap keeps the tags and start positions of the last 16 events
 that began in it, so software can find the failing event.
 
 SPY_STATUS[31:16] gives the start position of the newest kept event with the failing tag in the

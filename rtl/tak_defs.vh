@@ -260,6 +260,7 @@
 `define TAK_R_MODE0         12'h020
 `define TAK_R_MODE1         12'h024
 `define TAK_R_COMMIT        12'h028
+`define TAK_R_SIZES         12'h02C
 `define TAK_R_PEND_MODE0    12'h030
 `define TAK_R_PEND_MODE1    12'h034
 `define TAK_R_ACT_MODE0     12'h038
@@ -273,7 +274,7 @@
 `define TAK_R_SPY_ADDR      12'h0C8
 `define TAK_R_SPY_DATA      12'h0CC
 `define TAK_R_COUNTER0      12'h100
-`define TAK_ID_VALUE        32'h5441_4B31
+`define TAK_ID_VALUE        32'h5441_4B10
 `define TAK_TIMEOUT_RESET   16'd1024
 
 `endif

@@ -14,6 +14,7 @@
 #define TAK_REG_MODE0        0x020u
 #define TAK_REG_MODE1        0x024u
 #define TAK_REG_COMMIT       0x028u
+#define TAK_REG_SIZES        0x02Cu
 #define TAK_REG_PEND_MODE0   0x030u
 #define TAK_REG_PEND_MODE1   0x034u
 #define TAK_REG_ACT_MODE0    0x038u
@@ -29,7 +30,10 @@
 #define TAK_REG_COUNTER(k)   (0x100u + 4u * (unsigned)(k))
 
 /* Reset and fixed values */
-#define TAK_ID_VALUE         0x54414B31u
+#define TAK_ID_VALUE         0x54414B10u
+#define TAK_ID_CODE_SHIFT    8
+#define TAK_ID_MAJOR_SHIFT   4
+#define TAK_ID_MINOR_SHIFT   0
 #define TAK_MODE0_RESET      0x00109008u
 #define TAK_MODE1_RESET      0x01000000u
 #define TAK_TIMEOUT_RESET    1024u
@@ -39,6 +43,14 @@
 #define TAK_BUILD_BANKS_MASK      0x000000FFu
 #define TAK_BUILD_PATTERNS_SHIFT  8
 #define TAK_BUILD_PATTERNS_MASK   0x00FFFF00u
+
+/* SIZES */
+#define TAK_SIZES_LAYERS_SHIFT    0
+#define TAK_SIZES_LAYERS_MASK     0x000000FFu
+#define TAK_SIZES_SECTORS_SHIFT   8
+#define TAK_SIZES_SECTORS_MASK    0x000FFF00u
+#define TAK_SIZES_HITS_SHIFT      20
+#define TAK_SIZES_HITS_MASK       0xFFF00000u
 
 /* CTRL; every write also writes run */
 #define TAK_CTRL_RUN             0x00000001u

@@ -37,7 +37,7 @@
 #define MODE0_RESET 0x00109008u
 #define MODE1_RESET 0x01000000u
 #define TIMEOUT_RESET 1024u
-#define ID_VALUE 0x54414B31u
+#define ID_VALUE 0x54414B10u
 
 #define BIT(n) (1u << (n))
 
