@@ -876,7 +876,12 @@ A write changes only the bytes whose ``s_axil_wstrb`` bit is set, and the other 
 register keep their value. A command bit (CTRL flush and counter clear, CHECK_CTRL start, SPY_CTRL
 release) and a W1C bit of STICKY act only when their byte is strobed, and a write with no strobe
 bit set changes nothing. Run is written by every CTRL write that strobes byte 0. A write to COMMIT
-commits only when bytes 0 and 1 are both strobed, and is ignored otherwise. For example, a
+commits only when bytes 0 and 1 are both strobed, and is ignored otherwise.
+
+A write takes effect in the cycle in which its write response is raised (``s_axil_bvalid`` goes
+high), which is two cycles after the later of its address and data beats is accepted when the
+previous response has been taken. A read accepted in that cycle or later sees the new value, and a
+read accepted before it sees the old one. For example, a
 halfword write of 0x0001 to the upper half of MODE0 (wdata 0x0001_0000, wstrb 0b1100) sets the
 combination cap to 1 and the hit-sharing threshold to 0, and leaves the threshold, required mask and
 enables as they were.
