@@ -1231,8 +1231,9 @@ word's bits [15:0] on every masked layer. Bits [17:16] of a check word are store
 
 Writing CHECK_CTRL[8] = 1 starts a check when run is clear, the datapath is idle, no load packet
 is open and no check is busy. The same write sets the layer mask, and a CHECK_CTRL write without
-the start bit sets only the mask. The check uses the mask and check words as they stand at the
-start. An accepted start empties the result FIFO, clears the fired count, done and refused, and
+the start bit sets only the mask. A start is judged on the state of the cycle before the write
+takes effect, which is the state that a STATUS read accepted in that cycle returns. The check uses
+the mask and check words as they stand at the start. An accepted start empties the result FIFO, clears the fired count, done and refused, and
 sets busy. The fired addresses go in ascending order into a 256-entry result FIFO, and the fired
 count counts all of them. An address that finds the FIFO full is counted but not stored, and sets
 CHECK_OVF. A CHECK_RESULT read in the same cycle does not make room for it. When the last address is known and every stored address can be read, busy clears and
@@ -1433,6 +1434,8 @@ Requests that meet
    * - shadow writes during an event
      - only the shadow set changes, never the running event
    * - counter read in a cycle the counter is updated
+     - the read returns the value before the update
+   * - read of any other register in a cycle the block updates it (CHECK_STATUS, STATUS, STICKY)
      - the read returns the value before the update
    * - counter clear in a cycle a counter is updated
      - the clear wins, and the update is lost
