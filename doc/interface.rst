@@ -224,7 +224,14 @@ cap, matching, combinations and fits. For an inactive layer the ingress pops and
 count or flag, the words of the current event up to and including their tlast, any word that is
 behind (d >= 128 below) and any word with a bad tag (d from 5 to 127). Words that are ahead stay
 queued, and the event never waits for an inactive layer. Words of a 6-layer event's tag that
-reach the head of layer 6 or 7 after that event has ended are still dropped, up to their tlast.
+reach the head of layer 6 or 7 after that event has ended are still dropped, up to their tlast,
+without count or flag. Layers 6 and 7 each remember the 6-layer events that ended in a row without
+that layer's tlast, at most the last 127, so the rule holds for every one of them. A tlast of one of
+them forgets it and the older ones, a word 1 to 127 tags after the newest of them forgets them all,
+and so does a cut of the layer by the timeout, whose late words follow `Timeout`_. A 6-layer event
+that does not follow the remembered ones directly replaces them. For example, after the 6-layer
+events 10 and 11 end with nothing on layer 6, and event 12 runs with eight layers, the late words
+of tags 10 and 11 on layer 6 are dropped silently, while words of tag 9 are behind.
 
 Event tags
 ~~~~~~~~~~
