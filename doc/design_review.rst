@@ -167,15 +167,16 @@ dv/top/tak_top.
    * - 21
      - A SPY_DATA read in the cycle a SPY_ADDR or SPY_CTRL write took effect had no stated outcome.
      - undefined outcome
-     - The read takes the address and tap of the cycle after it is accepted.
+     - The read takes the address and tap of the cycle after it is accepted, and a write takes
+       effect in the cycle in which its write response is raised.
      - no dedicated run
    * - 22
      - A layer tap names an event by the tag of the word after a tlast. After a dropped bad-tag or
        behind word without tlast, the failing event on that layer is named by the wrong tag and
        SPY_STATUS reports it missing on exactly the layer that failed.
      - loss of the diagnosis
-     - Not fixed. The layer taps should start an event at the first word popped for a new current
-       event and name it by the expected tag. Listed in doc/known_issues.rst.
+     - Fixed. Every word of a layer tap belongs to the event that was current when the ingress
+       popped it and is named by that event's tag, and an event begins where that event changes.
      - none
    * - 23
      - After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
@@ -185,6 +186,18 @@ dv/top/tak_top.
      - Not fixed in the design. The specification tells software to flush before such a restart.
        Listed in doc/known_issues.rst.
      - none
+
+The readout was later changed so that no path closes a loop across the whole pattern array: each
+bank keeps its two lowest unread roads in registers and refills them from its own leaf encoders,
+and tak_penc picks among the eight registered bank heads after two fill cycles. That change was
+reviewed in the same way, by working these cases through the RTL cycle by cycle: a bank whose head
+is taken in the cycle it refills, a bank with one road left, a bank that runs dry while a higher
+bank holds roads, an event with no road, a context swap, a check-pattern context, and a flush or
+port reset during the fill cycles and during readout. No fault was found. The queue never shows
+an empty head while its leaf encoders still hold a road, because it refills whenever its second
+entry is free and without looking at the take. That property is asserted in
+dv/check/tak_bank_slice_chk.sv, and dv/unit/tak_bank (including a run with eight banks of 32
+patterns) and readout_order_full cover the order and the rate.
 
 The other runs exercise normal operation and limits rather than a review case: smoke, random,
 backpressure, hit_cap, holes, saturate and repeated_ss in dv/top/tak_top, and the unit tests in
