@@ -3,7 +3,7 @@
 // one registered fan-out tree (top, bank, group stage), so every pattern sees an event's
 // init before its first hit. The end marker follows a copy of the tree with the same
 // depth and marks the context done, after which tak_penc reads its fired patterns out
-// through the leaf encoders of the groups.
+// through the candidate queue of each bank.
 `include "tak_defs.vh"
 
 module tak_bank #(
@@ -11,38 +11,35 @@ module tak_bank #(
     parameter BANK_PATTERNS  = 512,
     // Derived, never overridden
     parameter GROUP_PATTERNS = (BANK_PATTERNS < 32) ? BANK_PATTERNS : 32,
-    parameter GROUPS         = BANK_PATTERNS / GROUP_PATTERNS,
-    parameter NUM_GROUPS     = NUM_BANKS * GROUPS,
-    parameter INDEX_W        = $clog2(GROUP_PATTERNS),
     parameter ADDR_W         = $clog2(BANK_PATTERNS)
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                dp_flush,
-    output wire                                idle,
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               dp_flush,
+    output wire                               idle,
     // SM stream
-    input  wire                                sm_valid,
-    input  wire [             `TAK_KIND_W-1:0] sm_kind,
-    input  wire [             `TAK_LAYERS-1:0] sm_lane_valid,
-    input  wire [   `TAK_LAYERS*`TAK_SL_W-1:0] sm_data,
+    input  wire                               sm_valid,
+    input  wire [            `TAK_KIND_W-1:0] sm_kind,
+    input  wire [            `TAK_LAYERS-1:0] sm_lane_valid,
+    input  wire [  `TAK_LAYERS*`TAK_SL_W-1:0] sm_data,
     // Pattern write port
-    input  wire                                pat_wr_en,
-    input  wire [             `TAK_ROAD_W-1:0] pat_wr_addr,
-    input  wire [          `TAK_PATTERN_W-1:0] pat_wr_data,
+    input  wire                               pat_wr_en,
+    input  wire [            `TAK_ROAD_W-1:0] pat_wr_addr,
+    input  wire [         `TAK_PATTERN_W-1:0] pat_wr_data,
     // Context state to tak_penc
-    output wire [                         1:0] ctx_done,
-    output wire                                fire_valid,
-    output wire [           2*`TAK_DESC_W-1:0] ctx_desc,
-    output wire [            2*`TAK_TRL_W-1:0] ctx_trl,
-    input  wire                                rd_ctx,
-    input  wire [                         1:0] ctx_read,
-    input  wire [                         1:0] ctx_release,
-    // Leaf encoders to tak_penc
-    output wire [              NUM_GROUPS-1:0] cand_valid,
-    output wire [      NUM_GROUPS*INDEX_W-1:0] cand_index,
-    output wire [NUM_GROUPS*`TAK_BITMAP_W-1:0] cand_bitmap,
-    input  wire                                leaf_load,
-    input  wire [              NUM_GROUPS-1:0] leaf_take
+    output wire [                        1:0] ctx_done,
+    output wire                               fire_valid,
+    output wire [          2*`TAK_DESC_W-1:0] ctx_desc,
+    output wire [           2*`TAK_TRL_W-1:0] ctx_trl,
+    input  wire                               rd_ctx,
+    input  wire [                        1:0] ctx_read,
+    input  wire [                        1:0] ctx_release,
+    // Bank candidates to tak_penc
+    output wire [              NUM_BANKS-1:0] cand_valid,
+    output wire [       NUM_BANKS*ADDR_W-1:0] cand_index,
+    output wire [NUM_BANKS*`TAK_BITMAP_W-1:0] cand_bitmap,
+    input  wire                               leaf_load,
+    input  wire [              NUM_BANKS-1:0] leaf_take
 );
 
   localparam BANK_STRIDE_W = 9;
@@ -239,10 +236,10 @@ module tak_bank #(
           .in_required (rd_required_reg),
           .in_active   (rd_active_reg),
           .leaf_load   (leaf_load),
-          .leaf_take   (leaf_take[b*GROUPS+:GROUPS]),
-          .cand_valid  (cand_valid[b*GROUPS+:GROUPS]),
-          .cand_index  (cand_index[b*GROUPS*INDEX_W+:GROUPS*INDEX_W]),
-          .cand_bitmap (cand_bitmap[b*GROUPS*`TAK_BITMAP_W+:GROUPS*`TAK_BITMAP_W])
+          .head_take   (leaf_take[b]),
+          .head_valid  (cand_valid[b]),
+          .head_index  (cand_index[b*ADDR_W+:ADDR_W]),
+          .head_bitmap (cand_bitmap[b*`TAK_BITMAP_W+:`TAK_BITMAP_W])
       );
     end
   endgenerate

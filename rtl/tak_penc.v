@@ -1,122 +1,85 @@
 // Road readout of the pattern bank, one context at a time in event order.
 // Once a context's end marker has passed the tree we send its header, load every
-// leaf encoder, then take the lowest group candidate each cycle (lowest group within
-// a bank, lowest bank overall) and finish with the trailer carrying the road count.
+// leaf encoder, give the banks two cycles to fill their candidate queues, then take the
+// lowest bank's head each cycle and finish with the trailer carrying the road count.
 // The context is released when its trailer has been accepted downstream. A
 // check-pattern context sends its roads to the csr instead, and we release it
 // without moving on to the other context, because the ingress never counted it.
 `include "tak_defs.vh"
 
 module tak_penc #(
-    parameter NUM_BANKS      = 8,
-    parameter BANK_PATTERNS  = 512,
+    parameter NUM_BANKS     = 8,
+    parameter BANK_PATTERNS = 512,
     // Derived, never overridden
-    parameter GROUP_PATTERNS = (BANK_PATTERNS < 32) ? BANK_PATTERNS : 32,
-    parameter GROUPS         = BANK_PATTERNS / GROUP_PATTERNS,
-    parameter NUM_GROUPS     = NUM_BANKS * GROUPS,
-    parameter INDEX_W        = $clog2(GROUP_PATTERNS)
+    parameter ADDR_W        = $clog2(BANK_PATTERNS)
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                dp_flush,
-    output wire                                idle,
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               dp_flush,
+    output wire                               idle,
     // Context state from the bank
-    input  wire [                         1:0] ctx_done,
-    input  wire                                fire_valid,
-    input  wire [           2*`TAK_DESC_W-1:0] ctx_desc,
-    input  wire [            2*`TAK_TRL_W-1:0] ctx_trl,
-    output wire                                rd_ctx,
-    output wire [                         1:0] ctx_read,
-    // Leaf encoders
-    input  wire [              NUM_GROUPS-1:0] cand_valid,
-    input  wire [      NUM_GROUPS*INDEX_W-1:0] cand_index,
-    input  wire [NUM_GROUPS*`TAK_BITMAP_W-1:0] cand_bitmap,
-    output wire                                leaf_load,
-    output wire [              NUM_GROUPS-1:0] leaf_take,
+    input  wire [                        1:0] ctx_done,
+    input  wire                               fire_valid,
+    input  wire [          2*`TAK_DESC_W-1:0] ctx_desc,
+    input  wire [           2*`TAK_TRL_W-1:0] ctx_trl,
+    output wire                               rd_ctx,
+    output wire [                        1:0] ctx_read,
+    // Bank candidates
+    input  wire [              NUM_BANKS-1:0] cand_valid,
+    input  wire [       NUM_BANKS*ADDR_W-1:0] cand_index,
+    input  wire [NUM_BANKS*`TAK_BITMAP_W-1:0] cand_bitmap,
+    output wire                               leaf_load,
+    output wire [              NUM_BANKS-1:0] leaf_take,
     // PE stream
-    output wire                                pe_valid,
-    input  wire                                pe_ready,
-    output wire [             `TAK_KIND_W-1:0] pe_kind,
-    output wire [        `TAK_ROAD_ITEM_W-1:0] pe_data,
-    output wire [                         1:0] ctx_release,
+    output wire                               pe_valid,
+    input  wire                               pe_ready,
+    output wire [            `TAK_KIND_W-1:0] pe_kind,
+    output wire [       `TAK_ROAD_ITEM_W-1:0] pe_data,
+    output wire [                        1:0] ctx_release,
     // Check-pattern roads to the csr
-    output wire                                chk_valid,
-    output wire [             `TAK_ROAD_W-1:0] chk_road,
-    output wire                                chk_done,
-    output wire [                         1:0] chk_release
+    output wire                               chk_valid,
+    output wire [            `TAK_ROAD_W-1:0] chk_road,
+    output wire                               chk_done,
+    output wire [                        1:0] chk_release
 );
 
-  localparam BANK_STRIDE = 512;
+  localparam BANK_STRIDE_W = 9;
+  localparam BANK_SEL_W = `TAK_ROAD_W - BANK_STRIDE_W;
   localparam COUNT_W = 13;
   localparam ITEM_W = 1 + `TAK_KIND_W + `TAK_ROAD_ITEM_W;
 
   localparam [1:0] S_WAIT = 2'd0;
   localparam [1:0] S_PREP = 2'd1;
   localparam [1:0] S_ROADS = 2'd2;
+  localparam [1:0] S_FILL = 2'd3;
 
-  reg  [                        1:0] state_reg;
-  reg  [                        1:0] state_next;
-  reg                                rd_ctx_reg;
-  reg  [                COUNT_W-1:0] count_reg;
-  reg  [                        1:0] release_reg;
-  reg                                chk_valid_reg;
-  reg  [            `TAK_ROAD_W-1:0] chk_road_reg;
-  reg  [                        1:0] chk_release_reg;
+  // Cycles after the load before every bank with a road shows a head: the load register of the
+  // bank, then the leaf encoders
+  localparam [1:0] FILL_CYCLES = 2'd2;
 
-  wire                               fifo_ready;
-  wire                               fifo_valid;
-  wire [                        1:0] fifo_count;
-  wire [                 ITEM_W-1:0] fifo_out;
-  reg                                push;
-  reg  [                 ITEM_W-1:0] push_item;
-  reg                                take;
-  reg                                send_trailer;
+  reg [1:0] state_reg;
+  reg [1:0] state_next;
+  reg [1:0] fill_reg;
+  reg rd_ctx_reg;
+  reg [COUNT_W-1:0] count_reg;
+  reg [1:0] release_reg;
+  reg chk_valid_reg;
+  reg [`TAK_ROAD_W-1:0] chk_road_reg;
+  reg [1:0] chk_release_reg;
 
-  // Lowest group with a candidate in each bank
-  wire [              NUM_BANKS-1:0] bank_valid;
-  wire [  NUM_BANKS*`TAK_ROAD_W-1:0] bank_road;
-  wire [NUM_BANKS*`TAK_BITMAP_W-1:0] bank_bitmap;
-  wire [             NUM_GROUPS-1:0] group_pick;
+  wire fifo_ready;
+  wire fifo_valid;
+  wire [1:0] fifo_count;
+  wire [ITEM_W-1:0] fifo_out;
+  reg push;
+  reg [ITEM_W-1:0] push_item;
+  reg take;
+  reg send_trailer;
 
-  genvar b;
-  genvar g;
-  generate
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
-      wire [GROUPS-1:0] valid = cand_valid[b*GROUPS+:GROUPS];
-      wire [GROUPS-1:0] pick = valid & (~valid + {{(GROUPS - 1) {1'b0}}, 1'b1});
-      wire [GROUPS*`TAK_ROAD_W-1:0] group_road;
-      reg [`TAK_ROAD_W-1:0] road;
-      reg [`TAK_BITMAP_W-1:0] bitmap;
-      integer j;
-
-      for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-        localparam integer BASE_VALUE = b * BANK_STRIDE + g * GROUP_PATTERNS;
-        localparam [`TAK_ROAD_W-1:0] BASE = BASE_VALUE[`TAK_ROAD_W-1:0];
-        assign group_road[g*`TAK_ROAD_W+:`TAK_ROAD_W] = BASE |
-            {{(`TAK_ROAD_W - INDEX_W) {1'b0}}, cand_index[(b*GROUPS+g)*INDEX_W+:INDEX_W]};
-      end
-
-      always @* begin
-        road   = {`TAK_ROAD_W{1'b0}};
-        bitmap = {`TAK_BITMAP_W{1'b0}};
-        for (j = 0; j < GROUPS; j = j + 1) begin
-          if (pick[j]) begin
-            road   = road | group_road[j*`TAK_ROAD_W+:`TAK_ROAD_W];
-            bitmap = bitmap | cand_bitmap[(b*GROUPS+j)*`TAK_BITMAP_W+:`TAK_BITMAP_W];
-          end
-        end
-      end
-
-      assign bank_valid[b] = |valid;
-      assign bank_road[b*`TAK_ROAD_W+:`TAK_ROAD_W] = road;
-      assign bank_bitmap[b*`TAK_BITMAP_W+:`TAK_BITMAP_W] = bitmap;
-      assign group_pick[b*GROUPS+:GROUPS] = pick;
-    end
-  endgenerate
-
-  // Lowest bank with a candidate
-  wire [NUM_BANKS-1:0] bank_pick = bank_valid & (~bank_valid + {{(NUM_BANKS - 1) {1'b0}}, 1'b1});
-  wire any_valid = |bank_valid;
+  // Lowest bank with a candidate. After the fill cycles a bank's head is empty only once the
+  // bank has no road left, so no lower road can still be on its way.
+  wire [NUM_BANKS-1:0] bank_pick = cand_valid & (~cand_valid + {{(NUM_BANKS - 1) {1'b0}}, 1'b1});
+  wire any_valid = |cand_valid;
   reg [`TAK_ROAD_W-1:0] sel_road;
   reg [`TAK_BITMAP_W-1:0] sel_bitmap;
 
@@ -126,18 +89,14 @@ module tak_penc #(
     sel_bitmap = {`TAK_BITMAP_W{1'b0}};
     for (k = 0; k < NUM_BANKS; k = k + 1) begin
       if (bank_pick[k]) begin
-        sel_road   = sel_road | bank_road[k*`TAK_ROAD_W+:`TAK_ROAD_W];
-        sel_bitmap = sel_bitmap | bank_bitmap[k*`TAK_BITMAP_W+:`TAK_BITMAP_W];
+        sel_road = sel_road | {k[BANK_SEL_W-1:0], {BANK_STRIDE_W{1'b0}}} |
+            {{(`TAK_ROAD_W - ADDR_W) {1'b0}}, cand_index[k*ADDR_W+:ADDR_W]};
+        sel_bitmap = sel_bitmap | cand_bitmap[k*`TAK_BITMAP_W+:`TAK_BITMAP_W];
       end
     end
   end
 
-  genvar t;
-  generate
-    for (t = 0; t < NUM_GROUPS; t = t + 1) begin : g_take
-      assign leaf_take[t] = take && bank_pick[t/GROUPS] && group_pick[t];
-    end
-  endgenerate
+  assign leaf_take = {NUM_BANKS{take}} & bank_pick;
 
   // Sequencer
   wire [  `TAK_DESC_W-1:0] desc = rd_ctx_reg ? ctx_desc[`TAK_DESC_W+:`TAK_DESC_W] :
@@ -170,6 +129,11 @@ module tak_penc #(
       end
       S_PREP: begin
         if (fire_valid) begin
+          state_next = S_FILL;
+        end
+      end
+      S_FILL: begin
+        if (fill_reg == FILL_CYCLES - 2'd1) begin
           state_next = S_ROADS;
         end
       end
@@ -198,17 +162,18 @@ module tak_penc #(
           state_next = S_WAIT;
         end
       end
-      default: state_next = S_WAIT;
     endcase
   end
 
   always @(posedge clk) begin
     if (!rst_n || dp_flush) begin
       state_reg  <= S_WAIT;
+      fill_reg   <= 2'd0;
       rd_ctx_reg <= 1'b0;
       count_reg  <= {COUNT_W{1'b0}};
     end else begin
       state_reg <= state_next;
+      fill_reg  <= (state_reg == S_FILL) ? fill_reg + 2'd1 : 2'd0;
       if (send_trailer) begin
         if (!check_event) begin
           rd_ctx_reg <= !rd_ctx_reg;

@@ -163,20 +163,18 @@ module tak_top #(
   wire [2*`TAK_LAYERS*`TAK_HB_HIT_W-1:0] hb_hit_rd_data;
 
   // Bank to penc
-  localparam GROUP_PATTERNS = (BANK_PATTERNS < 32) ? BANK_PATTERNS : 32;
-  localparam NUM_GROUPS = NUM_BANKS * (BANK_PATTERNS / GROUP_PATTERNS);
-  localparam INDEX_W = $clog2(GROUP_PATTERNS);
+  localparam BANK_ADDR_W = $clog2(BANK_PATTERNS);
   wire [1:0] ctx_done;
   wire fire_valid;
   wire [2*`TAK_DESC_W-1:0] ctx_desc;
   wire [2*`TAK_TRL_W-1:0] ctx_trl;
   wire rd_ctx;
   wire [1:0] ctx_read;
-  wire [NUM_GROUPS-1:0] cand_valid;
-  wire [NUM_GROUPS*INDEX_W-1:0] cand_index;
-  wire [NUM_GROUPS*`TAK_BITMAP_W-1:0] cand_bitmap;
+  wire [NUM_BANKS-1:0] cand_valid;
+  wire [NUM_BANKS*BANK_ADDR_W-1:0] cand_index;
+  wire [NUM_BANKS*`TAK_BITMAP_W-1:0] cand_bitmap;
   wire leaf_load;
-  wire [NUM_GROUPS-1:0] leaf_take;
+  wire [NUM_BANKS-1:0] leaf_take;
 
   // Roads, penc to rw
   wire pe_valid;

@@ -3,8 +3,7 @@
 
 module tak_penc_chk #(
     parameter int NUM_BANKS     = 8,
-    parameter int BANK_PATTERNS = 512,
-    parameter int NUM_GROUPS    = 128
+    parameter int BANK_PATTERNS = 512
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -18,8 +17,8 @@ module tak_penc_chk #(
     input logic                        fire_valid,
     input logic                        rd_ctx,
     input logic                        leaf_load,
-    input logic [      NUM_GROUPS-1:0] leaf_take,
-    input logic [      NUM_GROUPS-1:0] cand_valid,
+    input logic [       NUM_BANKS-1:0] leaf_take,
+    input logic [       NUM_BANKS-1:0] cand_valid,
     input logic                        push,
     input logic                        fifo_ready,
     input logic [                 1:0] state_reg,
@@ -79,7 +78,7 @@ module tak_penc_chk #(
   a_push_room :
   assert property (push |-> fifo_ready);
 
-  // Takes: one group at a time, a group with a candidate, each road once, ascending
+  // Takes: one bank at a time, a bank with a candidate, each road once, ascending
   a_take_onehot :
   assert property ($onehot0(leaf_take));
   a_take_state :
@@ -117,6 +116,5 @@ endmodule
 
 bind tak_penc tak_penc_chk #(
     .NUM_BANKS    (NUM_BANKS),
-    .BANK_PATTERNS(BANK_PATTERNS),
-    .NUM_GROUPS   (NUM_GROUPS)
+    .BANK_PATTERNS(BANK_PATTERNS)
 ) u_chk (.*);

@@ -1,5 +1,6 @@
 -f rtl/tak_one.f
 dv/check/tak_bank_chk.sv
+dv/check/tak_bank_slice_chk.sv
 dv/check/tak_comb_chk.sv
 dv/check/tak_comb_emit_chk.sv
 dv/check/tak_comb_fetch_chk.sv

@@ -9,9 +9,7 @@ module tb_tak_bank_env #(
     input logic enable
 );
 
-  localparam int GROUP_PATTERNS = (BANK_PATTERNS < 32) ? BANK_PATTERNS : 32;
-  localparam int NUM_GROUPS = NUM_BANKS * BANK_PATTERNS / GROUP_PATTERNS;
-  localparam int INDEX_W = $clog2(GROUP_PATTERNS);
+  localparam int ADDR_W = $clog2(BANK_PATTERNS);
   localparam int ADDRESSES = 4096;
   localparam int POOL = 24;
   localparam int LONG_READOUT = (NUM_BANKS * BANK_PATTERNS >= 64) ? 32 : 8;
@@ -44,11 +42,11 @@ module tb_tak_bank_env #(
   logic [            2*`TAK_TRL_W-1:0] ctx_trl;
   logic                                rd_ctx;
   logic [                         1:0] ctx_read;
-  logic [              NUM_GROUPS-1:0] cand_valid;
-  logic [      NUM_GROUPS*INDEX_W-1:0] cand_index;
-  logic [NUM_GROUPS*`TAK_BITMAP_W-1:0] cand_bitmap;
+  logic [               NUM_BANKS-1:0] cand_valid;
+  logic [        NUM_BANKS*ADDR_W-1:0] cand_index;
+  logic [ NUM_BANKS*`TAK_BITMAP_W-1:0] cand_bitmap;
   logic                                leaf_load;
-  logic [              NUM_GROUPS-1:0] leaf_take;
+  logic [               NUM_BANKS-1:0] leaf_take;
 
   tak_bank #(
       .NUM_BANKS    (NUM_BANKS),
