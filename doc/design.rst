@@ -177,14 +177,64 @@ layer's lane. Each context keeps its own copy of the event's don't-care widths, 
 mask and active layers, and the fire condition is evaluated from the match flops when the end
 marker has passed. Pattern writes from the load port use the same tree, one pattern per cycle.
 
+Every level of the tree is one register stage (tak_bank_stage), so no logic sits between a stage and
+the next one apart from the write decode. The bank stage drives the 16 group stages of its bank and
+the group stage drives the 32 patterns and the leaf encoder of its group. These stages cross a
+bank or a group, so they need margin for wire delay that a figure before placement does not show.
+With OpenSTA on the netlist of ``make synth SYNTH_TOP=tak_bank_group``, the worst
+register-to-register path of a group has +1,734 ps before placement, from the group stage's
+readout context to the bitmap of the leaf encoder. Every instance of tak_bank_group has the same
+parameters and no base address, which the bank applies in its write decode and in its candidate
+queue, so the group can be synthesized once and linked.
+
 tak_penc
 ~~~~~~~~
 
-The priority readout is hierarchical. A leaf encoder covers one group of patterns and keeps its
-lowest unread fired pattern in a register. When that road is taken, its kill flop is set and the
-next candidate is computed with the taken pattern already masked, so at one road per cycle no road
-is read twice and none is skipped. The upper levels pick the lowest group with a candidate. The
-output is PE: header, the roads with their bitmaps, and the trailer with ROADS_FIRED.
+The priority readout has three levels. A leaf encoder covers one group of 32 patterns and keeps
+its lowest unread fired pattern in a register. When that road is taken, its kill flop is set and
+the next candidate is computed with the taken pattern already masked, so at one road per cycle no
+road is read twice and none is skipped.
+
+Each bank (tak_bank_slice) keeps a queue of two candidates in registers beside its groups. Whenever
+the second entry is free and one of its groups has a candidate, the bank moves the lowest group
+candidate into the queue, which is the leaf's take. This refill does not look at penc at all, so
+the loop from the leaf registers through the group pick and back into the leaves stays inside one
+bank. penc takes the head of the lowest bank that has one, and that take only moves the queue. A
+bank that holds one road refills in the same cycle as it is taken, so a single bank still
+delivers one road per cycle.
+
+The order rests on one property of the queue. penc pulses the leaf load in cycle t, each bank
+registers it in t + 1, the leaves hold their candidates in t + 2 and the banks refill from them in
+the same cycle. From t + 3 on, a bank's head is empty only when the bank has no road left
+(``a_head_kept`` in the slice checker). penc therefore waits two fill cycles after the load and
+then always finds the lowest unread road at the lowest valid head, and it sends the trailer once
+every head is empty. For example, with roads 5 and 700 fired, bank 0 and bank 1 both show a head
+in t + 3, road 5 leaves first, and road 700 follows in the next cycle.
+
+The load is registered in every bank, so penc drives eight flops rather than 128 leaf encoders.
+What still crosses the array in one cycle is the pick among the eight heads and its take back into
+the queues.
+
+.. list-table:: Readout of one context, for a leaf load in cycle t
+   :header-rows: 1
+
+   * - Cycle
+     - Readout
+   * - t
+     - penc is in its prepare state, ``fire_valid`` is set and ``leaf_load`` is pulsed
+   * - t + 1
+     - the load register of every bank is set
+   * - t + 2
+     - every leaf holds its group's lowest fired road, and each bank moves its lowest one into
+       its queue
+   * - t + 3
+     - penc takes the lowest valid head, one road per cycle from here on
+   * - after the last road
+     - all eight heads are empty and penc sends the trailer
+
+The output is PE: header, the roads with their bitmaps, and the trailer with ROADS_FIRED. The two
+fill cycles add to the readout time of every event. The interface gives no cycle count for the
+readout, so they do not show at the ports.
 
 tak_rw
 ~~~~~~

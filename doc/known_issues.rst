@@ -94,6 +94,14 @@ Weaknesses
   check result FIFO only on the one-bank build.
 * Review rows 17 to 21 of doc/design_review.rst settle requests that meet in the specification,
   and no run exercises them yet.
+* The road readout still closes one loop across the whole pattern array in a single cycle.
+  tak_penc picks the lowest of the eight registered bank heads, and its take moves that bank's
+  candidate queue, while the loops through the leaf encoders stay inside one bank. Before
+  placement the pick has +289 ps of slack in ``make synth SYNTH_TOP=tak_penc``, where the 40%
+  input and output budgets stand in for the bank's head register and queue. The wire delay across
+  the array is not in this figure and cannot be measured until a layout exists.
+* The bank unit test (dv/unit/tak_bank) reads out one or two banks. Readout across all eight
+  banks, where the pick changes bank, runs only in the full-build top-level runs.
 * The simulation models of the ASAP7 RAM macros hold their output while not read and return the
   old word on a read of the word being written. The macros' Liberty files give timing only, so
   this behaviour is assumed, not taken from the macros.
