@@ -100,8 +100,9 @@ Weaknesses
   placement the pick has +289 ps of slack in ``make synth SYNTH_TOP=tak_penc``, where the 40%
   input and output budgets stand in for the bank's head register and queue. The wire delay across
   the array is not in this figure and cannot be measured until a layout exists.
-* The bank unit test (dv/unit/tak_bank) reads out one or two banks. Readout across all eight
-  banks, where the pick changes bank, runs only in the full-build top-level runs.
+* The bank unit test (dv/unit/tak_bank) measures the readout rate on one bank of 512, two banks
+  of 512 and eight banks of 32. Eight banks of 512 run only in the full-build top-level runs,
+  which check the road order but do not measure the rate.
 * The simulation models of the ASAP7 RAM macros hold their output while not read and return the
   old word on a read of the word being written. The macros' Liberty files give timing only, so
   this behaviour is assumed, not taken from the macros.

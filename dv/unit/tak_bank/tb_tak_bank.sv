@@ -1,4 +1,4 @@
-// Bank and penc unit test: one bank of 512, two banks, and the 16-pattern formal size
+// Bank and penc unit test: one bank of 512, two banks, eight banks of 32, and the 16-pattern formal size
 module tb_tak_bank;
 
   logic clk = 1'b0;
@@ -26,6 +26,14 @@ module tb_tak_bank;
   ) u_two (
       .clk   (clk),
       .enable(banks == 2 && patterns == 512)
+  );
+
+  tb_tak_bank_env #(
+      .NUM_BANKS    (8),
+      .BANK_PATTERNS(32)
+  ) u_eight (
+      .clk   (clk),
+      .enable(banks == 8 && patterns == 32)
   );
 
   tb_tak_bank_env #(
