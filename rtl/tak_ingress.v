@@ -44,6 +44,8 @@ module tak_ingress #(
     output wire [        `TAK_LAYERS*32-1:0] tap_data,
     output wire [`TAK_LAYERS*`TAK_TAG_W-1:0] tap_tag,
     output wire [           `TAK_LAYERS-1:0] tap_last,
+    output wire [`TAK_LAYERS*`TAK_TAG_W-1:0] tap_event,
+    output wire [           `TAK_LAYERS-1:0] tap_first,
     // IG stream
     output wire                              ig_valid,
     output wire [           `TAK_KIND_W-1:0] ig_kind,
@@ -182,7 +184,9 @@ module tak_ingress #(
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),
       .ig_data      (ig_data),
-      .event_idle   (event_idle)
+      .event_idle   (event_idle),
+      .pop_event    (tap_event),
+      .pop_first    (tap_first)
   );
 
   assign idle_drops = idle_drops_reg;

@@ -8,40 +8,43 @@
 module tak_ingress_event #(
     parameter WORD_W = 42
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             dp_flush,
-    input  wire [                     15:0] timeout,
-    input  wire                             tag_forget,
-    input  wire                             check_busy,
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              dp_flush,
+    input  wire [                      15:0] timeout,
+    input  wire                              tag_forget,
+    input  wire                              check_busy,
     // layer heads
-    input  wire [          `TAK_LAYERS-1:0] head_valid,
-    input  wire [   `TAK_LAYERS*WORD_W-1:0] head_word,
-    output reg  [          `TAK_LAYERS-1:0] pop,
-    input  wire [          `TAK_LAYERS-1:0] join_drops,
+    input  wire [           `TAK_LAYERS-1:0] head_valid,
+    input  wire [    `TAK_LAYERS*WORD_W-1:0] head_word,
+    output reg  [           `TAK_LAYERS-1:0] pop,
+    input  wire [           `TAK_LAYERS-1:0] join_drops,
     // mode sets
-    input  wire                             pend_valid,
-    input  wire                             pend_by_tag,
-    input  wire [           `TAK_TAG_W-1:0] pend_tag,
-    input  wire [                     31:0] pend_mode0,
-    input  wire [                     31:0] pend_mode1,
-    input  wire [           `TAK_GEN_W-1:0] pend_gen,
-    output wire                             pend_taken,
-    output wire [           `TAK_TAG_W-1:0] taken_tag,
-    output wire [                     31:0] act_mode0,
-    output wire [                     31:0] act_mode1,
-    output wire [           `TAK_GEN_W-1:0] act_gen,
-    output wire [           `TAK_TAG_W-1:0] expected_tag,
+    input  wire                              pend_valid,
+    input  wire                              pend_by_tag,
+    input  wire [            `TAK_TAG_W-1:0] pend_tag,
+    input  wire [                      31:0] pend_mode0,
+    input  wire [                      31:0] pend_mode1,
+    input  wire [            `TAK_GEN_W-1:0] pend_gen,
+    output wire                              pend_taken,
+    output wire [            `TAK_TAG_W-1:0] taken_tag,
+    output wire [                      31:0] act_mode0,
+    output wire [                      31:0] act_mode1,
+    output wire [            `TAK_GEN_W-1:0] act_gen,
+    output wire [            `TAK_TAG_W-1:0] expected_tag,
     // context and page status
-    input  wire [                      1:0] ctx_release,
-    input  wire [                      1:0] page_release,
-    output wire                             next_ctx,
+    input  wire [                       1:0] ctx_release,
+    input  wire [                       1:0] page_release,
+    output wire                              next_ctx,
     // IG stream
-    output wire                             ig_valid,
-    output wire [          `TAK_KIND_W-1:0] ig_kind,
-    output wire [          `TAK_LAYERS-1:0] ig_lane_valid,
-    output wire [`TAK_LAYERS*`TAK_IL_W-1:0] ig_data,
-    output wire                             event_idle
+    output wire                              ig_valid,
+    output wire [           `TAK_KIND_W-1:0] ig_kind,
+    output wire [           `TAK_LAYERS-1:0] ig_lane_valid,
+    output wire [ `TAK_LAYERS*`TAK_IL_W-1:0] ig_data,
+    output wire                              event_idle,
+    // event of each pop, for the spy
+    output wire [`TAK_LAYERS*`TAK_TAG_W-1:0] pop_event,
+    output wire [           `TAK_LAYERS-1:0] pop_first
 );
 
   // FIFO word
@@ -80,6 +83,7 @@ module tak_ingress_event #(
   reg [LAYERS-1:0] carry_drop_reg;
   reg timer_on_reg;
   reg [TIMER_W-1:0] timer_reg;
+  reg [LAYERS-1:0] popped_reg;
 
   // Late drop state per layer
   reg [LAYERS-1:0] cut_valid_reg;
@@ -291,6 +295,7 @@ module tak_ingress_event #(
       carry_drop_reg <= {LAYERS{1'b0}};
       timer_on_reg   <= 1'b0;
       timer_reg      <= {TIMER_W{1'b0}};
+      popped_reg     <= {LAYERS{1'b0}};
       cut_valid_reg  <= {LAYERS{1'b0}};
       cut_count_reg  <= {LAYERS{1'b0}};
     end else begin
@@ -322,6 +327,7 @@ module tak_ingress_event #(
         join_pend_reg               <= 1'b0;
         timer_on_reg                <= 1'b0;
         timer_reg                   <= {TIMER_W{1'b0}};
+        popped_reg                  <= {LAYERS{1'b0}};
       end else begin
         carry_reg     <= carry_sum;
         join_pend_reg <= join_pend_reg || (|join_drops);
@@ -338,6 +344,9 @@ module tak_ingress_event #(
           finished_reg <= finished_reg | finish;
         end
         flags_reg <= flags_reg | new_flags;
+        if (in_event) begin
+          popped_reg <= popped_reg | pop;
+        end
         if (|tlast_pop) begin
           timer_on_reg <= 1'b1;
         end
@@ -441,5 +450,14 @@ module tak_ingress_event #(
   assign ig_lane_valid = out_lane_valid_reg;
   assign ig_data       = out_data_reg;
   assign event_idle    = !ev_open_reg && !out_valid_reg;
+
+  // A pop belongs to the current event, or to the event of its own tag when none is current
+  genvar g;
+  generate
+    for (g = 0; g < LAYERS; g = g + 1) begin : g_pop_event
+      assign pop_event[g*TAG_W+:TAG_W] = in_event ? tag_reg : head_word[g*WORD_W+W_TAG_LSB+:TAG_W];
+      assign pop_first[g] = in_event && !popped_reg[g];
+    end
+  endgenerate
 
 endmodule

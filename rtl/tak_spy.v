@@ -1,9 +1,9 @@
 // Spy buffers. Every tap (the eight layers at the ingress pop, m_mon and m_track) records
 // into its own circular buffer, one word per tap per cycle, through a register stage so that
-// no datapath signal reaches a RAM or the event lists directly. The first end-event word on
-// m_track with a flag in FREEZE_MASK is recorded and then freezes every tap, and a release
-// restarts them all from position 0. While frozen, the buffer of the selected tap is read with
-// a fixed latency, and the status of the selected tap is shown from registered per-tap results.
+// no datapath signal reaches a RAM or the event lists directly. A layer tap starts an event
+// when the ingress moves to another event, and m_mon and m_track start one after a tlast.
+// The first end-event word on m_track with a flag in FREEZE_MASK freezes every tap, and a
+// release restarts them all from position 0.
 `include "tak_defs.vh"
 
 module tak_spy #(
@@ -16,6 +16,8 @@ module tak_spy #(
     input  wire [`TAK_LAYERS*32-1:0] hit_data,
     input  wire [ `TAK_LAYERS*8-1:0] hit_tag,
     input  wire [   `TAK_LAYERS-1:0] hit_last,
+    input  wire [ `TAK_LAYERS*8-1:0] hit_event,
+    input  wire [   `TAK_LAYERS-1:0] hit_first,
     // Tap 8, beats accepted on m_mon
     input  wire                      mon_valid,
     input  wire [              31:0] mon_data,
@@ -66,6 +68,8 @@ module tak_spy #(
   reg [`TAK_LAYERS*32-1:0] hit_data_reg;
   reg [`TAK_LAYERS*8-1:0] hit_tag_reg;
   reg [`TAK_LAYERS-1:0] hit_last_reg;
+  reg [`TAK_LAYERS*8-1:0] hit_event_reg;
+  reg [`TAK_LAYERS-1:0] hit_first_reg;
   reg mon_valid_reg;
   reg [31:0] mon_data_reg;
   reg mon_last_reg;
@@ -121,13 +125,15 @@ module tak_spy #(
   end
 
   always @(posedge clk) begin
-    hit_data_reg <= hit_data;
-    hit_tag_reg  <= hit_tag;
-    hit_last_reg <= hit_last;
-    mon_data_reg <= mon_data;
-    mon_last_reg <= mon_last;
-    trk_data_reg <= trk_data;
-    trk_last_reg <= trk_last;
+    hit_data_reg  <= hit_data;
+    hit_tag_reg   <= hit_tag;
+    hit_last_reg  <= hit_last;
+    hit_event_reg <= hit_event;
+    hit_first_reg <= hit_first;
+    mon_data_reg  <= mon_data;
+    mon_last_reg  <= mon_last;
+    trk_data_reg  <= trk_data;
+    trk_last_reg  <= trk_last;
   end
 
   // Freeze and release. The release goes through the input stage as well, so a release in
@@ -155,6 +161,43 @@ module tak_spy #(
   wire mon_tagged = (mon_type == `TAK_MON_T_ROAD) || (mon_type == `TAK_MON_T_END);
   wire [TAG_W-1:0] trk_tag = trk_data_reg[`TAK_EE_TYPE] ? trk_data_reg[`TAK_EE_TAG] :
       trk_data_reg[`TAK_TK_TAG];
+
+  // Event starts. A layer word starts an event when the ingress popped it for another event
+  // than the word before, and an output word starts one after a tlast. The taps themselves
+  // start an event at their first word after a reset or release.
+  reg [`TAK_LAYERS*8-1:0] hit_prev_event_reg;
+  reg mon_after_last_reg;
+  reg trk_after_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mon_after_last_reg <= 1'b1;
+      trk_after_last_reg <= 1'b1;
+    end else begin
+      if (mon_valid_reg) begin
+        mon_after_last_reg <= mon_last_reg;
+      end
+      if (trk_valid_reg) begin
+        trk_after_last_reg <= trk_last_reg;
+      end
+    end
+  end
+
+  reg [`TAK_LAYERS-1:0] hit_begin;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < `TAK_LAYERS; k = k + 1) begin
+      hit_begin[k] = hit_first_reg[k] || (hit_event_reg[k*8+:8] != hit_prev_event_reg[k*8+:8]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < `TAK_LAYERS; k = k + 1) begin
+      if (hit_valid_reg[k]) begin
+        hit_prev_event_reg[k*8+:8] <= hit_event_reg[k*8+:8];
+      end
+    end
+  end
 
   // Per-tap state, padded to every tap select
   wire [SEL_TAPS*ADDR_W-1:0] tap_next_pos;
@@ -192,8 +235,8 @@ module tak_spy #(
           .hold         (frozen_reg),
           .record       (tap_write[l]),
           .record_entry ({hit_last_reg[l], hit_tag_reg[l*8+:8], hit_data_reg[l*32+:32]}),
-          .record_last  (hit_last_reg[l]),
-          .record_tag   (hit_tag_reg[l*8+:8]),
+          .record_begin (hit_begin[l]),
+          .record_tag   (hit_event_reg[l*8+:8]),
           .record_tagged(1'b1),
           .read         (tap_read[l]),
           .read_pos     (rd_pos[ADDR_W-1:0]),
@@ -221,7 +264,7 @@ module tak_spy #(
       .hold         (frozen_reg),
       .record       (tap_write[TAP_MON]),
       .record_entry ({mon_last_reg, mon_data_reg}),
-      .record_last  (mon_last_reg),
+      .record_begin (mon_after_last_reg),
       .record_tag   (mon_tag),
       .record_tagged(mon_tagged),
       .read         (tap_read[TAP_MON]),
@@ -248,7 +291,7 @@ module tak_spy #(
       .hold         (frozen_reg),
       .record       (tap_write[TAP_TRK]),
       .record_entry ({trk_last_reg, trk_data_reg}),
-      .record_last  (trk_last_reg),
+      .record_begin (trk_after_last_reg),
       .record_tag   (trk_tag),
       .record_tagged(1'b1),
       .read         (tap_read[TAP_TRK]),

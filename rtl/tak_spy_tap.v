@@ -1,8 +1,9 @@
 // One spy buffer. While recording, each word of the tap goes into the RAM at the next write
-// position, and the tag and start position of every event that begins in the tap are shifted
-// into a list of the last EVENTS events, newest first. Each kept event has a lapped bit, set
-// when the write position comes back to its start. The list is searched for the failing tag
-// every cycle and the result is registered, so the spy top only picks one tap's result.
+// position. An event begins at a word marked by the spy top or at the first word after a reset
+// or restart, and its tag and start position are shifted into a list of the last EVENTS
+// events, newest first. Each kept event has a lapped bit, set when the write position comes
+// back to its start. The list is searched for the failing tag every cycle and the result is
+// registered, so the spy top only picks one tap's result.
 `include "tak_defs.vh"
 
 module tak_spy_tap #(
@@ -18,7 +19,7 @@ module tak_spy_tap #(
     // Recording
     input  wire                  record,
     input  wire [   ENTRY_W-1:0] record_entry,
-    input  wire                  record_last,
+    input  wire                  record_begin,
     input  wire [`TAK_TAG_W-1:0] record_tag,
     input  wire                  record_tagged,
     // Reading while frozen
@@ -53,7 +54,7 @@ module tak_spy_tap #(
   reg found_lapped_reg;
 
   wire last_pos = (pos_reg == LAST_POS[ADDR_W-1:0]);
-  wire begin_event = record && starting_reg;
+  wire begin_event = record && (starting_reg || record_begin);
 
   // A write at a kept start position overwrites that event's first word
   reg [EVENTS-1:0] lapping;
@@ -76,7 +77,7 @@ module tak_spy_tap #(
       event_lapped_reg <= {EVENTS{1'b0}};
     end else if (record) begin
       pos_reg      <= last_pos ? {ADDR_W{1'b0}} : pos_reg + 1'b1;
-      starting_reg <= record_last;
+      starting_reg <= 1'b0;
       if (last_pos) begin
         wrapped_reg <= 1'b1;
       end

@@ -91,6 +91,8 @@ module tak_top #(
   wire [`TAK_LAYERS*32-1:0] tap_data;
   wire [`TAK_LAYERS*`TAK_TAG_W-1:0] tap_tag;
   wire [`TAK_LAYERS-1:0] tap_last;
+  wire [`TAK_LAYERS*`TAK_TAG_W-1:0] tap_event;
+  wire [`TAK_LAYERS-1:0] tap_first;
   wire [31:0] freeze_mask;
   wire [3:0] spy_tap_sel;
   wire spy_release;
@@ -353,6 +355,8 @@ module tak_top #(
       .tap_data     (tap_data),
       .tap_tag      (tap_tag),
       .tap_last     (tap_last),
+      .tap_event    (tap_event),
+      .tap_first    (tap_first),
       .ig_valid     (ig_valid),
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),
@@ -589,6 +593,8 @@ module tak_top #(
       .hit_data       (tap_data),
       .hit_tag        (tap_tag),
       .hit_last       (tap_last),
+      .hit_event      (tap_event),
+      .hit_first      (tap_first),
       .mon_valid      (m_mon_tvalid && m_mon_tready),
       .mon_data       (m_mon_tdata),
       .mon_last       (m_mon_tlast),

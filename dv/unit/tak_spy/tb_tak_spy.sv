@@ -43,6 +43,8 @@ module tb_tak_spy;
   logic [`TAK_LAYERS*32-1:0] hit_data = '0;
   logic [`TAK_LAYERS*8-1:0] hit_tag = '0;
   logic [`TAK_LAYERS-1:0] hit_last = '0;
+  logic [`TAK_LAYERS*8-1:0] hit_event = '0;
+  logic [`TAK_LAYERS-1:0] hit_first = '0;
   logic mon_valid = 1'b0;
   logic [31:0] mon_data = '0;
   logic mon_last = 1'b0;
@@ -74,6 +76,8 @@ module tb_tak_spy;
       .hit_data       (hit_data),
       .hit_tag        (hit_tag),
       .hit_last       (hit_last),
+      .hit_event      (hit_event),
+      .hit_first      (hit_first),
       .mon_valid      (mon_valid),
       .mon_data       (mon_data),
       .mon_last       (mon_last),
@@ -107,6 +111,7 @@ module tb_tak_spy;
   int long_permille;
   int edge_permille;
   int mon_off_pct;
+  int closed_pct;
   int window;
   int reset_permille;
   int release_permille;
@@ -122,10 +127,17 @@ module tb_tak_spy;
   int errors = 0;
   longint cycle = 0;
 
-  // Reference record, kept from the words driven at the ports
+  // Reference record, kept from the words driven at the ports. A layer word belongs to the
+  // event the ingress had open at the pop, known here by its serial number, or when none was
+  // open to the event named by the word's own tag, which is the event of the word before if
+  // that one has the same name. A layer tap starts an event where the event changes, m_mon
+  // and m_track after a tlast.
   entry_t ring[TAPS][DEPTH];
   longint total[TAPS];
   bit starting[TAPS];
+  longint prev_key[TAPS];
+  logic [7:0] prev_name[TAPS];
+  bit prev_last[TAPS];
   event_t kept[TAPS][$];
   bit m_frozen = 0;
   logic [7:0] m_fail_tag = '0;
@@ -148,6 +160,8 @@ module tb_tak_spy;
   int cnt_status_checks = 0;
   int cnt_overwritten = 0;
   int cnt_missing = 0;
+  int cnt_begin_inside = 0;
+  int cnt_go_on_after_last = 0;
   int cnt_found = 0;
   int cnt_wrapped = 0;
   int cnt_reads = 0;
@@ -167,8 +181,17 @@ module tb_tak_spy;
     m_fail_tag = '0;
   endfunction
 
-  function automatic void model_record(int t, entry_t e, logic [7:0] tag, bit named);
-    if (starting[t]) begin
+  // key is the serial number of the open event of a layer word, or -1 when none was open
+  function automatic void model_record(int t, entry_t e, logic [7:0] tag, bit named, longint key);
+    bit begins;
+    if (t >= `TAK_LAYERS) begins = starting[t] || prev_last[t];
+    else if (key >= 0) begins = starting[t] || key != prev_key[t];
+    else begins = starting[t] || tag != prev_name[t];
+    if (t < `TAK_LAYERS && !starting[t]) begin
+      if (begins && !prev_last[t]) cnt_begin_inside++;
+      if (!begins && prev_last[t]) cnt_go_on_after_last++;
+    end
+    if (begins) begin
       event_t ev;
       ev.tag   = tag;
       ev.named = named;
@@ -178,7 +201,11 @@ module tb_tak_spy;
     end
     ring[t][total[t]%DEPTH] = e;
     total[t]++;
-    starting[t] = e[264];
+    if (key >= 0) prev_key[t] = key;
+    else if (begins) prev_key[t] = -2 - longint'(tag);
+    prev_name[t] = tag;
+    starting[t]  = 0;
+    prev_last[t] = e[264];
   endfunction
 
   function automatic logic [31:0] predict_read(int tap, int pos, int word);
@@ -244,7 +271,13 @@ module tb_tak_spy;
   int word_idx[TAPS];
   bit mon_bitmap = 0;
   logic [7:0] ev_tag[int];
+  longint ev_serial[int];
+  longint serial = 0;
   bit ev_mon[int];
+  // Per layer: whether the ingress has the current event open, and the key of the last pop
+  bit layer_open[`TAK_LAYERS];
+  longint pop_key[`TAK_LAYERS];
+  longint hit_key[`TAK_LAYERS];
   int events_made = 0;
   logic [7:0] tag_base;
 
@@ -261,6 +294,8 @@ module tb_tak_spy;
       else if (r < 5) ev_tag[events_made] = 8'($urandom);
       else ev_tag[events_made] = ev_tag[events_made-1] + 8'd1;
       ev_mon[events_made] = ($urandom_range(0, 99) >= mon_off_pct);
+      ev_serial[events_made] = 256 + serial;
+      serial++;
       events_made++;
     end
   endfunction
@@ -307,6 +342,7 @@ module tb_tak_spy;
     word_idx[t]   = 0;
     if (remaining[t] > DEPTH) cnt_long++;
     if (t == TAP_MON) mon_bitmap = $urandom_range(0, 1);
+    if (t < `TAK_LAYERS) layer_open[t] = ($urandom_range(0, 99) >= closed_pct);
     return 1;
   endfunction
 
@@ -330,10 +366,18 @@ module tb_tak_spy;
     bit last = (remaining[t] == 1);
     logic [7:0] word_tag = (first || $urandom_range(0, 3) != 0) ? tag : 8'($urandom);
     if (t < `TAK_LAYERS) begin
+      // A tlast inside a layer event, as from a late word, must not end it. Words of an event
+      // that is not open carry another tag more rarely, since each of those begins an event.
+      longint key = layer_open[t] ? ev_serial[cur_event[t]] : -1;
+      if (!layer_open[t] && $urandom_range(0, 3) != 0) word_tag = tag;
       hit_valid[t] <= 1'b1;
       hit_data[t*32+:32] <= $urandom;
       hit_tag[t*8+:8] <= word_tag;
-      hit_last[t] <= last;
+      hit_last[t] <= last || $urandom_range(0, 19) == 0;
+      hit_event[t*8+:8] <= layer_open[t] ? tag : word_tag;
+      hit_first[t] <= layer_open[t] && (key != pop_key[t]);
+      hit_key[t] <= key;
+      pop_key[t] = key;
     end else if (t == TAP_MON) begin
       logic [31:0] w = $urandom;
       if (last) begin
@@ -444,7 +488,7 @@ module tb_tak_spy;
       for (int t = 0; t < `TAK_LAYERS; t++) begin
         if (hit_valid[t]) begin
           model_record(t, {hit_last[t], hit_tag[t*8+:8], 224'd0, hit_data[t*32+:32]},
-                       hit_tag[t*8+:8], 1'b1);
+                       hit_event[t*8+:8], 1'b1, hit_key[t]);
         end
       end
       if (mon_valid) begin
@@ -452,11 +496,12 @@ module tb_tak_spy;
         kind = mon_data[`TAK_MON_TYPE];
         model_record(TAP_MON, {mon_last, 8'd0, 224'd0, mon_data},
                      (kind == `TAK_MON_T_END) ? mon_data[`TAK_ME_TAG] : mon_data[`TAK_MR_TAG],
-                     kind == `TAK_MON_T_ROAD || kind == `TAK_MON_T_END);
+                     kind == `TAK_MON_T_ROAD || kind == `TAK_MON_T_END, -1);
       end
       if (trk_valid) begin
         model_record(TAP_TRK, {trk_last, 8'd0, trk_data},
-                     trk_data[`TAK_EE_TYPE] ? trk_data[`TAK_EE_TAG] : trk_data[`TAK_TK_TAG], 1'b1);
+                     trk_data[`TAK_EE_TYPE] ? trk_data[`TAK_EE_TAG] : trk_data[`TAK_TK_TAG], 1'b1,
+                     -1);
         if (flagged_end(trk_data, trk_last, freeze_mask)) begin
           m_frozen = 1;
           m_fail_tag = trk_data[`TAK_EE_TAG];
@@ -471,8 +516,10 @@ module tb_tak_spy;
       end
     end
 
-    // Next inputs
+    // Next inputs, with random event fields on idle layers
     hit_valid   <= '0;
+    hit_event   <= {$urandom, $urandom};
+    hit_first   <= 8'($urandom);
     mon_valid   <= 1'b0;
     trk_valid   <= 1'b0;
     spy_release <= 1'b0;
@@ -626,6 +673,7 @@ module tb_tak_spy;
     if (!$value$plusargs("long=%d", long_permille)) long_permille = 10;
     if (!$value$plusargs("edge=%d", edge_permille)) edge_permille = 0;
     if (!$value$plusargs("mon_off=%d", mon_off_pct)) mon_off_pct = 15;
+    if (!$value$plusargs("closed=%d", closed_pct)) closed_pct = 15;
     if (!$value$plusargs("window=%d", window)) window = 4;
     if (!$value$plusargs("reset=%d", reset_permille)) reset_permille = 0;
     if (!$value$plusargs("release=%d", release_permille)) release_permille = 1;
@@ -733,6 +781,8 @@ module tb_tak_spy;
         cnt_status_checks, cnt_found, cnt_overwritten, cnt_missing, cnt_wrapped);
     $display("reads %0d (%0d nonzero), reads just after a release %0d, latency %0d", cnt_reads,
              cnt_read_data, cnt_read_after, latency);
+    $display("layer events begun without a tlast before %0d, words going on after a tlast %0d",
+             cnt_begin_inside, cnt_go_on_after_last);
 
     if (cnt_freezes < min_freezes) begin
       $error("%0d freezes, %0d needed", cnt_freezes, min_freezes);
@@ -756,6 +806,10 @@ module tb_tak_spy;
     end
     if (cnt_resets < need_reset) begin
       $error("no reset during recording");
+      errors++;
+    end
+    if (valid_pct >= 50 && (cnt_begin_inside == 0 || cnt_go_on_after_last == 0)) begin
+      $error("layer events never began apart from a tlast");
       errors++;
     end
     if (cnt_status_checks == 0 || cnt_read_data == 0) begin
