@@ -110,6 +110,10 @@ module tak_csr #(
 
   localparam [31:0] BUILD_VALUE = {8'd0, BANK_PATTERNS[15:0], NUM_BANKS[7:0]};
 
+  localparam [31:0] LAYERS_VALUE = `TAK_LAYERS;
+  localparam [31:0] SECTORS_VALUE = `TAK_SECTORS;
+  localparam [31:0] HITS_VALUE = `TAK_HITS_PER_LAYER;
+
   integer i;
 
   // AXI4-Lite write channel
@@ -194,6 +198,9 @@ module tak_csr #(
   reg [31:0] mode0_reg;
   reg [31:0] mode1_reg;
 
+  wire [31:0] timeout_merged = merge({16'd0, timeout_reg}, w_data_reg, write_bytes);
+  wire unused_timeout_high = |timeout_merged[31:16];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       run_reg         <= 1'b0;
@@ -207,9 +214,7 @@ module tak_csr #(
         `TAK_R_CTRL:        run_reg <= w_strb_reg[0] ? w_data_reg[0] : run_reg;
         `TAK_R_IRQ_MASK:    irq_mask_reg <= merge(irq_mask_reg, w_data_reg, write_bytes);
         `TAK_R_FREEZE_MASK: freeze_mask_reg <= merge(freeze_mask_reg, w_data_reg, write_bytes);
-        `TAK_R_TIMEOUT: begin
-          timeout_reg <= (timeout_reg & ~write_bytes[15:0]) | (w_data_reg[15:0] & write_bytes[15:0]);
-        end
+        `TAK_R_TIMEOUT:     timeout_reg <= timeout_merged[15:0];
         `TAK_R_MODE0:       mode0_reg <= merge(mode0_reg, w_data_reg, write_bytes) & MODE0_BITS;
         `TAK_R_MODE1:       mode1_reg <= merge(mode1_reg, w_data_reg, write_bytes) & MODE1_BITS;
         default:            ;
@@ -515,6 +520,11 @@ module tak_csr #(
       `TAK_R_MODE1:       read_value = mode1_reg;
       `TAK_R_COMMIT: begin
         read_value = {taken_tag_reg, 13'd0, taken_reg, pend_valid_reg, pend_by_tag_reg, pend_tag_reg};
+      end
+      `TAK_R_SIZES: begin
+        read_value[`TAK_SZ_LAYERS]  = LAYERS_VALUE[7:0];
+        read_value[`TAK_SZ_SECTORS] = SECTORS_VALUE[11:0];
+        read_value[`TAK_SZ_HITS]    = HITS_VALUE[11:0];
       end
       `TAK_R_PEND_MODE0:  read_value = pend_mode0_reg;
       `TAK_R_PEND_MODE1:  read_value = pend_mode1_reg;

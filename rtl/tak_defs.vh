@@ -277,4 +277,9 @@
 `define TAK_ID_VALUE        32'h5441_4B10
 `define TAK_TIMEOUT_RESET   16'd1024
 
+// SIZES register
+`define TAK_SZ_LAYERS       7:0
+`define TAK_SZ_SECTORS      19:8
+`define TAK_SZ_HITS         31:20
+
 `endif
