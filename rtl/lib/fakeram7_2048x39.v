@@ -8,20 +8,21 @@ module fakeram7_2048x39 (
     output wire [38:0] rd_out
 );
 
-  reg [38:0] mem_reg[0:2047];
-  reg [38:0] rd_out_reg;
-
   // The output holds on a write and while ce_in is low
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_reg[addr_in] <= wd_in;
-      end else begin
-        rd_out_reg <= mem_reg[addr_in];
-      end
-    end
-  end
-
-  assign rd_out = rd_out_reg;
+  tak_macro_model #(
+      .WIDTH (39),
+      .DEPTH (2048),
+      .ADDR_W(11)
+  ) u_core (
+      .wr_clk (clk),
+      .wr_en  (ce_in && we_in),
+      .wr_addr(addr_in),
+      .wr_data(wd_in),
+      .wr_mask({39{1'b1}}),
+      .rd_clk (clk),
+      .rd_en  (ce_in && !we_in),
+      .rd_addr(addr_in),
+      .rd_data(rd_out)
+  );
 
 endmodule

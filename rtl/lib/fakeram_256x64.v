@@ -8,20 +8,21 @@ module fakeram_256x64 (
     output wire [63:0] rd_out
 );
 
-  reg [63:0] mem_reg[0:255];
-  reg [63:0] rd_out_reg;
-
   // The output holds on a write and while ce_in is low
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_reg[addr_in] <= wd_in;
-      end else begin
-        rd_out_reg <= mem_reg[addr_in];
-      end
-    end
-  end
-
-  assign rd_out = rd_out_reg;
+  tak_macro_model #(
+      .WIDTH (64),
+      .DEPTH (256),
+      .ADDR_W(8)
+  ) u_core (
+      .wr_clk (clk),
+      .wr_en  (ce_in && we_in),
+      .wr_addr(addr_in),
+      .wr_data(wd_in),
+      .wr_mask({64{1'b1}}),
+      .rd_clk (clk),
+      .rd_en  (ce_in && !we_in),
+      .rd_addr(addr_in),
+      .rd_data(rd_out)
+  );
 
 endmodule

@@ -11,22 +11,20 @@ module fakeregfile_32x46 (
     input  wire [45:0] wmask_in
 );
 
-  reg [45:0] mem_reg[0:31];
-  reg [45:0] rdata_out_reg;
-
-  // A read of the word written in the same cycle returns the old word
-  always @(posedge wclk) begin
-    if (wen_in) begin
-      mem_reg[waddr_in] <= (wdata_in & wmask_in) | (mem_reg[waddr_in] & ~wmask_in);
-    end
-  end
-
-  always @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out_reg <= mem_reg[raddr_in];
-    end
-  end
-
-  assign rdata_out = rdata_out_reg;
+  tak_macro_model #(
+      .WIDTH (46),
+      .DEPTH (32),
+      .ADDR_W(5)
+  ) u_core (
+      .wr_clk (wclk),
+      .wr_en  (wen_in),
+      .wr_addr(waddr_in),
+      .wr_data(wdata_in),
+      .wr_mask(wmask_in),
+      .rd_clk (rclk),
+      .rd_en  (ren_in),
+      .rd_addr(raddr_in),
+      .rd_data(rdata_out)
+  );
 
 endmodule

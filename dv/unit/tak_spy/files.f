@@ -1,4 +1,5 @@
 rtl/lib/fakeram_256x64.v
+rtl/lib/tak_macro_model.v
 rtl/lib/tak_ram_1p.v
 rtl/lib/tak_ram_1p_model.v
 rtl/tak_spy_tap.v
