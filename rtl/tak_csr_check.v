@@ -36,14 +36,11 @@ module tak_csr_check (
   localparam LAYERS = `TAK_LAYERS;
   localparam DATA_W = `TAK_LAYERS * `TAK_SL_W;
   localparam RESULTS = 256;
-  localparam PTR_W = 8;
-  localparam TOTAL_W = 9;
+  localparam FIFO_COUNT_W = 9;
   localparam COUNT_W = 13;
-  localparam PREFETCH_DEPTH = 2;
-  localparam PREFETCH_CNT_W = 2;
   localparam SL_SS_LSB = 16;
-  // Cycles from the last address at our input to its arrival in the prefetch
-  localparam DONE_DELAY = 3;
+  // The last address comes with road_done at the latest, and it can be read two cycles later
+  localparam DONE_DELAY = 2;
 
   localparam [1:0] S_IDLE = 2'd0;
   localparam [1:0] S_HIT = 2'd1;
@@ -181,57 +178,23 @@ module tak_csr_check (
     in_road_reg <= road;
   end
 
-  // Result FIFO: a RAM and a two-word prefetch that holds the head
-  reg [PTR_W-1:0] wr_ptr_reg;
-  reg [PTR_W-1:0] rd_ptr_reg;
-  reg [TOTAL_W-1:0] total_reg;
-  reg [TOTAL_W-1:0] ram_count_reg;
-  reg inflight_reg;
+  // Result FIFO. An address that finds it full is counted only, and a pop in the same cycle
+  // does not make room for it.
   reg overflow_reg;
 
-  wire [PREFETCH_CNT_W-1:0] prefetch_count;
-  wire [`TAK_ROAD_W-1:0] ram_rd_data;
-  wire unused_prefetch_ready;
-
   wire fifo_clear = start && (state_reg == S_IDLE);
-  wire full = (total_reg == RESULTS[TOTAL_W-1:0]);
+  wire [FIFO_COUNT_W-1:0] fifo_count;
+  wire full = (fifo_count == RESULTS[FIFO_COUNT_W-1:0]);
   wire write = in_valid_reg && busy_reg && !full;
+  // Full comes from the count, and the ready is left to the checker
+  wire unused_fifo_ready;
   wire pop = result_pop && result_valid;
-  wire [PREFETCH_CNT_W:0] prefetch_claim = {1'b0, prefetch_count} +
-      {{PREFETCH_CNT_W{1'b0}}, inflight_reg};
-  wire rd_issue = (ram_count_reg != {TOTAL_W{1'b0}}) && (prefetch_claim < PREFETCH_DEPTH);
 
   always @(posedge clk) begin
     if (!rst_n || fifo_clear) begin
-      wr_ptr_reg    <= {PTR_W{1'b0}};
-      rd_ptr_reg    <= {PTR_W{1'b0}};
-      total_reg     <= {TOTAL_W{1'b0}};
-      ram_count_reg <= {TOTAL_W{1'b0}};
-      inflight_reg  <= 1'b0;
-      count_reg     <= {COUNT_W{1'b0}};
-      overflow_reg  <= 1'b0;
+      count_reg    <= {COUNT_W{1'b0}};
+      overflow_reg <= 1'b0;
     end else begin
-      if (write) begin
-        wr_ptr_reg <= wr_ptr_reg + 1'b1;
-      end
-      if (rd_issue) begin
-        rd_ptr_reg <= rd_ptr_reg + 1'b1;
-      end
-      case ({
-        write, rd_issue
-      })
-        2'b10:   ram_count_reg <= ram_count_reg + 1'b1;
-        2'b01:   ram_count_reg <= ram_count_reg - 1'b1;
-        default: ram_count_reg <= ram_count_reg;
-      endcase
-      case ({
-        write, pop
-      })
-        2'b10:   total_reg <= total_reg + 1'b1;
-        2'b01:   total_reg <= total_reg - 1'b1;
-        default: total_reg <= total_reg;
-      endcase
-      inflight_reg <= rd_issue;
       if (in_valid_reg && busy_reg) begin
         count_reg <= count_reg + 1'b1;
       end
@@ -239,35 +202,21 @@ module tak_csr_check (
     end
   end
 
-  tak_ram_1r1w #(
-      .WIDTH (`TAK_ROAD_W),
-      .DEPTH (RESULTS),
-      .ADDR_W(PTR_W)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (write),
-      .wr_addr(wr_ptr_reg),
-      .wr_data(in_road_reg),
-      .rd_en  (rd_issue),
-      .rd_addr(rd_ptr_reg),
-      .rd_data(ram_rd_data)
-  );
-
   tak_fifo #(
       .WIDTH  (`TAK_ROAD_W),
-      .DEPTH  (PREFETCH_DEPTH),
-      .COUNT_W(PREFETCH_CNT_W)
-  ) u_prefetch (
+      .DEPTH  (RESULTS),
+      .COUNT_W(FIFO_COUNT_W)
+  ) u_results (
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (fifo_clear),
-      .s_valid(inflight_reg),
-      .s_ready(unused_prefetch_ready),
-      .s_data (ram_rd_data),
+      .s_valid(write),
+      .s_ready(unused_fifo_ready),
+      .s_data (in_road_reg),
       .m_valid(result_valid),
       .m_ready(pop),
       .m_data (result_road),
-      .count  (prefetch_count)
+      .count  (fifo_count)
   );
 
   assign busy            = busy_reg;

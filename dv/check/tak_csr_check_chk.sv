@@ -13,16 +13,14 @@ module tak_csr_check_chk (
     input logic [`TAK_KIND_W-1:0] tree_kind,
     input logic                   road_valid,
     input logic                   road_done,
+    input logic                   in_valid_reg,
     input logic                   write,
     input logic                   pop,
     input logic                   full,
     input logic                   result_valid,
-    input logic [            8:0] total_reg,
-    input logic [            8:0] ram_count_reg,
-    input logic                   inflight_reg,
-    input logic [            1:0] prefetch_count,
-    input logic [           12:0] count_reg,
-    input logic                   rd_issue
+    input logic [            8:0] fifo_count,
+    input logic                   unused_fifo_ready,
+    input logic [           12:0] count_reg
 );
 
   default clocking cb @(posedge clk);
@@ -43,19 +41,23 @@ module tak_csr_check_chk (
   a_roads_busy :
   assert property (disable iff (!rst_n || dp_flush) (road_valid || road_done) |-> busy);
 
-  // Result FIFO pointers never pass each other
+  // Result FIFO holds at most 256 addresses, each one counted
   a_total_bound :
-  assert property (total_reg <= 9'd256);
+  assert property (fifo_count <= 9'd256);
   a_write_room :
-  assert property (write |-> !full);
+  assert property (write |-> !full && unused_fifo_ready);
+  a_full_ready :
+  assert property (full == !unused_fifo_ready);
   a_pop_valid :
   assert property (pop |-> result_valid);
-  a_held_words :
-  assert property (total_reg == ram_count_reg + 9'(inflight_reg) + 9'(prefetch_count));
-  a_prefetch_room :
-  assert property (rd_issue |-> prefetch_count + 2'(inflight_reg) < 2'd2);
+  a_valid_held :
+  assert property (result_valid == (fifo_count != 9'd0));
   a_count_bound :
-  assert property (count_reg <= 13'd4096 && 13'(total_reg) <= count_reg);
+  assert property (count_reg <= 13'd4096 && 13'(fifo_count) <= count_reg);
+
+  // Every address is stored by the time done is set
+  a_done_final :
+  assert property (done |-> !road_valid && !in_valid_reg && !write);
 
 endmodule
 
