@@ -197,11 +197,11 @@ module tak_comb (
             bucket = word[`TAK_BUCKET_W-1:0];
           end
           2'd1: begin
-            mask   = {1'b0, word[16]};
+            mask   = {1'b0, word[`TAK_PW_DC_LSB]};
             bucket = word[`TAK_BUCKET_W:1];
           end
           default: begin
-            mask   = word[17:16];
+            mask   = word[`TAK_PW_DC];
             bucket = word[`TAK_BUCKET_W+1:2];
           end
         endcase
@@ -304,14 +304,14 @@ module tak_comb (
       .clear        (dp_flush),
       .info_valid   (info_valid),
       .info_ready   (info_ready),
-      .info_kind    (info_data[1:0]),
-      .info_road    (info_data[13:2]),
-      .info_sector  (info_data[21:14]),
-      .info_layers  (info_data[29:22]),
-      .info_majority(info_data[30]),
-      .info_missing (info_data[33:31]),
-      .info_cap     (info_data[42:34]),
-      .info_spare   (info_data[47:43]),
+      .info_kind    (info_data[`TAK_CI_KIND]),
+      .info_road    (info_data[`TAK_CI_ROAD]),
+      .info_sector  (info_data[`TAK_CI_SECTOR]),
+      .info_layers  (info_data[`TAK_CI_LAYERS]),
+      .info_majority(info_data[`TAK_CI_MAJORITY]),
+      .info_missing (info_data[`TAK_CI_MISSING]),
+      .info_cap     (info_data[`TAK_CI_CAP]),
+      .info_spare   (info_data[`TAK_CI_SPARE]),
       .res_valid    (res_valid),
       .res_ready    (res_ready),
       .res_count    (res_count),

@@ -140,8 +140,8 @@ module tak_comb_fetch (
   assign head_rd_bucket = queue_data[Q_BUCKET_LSB+:`TAK_BUCKET_W];
 
   wire head_fire = head_req_reg[Q_FIRE];
-  wire head_v0 = head_fire && head_rd_data[8];
-  wire head_v1 = head_fire && head_rd_data[17];
+  wire head_v0 = head_fire && head_rd_data[`TAK_HB_V0];
+  wire head_v1 = head_fire && head_rd_data[`TAK_HB_V1];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin

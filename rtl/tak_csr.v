@@ -9,79 +9,79 @@ module tak_csr #(
     parameter NUM_BANKS     = 8,
     parameter BANK_PATTERNS = 512
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire [           11:0] s_axil_awaddr,
-    input  wire                   s_axil_awvalid,
-    output wire                   s_axil_awready,
-    input  wire [           31:0] s_axil_wdata,
-    input  wire [            3:0] s_axil_wstrb,
-    input  wire                   s_axil_wvalid,
-    output wire                   s_axil_wready,
-    output wire [            1:0] s_axil_bresp,
-    output wire                   s_axil_bvalid,
-    input  wire                   s_axil_bready,
-    input  wire [           11:0] s_axil_araddr,
-    input  wire                   s_axil_arvalid,
-    output wire                   s_axil_arready,
-    output wire [           31:0] s_axil_rdata,
-    output wire [            1:0] s_axil_rresp,
-    output wire                   s_axil_rvalid,
-    input  wire                   s_axil_rready,
-    output wire                   irq,
-    output wire                   run,
-    output wire                   dp_flush,
-    output wire                   flush_busy,
-    output wire [           15:0] timeout,
-    output wire                   pend_valid,
-    output wire                   pend_by_tag,
-    output wire [  `TAK_TAG_W-1:0] pend_tag,
-    output wire [           31:0] pend_mode0,
-    output wire [           31:0] pend_mode1,
-    output wire [  `TAK_GEN_W-1:0] pend_gen,
-    input  wire                   pend_taken,
-    input  wire [  `TAK_TAG_W-1:0] taken_tag,
-    input  wire [           31:0] act_mode0,
-    input  wire [           31:0] act_mode1,
-    input  wire [  `TAK_GEN_W-1:0] act_gen,
-    input  wire [  `TAK_TAG_W-1:0] expected_tag,
-    input  wire                   dp_idle,
-    input  wire                   mon_flush_busy,
-    input  wire                   trk_flush_busy,
-    output wire [`TAK_FLAGS_W-1:0] sticky,
-    input  wire                   ee_valid,
-    input  wire [  `TAK_TRL_W-1:0] ee_trl,
-    input  wire [            3:0] idle_drops,
-    input  wire                   load_open,
-    input  wire                   load_flag_hole,
-    input  wire                   load_flag_format,
-    output wire                   load_allow,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [                     11:0] s_axil_awaddr,
+    input  wire                             s_axil_awvalid,
+    output wire                             s_axil_awready,
+    input  wire [                     31:0] s_axil_wdata,
+    input  wire [                      3:0] s_axil_wstrb,
+    input  wire                             s_axil_wvalid,
+    output wire                             s_axil_wready,
+    output wire [                      1:0] s_axil_bresp,
+    output wire                             s_axil_bvalid,
+    input  wire                             s_axil_bready,
+    input  wire [                     11:0] s_axil_araddr,
+    input  wire                             s_axil_arvalid,
+    output wire                             s_axil_arready,
+    output wire [                     31:0] s_axil_rdata,
+    output wire [                      1:0] s_axil_rresp,
+    output wire                             s_axil_rvalid,
+    input  wire                             s_axil_rready,
+    output wire                             irq,
+    output wire                             run,
+    output wire                             dp_flush,
+    output wire                             flush_busy,
+    output wire [                     15:0] timeout,
+    output wire                             pend_valid,
+    output wire                             pend_by_tag,
+    output wire [           `TAK_TAG_W-1:0] pend_tag,
+    output wire [                     31:0] pend_mode0,
+    output wire [                     31:0] pend_mode1,
+    output wire [           `TAK_GEN_W-1:0] pend_gen,
+    input  wire                             pend_taken,
+    input  wire [           `TAK_TAG_W-1:0] taken_tag,
+    input  wire [                     31:0] act_mode0,
+    input  wire [                     31:0] act_mode1,
+    input  wire [           `TAK_GEN_W-1:0] act_gen,
+    input  wire [           `TAK_TAG_W-1:0] expected_tag,
+    input  wire                             dp_idle,
+    input  wire                             mon_flush_busy,
+    input  wire                             trk_flush_busy,
+    output wire [         `TAK_FLAGS_W-1:0] sticky,
+    input  wire                             ee_valid,
+    input  wire [           `TAK_TRL_W-1:0] ee_trl,
+    input  wire [                      3:0] idle_drops,
+    input  wire                             load_open,
+    input  wire                             load_flag_hole,
+    input  wire                             load_flag_format,
+    output wire                             load_allow,
     // check-pattern
-    input  wire                   next_ctx,
-    output wire                   check_busy,
-    output wire                   check_valid,
-    output wire [ `TAK_KIND_W-1:0] check_kind,
-    output wire [ `TAK_LAYERS-1:0] check_lane_valid,
+    input  wire                             next_ctx,
+    output wire                             check_busy,
+    output wire                             check_valid,
+    output wire [          `TAK_KIND_W-1:0] check_kind,
+    output wire [          `TAK_LAYERS-1:0] check_lane_valid,
     output wire [`TAK_LAYERS*`TAK_SL_W-1:0] check_data,
-    input  wire                   check_road_valid,
-    input  wire [ `TAK_ROAD_W-1:0] check_road,
-    input  wire                   check_road_done,
+    input  wire                             check_road_valid,
+    input  wire [          `TAK_ROAD_W-1:0] check_road,
+    input  wire                             check_road_done,
     // spy
-    output wire [           31:0] freeze_mask,
-    output wire [            3:0] spy_tap_sel,
-    output wire                   spy_release,
-    output wire                   spy_rd_req,
-    output wire [           15:0] spy_rd_pos,
-    output wire [            3:0] spy_rd_word,
-    input  wire                   spy_rd_valid,
-    input  wire [           31:0] spy_rd_data,
-    input  wire                   spy_frozen,
-    input  wire [            7:0] spy_fail_tag,
-    input  wire                   spy_sel_wrapped,
-    input  wire [           15:0] spy_sel_next_pos,
-    input  wire                   spy_sel_overwritten,
-    input  wire                   spy_sel_missing,
-    input  wire [           15:0] spy_sel_fail_pos
+    output wire [                     31:0] freeze_mask,
+    output wire [                      3:0] spy_tap_sel,
+    output wire                             spy_release,
+    output wire                             spy_rd_req,
+    output wire [                     15:0] spy_rd_pos,
+    output wire [                      3:0] spy_rd_word,
+    input  wire                             spy_rd_valid,
+    input  wire [                     31:0] spy_rd_data,
+    input  wire                             spy_frozen,
+    input  wire [                      7:0] spy_fail_tag,
+    input  wire                             spy_sel_wrapped,
+    input  wire [                     15:0] spy_sel_next_pos,
+    input  wire                             spy_sel_overwritten,
+    input  wire                             spy_sel_missing,
+    input  wire [                     15:0] spy_sel_fail_pos
 );
 
   localparam FL_IDLE = 2'd0;
@@ -126,9 +126,9 @@ module tak_csr #(
 
   // No transfer is taken while the port reset is asserted
   assign s_axil_awready = !aw_full_reg && rst_n;
-  assign s_axil_wready = !w_full_reg && rst_n;
-  assign s_axil_bvalid = bvalid_reg;
-  assign s_axil_bresp = 2'b00;
+  assign s_axil_wready  = !w_full_reg && rst_n;
+  assign s_axil_bvalid  = bvalid_reg;
+  assign s_axil_bresp   = 2'b00;
 
   wire write_fire = aw_full_reg && w_full_reg && !bvalid_reg;
 
@@ -174,7 +174,9 @@ module tak_csr #(
   end
 
   // Byte lanes of the write
-  wire [31:0] write_bytes = {{8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}};
+  wire [31:0] write_bytes = {
+    {8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}
+  };
   wire [31:0] write_set = w_data_reg & write_bytes;
 
   function [31:0] merge;
@@ -211,7 +213,7 @@ module tak_csr #(
       mode1_reg       <= `TAK_M1_RESET;
     end else if (write_fire) begin
       case (write_addr)
-        `TAK_R_CTRL:        run_reg <= w_strb_reg[0] ? w_data_reg[0] : run_reg;
+        `TAK_R_CTRL:        run_reg <= w_strb_reg[0] ? w_data_reg[`TAK_CTRL_RUN] : run_reg;
         `TAK_R_IRQ_MASK:    irq_mask_reg <= merge(irq_mask_reg, w_data_reg, write_bytes);
         `TAK_R_FREEZE_MASK: freeze_mask_reg <= merge(freeze_mask_reg, w_data_reg, write_bytes);
         `TAK_R_TIMEOUT:     timeout_reg <= timeout_merged[15:0];
@@ -239,10 +241,10 @@ module tak_csr #(
   wire write_check_word = write_fire && (write_addr[11:5] == CHECK_WORD_BASE[11:5]);
   wire [2:0] write_check_index = write_addr[4:2];
   wire write_check_ctrl = write_fire && (write_addr == `TAK_R_CHECK_CTRL);
-  wire check_request = write_check_ctrl && w_strb_reg[1] && w_data_reg[8];
+  wire check_request = write_check_ctrl && w_strb_reg[1] && w_data_reg[`TAK_CHK_START];
   wire check_allow = !run_reg && dp_idle && !flush_busy && !load_open && !check_busy;
   wire check_start = check_request && check_allow;
-  wire [`TAK_LAYERS-1:0] check_start_mask = w_strb_reg[0] ? w_data_reg[7:0] : check_mask_reg;
+  wire [`TAK_LAYERS-1:0] check_start_mask = w_strb_reg[0] ? w_data_reg[`TAK_CHK_MASK] : check_mask_reg;
   wire [CHECK_WORD_W-1:0] check_word_bytes = write_bytes[CHECK_WORD_W-1:0];
   wire [CHECK_WORD_W-1:0] check_word_merged = (check_word_reg[write_check_index] & ~check_word_bytes) |
       (w_data_reg[CHECK_WORD_W-1:0] & check_word_bytes);
@@ -303,33 +305,37 @@ module tak_csr #(
 
   // Spy registers
   reg [3:0] spy_tap_reg;
-  reg [19:0] spy_addr_reg;
+  reg [`TAK_SPYA_W-1:0] spy_addr_reg;
   reg spy_release_reg;
 
   wire write_spy_ctrl = write_fire && (write_addr == `TAK_R_SPY_CTRL);
   wire write_spy_addr = write_fire && (write_addr == `TAK_R_SPY_ADDR);
+  wire [31:0] spy_addr_merged = merge(
+      {{(32 - `TAK_SPYA_W) {1'b0}}, spy_addr_reg}, w_data_reg, write_bytes
+  );
+  wire unused_spy_addr_high = |spy_addr_merged[31:`TAK_SPYA_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       spy_tap_reg     <= 4'd0;
-      spy_addr_reg    <= 20'd0;
+      spy_addr_reg    <= {`TAK_SPYA_W{1'b0}};
       spy_release_reg <= 1'b0;
     end else begin
       if (write_spy_ctrl && w_strb_reg[0]) begin
-        spy_tap_reg <= w_data_reg[3:0];
+        spy_tap_reg <= w_data_reg[`TAK_SPYC_TAP];
       end
       if (write_spy_addr) begin
-        spy_addr_reg <= (spy_addr_reg & ~write_bytes[19:0]) | (w_data_reg[19:0] & write_bytes[19:0]);
+        spy_addr_reg <= spy_addr_merged[`TAK_SPYA_W-1:0];
       end
-      spy_release_reg <= write_spy_ctrl && w_strb_reg[1] && w_data_reg[8];
+      spy_release_reg <= write_spy_ctrl && w_strb_reg[1] && w_data_reg[`TAK_SPYC_RELEASE];
     end
   end
 
   assign freeze_mask = freeze_mask_reg;
   assign spy_tap_sel = spy_tap_reg;
   assign spy_release = spy_release_reg;
-  assign spy_rd_pos  = spy_addr_reg[15:0];
-  assign spy_rd_word = spy_addr_reg[19:16];
+  assign spy_rd_pos  = spy_addr_reg[`TAK_SPYA_POS];
+  assign spy_rd_word = spy_addr_reg[`TAK_SPYA_WORD];
 
   // Pending mode set
   reg pend_valid_reg;
@@ -350,8 +356,8 @@ module tak_csr #(
       gen_reg         <= {`TAK_GEN_W{1'b0}};
     end else if (write_commit) begin
       pend_valid_reg  <= 1'b1;
-      pend_by_tag_reg <= w_data_reg[8];
-      pend_tag_reg    <= w_data_reg[7:0];
+      pend_by_tag_reg <= w_data_reg[`TAK_CMT_BY_TAG];
+      pend_tag_reg    <= w_data_reg[`TAK_CMT_TAG];
       pend_mode0_reg  <= mode0_reg;
       pend_mode1_reg  <= mode1_reg;
       gen_reg         <= gen_reg + 1'b1;
@@ -392,11 +398,11 @@ module tak_csr #(
     end else begin
       case (flush_state_reg)
         FL_IDLE: begin
-          if (write_ctrl && w_data_reg[1]) begin
+          if (write_ctrl && w_data_reg[`TAK_CTRL_FLUSH]) begin
             flush_state_reg <= FL_PULSE;
           end
         end
-        FL_PULSE: flush_state_reg <= FL_SETTLE;
+        FL_PULSE:  flush_state_reg <= FL_SETTLE;
         FL_SETTLE: flush_state_reg <= FL_WAIT;
         default: begin
           if (!mon_flush_busy && !trk_flush_busy) begin
@@ -407,7 +413,7 @@ module tak_csr #(
     end
   end
 
-  assign dp_flush = (flush_state_reg == FL_PULSE);
+  assign dp_flush   = (flush_state_reg == FL_PULSE);
   assign flush_busy = (flush_state_reg != FL_IDLE);
   assign load_allow = !run_reg && !flush_busy && !check_busy && dp_idle;
 
@@ -446,7 +452,7 @@ module tak_csr #(
   // Event counters
   reg [31:0] counter_reg[0:COUNTERS-1];
   reg [31:0] counter_add[0:COUNTERS-1];
-  wire counter_clear = write_ctrl && w_data_reg[2];
+  wire counter_clear = write_ctrl && w_data_reg[`TAK_CTRL_CLEAR];
 
   always @(*) begin
     for (i = 0; i < COUNTERS; i = i + 1) begin
@@ -493,14 +499,14 @@ module tak_csr #(
   assign check_pop = read_fire && (read_addr == `TAK_R_CHECK_RESULT);
 
   // A SPY_DATA read waits for the spy, and no other read is taken meanwhile
-  reg spy_wait_reg;
-  reg spy_req_reg;
+  reg  spy_wait_reg;
+  reg  spy_req_reg;
   wire spy_read = read_fire && (read_addr == `TAK_R_SPY_DATA);
 
   assign s_axil_arready = !rvalid_reg && !spy_wait_reg && rst_n;
-  assign s_axil_rvalid = rvalid_reg;
-  assign s_axil_rdata = rdata_reg;
-  assign s_axil_rresp = 2'b00;
+  assign s_axil_rvalid  = rvalid_reg;
+  assign s_axil_rdata   = rdata_reg;
+  assign s_axil_rresp   = 2'b00;
 
   always @(*) begin
     read_value = 32'd0;
@@ -509,8 +515,18 @@ module tak_csr #(
       `TAK_R_BUILD:       read_value = BUILD_VALUE;
       `TAK_R_CTRL:        read_value = {29'd0, 1'b0, flush_busy, run_reg};
       `TAK_R_STATUS: begin
-        read_value = {expected_tag, gen_reg, act_gen, 2'd0, spy_frozen, check_busy, load_open, flush_busy,
-                      pend_valid_reg, dp_idle && !flush_busy && !check_busy};
+        read_value = {
+          expected_tag,
+          gen_reg,
+          act_gen,
+          2'd0,
+          spy_frozen,
+          check_busy,
+          load_open,
+          flush_busy,
+          pend_valid_reg,
+          dp_idle && !flush_busy && !check_busy
+        };
       end
       `TAK_R_STICKY:      read_value = sticky_reg;
       `TAK_R_IRQ_MASK:    read_value = irq_mask_reg;
@@ -519,7 +535,9 @@ module tak_csr #(
       `TAK_R_MODE0:       read_value = mode0_reg;
       `TAK_R_MODE1:       read_value = mode1_reg;
       `TAK_R_COMMIT: begin
-        read_value = {taken_tag_reg, 13'd0, taken_reg, pend_valid_reg, pend_by_tag_reg, pend_tag_reg};
+        read_value = {
+          taken_tag_reg, 13'd0, taken_reg, pend_valid_reg, pend_by_tag_reg, pend_tag_reg
+        };
       end
       `TAK_R_SIZES: begin
         read_value[`TAK_SZ_LAYERS]  = LAYERS_VALUE[7:0];
@@ -544,7 +562,7 @@ module tak_csr #(
         read_value = {32{spy_frozen}} & {spy_sel_fail_pos, spy_fail_tag, 5'd0, spy_sel_missing,
                                          spy_sel_overwritten, spy_frozen};
       end
-      `TAK_R_SPY_ADDR:    read_value = {12'd0, spy_addr_reg};
+      `TAK_R_SPY_ADDR:    read_value = {{(32 - `TAK_SPYA_W) {1'b0}}, spy_addr_reg};
       default: begin
         if (counter_window && ({27'd0, counter_index} < COUNTERS)) begin
           read_value = counter_reg[counter_index];

@@ -70,20 +70,20 @@ module tak_csr_check (
   end
 
   wire [`TAK_DESC_W-1:0] descriptor;
-  assign descriptor[`TAK_D_TAG]         = {`TAK_TAG_W{1'b0}};
-  assign descriptor[`TAK_D_GEN]         = {`TAK_GEN_W{1'b0}};
-  assign descriptor[`TAK_D_CTX]         = next_ctx;
-  assign descriptor[`TAK_D_EIGHT]       = 1'b1;
-  assign descriptor[`TAK_D_THRESHOLD]   = mask_count;
-  assign descriptor[`TAK_D_REQUIRED]    = start_mask;
-  assign descriptor[`TAK_D_DCW]         = {(LAYERS * `TAK_DC_W) {1'b0}};
-  assign descriptor[`TAK_D_BITMAP_EN]   = 1'b0;
-  assign descriptor[`TAK_D_RECOVERY_EN] = 1'b0;
-  assign descriptor[`TAK_D_MON_EN]      = 1'b0;
-  assign descriptor[`TAK_D_CAP]         = 8'd0;
-  assign descriptor[`TAK_D_SHARE]       = 4'd0;
-  assign descriptor[`TAK_D_CHECK]       = 1'b1;
-  assign descriptor[`TAK_DESC_W-1:62]   = {(`TAK_DESC_W - 62) {1'b0}};
+  assign descriptor[`TAK_D_TAG]                     = {`TAK_TAG_W{1'b0}};
+  assign descriptor[`TAK_D_GEN]                     = {`TAK_GEN_W{1'b0}};
+  assign descriptor[`TAK_D_CTX]                     = next_ctx;
+  assign descriptor[`TAK_D_EIGHT]                   = 1'b1;
+  assign descriptor[`TAK_D_THRESHOLD]               = mask_count;
+  assign descriptor[`TAK_D_REQUIRED]                = start_mask;
+  assign descriptor[`TAK_D_DCW]                     = {(LAYERS * `TAK_DC_W) {1'b0}};
+  assign descriptor[`TAK_D_BITMAP_EN]               = 1'b0;
+  assign descriptor[`TAK_D_RECOVERY_EN]             = 1'b0;
+  assign descriptor[`TAK_D_MON_EN]                  = 1'b0;
+  assign descriptor[`TAK_D_CAP]                     = 8'd0;
+  assign descriptor[`TAK_D_SHARE]                   = 4'd0;
+  assign descriptor[`TAK_D_CHECK]                   = 1'b1;
+  assign descriptor[`TAK_DESC_W-1:`TAK_D_SPARE_LSB] = {(`TAK_DESC_W - `TAK_D_SPARE_LSB) {1'b0}};
 
   // Hit beat, one superstrip per masked layer
   reg [DATA_W-1:0] hit_data;

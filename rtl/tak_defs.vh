@@ -35,6 +35,8 @@
 `define TAK_HIT_MODULE      23:16
 `define TAK_HIT_RSVD        30:24
 `define TAK_HIT_PARITY      31
+`define TAK_HIT_LOW         23:0
+`define TAK_HIT_HIGH        31:24
 // s_hit end-event word (tlast set)
 `define TAK_IEE_UPFLAGS     7:0
 
@@ -68,6 +70,7 @@
 `define TAK_D_CAP           56:49
 `define TAK_D_SHARE         60:57
 `define TAK_D_CHECK         61
+`define TAK_D_SPARE_LSB     62
 
 // Event flags (trailer, end-event word, sticky register)
 `define TAK_FLAGS_W         32
@@ -102,6 +105,7 @@
 `define TAK_T_COMBS         126:111
 `define TAK_T_TRACKS        142:127
 `define TAK_T_COUNTS        142:32
+`define TAK_T_HITS_LSB      48
 
 // Info field width of framed streams (holds a descriptor or a trailer)
 `define TAK_INFO_W          144
@@ -124,6 +128,7 @@
 // Pattern word, layer l at [18l+17:18l]
 `define TAK_PW_SS           15:0
 `define TAK_PW_DC           17:16
+`define TAK_PW_DC_LSB       16
 
 // Module table entry
 `define TAK_MT_W            54
@@ -143,6 +148,8 @@
 
 // Hit buffer read data
 `define TAK_HB_HEAD_W       18
+`define TAK_HB_V0           8
+`define TAK_HB_V1           17
 `define TAK_HB_HIT_W        41
 
 // Road hits, comb to fit
@@ -164,6 +171,14 @@
 
 // Queue entries inside comb
 `define TAK_COMB_COUNT_W    9
+`define TAK_CI_KIND         1:0
+`define TAK_CI_ROAD         13:2
+`define TAK_CI_SECTOR       21:14
+`define TAK_CI_LAYERS       29:22
+`define TAK_CI_MAJORITY     30
+`define TAK_CI_MISSING      33:31
+`define TAK_CI_CAP          42:34
+`define TAK_CI_SPARE        47:43
 `define TAK_KEEP_W          4
 `define TAK_FETCH_HITS_W    (`TAK_ROAD_HITS_LAYER * (`TAK_HIDX_W + `TAK_COORD_W))
 `define TAK_COMB_CHQ_W      (`TAK_ROAD_W + `TAK_SECTOR_W + `TAK_BITMAP_W + 1 + `TAK_LAYER_W + 1 \
@@ -248,6 +263,13 @@
 `define TAK_LT_SECTOR       8'd2
 `define TAK_LT_CONST        8'd3
 
+// Load data beats
+`define TAK_LOAD_W          64
+`define TAK_LP_HIGH         15:0
+`define TAK_LOAD_BANK_LSB   9
+`define TAK_MT_ADDR_W       11
+`define TAK_CSET_WORD_W     5
+
 // Register offsets (bytes)
 `define TAK_R_ID            12'h000
 `define TAK_R_BUILD         12'h004
@@ -276,6 +298,20 @@
 `define TAK_R_COUNTER0      12'h100
 `define TAK_ID_VALUE        32'h5441_4B10
 `define TAK_TIMEOUT_RESET   16'd1024
+
+// Register fields
+`define TAK_CTRL_RUN        0
+`define TAK_CTRL_FLUSH      1
+`define TAK_CTRL_CLEAR      2
+`define TAK_CMT_TAG         7:0
+`define TAK_CMT_BY_TAG      8
+`define TAK_CHK_MASK        7:0
+`define TAK_CHK_START       8
+`define TAK_SPYC_TAP        3:0
+`define TAK_SPYC_RELEASE    8
+`define TAK_SPYA_W          20
+`define TAK_SPYA_POS        15:0
+`define TAK_SPYA_WORD       19:16
 
 // SIZES register
 `define TAK_SZ_LAYERS       7:0

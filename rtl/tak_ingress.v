@@ -56,6 +56,7 @@ module tak_ingress #(
 
   localparam LAYERS = `TAK_LAYERS;
   localparam WORD_W = 42;
+  localparam W_COORD_LSB = 0;
   localparam W_TAG_LSB = 25;
   localparam W_LAST = 33;
   localparam W_HIGH_LSB = 34;
@@ -112,7 +113,7 @@ module tak_ingress #(
       );
 
       wire [WORD_W-1:0] word = head_word[WORD_W*g+:WORD_W];
-      assign tap_data[32*g+:32] = {word[W_HIGH_LSB+:8], word[23:0]};
+      assign tap_data[32*g+:32] = {word[W_HIGH_LSB+:8], word[W_COORD_LSB+:`TAK_IL_W]};
       assign tap_tag[`TAK_TAG_W*g+:`TAK_TAG_W] = word[W_TAG_LSB+:`TAK_TAG_W];
       assign tap_last[g] = word[W_LAST];
     end

@@ -230,19 +230,20 @@ module tak_ingress_event #(
   assign taken_tag  = start_tag;
 
   wire [`TAK_DESC_W-1:0] descriptor;
-  assign descriptor[`TAK_D_TAG]         = start_tag;
-  assign descriptor[`TAK_D_GEN]         = start_gen;
-  assign descriptor[`TAK_D_CTX]         = evnum_reg;
-  assign descriptor[`TAK_D_EIGHT]       = start_mode0[`TAK_M0_EIGHT];
-  assign descriptor[`TAK_D_THRESHOLD]   = start_mode0[`TAK_M0_THRESHOLD];
-  assign descriptor[`TAK_D_REQUIRED]    = start_mode0[`TAK_M0_REQUIRED];
-  assign descriptor[`TAK_D_DCW]         = start_mode1[`TAK_M1_DCW];
-  assign descriptor[`TAK_D_BITMAP_EN]   = start_mode0[`TAK_M0_BITMAP_EN];
-  assign descriptor[`TAK_D_RECOVERY_EN] = start_mode0[`TAK_M0_RECOVERY_EN];
-  assign descriptor[`TAK_D_MON_EN]      = start_mode0[`TAK_M0_MON_EN];
-  assign descriptor[`TAK_D_CAP]         = start_mode0[`TAK_M0_CAP];
-  assign descriptor[`TAK_D_SHARE]       = start_mode0[`TAK_M0_SHARE];
-  assign descriptor[`TAK_DESC_W-1:61]   = {(`TAK_DESC_W - 61) {1'b0}};
+  assign descriptor[`TAK_D_TAG]                     = start_tag;
+  assign descriptor[`TAK_D_GEN]                     = start_gen;
+  assign descriptor[`TAK_D_CTX]                     = evnum_reg;
+  assign descriptor[`TAK_D_EIGHT]                   = start_mode0[`TAK_M0_EIGHT];
+  assign descriptor[`TAK_D_THRESHOLD]               = start_mode0[`TAK_M0_THRESHOLD];
+  assign descriptor[`TAK_D_REQUIRED]                = start_mode0[`TAK_M0_REQUIRED];
+  assign descriptor[`TAK_D_DCW]                     = start_mode1[`TAK_M1_DCW];
+  assign descriptor[`TAK_D_BITMAP_EN]               = start_mode0[`TAK_M0_BITMAP_EN];
+  assign descriptor[`TAK_D_RECOVERY_EN]             = start_mode0[`TAK_M0_RECOVERY_EN];
+  assign descriptor[`TAK_D_MON_EN]                  = start_mode0[`TAK_M0_MON_EN];
+  assign descriptor[`TAK_D_CAP]                     = start_mode0[`TAK_M0_CAP];
+  assign descriptor[`TAK_D_SHARE]                   = start_mode0[`TAK_M0_SHARE];
+  assign descriptor[`TAK_D_CHECK]                   = 1'b0;
+  assign descriptor[`TAK_DESC_W-1:`TAK_D_SPARE_LSB] = {(`TAK_DESC_W - `TAK_D_SPARE_LSB) {1'b0}};
 
   // Dropped word counts
   function [3:0] count_ones;
@@ -273,7 +274,7 @@ module tak_ingress_event #(
   wire [`TAK_TRL_W-1:0] trailer;
   assign trailer[`TAK_T_FLAGS] = {24'd0, flags_reg};
   assign trailer[`TAK_T_DROPPED] = dropped_sum;
-  assign trailer[`TAK_TRL_W-1:48] = {(`TAK_TRL_W - 48) {1'b0}};
+  assign trailer[`TAK_TRL_W-1:`TAK_T_HITS_LSB] = {(`TAK_TRL_W - `TAK_T_HITS_LSB) {1'b0}};
 
   // Control state
   always @(posedge clk) begin

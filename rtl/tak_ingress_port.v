@@ -176,11 +176,11 @@ module tak_ingress_port #(
 
   // Parity is checked here so that the read side sees one error bit
   wire [WORD_W-1:0] fifo_word;
-  assign fifo_word[W_COORD_LSB+:24] = in_data_reg[23:0];
-  assign fifo_word[W_PERR]          = ^in_data_reg;
-  assign fifo_word[W_TAG_LSB+:8]    = in_tag_reg;
-  assign fifo_word[W_LAST]          = in_last_reg;
-  assign fifo_word[W_HIGH_LSB+:8]   = in_data_reg[31:24];
+  assign fifo_word[W_COORD_LSB+:`TAK_IL_W] = in_data_reg[`TAK_HIT_LOW];
+  assign fifo_word[W_PERR]                 = ^in_data_reg;
+  assign fifo_word[W_TAG_LSB+:8]           = in_tag_reg;
+  assign fifo_word[W_LAST]                 = in_last_reg;
+  assign fifo_word[W_HIGH_LSB+:8]          = in_data_reg[`TAK_HIT_HIGH];
 
   tak_ingress_fifo #(
       .FIFO_DEPTH(FIFO_DEPTH),

@@ -12,7 +12,7 @@ module tak_load #(
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        allow,
-    input  wire [                63:0] s_load_tdata,
+    input  wire [     `TAK_LOAD_W-1:0] s_load_tdata,
     input  wire                        s_load_tvalid,
     output wire                        s_load_tready,
     input  wire                        s_load_tlast,
@@ -23,15 +23,15 @@ module tak_load #(
     output reg  [     `TAK_ROAD_W-1:0] pat_wr_addr,
     output reg  [  `TAK_PATTERN_W-1:0] pat_wr_data,
     output reg                         mt_wr_en,
-    output reg  [                10:0] mt_wr_addr,
+    output reg  [  `TAK_MT_ADDR_W-1:0] mt_wr_addr,
     output reg  [       `TAK_MT_W-1:0] mt_wr_data,
     output reg                         sec_wr_en,
     output reg  [     `TAK_ROAD_W-1:0] sec_wr_addr,
     output reg  [   `TAK_SECTOR_W-1:0] sec_wr_data,
     output reg                         cst_wr_en,
     output reg  [   `TAK_SECTOR_W-1:0] cst_wr_addr,
-    output reg  [                 4:0] cst_wr_word,
-    output reg  [                63:0] cst_wr_data
+    output reg  [`TAK_CSET_WORD_W-1:0] cst_wr_word,
+    output reg  [     `TAK_LOAD_W-1:0] cst_wr_data
 );
 
   localparam ST_HEADER = 2'd0;
@@ -50,7 +50,7 @@ module tak_load #(
   reg [ADDR_W-1:0] addr_reg;
   reg [15:0] remaining_reg;
   reg [4:0] beat_reg;
-  reg [127:0] pattern_low_reg;
+  reg [2*`TAK_LOAD_W-1:0] pattern_low_reg;
 
   wire beat = s_load_tvalid && s_load_tready;
   wire [7:0] header_target = s_load_tdata[`TAK_LH_TARGET];
@@ -74,8 +74,8 @@ module tak_load #(
       (header_target == `TAK_LT_SECTOR) || (header_target == `TAK_LT_CONST);
 
   // Address holes
-  wire [ADDR_W-10:0] bank_index = addr_reg[ADDR_W-1:9];
-  wire [8:0] bank_offset = addr_reg[8:0];
+  wire [ADDR_W-`TAK_LOAD_BANK_LSB-1:0] bank_index = addr_reg[ADDR_W-1:`TAK_LOAD_BANK_LSB];
+  wire [`TAK_LOAD_BANK_LSB-1:0] bank_offset = addr_reg[`TAK_LOAD_BANK_LSB-1:0];
   reg hole;
   always @(*) begin
     case (target_reg)
@@ -155,10 +155,10 @@ module tak_load #(
   always @(posedge clk) begin
     if (entry_beat && (target_reg == `TAK_LT_PATTERN)) begin
       if (beat_reg == 5'd0) begin
-        pattern_low_reg[63:0] <= s_load_tdata;
+        pattern_low_reg[`TAK_LOAD_W-1:0] <= s_load_tdata;
       end
       if (beat_reg == 5'd1) begin
-        pattern_low_reg[127:64] <= s_load_tdata;
+        pattern_low_reg[2*`TAK_LOAD_W-1:`TAK_LOAD_W] <= s_load_tdata;
       end
     end
   end
@@ -181,8 +181,8 @@ module tak_load #(
 
   always @(posedge clk) begin
     pat_wr_addr <= addr_reg[`TAK_ROAD_W-1:0];
-    pat_wr_data <= {s_load_tdata[15:0], pattern_low_reg};
-    mt_wr_addr  <= addr_reg[10:0];
+    pat_wr_data <= {s_load_tdata[`TAK_LP_HIGH], pattern_low_reg};
+    mt_wr_addr  <= addr_reg[`TAK_MT_ADDR_W-1:0];
     mt_wr_data  <= s_load_tdata[`TAK_MT_W-1:0];
     sec_wr_addr <= addr_reg[`TAK_ROAD_W-1:0];
     sec_wr_data <= s_load_tdata[`TAK_SECTOR_W-1:0];
