@@ -2,19 +2,24 @@
 `include "tak_defs.vh"
 
 module tak_ingress_chk (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   dp_flush,
-    input logic                   flush_busy,
-    input logic [`TAK_LAYERS-1:0] s_hit_tvalid,
-    input logic [`TAK_LAYERS-1:0] s_hit_tready,
-    input logic                   pend_valid,
-    input logic                   pend_taken,
-    input logic [            3:0] idle_drops,
-    input logic                   ig_valid,
-    input logic [`TAK_KIND_W-1:0] ig_kind,
-    input logic [`TAK_LAYERS-1:0] ig_lane_valid,
-    input logic                   idle
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              dp_flush,
+    input logic                              flush_busy,
+    input logic [           `TAK_LAYERS-1:0] s_hit_tvalid,
+    input logic [           `TAK_LAYERS-1:0] s_hit_tready,
+    input logic                              pend_valid,
+    input logic                              pend_taken,
+    input logic [                       3:0] idle_drops,
+    input logic                              ig_valid,
+    input logic [           `TAK_KIND_W-1:0] ig_kind,
+    input logic [           `TAK_LAYERS-1:0] ig_lane_valid,
+    input logic [ `TAK_LAYERS*`TAK_IL_W-1:0] ig_data,
+    input logic [           `TAK_LAYERS-1:0] tap_valid,
+    input logic [`TAK_LAYERS*`TAK_TAG_W-1:0] tap_tag,
+    input logic [`TAK_LAYERS*`TAK_TAG_W-1:0] tap_event,
+    input logic [           `TAK_LAYERS-1:0] tap_first,
+    input logic                              idle
 );
 
   default clocking cb @(posedge clk);
@@ -58,6 +63,49 @@ module tak_ingress_chk (
   assert property (disable iff (!rst_n || dp_flush) ig_valid && ig_kind != `TAK_K_HDR |-> open_reg);
   a_flush_quiet :
   assert property (disable iff (!rst_n) dp_flush |=> !ig_valid);
+
+  // Event of each pop for the spy, judged from the IG framing. An event is current from the
+  // cycle its header leaves up to the cycle before the one in which the ingress ends it. That
+  // last cycle shows only as the trailer one cycle later, so each pop is judged a cycle late.
+  wire ig_hdr = ig_valid && ig_kind == `TAK_K_HDR;
+  wire ig_trl = ig_valid && ig_kind == `TAK_K_TRL;
+  wire frame_open = ig_hdr || (open_reg && !ig_trl);
+  logic [`TAK_TAG_W-1:0] frame_tag_reg;
+  logic [`TAK_TAG_W-1:0] frame_tag;
+  logic last_open_reg;
+  logic [`TAK_TAG_W-1:0] last_frame_tag_reg;
+  logic [`TAK_LAYERS-1:0] last_valid_reg;
+  logic [`TAK_LAYERS-1:0] last_first_reg;
+  logic [`TAK_LAYERS*`TAK_TAG_W-1:0] last_tag_reg;
+  logic [`TAK_LAYERS*`TAK_TAG_W-1:0] last_event_reg;
+  // Layers with a current pop in the event before the pop being judged
+  logic [`TAK_LAYERS-1:0] popped_reg;
+
+  assign frame_tag = ig_hdr ? ig_data[`TAK_D_TAG] : frame_tag_reg;
+  wire pop_current = last_open_reg && !ig_trl;
+
+  always_ff @(posedge clk) begin
+    if (ig_hdr) frame_tag_reg <= ig_data[`TAK_D_TAG];
+    last_open_reg      <= rst_n && frame_open;
+    last_frame_tag_reg <= frame_tag;
+    last_valid_reg     <= rst_n ? tap_valid : '0;
+    last_first_reg     <= tap_first;
+    last_tag_reg       <= tap_tag;
+    last_event_reg     <= tap_event;
+    if (!rst_n || ig_hdr) popped_reg <= '0;
+    else if (pop_current) popped_reg <= popped_reg | last_valid_reg;
+  end
+
+  for (genvar l = 0; l < `TAK_LAYERS; l++) begin : g_tap
+    wire [`TAK_TAG_W-1:0] event_seen = last_event_reg[l*`TAK_TAG_W+:`TAK_TAG_W];
+    wire [`TAK_TAG_W-1:0] own_tag = last_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W];
+    a_tap_event :
+    assert property (disable iff (!rst_n)
+        last_valid_reg[l] |-> event_seen == (pop_current ? last_frame_tag_reg : own_tag));
+    a_tap_first :
+    assert property (disable iff (!rst_n)
+        last_valid_reg[l] |-> last_first_reg[l] == (pop_current && !popped_reg[l]));
+  end
 
 endmodule
 
