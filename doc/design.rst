@@ -154,6 +154,11 @@ layer is finished.
 Words of layers 6 and 7 in a 6-layer event are popped and dropped on the read side and never at the
 port, so a later change to eight layers finds its words queued.
 
+Every pop also goes to the spy, with the tag of the event that is current at the pop (the word's
+own tag when none is, as for a late word popped between events) and a bit that marks the layer's
+first pop in the current event. The spy needs both, because a layer can pop words of several tags
+inside one event and can pop words with no tlast between two events.
+
 The FIFO depth comes from the rate case below, where no layer held more than 325 words. A full
 FIFO is the only reason for the ingress to lower tready in normal running.
 
@@ -331,10 +336,14 @@ because the ingress has not moved on either. The csr registers each address once
 counting it and writing it into the result FIFO, so neither the penc output nor the FIFO write
 sits on the candidate path.
 
-The result FIFO is a 256 x 12 one-read one-write RAM with a two-word prefetch that holds the head
-in flops, so a CHECK_RESULT read pops without waiting for the RAM. Done is raised three cycles after
-``chk_done``, by which time the last stored address has reached the prefetch. A full build takes
-about 4,100 cycles for a check that fires every pattern.
+The result FIFO is the library flop FIFO (tak_fifo) with 256 entries of 12 bits, so a CHECK_RESULT
+read sees the head at once and pops it. At 3,072 bits it would stay in flops behind a RAM wrapper
+anyway. An address is written one cycle after penc gives it and can be read in the next cycle, and
+penc gives the last address no later than ``chk_done``, so done is raised two cycles after
+``chk_done``. A full build takes about 4,100 cycles for a check that fires every pattern.
+
+SIZES is a constant made from the layer, sector and hit-buffer sizes in rtl/tak_defs.vh, so it
+follows the build without a parameter of its own.
 
 tak_spy
 ~~~~~~~
@@ -346,6 +355,15 @@ drives a RAM enable or an event list directly, and the whole spy runs one cycle 
 The freeze is decoded on the port beat (tlast, type bit, and flags AND FREEZE_MASK) and delayed by
 the same stage, as is ``spy_release``, so a release and a freezing word of one port cycle still
 meet inside the spy, where the release wins.
+
+An event begins in m_mon and m_track at the word after a tlast. A layer tap cannot use tlast,
+because a lost tlast or a late word popped between events would put words in the wrong event. It
+starts an event at the layer's first pop in a current event, or at a word popped with no event
+current whose tag differs from the event tag of the word before. For example, with event 10
+current on layer 3 the words tag 10, tag 10, tag 74 (dropped as a bad tag) and tag 10 with tlast
+all carry event tag 10 and form one event. If the timeout then closes layer 3 of event 11 and its
+tlast is popped before event 12 starts, that late word carries its own tag 11 and joins the event
+11 words before it. Popped once event 12 is current, it belongs to event 12.
 
 Each tap (tak_spy_tap) has its buffer in one tak_ram_1p. It is written while recording and read
 only while frozen, so one port is enough, and the address comes from the write position or from
@@ -547,7 +565,7 @@ register file, and a write sets only its own half.
    * - check-pattern results
      - csr
      - 256 x 12 bits
-     - 1R1W
+     - tak_fifo
      - flops
      -
    * - spy buffers
@@ -572,7 +590,10 @@ bits in one cycle, from all 24 macros at once.
 
 The macros have Verilog models of our own in rtl/lib (one module per macro, named like the cell),
 which the three file lists include, so every test simulates the same wrappers as the layout. The
-models hold their output while not read and on a write, and a read of the word written in the
-same cycle returns the old word. The liberty files give only timing, so these are our
-assumptions about the fake macros, and the wrappers need nothing else from them. Synthesis reads
+four models are thin shells around one behavioural core, tak_macro_model, with a masked write port
+and a read port. A single-port model drives both ports from its one address, with the mask all
+ones, and writes when chip and write enable are set or reads when only chip enable is. The models
+hold their output while not read and on a write, and a read of the word written in the same cycle
+returns the old word. The liberty files give only timing, so these are our assumptions about the
+fake macros, and the wrappers need nothing else from them. Synthesis reads
 the wrappers with the macros as black boxes from their liberty and LEF files (``make synth``).

@@ -62,10 +62,11 @@ Targets not met
 Weaknesses
 ----------
 
-* A layer tap of the spy names an event by the tag of the word that follows a tlast. After a
-  dropped bad-tag or behind word without tlast, the failing event on that layer carries the wrong
-  name, and SPY_STATUS reports it missing on exactly the layer that failed, although its words are
-  in the buffer (review row 22 in doc/design_review.rst).
+* A layer tap of the spy treats words popped with no event current and the next current event as
+  two events, even when they carry the same tag. That happens only when the expected tag was
+  forgotten or flushed between a late word of a closed event and an event with the same tag. The
+  specification names such a late word's event by its own tag and does not say whether it is the
+  same event. The spy unit test checks this choice, and no top-level run reaches the case.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row 23).
