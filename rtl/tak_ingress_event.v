@@ -303,7 +303,8 @@ module tak_ingress_event #(
       ctx_busy_reg  <= ctx_busy_reg & ~ctx_release;
       page_busy_reg <= page_busy_reg & ~page_release;
 
-      if (in_event) begin
+      // A late word dropped in the start cycle belongs to the event being started
+      if (in_event || start) begin
         event_drop_reg <= drop;
         carry_drop_reg <= {LAYERS{1'b0}};
       end else begin

@@ -814,6 +814,59 @@ module tb_tak_ingress;
     end
   endtask
 
+  // Late words of a layer cut by the timeout reach the head around the cycle in which the next
+  // event starts, from two cycles before it to two after. Every late word is counted in that
+  // next event, and the rounds must include one with a late word dropped in the start cycle.
+  int late_at_start = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_event.start && (dut.u_event.drop != '0)) late_at_start++;
+  end
+
+  task automatic scenario_late_start();
+    int late_layer;
+    int first;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    late_layer = 6;
+    timeout = 16'd100;
+    for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
+    first = 0;
+    for (int offset = -2; offset <= 2; offset++) begin
+      for (int late_count = 1; late_count <= 4; late_count++) begin
+        Event  cut;
+        Event  next;
+        word_t late [$];
+        plain_events(first, 2, 3);
+        cut = make_event(first + 2, tag_of(first + 2), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 8);
+        for (int k = 0; k < late_count; k++) late.push_front(cut.words[late_layer].pop_back());
+        compute(cut);
+        cut.flags[F_TIMEOUT] = 1'b1;
+        enqueue(cut);
+        wait_idle(5000);
+
+        // The late words and the next event's words leave their sources in the same cycle
+        source_hold = '1;
+        next = make_event(first + 3, tag_of(first + 3), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 6);
+        compute(next);
+        next.dropped += late_count;
+        if (offset > 0) late[0].pause = offset;
+        for (int l = 0; l < LAYERS; l++) begin
+          if (offset < 0 && l != late_layer) next.words[l][0].pause = -offset;
+        end
+        foreach (late[k]) source[late_layer].push_back(late[k]);
+        words_queued += late_count;
+        enqueue(next);
+        plain_events(first + 4, 1, 3);
+        @(posedge clk);
+        source_hold = '0;
+        wait_idle(5000);
+        first += 5;
+      end
+    end
+    $display("rounds with a late word dropped in the start cycle: %0d", late_at_start);
+    if (late_at_start == 0) fail("no late word was dropped in the cycle of an event start");
+  endtask
+
   // One layer with 240 buffered hits, the others with few, under a short timeout
   task automatic scenario_buffered();
     Event ev;
@@ -1148,6 +1201,7 @@ module tb_tak_ingress;
       end
       "timeout_long": scenario_late(0);
       "timeout_cut": scenario_late(1);
+      "late_start": scenario_late_start();
       "buffered": scenario_buffered();
       "six_to_eight": scenario_six_to_eight();
       "run_clear": scenario_run_clear(0);
