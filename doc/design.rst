@@ -154,6 +154,11 @@ layer is finished.
 Words of layers 6 and 7 in a 6-layer event are popped and dropped on the read side and never at the
 port, so a later change to eight layers finds its words queued.
 
+Dropped words are counted in the current event. A late word of a layer closed by the timeout can
+be dropped while no event is current, and it then goes into a carry that the next event takes over
+when it starts. A drop in the start cycle itself goes straight into the new event, because the
+carry has already been handed over in that cycle. A flush clears the carry.
+
 Every pop also goes to the spy, with the tag of the event that is current at the pop (the word's
 own tag when none is, as for a late word popped between events) and a bit that marks the layer's
 first pop in the current event. The spy needs both, because a layer can pop words of several tags
