@@ -63,6 +63,7 @@ module tak_ingress_event #(
   localparam [7:0] LAYERS_EIGHT = 8'hFF;
   localparam [7:0] LAYERS_SIX = 8'h3F;
   localparam [TAG_W-1:0] AHEAD_LIMIT = `TAK_TAG_AHEAD_LIMIT;
+  localparam [TAG_W-1:0] CUT_SPAN_MAX = 8'd126;
 
   // Event state
   reg ev_open_reg;
@@ -89,6 +90,7 @@ module tak_ingress_event #(
   reg [LAYERS-1:0] cut_valid_reg;
   reg [LAYERS-1:0] cut_count_reg;
   reg [TAG_W-1:0] cut_tag_reg[0:LAYERS-1];
+  reg [TAG_W-1:0] cut_first_reg[0:LAYERS-1];
 
   // Mode sets
   reg [31:0] act_mode0_reg;
@@ -108,6 +110,10 @@ module tak_ingress_event #(
   reg [LAYERS-1:0] finish;
   reg [LAYERS-1:0] tlast_pop;
   reg [LAYERS-1:0] cut_clear;
+  reg [LAYERS-1:0] cut_advance;
+  reg [LAYERS-1:0] cut_extend;
+  reg [TAG_W-1:0] cut_offset;
+  reg [TAG_W-1:0] cut_span;
   reg [7:0] new_flags;
   reg [DATA_W-1:0] lane_data;
   reg [TAG_W-1:0] distance;
@@ -123,28 +129,33 @@ module tak_ingress_event #(
   wire fire = in_event && timer_on_reg && (timeout != 16'd0) && (timer_reg >= timeout);
 
   always @(*) begin
-    pop       = {LAYERS{1'b0}};
-    keep      = {LAYERS{1'b0}};
-    drop      = {LAYERS{1'b0}};
-    finish    = {LAYERS{1'b0}};
-    tlast_pop = {LAYERS{1'b0}};
-    cut_clear = {LAYERS{1'b0}};
-    new_flags = 8'd0;
-    lane_data = {DATA_W{1'b0}};
+    pop         = {LAYERS{1'b0}};
+    keep        = {LAYERS{1'b0}};
+    drop        = {LAYERS{1'b0}};
+    finish      = {LAYERS{1'b0}};
+    tlast_pop   = {LAYERS{1'b0}};
+    cut_clear   = {LAYERS{1'b0}};
+    cut_advance = {LAYERS{1'b0}};
+    new_flags   = 8'd0;
+    lane_data   = {DATA_W{1'b0}};
     for (l = 0; l < LAYERS; l = l + 1) begin
       head_last = head_word[l*WORD_W+W_LAST];
       head_perr = head_word[l*WORD_W+W_PERR];
       upstream = |head_word[l*WORD_W+W_COORD_LSB+:8];
       distance = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - tag_reg;
       cut_distance = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - cut_tag_reg[l];
+      cut_offset = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - cut_first_reg[l];
+      cut_span = cut_tag_reg[l] - cut_first_reg[l];
       lane_data[l*`TAK_IL_W+:`TAK_IL_W] = head_word[l*WORD_W+W_COORD_LSB+:`TAK_IL_W];
 
-      if (cut_valid_reg[l] && head_valid[l] && (cut_distance == {TAG_W{1'b0}})) begin
-        // late word of a closed layer
+      if (cut_valid_reg[l] && head_valid[l] && (cut_offset <= cut_span)) begin
+        // late word of a closed layer, up to the tlast of the newest closed tag
         pop[l]  = 1'b1;
         drop[l] = cut_count_reg[l];
-        if (head_last) begin
+        if (head_last && (cut_distance == {TAG_W{1'b0}})) begin
           cut_clear[l] = 1'b1;
+        end else if (head_last) begin
+          cut_advance[l] = 1'b1;
         end
       end else if (cut_valid_reg[l] && head_valid[l] && !cut_distance[TAG_W-1]) begin
         cut_clear[l] = 1'b1;
@@ -199,6 +210,16 @@ module tak_ingress_event #(
     end
     if (fire) begin
       new_flags[`TAK_F_TIMEOUT] = 1'b1;
+    end
+  end
+
+  // A 6-layer event that ends while an inactive layer still holds the range of the 6-layer event
+  // before it extends that range, so the leftover words of both are dropped without count. The
+  // range stops growing at CUT_SPAN_MAX tags, which keeps the compare within half the tag space.
+  always @(*) begin
+    for (l = 0; l < LAYERS; l = l + 1) begin
+      cut_extend[l] = cut_valid_reg[l] && !cut_count_reg[l] && !cut_clear[l] &&
+          (tag_reg == cut_tag_reg[l] + 1'b1) && (cut_tag_reg[l] - cut_first_reg[l] < CUT_SPAN_MAX);
     end
   end
 
@@ -373,11 +394,26 @@ module tak_ingress_event #(
     end
   end
 
+  // The tlast of an older tag in the range moves its start past that tag
+  reg [LAYERS*TAG_W-1:0] advanced_first;
+  always @(*) begin
+    for (l = 0; l < LAYERS; l = l + 1) begin
+      advanced_first[l*TAG_W+:TAG_W] = cut_advance[l] ?
+          head_word[l*WORD_W+W_TAG_LSB+:TAG_W] + 1'b1 : cut_first_reg[l];
+    end
+  end
+
   // Datapath state
   always @(posedge clk) begin
     for (l = 0; l < LAYERS; l = l + 1) begin
-      if ((fire && active_reg[l] && !finished_reg[l]) || (ending && !active_reg[l] && !finished_reg[l])) begin
-        cut_tag_reg[l] <= tag_reg;
+      if (fire && active_reg[l] && !finished_reg[l]) begin
+        cut_tag_reg[l]   <= tag_reg;
+        cut_first_reg[l] <= tag_reg;
+      end else if (ending && !active_reg[l] && !finished_reg[l]) begin
+        cut_tag_reg[l]   <= tag_reg;
+        cut_first_reg[l] <= cut_extend[l] ? advanced_first[l*TAG_W+:TAG_W] : tag_reg;
+      end else begin
+        cut_first_reg[l] <= advanced_first[l*TAG_W+:TAG_W];
       end
       if (start) begin
         hit_count_reg[l] <= {CAP_W{1'b0}};

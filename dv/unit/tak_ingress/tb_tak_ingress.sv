@@ -933,6 +933,63 @@ module tb_tak_ingress;
     wait_idle(20000);
   endtask
 
+  // Layers 6 and 7 skip three 6-layer events in a row and send their words once those events
+  // have ended, just before or well before an 8-layer event. Every leftover word is dropped
+  // without count or flag.
+  task automatic scenario_six_leftover();
+    commit_t c;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    c.by_tag = 1;
+    c.mode1 = `TAK_M1_RESET;
+    for (int round = 0; round < 2; round++) begin
+      c.target = 6 * round;
+      c.mode0 = `TAK_M0_RESET;
+      c.mode0[`TAK_M0_EIGHT] = 0;
+      commits.push_back(c);
+      c.target = 6 * round + 4;
+      c.mode0[`TAK_M0_EIGHT] = 1;
+      commits.push_back(c);
+    end
+    fork
+      commit_driver();
+    join_none
+    for (int round = 0; round < 2; round++) begin
+      int first;
+      first = 6 * round;
+      for (int i = first; i < first + 6; i++) begin
+        Event ev;
+        bit [31:0] m0;
+        m0 = `TAK_M0_RESET;
+        m0[`TAK_M0_EIGHT] = (i >= first + 4);
+        ev = make_event(i, tag_of(i), m0, `TAK_M1_RESET, 0, 0, 0, 6);
+        if (i >= first + 1 && i <= first + 3) begin
+          ev.words[6].delete();
+          ev.words[7].delete();
+        end
+        if (i == first + 4) begin
+          for (int l = 0; l < LAYERS; l++) ev.words[l][0].pause = (round == 0) ? 0 : 100;
+        end
+        compute(ev);
+        if (i == first + 4) begin
+          // Leftovers go in once the skipped events are out
+          wait_idle(20000);
+          for (int k = first + 1; k <= first + 3; k++) begin
+            for (int l = 6; l < LAYERS; l++) begin
+              for (int h = 0; h < 12; h++)
+              source[l].push_back('{data: hit_word($urandom(), $urandom(), 0), tag: tag_of(k),
+                                  last: 0, pause: 0});
+              source[l].push_back('{data: end_word(0, 0), tag: tag_of(k), last: 1, pause: 0});
+              words_queued += 13;
+            end
+          end
+        end
+        enqueue(ev);
+      end
+      wait_idle(20000);
+    end
+  endtask
+
   // Run cleared with 30 of 65 words of an event delivered on every layer. With
   // lag set, layer 7 has delivered only part of the event before, so it must
   // keep pushing words older than the stop tag.
@@ -1202,6 +1259,7 @@ module tb_tak_ingress;
       "timeout_long": scenario_late(0);
       "timeout_cut": scenario_late(1);
       "late_start": scenario_late_start();
+      "six_leftover": scenario_six_leftover();
       "buffered": scenario_buffered();
       "six_to_eight": scenario_six_to_eight();
       "run_clear": scenario_run_clear(0);
