@@ -152,7 +152,13 @@ cycle, classifies each head tag, checks parity, applies the hit cap and runs the
 It emits the header, then at most one hit per lane per cycle, then the trailer once every active
 layer is finished.
 Words of layers 6 and 7 in a 6-layer event are popped and dropped on the read side and never at the
-port, so a later change to eight layers finds its words queued.
+port, so a later change to eight layers finds its words queued. When a 6-layer event ends before
+layer 6 or 7 has sent its tlast, that layer keeps the event's tag, and the words of that tag that
+come later are dropped without count. Several 6-layer events in a row can end that way, for
+example when a layer skips events 10, 11 and 12 and sends their words afterwards, so the layer
+keeps a range of tags (10 to 12 here) and not a single tag. The range grows by one tag per such
+event up to 127 tags, a tlast moves its start past that tag, and the tlast of the newest tag ends
+it. A timeout cut on the layer replaces the range with its own tag, whose late words are counted.
 
 Dropped words are counted in the current event. A late word of a layer closed by the timeout can
 be dropped while no event is current, and it then goes into a carry that the next event takes over
