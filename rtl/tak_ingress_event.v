@@ -112,6 +112,7 @@ module tak_ingress_event #(
   reg [LAYERS-1:0] cut_clear;
   reg [LAYERS-1:0] cut_advance;
   reg [LAYERS-1:0] cut_extend;
+  reg [LAYERS-1:0] cut_full;
   reg [TAG_W-1:0] cut_offset;
   reg [TAG_W-1:0] cut_span;
   reg [7:0] new_flags;
@@ -215,11 +216,13 @@ module tak_ingress_event #(
 
   // A 6-layer event that ends while an inactive layer still holds the range of the 6-layer event
   // before it extends that range, so the leftover words of both are dropped without count. The
-  // range stops growing at CUT_SPAN_MAX tags, which keeps the compare within half the tag space.
+  // range keeps the last 127 tags and lets its oldest go when full, so the compare stays within
+  // half the tag space.
   always @(*) begin
     for (l = 0; l < LAYERS; l = l + 1) begin
       cut_extend[l] = cut_valid_reg[l] && !cut_count_reg[l] && !cut_clear[l] &&
-          (tag_reg == cut_tag_reg[l] + 1'b1) && (cut_tag_reg[l] - cut_first_reg[l] < CUT_SPAN_MAX);
+          (tag_reg == cut_tag_reg[l] + 1'b1);
+      cut_full[l] = !cut_advance[l] && (cut_tag_reg[l] - cut_first_reg[l] >= CUT_SPAN_MAX);
     end
   end
 
@@ -410,8 +413,14 @@ module tak_ingress_event #(
         cut_tag_reg[l]   <= tag_reg;
         cut_first_reg[l] <= tag_reg;
       end else if (ending && !active_reg[l] && !finished_reg[l]) begin
-        cut_tag_reg[l]   <= tag_reg;
-        cut_first_reg[l] <= cut_extend[l] ? advanced_first[l*TAG_W+:TAG_W] : tag_reg;
+        cut_tag_reg[l] <= tag_reg;
+        if (!cut_extend[l]) begin
+          cut_first_reg[l] <= tag_reg;
+        end else if (cut_full[l]) begin
+          cut_first_reg[l] <= cut_first_reg[l] + 1'b1;
+        end else begin
+          cut_first_reg[l] <= advanced_first[l*TAG_W+:TAG_W];
+        end
       end else begin
         cut_first_reg[l] <= advanced_first[l*TAG_W+:TAG_W];
       end

@@ -990,6 +990,58 @@ module tb_tak_ingress;
     end
   endtask
 
+  // Layers 6 and 7 skip 130 6-layer events in a row. Words of the second one are older than the
+  // last 127 remembered, so they are counted in the 8-layer event that follows and, 129 tags
+  // back, flagged as a bad tag. Words of the eleventh and of the newest are dropped without
+  // count.
+  task automatic scenario_six_window();
+    commit_t c;
+    Event ev;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    release_min = 1;
+    release_max = 3;
+    for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
+    c.by_tag = 1;
+    c.mode1 = `TAK_M1_RESET;
+    c.target = 0;
+    c.mode0 = `TAK_M0_RESET;
+    c.mode0[`TAK_M0_EIGHT] = 0;
+    commits.push_back(c);
+    c.target = 130;
+    c.mode0[`TAK_M0_EIGHT] = 1;
+    commits.push_back(c);
+    fork
+      commit_driver();
+    join_none
+    for (int i = 0; i < 130; i++) begin
+      bit [31:0] m0;
+      m0 = `TAK_M0_RESET;
+      m0[`TAK_M0_EIGHT] = 0;
+      ev = make_event(i, tag_of(i), m0, `TAK_M1_RESET, 0, 0, 0, 1);
+      ev.words[6].delete();
+      ev.words[7].delete();
+      compute(ev);
+      enqueue(ev);
+    end
+    wait_idle(50000);
+    for (int l = 6; l < LAYERS; l++) begin
+      source[l].push_back('{data: hit_word(1, 2, 0), tag: tag_of(1), last: 0, pause: 0});
+      source[l].push_back('{data: end_word(0, 0), tag: tag_of(1), last: 1, pause: 0});
+      source[l].push_back('{data: hit_word(3, 4, 0), tag: tag_of(10), last: 0, pause: 0});
+      source[l].push_back('{data: end_word(0, 0), tag: tag_of(10), last: 1, pause: 0});
+      source[l].push_back('{data: hit_word(3, 4, 0), tag: tag_of(129), last: 0, pause: 0});
+      source[l].push_back('{data: end_word(0, 0), tag: tag_of(129), last: 1, pause: 0});
+      words_queued += 6;
+    end
+    ev = make_event(130, tag_of(130), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 2);
+    compute(ev);
+    ev.dropped += 4;
+    ev.flags[F_BAD] = 1'b1;
+    enqueue(ev);
+    wait_idle(20000);
+  endtask
+
   // Run cleared with 30 of 65 words of an event delivered on every layer. With
   // lag set, layer 7 has delivered only part of the event before, so it must
   // keep pushing words older than the stop tag.
@@ -1260,6 +1312,7 @@ module tb_tak_ingress;
       "timeout_cut": scenario_late(1);
       "late_start": scenario_late_start();
       "six_leftover": scenario_six_leftover();
+      "six_window": scenario_six_window();
       "buffered": scenario_buffered();
       "six_to_eight": scenario_six_to_eight();
       "run_clear": scenario_run_clear(0);
