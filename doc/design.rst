@@ -157,8 +157,8 @@ layer 6 or 7 has sent its tlast, that layer keeps the event's tag, and the words
 come later are dropped without count. Several 6-layer events in a row can end that way, for
 example when a layer skips events 10, 11 and 12 and sends their words afterwards, so the layer
 keeps a range of tags (10 to 12 here) and not a single tag. The range grows by one tag per such
-event up to 127 tags, a tlast moves its start past that tag, and the tlast of the newest tag ends
-it. A timeout cut on the layer replaces the range with its own tag, whose late words are counted.
+event and keeps the last 127, a tlast moves its start past that tag, and the tlast of the newest
+tag ends it. A timeout cut on the layer replaces the range with its own tag, whose late words are counted.
 
 Dropped words are counted in the current event. A late word of a layer closed by the timeout can
 be dropped while no event is current, and it then goes into a carry that the next event takes over

@@ -67,11 +67,12 @@ Weaknesses
   forgotten or flushed between a late word of a closed event and an event with the same tag. The
   specification names such a late word's event by its own tag and does not say whether it is the
   same event. The spy unit test checks this choice, and no top-level run reaches the case.
-* Layers 6 and 7 drop the late words of 6-layer events without count only for the events that
-  ended in a row without that layer's tlast, at most the last 127. If the timeout closes the layer
-  in an 8-layer event before those words arrive, or the layer skips more than 127 such events, the
-  older words reach the head as behind words and are counted and flagged TAG_BEHIND. The
-  specification states no such bound yet.
+* Each of layers 6 and 7 keeps one set of closed tags, either the range of 6-layer events or the
+  tag of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
+  timeout cut are still due on that layer, the range replaces the cut tag. Those late words then
+  reach the head as behind words, counted and flagged TAG_BEHIND in an 8-layer event or dropped
+  without count in a 6-layer event, where the specification counts them without a flag. No run
+  covers the case.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row 23).
