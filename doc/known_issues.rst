@@ -62,10 +62,17 @@ Targets not met
 Weaknesses
 ----------
 
-* A layer tap of the spy names an event by the tag of the word that follows a tlast. After a
-  dropped bad-tag or behind word without tlast, the failing event on that layer carries the wrong
-  name, and SPY_STATUS reports it missing on exactly the layer that failed, although its words are
-  in the buffer (review row 22 in doc/design_review.rst).
+* A layer tap of the spy treats words popped with no event current and the next current event as
+  two events, even when they carry the same tag. That happens only when the expected tag was
+  forgotten or flushed between a late word of a closed event and an event with the same tag. The
+  specification names such a late word's event by its own tag and does not say whether it is the
+  same event. The spy unit test checks this choice, and no top-level run reaches the case.
+* Each of layers 6 and 7 keeps one set of closed tags, either the range of 6-layer events or the
+  tag of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
+  timeout cut are still due on that layer, the range replaces the cut tag. Those late words then
+  reach the head as behind words, counted and flagged TAG_BEHIND in an 8-layer event or dropped
+  without count in a 6-layer event, where the specification counts them without a flag. No run
+  covers the case.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row 23).

@@ -8,40 +8,43 @@
 module tak_ingress_event #(
     parameter WORD_W = 42
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             dp_flush,
-    input  wire [                     15:0] timeout,
-    input  wire                             tag_forget,
-    input  wire                             check_busy,
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              dp_flush,
+    input  wire [                      15:0] timeout,
+    input  wire                              tag_forget,
+    input  wire                              check_busy,
     // layer heads
-    input  wire [          `TAK_LAYERS-1:0] head_valid,
-    input  wire [   `TAK_LAYERS*WORD_W-1:0] head_word,
-    output reg  [          `TAK_LAYERS-1:0] pop,
-    input  wire [          `TAK_LAYERS-1:0] join_drops,
+    input  wire [           `TAK_LAYERS-1:0] head_valid,
+    input  wire [    `TAK_LAYERS*WORD_W-1:0] head_word,
+    output reg  [           `TAK_LAYERS-1:0] pop,
+    input  wire [           `TAK_LAYERS-1:0] join_drops,
     // mode sets
-    input  wire                             pend_valid,
-    input  wire                             pend_by_tag,
-    input  wire [           `TAK_TAG_W-1:0] pend_tag,
-    input  wire [                     31:0] pend_mode0,
-    input  wire [                     31:0] pend_mode1,
-    input  wire [           `TAK_GEN_W-1:0] pend_gen,
-    output wire                             pend_taken,
-    output wire [           `TAK_TAG_W-1:0] taken_tag,
-    output wire [                     31:0] act_mode0,
-    output wire [                     31:0] act_mode1,
-    output wire [           `TAK_GEN_W-1:0] act_gen,
-    output wire [           `TAK_TAG_W-1:0] expected_tag,
+    input  wire                              pend_valid,
+    input  wire                              pend_by_tag,
+    input  wire [            `TAK_TAG_W-1:0] pend_tag,
+    input  wire [                      31:0] pend_mode0,
+    input  wire [                      31:0] pend_mode1,
+    input  wire [            `TAK_GEN_W-1:0] pend_gen,
+    output wire                              pend_taken,
+    output wire [            `TAK_TAG_W-1:0] taken_tag,
+    output wire [                      31:0] act_mode0,
+    output wire [                      31:0] act_mode1,
+    output wire [            `TAK_GEN_W-1:0] act_gen,
+    output wire [            `TAK_TAG_W-1:0] expected_tag,
     // context and page status
-    input  wire [                      1:0] ctx_release,
-    input  wire [                      1:0] page_release,
-    output wire                             next_ctx,
+    input  wire [                       1:0] ctx_release,
+    input  wire [                       1:0] page_release,
+    output wire                              next_ctx,
     // IG stream
-    output wire                             ig_valid,
-    output wire [          `TAK_KIND_W-1:0] ig_kind,
-    output wire [          `TAK_LAYERS-1:0] ig_lane_valid,
-    output wire [`TAK_LAYERS*`TAK_IL_W-1:0] ig_data,
-    output wire                             event_idle
+    output wire                              ig_valid,
+    output wire [           `TAK_KIND_W-1:0] ig_kind,
+    output wire [           `TAK_LAYERS-1:0] ig_lane_valid,
+    output wire [ `TAK_LAYERS*`TAK_IL_W-1:0] ig_data,
+    output wire                              event_idle,
+    // event of each pop, for the spy
+    output wire [`TAK_LAYERS*`TAK_TAG_W-1:0] pop_event,
+    output wire [           `TAK_LAYERS-1:0] pop_first
 );
 
   // FIFO word
@@ -60,6 +63,7 @@ module tak_ingress_event #(
   localparam [7:0] LAYERS_EIGHT = 8'hFF;
   localparam [7:0] LAYERS_SIX = 8'h3F;
   localparam [TAG_W-1:0] AHEAD_LIMIT = `TAK_TAG_AHEAD_LIMIT;
+  localparam [TAG_W-1:0] CUT_SPAN_MAX = 8'd126;
 
   // Event state
   reg ev_open_reg;
@@ -80,11 +84,13 @@ module tak_ingress_event #(
   reg [LAYERS-1:0] carry_drop_reg;
   reg timer_on_reg;
   reg [TIMER_W-1:0] timer_reg;
+  reg [LAYERS-1:0] popped_reg;
 
   // Late drop state per layer
   reg [LAYERS-1:0] cut_valid_reg;
   reg [LAYERS-1:0] cut_count_reg;
   reg [TAG_W-1:0] cut_tag_reg[0:LAYERS-1];
+  reg [TAG_W-1:0] cut_first_reg[0:LAYERS-1];
 
   // Mode sets
   reg [31:0] act_mode0_reg;
@@ -104,6 +110,11 @@ module tak_ingress_event #(
   reg [LAYERS-1:0] finish;
   reg [LAYERS-1:0] tlast_pop;
   reg [LAYERS-1:0] cut_clear;
+  reg [LAYERS-1:0] cut_advance;
+  reg [LAYERS-1:0] cut_extend;
+  reg [LAYERS-1:0] cut_full;
+  reg [TAG_W-1:0] cut_offset;
+  reg [TAG_W-1:0] cut_span;
   reg [7:0] new_flags;
   reg [DATA_W-1:0] lane_data;
   reg [TAG_W-1:0] distance;
@@ -119,28 +130,33 @@ module tak_ingress_event #(
   wire fire = in_event && timer_on_reg && (timeout != 16'd0) && (timer_reg >= timeout);
 
   always @(*) begin
-    pop       = {LAYERS{1'b0}};
-    keep      = {LAYERS{1'b0}};
-    drop      = {LAYERS{1'b0}};
-    finish    = {LAYERS{1'b0}};
-    tlast_pop = {LAYERS{1'b0}};
-    cut_clear = {LAYERS{1'b0}};
-    new_flags = 8'd0;
-    lane_data = {DATA_W{1'b0}};
+    pop         = {LAYERS{1'b0}};
+    keep        = {LAYERS{1'b0}};
+    drop        = {LAYERS{1'b0}};
+    finish      = {LAYERS{1'b0}};
+    tlast_pop   = {LAYERS{1'b0}};
+    cut_clear   = {LAYERS{1'b0}};
+    cut_advance = {LAYERS{1'b0}};
+    new_flags   = 8'd0;
+    lane_data   = {DATA_W{1'b0}};
     for (l = 0; l < LAYERS; l = l + 1) begin
       head_last = head_word[l*WORD_W+W_LAST];
       head_perr = head_word[l*WORD_W+W_PERR];
       upstream = |head_word[l*WORD_W+W_COORD_LSB+:8];
       distance = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - tag_reg;
       cut_distance = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - cut_tag_reg[l];
+      cut_offset = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - cut_first_reg[l];
+      cut_span = cut_tag_reg[l] - cut_first_reg[l];
       lane_data[l*`TAK_IL_W+:`TAK_IL_W] = head_word[l*WORD_W+W_COORD_LSB+:`TAK_IL_W];
 
-      if (cut_valid_reg[l] && head_valid[l] && (cut_distance == {TAG_W{1'b0}})) begin
-        // late word of a closed layer
+      if (cut_valid_reg[l] && head_valid[l] && (cut_offset <= cut_span)) begin
+        // late word of a closed layer, up to the tlast of the newest closed tag
         pop[l]  = 1'b1;
         drop[l] = cut_count_reg[l];
-        if (head_last) begin
+        if (head_last && (cut_distance == {TAG_W{1'b0}})) begin
           cut_clear[l] = 1'b1;
+        end else if (head_last) begin
+          cut_advance[l] = 1'b1;
         end
       end else if (cut_valid_reg[l] && head_valid[l] && !cut_distance[TAG_W-1]) begin
         cut_clear[l] = 1'b1;
@@ -198,6 +214,18 @@ module tak_ingress_event #(
     end
   end
 
+  // A 6-layer event that ends while an inactive layer still holds the range of the 6-layer event
+  // before it extends that range, so the leftover words of both are dropped without count. The
+  // range keeps the last 127 tags and lets its oldest go when full, so the compare stays within
+  // half the tag space.
+  always @(*) begin
+    for (l = 0; l < LAYERS; l = l + 1) begin
+      cut_extend[l] = cut_valid_reg[l] && !cut_count_reg[l] && !cut_clear[l] &&
+          (tag_reg == cut_tag_reg[l] + 1'b1);
+      cut_full[l] = !cut_advance[l] && (cut_tag_reg[l] - cut_first_reg[l] >= CUT_SPAN_MAX);
+    end
+  end
+
   // Event start gate
   wire [LAYERS-1:0] gate_layers = act_mode0_reg[`TAK_M0_EIGHT] ? LAYERS_EIGHT : LAYERS_SIX;
   wire [LAYERS-1:0] startable = head_valid & gate_layers & ~cut_valid_reg;
@@ -226,19 +254,20 @@ module tak_ingress_event #(
   assign taken_tag  = start_tag;
 
   wire [`TAK_DESC_W-1:0] descriptor;
-  assign descriptor[`TAK_D_TAG]         = start_tag;
-  assign descriptor[`TAK_D_GEN]         = start_gen;
-  assign descriptor[`TAK_D_CTX]         = evnum_reg;
-  assign descriptor[`TAK_D_EIGHT]       = start_mode0[`TAK_M0_EIGHT];
-  assign descriptor[`TAK_D_THRESHOLD]   = start_mode0[`TAK_M0_THRESHOLD];
-  assign descriptor[`TAK_D_REQUIRED]    = start_mode0[`TAK_M0_REQUIRED];
-  assign descriptor[`TAK_D_DCW]         = start_mode1[`TAK_M1_DCW];
-  assign descriptor[`TAK_D_BITMAP_EN]   = start_mode0[`TAK_M0_BITMAP_EN];
-  assign descriptor[`TAK_D_RECOVERY_EN] = start_mode0[`TAK_M0_RECOVERY_EN];
-  assign descriptor[`TAK_D_MON_EN]      = start_mode0[`TAK_M0_MON_EN];
-  assign descriptor[`TAK_D_CAP]         = start_mode0[`TAK_M0_CAP];
-  assign descriptor[`TAK_D_SHARE]       = start_mode0[`TAK_M0_SHARE];
-  assign descriptor[`TAK_DESC_W-1:61]   = {(`TAK_DESC_W - 61) {1'b0}};
+  assign descriptor[`TAK_D_TAG]                     = start_tag;
+  assign descriptor[`TAK_D_GEN]                     = start_gen;
+  assign descriptor[`TAK_D_CTX]                     = evnum_reg;
+  assign descriptor[`TAK_D_EIGHT]                   = start_mode0[`TAK_M0_EIGHT];
+  assign descriptor[`TAK_D_THRESHOLD]               = start_mode0[`TAK_M0_THRESHOLD];
+  assign descriptor[`TAK_D_REQUIRED]                = start_mode0[`TAK_M0_REQUIRED];
+  assign descriptor[`TAK_D_DCW]                     = start_mode1[`TAK_M1_DCW];
+  assign descriptor[`TAK_D_BITMAP_EN]               = start_mode0[`TAK_M0_BITMAP_EN];
+  assign descriptor[`TAK_D_RECOVERY_EN]             = start_mode0[`TAK_M0_RECOVERY_EN];
+  assign descriptor[`TAK_D_MON_EN]                  = start_mode0[`TAK_M0_MON_EN];
+  assign descriptor[`TAK_D_CAP]                     = start_mode0[`TAK_M0_CAP];
+  assign descriptor[`TAK_D_SHARE]                   = start_mode0[`TAK_M0_SHARE];
+  assign descriptor[`TAK_D_CHECK]                   = 1'b0;
+  assign descriptor[`TAK_DESC_W-1:`TAK_D_SPARE_LSB] = {(`TAK_DESC_W - `TAK_D_SPARE_LSB) {1'b0}};
 
   // Dropped word counts
   function [3:0] count_ones;
@@ -269,7 +298,7 @@ module tak_ingress_event #(
   wire [`TAK_TRL_W-1:0] trailer;
   assign trailer[`TAK_T_FLAGS] = {24'd0, flags_reg};
   assign trailer[`TAK_T_DROPPED] = dropped_sum;
-  assign trailer[`TAK_TRL_W-1:48] = {(`TAK_TRL_W - 48) {1'b0}};
+  assign trailer[`TAK_TRL_W-1:`TAK_T_HITS_LSB] = {(`TAK_TRL_W - `TAK_T_HITS_LSB) {1'b0}};
 
   // Control state
   always @(posedge clk) begin
@@ -291,13 +320,15 @@ module tak_ingress_event #(
       carry_drop_reg <= {LAYERS{1'b0}};
       timer_on_reg   <= 1'b0;
       timer_reg      <= {TIMER_W{1'b0}};
+      popped_reg     <= {LAYERS{1'b0}};
       cut_valid_reg  <= {LAYERS{1'b0}};
       cut_count_reg  <= {LAYERS{1'b0}};
     end else begin
       ctx_busy_reg  <= ctx_busy_reg & ~ctx_release;
       page_busy_reg <= page_busy_reg & ~page_release;
 
-      if (in_event) begin
+      // A late word dropped in the start cycle belongs to the event being started
+      if (in_event || start) begin
         event_drop_reg <= drop;
         carry_drop_reg <= {LAYERS{1'b0}};
       end else begin
@@ -322,6 +353,7 @@ module tak_ingress_event #(
         join_pend_reg               <= 1'b0;
         timer_on_reg                <= 1'b0;
         timer_reg                   <= {TIMER_W{1'b0}};
+        popped_reg                  <= {LAYERS{1'b0}};
       end else begin
         carry_reg     <= carry_sum;
         join_pend_reg <= join_pend_reg || (|join_drops);
@@ -338,6 +370,9 @@ module tak_ingress_event #(
           finished_reg <= finished_reg | finish;
         end
         flags_reg <= flags_reg | new_flags;
+        if (in_event) begin
+          popped_reg <= popped_reg | pop;
+        end
         if (|tlast_pop) begin
           timer_on_reg <= 1'b1;
         end
@@ -362,11 +397,32 @@ module tak_ingress_event #(
     end
   end
 
+  // The tlast of an older tag in the range moves its start past that tag
+  reg [LAYERS*TAG_W-1:0] advanced_first;
+  always @(*) begin
+    for (l = 0; l < LAYERS; l = l + 1) begin
+      advanced_first[l*TAG_W+:TAG_W] = cut_advance[l] ?
+          head_word[l*WORD_W+W_TAG_LSB+:TAG_W] + 1'b1 : cut_first_reg[l];
+    end
+  end
+
   // Datapath state
   always @(posedge clk) begin
     for (l = 0; l < LAYERS; l = l + 1) begin
-      if ((fire && active_reg[l] && !finished_reg[l]) || (ending && !active_reg[l] && !finished_reg[l])) begin
+      if (fire && active_reg[l] && !finished_reg[l]) begin
+        cut_tag_reg[l]   <= tag_reg;
+        cut_first_reg[l] <= tag_reg;
+      end else if (ending && !active_reg[l] && !finished_reg[l]) begin
         cut_tag_reg[l] <= tag_reg;
+        if (!cut_extend[l]) begin
+          cut_first_reg[l] <= tag_reg;
+        end else if (cut_full[l]) begin
+          cut_first_reg[l] <= cut_first_reg[l] + 1'b1;
+        end else begin
+          cut_first_reg[l] <= advanced_first[l*TAG_W+:TAG_W];
+        end
+      end else begin
+        cut_first_reg[l] <= advanced_first[l*TAG_W+:TAG_W];
       end
       if (start) begin
         hit_count_reg[l] <= {CAP_W{1'b0}};
@@ -441,5 +497,14 @@ module tak_ingress_event #(
   assign ig_lane_valid = out_lane_valid_reg;
   assign ig_data       = out_data_reg;
   assign event_idle    = !ev_open_reg && !out_valid_reg;
+
+  // A pop belongs to the current event, or to the event of its own tag when none is current
+  genvar g;
+  generate
+    for (g = 0; g < LAYERS; g = g + 1) begin : g_pop_event
+      assign pop_event[g*TAG_W+:TAG_W] = in_event ? tag_reg : head_word[g*WORD_W+W_TAG_LSB+:TAG_W];
+      assign pop_first[g] = in_event && !popped_reg[g];
+    end
+  endgenerate
 
 endmodule
