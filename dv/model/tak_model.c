@@ -33,6 +33,7 @@
 #define RW_FLAGS 0x1FFu
 
 #define COMMIT_QUEUE 64
+#define CUT_QUEUE 64
 
 #define MODE0_RESET 0x00109008u
 #define MODE1_RESET 0x01000000u
@@ -108,6 +109,11 @@ typedef struct {
   int by_tag, tag;
 } commit_entry;
 
+/* A layer that the timeout closes after a given number of its words of the event */
+typedef struct {
+  int layer, tag, words;
+} cut_entry;
+
 typedef struct {
   int in_event;
   int push;
@@ -116,6 +122,8 @@ typedef struct {
   int last_tag;
   int late;       /* closed by the timeout, late words of late_tag follow */
   int late_tag;
+  int quiet;      /* inactive in an event that ended before its tlast, words of quiet_tag follow */
+  int quiet_tag;
   in_queue fifo;
 } layer_state;
 
@@ -138,6 +146,7 @@ typedef struct {
   unsigned inactive_done;
   uint32_t flags;
   uint32_t dropped;
+  int popped[LAYERS];
   int kept_count[LAYERS];
   kept_hit kept[LAYERS][HITS_PER_LAYER];
 } event_state;
@@ -188,6 +197,9 @@ static struct {
   int expected_valid, expected_tag;
   int stop_tag;
   uint32_t join_drops;
+  uint32_t late_drops;
+  cut_entry cuts[CUT_QUEUE];
+  int cut_count;
   event_state event;
 
   /* load parser */
@@ -657,23 +669,74 @@ static int try_start(void)
     ev->dropped += m.join_drops;
     m.join_drops = 0;
   }
+  ev->dropped += m.late_drops;
+  m.late_drops = 0;
   return 1;
 }
 
-/* Drops the head word when it is a late word of a layer closed by the timeout */
-static int drop_late(layer_state *ls, const in_word *w, uint32_t *dropped)
+/* Words left behind by a timeout or by a six-layer event, dropped at the head of their layer.
+   Late words are counted, the others are not. Either state ends at a tlast or at another tag. */
+static int drop_leftover(layer_state *ls, const in_word *w, uint32_t *dropped)
 {
-  if (!ls->late)
-    return 0;
-  if (w->tag != ls->late_tag) {
+  if (ls->late) {
+    if (w->tag == ls->late_tag) {
+      if (w->last)
+        ls->late = 0;
+      ls->fifo.head++;
+      (*dropped)++;
+      return 1;
+    }
     ls->late = 0;
-    return 0;
   }
-  if (w->last)
-    ls->late = 0;
-  ls->fifo.head++;
-  (*dropped)++;
-  return 1;
+  if (ls->quiet) {
+    if (w->tag == ls->quiet_tag) {
+      if (w->last)
+        ls->quiet = 0;
+      ls->fifo.head++;
+      return 1;
+    }
+    ls->quiet = 0;
+  }
+  return 0;
+}
+
+/* Between events, leftover words go before an event can start, and late words are counted in the
+   next event started */
+static void drop_idle_leftovers(void)
+{
+  int l;
+  for (l = 0; l < LAYERS; l++) {
+    layer_state *ls = &m.layer[l];
+    while (QUEUE_COUNT(&ls->fifo) > 0 &&
+           drop_leftover(ls, &ls->fifo.items[ls->fifo.head], &m.late_drops))
+      ;
+  }
+}
+
+static int cut_find(int layer, int tag)
+{
+  int i;
+  for (i = 0; i < m.cut_count; i++)
+    if (m.cuts[i].layer == layer && m.cuts[i].tag == tag)
+      return i;
+  return -1;
+}
+
+static void cut_remove(int index)
+{
+  int i;
+  for (i = index + 1; i < m.cut_count; i++)
+    m.cuts[i - 1] = m.cuts[i];
+  m.cut_count--;
+}
+
+static void close_layer(int l)
+{
+  event_state *ev = &m.event;
+  ev->finished |= BIT(l);
+  ev->flags |= BIT(F_TIMEOUT);
+  m.layer[l].late = 1;
+  m.layer[l].late_tag = ev->tag;
 }
 
 static void consume_active(int l)
@@ -685,18 +748,32 @@ static void consume_active(int l)
   if (hit_cap > HITS_PER_LAYER)
     hit_cap = HITS_PER_LAYER;
 
-  while (!(ev->finished & BIT(l)) && QUEUE_COUNT(&ls->fifo) > 0) {
-    in_word w = ls->fifo.items[ls->fifo.head];
-    int d = (w.tag - ev->tag) & 0xFF;
+  for (;;) {
+    in_word w;
+    int d, cut = cut_find(l, ev->tag);
 
-    if (drop_late(ls, &w, &ev->dropped))
+    if (ev->finished & BIT(l))
+      break;
+    if (cut >= 0 && ev->popped[l] >= m.cuts[cut].words) {
+      cut_remove(cut);
+      close_layer(l);
+      break;
+    }
+    if (QUEUE_COUNT(&ls->fifo) == 0)
+      break;
+    w = ls->fifo.items[ls->fifo.head];
+    d = (w.tag - ev->tag) & 0xFF;
+    if (drop_leftover(ls, &w, &ev->dropped))
       continue;
     if (d >= 1 && d <= TAG_AHEAD_LIMIT) {
       ev->flags |= BIT(F_TAG_AHEAD);
       ev->finished |= BIT(l);
+      if (cut >= 0)
+        cut_remove(cut);
       break;
     }
     ls->fifo.head++;
+    ev->popped[l]++;
     if (d != 0) {
       ev->flags |= BIT(d < 128 ? F_TAG_BAD : F_TAG_BEHIND);
       ev->dropped++;
@@ -708,6 +785,8 @@ static void consume_active(int l)
       else if (w.data & 0xFF)
         ev->flags |= BIT(F_UPSTREAM);
       ev->finished |= BIT(l);
+      if (cut >= 0)
+        cut_remove(cut);
       break;
     }
     if (!parity_ok(w.data)) {
@@ -732,13 +811,13 @@ static void consume_inactive(int l)
   while (QUEUE_COUNT(&ls->fifo) > 0) {
     in_word w = ls->fifo.items[ls->fifo.head];
     int d = (w.tag - ev->tag) & 0xFF;
-    if (drop_late(ls, &w, &ev->dropped))
+    if (drop_leftover(ls, &w, &ev->dropped))
       continue;
     if (d == 0 && !(ev->inactive_done & BIT(l))) {
       ls->fifo.head++;
       if (w.last)
         ev->inactive_done |= BIT(l);
-    } else if (d >= 128) {
+    } else if (d > TAG_AHEAD_LIMIT) {
       ls->fifo.head++;
     } else {
       break;
@@ -750,8 +829,11 @@ static void advance(void)
 {
   for (;;) {
     int l;
-    if (!m.event.started && !try_start())
-      return;
+    if (!m.event.started) {
+      drop_idle_leftovers();
+      if (!try_start())
+        return;
+    }
     for (l = 0; l < LAYERS; l++) {
       if (m.event.active & BIT(l))
         consume_active(l);
@@ -760,6 +842,11 @@ static void advance(void)
     }
     if ((m.event.finished & m.event.active) != m.event.active)
       return;
+    for (l = 0; l < LAYERS; l++)
+      if (!(m.event.active & BIT(l)) && !(m.event.inactive_done & BIT(l))) {
+        m.layer[l].quiet = 1;
+        m.layer[l].quiet_tag = m.event.tag;
+      }
     m.event.started = 0;
     m.expected_tag = (m.expected_tag + 1) & 0xFF;
     process_event(&m.event);
@@ -1099,11 +1186,37 @@ void tak_model_timeout_layer(int layer)
   layer &= 7;
   if (!ev->started || !(ev->active & BIT(layer)) || (ev->finished & BIT(layer)))
     return;
-  ev->finished |= BIT(layer);
-  ev->flags |= BIT(F_TIMEOUT);
-  m.layer[layer].late = 1;
-  m.layer[layer].late_tag = ev->tag;
+  close_layer(layer);
   advance();
+}
+
+void tak_model_timeout_after(int layer, int tag, int words)
+{
+  cut_entry entry;
+  int index;
+  layer &= 7;
+  tag &= 0xFF;
+  index = cut_find(layer, tag);
+  if (index >= 0)
+    cut_remove(index);
+  if (m.cut_count == CUT_QUEUE)
+    cut_remove(0);
+  entry.layer = layer;
+  entry.tag = tag;
+  entry.words = words;
+  m.cuts[m.cut_count++] = entry;
+  advance();
+}
+
+int tak_model_timeout_cancel(int tag)
+{
+  int i, removed = 0;
+  for (i = m.cut_count - 1; i >= 0; i--)
+    if (m.cuts[i].tag == (tag & 0xFF)) {
+      cut_remove(i);
+      removed++;
+    }
+  return removed;
 }
 
 static void flush_stream_track(int held)
@@ -1162,10 +1275,13 @@ void tak_model_flush_held(int track_held, int mon_held)
     ls->stopping = 0;
     ls->pushed_any = 0;
     ls->late = 0;
+    ls->quiet = 0;
   }
   memset(&m.event, 0, sizeof m.event);
   m.expected_valid = 0;
   m.join_drops = 0;
+  m.late_drops = 0;
+  m.cut_count = 0;
   m.blocked = 0;
   m.decision = -2;
 }
@@ -1173,6 +1289,34 @@ void tak_model_flush_held(int track_held, int mon_held)
 void tak_model_flush(void)
 {
   tak_model_flush_held(0, 0);
+}
+
+int tak_model_flush_close_track(void)
+{
+  flush_stream_track(0);
+  return QUEUE_COUNT(&m.tracks) > 0;
+}
+
+int tak_model_flush_close_mon(void)
+{
+  flush_stream_mon(0);
+  return QUEUE_COUNT(&m.mon) > 0;
+}
+
+int tak_model_flush_sync(int active_gen, uint32_t commit_read)
+{
+  int i, result = -1;
+  active_gen &= 0xFF;
+  if (active_gen == m.active.gen)
+    result = 0;
+  for (i = 0; i < m.waiting_count && result < 0; i++)
+    if (m.waiting[i].mode.gen == active_gen) {
+      apply_commit(i);
+      result = 1;
+    }
+  if (result == 1 && m.last_commit_taken && ((commit_read >> 10) & 1))
+    m.last_commit_taken_tag = (int)((commit_read >> 24) & 0xFF);
+  return result;
 }
 
 int tak_model_track_avail(void)

@@ -30,6 +30,11 @@ void tak_model_reg_write(uint32_t addr, uint32_t data);
 /* Every word accepted on s_hit, with run set or clear. The model applies the joining rules. */
 void tak_model_hit(int layer, uint32_t data, int tag, int last);
 void tak_model_timeout_layer(int layer);
+/* The layer is closed by the timeout in the event with this tag after that many of its words of
+   the event have been popped, whenever the event runs. tak_model_timeout_cancel takes back every
+   such cut of a tag, for an event that the block ran without one, and returns how many. */
+void tak_model_timeout_after(int layer, int tag, int words);
+int tak_model_timeout_cancel(int tag);
 void tak_model_flush(void);
 int  tak_model_track_avail(void);
 /* The sticky field and the counters are taken at the pop, so a W1C write of the same cycle
@@ -40,6 +45,16 @@ void tak_model_mon_pop(uint32_t *word, int *last);
 
 /* Flush with the beat each m_ port holds valid at the flush write (1 = held) */
 void tak_model_flush_held(int track_held, int mon_held);
+/* Flush in traffic. The ports send a prefix of the words the model predicts, and the closing word
+   of a cut frame is predicted by these, which drop every queued word of the port and return 1
+   when a closing word was queued. tak_model_flush at the end of the flush clears the ingress, and
+   tak_model_flush_sync then takes the active generation and the COMMIT register that the block
+   shows, because the event that took a commit may have been discarded. It returns 1 when a
+   pending commit was applied, 0 when the set was already in force and -1 for an unknown
+   generation. */
+int tak_model_flush_close_track(void);
+int tak_model_flush_close_mon(void);
+int tak_model_flush_sync(int active_gen, uint32_t commit_read);
 /* Commits under traffic. The block starts an event later than the model would, so the model
    cannot tell alone which event takes a commit. In mode 1 an event that could take a pending
    commit waits at its start until tak_model_resolve gives the generation that the block put in

@@ -682,6 +682,57 @@ static void test_timeout(void)
   expect_idle(name);
 }
 
+/* A cut declared by word count, late words before the next event, and the words that a six-layer
+   event leaves on layers 6 and 7, dropped without count inside and outside an event */
+static void test_timeout_cut(void)
+{
+  const char *name = "timeout cut";
+  static const int counts50[8] = {0, 9, 0, 0, 0, 0, 0, 0};
+  static const int counts51[8] = {2, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts52[8] = {0, 6, 0, 0, 0, 0, 0, 0};
+  static const int counts53[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts54[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  static const int counts55[8] = {1, 8, 0, 0, 0, 0, 0, 0};
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  tak_model_timeout_after(7, 50, 2);
+  send_simple(50, straight, 0x7F);
+  tak_model_hit(7, hit_word(17, 0), 50, 0);
+  check(name, !tak_model_track_avail(), "event 50 waits for its second word on layer 7");
+  tak_model_hit(7, hit_word(18, 0), 50, 0);
+  expect_end(name, 50, 1, 1u << 4, 1u << 4, counts50);
+  tak_model_hit(7, hit_word(19, 0), 50, 0);
+  tak_model_hit(7, end_word(0), 50, 1);
+  send_simple(51, straight, 0xFF);
+  expect_end(name, 51, 1, 0, 1u << 4, counts51);
+
+  /* a bad tag on layer 7 starts the six-layer event 52 */
+  commit(0x00100006, 0x01000000, 1, 52);
+  tak_model_hit(7, hit_word(3, 0), 52 + 78, 0);
+  send_simple(52, straight, 0x3F);
+  expect_end(name, 52, 2, 0, 1u << 4, counts52);
+  commit(0x00101008, 0x01000000, 1, 53);
+  send_simple(53, straight, 0x01);
+  tak_model_hit(6, hit_word(16, 0), 52, 0);
+  tak_model_hit(6, end_word(0), 52, 1);
+  send_simple(53, straight, 0xFE);
+  expect_end(name, 53, 3, 0, 1u << 4, counts53);
+
+  /* a cut at the first word, whose late tlast arrives inside the next event */
+  tak_model_timeout_after(2, 54, 0);
+  send_simple(54, straight, 0xFB);
+  expect_end(name, 54, 3, 1u << 4, 1u << 4, counts54);
+  send_simple(55, straight, 0x03);
+  tak_model_hit(2, end_word(0), 54, 1);
+  for (l = 2; l < 8; l++)
+    send_simple(55, straight, 1u << l);
+  expect_end(name, 55, 3, 0, 1u << 4, counts55);
+  expect_idle(name);
+}
 
 /* Per-road hit limits: 24 matching hits keep the first 81 combinations */
 static void test_road_limits(void)
@@ -929,6 +980,7 @@ int main(void)
   test_flush();
   test_run_stop();
   test_timeout();
+  test_timeout_cut();
   test_road_limits();
   test_dont_care();
   test_end_parity();
