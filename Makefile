@@ -73,6 +73,11 @@ ci: | $(BUILD_DIR)
 	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
 
+# Both rate cases on the full build, 1,000 events each, on two slots (outside CI)
+.PHONY: rate-full
+rate-full: | $(BUILD_DIR)
+	BUILD_DIR=$(BUILD_DIR) JOBS=$${JOBS:-2} python3 dv/top/tak_top/rate_full.py
+
 # Bounded proof of context swap and kill at 16 patterns, outside CI for now
 formal:
 	mkdir -p $(BUILD_DIR)
