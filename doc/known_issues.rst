@@ -7,13 +7,7 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-* dv/top/tak_top diag_spy_timeout (seed 42) fails. Two events around the one that the timeout
-  closes end with counts that differ from the model: one reports 63 hits where the model expects
-  62, the next 1 dropped word where the model expects 3. Flags, roads and tracks agree. The run
-  passed on the spy test's own branch and fails since the scoreboard learned commits from the
-  block's generations, so it is not yet known whether the model's accounting of late words or the
-  ingress is wrong. Until that is settled, the hit and dropped counts of events next to a timeout
-  must be taken as unverified.
+No test fails at present.
 
 Features not built
 ------------------

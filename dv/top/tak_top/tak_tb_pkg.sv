@@ -10,6 +10,11 @@ package tak_tb_pkg;
   import "DPI-C" function void tak_model_hit(input int layer, input int unsigned data, input int tag,
                                              input int last);
   import "DPI-C" function void tak_model_timeout_layer(input int layer);
+  import "DPI-C" function void tak_model_timeout_after(input int layer, input int tag, input int words);
+  import "DPI-C" function int tak_model_timeout_cancel(input int tag);
+  import "DPI-C" function int tak_model_flush_close_track();
+  import "DPI-C" function int tak_model_flush_close_mon();
+  import "DPI-C" function int tak_model_flush_sync(input int active_gen, input int unsigned commit_read);
   import "DPI-C" function void tak_model_flush();
   import "DPI-C" function int tak_model_track_avail();
   import "DPI-C" function void tak_model_track_pop(output bit [255:0] word, output int last);

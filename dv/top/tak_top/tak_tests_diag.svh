@@ -974,7 +974,7 @@
     ev.end_gap[5] = 900;
     send_next(ev);
     for (int l = 0; l < 8; l++) if (l != 5) while (!tag_ended[l][tag]) @(posedge clk);
-    tak_model_timeout_layer(5);
+    tak_model_timeout_after(5, tag, ev.hits[5].size());
     wait_sent();
     random_events(4, 5, 0, 20);
     wait_drained(50);
