@@ -7,7 +7,15 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No test fails at present.
+* dv/top/tak_top timeout_cut (seed 24) fails in rounds 1 and 4, where the late words of a layer
+  cut by the timeout arrive in the same cycles as the first words of the next event. One late word
+  is counted in the dropped words of the event after the next one (event 10 reports 2 dropped
+  words and event 11 reports 1, where the model expects 3 and 0). The Timeout section counts each
+  late word in the event current when it is dropped, or in the next event started, and either way
+  that is the next event. The other four rounds, with the late words 40 to 300 cycles before or
+  after the next event's words, agree with the model. Until the ingress is fixed the random test
+  draws late words only before or after the next event's words, so the same-cycle case is tested
+  by timeout_cut alone.
 
 Features not built
 ------------------
@@ -19,8 +27,9 @@ Features not built
   readout. It runs outside CI.
 * The full-size build (8 banks) simulates about ten times slower than the one-bank build, so it
   runs only the seven runs of dv/top/tak_top/runs.full. Its rate runs send 60 events rather than
-  300, so the 99th-percentile latency they report is the largest of 60. The other top-level tests
-  run on one bank.
+  300, so the 99th-percentile latency they report is the largest of 60. ``make rate-full``, outside
+  CI, runs both rate cases with 1,000 events on the full build, about 10 minutes each. The other
+  top-level tests run on one bank.
 
 Targets not met
 ---------------
@@ -67,15 +76,22 @@ Weaknesses
   words dropped as bad tags, and the following events time out on that layer. This follows from
   the ahead limit of 4 and is the specified behaviour.
 * The block starts an event later than the reference model would, so the model learns which
-  event took a commit from the generation in the block's end-event words. In the random test every
-  event waits in the model for its end-event word, which suits neither a layer cut by the timeout
-  nor a flush with the outputs held. Those are covered by their own tests, where commits are
-  written only at known event boundaries.
+  event took a commit from the generation in the block's end-event words. After a flush it learns
+  the set in force from STATUS and COMMIT, because the event that took a commit may have been
+  discarded.
+* The random test cuts a layer by the timeout only after the block has drained, so that the cut
+  must fall in the layer's pause. A cut of an event queued behind others is not drawn, and the
+  planned cut is an error when the block does not make it.
+* After a flush in traffic, m_mon words of an event discarded before it sent anything on m_track
+  are checked for framing only, because their mode set is known only from an end-event word. The
+  random test prints how many such words it saw.
+* The random test stops the lanes between words before a flush and drops the events still queued
+  after it, so that every layer resumes at one tag. A flush is never drawn within two events of a
+  cut, and the case of late words waiting for the next event at a flush is tested only by the
+  last step of timeout_cut.
 * The testbench allows 8 cycles between a COMMIT write and an event start before it requires the
   event to take the commit, because the interface does not give the delay from the write
   handshake to the ingress.
-* The random test shapes every event so that it can run as a six-layer event, so layers 6 and 7
-  are never longer than the shortest of layers 0 to 5.
 * tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern and the spy
   registers are exercised by the top-level tests, with the csr, check-pattern and spy checkers
   bound there.

@@ -63,6 +63,7 @@ package tak_tb_pkg;
     bit [7:0] tag;
     bit       taken;
     bit [7:0] taken_tag;
+    bit [31:0] mode0;
   } commit_record_t;
 
   typedef struct {
@@ -405,6 +406,12 @@ package tak_tb_pkg;
     int        odd_index[8];
     bit [7:0]  odd_tag[8];
 
+    // A layer that stops after cut_index hits and sends the rest of the
+    // event from cycle cut_resume on, after the timeout has closed it
+    int        cut_layer;
+    int        cut_index;
+    longint    cut_resume;
+
     function new(bit [7:0] tag_value);
       tag = tag_value;
       foreach (upstream[l]) begin
@@ -420,6 +427,9 @@ package tak_tb_pkg;
       end
       word_gap_percent = 0;
       word_gap_max = 0;
+      cut_layer = -1;
+      cut_index = 0;
+      cut_resume = 0;
       pause_index = -1;
       pause_gap = 0;
     endfunction
@@ -577,6 +587,20 @@ package tak_tb_pkg;
     longint         first_in[256];
     longint         first_out[256];
 
+    // Layers cut by the timeout as planned by the test. A planned cut
+    // that the block did not make is taken back in the model, and is an
+    // error when the event had the layer active and had to be cut.
+    bit             cut_planned[256];
+    bit             cut_required[256];
+    int             cut_layer[256];
+    int             cuts_planned = 0;
+    int             cuts_seen = 0;
+
+    // Flush in traffic: the ports send a prefix of the predicted words
+    // until the flush is done, and a cut frame ends with a closing word
+    bit             flush_window = 0;
+    int             flush_unmatched = 0;
+
     function void error(string message);
       errors++;
       if (reported < report_limit) begin
@@ -655,9 +679,18 @@ package tak_tb_pkg;
       any_end = 1;
     endfunction
 
+    function bit flushed_track_end(bit [255:0] w);
+      return flush_window && w[255] && w[16 + `TAK_F_FLUSHED];
+    endfunction
+
+    function bit flushed_mon_end(bit [31:0] w);
+      return flush_window && w[31:30] == 2'd2 && w[21];
+    endfunction
+
     function void compare_track(bit [255:0] got, bit last, longint cycle);
       bit [255:0] exp;
       int exp_last;
+      if (flushed_track_end(got)) void'(tak_model_flush_close_track());
       tak_model_track_pop(exp, exp_last);
       if (exp[255]) begin
         got[48 +: 32] &= ~sticky_ignore;
@@ -678,6 +711,7 @@ package tak_tb_pkg;
     function void compare_mon(bit [31:0] got, bit last, longint cycle);
       int unsigned exp;
       int exp_last;
+      if (flushed_mon_end(got)) void'(tak_model_flush_close_mon());
       tak_model_mon_pop(exp, exp_last);
       if (got[31:30] == 2'd2 && got[21]) flushed_mon_ends++;
       if (got !== exp || last != exp_last[0])
@@ -723,11 +757,13 @@ package tak_tb_pkg;
       forever begin
         int waiting;
         int index = -1;
-        while (track_held.size() > 0 && tak_model_track_avail() > 0) begin
+        while (track_held.size() > 0 && (tak_model_track_avail() > 0 ||
+               (flushed_track_end(track_held[0].data) && tak_model_blocked() < 0))) begin
           track_beat_t beat = track_held.pop_front();
           compare_track(beat.data, beat.last, beat.cycle);
         end
-        while (mon_held.size() > 0 && tak_model_mon_avail() > 0) begin
+        while (mon_held.size() > 0 && (tak_model_mon_avail() > 0 ||
+               (flushed_mon_end(mon_held[0].data) && tak_model_blocked() < 0))) begin
           mon_beat_t beat = mon_held.pop_front();
           compare_mon(beat.data, beat.last, beat.cycle);
         end
@@ -741,6 +777,7 @@ package tak_tb_pkg;
         if (index < 0) return;
         resolve(8'(waiting), track_held[index].data, track_held[index].cycle);
       end
+      if (flush_window) return;
       foreach (track_held[i])
         error($sformatf("cycle %0d: m_track word not expected: %s", track_held[i].cycle,
                         track_held[i].data[255] ? end_fields(track_held[i].data) : track_fields(track_held[i].data)));
@@ -751,13 +788,14 @@ package tak_tb_pkg;
     endfunction
 
     // Commits as the block took them
-    function void note_commit(longint cycle, bit [31:0] data);
+    function void note_commit(longint cycle, bit [31:0] data, bit [31:0] mode0 = `TAK_M0_RESET);
       commit_record_t record;
       record.cycle = cycle;
       record.by_tag = data[8];
       record.tag = data[7:0];
       record.taken = 0;
       record.taken_tag = 0;
+      record.mode0 = mode0;
       commits.push_back(record);
     endfunction
 
@@ -787,6 +825,7 @@ package tak_tb_pkg;
       if (end_word[`TAK_EE_TAG] != tag)
         error($sformatf("cycle %0d: end-event word of tag %0d where the model waits for tag %0d", cycle,
                         end_word[`TAK_EE_TAG], tag));
+      if (cut_planned[tag]) resolve_cut(tag, end_word, cycle);
       result = tak_model_resolve(int'(gen));
       if (result < 0)
         error($sformatf("cycle %0d: event %0d runs with generation %0d, which is neither the set in force (%0d) nor an eligible pending commit",
@@ -826,12 +865,112 @@ package tak_tb_pkg;
       end
     endfunction
 
+    // The mode set of the generation an end-event word carries, from the
+    // commits since the reset
+    function bit [31:0] mode0_of(bit [7:0] gen);
+      if (8'(set_index) == gen) return set_index == 0 ? `TAK_M0_RESET : commits[set_index - 1].mode0;
+      for (int k = set_index + 1; k <= commits.size(); k++) if (8'(k) == gen) return commits[k - 1].mode0;
+      return `TAK_M0_RESET;
+    endfunction
+
+    // Every set that an event sent now could run with has eight layers
+    function bit surely_eight();
+      bit [31:0] in_force = set_index == 0 ? `TAK_M0_RESET : commits[set_index - 1].mode0;
+      if (!in_force[`TAK_M0_EIGHT]) return 0;
+      for (int k = set_index + 1; k <= commits.size(); k++)
+        if (!commits[k - 1].mode0[`TAK_M0_EIGHT]) return 0;
+      return 1;
+    endfunction
+
+    function void resolve_cut(bit [7:0] tag, bit [255:0] end_word, longint cycle);
+      bit active = mode0_of(end_word[`TAK_EE_GEN])[`TAK_M0_EIGHT] || cut_layer[tag] < 6;
+      cut_planned[tag] = 0;
+      if (end_word[`TAK_EE_FLAGS] & (32'h1 << `TAK_F_TIMEOUT)) begin
+        cuts_seen++;
+        return;
+      end
+      void'(tak_model_timeout_cancel(int'(tag)));
+      if (end_word[16 + `TAK_F_FLUSHED]) return;
+      if (active && cut_required[tag])
+        error($sformatf("cycle %0d: event %0d ended without the planned cut of layer %0d: %s", cycle, tag,
+                        cut_layer[tag], end_fields(end_word)));
+    endfunction
+
+    function void plan_cut(bit [7:0] tag, int layer, bit required);
+      cut_planned[tag] = 1;
+      cut_required[tag] = required;
+      cut_layer[tag] = layer;
+      cuts_planned++;
+    endfunction
+
     // A COMMIT read that saw the last commit taken must name an event that took it
     function void check_commit_reads();
       foreach (commit_reads[i])
         if (commit_reads[i].value[10] && commit_reads[i].count > 0 && !commits[commit_reads[i].count - 1].taken)
           error($sformatf("COMMIT read at cycle %0d gives %08x, but commit %0d was never seen taken",
                           commit_reads[i].cycle, commit_reads[i].value, commit_reads[i].count));
+    endfunction
+
+    // End of a flush in traffic. The model drops the events it still holds.
+    // m_mon words of an event that was cut before it sent anything on
+    // m_track never learn their mode set, so only their framing is checked.
+    function void flush_done();
+      bit [255:0] exp;
+      int unsigned mon;
+      int last;
+      longint roads = 0;
+      flush_window = 0;
+      tak_model_flush();
+      while (tak_model_track_avail() > 0) begin
+        tak_model_track_pop(exp, last);
+        error($sformatf("flush: m_track word predicted but not sent: %s", exp[255] ? end_fields(exp) : track_fields(exp)));
+      end
+      while (tak_model_mon_avail() > 0) begin
+        tak_model_mon_pop(mon, last);
+        error($sformatf("flush: m_mon word predicted but not sent: %s", mon_fields(mon)));
+      end
+      foreach (track_held[i])
+        error($sformatf("cycle %0d: m_track word of an event the flush discarded: %s", track_held[i].cycle,
+                        track_held[i].data[255] ? end_fields(track_held[i].data) : track_fields(track_held[i].data)));
+      foreach (mon_held[i]) begin
+        bit [31:0] w = mon_held[i].data;
+        flush_unmatched++;
+        if (w[31:30] == 2'd0) begin
+          if (roads > 0 && w[20:13] != mon_frame_tag)
+            error($sformatf("flush: m_mon road of tag %0d inside frame of tag %0d", w[20:13], mon_frame_tag));
+          mon_frame_tag = w[20:13];
+          roads++;
+        end else if (w[31:30] == 2'd2) begin
+          if (longint'(w[20:8]) != roads || (roads > 0 && w[7:0] != mon_frame_tag) ||
+              (w[21] && i != mon_held.size() - 1) || w[22] && w[21])
+            error($sformatf("cycle %0d: m_mon end word of an event the flush discarded does not close its frame of %0d roads: %s",
+                            mon_held[i].cycle, roads, mon_fields(w)));
+          if (w[21]) flushed_mon_ends++;
+          roads = 0;
+        end
+      end
+      if (mon_held.size() > 0 && mon_held[mon_held.size() - 1].data[31:30] != 2'd2)
+        error("flush: m_mon frame left open");
+      track_held.delete();
+      mon_held.delete();
+      foreach (cut_planned[t]) cut_planned[t] = 0;
+    endfunction
+
+    // The set in force after a flush, as the block shows it in STATUS and COMMIT
+    function void flush_sync(bit [7:0] gen, bit [31:0] commit_value);
+      int result = tak_model_flush_sync(int'(gen), commit_value);
+      if (result < 0) begin
+        error($sformatf("generation %0d in force after a flush is neither the set in force nor a pending commit", gen));
+        return;
+      end
+      if (result == 0) return;
+      for (int k = set_index + 1; k <= commits.size(); k++)
+        if (8'(k) == gen) begin
+          commits[k - 1].taken = 1;
+          if (k == commits.size()) commits[k - 1].taken_tag = commit_value[31:24];
+          set_index = k;
+          break;
+        end
     endfunction
 
     // Frame checks while a flush is in progress. Output words of events the
@@ -952,6 +1091,8 @@ package tak_tb_pkg;
       commits.delete();
       commit_reads.delete();
       set_index = 0;
+      flush_window = 0;
+      foreach (cut_planned[t]) cut_planned[t] = 0;
       foreach (first_in[t]) begin
         first_in[t] = -1;
         first_out[t] = -1;

@@ -290,15 +290,68 @@
     gen.plant(ev, hole_addresses[index] % PATTERNS, 8'hFF, 1, 1, 0);
   endfunction
 
+  // Flush in traffic, with the outputs running. The lanes stop between
+  // words, and once the flush is done the lanes inside an event send the
+  // rest of it, which is dropped at the port, and every queued event is
+  // dropped, so that every layer resumes at one new tag.
+  task automatic flush_in_traffic();
+    bit [31:0] status;
+    bit [31:0] commit_value;
+    hit_hold = 1;
+    while (hit_valid.or() != 0) @(posedge clk);
+    flush_prefix = 1;
+    reg_write(`TAK_R_CTRL, {29'h0, 1'b0, 1'b1, tb_run});
+    wait_flush_done();
+    while (m_track_tvalid || m_mon_tvalid) @(posedge clk);
+    clocks(2);
+    flush_prefix = 0;
+    sb.flush_done();
+    reg_read(`TAK_R_STATUS, status);
+    reg_read(`TAK_R_COMMIT, commit_value);
+    sb.flush_sync(status[15:8], commit_value);
+    for (int l = 0; l < 8; l++) begin
+      lane_budget[l] = 0;
+      if (lane_in_event[l])
+        foreach (hit_queue[l][i])
+          if (hit_queue[l][i].last) begin
+            lane_budget[l] = i + 1;
+            break;
+          end
+    end
+    hit_hold = 0;
+    while (lane_budget.or() != 0 || hit_valid.or() != 0) @(posedge clk);
+    foreach (hit_queue[l]) hit_queue[l].delete();
+    clocks(30);
+    lane_budget = '{default: -1};
+  endtask
+
   // Random traffic with configuration changes between events and no drain:
   // commits by tag for coming events, untagged commits, commits for the
   // event being received, shadow writes while a commit is pending, late
-  // layers, parity and upstream errors, and stalls on both outputs
+  // layers, layers that skip an event so that the next one waits at their
+  // head, words with bad and behind tags, parity and upstream errors, hit
+  // cap overflows and stalls on both outputs. Any event may run with six
+  // or eight layers, and layers 6 and 7 may be the longest. Now and then a
+  // layer is cut by the timeout, after the block has drained, and the next
+  // event's words arrive before, with or after its late words. Flushes
+  // come at random points with the outputs running.
+  localparam int PLAIN = 0;
+  localparam int CUT = 1;
+  localparam int FLUSH = 2;
+
   task automatic test_random();
     int events = 120;
+    int timeout = 700;
     int until_change = 2;
+    int plan[$];
+    longint forced_start = -1;
+    longint last_resume = 0;
+    bit eight;
+    int flushes = 0;
+    int skips = 0;
+    int foreign = 0;
     void'($value$plusargs("events=%d", events));
-    max_cycles = 100000 + 4000 * events;
+    max_cycles = 100000 + 5000 * events;
     random_tables(1);
     gen.parity_error_permille = 3;
     gen.upstream_percent = 2;
@@ -307,23 +360,72 @@
     boundary_stall_percent = 5;
     boundary_stall_min = 20;
     boundary_stall_max = 400;
-    shape_six = 1;
     commit_readback = 1;
     tak_model_resolve_external(2);
-    bring_up(PATTERNS, any_mode0(1), any_mode1(), 8000);
+    bring_up(PATTERNS, any_mode0(1), any_mode1(), timeout);
     set_run(0);
     load_holes();
     set_run(1);
 
+    // A cut or a flush never follows another within two events
     for (int i = 0; i < events; i++) begin
-      bit [7:0] tag = next_tag;
-      tak_event ev = gen.random_event(tag, urange(0, 8), shadow1[15:0]);
+      int kind = PLAIN;
+      if (i >= 2 && i < events - 3 && plan[i - 1] == PLAIN && plan[i - 2] == PLAIN)
+        kind = chance(6) ? CUT : (chance(3) ? FLUSH : PLAIN);
+      plan.push_back(kind);
+    end
+
+    for (int i = 0; i < events; i++) begin
+      bit [7:0] tag;
+      tak_event ev;
       int kind = -1;
+      bit first_after = (i == 0);
+      bit may_skip = i + 1 < events - 1 && plan[i + 1] == PLAIN;
+      longint start;
+
+      if (plan[i] == FLUSH) begin
+        while (cycle < last_resume + 1500) @(posedge clk);
+        clocks(urange(0, 300));
+        $display("cycle %0d: flush with event %0d next", cycle, next_tag);
+        flush_in_traffic();
+        flushes++;
+        first_after = 1;
+      end
+      if (plan[i] == CUT) wait_drained(20);
+
+      tag = next_tag;
+      eight = sb.surely_eight();
+      ev = gen.random_event(tag, urange(0, 8), shadow1[15:0]);
       ev.word_gap_percent = 5;
       ev.word_gap_max = 4;
-      if (chance(8)) ev.start_gap[urange(0, 5)] = urange(100, 1500);
-      if (chance(8)) ev.end_gap[urange(0, 5)] = urange(100, 1500);
+      if (eight && chance(25)) repeat (urange(4, 24)) gen.add_noise(ev, urange(6, 7));
+      if (plan[i] == PLAIN && forced_start < 0) begin
+        if (chance(8)) ev.start_gap[urange(0, 7)] = urange(50, 350);
+        if (chance(8)) ev.end_gap[urange(0, 7)] = urange(50, 350);
+      end
       if (chance(6)) plant_hole(ev, urange(0, hole_addresses.size() - 1));
+
+      // Tag faults, never in the first event after a flush, which gives the
+      // expected tag from the head of the lowest layer holding a word
+      if (!first_after) begin
+        if (chance(5)) begin
+          int l = urange(0, eight ? 7 : 5);
+          while (ev.hits[l].size() < 2) gen.add_noise(ev, l);
+          ev.odd_index[l] = urange(0, ev.hits[l].size() - 1);
+          ev.odd_tag[l] = tag + 8'(urange(5, 127));
+          foreign++;
+        end
+        if (chance(4)) begin
+          int l = urange(0, eight ? 7 : 5);
+          ev.stale_count[l] = urange(1, 2);
+          ev.stale_tag[l] = tag - 8'(urange(1, 128));
+          foreign++;
+        end
+        if (may_skip && plan[i] == PLAIN && chance(5)) begin
+          ev.skip[urange(0, 7)] = 1;
+          skips++;
+        end
+      end
 
       until_change--;
       if (until_change == 0) begin
@@ -344,24 +446,94 @@
         default: ;
       endcase
       if (commit_readback && kind >= 0 && chance(40)) read_commit_reg();
+      if (kind >= 6 && kind <= 8) begin
+        for (int l = 0; l < 8; l++) while (ev.hits[l].size() < 16) gen.add_noise(ev, l);
+        ev.pause_index = 8;
+        ev.pause_gap = urange(20, 200);
+      end
+
+      // The cut layer stops after some of its hits, or before the first or
+      // only before its tlast. The next event is timed against its late words.
+      if (plan[i] == CUT) begin
+        int layer = urange(0, eight ? 7 : 5);
+        int late_words;
+        int offset;
+        for (int l = 0; l < 8; l++) begin
+          ev.odd_index[l] = -1;
+          ev.stale_count[l] = 0;
+        end
+        ev.cut_layer = layer;
+        ev.cut_index = urange(0, ev.hits[layer].size());
+        ev.cut_resume = cycle + timeout + 800;
+        late_words = ev.hits[layer].size() - ev.cut_index + 1;
+        // Layers 6 and 7 may be inactive in the next event, which then
+        // does not wait for the late words, so they come before it. Late
+        // words that arrive in the same cycles as the next event's first
+        // words are left to timeout_cut, which fails on them (see
+        // doc/known_issues.rst).
+        if (layer >= 6 || chance(50)) offset = late_words + urange(40, 200);
+        else offset = -urange(20, 200);
+        forced_start = ev.cut_resume + offset;
+        last_resume = ev.cut_resume;
+        sb.plan_cut(tag, layer, 1);
+        if (verbose) $display("cycle %0d: event %0d cut on layer %0d after %0d hits, %0d late words from cycle %0d, next event from %0d",
+                              cycle, tag, layer, ev.cut_index, late_words, ev.cut_resume, forced_start);
+      end
+
+      if (verbose) begin
+        bit [7:0] skipped = 0;
+        bit [7:0] stale = 0;
+        bit [7:0] odd = 0;
+        for (int l = 0; l < 8; l++) begin
+          skipped[l] = ev.skip[l];
+          stale[l] = ev.stale_count[l] > 0;
+          odd[l] = ev.odd_index[l] >= 0;
+        end
+        $display("cycle %0d: event %0d skips layers %08b, stale words on %08b, a bad tag on %08b, start gaps %p, end gaps %p",
+                 cycle, tag, skipped, stale, odd, ev.start_gap, ev.end_gap);
+      end
+      // An event that may run with six layers has layers 6 and 7 no longer
+      // than its other layers, and their lanes no further behind, so that
+      // it never ends with their words still to come (see six_leftover in
+      // doc/known_issues.rst)
+      shape_six = !eight;
+      if (!eight) begin
+        int shortest = hit_queue[0].size();
+        for (int l = 1; l < 6; l++) if (hit_queue[l].size() < shortest) shortest = hit_queue[l].size();
+        while (hit_queue[6].size() > shortest || hit_queue[7].size() > shortest) begin
+          @(posedge clk);
+          shortest = hit_queue[0].size();
+          for (int l = 1; l < 6; l++) if (hit_queue[l].size() < shortest) shortest = hit_queue[l].size();
+        end
+      end
+      sb.first_in[tag] = -1;
+      sb.first_out[tag] = -1;
+      start = cycle + urange(0, 150);
+      if (plan[i] == CUT) start = cycle;
+      else if (forced_start >= 0) begin
+        start = forced_start;
+        forced_start = -1;
+      end
 
       // Commit while this event arrives, by its tag or untagged
       if (kind >= 6 && kind <= 8) begin
-        longint start = cycle;
-        int pause = 8;
-        for (int l = 0; l < 8; l++) while (ev.hits[l].size() < 2 * pause) gen.add_noise(ev, l);
-        ev.pause_index = pause;
-        ev.pause_gap = urange(20, 200);
-        send_next(ev, cycle + urange(0, 60));
-        while (tag_words[0][tag] < pause && cycle < start + 20000) @(posedge clk);
+        longint begun = cycle;
+        int watch = 0;
+        while (ev.skip[watch] || watch == ev.cut_layer) watch++;
+        send_next(ev, start);
+        shape_six = 0;
+        while (tag_words[watch][tag] < ev.pause_index && cycle < begun + 20000) @(posedge clk);
         commit_now(any_mode0(chance(75)), any_mode1(), kind != 8, tag);
         if (commit_readback && chance(50)) read_commit_reg();
-      end else send_next(ev, cycle + urange(0, 150));
+      end else send_next(ev, start);
+      shape_six = 0;
       while (queued_words() > 300) @(posedge clk);
     end
     wait_drained(100);
-    $display("random: %0d commits, %0d events released by their generation, commit %0d in force at the end",
-             sb.commits.size(), sb.resolved, sb.set_index);
+    $display("random: %0d events, %0d commits, %0d events released by their generation, commit %0d in force at the end",
+             events, sb.commits.size(), sb.resolved, sb.set_index);
+    $display("random: %0d of %0d planned cuts made, %0d flushes with %0d m_mon words checked for framing only, %0d skipped layers, %0d events with foreign tags",
+             sb.cuts_seen, sb.cuts_planned, flushes, sb.flush_unmatched, skips, foreign);
   endtask
 
   task automatic test_backpressure();
@@ -701,6 +873,107 @@
       end
       foreach (late[i]) tak_model_timeout_layer(late[i]);
       wait_sent();
+      random_events(2, 4, 0, 20);
+      wait_drained(50);
+    end
+  endtask
+
+  // One layer cut by the timeout in each round. Its late words arrive
+  // before, with and after the next event's words on the other layers,
+  // and another layer holds a word that is ahead, in the cut event or in
+  // the next one. The model is told where each cut falls, so every count
+  // and flag of the events around it is checked.
+  task automatic test_timeout_cut();
+    max_cycles = 400000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 150);
+    random_events(3, 4, 0, 20);
+    wait_drained(50);
+    for (int round = 0; round < 6; round++) begin
+      int cut_layer = urange(0, 7);
+      int held_layer = (cut_layer + urange(1, 7)) % 8;
+      int offset[3] = '{300, 0, -40};
+      longint resume = cycle + 800;
+      longint next_start = resume + offset[round % 3];
+      tak_event cut_event = gen.random_event(next_tag, 4, shadow1[15:0]);
+      tak_event next_event = gen.random_event(next_tag + 8'd1, 4, shadow1[15:0]);
+      tak_event after_event = gen.random_event(next_tag + 8'd2, 4, shadow1[15:0]);
+
+      while (cut_event.hits[cut_layer].size() < 4) gen.add_noise(cut_event, cut_layer);
+      cut_event.cut_layer = cut_layer;
+      cut_event.cut_resume = resume;
+      cut_event.cut_index = round < 3 ? urange(1, cut_event.hits[cut_layer].size() - 1) : 0;
+      $display("round %0d: event %0d cut on layer %0d after %0d of %0d hits, late words at cycle %0d, next event at %0d, held word on layer %0d",
+               round, cut_event.tag, cut_layer, cut_event.cut_index, cut_event.hits[cut_layer].size(), resume,
+               next_start, held_layer);
+
+      // The held layer skips the next event, so the event after it waits
+      // at its head. Skipping the cut event instead would start the next
+      // event on that word right after the cut, and the timeout would then
+      // close the next event's other layers as well.
+      next_event.skip[held_layer] = 1;
+      send_next(cut_event);
+      send_next(next_event, next_start);
+      send_next(after_event, next_start);
+      random_events(3, 4, 0, 20);
+      wait_drained(50);
+    end
+
+    // Late words dropped while no event is current wait to be counted in
+    // the next event started, and a flush before that event clears them
+    begin
+      tak_event cut_event = gen.random_event(next_tag, 4, shadow1[15:0]);
+      while (cut_event.hits[3].size() < 3) gen.add_noise(cut_event, 3);
+      cut_event.cut_layer = 3;
+      cut_event.cut_index = 1;
+      cut_event.cut_resume = cycle + 800;
+      send_next(cut_event);
+      wait_drained(50);
+      flush_datapath();
+      random_events(3, 4, 0, 20);
+      wait_drained(50);
+    end
+  endtask
+
+  // A six-layer event whose layer 6 and 7 words arrive after it has ended,
+  // while no event is current or while the next event is current. Those
+  // words are dropped up to their tlast without count or flag, whether the
+  // next event has eight layers or six.
+  task automatic test_six_leftover();
+    max_cycles = 400000;
+    random_tables();
+    bring_up(PATTERNS, mode0(5, 8'h0, 0, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(2, 4, 0, 20);
+    wait_drained(50);
+    for (int round = 0; round < 6; round++) begin
+      bit next_eight = round < 4;
+      int delay = round % 2 == 0 ? 400 : 60;
+      tak_event six = gen.random_event(next_tag, 4, shadow1[15:0]);
+      tak_event next_event = gen.random_event(next_tag + 8'd1, 4, shadow1[15:0]);
+      int leftover[$] = round < 2 ? '{6} : '{6, 7};
+
+      commit(mode0(next_eight ? 7 : 5, 8'h0, next_eight, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1, next_event.tag);
+      $display("round %0d: six-layer event %0d, layers %p late by 200 cycles, next event with %0d layers after %0d cycles",
+               round, six.tag, leftover, next_eight ? 8 : 6, delay);
+      foreach (leftover[i]) six.skip[leftover[i]] = 1;
+      send_next(six);
+
+      // The late layers go straight onto their lanes, past the shaping
+      foreach (leftover[i]) begin
+        int l = leftover[i];
+        bit first = 1;
+        hit_item_t item;
+        while (six.hits[l].size() < 12) gen.add_noise(six, l);
+        for (int h = 0; h <= six.hits[l].size(); h++) begin
+          item.tag = six.tag;
+          item.last = h == six.hits[l].size();
+          item.data = item.last ? six.end_word(l) : six.hits[l][h];
+          if (round >= 4 && h == 3) item.tag = six.tag + 8'd40;
+          push_item(l, item, 0, cycle + 200, first);
+        end
+      end
+      send_next(next_event, cycle + delay);
+      commit(mode0(5, 8'h0, 0, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1, next_tag);
       random_events(2, 4, 0, 20);
       wait_drained(50);
     end
@@ -1300,6 +1573,8 @@
       "mode_6to8": test_mode_6to8();
       "timeout_late": test_timeout_late();
       "timeout_busy": test_timeout_busy();
+      "timeout_cut": test_timeout_cut();
+      "six_leftover": test_six_leftover();
       "hit_cap": test_hit_cap();
       "holes": test_holes();
       "saturate": test_saturate();

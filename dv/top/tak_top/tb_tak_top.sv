@@ -248,6 +248,7 @@ module tb_tak_top;
   // ------------------------------------------------------------------
   // Testbench view of the registers and of the traffic
   // ------------------------------------------------------------------
+  bit [31:0] shadow0 = `TAK_M0_RESET;
   bit [31:0] shadow1 = `TAK_M1_RESET;
 
   // Layer count of each event as sent, from the commits in program order
@@ -265,6 +266,7 @@ module tb_tak_top;
   bit        tb_run = 0;
   longint    run_set_cycle = 0;
   bit        flush_exact = 0;
+  bit        flush_prefix = 0;
 
   int        tag_words[8][256];
   bit        tag_ended[8][256];
@@ -295,13 +297,15 @@ module tb_tak_top;
         tb_run = data[0];
         if (data[2]) sb.counters_valid = 1;
         if (data[1] && flush_exact) tak_model_flush_held(int'(m_track_tvalid), int'(m_mon_tvalid));
+        else if (data[1] && flush_prefix) sb.flush_window = 1;
         else if (data[1]) begin
           tak_model_flush();
           sb.enter_skip(track_open_words, track_open_tag, mon_open_words, mon_open_roads, mon_open_tag);
         end
       end
       `TAK_R_STICKY: sb.sticky_ignore &= ~data;
-      `TAK_R_COMMIT: sb.note_commit(cycle, data);
+      `TAK_R_COMMIT: sb.note_commit(cycle, data, shadow0);
+      `TAK_R_MODE0: shadow0 = data;
       `TAK_R_MODE1: shadow1 = data;
       default: ;
     endcase
@@ -312,6 +316,7 @@ module tb_tak_top;
     schedule_eight = 1;
     schedule_pending = 0;
     sb.port_reset();
+    shadow0 = `TAK_M0_RESET;
     shadow1 = `TAK_M1_RESET;
     tb_run = 0;
     track_open_words = 0;
@@ -785,11 +790,17 @@ module tb_tak_top;
         item.last = 0;
         push_item(l, item, ev.start_gap[l], not_before, first);
       end
+      if (l == ev.cut_layer) tak_model_timeout_after(l, ev.tag, ev.stale_count[l] + ev.cut_index);
       for (int h = 0; h <= n; h++) begin
         int gap;
         item.tag = (h == ev.odd_index[l]) ? ev.odd_tag[l] : ev.tag;
         item.last = (h == n);
         item.data = (h == n) ? ev.end_word(l) : ev.hits[l][h];
+        if (l == ev.cut_layer && h >= ev.cut_index) begin
+          bit resume = (h == ev.cut_index);
+          push_item(l, item, 0, ev.cut_resume, resume);
+          continue;
+        end
         if (h == n) gap = ev.end_gap[l];
         else if (h == ev.pause_index) gap = ev.pause_gap;
         else if (l >= 6 && !eight) gap = 0;
