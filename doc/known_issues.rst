@@ -16,6 +16,16 @@ Failing tests
   after the next event's words, agree with the model. Until the ingress is fixed the random test
   draws late words only before or after the next event's words, so the same-cycle case is tested
   by timeout_cut alone.
+* dv/top/tak_top six_leftover (seed 25) fails in rounds 2 and 3. Two six-layer events (10 and 11)
+  end before the layer 6 and 7 words of the first arrive, and the next event (12) has eight
+  layers. The block judges those 26 words behind in event 12, which reports TAG_BEHIND and 26
+  dropped words, where Active layers drops words of a six-layer event's tag that reach layer 6 or
+  7 after that event has ended, up to their tlast, without count or flag. With a single six-layer
+  event before the eight-layer one (rounds 0 and 1), or a six-layer event after it (rounds 4 and
+  5), the block agrees with the model. Until the ingress is fixed, the random test keeps layers 6
+  and 7 of an event that may run with six layers no longer than its other layers, and waits for
+  their lanes to catch up before sending it, so that such an event never ends before its layer 6
+  and 7 words are in.
 
 Features not built
 ------------------

@@ -122,8 +122,7 @@ typedef struct {
   int last_tag;
   int late;       /* closed by the timeout, late words of late_tag follow */
   int late_tag;
-  int quiet;      /* inactive in an event that ended before its tlast, words of quiet_tag follow */
-  int quiet_tag;
+  uint8_t quiet[256];  /* inactive in an event of this tag that ended before its tlast */
   in_queue fifo;
 } layer_state;
 
@@ -671,11 +670,14 @@ static int try_start(void)
   }
   ev->dropped += m.late_drops;
   m.late_drops = 0;
+  /* a six-layer event of this tag is 256 events old */
+  for (l = 0; l < LAYERS; l++)
+    m.layer[l].quiet[ev->tag] = 0;
   return 1;
 }
 
-/* Words left behind by a timeout or by a six-layer event, dropped at the head of their layer.
-   Late words are counted, the others are not. Either state ends at a tlast or at another tag. */
+/* Words left behind by a timeout or by a six-layer event, dropped at the head of their layer up to
+   their tlast. Late words are counted and also end at another tag, the others are not counted. */
 static int drop_leftover(layer_state *ls, const in_word *w, uint32_t *dropped)
 {
   if (ls->late) {
@@ -688,14 +690,11 @@ static int drop_leftover(layer_state *ls, const in_word *w, uint32_t *dropped)
     }
     ls->late = 0;
   }
-  if (ls->quiet) {
-    if (w->tag == ls->quiet_tag) {
-      if (w->last)
-        ls->quiet = 0;
-      ls->fifo.head++;
-      return 1;
-    }
-    ls->quiet = 0;
+  if (ls->quiet[w->tag]) {
+    if (w->last)
+      ls->quiet[w->tag] = 0;
+    ls->fifo.head++;
+    return 1;
   }
   return 0;
 }
@@ -843,10 +842,8 @@ static void advance(void)
     if ((m.event.finished & m.event.active) != m.event.active)
       return;
     for (l = 0; l < LAYERS; l++)
-      if (!(m.event.active & BIT(l)) && !(m.event.inactive_done & BIT(l))) {
-        m.layer[l].quiet = 1;
-        m.layer[l].quiet_tag = m.event.tag;
-      }
+      if (!(m.event.active & BIT(l)) && !(m.event.inactive_done & BIT(l)))
+        m.layer[l].quiet[m.event.tag] = 1;
     m.event.started = 0;
     m.expected_tag = (m.expected_tag + 1) & 0xFF;
     process_event(&m.event);
@@ -1275,7 +1272,7 @@ void tak_model_flush_held(int track_held, int mon_held)
     ls->stopping = 0;
     ls->pushed_any = 0;
     ls->late = 0;
-    ls->quiet = 0;
+    memset(ls->quiet, 0, sizeof ls->quiet);
   }
   memset(&m.event, 0, sizeof m.event);
   m.expected_valid = 0;

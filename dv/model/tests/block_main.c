@@ -734,6 +734,29 @@ static void test_timeout_cut(void)
   expect_idle(name);
 }
 
+/* Layer 6 words of two six-layer events that arrive after both have ended */
+static void test_six_leftovers(void)
+{
+  const char *name = "six leftovers";
+  static const int counts6[8] = {0, 6, 0, 0, 0, 0, 0, 0};
+  static const int counts8[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+
+  setup();
+  commit(0x00100006, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  send_simple(70, straight, 0x3F);
+  send_simple(71, straight, 0x3F);
+  commit(0x00101008, 0x01000000, 1, 72);
+  send_simple(72, straight, 0x01);
+  send_simple(70, straight, 0x40);
+  send_simple(71, straight, 0x40);
+  send_simple(72, straight, 0xFE);
+  expect_end(name, 70, 1, 0, 0, counts6);
+  expect_end(name, 71, 1, 0, 0, counts6);
+  expect_end(name, 72, 2, 0, 0, counts8);
+  expect_idle(name);
+}
+
 /* Per-road hit limits: 24 matching hits keep the first 81 combinations */
 static void test_road_limits(void)
 {
@@ -981,6 +1004,7 @@ int main(void)
   test_run_stop();
   test_timeout();
   test_timeout_cut();
+  test_six_leftovers();
   test_road_limits();
   test_dont_care();
   test_end_parity();

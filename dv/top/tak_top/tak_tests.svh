@@ -935,10 +935,25 @@
     end
   endtask
 
-  // A six-layer event whose layer 6 and 7 words arrive after it has ended,
-  // while no event is current or while the next event is current. Those
-  // words are dropped up to their tlast without count or flag, whether the
-  // next event has eight layers or six.
+  // Six-layer events whose layer 6 and 7 words arrive after they have
+  // ended, while no event is current or while the next event is current.
+  // Those words are dropped up to their tlast without count or flag,
+  // whether the next event has eight layers or six. In rounds 2 and 3 the
+  // late words belong to the first of two six-layer events and arrive
+  // after both have ended.
+  task automatic send_late_layer(tak_event ev, int layer, longint not_before, bit bad_tag);
+    bit first = 1;
+    hit_item_t item;
+    while (ev.hits[layer].size() < 12) gen.add_noise(ev, layer);
+    for (int h = 0; h <= ev.hits[layer].size(); h++) begin
+      item.tag = ev.tag;
+      item.last = h == ev.hits[layer].size();
+      item.data = item.last ? ev.end_word(layer) : ev.hits[layer][h];
+      if (bad_tag && h == 3) item.tag = ev.tag + 8'd40;
+      push_item(layer, item, 0, not_before, first);
+    end
+  endtask
+
   task automatic test_six_leftover();
     max_cycles = 400000;
     random_tables();
@@ -947,32 +962,27 @@
     wait_drained(50);
     for (int round = 0; round < 6; round++) begin
       bit next_eight = round < 4;
+      bit two = round == 2 || round == 3;
       int delay = round % 2 == 0 ? 400 : 60;
       tak_event six = gen.random_event(next_tag, 4, shadow1[15:0]);
-      tak_event next_event = gen.random_event(next_tag + 8'd1, 4, shadow1[15:0]);
-      int leftover[$] = round < 2 ? '{6} : '{6, 7};
+      tak_event second = gen.random_event(next_tag + 8'd1, 4, shadow1[15:0]);
+      tak_event next_event = gen.random_event(next_tag + (two ? 8'd2 : 8'd1), 4, shadow1[15:0]);
+      int late[$] = round < 2 ? '{6} : '{6, 7};
 
       commit(mode0(next_eight ? 7 : 5, 8'h0, next_eight, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1, next_event.tag);
-      $display("round %0d: six-layer event %0d, layers %p late by 200 cycles, next event with %0d layers after %0d cycles",
-               round, six.tag, leftover, next_eight ? 8 : 6, delay);
-      foreach (leftover[i]) six.skip[leftover[i]] = 1;
+      $display("round %0d: six-layer event %0d, layers %p late by 200 cycles%s, next event %0d with %0d layers after %0d cycles",
+               round, six.tag, late, two ? $sformatf(", after six-layer event %0d", second.tag) : "", next_event.tag,
+               next_eight ? 8 : 6, delay);
+      foreach (late[i]) six.skip[late[i]] = 1;
       send_next(six);
-
-      // The late layers go straight onto their lanes, past the shaping
-      foreach (leftover[i]) begin
-        int l = leftover[i];
-        bit first = 1;
-        hit_item_t item;
-        while (six.hits[l].size() < 12) gen.add_noise(six, l);
-        for (int h = 0; h <= six.hits[l].size(); h++) begin
-          item.tag = six.tag;
-          item.last = h == six.hits[l].size();
-          item.data = item.last ? six.end_word(l) : six.hits[l][h];
-          if (round >= 4 && h == 3) item.tag = six.tag + 8'd40;
-          push_item(l, item, 0, cycle + 200, first);
-        end
+      if (two) begin
+        foreach (late[i]) second.skip[late[i]] = 1;
+        send_next(second);
       end
+      foreach (late[i]) send_late_layer(six, late[i], cycle + 200, round >= 4);
+      if (two) foreach (late[i]) send_late_layer(second, late[i], 0, 0);
       send_next(next_event, cycle + delay);
+      wait_sent();
       commit(mode0(5, 8'h0, 0, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1, next_tag);
       random_events(2, 4, 0, 20);
       wait_drained(50);
