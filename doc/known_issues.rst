@@ -22,10 +22,12 @@ Failing tests
   dropped words, where Active layers drops words of a six-layer event's tag that reach layer 6 or
   7 after that event has ended, up to their tlast, without count or flag. With a single six-layer
   event before the eight-layer one (rounds 0 and 1), or a six-layer event after it (rounds 4 and
-  5), the block agrees with the model. Until the ingress is fixed, the random test keeps layers 6
-  and 7 of an event that may run with six layers no longer than its other layers, and waits for
-  their lanes to catch up before sending it, so that such an event never ends before its layer 6
-  and 7 words are in.
+  5), the block agrees with the model. The random test met the same case (random_seed3 at 300
+  events, random_long at 400). Until the ingress is fixed, the random test keeps layers 6 and 7
+  of an event that may run with six layers no longer than its other layers, and sends it only
+  when the lanes of layers 6 and 7 are idle, so that such an event never ends before its layer 6
+  and 7 words are in. Layers 6 and 7 are the longest layers only in events that surely run with
+  eight.
 
 Features not built
 ------------------

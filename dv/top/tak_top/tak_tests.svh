@@ -333,8 +333,8 @@
   // cap overflows and stalls on both outputs. Any event may run with six
   // or eight layers, and layers 6 and 7 may be the longest. Now and then a
   // layer is cut by the timeout, after the block has drained, and the next
-  // event's words arrive before, with or after its late words. Flushes
-  // come at random points with the outputs running.
+  // event's words arrive before or after its late words. Flushes come at
+  // random points with the outputs running.
   localparam int PLAIN = 0;
   localparam int CUT = 1;
   localparam int FLUSH = 2;
@@ -347,6 +347,7 @@
     longint forced_start = -1;
     longint last_resume = 0;
     bit eight;
+    bit [31:0] arrive_mode0;
     int flushes = 0;
     int skips = 0;
     int foreign = 0;
@@ -393,8 +394,31 @@
       end
       if (plan[i] == CUT) wait_drained(20);
 
+      // Commits ahead of the event. The one written while it arrives is
+      // drawn now, so that the event's shape can allow for it.
       tag = next_tag;
-      eight = sb.surely_eight();
+      until_change--;
+      if (until_change == 0) begin
+        until_change = urange(1, 4);
+        kind = urange(0, 9);
+      end
+      case (kind)
+        0, 1, 2: begin
+          commit_now(any_mode0(chance(75)), any_mode1(), 1, tag + 8'(urange(0, 3)));
+          if (chance(50)) reg_write(`TAK_R_MODE0, any_mode0(chance(75)));
+          if (chance(50)) reg_write(`TAK_R_MODE1, any_mode1());
+        end
+        3, 4: commit_now(any_mode0(chance(75)), any_mode1(), 0, 8'(urange(0, 255)));
+        5: begin
+          commit_now(any_mode0(chance(75)), any_mode1(), 0, 0);
+          commit_now(any_mode0(chance(75)), any_mode1(), chance(50), tag + 8'(urange(0, 1)));
+        end
+        default: ;
+      endcase
+      if (commit_readback && kind >= 0 && chance(40)) read_commit_reg();
+      arrive_mode0 = any_mode0(chance(75));
+      eight = sb.surely_eight() && (kind < 6 || kind > 8 || arrive_mode0[`TAK_M0_EIGHT] && shadow0[`TAK_M0_EIGHT]);
+
       ev = gen.random_event(tag, urange(0, 8), shadow1[15:0]);
       ev.word_gap_percent = 5;
       ev.word_gap_max = 4;
@@ -427,25 +451,6 @@
         end
       end
 
-      until_change--;
-      if (until_change == 0) begin
-        until_change = urange(1, 4);
-        kind = urange(0, 9);
-      end
-      case (kind)
-        0, 1, 2: begin
-          commit_now(any_mode0(chance(75)), any_mode1(), 1, tag + 8'(urange(0, 3)));
-          if (chance(50)) reg_write(`TAK_R_MODE0, any_mode0(chance(75)));
-          if (chance(50)) reg_write(`TAK_R_MODE1, any_mode1());
-        end
-        3, 4: commit_now(any_mode0(chance(75)), any_mode1(), 0, 8'(urange(0, 255)));
-        5: begin
-          commit_now(any_mode0(chance(75)), any_mode1(), 0, 0);
-          commit_now(any_mode0(chance(75)), any_mode1(), chance(50), tag + 8'(urange(0, 1)));
-        end
-        default: ;
-      endcase
-      if (commit_readback && kind >= 0 && chance(40)) read_commit_reg();
       if (kind >= 6 && kind <= 8) begin
         for (int l = 0; l < 8; l++) while (ev.hits[l].size() < 16) gen.add_noise(ev, l);
         ev.pause_index = 8;
@@ -493,19 +498,12 @@
                  cycle, tag, skipped, stale, odd, ev.start_gap, ev.end_gap);
       end
       // An event that may run with six layers has layers 6 and 7 no longer
-      // than its other layers, and their lanes no further behind, so that
-      // it never ends with their words still to come (see six_leftover in
-      // doc/known_issues.rst)
+      // than its other layers, and goes out once their lanes are idle, so
+      // that it never ends with their words still to come (see
+      // six_leftover in doc/known_issues.rst)
       shape_six = !eight;
-      if (!eight) begin
-        int shortest = hit_queue[0].size();
-        for (int l = 1; l < 6; l++) if (hit_queue[l].size() < shortest) shortest = hit_queue[l].size();
-        while (hit_queue[6].size() > shortest || hit_queue[7].size() > shortest) begin
-          @(posedge clk);
-          shortest = hit_queue[0].size();
-          for (int l = 1; l < 6; l++) if (hit_queue[l].size() < shortest) shortest = hit_queue[l].size();
-        end
-      end
+      if (!eight)
+        while (hit_queue[6].size() > 0 || hit_queue[7].size() > 0 || hit_valid[6] || hit_valid[7]) @(posedge clk);
       sb.first_in[tag] = -1;
       sb.first_out[tag] = -1;
       start = cycle + urange(0, 150);
@@ -523,7 +521,7 @@
         send_next(ev, start);
         shape_six = 0;
         while (tag_words[watch][tag] < ev.pause_index && cycle < begun + 20000) @(posedge clk);
-        commit_now(any_mode0(chance(75)), any_mode1(), kind != 8, tag);
+        commit_now(arrive_mode0, any_mode1(), kind != 8, tag);
         if (commit_readback && chance(50)) read_commit_reg();
       end else send_next(ev, start);
       shape_six = 0;
