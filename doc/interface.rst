@@ -224,7 +224,14 @@ cap, matching, combinations and fits. For an inactive layer the ingress pops and
 count or flag, the words of the current event up to and including their tlast, any word that is
 behind (d >= 128 below) and any word with a bad tag (d from 5 to 127). Words that are ahead stay
 queued, and the event never waits for an inactive layer. Words of a 6-layer event's tag that
-reach the head of layer 6 or 7 after that event has ended are still dropped, up to their tlast.
+reach the head of layer 6 or 7 after that event has ended are still dropped, up to their tlast,
+without count or flag. Layers 6 and 7 each remember the 6-layer events that ended in a row without
+that layer's tlast, at most the last 127, so the rule holds for every one of them. A tlast of one of
+them forgets it and the older ones, a word 1 to 127 tags after the newest of them forgets them all,
+and so does a cut of the layer by the timeout, whose late words follow `Timeout`_. A 6-layer event
+that does not follow the remembered ones directly replaces them. For example, after the 6-layer
+events 10 and 11 end with nothing on layer 6, and event 12 runs with eight layers, the late words
+of tags 10 and 11 on layer 6 are dropped silently, while words of tag 9 are behind.
 
 Event tags
 ~~~~~~~~~~
@@ -1231,8 +1238,9 @@ word's bits [15:0] on every masked layer. Bits [17:16] of a check word are store
 
 Writing CHECK_CTRL[8] = 1 starts a check when run is clear, the datapath is idle, no load packet
 is open and no check is busy. The same write sets the layer mask, and a CHECK_CTRL write without
-the start bit sets only the mask. The check uses the mask and check words as they stand at the
-start. An accepted start empties the result FIFO, clears the fired count, done and refused, and
+the start bit sets only the mask. A start is judged on the state of the cycle before the write
+takes effect, which is the state that a STATUS read accepted in that cycle returns. The check uses
+the mask and check words as they stand at the start. An accepted start empties the result FIFO, clears the fired count, done and refused, and
 sets busy. The fired addresses go in ascending order into a 256-entry result FIFO, and the fired
 count counts all of them. An address that finds the FIFO full is counted but not stored, and sets
 CHECK_OVF. A CHECK_RESULT read in the same cycle does not make room for it. When the last address is known and every stored address can be read, busy clears and
@@ -1446,6 +1454,8 @@ Requests that meet
    * - shadow writes during an event
      - only the shadow set changes, never the running event
    * - counter read in a cycle the counter is updated
+     - the read returns the value before the update
+   * - read of any other register in a cycle the block updates it (CHECK_STATUS, STATUS, STICKY)
      - the read returns the value before the update
    * - counter clear in a cycle a counter is updated
      - the clear wins, and the update is lost
