@@ -814,6 +814,59 @@ module tb_tak_ingress;
     end
   endtask
 
+  // Late words of a layer cut by the timeout reach the head around the cycle in which the next
+  // event starts, from two cycles before it to two after. Every late word is counted in that
+  // next event, and the rounds must include one with a late word dropped in the start cycle.
+  int late_at_start = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_event.start && (dut.u_event.drop != '0)) late_at_start++;
+  end
+
+  task automatic scenario_late_start();
+    int late_layer;
+    int first;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    late_layer = 6;
+    timeout = 16'd100;
+    for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
+    first = 0;
+    for (int offset = -2; offset <= 2; offset++) begin
+      for (int late_count = 1; late_count <= 4; late_count++) begin
+        Event  cut;
+        Event  next;
+        word_t late [$];
+        plain_events(first, 2, 3);
+        cut = make_event(first + 2, tag_of(first + 2), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 8);
+        for (int k = 0; k < late_count; k++) late.push_front(cut.words[late_layer].pop_back());
+        compute(cut);
+        cut.flags[F_TIMEOUT] = 1'b1;
+        enqueue(cut);
+        wait_idle(5000);
+
+        // The late words and the next event's words leave their sources in the same cycle
+        source_hold = '1;
+        next = make_event(first + 3, tag_of(first + 3), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 6);
+        compute(next);
+        next.dropped += late_count;
+        if (offset > 0) late[0].pause = offset;
+        for (int l = 0; l < LAYERS; l++) begin
+          if (offset < 0 && l != late_layer) next.words[l][0].pause = -offset;
+        end
+        foreach (late[k]) source[late_layer].push_back(late[k]);
+        words_queued += late_count;
+        enqueue(next);
+        plain_events(first + 4, 1, 3);
+        @(posedge clk);
+        source_hold = '0;
+        wait_idle(5000);
+        first += 5;
+      end
+    end
+    $display("rounds with a late word dropped in the start cycle: %0d", late_at_start);
+    if (late_at_start == 0) fail("no late word was dropped in the cycle of an event start");
+  endtask
+
   // One layer with 240 buffered hits, the others with few, under a short timeout
   task automatic scenario_buffered();
     Event ev;
@@ -878,6 +931,63 @@ module tb_tak_ingress;
     repeat (20) @(posedge clk);
     release_hold = 0;
     wait_idle(20000);
+  endtask
+
+  // Layers 6 and 7 skip three 6-layer events in a row and send their words once those events
+  // have ended, just before or well before an 8-layer event. Every leftover word is dropped
+  // without count or flag.
+  task automatic scenario_six_leftover();
+    commit_t c;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    c.by_tag = 1;
+    c.mode1 = `TAK_M1_RESET;
+    for (int round = 0; round < 2; round++) begin
+      c.target = 6 * round;
+      c.mode0 = `TAK_M0_RESET;
+      c.mode0[`TAK_M0_EIGHT] = 0;
+      commits.push_back(c);
+      c.target = 6 * round + 4;
+      c.mode0[`TAK_M0_EIGHT] = 1;
+      commits.push_back(c);
+    end
+    fork
+      commit_driver();
+    join_none
+    for (int round = 0; round < 2; round++) begin
+      int first;
+      first = 6 * round;
+      for (int i = first; i < first + 6; i++) begin
+        Event ev;
+        bit [31:0] m0;
+        m0 = `TAK_M0_RESET;
+        m0[`TAK_M0_EIGHT] = (i >= first + 4);
+        ev = make_event(i, tag_of(i), m0, `TAK_M1_RESET, 0, 0, 0, 6);
+        if (i >= first + 1 && i <= first + 3) begin
+          ev.words[6].delete();
+          ev.words[7].delete();
+        end
+        if (i == first + 4) begin
+          for (int l = 0; l < LAYERS; l++) ev.words[l][0].pause = (round == 0) ? 0 : 100;
+        end
+        compute(ev);
+        if (i == first + 4) begin
+          // Leftovers go in once the skipped events are out
+          wait_idle(20000);
+          for (int k = first + 1; k <= first + 3; k++) begin
+            for (int l = 6; l < LAYERS; l++) begin
+              for (int h = 0; h < 12; h++)
+              source[l].push_back('{data: hit_word($urandom(), $urandom(), 0), tag: tag_of(k),
+                                  last: 0, pause: 0});
+              source[l].push_back('{data: end_word(0, 0), tag: tag_of(k), last: 1, pause: 0});
+              words_queued += 13;
+            end
+          end
+        end
+        enqueue(ev);
+      end
+      wait_idle(20000);
+    end
   endtask
 
   // Run cleared with 30 of 65 words of an event delivered on every layer. With
@@ -1148,6 +1258,8 @@ module tb_tak_ingress;
       end
       "timeout_long": scenario_late(0);
       "timeout_cut": scenario_late(1);
+      "late_start": scenario_late_start();
+      "six_leftover": scenario_six_leftover();
       "buffered": scenario_buffered();
       "six_to_eight": scenario_six_to_eight();
       "run_clear": scenario_run_clear(0);
