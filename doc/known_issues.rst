@@ -7,27 +7,7 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-* dv/top/tak_top timeout_cut (seed 24) fails in rounds 1 and 4, where the late words of a layer
-  cut by the timeout arrive in the same cycles as the first words of the next event. One late word
-  is counted in the dropped words of the event after the next one (event 10 reports 2 dropped
-  words and event 11 reports 1, where the model expects 3 and 0). The Timeout section counts each
-  late word in the event current when it is dropped, or in the next event started, and either way
-  that is the next event. The other four rounds, with the late words 40 to 300 cycles before or
-  after the next event's words, agree with the model. Until the ingress is fixed the random test
-  draws late words only before or after the next event's words, so the same-cycle case is tested
-  by timeout_cut alone.
-* dv/top/tak_top six_leftover (seed 25) fails in rounds 2 and 3. Two six-layer events (10 and 11)
-  end before the layer 6 and 7 words of the first arrive, and the next event (12) has eight
-  layers. The block judges those 26 words behind in event 12, which reports TAG_BEHIND and 26
-  dropped words, where Active layers drops words of a six-layer event's tag that reach layer 6 or
-  7 after that event has ended, up to their tlast, without count or flag. With a single six-layer
-  event before the eight-layer one (rounds 0 and 1), or a six-layer event after it (rounds 4 and
-  5), the block agrees with the model. The random test met the same case (random_seed3 at 300
-  events, random_long at 400). Until the ingress is fixed, the random test keeps layers 6 and 7
-  of an event that may run with six layers no longer than its other layers, and sends it only
-  when the lanes of layers 6 and 7 are idle, so that such an event never ends before its layer 6
-  and 7 words are in. Layers 6 and 7 are the longest layers only in events that surely run with
-  eight.
+No test fails at present.
 
 Features not built
 ------------------
@@ -97,6 +77,9 @@ Weaknesses
   event took a commit from the generation in the block's end-event words. After a flush it learns
   the set in force from STATUS and COMMIT, because the event that took a commit may have been
   discarded.
+* The one-bank random runs draw every shape with +all_shapes. The full-size random runs draw
+  without it, so there an event that may run with six layers keeps layers 6 and 7 short, and late
+  words never arrive with the next event's first words.
 * The random test cuts a layer by the timeout only after the block has drained, so that the cut
   must fall in the layer's pause. A cut of an event queued behind others is not drawn, and the
   planned cut is an error when the block does not make it.

@@ -122,7 +122,8 @@ typedef struct {
   int last_tag;
   int late;       /* closed by the timeout, late words of late_tag follow */
   int late_tag;
-  uint8_t quiet[256];  /* inactive in an event of this tag that ended before its tlast */
+  int quiet_count;  /* six-layer events in a row, up to quiet_newest, that ended before its tlast */
+  int quiet_newest;
   in_queue fifo;
 } layer_state;
 
@@ -670,14 +671,12 @@ static int try_start(void)
   }
   ev->dropped += m.late_drops;
   m.late_drops = 0;
-  /* a six-layer event of this tag is 256 events old */
-  for (l = 0; l < LAYERS; l++)
-    m.layer[l].quiet[ev->tag] = 0;
   return 1;
 }
 
-/* Words left behind by a timeout or by a six-layer event, dropped at the head of their layer up to
-   their tlast. Late words are counted and also end at another tag, the others are not counted. */
+/* Words left behind by a timeout or by six-layer events, dropped at the head of their layer up to
+   their tlast. Late words are counted, the others are not. Layers 6 and 7 keep the six-layer events
+   that ended in a row without their tlast, as Active layers gives it. */
 static int drop_leftover(layer_state *ls, const in_word *w, uint32_t *dropped)
 {
   if (ls->late) {
@@ -690,11 +689,17 @@ static int drop_leftover(layer_state *ls, const in_word *w, uint32_t *dropped)
     }
     ls->late = 0;
   }
-  if (ls->quiet[w->tag]) {
-    if (w->last)
-      ls->quiet[w->tag] = 0;
-    ls->fifo.head++;
-    return 1;
+  if (ls->quiet_count > 0) {
+    int back = (ls->quiet_newest - w->tag) & 0xFF;
+    int ahead = (w->tag - ls->quiet_newest) & 0xFF;
+    if (back < ls->quiet_count) {
+      if (w->last)
+        ls->quiet_count = back;
+      ls->fifo.head++;
+      return 1;
+    }
+    if (ahead >= 1 && ahead <= 127)
+      ls->quiet_count = 0;
   }
   return 0;
 }
@@ -736,6 +741,7 @@ static void close_layer(int l)
   ev->flags |= BIT(F_TIMEOUT);
   m.layer[l].late = 1;
   m.layer[l].late_tag = ev->tag;
+  m.layer[l].quiet_count = 0;
 }
 
 static void consume_active(int l)
@@ -842,8 +848,14 @@ static void advance(void)
     if ((m.event.finished & m.event.active) != m.event.active)
       return;
     for (l = 0; l < LAYERS; l++)
-      if (!(m.event.active & BIT(l)) && !(m.event.inactive_done & BIT(l)))
-        m.layer[l].quiet[m.event.tag] = 1;
+      if (!(m.event.active & BIT(l)) && !(m.event.inactive_done & BIT(l))) {
+        layer_state *ls = &m.layer[l];
+        if (ls->quiet_count > 0 && m.event.tag == ((ls->quiet_newest + 1) & 0xFF))
+          ls->quiet_count = ls->quiet_count < 127 ? ls->quiet_count + 1 : 127;
+        else
+          ls->quiet_count = 1;
+        ls->quiet_newest = m.event.tag;
+      }
     m.event.started = 0;
     m.expected_tag = (m.expected_tag + 1) & 0xFF;
     process_event(&m.event);
@@ -1272,7 +1284,7 @@ void tak_model_flush_held(int track_held, int mon_held)
     ls->stopping = 0;
     ls->pushed_any = 0;
     ls->late = 0;
-    memset(ls->quiet, 0, sizeof ls->quiet);
+    ls->quiet_count = 0;
   }
   memset(&m.event, 0, sizeof m.event);
   m.expected_valid = 0;

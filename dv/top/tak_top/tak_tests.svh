@@ -348,6 +348,7 @@
     longint last_resume = 0;
     bit eight;
     bit [31:0] arrive_mode0;
+    bit all_shapes = $test$plusargs("all_shapes");
     int flushes = 0;
     int skips = 0;
     int foreign = 0;
@@ -422,7 +423,7 @@
       ev = gen.random_event(tag, urange(0, 8), shadow1[15:0]);
       ev.word_gap_percent = 5;
       ev.word_gap_max = 4;
-      if (eight && chance(25)) repeat (urange(4, 24)) gen.add_noise(ev, urange(6, 7));
+      if ((eight || all_shapes) && chance(25)) repeat (urange(4, 24)) gen.add_noise(ev, urange(6, 7));
       if (plan[i] == PLAIN && forced_start < 0) begin
         if (chance(8)) ev.start_gap[urange(0, 7)] = urange(50, 350);
         if (chance(8)) ev.end_gap[urange(0, 7)] = urange(50, 350);
@@ -473,10 +474,10 @@
         late_words = ev.hits[layer].size() - ev.cut_index + 1;
         // Layers 6 and 7 may be inactive in the next event, which then
         // does not wait for the late words, so they come before it. Late
-        // words that arrive in the same cycles as the next event's first
-        // words are left to timeout_cut, which fails on them (see
-        // doc/known_issues.rst).
-        if (layer >= 6 || chance(50)) offset = late_words + urange(40, 200);
+        // words in the same cycles as the next event's first words are
+        // drawn with +all_shapes.
+        if (layer >= 6 || chance(all_shapes ? 34 : 50)) offset = late_words + urange(40, 200);
+        else if (all_shapes && chance(50)) offset = 0;
         else offset = -urange(20, 200);
         forced_start = ev.cut_resume + offset;
         last_resume = ev.cut_resume;
@@ -497,12 +498,12 @@
         $display("cycle %0d: event %0d skips layers %08b, stale words on %08b, a bad tag on %08b, start gaps %p, end gaps %p",
                  cycle, tag, skipped, stale, odd, ev.start_gap, ev.end_gap);
       end
-      // An event that may run with six layers has layers 6 and 7 no longer
-      // than its other layers, and goes out once their lanes are idle, so
-      // that it never ends with their words still to come (see
-      // six_leftover in doc/known_issues.rst)
-      shape_six = !eight;
-      if (!eight)
+      // Without +all_shapes an event that may run with six layers has
+      // layers 6 and 7 no longer than its other layers, and goes out once
+      // their lanes are idle, so that it never ends with their words still
+      // to come (six_leftover covers that case)
+      shape_six = !eight && !all_shapes;
+      if (shape_six)
         while (hit_queue[6].size() > 0 || hit_queue[7].size() > 0 || hit_valid[6] || hit_valid[7]) @(posedge clk);
       sb.first_in[tag] = -1;
       sb.first_out[tag] = -1;
