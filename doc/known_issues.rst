@@ -15,6 +15,12 @@ Failing tests
   ingress is wrong. Until that is settled, the hit and dropped counts of events next to a timeout
   must be taken as unverified.
 
+* dv/top/tak_top diag_spy_tagfault (seed 91) fails. The failing event opens with a bad-tag word
+  and loses its tlast on layer 4 and opens with a behind word on layer 1. The specification names
+  every layer word by the event current when it is popped (Spy buffers), so all ten taps should
+  give that event from its first word. Taps 1 and 4 still name it by the tag of the dropped word
+  and report it missing (SPY_STATUS[2]), which is review row 22.
+
 Features not built
 ------------------
 
@@ -65,7 +71,7 @@ Weaknesses
 * A layer tap of the spy names an event by the tag of the word that follows a tlast. After a
   dropped bad-tag or behind word without tlast, the failing event on that layer carries the wrong
   name, and SPY_STATUS reports it missing on exactly the layer that failed, although its words are
-  in the buffer (review row 22 in doc/design_review.rst).
+  in the buffer (review row 22 in doc/design_review.rst, run diag_spy_tagfault).
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row 23).
@@ -87,7 +93,9 @@ Weaknesses
   bound there.
 * The top-level testbench does not see when the ingress pops a word, so the spy tests match each
   layer tap against every write count that fits its position and the words accepted by the
-  freeze. The m_mon and m_track taps are matched exactly.
+  freeze. The m_mon and m_track taps are matched exactly. Nor does it see which event is current
+  at a pop, so the spy tests name a layer word by its own tag, and a test that sends a word with a
+  foreign tag (diag_spy_tagfault) names that word's event itself.
 * The testbench master always strobes all four bytes, so the strobe test (diag_strobe) forces
   ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes. A release of
   the spy in the cycle of a freeze is tested only in the spy unit test, and the overflow of the

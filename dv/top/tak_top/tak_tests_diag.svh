@@ -16,6 +16,7 @@
   spy_entry_t record_entry[SPY_TAPS][$];
   longint     record_cycle[SPY_TAPS][$];
   int         record_base[SPY_TAPS];
+  bit [7:0]   record_event[8][$];
   bit [31:0]  freeze_mask = 0;
   bit         freeze_seen = 0;
   bit [7:0]   freeze_tag;
@@ -23,11 +24,32 @@
   int         freeze_index;
   int         outside_mask_events = 0;
 
+  // A layer word belongs to the event current when the ingress pops it. The
+  // testbench does not see the pops, so a test that sends a word with a
+  // foreign tag names that word's event here before sending it.
+  typedef struct {
+    bit [7:0] word_tag;
+    bit [7:0] event_tag;
+  } rename_t;
+
+  rename_t renames[8][$];
+
+  function automatic void rename_word(int layer, bit [7:0] word_tag, bit [7:0] event_tag);
+    rename_t entry;
+    entry.word_tag = word_tag;
+    entry.event_tag = event_tag;
+    renames[layer].push_back(entry);
+  endfunction
+
   function automatic void record_clear();
     for (int tap = 0; tap < SPY_TAPS; tap++) begin
       record_entry[tap].delete();
       record_cycle[tap].delete();
       record_base[tap] = 0;
+    end
+    for (int l = 0; l < 8; l++) begin
+      record_event[l].delete();
+      renames[l].delete();
     end
     freeze_mask = 0;
     freeze_seen = 0;
@@ -38,6 +60,7 @@
   always @(posedge clk) begin
     spy_entry_t entry;
     bit [12:0]  flags;
+    bit [7:0]   name;
     if (!rst_n) record_clear();
     else begin
       for (int l = 0; l < 8; l++)
@@ -45,8 +68,16 @@
           entry = 0;
           entry[31:0] = hit_data[l];
           entry[40:32] = {hit_last[l], hit_tag[l]};
+          name = hit_tag[l];
+          foreach (renames[l][i])
+            if (renames[l][i].word_tag == hit_tag[l]) begin
+              name = renames[l][i].event_tag;
+              renames[l].delete(i);
+              break;
+            end
           record_entry[l].push_back(entry);
           record_cycle[l].push_back(cycle);
+          record_event[l].push_back(name);
         end
       if (m_mon_tvalid && mon_ready) begin
         entry = 0;
@@ -87,6 +118,19 @@
     if (tap < 8) return entry[39:32];
     if (tap == 8) return entry[31:30] == 2'd2 ? entry[7:0] : entry[20:13];
     return entry[255] ? entry[7:0] : entry[`TAK_TK_TAG];
+  endfunction
+
+  // Event of a recorded word, and whether an event begins at it: in a layer
+  // tap where the event changes, on m_mon and m_track after a tlast
+  function automatic bit [7:0] record_name(int tap, int index);
+    if (tap < 8) return record_event[tap][index];
+    return entry_tag(tap, record_entry[tap][index]);
+  endfunction
+
+  function automatic bit record_begins(int tap, int index, int base);
+    if (index == base) return 1;
+    if (tap < 8) return record_event[tap][index] != record_event[tap][index - 1];
+    return entry_last(tap, record_entry[tap][index - 1]);
   endfunction
 
   function automatic int entry_words(int tap);
@@ -721,6 +765,8 @@
   spy_entry_t tap_entries[SPY_TAPS][$];
   bit [31:0]  tap_control[SPY_TAPS];
   bit [31:0]  tap_status[SPY_TAPS];
+  int         tap_start[SPY_TAPS];
+  int         tap_stop[SPY_TAPS];
 
   task automatic spy_read_tap(int tap);
     bit [31:0] control;
@@ -774,6 +820,8 @@
     int start = -1;
     bit [31:0] status = tap_status[tap];
 
+    tap_start[tap] = -1;
+    tap_stop[tap] = -1;
     while (accepted < record_entry[tap].size() && record_cycle[tap][accepted] <= freeze_cycle) accepted++;
     if (tap == 9) accepted = freeze_index + 1;
     if (tap >= 8) candidates.push_back(accepted - base);
@@ -813,11 +861,12 @@
 
     // Newest of the last kept events with the failing tag
     for (int i = base; i < base + popped; i++)
-      if (i == base || entry_last(tap, record_entry[tap][i - 1])) begin
+      if (record_begins(tap, i, base)) begin
         begins.push_back(i);
         if (begins.size() > SPY_KEPT_EVENTS) void'(begins.pop_front());
       end
-    foreach (begins[b]) if (entry_tag(tap, record_entry[tap][begins[b]]) == freeze_tag) start = begins[b];
+    foreach (begins[b]) if (record_name(tap, begins[b]) == freeze_tag) start = begins[b];
+    tap_start[tap] = start;
 
     if (!status[0] || status[15:8] != freeze_tag)
       sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, expected frozen with tag %0d", tap, status, freeze_tag));
@@ -825,11 +874,17 @@
       if (!status[2]) sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, the failing tag is not kept", tap, status));
       $display("spy tap %0d: %0d entries, no event with the failing tag", tap, count);
     end else begin
-      // The start entry itself goes only with the write one depth after it
+      // The start entry itself goes only with the write one depth after it.
+      // A layer cut by the timeout or left ahead ends without its tlast.
       bit overwritten = (base + popped - start) > SPY_DEPTH;
-      int length = 0;
-      while (start + length < base + popped && !entry_last(tap, record_entry[tap][start + length])) length++;
-      if (tap < 8 && start + length >= base + popped && !record_entry[9][freeze_index][16 + `TAK_F_TIMEOUT])
+      bit [12:0] cut = (13'h1 << `TAK_F_TIMEOUT) | (13'h1 << `TAK_F_TAG_AHEAD);
+      int stop = start + 1;
+      int length;
+      while (stop < base + popped && !record_begins(tap, stop, base)) stop++;
+      length = stop - start - 1;
+      tap_stop[tap] = stop;
+      if (tap < 8 && stop >= base + popped && !entry_last(tap, record_entry[tap][stop - 1]) &&
+          (record_entry[9][freeze_index][16 +: 13] & cut) == 0)
         sb.error($sformatf("spy tap %0d: the failing event had not ended at the freeze", tap));
       if (status[2:1] != {1'b0, overwritten} || int'(status[31:16]) != (start - base) % SPY_DEPTH)
         sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, expected start %0d, overwritten %0d", tap, status,
@@ -846,6 +901,36 @@
     end
     spy_read_all();
     for (int tap = 0; tap < SPY_TAPS; tap++) spy_check_tap(tap);
+  endtask
+
+  // The failing event read from a tap at the start that SPY_STATUS gives,
+  // against the words the record puts in it
+  task automatic spy_check_failing(int tap, int sent_words);
+    bit [31:0] control = tap_control[tap];
+    bit [31:0] status = tap_status[tap];
+    int first = control[9] ? int'(control[31:16]) : 0;
+    int offset = (int'(status[31:16]) - first + SPY_DEPTH) % SPY_DEPTH;
+    int length;
+    if (status[2:1] != 2'b00 || tap_start[tap] < 0) begin
+      sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, the failing event cannot be read", tap, status));
+      return;
+    end
+    length = tap_stop[tap] - tap_start[tap];
+    if (sent_words >= 0 && length != sent_words)
+      sb.error($sformatf("spy tap %0d: the record has %0d words of the failing event, %0d were sent", tap, length,
+                         sent_words));
+    for (int i = 0; i < length; i++) begin
+      if (offset + i >= tap_entries[tap].size()) begin
+        sb.error($sformatf("spy tap %0d: the failing event runs past the newest entry", tap));
+        return;
+      end
+      if (tap_entries[tap][offset + i] != record_entry[tap][tap_start[tap] + i]) begin
+        sb.error($sformatf("spy tap %0d: word %0d of the failing event is %s, sent %s", tap, i,
+                           entry_text(tap, tap_entries[tap][offset + i]),
+                           entry_text(tap, record_entry[tap][tap_start[tap] + i])));
+        return;
+      end
+    end
   endtask
 
   // A second read after more traffic must give the same buffers
@@ -1430,6 +1515,122 @@
       sb.error($sformatf("roads %p, planted %p", road_log, expected));
   endtask
 
+
+  // ------------------------------------------------------------------
+  // Tag faults, stops and requests that meet
+  // ------------------------------------------------------------------
+  bit [255:0] end_log[$];
+
+  always @(posedge clk)
+    if (rst_n && m_track_tvalid && track_ready && m_track_tlast && m_track_tdata[255])
+      end_log.push_back(m_track_tdata);
+
+  function automatic int event_words(tak_event ev);
+    int total = 0;
+    for (int l = 0; l < 8; l++) total += ev.hits[l].size() + 1;
+    return total;
+  endfunction
+
+  // The input end-event word of the event just queued on this layer is lost
+  function automatic void lose_tlast(int layer);
+    hit_item_t item;
+    if (hit_queue[layer].size() == 0 || !hit_queue[layer][$].last) begin
+      sb.error($sformatf("layer %0d: no tlast queued to lose", layer));
+      return;
+    end
+    item = hit_queue[layer].pop_back();
+  endfunction
+
+  function automatic void pick_layers(output int layers[8]);
+    int order[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    order.shuffle();
+    foreach (layers[i]) layers[i] = order[i];
+  endfunction
+
+  // End-event word of an event after the log mark, by tag
+  function automatic bit find_end(int mark, bit [7:0] tag, output bit [255:0] word);
+    for (int i = mark; i < end_log.size(); i++)
+      if (end_log[i][`TAK_EE_TAG] == tag) begin
+        word = end_log[i];
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  function automatic void expect_end(int mark, bit [7:0] tag, bit [12:0] flags, bit [12:0] mask, int dropped,
+                                     string name);
+    bit [255:0] word;
+    if (!find_end(mark, tag, word)) begin
+      sb.error($sformatf("%s: no end-event word of tag %0d", name, tag));
+      return;
+    end
+    if ((word[16 +: 13] & mask) != (flags & mask))
+      sb.error($sformatf("%s: event %0d has flags %04x, expected %04x under mask %04x", name, tag, word[16 +: 13],
+                         flags, mask));
+    if (dropped >= 0 && int'(word[80 +: 16]) != dropped)
+      sb.error($sformatf("%s: event %0d has DROPPED %0d, expected %0d", name, tag, word[80 +: 16], dropped));
+  endfunction
+
+  // The failing event carries a bad-tag word first and loses its tlast on
+  // one layer, so that layer is ahead once the next event's words come. A
+  // behind word opens the event on a second layer and a bad-tag word sits
+  // inside it on a third. Every tap must give the failing event from the
+  // start that SPY_STATUS reports.
+  task automatic test_diag_spy_tagfault();
+    tak_event ev;
+    bit [7:0] tag;
+    int layers[8];
+    int failing;
+    int behind;
+    int middle;
+    int sent[8];
+    max_cycles = 3000000;
+    spy_bring_up();
+    set_freeze_mask(32'h1 << `TAK_F_TAG_BAD);
+    random_events(10, 5, 0, 40);
+    wait_drained(50);
+
+    pick_layers(layers);
+    failing = layers[0];
+    behind = layers[1];
+    middle = layers[2];
+    tag = next_tag;
+    ev = gen.random_event(tag, 4, shadow1[15:0]);
+    for (int l = 0; l < 8; l++) while (ev.hits[l].size() < 3) gen.add_noise(ev, l);
+    ev.odd_index[failing] = 0;
+    ev.odd_tag[failing] = tag + 8'd64;
+    ev.stale_count[behind] = 1;
+    ev.stale_tag[behind] = tag - 8'd3;
+    ev.odd_index[middle] = 1;
+    ev.odd_tag[middle] = tag + 8'd100;
+    rename_word(failing, tag + 8'd64, tag);
+    rename_word(behind, tag - 8'd3, tag);
+    rename_word(middle, tag + 8'd100, tag);
+    for (int l = 0; l < 8; l++) sent[l] = ev.hits[l].size() + 1;
+    sent[failing]--;
+    sent[behind]++;
+    $display("tag faults in event %0d: bad tag first and no tlast on layer %0d, behind word first on layer %0d, bad tag inside on layer %0d",
+             tag, failing, behind, middle);
+    send_next(ev);
+    lose_tlast(failing);
+    send_next(gen.random_event(next_tag, 4, shadow1[15:0]));
+    random_events(4, 5, 0, 40);
+    wait_drained(50);
+    wait_spy_frozen();
+    expect_outside_flags();
+    if (freeze_seen && freeze_tag != tag) sb.error($sformatf("event %0d froze the spy, expected %0d", freeze_tag, tag));
+    if (freeze_seen && record_entry[9][freeze_index][16 +: 4] != 4'b1110)
+      sb.error($sformatf("failing end-event word flags %04x, expected TAG_AHEAD, TAG_BAD and TAG_BEHIND without PARITY",
+                         record_entry[9][freeze_index][16 +: 13]));
+    spy_check_all();
+    for (int tap = 0; tap < SPY_TAPS; tap++) spy_check_failing(tap, tap < 8 ? sent[tap] : -1);
+    random_events(3, 5, 0, 40);
+    wait_drained(50);
+    spy_check_unchanged("after more traffic");
+    spy_release();
+    random_events(4, 5, 0, 40);
+  endtask
+
   task automatic run_diag_test(string name);
     case (name)
       "diag_check": test_diag_check();
@@ -1445,6 +1646,7 @@
       "diag_spy_flushed": test_diag_spy_flushed();
       "diag_strobe": test_diag_strobe();
       "diag_load_run": test_diag_load_run();
+      "diag_spy_tagfault": test_diag_spy_tagfault();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask
