@@ -163,7 +163,7 @@ dv/top/tak_top.
        never ends, which blocks loads and checks until a flush.
      - hang (specification only, the design already ignored such words)
      - An event starts only on a word that is not a late word of a closed layer.
-     - no dedicated run
+     - diag_stop_late
    * - 21
      - A SPY_DATA read in the cycle a SPY_ADDR or SPY_CTRL write took effect had no stated outcome.
      - undefined outcome
@@ -184,7 +184,7 @@ dv/top/tak_top.
      - loss
      - Not fixed in the design. The specification tells software to flush before such a restart.
        Listed in doc/known_issues.rst.
-     - none
+     - diag_stop_lost_tlast
 
 The other runs exercise normal operation and limits rather than a review case: smoke, random,
 backpressure, hit_cap, holes, saturate and repeated_ss in dv/top/tak_top, and the unit tests in

@@ -75,6 +75,9 @@ Weaknesses
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row 23).
+  diag_stop_lost_tlast shows both sides. Without a flush, traffic resumed 127 tags on is dropped
+  and counted in one event until the tags come round. After a flush, only the first event loses
+  that layer's words, which the port drops while the layer joins (JOIN_DROP).
 * After a flush, a layer whose upstream is more than four events ahead of the others has its
   words dropped as bad tags, and the following events time out on that layer. This follows from
   the ahead limit of 4 and is the specified behaviour.
@@ -100,8 +103,13 @@ Weaknesses
   ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes. A release of
   the spy in the cycle of a freeze is tested only in the spy unit test, and the overflow of the
   check result FIFO only on the one-bank build.
-* Review rows 17 to 21 of doc/design_review.rst settle requests that meet in the specification,
-  and no run exercises them yet.
+* Review rows 17 to 19 and 21 of doc/design_review.rst settle requests that meet in the
+  specification, and no run exercises them yet.
+* The reference model starts an event on a late word of a layer closed by the timeout, which the
+  specification forbids (Event start and end), and so keeps the expected tag after such words
+  arrive behind a stop. Its outputs still agree when the next event has the next tag, so
+  diag_stop_late resumes at that tag and checks the idle datapath and the forgotten expected tag
+  against the specification by hand.
 * The simulation models of the ASAP7 RAM macros hold their output while not read and return the
   old word on a read of the word being written. The macros' Liberty files give timing only, so
   this behaviour is assumed, not taken from the macros.

@@ -1631,6 +1631,172 @@
     random_events(4, 5, 0, 40);
   endtask
 
+  // One event whose tlast never arrives on a layer, then run clear. The
+  // other layers leave push mode at their tlast, the timeout closes the
+  // layer and the event ends.
+  task automatic stop_with_lost_tlast(int layer, output bit [7:0] tag);
+    tak_event ev;
+    tag = next_tag;
+    reg_write(`TAK_R_TIMEOUT, 200);
+    ev = gen.random_event(tag, 4, shadow1[15:0]);
+    while (ev.hits[layer].size() < 2) gen.add_noise(ev, layer);
+    send_next(ev);
+    lose_tlast(layer);
+    for (int l = 0; l < 8; l++) if (l != layer) while (!tag_ended[l][tag]) @(posedge clk);
+    while (tag_words[layer][tag] < ev.hits[layer].size()) @(posedge clk);
+    set_run(0);
+    tak_model_timeout_layer(layer);
+    wait_drained(50);
+    reg_write(`TAK_R_TIMEOUT, 8000);
+  endtask
+
+  // Review row 23. Without a flush the layer stays in push mode, so E is
+  // kept and traffic that resumes 127 tags on is dropped in event S+1,
+  // first as bad tags and then as behind, until the tags come round 130
+  // events later. With a flush E is forgotten and the same restart runs.
+  task automatic test_diag_stop_lost_tlast();
+    tak_event ev;
+    bit [7:0] stop;
+    bit [7:0] resume;
+    int layer;
+    int words = 0;
+    int mark;
+    bit [12:0] tag_flags = 13'h9E;
+    max_cycles = 2000000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 5, 0, 20);
+    wait_drained(50);
+
+    // Restart without a flush
+    layer = urange(0, 7);
+    mark = end_log.size();
+    stop_with_lost_tlast(layer, stop);
+    expect_end(mark, stop, 13'h1 << `TAK_F_TIMEOUT, 13'h1 << `TAK_F_TIMEOUT, -1, "stop without its tlast");
+    expect_reg(`TAK_R_STATUS, {stop + 8'd1, 23'h0, 1'b1}, 32'hFF00_0001, "STATUS after the stop, E kept");
+    set_run(1);
+    resume = stop + 8'd127;
+    next_tag = resume;
+    mark = end_log.size();
+    for (int i = 0; i < 130; i++) begin
+      ev = gen.random_event(next_tag, 2, shadow1[15:0]);
+      words += event_words(ev);
+      send_next(ev);
+      while (queued_words() > 300) @(posedge clk);
+    end
+    if (next_tag != stop + 8'd1) sb.error($sformatf("the tags came round at %0d, not at %0d", next_tag, stop + 8'd1));
+    random_events(4, 5, 0, 20);
+    wait_drained(50);
+    $display("stop at %0d on layer %0d, resumed at %0d without a flush: %0d words dropped", stop, layer, resume, words);
+    expect_end(mark, stop + 8'd1, 13'h1 << `TAK_F_TAG_BAD | 13'h1 << `TAK_F_TAG_BEHIND, tag_flags, words,
+               "first event after the restart without a flush");
+    for (int k = 2; k <= 4; k++)
+      expect_end(mark, stop + 8'(k), 13'h0, tag_flags, 0, "event after the tags came round");
+    if (end_log.size() != mark + 4)
+      sb.error($sformatf("%0d end-event words after the restart without a flush, expected 4", end_log.size() - mark));
+
+    // Restart after a flush. The port still counts the layer inside the
+    // lost event, so it drops that layer's words of the first event while
+    // it joins (JOIN_DROP). The layer's words go first, so that the count
+    // lands in that event, and the next event's words wait for the rest.
+    layer = urange(0, 7);
+    mark = end_log.size();
+    stop_with_lost_tlast(layer, stop);
+    expect_end(mark, stop, 13'h1 << `TAK_F_TIMEOUT, 13'h1 << `TAK_F_TIMEOUT, -1, "second stop without its tlast");
+    expect_reg(`TAK_R_STATUS, {stop + 8'd1, 23'h0, 1'b1}, 32'hFF00_0001, "STATUS after the second stop, E kept");
+    flush_exact = 1;
+    reg_write(`TAK_R_CTRL, 32'h2);
+    flush_exact = 0;
+    wait_flush_done();
+    expect_reg(`TAK_R_STATUS, 32'h1, 32'hFF00_0001, "STATUS after the flush, E forgotten");
+    set_run(1);
+    resume = stop + 8'd77;
+    next_tag = resume;
+    mark = end_log.size();
+    ev = gen.random_event(resume, 4, shadow1[15:0]);
+    clear_tag(resume);
+    ev.skip = '{default: 1'b1};
+    ev.skip[layer] = 1'b0;
+    send(ev);
+    while (!tag_ended[layer][resume]) @(posedge clk);
+    clocks(20);
+    ev.skip = '{default: 1'b0};
+    ev.skip[layer] = 1'b1;
+    send(ev);
+    next_tag = resume + 8'd1;
+    wait_sent();
+    random_events(5, 5, 0, 20);
+    wait_drained(50);
+    $display("stop at %0d on layer %0d, resumed at %0d after a flush", stop, layer, resume);
+    expect_end(mark, resume, 13'h1 << `TAK_F_JOIN_DROP | 13'h1 << `TAK_F_TAG_AHEAD, tag_flags,
+               ev.hits[layer].size() + 1, "first event after the flush");
+    for (int k = 1; k < 6; k++)
+      expect_end(mark, resume + 8'(k), 13'h0, tag_flags, 0, "event after the flush");
+    if (end_log.size() != mark + 6)
+      sb.error($sformatf("%0d end-event words after the restart with a flush, expected 6", end_log.size() - mark));
+  endtask
+
+  // Review row 20. Every word of one layer arrives after the timeout has
+  // closed it, and run is cleared before they come. The layer pushes them up
+  // to the tlast of the stop tag, and they must not start an event: the
+  // datapath goes idle, E is forgotten, a load and a check are taken, and
+  // the words are counted in the next event started.
+  task automatic test_diag_stop_late();
+    load_beat_t beats[$];
+    tak_event ev;
+    bit [7:0] stop;
+    bit [31:0] status;
+    bit [17:0] words[8];
+    int layer;
+    int fired;
+    int late_words;
+    int mark;
+    longint start;
+    max_cycles = 2000000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 5, 0, 20);
+    wait_drained(50);
+
+    reg_write(`TAK_R_TIMEOUT, 200);
+    layer = urange(0, 7);
+    stop = next_tag;
+    ev = gen.random_event(stop, 4, shadow1[15:0]);
+    while (ev.hits[layer].size() < 2) gen.add_noise(ev, layer);
+    ev.start_gap[layer] = 1500;
+    late_words = ev.hits[layer].size() + 1;
+    mark = end_log.size();
+    send_next(ev);
+    for (int l = 0; l < 8; l++) if (l != layer) while (!tag_ended[l][stop]) @(posedge clk);
+    set_run(0);
+    tak_model_timeout_layer(layer);
+    wait_sent();
+    clocks(100);
+    expect_end(mark, stop, 13'h1 << `TAK_F_TIMEOUT, 13'h1 << `TAK_F_TIMEOUT, -1, "event closed by the timeout");
+    if (tag_words[layer][stop] != late_words)
+      sb.error($sformatf("layer %0d: %0d late words taken, %0d sent", layer, tag_words[layer][stop], late_words));
+
+    // Idle, E forgotten, a load and a check taken
+    expect_reg(`TAK_R_STATUS, 32'h1, 32'hFF00_001D, "STATUS after the late words");
+    tables.pack_sectors(beats, 0, 16);
+    foreach (beats[i]) load_queue.push_back(beats[i]);
+    start = cycle;
+    while ((load_queue.size() > 0 || load_valid) && cycle < start + 3000) @(posedge clk);
+    if (load_queue.size() > 0 || load_valid) sb.error("s_load takes no beat after the late words");
+    while (load_queue.size() > 0 || load_valid) @(posedge clk);
+    check_words_of(urange(0, PATTERNS - 1), words);
+    write_check_words(words);
+    check_run(8'hFF, "after the late words", fired);
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+
+    // Traffic resumes at the next tag, whose event counts the late words
+    reg_write(`TAK_R_TIMEOUT, 8000);
+    set_run(1);
+    random_events(4, 5, 0, 20);
+    wait_drained(50);
+    expect_end(mark, stop + 8'd1, 13'h0, 13'h9E, late_words, "event after the stop");
+  endtask
+
   task automatic run_diag_test(string name);
     case (name)
       "diag_check": test_diag_check();
@@ -1647,6 +1813,8 @@
       "diag_strobe": test_diag_strobe();
       "diag_load_run": test_diag_load_run();
       "diag_spy_tagfault": test_diag_spy_tagfault();
+      "diag_stop_lost_tlast": test_diag_stop_lost_tlast();
+      "diag_stop_late": test_diag_stop_late();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask
