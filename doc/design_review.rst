@@ -145,19 +145,19 @@ dv/top/tak_top.
      - undefined outcome
      - COMMIT[31:24] is the reference, and the end-event rule holds only without a flush in
        between.
-     - no dedicated run, the random test has no flush
+     - diag_commit_flush
    * - 18
      - A CHECK_RESULT read in the cycle an address met a full result FIFO. Whether the pop made room
        was not said.
      - undefined outcome
      - A read in that cycle makes no room. The address is counted and sets CHECK_OVF.
-     - no dedicated run
+     - diag_check_ovf_read
    * - 19
      - A check start two cycles after a pattern packet ended. STATUS[0] said idle, while the bank
        tree still carried the last pattern write and the start was refused.
      - documentation
      - STATUS[0] includes no pattern write in the bank tree.
-     - no dedicated run
+     - diag_check_after_load
    * - 20
      - After a stop, a late word of a layer closed by the timeout would have started an event that
        never ends, which blocks loads and checks until a flush.
@@ -168,7 +168,7 @@ dv/top/tak_top.
      - A SPY_DATA read in the cycle a SPY_ADDR or SPY_CTRL write took effect had no stated outcome.
      - undefined outcome
      - The read takes the address and tap of the cycle after it is accepted.
-     - no dedicated run
+     - diag_spy_read_meet
    * - 22
      - A layer tap names an event by the tag of the word after a tlast. After a dropped bad-tag or
        behind word without tlast, the failing event on that layer is named by the wrong tag and

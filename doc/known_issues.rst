@@ -20,6 +20,12 @@ Failing tests
   every layer word by the event current when it is popped (Spy buffers), so all ten taps should
   give that event from its first word. Taps 1 and 4 still name it by the tag of the dropped word
   and report it missing (SPY_STATUS[2]), which is review row 22.
+* dv/top/tak_top diag_spy_read_meet (seed 97) fails. A SPY_DATA read accepted in the same cycle
+  as a SPY_ADDR or SPY_CTRL write returns the word at the old address or tap, where the
+  specification (Requests that meet) gives the word at the new one. A read accepted one or more
+  cycles after the write returns the new word. The specification does not say in which cycle such
+  a write takes effect, and the run takes the cycle in which it is accepted, because that is where
+  a read and a write from one master meet.
 
 Features not built
 ------------------
@@ -103,8 +109,19 @@ Weaknesses
   ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes. A release of
   the spy in the cycle of a freeze is tested only in the spy unit test, and the overflow of the
   check result FIFO only on the one-bank build.
-* Review rows 17 to 19 and 21 of doc/design_review.rst settle requests that meet in the
-  specification, and no run exercises them yet.
+* diag_check_ovf_read finds the cycle in which the 257th address of its check reaches the full
+  result FIFO from fired counts read at the same offsets after the start, and it takes a count
+  read in the cycle of an address as the count before that address, as the specification gives
+  for the counters. The specification does not say this for CHECK_STATUS, so a failure of that run
+  may come from either rule.
+* diag_check_after_load judges a check start only where its STATUS read is taken in the same
+  cycle, and fails if that never happens. It checks that a start is never refused while STATUS
+  shows the datapath idle. The converse is not checked, and the block does accept some starts
+  whose STATUS read shows the bank tree busy, because the specification does not give the cycle
+  in which a start is judged.
+* diag_spy_read_meet presents its SPY_DATA read with the write, or holds it back by forcing the
+  testbench master's arvalid so that it is taken one to three cycles after the write. It fails if
+  no read is taken in the cycle of its write.
 * The reference model starts an event on a late word of a layer closed by the timeout, which the
   specification forbids (Event start and end), and so keeps the expected tag after such words
   arrive behind a stop. Its outputs still agree when the next event has the next tag, so

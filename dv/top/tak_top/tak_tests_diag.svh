@@ -1736,6 +1736,260 @@
       sb.error($sformatf("%0d end-event words after the restart with a flush, expected 6", end_log.size() - mark));
   endtask
 
+  // Review row 17. An untagged commit is taken by an event that a flush
+  // discards before any of its words leaves, because the event ahead of it
+  // holds m_track. COMMIT[31:24] names the discarded event, the set
+  // survives the flush, and the first end-event word with the new
+  // generation belongs to the first event after the flush. The monitor is
+  // off, so that no word of the discarded event leaves on m_mon either.
+  task automatic test_diag_commit_flush();
+    bit [31:0] m0 = mode0(5, 8'h0, 1, 1, 1, 0, 12, 3);
+    bit [31:0] m1 = mode1(16'h5555, 256);
+    bit [31:0] value;
+    bit [7:0] held;
+    bit [7:0] taker;
+    bit [7:0] after;
+    bit [7:0] generation;
+    bit [255:0] word;
+    longint start;
+    int mark;
+    max_cycles = 1000000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 0, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 5, 0, 20);
+    wait_drained(50);
+    reg_read(`TAK_R_STATUS, value);
+    generation = value[23:16] + 8'd1;
+    mark = end_log.size();
+
+    // The event ahead holds m_track
+    track_hold = 1;
+    held = next_tag;
+    send_next(gen.random_event(held, 5, shadow1[15:0]));
+    start = cycle;
+    while (!m_track_tvalid && cycle < start + 5000) @(posedge clk);
+    if (!m_track_tvalid) sb.error($sformatf("event %0d put no word on m_track", held));
+    clocks(50);
+
+    // The commit, then the event that takes it
+    commit(m0, m1, 0, 0);
+    expect_reg(`TAK_R_STATUS, {8'h0, generation, 16'h2}, 32'h00FF_0002, "STATUS with the commit pending");
+    taker = next_tag;
+    send_next(gen.random_event(taker, 5, shadow1[15:0]));
+    wait_sent();
+    start = cycle;
+    do reg_read(`TAK_R_COMMIT, value); while (!value[10] && cycle < start + 5000);
+    if (!value[10]) sb.error($sformatf("COMMIT %08x: the commit was not taken by event %0d", value, taker));
+    else if (value[31:24] != taker)
+      sb.error($sformatf("COMMIT %08x: taken by event %0d, expected %0d, the first event started after the write",
+                         value, value[31:24], taker));
+    clocks(100);
+
+    // Flush with m_track held, then let it go
+    fork
+      begin
+        flush_exact = 1;
+        reg_write(`TAK_R_CTRL, 32'h3);
+        flush_exact = 0;
+      end
+      begin
+        clocks(60);
+        track_hold = 0;
+      end
+    join
+    wait_flush_done();
+    if (tak_model_commit_seen(int'(generation), int'(taker))) begin
+      sb.commits[sb.commits.size() - 1].taken = 1;
+      sb.commits[sb.commits.size() - 1].taken_tag = taker;
+      sb.set_index = sb.commits.size();
+    end else sb.error($sformatf("the model holds no commit of generation %0d", generation));
+    expect_reg(`TAK_R_ACT_MODE0, m0, 32'hFFFF_FFFF, "ACT_MODE0 after the flush");
+    expect_reg(`TAK_R_ACT_MODE1, m1, 32'hFFFF_FFFF, "ACT_MODE1 after the flush");
+    expect_reg(`TAK_R_STATUS, {16'h0, generation, 8'h0}, 32'h0000_FF02, "STATUS after the flush");
+    expect_reg(`TAK_R_COMMIT, {taker, 13'h0, 1'b1, 10'h0}, 32'hFF00_0600, "COMMIT after the flush");
+
+    after = next_tag;
+    random_events(3, 5, 0, 20);
+    wait_drained(50);
+    if (find_end(mark, taker, word)) sb.error($sformatf("the discarded event %0d sent an end-event word", taker));
+    if (!find_end(mark, held, word)) sb.error($sformatf("no end-event word closes event %0d", held));
+    else if (word[`TAK_EE_GEN] == generation) sb.error($sformatf("event %0d, started before the commit, carries its generation", held));
+    for (int i = mark; i < end_log.size(); i++)
+      if (end_log[i][`TAK_EE_GEN] == generation) begin
+        if (end_log[i][`TAK_EE_TAG] != after)
+          sb.error($sformatf("first end-event word with generation %0d has tag %0d, expected %0d", generation,
+                             end_log[i][`TAK_EE_TAG], after));
+        break;
+      end
+    if (!find_end(mark, after, word) || word[`TAK_EE_GEN] != generation)
+      sb.error($sformatf("event %0d after the flush does not run with generation %0d", after, generation));
+  endtask
+
+  // Review row 18. A check fires 257 patterns at the front of the bank, so
+  // the 257th address is the only one that can find the result FIFO full.
+  // One CHECK_RESULT read lands a chosen number of cycles after the start.
+  // The cycle T in which the 257th address comes is found from fired counts
+  // read at the same offsets, taken as the count before that cycle's
+  // address, as for the counters. A read in cycle T must not make room.
+  localparam int OVF_FIRED = 257;
+
+  task automatic check_start_and_read(bit [11:0] address, int delay, output bit [31:0] value, output int offset);
+    int start_id;
+    int id;
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    start_id = axi_submit(1, `TAK_R_CHECK_CTRL, 32'h101);
+    axi_wait(start_id);
+    clocks(delay);
+    id = axi_submit(0, address, 0);
+    axi_wait(id);
+    value = axi_result[id];
+    offset = int'(axi_accept_cycle[id] - axi_accept_cycle[start_id]);
+  endtask
+
+  task automatic test_diag_check_ovf_read();
+    bit [17:0] words[8];
+    bit [31:0] value;
+    bit [31:0] status;
+    int fired;
+    int offset;
+    int base;
+    int count_at[int];
+    int arrival = -1;
+    int delay;
+    bit hit_arrival = 0;
+    max_cycles = 2000000;
+    check_tables();
+    for (int a = 0; a < BANK_PATTERNS; a++) begin
+      tables.pattern[a] = tables.random_pattern(30);
+      tables.pattern[a][15:0] = a < OVF_FIRED ? 16'h4321 : 16'h1000 + 16'(a);
+    end
+    bring_up(NUM_BANKS * BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(3, 4, 0, 40);
+    stop_for_check();
+    words = '{default: 18'h0};
+    words[0] = 18'h4321;
+    write_check_words(words);
+    fired = tak_model_check(packed_check_words(), 1);
+    if (fired != OVF_FIRED) sb.error($sformatf("model fires %0d patterns, the test needs %0d", fired, OVF_FIRED));
+
+    // Fired counts along the check, coarse then cycle by cycle
+    check_start_and_read(`TAK_R_CHECK_STATUS, 0, value, base);
+    wait_check_idle(status);
+    for (delay = 0; delay < 2000; delay += 16) begin
+      check_start_and_read(`TAK_R_CHECK_STATUS, delay, value, offset);
+      wait_check_idle(status);
+      if (int'(value[12:0]) >= OVF_FIRED - 1) break;
+    end
+    for (int d = delay - 18; d <= delay + 4; d++) begin
+      if (d < 0) continue;
+      check_start_and_read(`TAK_R_CHECK_STATUS, d, value, offset);
+      count_at[offset] = int'(value[12:0]);
+      wait_check_idle(status);
+    end
+    foreach (count_at[r])
+      if (count_at[r] == OVF_FIRED - 1 && count_at.exists(r + 1) && count_at[r + 1] == OVF_FIRED) arrival = r;
+    if (arrival < 0) begin
+      sb.error("the cycle of the 257th address was not found from the fired counts");
+      foreach (count_at[r]) $display("  offset %0d: fired %0d", r, count_at[r]);
+      return;
+    end
+    $display("check: the 257th address comes %0d cycles after the start write", arrival);
+
+    // One CHECK_RESULT read around that cycle
+    for (int r = arrival - 2; r <= arrival + 2; r++) begin
+      bit overflow_expected;
+      int stored;
+      if (r - base < 0) continue;
+      check_start_and_read(`TAK_R_CHECK_RESULT, r - base, value, offset);
+      if (offset == arrival) hit_arrival = 1;
+      wait_check_idle(status);
+      overflow_expected = offset >= arrival;
+      stored = overflow_expected ? 255 : 256;
+      if (value != (32'h8000_0000 | 32'(tak_model_check_address(0))))
+        sb.error($sformatf("CHECK_RESULT read at offset %0d gives %08x, expected the first address %0d", offset, value,
+                           tak_model_check_address(0)));
+      if (status[18:16] != 3'b010 || int'(status[12:0]) != OVF_FIRED)
+        sb.error($sformatf("CHECK_STATUS %08x after a read at offset %0d, expected done with %0d fired", status, offset,
+                           OVF_FIRED));
+      reg_read(`TAK_R_STICKY, value);
+      if (value[`TAK_F_CHECK_OVF] != overflow_expected)
+        sb.error($sformatf("read at offset %0d, the 257th address at %0d: CHECK_OVF %0d, expected %0d", offset, arrival,
+                           value[`TAK_F_CHECK_OVF], overflow_expected));
+      read_check_results(OVF_FIRED, 1, stored + 1, $sformatf("read at offset %0d", offset));
+      $display("check: read at offset %0d, CHECK_OVF %0d", offset, value[`TAK_F_CHECK_OVF]);
+    end
+    if (!hit_arrival) sb.error($sformatf("no CHECK_RESULT read landed at offset %0d", arrival));
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    set_run_quiet(1);
+    random_events(3, 4, 0, 40);
+  endtask
+
+  // Review row 19. A one-pattern packet, then a check start presented
+  // together with a STATUS read a few cycles after the tlast. When both are
+  // taken in one cycle and STATUS shows idle, the start must be accepted
+  // and the check must find the pattern just written.
+  task automatic test_diag_check_after_load();
+    load_beat_t beats[$];
+    bit [17:0] words[8];
+    bit [31:0] status;
+    bit [31:0] check_status;
+    int same_cycle = 0;
+    int busy_seen = 0;
+    int accepted = 0;
+    max_cycles = 2000000;
+    check_tables();
+    bring_up(NUM_BANKS * BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(3, 4, 0, 40);
+    stop_for_check();
+
+    for (int round = 0; round < 24; round++) begin
+      int address = urange(0, BANK_PATTERNS - 1);
+      int delay = round % 8;
+      int id;
+      int fired;
+      bit [143:0] pattern = tables.random_pattern(0);
+      for (int l = 0; l < 8; l++) words[l] = {2'b00, pattern[18 * l +: 16]};
+      write_check_words(words);
+      reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+      beats.delete();
+      tables.header(beats, 0, address, 1);
+      tables.data_beat(beats, pattern[63:0], 0);
+      tables.data_beat(beats, pattern[127:64], 0);
+      tables.data_beat(beats, {48'h0, pattern[143:128]}, 1);
+      tables.pattern[address] = pattern;
+      load(beats);
+      clocks(delay);
+      id = axi_submit_pair(`TAK_R_CHECK_CTRL, 32'h1FF, `TAK_R_STATUS);
+      fired = tak_model_check(packed_check_words(), 32'hFF);
+      axi_wait(id);
+      status = axi_result[id];
+      wait_check_idle(check_status);
+      if (axi_accept_cycle[id] == axi_read_accept_cycle[id]) begin
+        same_cycle++;
+        if (!status[0]) busy_seen++;
+        if (status[0] && check_status[18])
+          sb.error($sformatf("round %0d: STATUS %08x shows idle in the cycle of the start, which is refused", round,
+                             status));
+      end
+      if (!check_status[18]) begin
+        accepted++;
+        if (check_status[17:16] != 2'b10 || int'(check_status[12:0]) != fired)
+          sb.error($sformatf("round %0d: CHECK_STATUS %08x, expected done with %0d fired", round, check_status, fired));
+        else if (fired == 0) sb.error($sformatf("round %0d: the model does not find pattern %0d", round, address));
+        read_check_results(fired, 0, fired < 256 ? fired : 256, $sformatf("check after a load, round %0d", round));
+      end
+      $display("round %0d: start %0d cycles after the packet, STATUS %08x, CHECK_STATUS %08x%0s", round, delay,
+               status, check_status, axi_accept_cycle[id] == axi_read_accept_cycle[id] ? "" : ", taken apart");
+    end
+    $display("check after load: %0d of 24 starts taken with the STATUS read, %0d of them saw the bank busy, %0d accepted",
+             same_cycle, busy_seen, accepted);
+    if (same_cycle == 0) sb.error("no start was taken in the cycle of its STATUS read, so the case was not exercised");
+    if (accepted == 0) sb.error("every start right after a packet was refused");
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    set_run_quiet(1);
+    random_events(4, 4, 0, 40);
+  endtask
+
   // Review row 20. Every word of one layer arrives after the timeout has
   // closed it, and run is cleared before they come. The layer pushes them up
   // to the tlast of the stop tag, and they must not start an event: the
@@ -1797,6 +2051,110 @@
     expect_end(mark, stop + 8'd1, 13'h0, 13'h9E, late_words, "event after the stop");
   endtask
 
+  // Review row 21. A SPY_DATA read meets a SPY_ADDR or SPY_CTRL write. We
+  // take the write to take effect in the cycle in which it is accepted, so a
+  // read accepted in that cycle or later returns the word at the new address
+  // or tap. The read is presented with the write, or held back for a few
+  // cycles after the write is taken. The words come from the buffers read
+  // before, which the spy checks have matched to the record.
+  longint response_cycle;
+
+  always @(posedge clk) if (rst_n && s_axil_bvalid) response_cycle = cycle;
+
+  function automatic bit [31:0] spy_word(int tap, int position, int index);
+    int first = tap_control[tap][9] ? int'(tap_control[tap][31:16]) : 0;
+    int entry = (position - first + SPY_DEPTH) % SPY_DEPTH;
+    if (index >= entry_words(tap) || entry >= tap_entries[tap].size()) return 32'h0;
+    return tap_entries[tap][entry][32 * index +: 32];
+  endfunction
+
+  function automatic int spy_position(int tap);
+    int first = tap_control[tap][9] ? int'(tap_control[tap][31:16]) : 0;
+    return (first + urange(0, tap_entries[tap].size() - 1)) % SPY_DEPTH;
+  endfunction
+
+  // The master raises arvalid with the write. A lag of 0 or more holds it
+  // low until that many cycles after the write is taken. The master's own
+  // arvalid is forced, so that it counts the read only once the slave sees
+  // it, and it is forced low again after the handshake because a released
+  // variable keeps the forced value.
+  task automatic spy_write_and_read(bit [11:0] address, bit [31:0] data, int lag, output bit [31:0] value,
+                                    output longint write_cycle, output longint read_cycle, output longint response);
+    int id;
+    while (axi_queue.size() > 0 || axi_state != AXI_IDLE) @(posedge clk);
+    if (lag >= 0) force axi_arvalid = 1'b0;
+    id = axi_submit_pair(address, data, `TAK_R_SPY_DATA);
+    if (lag >= 0) begin
+      do @(negedge clk); while (!axi_accept_cycle.exists(id));
+      repeat (lag) @(negedge clk);
+      force axi_arvalid = 1'b1;
+      do @(negedge clk); while (!axi_read_accept_cycle.exists(id));
+      force axi_arvalid = 1'b0;
+    end
+    axi_wait(id);
+    if (lag >= 0) release axi_arvalid;
+    value = axi_result[id];
+    write_cycle = axi_accept_cycle[id];
+    read_cycle = axi_read_accept_cycle[id];
+    response = response_cycle;
+  endtask
+
+  task automatic test_diag_spy_read_meet();
+    int meets = 0;
+    int judged = 0;
+    max_cycles = 3000000;
+    spy_bring_up();
+    set_freeze_mask(32'h1 << `TAK_F_PARITY);
+    random_events(8, 5, 0, 40);
+    send_next(parity_event(next_tag));
+    random_events(3, 5, 0, 40);
+    wait_drained(50);
+    wait_spy_frozen();
+    spy_check_all();
+
+    for (int round = 0; round < 48; round++) begin
+      bit change_tap = round % 2;
+      int lag = (round / 2) % 4 - 1;
+      int old_tap = urange(0, SPY_TAPS - 1);
+      int new_tap = change_tap ? (old_tap + urange(1, SPY_TAPS - 1)) % SPY_TAPS : old_tap;
+      int old_position;
+      int new_position;
+      int old_index = urange(0, entry_words(old_tap) - 1);
+      int new_index;
+      bit [31:0] old_word;
+      bit [31:0] new_word;
+      bit [31:0] seen;
+      longint write_cycle;
+      longint read_cycle;
+      longint response;
+      if (tap_entries[old_tap].size() == 0 || tap_entries[new_tap].size() == 0) continue;
+      old_position = spy_position(old_tap);
+      new_position = change_tap ? old_position : spy_position(old_tap);
+      new_index = change_tap ? old_index : urange(0, entry_words(old_tap) - 1);
+      old_word = spy_word(old_tap, old_position, old_index);
+      new_word = spy_word(new_tap, new_position, new_index);
+      reg_write(`TAK_R_SPY_CTRL, old_tap);
+      reg_write(`TAK_R_SPY_ADDR, {12'h0, 4'(old_index), 16'(old_position)});
+      if (change_tap) spy_write_and_read(`TAK_R_SPY_CTRL, new_tap, lag, seen, write_cycle, read_cycle, response);
+      else spy_write_and_read(`TAK_R_SPY_ADDR, {12'h0, 4'(new_index), 16'(new_position)}, lag, seen, write_cycle,
+                              read_cycle, response);
+      if (read_cycle == write_cycle) meets++;
+      if (old_word == new_word) continue;
+      judged++;
+      if (read_cycle >= write_cycle ? seen != new_word : seen != old_word)
+        sb.error($sformatf("round %0d: SPY_DATA read taken at cycle %0d, %0s write taken at %0d with its response at %0d, gives %08x, old word %08x, new word %08x",
+                           round, read_cycle, change_tap ? "SPY_CTRL" : "SPY_ADDR", write_cycle, response, seen,
+                           old_word, new_word));
+      if (round < 8)
+        $display("round %0d: read %0d cycles after the write, response %0d cycles after it, %0s word", round,
+                 read_cycle - write_cycle, response - write_cycle, seen == new_word ? "new" : "old");
+    end
+    $display("spy read meet: %0d pairs judged, %0d reads taken in the cycle of the write", judged, meets);
+    if (meets == 0) sb.error("no SPY_DATA read was taken in the cycle of its write, so the case was not exercised");
+    spy_release();
+    random_events(4, 5, 0, 40);
+  endtask
+
   task automatic run_diag_test(string name);
     case (name)
       "diag_check": test_diag_check();
@@ -1814,7 +2172,11 @@
       "diag_load_run": test_diag_load_run();
       "diag_spy_tagfault": test_diag_spy_tagfault();
       "diag_stop_lost_tlast": test_diag_stop_lost_tlast();
+      "diag_commit_flush": test_diag_commit_flush();
+      "diag_check_ovf_read": test_diag_check_ovf_read();
+      "diag_check_after_load": test_diag_check_after_load();
       "diag_stop_late": test_diag_stop_late();
+      "diag_spy_read_meet": test_diag_spy_read_meet();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask
