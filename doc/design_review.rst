@@ -176,7 +176,7 @@ dv/top/tak_top.
      - loss of the diagnosis
      - Not fixed. The layer taps should start an event at the first word popped for a new current
        event and name it by the expected tag. Listed in doc/known_issues.rst.
-     - diag_spy_tagfault, which fails until the layer taps follow the rule
+     - diag_spy_tagfault
    * - 23
      - After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
        expected tag is never forgotten, so traffic resuming at an unrelated tag is dropped for up

@@ -15,18 +15,6 @@ Failing tests
   ingress is wrong. Until that is settled, the hit and dropped counts of events next to a timeout
   must be taken as unverified.
 
-* dv/top/tak_top diag_spy_tagfault (seed 91) fails. The failing event opens with a bad-tag word
-  and loses its tlast on layer 4 and opens with a behind word on layer 1. The specification names
-  every layer word by the event current when it is popped (Spy buffers), so all ten taps should
-  give that event from its first word. Taps 1 and 4 still name it by the tag of the dropped word
-  and report it missing (SPY_STATUS[2]), which is review row 22.
-* dv/top/tak_top diag_spy_read_meet (seed 97) fails. A SPY_DATA read accepted in the same cycle
-  as a SPY_ADDR or SPY_CTRL write returns the word at the old address or tap, where the
-  specification (Requests that meet) gives the word at the new one. A read accepted one or more
-  cycles after the write returns the new word. The specification does not say in which cycle such
-  a write takes effect, and the run takes the cycle in which it is accepted, because that is where
-  a read and a write from one master meet.
-
 Features not built
 ------------------
 
@@ -74,10 +62,6 @@ Targets not met
 Weaknesses
 ----------
 
-* A layer tap of the spy names an event by the tag of the word that follows a tlast. After a
-  dropped bad-tag or behind word without tlast, the failing event on that layer carries the wrong
-  name, and SPY_STATUS reports it missing on exactly the layer that failed, although its words are
-  in the buffer (review row 22 in doc/design_review.rst, run diag_spy_tagfault).
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row 23).
@@ -121,7 +105,7 @@ Weaknesses
   in which a start is judged.
 * diag_spy_read_meet presents its SPY_DATA read with the write, or holds it back by forcing the
   testbench master's arvalid so that it is taken one to three cycles after the write. It fails if
-  no read is taken in the cycle of its write.
+  no read is taken in the cycle of its write or in the cycle of the write response.
 * The reference model starts an event on a late word of a layer closed by the timeout, which the
   specification forbids (Event start and end), and so keeps the expected tag after such words
   arrive behind a stop. Its outputs still agree when the next event has the next tag, so

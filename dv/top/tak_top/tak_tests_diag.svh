@@ -2051,12 +2051,14 @@
     expect_end(mark, stop + 8'd1, 13'h0, 13'h9E, late_words, "event after the stop");
   endtask
 
-  // Review row 21. A SPY_DATA read meets a SPY_ADDR or SPY_CTRL write. We
-  // take the write to take effect in the cycle in which it is accepted, so a
-  // read accepted in that cycle or later returns the word at the new address
-  // or tap. The read is presented with the write, or held back for a few
-  // cycles after the write is taken. The words come from the buffers read
-  // before, which the spy checks have matched to the record.
+  // Review row 21. A SPY_DATA read meets a SPY_ADDR or SPY_CTRL write. The
+  // write takes effect in the cycle its response is raised, and the read
+  // takes the address and tap of the cycle after it is accepted, so a read
+  // accepted in the cycle before the response or later returns the word at
+  // the new address or tap, and an earlier one the old word. The read is
+  // presented with the write, or held back for a few cycles after the write
+  // is taken. The words come from the buffers read before, which the spy
+  // checks have matched to the record.
   longint response_cycle;
 
   always @(posedge clk) if (rst_n && s_axil_bvalid) response_cycle = cycle;
@@ -2101,6 +2103,7 @@
 
   task automatic test_diag_spy_read_meet();
     int meets = 0;
+    int early = 0;
     int judged = 0;
     max_cycles = 3000000;
     spy_bring_up();
@@ -2138,10 +2141,14 @@
       if (change_tap) spy_write_and_read(`TAK_R_SPY_CTRL, new_tap, lag, seen, write_cycle, read_cycle, response);
       else spy_write_and_read(`TAK_R_SPY_ADDR, {12'h0, 4'(new_index), 16'(new_position)}, lag, seen, write_cycle,
                               read_cycle, response);
-      if (read_cycle == write_cycle) meets++;
+      if (response != write_cycle + 2)
+        sb.error($sformatf("round %0d: write response %0d cycles after the write was taken, expected 2", round,
+                           response - write_cycle));
       if (old_word == new_word) continue;
+      if (read_cycle == response) meets++;
+      if (read_cycle == write_cycle) early++;
       judged++;
-      if (read_cycle >= write_cycle ? seen != new_word : seen != old_word)
+      if (read_cycle + 1 >= response ? seen != new_word : seen != old_word)
         sb.error($sformatf("round %0d: SPY_DATA read taken at cycle %0d, %0s write taken at %0d with its response at %0d, gives %08x, old word %08x, new word %08x",
                            round, read_cycle, change_tap ? "SPY_CTRL" : "SPY_ADDR", write_cycle, response, seen,
                            old_word, new_word));
@@ -2149,10 +2156,47 @@
         $display("round %0d: read %0d cycles after the write, response %0d cycles after it, %0s word", round,
                  read_cycle - write_cycle, response - write_cycle, seen == new_word ? "new" : "old");
     end
-    $display("spy read meet: %0d pairs judged, %0d reads taken in the cycle of the write", judged, meets);
-    if (meets == 0) sb.error("no SPY_DATA read was taken in the cycle of its write, so the case was not exercised");
+    $display("spy read meet: %0d pairs judged, %0d reads taken with the write response, %0d with the write", judged,
+             meets, early);
+    if (meets == 0 || early == 0)
+      sb.error("no SPY_DATA read was taken in the cycle of the write response or of the write, so the case was not exercised");
     spy_release();
     random_events(4, 5, 0, 40);
+  endtask
+
+  // ID and SIZES as the register table gives them, the same on every build
+  localparam bit [31:0] ID_RELEASE = 32'h5441_4B10;
+  localparam bit [31:0] SIZES_VALUE = {12'd256, 12'd256, 8'd8};
+
+  task automatic check_version(string when);
+    bit [31:0] value;
+    bit [31:0] build = NUM_BANKS == 8 ? 32'h0002_0008 : NUM_BANKS == 1 && BANK_PATTERNS == 16 ? 32'h0000_1001 :
+                       32'h0002_0001;
+    reg_read(`TAK_R_ID, value);
+    if (value != ID_RELEASE)
+      sb.error($sformatf("ID reads %08x %s: code %06x, release %0d.%0d, expected %08x", value, when, value[31:8],
+                         value[7:4], value[3:0], ID_RELEASE));
+    reg_read(`TAK_R_SIZES, value);
+    if (value != SIZES_VALUE)
+      sb.error($sformatf("SIZES reads %08x %s: %0d layers, %0d sectors, %0d hits, expected %08x", value, when,
+                         value[7:0], value[19:8], value[31:20], SIZES_VALUE));
+    expect_reg(`TAK_R_BUILD, build, 32'hFFFF_FFFF, {"BUILD ", when});
+  endtask
+
+  task automatic test_diag_version();
+    max_cycles = 1000000;
+    if (ID_RELEASE[31:8] != {"T", "A", "K"} || ID_RELEASE[7:4] != 4'd1 || ID_RELEASE[3:0] != 4'd0)
+      $fatal(1, "TEST FAILED: the testbench's ID value does not spell TAK release 1.0");
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    check_version("after the port reset");
+    random_events(NUM_BANKS > 1 ? 2 : 6, 5, 0, 20);
+    wait_drained(50);
+    reg_write(`TAK_R_ID, ~ID_RELEASE);
+    reg_write(`TAK_R_SIZES, ~SIZES_VALUE);
+    partial_write(`TAK_R_SIZES, 32'h0, 4'h3, UNMAPPED, 0);
+    check_version("after writes");
+    random_events(NUM_BANKS > 1 ? 2 : 6, 5, 0, 20);
   endtask
 
   task automatic run_diag_test(string name);
@@ -2172,6 +2216,7 @@
       "diag_load_run": test_diag_load_run();
       "diag_spy_tagfault": test_diag_spy_tagfault();
       "diag_stop_lost_tlast": test_diag_stop_lost_tlast();
+      "diag_version": test_diag_version();
       "diag_commit_flush": test_diag_commit_flush();
       "diag_check_ovf_read": test_diag_check_ovf_read();
       "diag_check_after_load": test_diag_check_after_load();
