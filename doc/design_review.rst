@@ -145,31 +145,31 @@ dv/top/tak_top.
      - undefined outcome
      - COMMIT[31:24] is the reference, and the end-event rule holds only without a flush in
        between.
-     - no dedicated run, the random test has no flush
+     - diag_commit_flush
    * - 18
      - A CHECK_RESULT read in the cycle an address met a full result FIFO. Whether the pop made room
        was not said.
      - undefined outcome
      - A read in that cycle makes no room. The address is counted and sets CHECK_OVF.
-     - no dedicated run
+     - diag_check_ovf_read
    * - 19
      - A check start two cycles after a pattern packet ended. STATUS[0] said idle, while the bank
        tree still carried the last pattern write and the start was refused.
      - documentation
      - STATUS[0] includes no pattern write in the bank tree.
-     - no dedicated run
+     - diag_check_after_load
    * - 20
      - After a stop, a late word of a layer closed by the timeout would have started an event that
        never ends, which blocks loads and checks until a flush.
      - hang (specification only, the design already ignored such words)
      - An event starts only on a word that is not a late word of a closed layer.
-     - no dedicated run
+     - diag_stop_late
    * - 21
      - A SPY_DATA read in the cycle a SPY_ADDR or SPY_CTRL write took effect had no stated outcome.
      - undefined outcome
      - The read takes the address and tap of the cycle after it is accepted, and a write takes
        effect in the cycle in which its write response is raised.
-     - no dedicated run
+     - diag_spy_read_meet
    * - 22
      - A layer tap names an event by the tag of the word after a tlast. After a dropped bad-tag or
        behind word without tlast, the failing event on that layer is named by the wrong tag and
@@ -177,7 +177,7 @@ dv/top/tak_top.
      - loss of the diagnosis
      - Fixed. Every word of a layer tap belongs to the event that was current when the ingress
        popped it and is named by that event's tag, and an event begins where that event changes.
-     - none
+     - diag_spy_tagfault
    * - 23
      - After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
        expected tag is never forgotten, so traffic resuming at an unrelated tag is dropped for up
@@ -185,7 +185,7 @@ dv/top/tak_top.
      - loss
      - Not fixed in the design. The specification tells software to flush before such a restart.
        Listed in doc/known_issues.rst.
-     - none
+     - diag_stop_lost_tlast
 
 The readout was later changed so that no path closes a loop across the whole pattern array: each
 bank keeps its two lowest unread roads in registers and refills them from its own leaf encoders,

@@ -71,6 +71,9 @@ Weaknesses
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row 23).
+  diag_stop_lost_tlast shows both sides. Without a flush, traffic resumed 127 tags on is dropped
+  and counted in one event until the tags come round. After a flush, only the first event loses
+  that layer's words, which the port drops while the layer joins (JOIN_DROP).
 * After a flush, a layer whose upstream is more than four events ahead of the others has its
   words dropped as bad tags, and the following events time out on that layer. This follows from
   the ahead limit of 4 and is the specified behaviour.
@@ -99,7 +102,9 @@ Weaknesses
   bound there.
 * The top-level testbench does not see when the ingress pops a word, so the spy tests match each
   layer tap against every write count that fits its position and the words accepted by the
-  freeze. The m_mon and m_track taps are matched exactly.
+  freeze. The m_mon and m_track taps are matched exactly. Nor does it see which event is current
+  at a pop, so the spy tests name a layer word by its own tag, and a test that sends a word with a
+  foreign tag (diag_spy_tagfault) names that word's event itself.
 * The testbench master always strobes all four bytes, so the strobe test (diag_strobe) forces
   ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes. A release of
   the spy in the cycle of a freeze is tested only in the spy unit test, and the overflow of the
@@ -115,6 +120,24 @@ Weaknesses
 * The bank unit test (dv/unit/tak_bank) measures the readout rate on one bank of 512, two banks
   of 512 and eight banks of 32. Eight banks of 512 run only in the full-build top-level runs,
   which check the road order but do not measure the rate.
+* diag_check_ovf_read finds the cycle in which the 257th address of its check reaches the full
+  result FIFO from fired counts read at the same offsets after the start, and it takes a count
+  read in the cycle of an address as the count before that address, as the specification gives
+  for the counters. The specification does not say this for CHECK_STATUS, so a failure of that run
+  may come from either rule.
+* diag_check_after_load judges a check start only where its STATUS read is taken in the same
+  cycle, and fails if that never happens. It checks that a start is never refused while STATUS
+  shows the datapath idle. The converse is not checked, and the block does accept some starts
+  whose STATUS read shows the bank tree busy, because the specification does not give the cycle
+  in which a start is judged.
+* diag_spy_read_meet presents its SPY_DATA read with the write, or holds it back by forcing the
+  testbench master's arvalid so that it is taken one to three cycles after the write. It fails if
+  no read is taken in the cycle of its write or in the cycle of the write response.
+* The reference model starts an event on a late word of a layer closed by the timeout, which the
+  specification forbids (Event start and end), and so keeps the expected tag after such words
+  arrive behind a stop. Its outputs still agree when the next event has the next tag, so
+  diag_stop_late resumes at that tag and checks the idle datapath and the forgotten expected tag
+  against the specification by hand.
 * The simulation models of the ASAP7 RAM macros hold their output while not read and return the
   old word on a read of the word being written. The macros' Liberty files give timing only, so
   this behaviour is assumed, not taken from the macros.

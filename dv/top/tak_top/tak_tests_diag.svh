@@ -16,6 +16,7 @@
   spy_entry_t record_entry[SPY_TAPS][$];
   longint     record_cycle[SPY_TAPS][$];
   int         record_base[SPY_TAPS];
+  bit [7:0]   record_event[8][$];
   bit [31:0]  freeze_mask = 0;
   bit         freeze_seen = 0;
   bit [7:0]   freeze_tag;
@@ -23,11 +24,32 @@
   int         freeze_index;
   int         outside_mask_events = 0;
 
+  // A layer word belongs to the event current when the ingress pops it. The
+  // testbench does not see the pops, so a test that sends a word with a
+  // foreign tag names that word's event here before sending it.
+  typedef struct {
+    bit [7:0] word_tag;
+    bit [7:0] event_tag;
+  } rename_t;
+
+  rename_t renames[8][$];
+
+  function automatic void rename_word(int layer, bit [7:0] word_tag, bit [7:0] event_tag);
+    rename_t entry;
+    entry.word_tag = word_tag;
+    entry.event_tag = event_tag;
+    renames[layer].push_back(entry);
+  endfunction
+
   function automatic void record_clear();
     for (int tap = 0; tap < SPY_TAPS; tap++) begin
       record_entry[tap].delete();
       record_cycle[tap].delete();
       record_base[tap] = 0;
+    end
+    for (int l = 0; l < 8; l++) begin
+      record_event[l].delete();
+      renames[l].delete();
     end
     freeze_mask = 0;
     freeze_seen = 0;
@@ -38,6 +60,7 @@
   always @(posedge clk) begin
     spy_entry_t entry;
     bit [12:0]  flags;
+    bit [7:0]   name;
     if (!rst_n) record_clear();
     else begin
       for (int l = 0; l < 8; l++)
@@ -45,8 +68,16 @@
           entry = 0;
           entry[31:0] = hit_data[l];
           entry[40:32] = {hit_last[l], hit_tag[l]};
+          name = hit_tag[l];
+          foreach (renames[l][i])
+            if (renames[l][i].word_tag == hit_tag[l]) begin
+              name = renames[l][i].event_tag;
+              renames[l].delete(i);
+              break;
+            end
           record_entry[l].push_back(entry);
           record_cycle[l].push_back(cycle);
+          record_event[l].push_back(name);
         end
       if (m_mon_tvalid && mon_ready) begin
         entry = 0;
@@ -87,6 +118,19 @@
     if (tap < 8) return entry[39:32];
     if (tap == 8) return entry[31:30] == 2'd2 ? entry[7:0] : entry[20:13];
     return entry[255] ? entry[7:0] : entry[`TAK_TK_TAG];
+  endfunction
+
+  // Event of a recorded word, and whether an event begins at it: in a layer
+  // tap where the event changes, on m_mon and m_track after a tlast
+  function automatic bit [7:0] record_name(int tap, int index);
+    if (tap < 8) return record_event[tap][index];
+    return entry_tag(tap, record_entry[tap][index]);
+  endfunction
+
+  function automatic bit record_begins(int tap, int index, int base);
+    if (index == base) return 1;
+    if (tap < 8) return record_event[tap][index] != record_event[tap][index - 1];
+    return entry_last(tap, record_entry[tap][index - 1]);
   endfunction
 
   function automatic int entry_words(int tap);
@@ -721,6 +765,8 @@
   spy_entry_t tap_entries[SPY_TAPS][$];
   bit [31:0]  tap_control[SPY_TAPS];
   bit [31:0]  tap_status[SPY_TAPS];
+  int         tap_start[SPY_TAPS];
+  int         tap_stop[SPY_TAPS];
 
   task automatic spy_read_tap(int tap);
     bit [31:0] control;
@@ -774,6 +820,8 @@
     int start = -1;
     bit [31:0] status = tap_status[tap];
 
+    tap_start[tap] = -1;
+    tap_stop[tap] = -1;
     while (accepted < record_entry[tap].size() && record_cycle[tap][accepted] <= freeze_cycle) accepted++;
     if (tap == 9) accepted = freeze_index + 1;
     if (tap >= 8) candidates.push_back(accepted - base);
@@ -813,11 +861,12 @@
 
     // Newest of the last kept events with the failing tag
     for (int i = base; i < base + popped; i++)
-      if (i == base || entry_last(tap, record_entry[tap][i - 1])) begin
+      if (record_begins(tap, i, base)) begin
         begins.push_back(i);
         if (begins.size() > SPY_KEPT_EVENTS) void'(begins.pop_front());
       end
-    foreach (begins[b]) if (entry_tag(tap, record_entry[tap][begins[b]]) == freeze_tag) start = begins[b];
+    foreach (begins[b]) if (record_name(tap, begins[b]) == freeze_tag) start = begins[b];
+    tap_start[tap] = start;
 
     if (!status[0] || status[15:8] != freeze_tag)
       sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, expected frozen with tag %0d", tap, status, freeze_tag));
@@ -825,11 +874,17 @@
       if (!status[2]) sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, the failing tag is not kept", tap, status));
       $display("spy tap %0d: %0d entries, no event with the failing tag", tap, count);
     end else begin
-      // The start entry itself goes only with the write one depth after it
+      // The start entry itself goes only with the write one depth after it.
+      // A layer cut by the timeout or left ahead ends without its tlast.
       bit overwritten = (base + popped - start) > SPY_DEPTH;
-      int length = 0;
-      while (start + length < base + popped && !entry_last(tap, record_entry[tap][start + length])) length++;
-      if (tap < 8 && start + length >= base + popped && !record_entry[9][freeze_index][16 + `TAK_F_TIMEOUT])
+      bit [12:0] cut = (13'h1 << `TAK_F_TIMEOUT) | (13'h1 << `TAK_F_TAG_AHEAD);
+      int stop = start + 1;
+      int length;
+      while (stop < base + popped && !record_begins(tap, stop, base)) stop++;
+      length = stop - start - 1;
+      tap_stop[tap] = stop;
+      if (tap < 8 && stop >= base + popped && !entry_last(tap, record_entry[tap][stop - 1]) &&
+          (record_entry[9][freeze_index][16 +: 13] & cut) == 0)
         sb.error($sformatf("spy tap %0d: the failing event had not ended at the freeze", tap));
       if (status[2:1] != {1'b0, overwritten} || int'(status[31:16]) != (start - base) % SPY_DEPTH)
         sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, expected start %0d, overwritten %0d", tap, status,
@@ -846,6 +901,36 @@
     end
     spy_read_all();
     for (int tap = 0; tap < SPY_TAPS; tap++) spy_check_tap(tap);
+  endtask
+
+  // The failing event read from a tap at the start that SPY_STATUS gives,
+  // against the words the record puts in it
+  task automatic spy_check_failing(int tap, int sent_words);
+    bit [31:0] control = tap_control[tap];
+    bit [31:0] status = tap_status[tap];
+    int first = control[9] ? int'(control[31:16]) : 0;
+    int offset = (int'(status[31:16]) - first + SPY_DEPTH) % SPY_DEPTH;
+    int length;
+    if (status[2:1] != 2'b00 || tap_start[tap] < 0) begin
+      sb.error($sformatf("spy tap %0d: SPY_STATUS %08x, the failing event cannot be read", tap, status));
+      return;
+    end
+    length = tap_stop[tap] - tap_start[tap];
+    if (sent_words >= 0 && length != sent_words)
+      sb.error($sformatf("spy tap %0d: the record has %0d words of the failing event, %0d were sent", tap, length,
+                         sent_words));
+    for (int i = 0; i < length; i++) begin
+      if (offset + i >= tap_entries[tap].size()) begin
+        sb.error($sformatf("spy tap %0d: the failing event runs past the newest entry", tap));
+        return;
+      end
+      if (tap_entries[tap][offset + i] != record_entry[tap][tap_start[tap] + i]) begin
+        sb.error($sformatf("spy tap %0d: word %0d of the failing event is %s, sent %s", tap, i,
+                           entry_text(tap, tap_entries[tap][offset + i]),
+                           entry_text(tap, record_entry[tap][tap_start[tap] + i])));
+        return;
+      end
+    end
   endtask
 
   // A second read after more traffic must give the same buffers
@@ -1430,6 +1515,690 @@
       sb.error($sformatf("roads %p, planted %p", road_log, expected));
   endtask
 
+
+  // ------------------------------------------------------------------
+  // Tag faults, stops and requests that meet
+  // ------------------------------------------------------------------
+  bit [255:0] end_log[$];
+
+  always @(posedge clk)
+    if (rst_n && m_track_tvalid && track_ready && m_track_tlast && m_track_tdata[255])
+      end_log.push_back(m_track_tdata);
+
+  function automatic int event_words(tak_event ev);
+    int total = 0;
+    for (int l = 0; l < 8; l++) total += ev.hits[l].size() + 1;
+    return total;
+  endfunction
+
+  // The input end-event word of the event just queued on this layer is lost
+  function automatic void lose_tlast(int layer);
+    hit_item_t item;
+    if (hit_queue[layer].size() == 0 || !hit_queue[layer][$].last) begin
+      sb.error($sformatf("layer %0d: no tlast queued to lose", layer));
+      return;
+    end
+    item = hit_queue[layer].pop_back();
+  endfunction
+
+  function automatic void pick_layers(output int layers[8]);
+    int order[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    order.shuffle();
+    foreach (layers[i]) layers[i] = order[i];
+  endfunction
+
+  // End-event word of an event after the log mark, by tag
+  function automatic bit find_end(int mark, bit [7:0] tag, output bit [255:0] word);
+    for (int i = mark; i < end_log.size(); i++)
+      if (end_log[i][`TAK_EE_TAG] == tag) begin
+        word = end_log[i];
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  function automatic void expect_end(int mark, bit [7:0] tag, bit [12:0] flags, bit [12:0] mask, int dropped,
+                                     string name);
+    bit [255:0] word;
+    if (!find_end(mark, tag, word)) begin
+      sb.error($sformatf("%s: no end-event word of tag %0d", name, tag));
+      return;
+    end
+    if ((word[16 +: 13] & mask) != (flags & mask))
+      sb.error($sformatf("%s: event %0d has flags %04x, expected %04x under mask %04x", name, tag, word[16 +: 13],
+                         flags, mask));
+    if (dropped >= 0 && int'(word[80 +: 16]) != dropped)
+      sb.error($sformatf("%s: event %0d has DROPPED %0d, expected %0d", name, tag, word[80 +: 16], dropped));
+  endfunction
+
+  // The failing event carries a bad-tag word first and loses its tlast on
+  // one layer, so that layer is ahead once the next event's words come. A
+  // behind word opens the event on a second layer and a bad-tag word sits
+  // inside it on a third. Every tap must give the failing event from the
+  // start that SPY_STATUS reports.
+  task automatic test_diag_spy_tagfault();
+    tak_event ev;
+    bit [7:0] tag;
+    int layers[8];
+    int failing;
+    int behind;
+    int middle;
+    int sent[8];
+    max_cycles = 3000000;
+    spy_bring_up();
+    set_freeze_mask(32'h1 << `TAK_F_TAG_BAD);
+    random_events(10, 5, 0, 40);
+    wait_drained(50);
+
+    pick_layers(layers);
+    failing = layers[0];
+    behind = layers[1];
+    middle = layers[2];
+    tag = next_tag;
+    ev = gen.random_event(tag, 4, shadow1[15:0]);
+    for (int l = 0; l < 8; l++) while (ev.hits[l].size() < 3) gen.add_noise(ev, l);
+    ev.odd_index[failing] = 0;
+    ev.odd_tag[failing] = tag + 8'd64;
+    ev.stale_count[behind] = 1;
+    ev.stale_tag[behind] = tag - 8'd3;
+    ev.odd_index[middle] = 1;
+    ev.odd_tag[middle] = tag + 8'd100;
+    rename_word(failing, tag + 8'd64, tag);
+    rename_word(behind, tag - 8'd3, tag);
+    rename_word(middle, tag + 8'd100, tag);
+    for (int l = 0; l < 8; l++) sent[l] = ev.hits[l].size() + 1;
+    sent[failing]--;
+    sent[behind]++;
+    $display("tag faults in event %0d: bad tag first and no tlast on layer %0d, behind word first on layer %0d, bad tag inside on layer %0d",
+             tag, failing, behind, middle);
+    send_next(ev);
+    lose_tlast(failing);
+    send_next(gen.random_event(next_tag, 4, shadow1[15:0]));
+    random_events(4, 5, 0, 40);
+    wait_drained(50);
+    wait_spy_frozen();
+    expect_outside_flags();
+    if (freeze_seen && freeze_tag != tag) sb.error($sformatf("event %0d froze the spy, expected %0d", freeze_tag, tag));
+    if (freeze_seen && record_entry[9][freeze_index][16 +: 4] != 4'b1110)
+      sb.error($sformatf("failing end-event word flags %04x, expected TAG_AHEAD, TAG_BAD and TAG_BEHIND without PARITY",
+                         record_entry[9][freeze_index][16 +: 13]));
+    spy_check_all();
+    for (int tap = 0; tap < SPY_TAPS; tap++) spy_check_failing(tap, tap < 8 ? sent[tap] : -1);
+    random_events(3, 5, 0, 40);
+    wait_drained(50);
+    spy_check_unchanged("after more traffic");
+    spy_release();
+    random_events(4, 5, 0, 40);
+  endtask
+
+  // One event whose tlast never arrives on a layer, then run clear. The
+  // other layers leave push mode at their tlast, the timeout closes the
+  // layer and the event ends.
+  task automatic stop_with_lost_tlast(int layer, output bit [7:0] tag);
+    tak_event ev;
+    tag = next_tag;
+    reg_write(`TAK_R_TIMEOUT, 200);
+    ev = gen.random_event(tag, 4, shadow1[15:0]);
+    while (ev.hits[layer].size() < 2) gen.add_noise(ev, layer);
+    send_next(ev);
+    lose_tlast(layer);
+    for (int l = 0; l < 8; l++) if (l != layer) while (!tag_ended[l][tag]) @(posedge clk);
+    while (tag_words[layer][tag] < ev.hits[layer].size()) @(posedge clk);
+    set_run(0);
+    tak_model_timeout_layer(layer);
+    wait_drained(50);
+    reg_write(`TAK_R_TIMEOUT, 8000);
+  endtask
+
+  // Review row 23. Without a flush the layer stays in push mode, so E is
+  // kept and traffic that resumes 127 tags on is dropped in event S+1,
+  // first as bad tags and then as behind, until the tags come round 130
+  // events later. With a flush E is forgotten and the same restart runs.
+  task automatic test_diag_stop_lost_tlast();
+    tak_event ev;
+    bit [7:0] stop;
+    bit [7:0] resume;
+    int layer;
+    int words = 0;
+    int mark;
+    bit [12:0] tag_flags = 13'h9E;
+    max_cycles = 2000000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 5, 0, 20);
+    wait_drained(50);
+
+    // Restart without a flush
+    layer = urange(0, 7);
+    mark = end_log.size();
+    stop_with_lost_tlast(layer, stop);
+    expect_end(mark, stop, 13'h1 << `TAK_F_TIMEOUT, 13'h1 << `TAK_F_TIMEOUT, -1, "stop without its tlast");
+    expect_reg(`TAK_R_STATUS, {stop + 8'd1, 23'h0, 1'b1}, 32'hFF00_0001, "STATUS after the stop, E kept");
+    set_run(1);
+    resume = stop + 8'd127;
+    next_tag = resume;
+    mark = end_log.size();
+    for (int i = 0; i < 130; i++) begin
+      ev = gen.random_event(next_tag, 2, shadow1[15:0]);
+      words += event_words(ev);
+      send_next(ev);
+      while (queued_words() > 300) @(posedge clk);
+    end
+    if (next_tag != stop + 8'd1) sb.error($sformatf("the tags came round at %0d, not at %0d", next_tag, stop + 8'd1));
+    random_events(4, 5, 0, 20);
+    wait_drained(50);
+    $display("stop at %0d on layer %0d, resumed at %0d without a flush: %0d words dropped", stop, layer, resume, words);
+    expect_end(mark, stop + 8'd1, 13'h1 << `TAK_F_TAG_BAD | 13'h1 << `TAK_F_TAG_BEHIND, tag_flags, words,
+               "first event after the restart without a flush");
+    for (int k = 2; k <= 4; k++)
+      expect_end(mark, stop + 8'(k), 13'h0, tag_flags, 0, "event after the tags came round");
+    if (end_log.size() != mark + 4)
+      sb.error($sformatf("%0d end-event words after the restart without a flush, expected 4", end_log.size() - mark));
+
+    // Restart after a flush. The port still counts the layer inside the
+    // lost event, so it drops that layer's words of the first event while
+    // it joins (JOIN_DROP). The layer's words go first, so that the count
+    // lands in that event, and the next event's words wait for the rest.
+    layer = urange(0, 7);
+    mark = end_log.size();
+    stop_with_lost_tlast(layer, stop);
+    expect_end(mark, stop, 13'h1 << `TAK_F_TIMEOUT, 13'h1 << `TAK_F_TIMEOUT, -1, "second stop without its tlast");
+    expect_reg(`TAK_R_STATUS, {stop + 8'd1, 23'h0, 1'b1}, 32'hFF00_0001, "STATUS after the second stop, E kept");
+    flush_exact = 1;
+    reg_write(`TAK_R_CTRL, 32'h2);
+    flush_exact = 0;
+    wait_flush_done();
+    expect_reg(`TAK_R_STATUS, 32'h1, 32'hFF00_0001, "STATUS after the flush, E forgotten");
+    set_run(1);
+    resume = stop + 8'd77;
+    next_tag = resume;
+    mark = end_log.size();
+    ev = gen.random_event(resume, 4, shadow1[15:0]);
+    clear_tag(resume);
+    ev.skip = '{default: 1'b1};
+    ev.skip[layer] = 1'b0;
+    send(ev);
+    while (!tag_ended[layer][resume]) @(posedge clk);
+    clocks(20);
+    ev.skip = '{default: 1'b0};
+    ev.skip[layer] = 1'b1;
+    send(ev);
+    next_tag = resume + 8'd1;
+    wait_sent();
+    random_events(5, 5, 0, 20);
+    wait_drained(50);
+    $display("stop at %0d on layer %0d, resumed at %0d after a flush", stop, layer, resume);
+    expect_end(mark, resume, 13'h1 << `TAK_F_JOIN_DROP | 13'h1 << `TAK_F_TAG_AHEAD, tag_flags,
+               ev.hits[layer].size() + 1, "first event after the flush");
+    for (int k = 1; k < 6; k++)
+      expect_end(mark, resume + 8'(k), 13'h0, tag_flags, 0, "event after the flush");
+    if (end_log.size() != mark + 6)
+      sb.error($sformatf("%0d end-event words after the restart with a flush, expected 6", end_log.size() - mark));
+  endtask
+
+  // Review row 17. An untagged commit is taken by an event that a flush
+  // discards before any of its words leaves, because the event ahead of it
+  // holds m_track. COMMIT[31:24] names the discarded event, the set
+  // survives the flush, and the first end-event word with the new
+  // generation belongs to the first event after the flush. The monitor is
+  // off, so that no word of the discarded event leaves on m_mon either.
+  task automatic test_diag_commit_flush();
+    bit [31:0] m0 = mode0(5, 8'h0, 1, 1, 1, 0, 12, 3);
+    bit [31:0] m1 = mode1(16'h5555, 256);
+    bit [31:0] value;
+    bit [7:0] held;
+    bit [7:0] taker;
+    bit [7:0] after;
+    bit [7:0] generation;
+    bit [255:0] word;
+    longint start;
+    int mark;
+    max_cycles = 1000000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 0, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 5, 0, 20);
+    wait_drained(50);
+    reg_read(`TAK_R_STATUS, value);
+    generation = value[23:16] + 8'd1;
+    mark = end_log.size();
+
+    // The event ahead holds m_track
+    track_hold = 1;
+    held = next_tag;
+    send_next(gen.random_event(held, 5, shadow1[15:0]));
+    start = cycle;
+    while (!m_track_tvalid && cycle < start + 5000) @(posedge clk);
+    if (!m_track_tvalid) sb.error($sformatf("event %0d put no word on m_track", held));
+    clocks(50);
+
+    // The commit, then the event that takes it
+    commit(m0, m1, 0, 0);
+    expect_reg(`TAK_R_STATUS, {8'h0, generation, 16'h2}, 32'h00FF_0002, "STATUS with the commit pending");
+    taker = next_tag;
+    send_next(gen.random_event(taker, 5, shadow1[15:0]));
+    wait_sent();
+    start = cycle;
+    do reg_read(`TAK_R_COMMIT, value); while (!value[10] && cycle < start + 5000);
+    if (!value[10]) sb.error($sformatf("COMMIT %08x: the commit was not taken by event %0d", value, taker));
+    else if (value[31:24] != taker)
+      sb.error($sformatf("COMMIT %08x: taken by event %0d, expected %0d, the first event started after the write",
+                         value, value[31:24], taker));
+    clocks(100);
+
+    // Flush with m_track held, then let it go
+    fork
+      begin
+        flush_exact = 1;
+        reg_write(`TAK_R_CTRL, 32'h3);
+        flush_exact = 0;
+      end
+      begin
+        clocks(60);
+        track_hold = 0;
+      end
+    join
+    wait_flush_done();
+    if (tak_model_commit_seen(int'(generation), int'(taker))) begin
+      sb.commits[sb.commits.size() - 1].taken = 1;
+      sb.commits[sb.commits.size() - 1].taken_tag = taker;
+      sb.set_index = sb.commits.size();
+    end else sb.error($sformatf("the model holds no commit of generation %0d", generation));
+    expect_reg(`TAK_R_ACT_MODE0, m0, 32'hFFFF_FFFF, "ACT_MODE0 after the flush");
+    expect_reg(`TAK_R_ACT_MODE1, m1, 32'hFFFF_FFFF, "ACT_MODE1 after the flush");
+    expect_reg(`TAK_R_STATUS, {16'h0, generation, 8'h0}, 32'h0000_FF02, "STATUS after the flush");
+    expect_reg(`TAK_R_COMMIT, {taker, 13'h0, 1'b1, 10'h0}, 32'hFF00_0600, "COMMIT after the flush");
+
+    after = next_tag;
+    random_events(3, 5, 0, 20);
+    wait_drained(50);
+    if (find_end(mark, taker, word)) sb.error($sformatf("the discarded event %0d sent an end-event word", taker));
+    if (!find_end(mark, held, word)) sb.error($sformatf("no end-event word closes event %0d", held));
+    else if (word[`TAK_EE_GEN] == generation) sb.error($sformatf("event %0d, started before the commit, carries its generation", held));
+    for (int i = mark; i < end_log.size(); i++)
+      if (end_log[i][`TAK_EE_GEN] == generation) begin
+        if (end_log[i][`TAK_EE_TAG] != after)
+          sb.error($sformatf("first end-event word with generation %0d has tag %0d, expected %0d", generation,
+                             end_log[i][`TAK_EE_TAG], after));
+        break;
+      end
+    if (!find_end(mark, after, word) || word[`TAK_EE_GEN] != generation)
+      sb.error($sformatf("event %0d after the flush does not run with generation %0d", after, generation));
+  endtask
+
+  // Review row 18. A check fires 257 patterns at the front of the bank, so
+  // the 257th address is the only one that can find the result FIFO full.
+  // One CHECK_RESULT read lands a chosen number of cycles after the start.
+  // The cycle T in which the 257th address comes is found from fired counts
+  // read at the same offsets, taken as the count before that cycle's
+  // address, as for the counters. A read in cycle T must not make room.
+  localparam int OVF_FIRED = 257;
+
+  task automatic check_start_and_read(bit [11:0] address, int delay, output bit [31:0] value, output int offset);
+    int start_id;
+    int id;
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    start_id = axi_submit(1, `TAK_R_CHECK_CTRL, 32'h101);
+    axi_wait(start_id);
+    clocks(delay);
+    id = axi_submit(0, address, 0);
+    axi_wait(id);
+    value = axi_result[id];
+    offset = int'(axi_accept_cycle[id] - axi_accept_cycle[start_id]);
+  endtask
+
+  task automatic test_diag_check_ovf_read();
+    bit [17:0] words[8];
+    bit [31:0] value;
+    bit [31:0] status;
+    int fired;
+    int offset;
+    int base;
+    int count_at[int];
+    int arrival = -1;
+    int delay;
+    bit hit_arrival = 0;
+    max_cycles = 2000000;
+    check_tables();
+    for (int a = 0; a < BANK_PATTERNS; a++) begin
+      tables.pattern[a] = tables.random_pattern(30);
+      tables.pattern[a][15:0] = a < OVF_FIRED ? 16'h4321 : 16'h1000 + 16'(a);
+    end
+    bring_up(NUM_BANKS * BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(3, 4, 0, 40);
+    stop_for_check();
+    words = '{default: 18'h0};
+    words[0] = 18'h4321;
+    write_check_words(words);
+    fired = tak_model_check(packed_check_words(), 1);
+    if (fired != OVF_FIRED) sb.error($sformatf("model fires %0d patterns, the test needs %0d", fired, OVF_FIRED));
+
+    // Fired counts along the check, coarse then cycle by cycle
+    check_start_and_read(`TAK_R_CHECK_STATUS, 0, value, base);
+    wait_check_idle(status);
+    for (delay = 0; delay < 2000; delay += 16) begin
+      check_start_and_read(`TAK_R_CHECK_STATUS, delay, value, offset);
+      wait_check_idle(status);
+      if (int'(value[12:0]) >= OVF_FIRED - 1) break;
+    end
+    for (int d = delay - 18; d <= delay + 4; d++) begin
+      if (d < 0) continue;
+      check_start_and_read(`TAK_R_CHECK_STATUS, d, value, offset);
+      count_at[offset] = int'(value[12:0]);
+      wait_check_idle(status);
+    end
+    foreach (count_at[r])
+      if (count_at[r] == OVF_FIRED - 1 && count_at.exists(r + 1) && count_at[r + 1] == OVF_FIRED) arrival = r;
+    if (arrival < 0) begin
+      sb.error("the cycle of the 257th address was not found from the fired counts");
+      foreach (count_at[r]) $display("  offset %0d: fired %0d", r, count_at[r]);
+      return;
+    end
+    $display("check: the 257th address comes %0d cycles after the start write", arrival);
+
+    // One CHECK_RESULT read around that cycle
+    for (int r = arrival - 2; r <= arrival + 2; r++) begin
+      bit overflow_expected;
+      int stored;
+      if (r - base < 0) continue;
+      check_start_and_read(`TAK_R_CHECK_RESULT, r - base, value, offset);
+      if (offset == arrival) hit_arrival = 1;
+      wait_check_idle(status);
+      overflow_expected = offset >= arrival;
+      stored = overflow_expected ? 255 : 256;
+      if (value != (32'h8000_0000 | 32'(tak_model_check_address(0))))
+        sb.error($sformatf("CHECK_RESULT read at offset %0d gives %08x, expected the first address %0d", offset, value,
+                           tak_model_check_address(0)));
+      if (status[18:16] != 3'b010 || int'(status[12:0]) != OVF_FIRED)
+        sb.error($sformatf("CHECK_STATUS %08x after a read at offset %0d, expected done with %0d fired", status, offset,
+                           OVF_FIRED));
+      reg_read(`TAK_R_STICKY, value);
+      if (value[`TAK_F_CHECK_OVF] != overflow_expected)
+        sb.error($sformatf("read at offset %0d, the 257th address at %0d: CHECK_OVF %0d, expected %0d", offset, arrival,
+                           value[`TAK_F_CHECK_OVF], overflow_expected));
+      read_check_results(OVF_FIRED, 1, stored + 1, $sformatf("read at offset %0d", offset));
+      $display("check: read at offset %0d, CHECK_OVF %0d", offset, value[`TAK_F_CHECK_OVF]);
+    end
+    if (!hit_arrival) sb.error($sformatf("no CHECK_RESULT read landed at offset %0d", arrival));
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    set_run_quiet(1);
+    random_events(3, 4, 0, 40);
+  endtask
+
+  // Review row 19. A one-pattern packet, then a check start presented
+  // together with a STATUS read a few cycles after the tlast. When both are
+  // taken in one cycle and STATUS shows idle, the start must be accepted
+  // and the check must find the pattern just written.
+  task automatic test_diag_check_after_load();
+    load_beat_t beats[$];
+    bit [17:0] words[8];
+    bit [31:0] status;
+    bit [31:0] check_status;
+    int same_cycle = 0;
+    int busy_seen = 0;
+    int accepted = 0;
+    max_cycles = 2000000;
+    check_tables();
+    bring_up(NUM_BANKS * BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(3, 4, 0, 40);
+    stop_for_check();
+
+    for (int round = 0; round < 24; round++) begin
+      int address = urange(0, BANK_PATTERNS - 1);
+      int delay = round % 8;
+      int id;
+      int fired;
+      bit [143:0] pattern = tables.random_pattern(0);
+      for (int l = 0; l < 8; l++) words[l] = {2'b00, pattern[18 * l +: 16]};
+      write_check_words(words);
+      reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+      beats.delete();
+      tables.header(beats, 0, address, 1);
+      tables.data_beat(beats, pattern[63:0], 0);
+      tables.data_beat(beats, pattern[127:64], 0);
+      tables.data_beat(beats, {48'h0, pattern[143:128]}, 1);
+      tables.pattern[address] = pattern;
+      load(beats);
+      clocks(delay);
+      id = axi_submit_pair(`TAK_R_CHECK_CTRL, 32'h1FF, `TAK_R_STATUS);
+      fired = tak_model_check(packed_check_words(), 32'hFF);
+      axi_wait(id);
+      status = axi_result[id];
+      wait_check_idle(check_status);
+      if (axi_accept_cycle[id] == axi_read_accept_cycle[id]) begin
+        same_cycle++;
+        if (!status[0]) busy_seen++;
+        if (status[0] && check_status[18])
+          sb.error($sformatf("round %0d: STATUS %08x shows idle in the cycle of the start, which is refused", round,
+                             status));
+      end
+      if (!check_status[18]) begin
+        accepted++;
+        if (check_status[17:16] != 2'b10 || int'(check_status[12:0]) != fired)
+          sb.error($sformatf("round %0d: CHECK_STATUS %08x, expected done with %0d fired", round, check_status, fired));
+        else if (fired == 0) sb.error($sformatf("round %0d: the model does not find pattern %0d", round, address));
+        read_check_results(fired, 0, fired < 256 ? fired : 256, $sformatf("check after a load, round %0d", round));
+      end
+      $display("round %0d: start %0d cycles after the packet, STATUS %08x, CHECK_STATUS %08x%0s", round, delay,
+               status, check_status, axi_accept_cycle[id] == axi_read_accept_cycle[id] ? "" : ", taken apart");
+    end
+    $display("check after load: %0d of 24 starts taken with the STATUS read, %0d of them saw the bank busy, %0d accepted",
+             same_cycle, busy_seen, accepted);
+    if (same_cycle == 0) sb.error("no start was taken in the cycle of its STATUS read, so the case was not exercised");
+    if (accepted == 0) sb.error("every start right after a packet was refused");
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    set_run_quiet(1);
+    random_events(4, 4, 0, 40);
+  endtask
+
+  // Review row 20. Every word of one layer arrives after the timeout has
+  // closed it, and run is cleared before they come. The layer pushes them up
+  // to the tlast of the stop tag, and they must not start an event: the
+  // datapath goes idle, E is forgotten, a load and a check are taken, and
+  // the words are counted in the next event started.
+  task automatic test_diag_stop_late();
+    load_beat_t beats[$];
+    tak_event ev;
+    bit [7:0] stop;
+    bit [31:0] status;
+    bit [17:0] words[8];
+    int layer;
+    int fired;
+    int late_words;
+    int mark;
+    longint start;
+    max_cycles = 2000000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 5, 0, 20);
+    wait_drained(50);
+
+    reg_write(`TAK_R_TIMEOUT, 200);
+    layer = urange(0, 7);
+    stop = next_tag;
+    ev = gen.random_event(stop, 4, shadow1[15:0]);
+    while (ev.hits[layer].size() < 2) gen.add_noise(ev, layer);
+    ev.start_gap[layer] = 1500;
+    late_words = ev.hits[layer].size() + 1;
+    mark = end_log.size();
+    send_next(ev);
+    for (int l = 0; l < 8; l++) if (l != layer) while (!tag_ended[l][stop]) @(posedge clk);
+    set_run(0);
+    tak_model_timeout_layer(layer);
+    wait_sent();
+    clocks(100);
+    expect_end(mark, stop, 13'h1 << `TAK_F_TIMEOUT, 13'h1 << `TAK_F_TIMEOUT, -1, "event closed by the timeout");
+    if (tag_words[layer][stop] != late_words)
+      sb.error($sformatf("layer %0d: %0d late words taken, %0d sent", layer, tag_words[layer][stop], late_words));
+
+    // Idle, E forgotten, a load and a check taken
+    expect_reg(`TAK_R_STATUS, 32'h1, 32'hFF00_001D, "STATUS after the late words");
+    tables.pack_sectors(beats, 0, 16);
+    foreach (beats[i]) load_queue.push_back(beats[i]);
+    start = cycle;
+    while ((load_queue.size() > 0 || load_valid) && cycle < start + 3000) @(posedge clk);
+    if (load_queue.size() > 0 || load_valid) sb.error("s_load takes no beat after the late words");
+    while (load_queue.size() > 0 || load_valid) @(posedge clk);
+    check_words_of(urange(0, PATTERNS - 1), words);
+    write_check_words(words);
+    check_run(8'hFF, "after the late words", fired);
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+
+    // Traffic resumes at the next tag, whose event counts the late words
+    reg_write(`TAK_R_TIMEOUT, 8000);
+    set_run(1);
+    random_events(4, 5, 0, 20);
+    wait_drained(50);
+    expect_end(mark, stop + 8'd1, 13'h0, 13'h9E, late_words, "event after the stop");
+  endtask
+
+  // Review row 21. A SPY_DATA read meets a SPY_ADDR or SPY_CTRL write. The
+  // write takes effect in the cycle its response is raised, and the read
+  // takes the address and tap of the cycle after it is accepted, so a read
+  // accepted in the cycle before the response or later returns the word at
+  // the new address or tap, and an earlier one the old word. The read is
+  // presented with the write, or held back for a few cycles after the write
+  // is taken. The words come from the buffers read before, which the spy
+  // checks have matched to the record.
+  longint response_cycle;
+
+  always @(posedge clk) if (rst_n && s_axil_bvalid) response_cycle = cycle;
+
+  function automatic bit [31:0] spy_word(int tap, int position, int index);
+    int first = tap_control[tap][9] ? int'(tap_control[tap][31:16]) : 0;
+    int entry = (position - first + SPY_DEPTH) % SPY_DEPTH;
+    if (index >= entry_words(tap) || entry >= tap_entries[tap].size()) return 32'h0;
+    return tap_entries[tap][entry][32 * index +: 32];
+  endfunction
+
+  function automatic int spy_position(int tap);
+    int first = tap_control[tap][9] ? int'(tap_control[tap][31:16]) : 0;
+    return (first + urange(0, tap_entries[tap].size() - 1)) % SPY_DEPTH;
+  endfunction
+
+  // The master raises arvalid with the write. A lag of 0 or more holds it
+  // low until that many cycles after the write is taken. The master's own
+  // arvalid is forced, so that it counts the read only once the slave sees
+  // it, and it is forced low again after the handshake because a released
+  // variable keeps the forced value.
+  task automatic spy_write_and_read(bit [11:0] address, bit [31:0] data, int lag, output bit [31:0] value,
+                                    output longint write_cycle, output longint read_cycle, output longint response);
+    int id;
+    while (axi_queue.size() > 0 || axi_state != AXI_IDLE) @(posedge clk);
+    if (lag >= 0) force axi_arvalid = 1'b0;
+    id = axi_submit_pair(address, data, `TAK_R_SPY_DATA);
+    if (lag >= 0) begin
+      do @(negedge clk); while (!axi_accept_cycle.exists(id));
+      repeat (lag) @(negedge clk);
+      force axi_arvalid = 1'b1;
+      do @(negedge clk); while (!axi_read_accept_cycle.exists(id));
+      force axi_arvalid = 1'b0;
+    end
+    axi_wait(id);
+    if (lag >= 0) release axi_arvalid;
+    value = axi_result[id];
+    write_cycle = axi_accept_cycle[id];
+    read_cycle = axi_read_accept_cycle[id];
+    response = response_cycle;
+  endtask
+
+  task automatic test_diag_spy_read_meet();
+    int meets = 0;
+    int early = 0;
+    int judged = 0;
+    max_cycles = 3000000;
+    spy_bring_up();
+    set_freeze_mask(32'h1 << `TAK_F_PARITY);
+    random_events(8, 5, 0, 40);
+    send_next(parity_event(next_tag));
+    random_events(3, 5, 0, 40);
+    wait_drained(50);
+    wait_spy_frozen();
+    spy_check_all();
+
+    for (int round = 0; round < 48; round++) begin
+      bit change_tap = round % 2;
+      int lag = (round / 2) % 4 - 1;
+      int old_tap = urange(0, SPY_TAPS - 1);
+      int new_tap = change_tap ? (old_tap + urange(1, SPY_TAPS - 1)) % SPY_TAPS : old_tap;
+      int old_position;
+      int new_position;
+      int old_index = urange(0, entry_words(old_tap) - 1);
+      int new_index;
+      bit [31:0] old_word;
+      bit [31:0] new_word;
+      bit [31:0] seen;
+      longint write_cycle;
+      longint read_cycle;
+      longint response;
+      if (tap_entries[old_tap].size() == 0 || tap_entries[new_tap].size() == 0) continue;
+      old_position = spy_position(old_tap);
+      new_position = change_tap ? old_position : spy_position(old_tap);
+      new_index = change_tap ? old_index : urange(0, entry_words(old_tap) - 1);
+      old_word = spy_word(old_tap, old_position, old_index);
+      new_word = spy_word(new_tap, new_position, new_index);
+      reg_write(`TAK_R_SPY_CTRL, old_tap);
+      reg_write(`TAK_R_SPY_ADDR, {12'h0, 4'(old_index), 16'(old_position)});
+      if (change_tap) spy_write_and_read(`TAK_R_SPY_CTRL, new_tap, lag, seen, write_cycle, read_cycle, response);
+      else spy_write_and_read(`TAK_R_SPY_ADDR, {12'h0, 4'(new_index), 16'(new_position)}, lag, seen, write_cycle,
+                              read_cycle, response);
+      if (response != write_cycle + 2)
+        sb.error($sformatf("round %0d: write response %0d cycles after the write was taken, expected 2", round,
+                           response - write_cycle));
+      if (old_word == new_word) continue;
+      if (read_cycle == response) meets++;
+      if (read_cycle == write_cycle) early++;
+      judged++;
+      if (read_cycle + 1 >= response ? seen != new_word : seen != old_word)
+        sb.error($sformatf("round %0d: SPY_DATA read taken at cycle %0d, %0s write taken at %0d with its response at %0d, gives %08x, old word %08x, new word %08x",
+                           round, read_cycle, change_tap ? "SPY_CTRL" : "SPY_ADDR", write_cycle, response, seen,
+                           old_word, new_word));
+      if (round < 8)
+        $display("round %0d: read %0d cycles after the write, response %0d cycles after it, %0s word", round,
+                 read_cycle - write_cycle, response - write_cycle, seen == new_word ? "new" : "old");
+    end
+    $display("spy read meet: %0d pairs judged, %0d reads taken with the write response, %0d with the write", judged,
+             meets, early);
+    if (meets == 0 || early == 0)
+      sb.error("no SPY_DATA read was taken in the cycle of the write response or of the write, so the case was not exercised");
+    spy_release();
+    random_events(4, 5, 0, 40);
+  endtask
+
+  // ID and SIZES as the register table gives them, the same on every build
+  localparam bit [31:0] ID_RELEASE = 32'h5441_4B10;
+  localparam bit [31:0] SIZES_VALUE = {12'd256, 12'd256, 8'd8};
+
+  task automatic check_version(string when);
+    bit [31:0] value;
+    bit [31:0] build = NUM_BANKS == 8 ? 32'h0002_0008 : NUM_BANKS == 1 && BANK_PATTERNS == 16 ? 32'h0000_1001 :
+                       32'h0002_0001;
+    reg_read(`TAK_R_ID, value);
+    if (value != ID_RELEASE)
+      sb.error($sformatf("ID reads %08x %s: code %06x, release %0d.%0d, expected %08x", value, when, value[31:8],
+                         value[7:4], value[3:0], ID_RELEASE));
+    reg_read(`TAK_R_SIZES, value);
+    if (value != SIZES_VALUE)
+      sb.error($sformatf("SIZES reads %08x %s: %0d layers, %0d sectors, %0d hits, expected %08x", value, when,
+                         value[7:0], value[19:8], value[31:20], SIZES_VALUE));
+    expect_reg(`TAK_R_BUILD, build, 32'hFFFF_FFFF, {"BUILD ", when});
+  endtask
+
+  task automatic test_diag_version();
+    max_cycles = 1000000;
+    if (ID_RELEASE[31:8] != {"T", "A", "K"} || ID_RELEASE[7:4] != 4'd1 || ID_RELEASE[3:0] != 4'd0)
+      $fatal(1, "TEST FAILED: the testbench's ID value does not spell TAK release 1.0");
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    check_version("after the port reset");
+    random_events(NUM_BANKS > 1 ? 2 : 6, 5, 0, 20);
+    wait_drained(50);
+    reg_write(`TAK_R_ID, ~ID_RELEASE);
+    reg_write(`TAK_R_SIZES, ~SIZES_VALUE);
+    partial_write(`TAK_R_SIZES, 32'h0, 4'h3, UNMAPPED, 0);
+    check_version("after writes");
+    random_events(NUM_BANKS > 1 ? 2 : 6, 5, 0, 20);
+  endtask
+
   task automatic run_diag_test(string name);
     case (name)
       "diag_check": test_diag_check();
@@ -1445,6 +2214,14 @@
       "diag_spy_flushed": test_diag_spy_flushed();
       "diag_strobe": test_diag_strobe();
       "diag_load_run": test_diag_load_run();
+      "diag_spy_tagfault": test_diag_spy_tagfault();
+      "diag_stop_lost_tlast": test_diag_stop_lost_tlast();
+      "diag_version": test_diag_version();
+      "diag_commit_flush": test_diag_commit_flush();
+      "diag_check_ovf_read": test_diag_check_ovf_read();
+      "diag_check_after_load": test_diag_check_after_load();
+      "diag_stop_late": test_diag_stop_late();
+      "diag_spy_read_meet": test_diag_spy_read_meet();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask
