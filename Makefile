@@ -73,10 +73,20 @@ ci: | $(BUILD_DIR)
 	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
 
-# Bounded proof of context swap and kill at 16 patterns, outside CI for now
-formal:
-	mkdir -p $(BUILD_DIR)
-	cd dv/formal/tak_bank && sby -f --prefix $(BUILD_DIR)/formal_tak_bank tak_bank.sby
+# Proofs of dv/formal, one after the other on FORMAL_JOBS cores. Each sby file sets its own
+# time limit, and a failed, undecided or timed-out proof fails the target.
+FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_bank
+FORMAL_JOBS ?= 2
+formal: | $(BUILD_DIR)
+	@mkdir -p $(BUILD_DIR)/formal; rc=0; \
+	for p in $(FORMAL_PROOFS); do \
+	  start=$$(date +%s); \
+	  ( cd dv/formal/$$p && sby -f -j $(FORMAL_JOBS) --prefix $(BUILD_DIR)/formal/$$p $$p.sby ) \
+	    >$(BUILD_DIR)/formal/$$p.log 2>&1; r=$$?; \
+	  if [ $$r = 0 ]; then result=passed; else result=failed; rc=1; fi; \
+	  echo "formal $$p $$result in $$(( $$(date +%s) - start )) s"; \
+	  grep -E 'DONE|failed assertion' $(BUILD_DIR)/formal/$$p.log | sed 's/^SBY [0-9:]* //'; \
+	done; exit $$rc
 
 # Deliberate test bugs, each applied to a copy; see dv/mutants/table.tsv
 mutants: | $(BUILD_DIR)
