@@ -75,7 +75,7 @@ ci: | $(BUILD_DIR)
 
 # Proofs of dv/formal, one after the other on FORMAL_JOBS cores. Each sby file sets its own
 # time limit, and a failed, undecided or timed-out proof fails the target.
-FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_bank_pattern tak_bank
+FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_bank_pattern tak_bank_leaf tak_bank
 FORMAL_JOBS ?= 2
 formal: | $(BUILD_DIR)
 	@mkdir -p $(BUILD_DIR)/formal; rc=0; \

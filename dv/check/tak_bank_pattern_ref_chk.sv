@@ -67,13 +67,13 @@ module tak_bank_pattern_ref_chk (
   // Each context starts at its own init, and the other context's hits and kills leave it alone
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
-      if (init && ctx == c) begin
+      if (init && ctx == 1'(c)) begin
         match_reg[c] <= '0;
         kill_reg[c]  <= 1'b0;
         known_reg[c] <= word_known_reg;
       end else begin
-        if (ctx == c) match_reg[c] <= match_reg[c] | hits;
-        if (kill_set && rd_ctx == c) kill_reg[c] <= 1'b1;
+        if (ctx == 1'(c)) match_reg[c] <= match_reg[c] | hits;
+        if (kill_set && rd_ctx == 1'(c)) kill_reg[c] <= 1'b1;
       end
     end
     if (!rst_n) known_reg <= 2'b00;
