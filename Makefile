@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs)))
 TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
-.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal clean
+.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal formal-deep clean
 
 all: lint elab test
 
@@ -65,28 +65,39 @@ model-test:
 clean:
 	rm -rf $(BUILD_DIR)
 
-# The test command that CI runs. Lint, elaboration, the model self-test, the testbenches and the
-# mutants share one pool of JOBS slots (all cores by default), each step taking the slots it uses.
+# The test command that CI runs. Lint, elaboration, the model self-test, the proofs, the testbenches and
+# the mutants share one pool of JOBS slots (all cores by default), each step taking the slots it uses.
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --make lint:3 --make elab:3 --make model-test:1 \
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --make lint:3 --make elab:3 --make model-test:1 --make formal:2 \
 	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
 
-# Proofs of dv/formal, one after the other on FORMAL_JOBS cores. Each sby file sets its own
-# time limit, and a failed, undecided or timed-out proof fails the target.
-FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_bank_pattern tak_bank_leaf tak_bank
+# Proofs of dv/formal, one after the other on FORMAL_JOBS cores. An entry proof:task runs one
+# task of the proof's sby file. Each sby file sets its own time limit, and a failed, undecided
+# or timed-out proof fails the target. formal-deep runs the bank proof's deeper BMC and its
+# covers, which take hours and stay outside CI.
+FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_bank_pattern tak_bank_leaf tak_bank:bmc
+FORMAL_DEEP := tak_bank:deep tak_bank:cover
 FORMAL_JOBS ?= 2
-formal: | $(BUILD_DIR)
+define run_proofs
 	@mkdir -p $(BUILD_DIR)/formal; rc=0; \
-	for p in $(FORMAL_PROOFS); do \
-	  start=$$(date +%s); \
-	  ( cd dv/formal/$$p && sby -f -j $(FORMAL_JOBS) --prefix $(BUILD_DIR)/formal/$$p $$p.sby ) \
-	    >$(BUILD_DIR)/formal/$$p.log 2>&1; r=$$?; \
+	for entry in $(1); do \
+	  p=$${entry%%:*}; task=$$( [ "$$p" = "$$entry" ] || echo $${entry#*:} ); \
+	  log=$(BUILD_DIR)/formal/$$p$${task:+_$$task}.log; start=$$(date +%s); \
+	  ( cd dv/formal/$$p && sby -f -j $(FORMAL_JOBS) --prefix $(BUILD_DIR)/formal/$$p $$p.sby $$task ) \
+	    >$$log 2>&1; r=$$?; \
 	  if [ $$r = 0 ]; then result=passed; else result=failed; rc=1; fi; \
-	  echo "formal $$p $$result in $$(( $$(date +%s) - start )) s"; \
-	  grep -E 'DONE|failed assertion' $(BUILD_DIR)/formal/$$p.log | sed 's/^SBY [0-9:]* //'; \
+	  echo "formal $$entry $$result in $$(( $$(date +%s) - start )) s"; \
+	  grep -E 'DONE|failed assertion' $$log | sed 's/^SBY [0-9:]* //'; \
 	done; exit $$rc
+endef
+
+formal: | $(BUILD_DIR)
+	$(call run_proofs,$(FORMAL_PROOFS))
+
+formal-deep: | $(BUILD_DIR)
+	$(call run_proofs,$(FORMAL_DEEP))
 
 # Deliberate test bugs, each applied to a copy; see dv/mutants/table.tsv
 mutants: | $(BUILD_DIR)

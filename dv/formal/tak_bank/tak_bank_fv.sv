@@ -1,30 +1,192 @@
-// Formal harness of bank and penc at 16 patterns: the ingress start gate and pattern
-// writes only between events are assumed, and tak_bank_ref_chk checks every event.
+// Bank and penc of one bank of up to 32 patterns with both contexts, check-pattern events, flush and port reset.
+// Inputs are narrowed to two-bit superstrips and the descriptor fields the bank reads. The
+// ingress start gate, the check sequence and the idle rule of the load port are modelled here.
 `include "tak_defs.vh"
 
-module tak_bank_fv (
-    input wire                             clk,
-    input wire                             rst_n,
-    input wire                             sm_valid,
-    input wire [          `TAK_KIND_W-1:0] sm_kind,
-    input wire [          `TAK_LAYERS-1:0] sm_lane_valid,
-    input wire [`TAK_LAYERS*`TAK_SL_W-1:0] sm_data,
-    input wire                             pat_wr_en,
-    input wire [          `TAK_ROAD_W-1:0] pat_wr_addr,
-    input wire [       `TAK_PATTERN_W-1:0] pat_wr_data,
-    input wire                             pe_ready
+module tak_bank_fv #(
+    parameter BANK_PATTERNS = 16
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        dp_flush,
+    // SM stream
+    input wire        sm_valid_in,
+    input wire [ 1:0] sm_kind_in,
+    input wire [ 7:0] sm_lane_valid_in,
+    input wire [15:0] sm_ss_in,
+    input wire [ 1:0] hdr_tag,
+    input wire        hdr_eight,
+    input wire [ 3:0] hdr_threshold,
+    input wire [ 7:0] hdr_required,
+    input wire [15:0] hdr_dcw,
+    // Check-pattern start, mask and words
+    input wire        check_go,
+    input wire [ 7:0] check_mask,
+    input wire [15:0] check_ss,
+    // Pattern writes
+    input wire        pat_wr_en,
+    input wire [ 5:0] pat_wr_where,
+    input wire [31:0] pat_wr_fields,
+    input wire        pe_ready
 );
 
   localparam NUM_BANKS = 1;
-  localparam BANK_PATTERNS = 16;
+  localparam CAND_W = $clog2(BANK_PATTERNS);
+  // Largest event: header, two hit beats and the trailer
+  localparam MAX_HIT_BEATS = 2;
 
-  wire                        dp_flush = 1'b0;
-  wire                        bank_idle;
-  wire                        penc_idle;
+  // Widen the narrow inputs
+  reg  [`TAK_LAYERS*`TAK_SL_W-1:0] hit_data;
+  reg  [     `TAK_PATTERN_W-1:0] pat_wr_data;
+  reg  [`TAK_LAYERS*`TAK_SL_W-1:0] check_hit_data;
+  integer l;
+  always @* begin
+    hit_data       = {`TAK_LAYERS * `TAK_SL_W{1'b0}};
+    check_hit_data = {`TAK_LAYERS * `TAK_SL_W{1'b0}};
+    pat_wr_data    = {`TAK_PATTERN_W{1'b0}};
+    for (l = 0; l < `TAK_LAYERS; l = l + 1) begin
+      hit_data[32*l+16+:2]       = sm_ss_in[2*l+:2];
+      check_hit_data[32*l+16+:2] = check_ss[2*l+:2];
+      pat_wr_data[18*l+:2]       = pat_wr_fields[4*l+:2];
+      pat_wr_data[18*l+16+:2]    = pat_wr_fields[4*l+2+:2];
+    end
+  end
+
+  wire [`TAK_ROAD_W-1:0] pat_wr_addr = {pat_wr_where[5], 6'd0, pat_wr_where[4:0]};
+
+  // Ingress side: start gate, framing and context order
+  reg       first_reg = 1'b1;
+  reg [1:0] busy_reg;
+  reg       open_reg;
+  reg       next_ctx_reg;
+  reg [1:0] check_state_reg;
+  reg [7:0] check_mask_reg;
+  reg [1:0] beats_reg;
+  reg       load_ok_reg;
+
+  wire      bank_idle;
+  wire      penc_idle;
+  wire [1:0] ctx_release;
+  wire [1:0] chk_release;
+  wire      chk_done;
+
+  localparam [1:0] C_IDLE = 2'd0;
+  localparam [1:0] C_HIT = 2'd1;
+  localparam [1:0] C_TRL = 2'd2;
+  localparam [1:0] C_WAIT = 2'd3;
+
+  wire running = rst_n && !dp_flush;
+  wire check_busy = (check_state_reg != C_IDLE);
+  wire datapath_idle = !open_reg && (busy_reg == 2'b00) && !check_busy && bank_idle && penc_idle;
+  wire check_start = running && check_go && datapath_idle && !sm_valid_in && !pat_wr_en;
+
+  // Descriptors
+  reg [`TAK_DESC_W-1:0] event_desc;
+  reg [`TAK_DESC_W-1:0] check_desc;
+  reg [3:0] mask_count;
+  always @* begin
+    event_desc = {`TAK_DESC_W{1'b0}};
+    event_desc[`TAK_D_TAG] = {6'd0, hdr_tag};
+    event_desc[`TAK_D_CTX] = next_ctx_reg;
+    event_desc[`TAK_D_EIGHT] = hdr_eight;
+    event_desc[`TAK_D_THRESHOLD] = hdr_threshold;
+    event_desc[`TAK_D_REQUIRED] = hdr_required;
+    event_desc[`TAK_D_DCW] = hdr_dcw;
+    mask_count = 4'd0;
+    for (l = 0; l < `TAK_LAYERS; l = l + 1) mask_count = mask_count + {3'd0, check_mask[l]};
+    check_desc = {`TAK_DESC_W{1'b0}};
+    check_desc[`TAK_D_CTX] = next_ctx_reg;
+    check_desc[`TAK_D_EIGHT] = 1'b1;
+    check_desc[`TAK_D_THRESHOLD] = mask_count;
+    check_desc[`TAK_D_REQUIRED] = check_mask;
+    check_desc[`TAK_D_CHECK] = 1'b1;
+  end
+
+  // The bank takes the check sequence while a check is busy, the SM stream otherwise
+  reg                             sm_valid;
+  reg [          `TAK_KIND_W-1:0] sm_kind;
+  reg [          `TAK_LAYERS-1:0] sm_lane_valid;
+  reg [`TAK_LAYERS*`TAK_SL_W-1:0] sm_data;
+  always @* begin
+    sm_valid      = sm_valid_in;
+    sm_kind       = sm_kind_in;
+    sm_lane_valid = sm_lane_valid_in;
+    sm_data       = (sm_kind_in == `TAK_K_HDR) ? {{(`TAK_LAYERS * `TAK_SL_W - `TAK_DESC_W) {1'b0}}, event_desc} :
+        (sm_kind_in == `TAK_K_DATA) ? hit_data : {`TAK_LAYERS * `TAK_SL_W{1'b0}};
+    if (check_start) begin
+      sm_valid = 1'b1;
+      sm_kind  = `TAK_K_HDR;
+      sm_lane_valid = 8'd0;
+      sm_data  = {{(`TAK_LAYERS * `TAK_SL_W - `TAK_DESC_W) {1'b0}}, check_desc};
+    end else if (check_state_reg == C_HIT) begin
+      sm_valid = 1'b1;
+      sm_kind  = `TAK_K_DATA;
+      sm_lane_valid = check_mask_reg;
+      sm_data  = check_hit_data;
+    end else if (check_state_reg == C_TRL) begin
+      sm_valid = 1'b1;
+      sm_kind  = `TAK_K_TRL;
+      sm_lane_valid = 8'd0;
+      sm_data  = {`TAK_LAYERS * `TAK_SL_W{1'b0}};
+    end
+  end
+
+  wire sm_hdr = sm_valid_in && (sm_kind_in == `TAK_K_HDR) && !check_busy && !check_start;
+  wire sm_trl = sm_valid_in && (sm_kind_in == `TAK_K_TRL);
+
+  always @(posedge clk) begin
+    first_reg <= 1'b0;
+    if (!running) begin
+      busy_reg        <= 2'b00;
+      open_reg        <= 1'b0;
+      next_ctx_reg    <= 1'b0;
+      check_state_reg <= C_IDLE;
+    end else begin
+      busy_reg <= (busy_reg & ~ctx_release) | ({2{sm_hdr}} & {next_ctx_reg, !next_ctx_reg});
+      if (sm_hdr) begin
+        open_reg     <= 1'b1;
+        next_ctx_reg <= !next_ctx_reg;
+      end
+      if (sm_trl) open_reg <= 1'b0;
+      if (sm_hdr) beats_reg <= 2'd0;
+      else if (sm_valid_in && sm_kind_in == `TAK_K_DATA) beats_reg <= beats_reg + 2'd1;
+      case (check_state_reg)
+        C_IDLE: if (check_start) check_state_reg <= C_HIT;
+        C_HIT: check_state_reg <= C_TRL;
+        C_TRL: check_state_reg <= C_WAIT;
+        default: if (chk_done) check_state_reg <= C_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (check_start) begin
+      check_mask_reg <= check_mask;
+    end
+  end
+
+  // The load port takes a beat only while the datapath is idle, and its pattern write
+  // follows a cycle later, so two writes can be in the tree at once
+  always @(posedge clk) begin
+    load_ok_reg <= running && datapath_idle && !sm_valid_in && !check_start;
+  end
+
+  always @(posedge clk) begin
+    if (first_reg) assume (!rst_n);
+    if (sm_valid_in) assume (sm_kind_in != 2'd3);
+    if (running) begin
+      if (sm_valid_in) assume (!check_busy && !check_start);
+      if (sm_hdr) assume (!open_reg && !busy_reg[next_ctx_reg]);
+      if (sm_valid_in && sm_kind_in != `TAK_K_HDR) assume (open_reg);
+      if (sm_valid_in && sm_kind_in == `TAK_K_DATA) assume (beats_reg < MAX_HIT_BEATS);
+    end
+    if (pat_wr_en) assume (load_ok_reg && rst_n && !sm_valid_in && !check_start && !check_busy);
+  end
+
+  // Bank and penc
   wire                        pe_valid;
   wire [     `TAK_KIND_W-1:0] pe_kind;
   wire [`TAK_ROAD_ITEM_W-1:0] pe_data;
-  wire [                 1:0] ctx_release;
   wire [                 1:0] ctx_done;
   wire                        fire_valid;
   wire [   2*`TAK_DESC_W-1:0] ctx_desc;
@@ -32,10 +194,12 @@ module tak_bank_fv (
   wire                        rd_ctx;
   wire [                 1:0] ctx_read;
   wire                        cand_valid;
-  wire [                 3:0] cand_index;
+  wire [          CAND_W-1:0] cand_index;
   wire [   `TAK_BITMAP_W-1:0] cand_bitmap;
   wire                        leaf_load;
   wire                        leaf_take;
+  wire                        chk_valid;
+  wire [     `TAK_ROAD_W-1:0] chk_road;
 
   tak_bank #(
       .NUM_BANKS    (NUM_BANKS),
@@ -58,7 +222,7 @@ module tak_bank_fv (
       .ctx_trl      (ctx_trl),
       .rd_ctx       (rd_ctx),
       .ctx_read     (ctx_read),
-      .ctx_release  (ctx_release),
+      .ctx_release  (ctx_release | chk_release),
       .cand_valid   (cand_valid),
       .cand_index   (cand_index),
       .cand_bitmap  (cand_bitmap),
@@ -89,13 +253,17 @@ module tak_bank_fv (
       .pe_ready   (pe_ready),
       .pe_kind    (pe_kind),
       .pe_data    (pe_data),
-      .ctx_release(ctx_release)
+      .ctx_release(ctx_release),
+      .chk_valid  (chk_valid),
+      .chk_road   (chk_road),
+      .chk_done   (chk_done),
+      .chk_release(chk_release)
   );
 
-  tak_bank_ref_chk #(
+  tak_bank_road_chk #(
       .NUM_BANKS    (NUM_BANKS),
       .BANK_PATTERNS(BANK_PATTERNS)
-  ) u_ref (
+  ) u_chk (
       .clk          (clk),
       .rst_n        (rst_n),
       .dp_flush     (dp_flush),
@@ -109,51 +277,43 @@ module tak_bank_fv (
       .pe_valid     (pe_valid),
       .pe_ready     (pe_ready),
       .pe_kind      (pe_kind),
-      .pe_data      (pe_data)
+      .pe_data      (pe_data),
+      .ctx_release  (ctx_release),
+      .chk_valid    (chk_valid),
+      .chk_road     (chk_road),
+      .chk_done     (chk_done),
+      .chk_release  (chk_release)
   );
 
-  // Ingress side: start gate, framing and context order
-  reg        first_reg = 1'b1;
-  reg  [1:0] busy_reg;
-  reg        open_reg;
-  reg        next_ctx_reg;
-
-  wire       sm_hdr = sm_valid && (sm_kind == `TAK_K_HDR);
-  wire       sm_trl = sm_valid && (sm_kind == `TAK_K_TRL);
+  // Scenes the proof must reach: full readouts of context 0, context 1 and context 0 again
+  // while the other context loads, a check with roads, and readouts after a flush and a reset
+  reg [1:0] full_reads_reg;
+  reg       flushed_reg;
+  reg       was_reset_reg;
+  wire trl_take = pe_valid && pe_ready && (pe_kind == `TAK_K_TRL);
+  wire full_read = trl_take && (pe_data[`TAK_T_ROADS_FIRED] == BANK_PATTERNS);
 
   always @(posedge clk) begin
-    first_reg <= 1'b0;
     if (!rst_n) begin
-      busy_reg     <= 2'b00;
-      open_reg     <= 1'b0;
-      next_ctx_reg <= 1'b0;
-    end else begin
-      busy_reg <= (busy_reg & ~ctx_release) | ({2{sm_hdr}} & {next_ctx_reg, !next_ctx_reg});
-      if (sm_hdr) begin
-        open_reg     <= 1'b1;
-        next_ctx_reg <= !next_ctx_reg;
-      end
-      if (sm_trl) open_reg <= 1'b0;
+      full_reads_reg <= 2'd0;
+      flushed_reg    <= 1'b0;
+      was_reset_reg  <= !first_reg;
+    end else if (dp_flush) begin
+      full_reads_reg <= 2'd0;
+      flushed_reg    <= 1'b1;
+    end else if (full_read && full_reads_reg != 2'd3) begin
+      full_reads_reg <= full_reads_reg + 2'd1;
     end
   end
 
-  integer l;
-  always @* begin
-    if (first_reg)
-      assume (!rst_n);
-      else assume (rst_n);
-    if (sm_valid) assume (sm_kind != 2'd3);
-    if (sm_hdr)
-      assume (!open_reg && !busy_reg[next_ctx_reg] && sm_data[`TAK_D_CTX] == next_ctx_reg);
-    if (sm_valid && !sm_hdr) assume (open_reg);
-    // Superstrips of two bits keep the proof small and still reach every don't-care case
-    for (l = 0; l < `TAK_LAYERS; l = l + 1) begin
-      assume (sm_data[32*l+18+:14] == 14'd0);
-      assume (pat_wr_data[18*l+2+:14] == 14'd0);
-    end
-    if (pat_wr_en) begin
-      assume (!sm_valid && !open_reg && busy_reg == 2'b00);
-      assume (pat_wr_addr[`TAK_ROAD_W-1:4] == 8'd0);
+  always @(posedge clk) begin
+    if (running) begin
+      cover (trl_take && u_chk.any_road_reg && u_chk.out_ctx_reg);
+      cover (full_read && full_reads_reg == 2'd1 && open_reg);
+      cover (full_read && full_reads_reg == 2'd2);
+      cover (chk_done && u_chk.any_road_reg);
+      cover (trl_take && u_chk.any_road_reg && flushed_reg);
+      cover (trl_take && u_chk.any_road_reg && was_reset_reg);
     end
   end
 
