@@ -20,9 +20,6 @@ Features not built
 
 * The coverage target does not exist, so the 90% line and branch figure is not measured.
 * ``make pnr`` does not exist, so no layout figure has been measured.
-* The formal proof of context swap and kill (``make formal``) passes bounded at depth 17. That
-  covers the readout of the first event while the second loads, but not the second context's
-  readout. It runs outside CI.
 * The full-size build (8 banks) simulates about ten times slower than the one-bank build, so it
   runs only the seven runs of dv/top/tak_top/runs.full. Its rate runs send 60 events rather than
   300, so the 99th-percentile latency they report is the largest of 60. The other top-level tests
@@ -31,6 +28,19 @@ Features not built
 Targets not met
 ---------------
 
+* The proof of bank and penc at 16 patterns is not complete. Its harness (dv/formal/tak_bank)
+  runs both contexts, check-pattern events, a flush and a port reset at any cycle and PE
+  backpressure against a reference that sees only the ports of tak_bank and tak_penc. In CI it
+  is bounded at depth 14, which reaches the header of the first event after a reset or a flush
+  but no road, because the first road leaves PE 16 cycles after the port reset at the earliest.
+  BMC takes seconds per step up to about depth 13 and minutes per step after that, and two full
+  swaps at the largest event of the harness (two hit beats, 16 roads) take about 100 cycles.
+  PDR did not converge in 15 minutes on the whole harness, nor with the pattern group cut out
+  and replaced by what the pattern and leaf proofs guarantee (dv/formal/tak_bank_readout). What
+  is proved unbounded is one pattern's two contexts with its kill and firing rule and the leaf
+  encoder's order. The tree and settle timing, the bank's candidate queue and the sequencing of
+  tak_penc are covered only by the bounded run and by simulation. An unbounded proof needs
+  k-induction with invariants over the candidate queue, the PE FIFO and the context records.
 * The timing of the full-size design has not been measured. ``make synth`` synthesizes it
   hierarchically, with the fitter linked from its own run, but the first run stopped after
   45 minutes on the flow's module-size threshold, which needs an area for the black-boxed fitter.
@@ -62,6 +72,14 @@ Targets not met
 Weaknesses
 ----------
 
+* The FIFO, credit, pattern and leaf proofs close by k-induction or PDR at small sizes. The
+  ingress FIFO is proved at 8 and 16 words, where the RAM wrapper is a flop model, and the
+  512-word FIFO of the build tiles register-file macros that the proof does not see. The lemmas
+  of these proofs name internal registers, so a renamed register fails the proof.
+* tak_fifo works only for DEPTH below 2^COUNT_W, because s_ready compares the count with DEPTH
+  cut to COUNT_W bits. Every instance meets this today, and nothing checks it at elaboration.
+* The fitter's credit proof cuts tak_fit_prod, tak_fit_slot and tak_fit_delay, so road_ready and
+  every data word are free. It says nothing about the data.
 * A layer tap of the spy names an event by the tag of the word that follows a tlast. After a
   dropped bad-tag or behind word without tlast, the failing event on that layer carries the wrong
   name, and SPY_STATUS reports it missing on exactly the layer that failed, although its words are

@@ -1,15 +1,16 @@
 # Bank and penc at 16 patterns: both contexts, check-pattern events, flush and port reset at
 # any cycle, PE backpressure, against the reference of dv/check/tak_bank_road_chk.sv.
 #
-# This proof is bounded and does not reach two full swaps. From the port reset, the first
-# road of context 0 leaves PE at cycle 12 at the earliest, a check returns its roads from
-# cycle 15 and the readout of context 1 ends at about cycle 23 with one road per event. Two
-# full swaps at the largest event of the harness (two hit beats, 16 roads) take about 100
-# cycles, 32 of them for the pattern writes, which the load port spaces two per four cycles.
-# BMC needs a few seconds per step up to depth 13 and then one to several minutes per step,
-# so the CI task (bmc) stops at depth 14, which checks the header and first roads of context
-# 0 after a reset or a flush. The deep task runs outside CI. The matching rule per context,
-# the kill flops and the leaf encoder are proved unbounded in tak_bank_pattern and tak_bank_leaf.
+# This proof is bounded and does not reach two full swaps. From the port reset the first
+# road leaves PE 16 cycles later at the earliest (a pattern write, the event, the tree, the
+# settle and the fill cycles of tak_penc), and the readout of context 1 ends near cycle 30
+# with two roads per event. Two full swaps at the largest event of the harness (two hit
+# beats, 16 roads) take about 100 cycles, 32 of them for the pattern writes, which the load
+# port spaces two per four cycles. BMC needs seconds per step up to depth 13 and then minutes
+# per step, so the CI task (bmc) stops at depth 14, which checks the headers of the first
+# events after a reset or a flush and the release rule, but no road. The deep and cover tasks
+# run outside CI. The matching rule per context, the kill flops and the leaf encoder are
+# proved unbounded in tak_bank_pattern and tak_bank_leaf.
 [tasks]
 bmc
 deep

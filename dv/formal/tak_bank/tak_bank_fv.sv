@@ -285,6 +285,52 @@ module tak_bank_fv #(
       .chk_release  (chk_release)
   );
 
+  // The leaf proof assumes these of the bank's candidate queue
+  wire group_load = u_bank.g_bank[0].u_slice.load_reg;
+  wire group_take = u_bank.g_bank[0].u_slice.group_take[0];
+  wire group_valid = u_bank.g_bank[0].u_slice.group_valid[0];
+  always @(posedge clk) begin
+    if (running && group_take) assert (group_valid && !group_load);
+  end
+
+`ifdef ABSTRACT_GROUPS
+  // The pattern group is a cut point, replaced by what the pattern and leaf proofs show of
+  // it: from a load on, its candidate is the lowest fired pattern of the readout context not
+  // yet taken, with that pattern's bitmap. That the fired flops hold the reference's fired
+  // set at the load, with the tree drained and the firing rule settled, is assumed here.
+  wire [3:0] group_index = u_bank.g_bank[0].u_slice.group_index[3:0];
+  wire [7:0] group_bitmap = u_bank.g_bank[0].u_slice.group_bitmap[7:0];
+  reg [BANK_PATTERNS-1:0] left_reg;
+  reg [BANK_PATTERNS-1:0] lowest;
+  reg [3:0] lowest_index;
+  reg group_loaded_reg;
+  integer p;
+
+  always @* begin
+    lowest = left_reg & (~left_reg + 1'b1);
+    lowest_index = 4'd0;
+    for (p = BANK_PATTERNS - 1; p >= 0; p = p - 1) if (left_reg[p]) lowest_index = p;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) begin
+      group_loaded_reg <= 1'b0;
+    end else if (group_load) begin
+      group_loaded_reg <= 1'b1;
+      left_reg <= u_chk.fired[rd_ctx];
+    end else if (group_take) begin
+      left_reg <= left_reg & ~lowest;
+    end
+  end
+
+  always @* begin
+    assume (group_valid == (group_loaded_reg && left_reg != 0));
+    if (group_loaded_reg && left_reg != 0)
+      assume (group_index == lowest_index && group_bitmap == u_chk.bitmap[rd_ctx][lowest_index]);
+  end
+
+`endif
+
   // Scenes the proof must reach: full readouts of context 0, context 1 and context 0 again
   // while the other context loads, a check with roads, and readouts after a flush and a reset
   reg [1:0] full_reads_reg;
