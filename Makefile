@@ -93,8 +93,25 @@ define run_proofs
 	done; exit $$rc
 endef
 
+# The harnesses and the concurrent form of their checkers also run in Verilator
+FORMAL_SIM_FILES := rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r1w.v \
+  rtl/lib/tak_ram_1r1w_model.v rtl/lib/fakeregfile_128x64.v rtl/lib/fakeregfile_32x46.v \
+  rtl/tak_bank_pattern.v rtl/tak_bank_leaf.v rtl/tak_bank_group.v rtl/tak_bank_slice.v \
+  rtl/tak_bank_stage.v rtl/tak_bank.v rtl/tak_penc.v dv/check/tak_fifo_chk.sv \
+  dv/check/tak_ingress_fifo_ref_chk.sv dv/check/tak_bank_leaf_ref_chk.sv \
+  dv/check/tak_bank_pattern_ref_chk.sv dv/check/tak_bank_road_chk.sv \
+  dv/formal/tak_fifo/tak_fifo_fv.sv dv/formal/tak_ingress_fifo/tak_ingress_fifo_fv.sv \
+  dv/formal/tak_bank_leaf/tak_bank_leaf_fv.sv dv/formal/tak_bank_pattern/tak_bank_pattern_fv.sv \
+  dv/formal/tak_bank/tak_bank_fv.sv dv/formal/sim/tb_formal_sim.sv
+
 formal: | $(BUILD_DIR)
 	$(call run_proofs,$(FORMAL_PROOFS))
+	@start=$$(date +%s); \
+	verilator --binary --timing --assert -Wno-WIDTH +incdir+rtl $(FORMAL_SIM_FILES) \
+	  --top-module tb_formal_sim -Mdir $(BUILD_DIR)/formal/sim -o tb_formal_sim -j $(FORMAL_JOBS) \
+	  >$(BUILD_DIR)/formal/sim.log 2>&1 && $(BUILD_DIR)/formal/sim/tb_formal_sim >>$(BUILD_DIR)/formal/sim.log 2>&1; \
+	r=$$?; echo "formal sim $$( [ $$r = 0 ] && echo passed || echo failed ) in $$(( $$(date +%s) - start )) s"; \
+	[ $$r = 0 ] || { tail -n 20 $(BUILD_DIR)/formal/sim.log; exit 1; }
 
 formal-deep: | $(BUILD_DIR)
 	$(call run_proofs,$(FORMAL_DEEP))

@@ -31,10 +31,11 @@ Targets not met
 * The proof of bank and penc at 16 patterns is not complete. Its harness (dv/formal/tak_bank)
   runs both contexts, check-pattern events, a flush and a port reset at any cycle and PE
   backpressure against a reference that sees only the ports of tak_bank and tak_penc. In CI it
-  is bounded at depth 14, which reaches the header of the first event after a reset or a flush
-  but no road, because the first road leaves PE 16 cycles after the port reset at the earliest.
-  BMC takes seconds per step up to about depth 13 and minutes per step after that, and two full
-  swaps at the largest event of the harness (two hit beats, 16 roads) take about 100 cycles.
+  is bounded at depth 18, which reaches the first roads of context 0 after a reset or a flush
+  (the first road leaves PE 16 cycles after the port reset at the earliest) but neither the
+  readout of context 1 nor the roads of a check. BMC takes seconds per step up to depth 16 and
+  minutes per step after that, and two full swaps at the largest event of the harness (two hit
+  beats, 16 roads) take about 100 cycles.
   PDR did not converge in 15 minutes on the whole harness, nor with the pattern group cut out
   and replaced by what the pattern and leaf proofs guarantee (dv/formal/tak_bank_readout). What
   is proved unbounded is one pattern's two contexts with its kill and firing rule and the leaf
@@ -80,6 +81,11 @@ Weaknesses
   cut to COUNT_W bits. Every instance meets this today, and nothing checks it at elaboration.
 * The fitter's credit proof cuts tak_fit_prod, tak_fit_slot and tak_fit_delay, so road_ready and
   every data word are free. It says nothing about the data.
+* The bank harness narrows its stimulus to two-bit superstrips, the descriptor fields the bank
+  reads and at most two hit beats per event, and it models the ingress start gate, the check
+  sequence and the load port's idle rule itself. The leaf proof assumes that the candidate queue
+  takes only a valid candidate and never in a load cycle, which the bank harness asserts only
+  within its bound.
 * A layer tap of the spy names an event by the tag of the word that follows a tlast. After a
   dropped bad-tag or behind word without tlast, the failing event on that layer carries the wrong
   name, and SPY_STATUS reports it missing on exactly the layer that failed, although its words are

@@ -5,7 +5,9 @@
 
 module tak_bank_road_chk #(
     parameter int NUM_BANKS     = 1,
-    parameter int BANK_PATTERNS = 16
+    parameter int BANK_PATTERNS = 16,
+    // Take each context's fired set from given_fired, and expect pattern p's bitmap to be p
+    parameter bit GIVEN_FIRED   = 1'b0
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -25,7 +27,8 @@ module tak_bank_road_chk #(
     input logic                             chk_valid,
     input logic [          `TAK_ROAD_W-1:0] chk_road,
     input logic                             chk_done,
-    input logic [                      1:0] chk_release
+    input logic [                      1:0] chk_release,
+    input logic [ 2*NUM_BANKS*BANK_PATTERNS-1:0] given_fired
 );
 
   localparam int PATTERNS = NUM_BANKS * BANK_PATTERNS;
@@ -85,6 +88,10 @@ module tak_bank_road_chk #(
         for (int l = 0; l < `TAK_LAYERS; l++) count = count + 4'(bitmap[c][p][l]);
         fired[c][p] = enable_reg[p] && (count >= threshold) &&
             ((desc_reg[c][`TAK_D_REQUIRED] & active & ~bitmap[c][p]) == 8'd0);
+        if (GIVEN_FIRED) begin
+          fired[c][p]  = given_fired[c*PATTERNS+p];
+          bitmap[c][p] = 8'(p);
+        end
         fired_count[c] = fired_count[c] + 14'(fired[c][p]);
       end
     end

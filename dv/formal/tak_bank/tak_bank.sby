@@ -6,11 +6,12 @@
 # settle and the fill cycles of tak_penc), and the readout of context 1 ends near cycle 30
 # with two roads per event. Two full swaps at the largest event of the harness (two hit
 # beats, 16 roads) take about 100 cycles, 32 of them for the pattern writes, which the load
-# port spaces two per four cycles. BMC needs seconds per step up to depth 13 and then minutes
-# per step, so the CI task (bmc) stops at depth 14, which checks the headers of the first
-# events after a reset or a flush and the release rule, but no road. The deep and cover tasks
-# run outside CI. The matching rule per context, the kill flops and the leaf encoder are
-# proved unbounded in tak_bank_pattern and tak_bank_leaf.
+# port spaces two per four cycles. BMC needs seconds per step up to depth 16 and then minutes
+# per step, so the CI task (bmc) stops at depth 18. That checks the headers and the first
+# roads of context 0 after a reset or a flush, and empty events through their release, but
+# no readout of context 1 and no check-pattern roads. The deep and cover tasks run outside
+# CI. The matching rule per context, the kill flops and the leaf encoder are proved unbounded
+# in tak_bank_pattern and tak_bank_leaf.
 [tasks]
 bmc
 deep
@@ -18,7 +19,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 18
 bmc: timeout 900
 deep: mode bmc
 deep: depth 20

@@ -27,7 +27,9 @@ module tak_bank_fv #(
     input wire        pat_wr_en,
     input wire [ 5:0] pat_wr_where,
     input wire [31:0] pat_wr_fields,
-    input wire        pe_ready
+    input wire        pe_ready,
+    // Fired set of an event, taken at its header when the group is abstract
+    input wire [15:0] given_set
 );
 
   localparam NUM_BANKS = 1;
@@ -260,9 +262,21 @@ module tak_bank_fv #(
       .chk_release(chk_release)
   );
 
+  reg [BANK_PATTERNS-1:0] fired_set_reg[0:1];
+  always @(posedge clk) begin
+    if (sm_valid && sm_kind == `TAK_K_HDR) fired_set_reg[sm_data[`TAK_D_CTX]] <= given_set[BANK_PATTERNS-1:0];
+  end
+
+`ifdef ABSTRACT_GROUPS
+  localparam GIVEN_FIRED = 1'b1;
+`else
+  localparam GIVEN_FIRED = 1'b0;
+`endif
+
   tak_bank_road_chk #(
       .NUM_BANKS    (NUM_BANKS),
-      .BANK_PATTERNS(BANK_PATTERNS)
+      .BANK_PATTERNS(BANK_PATTERNS),
+      .GIVEN_FIRED  (GIVEN_FIRED)
   ) u_chk (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -282,7 +296,8 @@ module tak_bank_fv #(
       .chk_valid    (chk_valid),
       .chk_road     (chk_road),
       .chk_done     (chk_done),
-      .chk_release  (chk_release)
+      .chk_release  (chk_release),
+      .given_fired  ({fired_set_reg[1], fired_set_reg[0]})
   );
 
   // The leaf proof assumes these of the bank's candidate queue
@@ -294,10 +309,12 @@ module tak_bank_fv #(
   end
 
 `ifdef ABSTRACT_GROUPS
-  // The pattern group is a cut point, replaced by what the pattern and leaf proofs show of
-  // it: from a load on, its candidate is the lowest fired pattern of the readout context not
-  // yet taken, with that pattern's bitmap. That the fired flops hold the reference's fired
-  // set at the load, with the tree drained and the firing rule settled, is assumed here.
+  // The pattern group is a cut point, replaced by what the pattern and leaf proofs show of it:
+  // from a load on, its candidate is the lowest pattern of the readout context's fired set not
+  // yet taken. The fired set is free and fixed at the event's header, and the bitmap of
+  // pattern p is p, so that its way through the queue and penc can be checked. That the fired
+  // flops hold the matching rule's set at the load, with the tree drained and the firing rule
+  // settled, is assumed, not proved.
   wire [3:0] group_index = u_bank.g_bank[0].u_slice.group_index[3:0];
   wire [7:0] group_bitmap = u_bank.g_bank[0].u_slice.group_bitmap[7:0];
   reg [BANK_PATTERNS-1:0] left_reg;
@@ -317,7 +334,7 @@ module tak_bank_fv #(
       group_loaded_reg <= 1'b0;
     end else if (group_load) begin
       group_loaded_reg <= 1'b1;
-      left_reg <= u_chk.fired[rd_ctx];
+      left_reg <= fired_set_reg[rd_ctx];
     end else if (group_take) begin
       left_reg <= left_reg & ~lowest;
     end
@@ -326,7 +343,7 @@ module tak_bank_fv #(
   always @* begin
     assume (group_valid == (group_loaded_reg && left_reg != 0));
     if (group_loaded_reg && left_reg != 0)
-      assume (group_index == lowest_index && group_bitmap == u_chk.bitmap[rd_ctx][lowest_index]);
+      assume (group_index == lowest_index && group_bitmap == {4'd0, lowest_index});
   end
 
 `endif

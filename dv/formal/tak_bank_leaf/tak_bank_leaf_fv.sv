@@ -72,7 +72,7 @@ module tak_bank_leaf_fv #(
       .cand_onehot(cand_onehot)
   );
 
-  always @* begin
+  always @(posedge clk) begin
     if (first_reg) assume (!rst_n);
     if (take) assume (cand_valid && !load);
   end

@@ -68,6 +68,6 @@ module tak_bank_pattern_fv (
     end
   end
 
-  always @* if (first_reg) assume (!rst_n);
+  always @(posedge clk) if (first_reg) assume (!rst_n);
 
 endmodule

@@ -68,6 +68,6 @@ module tak_fifo_fv #(
 
   reg first_reg = 1'b1;
   always @(posedge clk) first_reg <= 1'b0;
-  always @* if (first_reg) assume (!rst_n);
+  always @(posedge clk) if (first_reg) assume (!rst_n);
 
 endmodule

@@ -88,7 +88,7 @@ module tak_ingress_fifo_fv #(
   reg first_reg = 1'b1;
   always @(posedge clk) first_reg <= 1'b0;
 
-  always @* begin
+  always @(posedge clk) begin
     if (first_reg) assume (!rst_n);
     if (pop) assume (head_valid);
     assume (u_chk.held_reg + push - pop <= FIFO_DEPTH);

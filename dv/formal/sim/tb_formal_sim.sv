@@ -1,0 +1,213 @@
+// Runs the formal harnesses and the concurrent form of their checkers in Verilator: random
+// stimulus within each harness's assumptions for the FIFOs, the leaf and the pattern, and two
+// events in both contexts and a check through the bank and penc harness.
+`include "tak_defs.vh"
+
+module tb_formal_sim;
+
+  localparam int CYCLES = 200000;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Unit harnesses
+  logic         rst_n = 1'b0;
+  logic         clear = 1'b0;
+  logic         s_valid = 1'b0;
+  logic         s_data = 1'b0;
+  logic         m_ready = 1'b0;
+  logic         pick = 1'b0;
+  logic         push = 1'b0;
+  logic         push_word = 1'b0;
+  logic         pop = 1'b0;
+  logic         load = 1'b0;
+  logic         take = 1'b0;
+  logic [ 15:0] fired = '0;
+  logic [127:0] bitmaps = '0;
+  logic         wr_en = 1'b0;
+  logic [143:0] payload = '0;
+  logic [  7:0] hit_valid = '0;
+  logic         init = 1'b0;
+  logic         ctx = 1'b0;
+  logic         rd_ctx = 1'b0;
+  logic [  3:0] threshold = '0;
+  logic [  7:0] required = '0;
+  logic [  7:0] active = '0;
+  logic         kill_set = 1'b0;
+
+  tak_fifo_fv #(
+      .WIDTH  (1),
+      .DEPTH  (5),
+      .COUNT_W(3)
+  ) u_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear),
+      .s_valid(s_valid),
+      .s_data (s_data),
+      .m_ready(m_ready),
+      .pick   (pick)
+  );
+
+  tak_ingress_fifo_fv u_ingress_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (push),
+      .push_word(push_word),
+      .pop      (pop),
+      .pick     (pick)
+  );
+
+  tak_bank_leaf_fv u_leaf (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear),
+      .load   (load),
+      .take   (take),
+      .fired  (fired),
+      .bitmaps(bitmaps)
+  );
+
+  tak_bank_pattern_fv u_pattern (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_en    (wr_en),
+      .payload  (payload),
+      .hit_valid(hit_valid),
+      .init     (init),
+      .ctx      (ctx),
+      .rd_ctx   (rd_ctx),
+      .threshold(threshold),
+      .required (required),
+      .active   (active),
+      .kill_set (kill_set)
+  );
+
+  initial begin
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (CYCLES) begin
+      @(posedge clk);
+      #1;
+      rst_n   = ($urandom % 500) != 0;
+      clear   = ($urandom % 200) == 0;
+      pick    = ($urandom % 8) == 0;
+      s_valid = 1'($urandom);
+      s_data  = 1'($urandom);
+      m_ready = 1'($urandom);
+
+      // Pops only of a valid head, pushes only within the depth
+      pop = u_ingress_fifo.head_valid && ($urandom % 3 != 0);
+      push = 1'($urandom) && (u_ingress_fifo.u_chk.held_reg + 1 - 5'(pop) <= 8);
+      push_word = 1'($urandom);
+
+      // Takes only of a valid candidate, never with a load
+      load = ($urandom % 20) == 0;
+      fired = 16'($urandom);
+      bitmaps = {$urandom, $urandom, $urandom, $urandom};
+      take = !load && u_leaf.cand_valid && 1'($urandom);
+
+      // Two-bit superstrips, so that hits match often
+      wr_en = ($urandom % 30) == 0;
+      payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+      for (int l = 0; l < 8; l++) payload[16*l+2+:14] = '0;
+      hit_valid = 8'($urandom);
+      init = ($urandom % 10) == 0;
+      ctx = 1'($urandom);
+      rd_ctx = 1'($urandom);
+      threshold = 4'($urandom);
+      required = ($urandom % 4 == 0) ? 8'($urandom) : 8'd0;
+      active = ($urandom % 2 == 1) ? 8'hFF : 8'h3F;
+      kill_set = ($urandom % 4) == 0;
+    end
+    $display("tb_formal_sim: %0d cycles, no assertion failed", CYCLES);
+    $finish;
+  end
+
+  // Bank and penc harness
+  logic        bank_rst_n = 1'b0;
+  logic        sm_valid_in = 1'b0;
+  logic [ 1:0] sm_kind_in = '0;
+  logic [ 7:0] sm_lane_valid_in = '0;
+  logic [ 1:0] hdr_tag = '0;
+  logic        check_go = 1'b0;
+  logic [ 7:0] check_mask = '0;
+  logic        pat_wr_en = 1'b0;
+  logic [ 5:0] pat_wr_where = '0;
+  logic [31:0] pat_wr_fields = '0;
+
+  tak_bank_fv u_bank (
+      .clk             (clk),
+      .rst_n           (bank_rst_n),
+      .dp_flush        (1'b0),
+      .sm_valid_in     (sm_valid_in),
+      .sm_kind_in      (sm_kind_in),
+      .sm_lane_valid_in(sm_lane_valid_in),
+      .sm_ss_in        (16'd0),
+      .hdr_tag         (hdr_tag),
+      .hdr_eight       (1'b1),
+      .hdr_threshold   (4'd1),
+      .hdr_required    (8'd0),
+      .hdr_dcw         (16'd0),
+      .check_go        (check_go),
+      .check_mask      (check_mask),
+      .check_ss        (16'd0),
+      .pat_wr_en       (pat_wr_en),
+      .pat_wr_where    (pat_wr_where),
+      .pat_wr_fields   (pat_wr_fields),
+      .pe_ready        (1'b1),
+      .given_set       (16'd0)
+  );
+
+  task automatic bank_step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic bank_event(input logic [1:0] tag);
+    sm_valid_in = 1'b1;
+    sm_kind_in  = `TAK_K_HDR;
+    hdr_tag     = tag;
+    bank_step();
+    sm_kind_in       = `TAK_K_DATA;
+    sm_lane_valid_in = 8'hFF;
+    bank_step();
+    sm_kind_in       = `TAK_K_TRL;
+    sm_lane_valid_in = 8'h00;
+    bank_step();
+    sm_valid_in = 1'b0;
+  endtask
+
+  int roads;
+  always @(posedge clk) begin
+    if (u_bank.pe_valid && u_bank.pe_kind == `TAK_K_DATA) roads <= roads + 1;
+    if (u_bank.chk_valid) roads <= roads + 1;
+  end
+
+  initial begin
+    roads = 0;
+    bank_step();
+    bank_rst_n = 1'b1;
+    bank_step();
+    pat_wr_en = 1'b1;
+    pat_wr_where = 6'd3;
+    pat_wr_fields = 32'h4;
+    bank_step();
+    pat_wr_where = 6'd5;
+    bank_step();
+    pat_wr_en = 1'b0;
+    bank_event(2'd0);
+    bank_event(2'd1);
+    repeat (20) bank_step();
+    bank_event(2'd2);
+    repeat (40) bank_step();
+    check_go   = 1'b1;
+    check_mask = 8'h01;
+    bank_step();
+    check_go = 1'b0;
+    repeat (30) bank_step();
+    if (roads != 8) $fatal(1, "tb_formal_sim: %0d roads from the bank, expected 8", roads);
+  end
+
+endmodule
