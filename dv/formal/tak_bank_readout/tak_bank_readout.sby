@@ -1,10 +1,17 @@
-# Readout of the bank at 16 patterns with the pattern group cut out and replaced by the
-# guarantees of the pattern and leaf proofs: the bank's candidate queue, tak_penc, both
-# contexts, check-pattern events, flush and port reset, against dv/check/tak_bank_road_chk.sv.
-# Assumed, not proved: the group's fired flops hold the reference's fired set of the readout
-# context when the leaf is loaded. PDR has not converged on this harness in 15 minutes, so the
-# proof runs only in make formal-deep, where it fails as undecided until it has the invariants
-# of the candidate queue, the PE FIFO and the context records for k-induction.
+# Readout of the bank at 16 patterns with the pattern group cut out: the bank's candidate
+# queue, tak_penc, both contexts, check-pattern events, flush and port reset, against
+# dv/check/tak_bank_road_chk.sv with each event's fired set free and given at its header.
+# The group is replaced by these assumptions:
+#   - after a load its candidate is the lowest pattern of the readout context's fired set not
+#     yet taken, and it is empty once all are taken (leaf proof, tak_bank_leaf)
+#   - the set at the load is the readout context's own, untouched by the other context's hits
+#     and kills (pattern proof, tak_bank_pattern)
+#   - the fired flops hold the matching rule's set when the leaf is loaded, with the tree
+#     drained and the firing rule settled (assumed, not proved)
+# The leaf proof's own assumption, a take only of a valid candidate and never with a load, is
+# asserted here. PDR proved 3 of the 10 assertions in 15 minutes and left 7 undecided, so this
+# proof runs only in make formal-deep, where it fails until it has the invariants of the
+# candidate queue, the PE FIFO and the context records for k-induction.
 [options]
 mode prove
 timeout 900
