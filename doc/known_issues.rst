@@ -31,20 +31,20 @@ Targets not met
 * The proof of bank and penc at 16 patterns is not complete. Its harness (dv/formal/tak_bank)
   runs both contexts, check-pattern events, a flush and a port reset at any cycle and PE
   backpressure against a reference that sees only the ports of tak_bank and tak_penc. In CI it
-  is bounded at depth 18, which reaches the first roads of context 0 after a reset or a flush
-  (the first road leaves PE 16 cycles after the port reset at the earliest) but neither the
-  release of context 0 after roads, nor the readout of context 1, nor the roads of a check.
-  BMC takes seconds per step up to depth 16 and minutes per step after that (step 17 alone
-  about two minutes), and two full swaps at the largest event of the harness (two hit beats,
-  16 roads) take about 100 cycles. ``make formal-deep`` runs the same harness deeper outside CI.
-  The readout proof (dv/formal/tak_bank_readout) cuts the pattern group out and replaces it by
-  what the pattern and leaf proofs guarantee, with each event's fired set free. PDR proved 3 of
-  its 10 assertions and left 7 undecided in 15 minutes, so it runs only in ``make formal-deep``.
-  What is proved unbounded is one pattern's two contexts with its kill and firing rule and the
-  leaf encoder's order. The tree and settle timing, the bank's candidate queue and the
-  sequencing of tak_penc are covered by the bounded run and by simulation only. Closing the
-  readout proof needs k-induction with invariants over the candidate queue, the PE FIFO and
-  the context records.
+  is bounded at depth 18 (steps 0 to 17). That checks every road of context 0 after a reset or
+  a flush, every header and every event without roads through its release, but not the trailer
+  and release after roads (first reached at step 18), the roads of a check (step 19) or the
+  readout of context 1 (not reached by step 25). BMC costs seconds per step up to step 16, two
+  minutes for step 17 and more than half an hour for step 18, and two full swaps at the largest
+  event of the harness (two hit beats, 16 roads) take about 100 cycles. ``make formal-deep``
+  runs the same harness deeper outside CI. The readout proof (dv/formal/tak_bank_readout) cuts
+  the pattern group out and replaces it by what the pattern and leaf proofs guarantee, with
+  each event's fired set free. PDR proved 3 of its 10 assertions and left 7 undecided in 15
+  minutes, so it runs only in ``make formal-deep``. What is proved unbounded is one pattern's
+  two contexts with its kill and firing rule and the leaf encoder's order. The tree and settle
+  timing, the bank's candidate queue and the sequencing of tak_penc are covered by the bounded
+  run and by simulation only. Closing the readout proof needs k-induction with invariants over
+  the candidate queue, the PE FIFO and the context records.
 * The timing of the full-size design has not been measured. ``make synth`` synthesizes it
   hierarchically, with the fitter linked from its own run, but the first run stopped after
   45 minutes on the flow's module-size threshold, which needs an area for the black-boxed fitter.

@@ -1,17 +1,20 @@
 # Bank and penc at 16 patterns: both contexts, check-pattern events, flush and port reset at
 # any cycle, PE backpressure, against the reference of dv/check/tak_bank_road_chk.sv.
 #
-# This proof is bounded and does not reach two full swaps. From the port reset the first
-# road leaves PE 16 cycles later at the earliest (a pattern write, the event, the tree, the
-# settle and the fill cycles of tak_penc), and the readout of context 1 ends near cycle 30
-# with two roads per event. Two full swaps at the largest event of the harness (two hit
-# beats, 16 roads) take about 100 cycles, 32 of them for the pattern writes, which the load
-# port spaces two per four cycles. BMC needs seconds per step up to depth 16 and then minutes
-# per step, so the CI task (bmc) stops at depth 18. That checks the headers and the first
-# roads of context 0 after a reset or a flush, and empty events through their release, but
-# no readout of context 1 and no check-pattern roads. The deep and cover tasks run outside
-# CI. The matching rule per context, the kill flops and the leaf encoder are proved unbounded
-# in tak_bank_pattern and tak_bank_leaf.
+# This proof is bounded and does not reach two full swaps. The first road of context 0 leaves
+# PE at step 16 after the port reset (a pattern write, the event, the tree, the settle and the
+# fill cycles of tak_penc). The cover task reaches its trailer after roads at step 18 and the
+# roads of a check at step 19, and not the trailer of context 1 after roads by step 25. Two
+# full swaps at the largest event of the harness (two hit beats, 16 roads) take about 100
+# cycles, 32 of them for the pattern writes, which the load port spaces two per four cycles.
+# BMC costs seconds per step up to step 16, two minutes for step 17 and more than half an hour
+# for step 18, so the CI task (bmc) stops at depth 18 (steps 0 to 17). Within it every road
+# of context 0 after a reset or a flush is checked for being fired, new, in order and framed,
+# and every header, every trailer of an event without roads and every release. Not reached
+# in CI: the trailer count and the release after roads, the readout of context 1 and the
+# roads of a check. The deep and cover tasks run outside CI (make formal-deep). The matching
+# rule per context, the kill flops and the leaf encoder are proved unbounded in
+# tak_bank_pattern and tak_bank_leaf.
 [tasks]
 bmc
 deep
