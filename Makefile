@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs)))
 TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
-.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal clean
+.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal formal-deep clean
 
 all: lint elab test
 
@@ -65,11 +65,11 @@ model-test:
 clean:
 	rm -rf $(BUILD_DIR)
 
-# The test command that CI runs. Lint, elaboration, the model self-test, the testbenches and the
-# mutants share one pool of JOBS slots (all cores by default), each step taking the slots it uses.
+# The test command that CI runs. Lint, elaboration, the model self-test, the proofs, the testbenches and
+# the mutants share one pool of JOBS slots (all cores by default), each step taking the slots it uses.
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --make lint:3 --make elab:3 --make model-test:1 \
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --make lint:3 --make elab:3 --make model-test:1 --make formal:2 \
 	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
 
@@ -78,10 +78,48 @@ ci: | $(BUILD_DIR)
 rate-full: | $(BUILD_DIR)
 	BUILD_DIR=$(BUILD_DIR) JOBS=$${JOBS:-2} python3 dv/top/tak_top/rate_full.py
 
-# Bounded proof of context swap and kill at 16 patterns, outside CI for now
-formal:
-	mkdir -p $(BUILD_DIR)
-	cd dv/formal/tak_bank && sby -f --prefix $(BUILD_DIR)/formal_tak_bank tak_bank.sby
+# Proofs of dv/formal, one after the other on FORMAL_JOBS cores. An entry proof:task runs one
+# task of the proof's sby file. Each sby file sets its own time limit, and a failed, undecided
+# or timed-out proof fails the target. formal-deep runs the bank proof's deeper BMC, its covers
+# and the readout proof, which take hours and stay outside CI.
+FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_bank_pattern tak_bank_leaf tak_bank:bmc
+FORMAL_DEEP := tak_bank:deep tak_bank:cover tak_bank_readout
+FORMAL_JOBS ?= 2
+define run_proofs
+	@mkdir -p $(BUILD_DIR)/formal; rc=0; \
+	for entry in $(1); do \
+	  p=$${entry%%:*}; task=$$( [ "$$p" = "$$entry" ] || echo $${entry#*:} ); \
+	  log=$(BUILD_DIR)/formal/$$p$${task:+_$$task}.log; start=$$(date +%s); \
+	  ( cd dv/formal/$$p && sby -f -j $(FORMAL_JOBS) --prefix $(BUILD_DIR)/formal/$$p $$p.sby $$task ) \
+	    >$$log 2>&1; r=$$?; \
+	  if [ $$r = 0 ]; then result=passed; else result=failed; rc=1; fi; \
+	  echo "formal $$entry $$result in $$(( $$(date +%s) - start )) s"; \
+	  grep -E 'DONE|failed assertion' $$log | sed 's/^SBY [0-9:]* //'; \
+	done; exit $$rc
+endef
+
+# The harnesses and the concurrent form of their checkers also run in Verilator
+FORMAL_SIM_FILES := rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r1w.v \
+  rtl/lib/tak_ram_1r1w_model.v rtl/lib/tak_macro_model.v rtl/lib/fakeregfile_128x64.v rtl/lib/fakeregfile_32x46.v \
+  rtl/tak_bank_pattern.v rtl/tak_bank_leaf.v rtl/tak_bank_group.v rtl/tak_bank_slice.v \
+  rtl/tak_bank_stage.v rtl/tak_bank.v rtl/tak_penc.v dv/check/tak_fifo_chk.sv \
+  dv/check/tak_ingress_fifo_ref_chk.sv dv/check/tak_bank_leaf_ref_chk.sv \
+  dv/check/tak_bank_pattern_ref_chk.sv dv/check/tak_bank_road_chk.sv \
+  dv/formal/tak_fifo/tak_fifo_fv.sv dv/formal/tak_ingress_fifo/tak_ingress_fifo_fv.sv \
+  dv/formal/tak_bank_leaf/tak_bank_leaf_fv.sv dv/formal/tak_bank_pattern/tak_bank_pattern_fv.sv \
+  dv/formal/tak_bank/tak_bank_fv.sv dv/formal/sim/tb_formal_sim.sv
+
+formal: | $(BUILD_DIR)
+	$(call run_proofs,$(FORMAL_PROOFS))
+	@start=$$(date +%s); \
+	verilator --binary --timing --assert -Wno-WIDTH +incdir+rtl $(FORMAL_SIM_FILES) \
+	  --top-module tb_formal_sim -Mdir $(BUILD_DIR)/formal/sim -o tb_formal_sim -j $(FORMAL_JOBS) \
+	  >$(BUILD_DIR)/formal/sim.log 2>&1 && $(BUILD_DIR)/formal/sim/tb_formal_sim >>$(BUILD_DIR)/formal/sim.log 2>&1; \
+	r=$$?; echo "formal sim $$( [ $$r = 0 ] && echo passed || echo failed ) in $$(( $$(date +%s) - start )) s"; \
+	[ $$r = 0 ] || { tail -n 20 $(BUILD_DIR)/formal/sim.log; exit 1; }
+
+formal-deep: | $(BUILD_DIR)
+	$(call run_proofs,$(FORMAL_DEEP))
 
 # Deliberate test bugs, each applied to a copy; see dv/mutants/table.tsv
 mutants: | $(BUILD_DIR)

@@ -14,9 +14,6 @@ Features not built
 
 * The coverage target does not exist, so the 90% line and branch figure is not measured.
 * ``make pnr`` does not exist, so no layout figure has been measured.
-* The formal proof of context swap and kill (``make formal``) passes bounded at depth 17. That
-  covers the readout of the first event while the second loads, but not the second context's
-  readout. It runs outside CI.
 * The full-size build (8 banks) simulates about ten times slower than the one-bank build, so it
   runs only the seven runs of dv/top/tak_top/runs.full. Its rate runs send 60 events rather than
   300, so the 99th-percentile latency they report is the largest of 60. ``make rate-full``, outside
@@ -26,6 +23,23 @@ Features not built
 Targets not met
 ---------------
 
+* The proof of bank and penc at 16 patterns is not complete. Its harness (dv/formal/tak_bank)
+  runs both contexts, check-pattern events, a flush and a port reset at any cycle and PE
+  backpressure against a reference that sees only the ports of tak_bank and tak_penc. In CI it
+  is bounded at depth 18 (steps 0 to 17). That checks every road of context 0 after a reset or
+  a flush, every header and every event without roads through its release, but not the trailer
+  and release after roads (first reached at step 18), the roads of a check (step 19) or the
+  readout of context 1 (not reached by step 25). BMC costs seconds per step up to step 16, two
+  minutes for step 17 and more than half an hour for step 18, and two full swaps at the largest
+  event of the harness (two hit beats, 16 roads) take about 100 cycles. ``make formal-deep``
+  runs the same harness deeper outside CI. The readout proof (dv/formal/tak_bank_readout) cuts
+  the pattern group out and replaces it by what the pattern and leaf proofs guarantee, with
+  each event's fired set free. PDR proved 3 of its 10 assertions and left 7 undecided in 15
+  minutes, so it runs only in ``make formal-deep``. What is proved unbounded is one pattern's
+  two contexts with its kill and firing rule and the leaf encoder's order. The tree and settle
+  timing, the bank's candidate queue and the sequencing of tak_penc are covered by the bounded
+  run and by simulation only. Closing the readout proof needs k-induction with invariants over
+  the candidate queue, the PE FIFO and the context records.
 * The timing of the full-size design has not been measured. ``make synth`` synthesizes it
   hierarchically, with the fitter linked from its own run, but the first run stopped after
   45 minutes on the flow's module-size threshold, which needs an area for the black-boxed fitter.
@@ -68,6 +82,23 @@ Weaknesses
   reach the head as behind words, counted and flagged TAG_BEHIND in an 8-layer event or dropped
   without count in a 6-layer event, where the specification counts them without a flag. No run
   covers the case.
+* The FIFO, credit, pattern and leaf proofs close by k-induction or PDR at small sizes. The
+  ingress FIFO is proved at 8 and 16 words, where the RAM wrapper is a flop model, and the
+  512-word FIFO of the build tiles register-file macros that the proof does not see. The lemmas
+  of these proofs name internal registers, so a renamed register fails the proof.
+* tak_fifo works only for DEPTH below 2^COUNT_W, because s_ready compares the count with DEPTH
+  cut to COUNT_W bits. Every instance meets this today, and nothing checks it at elaboration.
+* The fitter's credit proof cuts tak_fit_prod, tak_fit_slot and tak_fit_delay, so road_ready and
+  every data word are free. It says nothing about the data.
+* The bank harness narrows its stimulus to two-bit superstrips, the descriptor fields the bank
+  reads and at most two hit beats per event, and it models the ingress start gate, the check
+  sequence and the load port's idle rule itself. The leaf proof assumes that the candidate queue
+  takes only a valid candidate and never in a load cycle, which the bank harness asserts only
+  within its bound.
+* A layer tap of the spy names an event by the tag of the word that follows a tlast. After a
+  dropped bad-tag or behind word without tlast, the failing event on that layer carries the wrong
+  name, and SPY_STATUS reports it missing on exactly the layer that failed, although its words are
+  in the buffer (review row 22 in doc/design_review.rst).
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row 23).

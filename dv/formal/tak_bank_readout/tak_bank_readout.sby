@@ -1,0 +1,38 @@
+# Readout of the bank at 16 patterns with the pattern group cut out: the bank's candidate
+# queue, tak_penc, both contexts, check-pattern events, flush and port reset, against
+# dv/check/tak_bank_road_chk.sv with each event's fired set free and given at its header.
+# The group is replaced by these assumptions:
+#   - after a load its candidate is the lowest pattern of the readout context's fired set not
+#     yet taken, and it is empty once all are taken (leaf proof, tak_bank_leaf)
+#   - the set at the load is the readout context's own, untouched by the other context's hits
+#     and kills (pattern proof, tak_bank_pattern)
+#   - the fired flops hold the matching rule's set when the leaf is loaded, with the tree
+#     drained and the firing rule settled (assumed, not proved)
+# The leaf proof's own assumption, a take only of a valid candidate and never with a load, is
+# asserted here. PDR proved 3 of the 10 assertions in 15 minutes and left 7 undecided, so this
+# proof runs only in make formal-deep, where it fails until it has the invariants of the
+# candidate queue, the PE FIFO and the context records for k-induction.
+[options]
+mode prove
+timeout 900
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL -D ABSTRACT_GROUPS +incdir+. --blackboxed-module tak_bank_group tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
+cutpoint -blackbox
+prep -top tak_bank_fv
+
+[files]
+tak_defs.vh ../../../rtl/tak_defs.vh
+tak_fifo.v ../../../rtl/lib/tak_fifo.v
+tak_bank_pattern.v ../../../rtl/tak_bank_pattern.v
+tak_bank_leaf.v ../../../rtl/tak_bank_leaf.v
+tak_bank_group.v ../../../rtl/tak_bank_group.v
+tak_bank_slice.v ../../../rtl/tak_bank_slice.v
+tak_bank_stage.v ../../../rtl/tak_bank_stage.v
+tak_bank.v ../../../rtl/tak_bank.v
+tak_penc.v ../../../rtl/tak_penc.v
+tak_bank_road_chk.sv ../../check/tak_bank_road_chk.sv
+tak_bank_fv.sv ../tak_bank/tak_bank_fv.sv
