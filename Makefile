@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs)))
 TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
-.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal clean
+.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal clean coverage
 
 all: lint elab test
 
@@ -58,6 +58,10 @@ test-unit:
 
 test-top:
 	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh $(addprefix dv/top/,$(TOP_TESTS))
+
+# The one-bank testbenches with line and covergroup coverage, checked by dv/coverage.py
+coverage:
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --coverage --one-bank $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS))
 
 model-test:
 	$(MAKE) -C dv/model test BUILD_DIR=$(BUILD_DIR)/model

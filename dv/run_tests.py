@@ -3,6 +3,7 @@
 import argparse
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -398,6 +399,41 @@ class Testbench:
         return next((stage for stage in stages if stage is not None and not stage.ok), None)
 
 
+# Coverage builds, one data file per run, merged and checked by dv/coverage.py. Only the one-bank
+# builds are instrumented: the full build runs the same RTL files with more bank instances, and
+# coverage of its 4,096 pattern instances would multiply its build and run time.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+
+def one_bank_only(pool, benches):
+    dropped = [bench for bench in benches if bench.config != "one"]
+    jobs = {id(job) for bench in dropped
+            for job in [bench.prepare, bench.verilate, bench.plan, bench.compile, *bench.runs]}
+    pool.jobs[:] = [job for job in pool.jobs if id(job) not in jobs]
+    benches[:] = [bench for bench in benches if bench.config == "one"]
+
+
+def add_coverage(pool, benches, build, known):
+    out = build / "coverage"
+    expected = []
+    runs = []
+    for bench in benches:
+        if bench.config != "one":
+            continue
+        bench.verilate.command[1:1] = COVERAGE_ARGS
+        shutil.rmtree(bench.out / "coverage", ignore_errors=True)
+        (bench.out / "coverage").mkdir(parents=True)
+        for job in bench.runs:
+            run = job.name.split("/", 1)[1]
+            data = bench.out / "coverage" / f"{run}.dat"
+            job.command.append(f"+verilator+coverage+file+{data}")
+            expected.append(f"{'known:' if job.name in known else ''}{job.name}={data}")
+            runs.append(job)
+    command = [sys.executable, str(ROOT / "dv" / "coverage.py"), "--out", str(out), *expected]
+    return pool.add(Job("coverage", "post", "coverage", command=command, after=runs,
+                        log=build / "coverage.log", estimate=60.0))
+
+
 def parse_arguments():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folders", nargs="*", help="testbench folders, e.g. dv/unit/tak_bank")
@@ -405,6 +441,10 @@ def parse_arguments():
                         help="also apply and run the enabled rows of dv/mutants/table.tsv")
     parser.add_argument("--make", action="append", default=[], metavar="TARGET:WEIGHT",
                         help="run a make target in the pool, taking WEIGHT slots")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build the one-bank testbenches with coverage and check the merged data")
+    parser.add_argument("--one-bank", action="store_true",
+                        help="leave out the builds other than the one-bank build")
     parser.add_argument("--save-times", action="store_true",
                         help="write the wall times to dv/run_times.tsv")
     return parser.parse_args()
@@ -448,6 +488,11 @@ def main():
             label = name if config == "one" else f"{name}.{config}"
             benches.append(Testbench(pool, times, runtime, folder, config, ROOT, build / label, "test",
                                      run_timeout))
+
+    if arguments.one_bank:
+        one_bank_only(pool, benches)
+    if arguments.coverage:
+        steps.append(add_coverage(pool, benches, build, known))
 
     mutants = None
     if arguments.mutants:
