@@ -510,6 +510,26 @@ module tb_tak_comb;
     end
   endfunction
 
+  // 260 roads of 256 combinations each, so the event's COMBS count saturates
+  function automatic void combs_sat_event(Event e);
+    bit [15:0] ss[LAYERS];
+    bit [ 1:0] dc[LAYERS];
+    e.eight = 1;
+    e.recovery = 0;
+    e.cap = 0;
+    e.dcw = 0;
+    for (int l = 0; l < LAYERS; l++) begin
+      ss[l] = $urandom;
+      dc[l] = 0;
+      repeat (2) e.add_hit(l, ss[l], 16'($urandom));
+    end
+    for (int r = 0; r < 260; r++) begin
+      e.road_id.push_back(12'(r));
+      e.road_word.push_back(words_of(ss, dc));
+      e.road_map.push_back(bank_bitmap(e, words_of(ss, dc)));
+    end
+  endfunction
+
   // Words equal to one stored superstrip on every layer, with don't-care bits
   function automatic bit [143:0] words_of(bit [15:0] ss[LAYERS], bit [1:0] dc[LAYERS]);
     bit [143:0] words;
@@ -922,6 +942,8 @@ module tb_tak_comb;
           rate_event(e, (mode == "rate2") ? 1 : (mode == "rate0") ? 2 : (mode == "rate3") ? 3 : 0);
         end else if (mode == "directed") begin
           directed_event(e, n % 10);
+        end else if (mode == "combs_sat") begin
+          combs_sat_event(e);
         end else if (n % 10 == 3) begin
           trim_event(e);
         end else begin
