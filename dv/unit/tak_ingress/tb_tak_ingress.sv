@@ -526,7 +526,7 @@ module tb_tak_ingress;
           $sformatf(
           "tag %0d flags %08h, expected %02h (loose %02h)", tag, trl[31:0], ev.flags, ev.loose_flags
           ));
-    if (!ev.loose_dropped && trl[`TAK_T_DROPPED] != ev.dropped)
+    if (!ev.loose_dropped && trl[`TAK_T_DROPPED] != ((ev.dropped > 16'hFFFF) ? 16'hFFFF : ev.dropped))
       fail($sformatf("tag %0d dropped %0d, expected %0d", tag, trl[`TAK_T_DROPPED], ev.dropped));
     if (trl[143:48] != 0) fail($sformatf("tag %0d trailer counts not zero", tag));
     events_checked++;
@@ -1154,6 +1154,17 @@ module tb_tak_ingress;
       "run_clear_lag": scenario_run_clear(1);
       "reset": scenario_reset(4);
       "flush": scenario_flush(6);
+      // Every hit word with bad parity, 8,200 per layer, so DROPPED saturates
+      "dropped_saturate": begin
+        base_tag = $urandom();
+        for (int i = 0; i < events; i++) begin
+          Event ev;
+          ev = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, 0, 100, 0, 8200);
+          compute(ev);
+          enqueue(ev);
+        end
+        wait_idle(300000);
+      end
       "throughput": begin
         release_min = 1;
         release_max = 3;
