@@ -14,8 +14,9 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
 # Verilator's line coverage gives a point to every statement block and to every arm of an if,
-# case or conditional operator. A branch is one arm: "elsif" is the first arm of an if chain,
-# cond_then and cond_else are the arms of ?: (Verilator files those in its v_branch page).
+# case or conditional operator. A branch is one arm: "elsif" is the first arm of an if chain, an
+# if without an else gets an else point of its own, and cond_then and cond_else are the arms of ?:.
+# A point lists the source lines of its statements, except the arms of ?: and an absent else.
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 ENTRY = re.compile(r"C '(.*)' (\d+)$")
 
@@ -71,8 +72,27 @@ def expand(ranges):
     return lines
 
 
+class Waiver:
+    """A code waiver names a file, a line or range of lines and a point kind (* for any)."""
+
+    def __init__(self, number, name, lines, kind, reason):
+        self.number = number
+        self.name = name
+        low, _, high = lines.partition("-")
+        self.low = int(low)
+        self.high = int(high or low)
+        self.kind = kind
+        self.reason = reason
+        self.matched = 0
+        self.hit = []
+
+    def covers(self, name, line, comment):
+        return (name == self.name and self.low <= line <= self.high
+                and self.kind in ("*", comment))
+
+
 def read_waivers(path, failures):
-    code = {}
+    code = []
     bins = {}
     if not path.exists():
         return code, bins
@@ -83,8 +103,8 @@ def read_waivers(path, failures):
         fields = line.split(None, 3)
         if fields[0] == "bin" and len(fields) >= 3:
             bins[fields[1]] = (number, line.split(None, 2)[2])
-        elif len(fields) == 4 and fields[1].isdigit():
-            code[(fields[0], int(fields[1]), fields[2])] = (number, fields[3])
+        elif len(fields) == 4 and re.fullmatch(r"\d+(-\d+)?", fields[1]):
+            code.append(Waiver(number, *fields))
         else:
             failures.add(f"{path.name}:{number}: unparsed waiver {line!r}")
     return code, bins
@@ -170,53 +190,55 @@ def main():
         elif comment != "block":
             failures.add(f"coverage point of unknown kind {comment!r} at {name}:{fields['l']}")
             continue
-        if kind == "line":
-            blocks[(key, fields.get("S", fields["l"]))] += count
+        if "S" in fields and not comment.startswith("cond_"):
+            blocks[(key, fields["S"])] += count
 
     code_waivers, bin_waivers = read_waivers(arguments.waivers, failures)
-    used = set()
 
-    def waived(name, line, comment):
-        key = (name, line, comment)
-        if key in code_waivers:
-            used.add(key)
-            return True
+    waived_points = defaultdict(set)
+
+    def waived(name, line, column, comment, count):
+        for waiver in code_waivers:
+            if waiver.covers(name, line, comment):
+                waiver.matched += 1
+                waived_points[name].add((line, column, comment))
+                if count:
+                    waiver.hit.append(f"{line}:{column} {comment}")
+                return True
         return False
 
     # Source lines: a line is hit when every block or arm that holds it was entered
     line_state = defaultdict(lambda: True)
-    line_waived = set()
-    for ((name, line, _, comment), ranges), count in blocks.items():
+    for ((name, line, column, comment), ranges), count in blocks.items():
+        if waived(name, line, column, comment, count):
+            continue
         for number in expand(ranges):
             line_state[(name, number)] &= count > 0
-            if count == 0 and waived(name, line, comment):
-                line_waived.add((name, number))
     units = defaultdict(lambda: {"lines": 0, "lines_hit": 0, "arms": 0, "arms_hit": 0,
                                  "waived": 0})
     missed_lines = defaultdict(list)
     for (name, number), hit in sorted(line_state.items()):
-        if not hit and (name, number) in line_waived:
-            continue
         units[name]["lines"] += 1
         units[name]["lines_hit"] += hit
         if not hit:
             missed_lines[name].append(number)
     missed_arms = []
     for (name, line, column, comment), count in sorted(arms.items()):
-        if count == 0 and waived(name, line, comment):
-            units[name]["waived"] += 1
+        if waived(name, line, column, comment, count):
             continue
         units[name]["arms"] += 1
         units[name]["arms_hit"] += count > 0
         if count == 0:
             missed_arms.append(f"{name}:{line}:{column} {comment}")
 
-    for key, (number, reason) in sorted(code_waivers.items(), key=lambda item: item[1][0]):
-        if key not in used:
-            exists = any(k[0] == key[0] and k[1] == key[1] and k[3] == key[2]
-                         for k in list(arms) + [b[0] for b in blocks])
-            state = "was hit" if exists else "names no coverage point"
-            failures.add(f"waiver at line {number} ({' '.join(map(str, key))}) {state}")
+    for name, keys in waived_points.items():
+        units[name]["waived"] = len(keys)
+    for waiver in code_waivers:
+        where = f"waiver at line {waiver.number} ({waiver.name} {waiver.low}-{waiver.high} {waiver.kind})"
+        if not waiver.matched:
+            failures.add(f"{where} names no coverage point")
+        for point in waiver.hit:
+            failures.add(f"{where} covers {point}, which was hit")
 
     # Report
     report = []
@@ -241,6 +263,11 @@ def main():
                       f"{unit['arms_hit']:5}/{unit['arms']:<5} {branch:5.1f}% {unit['waived']:7}")
         if line < LINE_TARGET or branch < BRANCH_TARGET:
             failures.append(f"{name}: {line:.1f}% line, {branch:.1f}% branch, under target")
+    listed = [entry.strip() for entry in (ROOT / "rtl" / "tak_one.f").read_text().splitlines()]
+    for name in sorted(entry for entry in listed if entry.endswith(".v") and entry not in units):
+        text = (ROOT / name).read_text()
+        reason = "not instantiated in the one-bank build" if "always" in text else "structural"
+        report.append(f"{name:34} no coverage points, {reason}")
     line = percent(total["lines_hit"], total["lines"])
     branch = percent(total["arms_hit"], total["arms"])
     report.append(f"{'design':34} {total['lines_hit']:5}/{total['lines']:<5} {line:5.1f}% "
@@ -252,17 +279,18 @@ def main():
     report.append("")
     groups = defaultdict(lambda: [0, 0])
     unhit_bins = []
+    waived_bins = set()
     for name, count in sorted(bins.items()):
         group = name.rsplit(".", 2)[0]
         groups[group][1] += 1
         if count:
             groups[group][0] += 1
         elif name in bin_waivers:
-            bin_waivers[name] = None
+            waived_bins.add(name)
         else:
             unhit_bins.append(name)
     for name, waiver in bin_waivers.items():
-        if waiver is not None:
+        if name not in waived_bins:
             failures.add(f"waiver at line {waiver[0]} names bin {name}, which "
                          f"{'was hit' if name in bins else 'does not exist'}")
     report.append(f"functional coverage: {sum(hit for hit, _ in groups.values())} of "
@@ -273,6 +301,10 @@ def main():
         failures.append("no covergroup bins in the data")
 
     report.append("")
+    for waiver in code_waivers:
+        report.append(f"waived {waiver.name} {waiver.low}-{waiver.high} {waiver.kind}: {waiver.reason}")
+    for name in sorted(waived_bins):
+        report.append(f"waived bin {name}: {bin_waivers[name][1]}")
     for name in absent_known:
         report.append(f"not counted: {name} failed without writing data (listed in dv/known_failures)")
     for name in sorted(missed_lines):
