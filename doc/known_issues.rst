@@ -14,11 +14,19 @@ Failing tests
   block's generations, so it is not yet known whether the model's accounting of late words or the
   ingress is wrong. Until that is settled, the hit and dropped counts of events next to a timeout
   must be taken as unverified.
+* dv/top/tak_top cov_flush_streaming (seed 94) fails. It writes a flush while an event of 120 hits
+  per layer streams in, with the hit inputs left running. The first event after the flush reports
+  JOIN_DROP and 32 dropped words where the model expects neither, later events differ from the
+  model by 3 to 12 dropped words, and COMMIT[31:24] reads 0 where the model holds 1. The model
+  applies the flush at the AXI write handshake and the block a few cycles later, and the
+  scoreboard stops skipping at the first hit accepted after the flush, so words accepted in
+  between can fall on different sides of the flush. It is not yet known whether the model, the
+  scoreboard or the block is wrong. A failing run writes no coverage data, so this run adds
+  nothing to ``make coverage``.
 
 Features not built
 ------------------
 
-* The coverage target does not exist, so the 90% line and branch figure is not measured.
 * ``make pnr`` does not exist, so no layout figure has been measured.
 * The formal proof of context swap and kill (``make formal``) passes bounded at depth 17. That
   covers the readout of the first event while the second loads, but not the second context's
@@ -82,6 +90,16 @@ Weaknesses
   handshake to the ingress.
 * The random test shapes every event so that it can run as a six-layer event, so layers 6 and 7
   are never longer than the shortest of layers 0 to 5.
+* Code coverage (``make coverage``) is measured on the one-bank build only. The full build is not
+  instrumented, because coverage of its 4,096 pattern instances would multiply its build and run
+  time. The bank count changes only loop bounds and generate counts, but whether the full build
+  adds coverage points was not checked. rtl/lib/tak_ram_1p_model.v is not instantiated in the
+  one-bank build, so it has no figure.
+* The functional coverage of dv/top/tak_top/tak_cov.svh samples the block's ports and three
+  internal points: the event start in the ingress, the COMMIT write in the csr and the units' idle
+  bits. A commit counts as mid-event when an event is open on some hit port as the testbench
+  drives it. A 7-of-8 fit is a majority track whose bitmap holds seven layers, and saturation is
+  taken from the tracks sent, after duplicate removal.
 * tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern and the spy
   registers are exercised by the top-level tests, with the csr, check-pattern and spy checkers
   bound there.

@@ -207,16 +207,26 @@ module tb_tak_top;
   bit           axi_b_done;
   bit           axi_r_done;
   bit [31:0]    axi_pair_data;
+  bit           axi_bready = 1'b1;
+  bit           axi_rready = 1'b1;
+  int           axi_ready_percent = 100;
+
+  // Response stalls, drawn only when asked for so that other runs keep their random sequence
+  always @(posedge clk)
+    if (axi_ready_percent < 100) begin
+      axi_bready <= chance(axi_ready_percent);
+      axi_rready <= chance(axi_ready_percent);
+    end
 
   assign s_axil_awaddr = axi_awaddr;
   assign s_axil_awvalid = axi_awvalid;
   assign s_axil_wdata = axi_wdata;
   assign s_axil_wstrb = 4'hF;
   assign s_axil_wvalid = axi_wvalid;
-  assign s_axil_bready = 1'b1;
+  assign s_axil_bready = axi_bready;
   assign s_axil_araddr = axi_araddr;
   assign s_axil_arvalid = axi_arvalid;
-  assign s_axil_rready = 1'b1;
+  assign s_axil_rready = axi_rready;
 
   bit     track_ready;
   bit     mon_ready;
@@ -434,7 +444,7 @@ module tb_tak_top;
             axi_state = AXI_WRITE_RESP;
           end
         end
-        AXI_WRITE_RESP: if (rst_n && s_axil_bvalid) begin
+        AXI_WRITE_RESP: if (rst_n && s_axil_bvalid && s_axil_bready) begin
           if (s_axil_bresp != 2'b00) sb.error($sformatf("bresp %0d at %03x", s_axil_bresp, axi_current.address));
           axi_result[axi_current.id] = 0;
           axi_state = AXI_IDLE;
@@ -444,7 +454,7 @@ module tb_tak_top;
           axi_accept_cycle[axi_current.id] = cycle;
           axi_state = AXI_READ_DATA;
         end
-        AXI_READ_DATA: if (rst_n && s_axil_rvalid) begin
+        AXI_READ_DATA: if (rst_n && s_axil_rvalid && s_axil_rready) begin
           if (s_axil_rresp != 2'b00) sb.error($sformatf("rresp %0d at %03x", s_axil_rresp, axi_current.address));
           axi_result[axi_current.id] = s_axil_rdata;
           axi_state = AXI_IDLE;
@@ -456,11 +466,11 @@ module tb_tak_top;
           bit read_was_done;
           write_was_done = axi_aw_done && axi_w_done;
           read_was_done = axi_ar_done;
-          if (write_was_done && s_axil_bvalid && !axi_b_done) begin
+          if (write_was_done && s_axil_bvalid && s_axil_bready && !axi_b_done) begin
             if (s_axil_bresp != 2'b00) sb.error($sformatf("bresp %0d at %03x", s_axil_bresp, axi_current.address));
             axi_b_done = 1;
           end
-          if (read_was_done && s_axil_rvalid && !axi_r_done) begin
+          if (read_was_done && s_axil_rvalid && s_axil_rready && !axi_r_done) begin
             if (s_axil_rresp != 2'b00) sb.error($sformatf("rresp %0d at %03x", s_axil_rresp, axi_current.read_address));
             axi_pair_data = s_axil_rdata;
             axi_r_done = 1;
@@ -956,6 +966,8 @@ module tb_tak_top;
 
 `include "tak_tests.svh"
 `include "tak_tests_diag.svh"
+`include "tak_cov.svh"
+`include "tak_tests_cov.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -978,7 +990,8 @@ module tb_tak_top;
     sb.verbose_commits = verbose;
     model_ready = 1;
     $display("test %s seed %0d", test_name, seed);
-    if (test_name.substr(0, 4) == "diag_") run_diag_test(test_name);
+    if (test_name.substr(0, 3) == "cov_") run_cov_test(test_name);
+    else if (test_name.substr(0, 4) == "diag_") run_diag_test(test_name);
     else run_test(test_name);
     end_checks();
     finish_test();
