@@ -21,10 +21,11 @@ ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 ENTRY = re.compile(r"C '(.*)' (\d+)$")
 
 
-class Failures(list):
-    def add(self, text):
-        self.append(text)
-        print(f"FAIL {text}")
+def stop(failures):
+    for failure in failures:
+        print(f"FAIL {failure}")
+    print("coverage failed")
+    return 1
 
 
 def parse_key(key):
@@ -106,7 +107,7 @@ def read_waivers(path, failures):
         elif len(fields) == 4 and re.fullmatch(r"\d+(-\d+)?", fields[1]):
             code.append(Waiver(number, *fields))
         else:
-            failures.add(f"{path.name}:{number}: unparsed waiver {line!r}")
+            failures.append(f"{path.name}:{number}: unparsed waiver {line!r}")
     return code, bins
 
 
@@ -124,7 +125,7 @@ def main():
     arguments = parser.parse_args()
     out = arguments.out
     out.mkdir(parents=True, exist_ok=True)
-    failures = Failures()
+    failures = []
 
     # Data files of the runs
     present = []
@@ -138,31 +139,31 @@ def main():
         elif known:
             absent_known.append(name)
         else:
-            failures.add(f"no coverage data from {name} ({path})")
+            failures.append(f"no coverage data from {name} ({path})")
     for path in present:
         try:
             read_data(path)
         except ValueError as error:
-            failures.add(str(error))
+            failures.append(str(error))
     if not present:
-        failures.add("no coverage data at all")
-        return 1
+        failures.append("no coverage data at all")
+        return stop(failures)
 
     # Merge
     merged = out / "merged.dat"
     result = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, present)],
                             capture_output=True, text=True)
     if result.returncode != 0:
-        failures.add(f"verilator_coverage --write: rc {result.returncode}\n{result.stderr}")
-        return 1
+        failures.append(f"verilator_coverage --write: rc {result.returncode}\n{result.stderr}")
+        return stop(failures)
     if arguments.annotate:
         subprocess.run(["verilator_coverage", "--annotate", str(out / "annotate"),
                         "--annotate-min", "1", str(merged)], capture_output=True, text=True)
     try:
         points = read_data(merged)
     except ValueError as error:
-        failures.add(str(error))
-        return 1
+        failures.append(str(error))
+        return stop(failures)
 
     # Code points of the RTL, every instance of a point summed
     blocks = defaultdict(int)
@@ -178,7 +179,7 @@ def main():
         if kind == "user":
             continue
         if kind not in ("line", "branch"):
-            failures.add(f"coverage point of unknown type {kind!r} in {fields.get('f')}")
+            failures.append(f"coverage point of unknown type {kind!r} in {fields.get('f')}")
             continue
         name = source_name(fields["f"])
         if name is None:
@@ -188,7 +189,7 @@ def main():
         if comment in ARMS:
             arms[key] += count
         elif comment != "block":
-            failures.add(f"coverage point of unknown kind {comment!r} at {name}:{fields['l']}")
+            failures.append(f"coverage point of unknown kind {comment!r} at {name}:{fields['l']}")
             continue
         if "S" in fields and not comment.startswith("cond_"):
             blocks[(key, fields["S"])] += count
@@ -236,9 +237,9 @@ def main():
     for waiver in code_waivers:
         where = f"waiver at line {waiver.number} ({waiver.name} {waiver.low}-{waiver.high} {waiver.kind})"
         if not waiver.matched:
-            failures.add(f"{where} names no coverage point")
+            failures.append(f"{where} names no coverage point")
         for point in waiver.hit:
-            failures.add(f"{where} covers {point}, which was hit")
+            failures.append(f"{where} covers {point}, which was hit")
 
     # Report
     report = []
@@ -291,7 +292,7 @@ def main():
             unhit_bins.append(name)
     for name, waiver in bin_waivers.items():
         if name not in waived_bins:
-            failures.add(f"waiver at line {waiver[0]} names bin {name}, which "
+            failures.append(f"waiver at line {waiver[0]} names bin {name}, which "
                          f"{'was hit' if name in bins else 'does not exist'}")
     report.append(f"functional coverage: {sum(hit for hit, _ in groups.values())} of "
                   f"{len(bins)} bins hit")
