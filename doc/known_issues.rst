@@ -15,13 +15,13 @@ Failing tests
   ingress is wrong. Until that is settled, the hit and dropped counts of events next to a timeout
   must be taken as unverified.
 * dv/top/tak_top cov_flush_streaming (seed 94) fails. It writes a flush while an event of 120 hits
-  per layer streams in, with the hit inputs left running. The first event after the flush reports
-  JOIN_DROP and 32 dropped words where the model expects neither, later events differ from the
-  model by 3 to 12 dropped words, and COMMIT[31:24] reads 0 where the model holds 1. The model
-  applies the flush at the AXI write handshake and the block a few cycles later, and the
-  scoreboard stops skipping at the first hit accepted after the flush, so words accepted in
-  between can fall on different sides of the flush. It is not yet known whether the model, the
-  scoreboard or the block is wrong. A failing run writes no coverage data, so this run adds
+  per layer streams in, with the hit inputs left running. Flags, roads and tracks agree with the
+  model, but the dropped counts of the two events after each flush differ from it by 8 to 13
+  words, one up and the next down. The model applies the flush at the AXI write handshake and the
+  block a few cycles later, and the scoreboard stops skipping at the first hit accepted after the
+  flush, so words accepted in between can be charged to different events. It is not yet known
+  whether the model, the scoreboard or the block is wrong. The same cut with the inputs held for
+  the flush (cov_flush_joining) passes. A failing run writes no coverage data, so this run adds
   nothing to ``make coverage``.
 
 Features not built

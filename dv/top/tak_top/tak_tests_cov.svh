@@ -82,6 +82,11 @@
     max_cycles = 400000;
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+
+    // A whole event takes the commit of the bring-up, so no cut event can take it
+    random_events(1, 3, 0, 0);
+    wait_drained(100);
+
     for (int f = 0; f < 4; f++) begin
       bit [7:0] tag = next_tag;
       longint start = cycle;
@@ -104,6 +109,11 @@
     max_cycles = 400000;
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+
+    // A whole event takes the commit of the bring-up, so no cut event can take it
+    random_events(1, 3, 0, 0);
+    wait_drained(100);
+
     for (int f = 0; f < 4; f++) begin
       bit [7:0] tag = next_tag;
       longint start = cycle;
