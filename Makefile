@@ -71,9 +71,10 @@ clean:
 
 # The test command that CI runs. Lint, elaboration, the model self-test, the testbenches and the
 # mutants share one pool of JOBS slots (all cores by default), each step taking the slots it uses.
+# The one-bank testbenches are coverage builds, so the same runs are checked by dv/coverage.py.
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --make lint:3 --make elab:3 --make model-test:1 \
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --coverage --make lint:3 --make elab:3 --make model-test:1 \
 	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
 
