@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs)))
 TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
-.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal formal-deep clean
+.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal formal-deep clean coverage
 
 all: lint elab test
 
@@ -59,17 +59,22 @@ test-unit:
 test-top:
 	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh $(addprefix dv/top/,$(TOP_TESTS))
 
+# The one-bank testbenches with line and covergroup coverage, checked by dv/coverage.py
+coverage:
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --coverage --one-bank $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS))
+
 model-test:
 	$(MAKE) -C dv/model test BUILD_DIR=$(BUILD_DIR)/model
 
 clean:
 	rm -rf $(BUILD_DIR)
 
-# The test command that CI runs. Lint, elaboration, the model self-test, the proofs, the testbenches and
-# the mutants share one pool of JOBS slots (all cores by default), each step taking the slots it uses.
+# The test command that CI runs. Lint, elaboration, the model self-test, the testbenches and the
+# mutants share one pool of JOBS slots (all cores by default), each step taking the slots it uses.
+# The one-bank testbenches are coverage builds, so the same runs are checked by dv/coverage.py.
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --make lint:3 --make elab:3 --make model-test:1 --make formal:2 \
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --coverage --make lint:3 --make elab:3 --make model-test:1 --make formal:2 \
 	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
 
