@@ -10,6 +10,15 @@ which draws from the lines added since the last draw and appends the rows with t
 The last draw is the commit in the table's last "# drawn on" line, or the commit that created
 the table. A new row names only its testbench folder, so every run of the folder is tried until
 one kills it.
+
+    dv/mutants/draw.py --add --quota
+
+draws, file by file over rtl/ and rtl/lib/, the rows that a file lacks for one row per 80 lines
+and at least two, half of them on control lines where the file has them.
+
+    dv/mutants/draw.py --add --lines rtl/tak_fit_slot.v:200-210 [--lines ...]
+
+draws one row from each given range of lines, for features that the other draws missed.
 """
 import random
 import re
@@ -19,24 +28,41 @@ import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 TABLE = ROOT / "dv/mutants/table.tsv"
 UNITS = ["tak_ingress", "tak_ssmap", "tak_hitbuf", "tak_bank", "tak_penc", "tak_rw",
          "tak_comb", "tak_fit", "tak_dedup", "tak_mon", "tak_csr", "tak_load"]
 CONTROL_WORDS = re.compile(r"valid|ready|state|busy|release|kind|last|flush|credit|count|ptr|"
                            r"kill|free|pend|first|full|empty|idle|stall|done")
 
-# Units tested inside another unit's testbench
+# Units tested inside another unit's testbench. A library file goes to a unit that instantiates
+# it (the macro models only where the wrapper picks that macro). No build instantiates
+# tak_ram_1p_model, since every single-port RAM is above the wrapper's flop limit.
 TESTS = {"tak_csr": "top/tak_top", "tak_load": "top/tak_top", "tak_penc": "unit/tak_bank",
-         "tak_hitbuf": "unit/tak_comb"}
+         "tak_hitbuf": "unit/tak_comb", "tak_fifo": "unit/tak_comb",
+         "tak_ram_1r1w_model": "unit/tak_fit", "tak_ram_1r1w": "unit/tak_comb",
+         "tak_ram_1p_model": "top/tak_top", "tak_ram_1p": "unit/tak_rw",
+         "fakeram7_2048x39": "unit/tak_rw", "fakeram_256x64": "unit/tak_spy",
+         "fakeregfile_128x64": "unit/tak_ssmap", "fakeregfile_32x46": "unit/tak_dedup"}
 
 # Fixed operator list, tried in this order on the drawn line
 OPERATORS = [
     (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
-    (r">=", ">"), (r"<=(?=\s*[^=]*;)", None), (r"<(?![=<])", "<="), (r">(?![=>])", ">="),
+    (r">=", ">"), (r"<=(?=\s*[^=]*;)", None), (r"(?<![<>])<(?![=<])", "<="), (r"(?<![<>=])>(?![=>])", ">="),
     (r"\+ 1'b1", "- 1'b1"), (r"- 1'b1", "+ 1'b1"), (r"1'b1", "1'b0"), (r"1'b0", "1'b1"),
     (r" \+ ", " - "), (r" - ", " + "), (r" & ", " | "), (r" \| ", " & "), (r" \^ ", " & "),
     (r"if \(!", "if ("), (r"if \((?!!)", "if (!"),
 ]
+
+
+def rtl_files():
+    return sorted((ROOT / "rtl").glob("*.v")) + sorted((ROOT / "rtl/lib").glob("*.v"))
+
+
+def mutable(text):
+    code = text.split("//")[0]
+    return bool(code.strip()) and not re.match(
+        r"\s*(input|output|parameter|localparam|`|module|endmodule|wire \[[^=]*;|reg )", code)
 
 
 def candidate_lines(added=None):
@@ -59,10 +85,13 @@ def candidate_lines(added=None):
 
 def mutate(text):
     code, _, comment = text.partition("//")
+    # A loop's step is left alone, because a wrong step hangs the build or the simulation
+    # rather than failing a check
+    reach = code.rfind(";") if re.match(r"\s*for\s*\(", code) else len(code)
     for pattern, replacement in OPERATORS:
         if replacement is None:
             continue
-        match = re.search(pattern, code)
+        match = re.search(pattern, code[:reach])
         if match:
             new = code[:match.start()] + replacement + code[match.end():]
             return new + ("//" + comment if comment else "")
@@ -103,7 +132,10 @@ def pick(order, per_class, total):
 
 
 def test_for(path):
-    unit = "_".join(Path(path).stem.split("_")[:2])
+    stem = Path(path).stem
+    if stem in TESTS:
+        return TESTS[stem]
+    unit = "_".join(stem.split("_")[:2])
     if unit in TESTS:
         return TESTS[unit]
     if (ROOT / "dv/unit" / unit / "runs").exists():
@@ -151,7 +183,92 @@ def add_rows(count):
     print(f"added m{first:02d} to m{first + len(rows) - 1:02d} from {len(added)} changed files")
 
 
+def append_rows(rows, mark):
+    text = TABLE.read_text()
+    ids = [int(fields[0][1:]) for fields in (line.split("\t") for line in text.splitlines())
+           if re.match(r"m\d+$", fields[0])]
+    first = max(ids) + 1
+    with TABLE.open("a") as out:
+        out.write(f"# drawn on {git('rev-parse', 'HEAD').strip()}: {mark}\n")
+        for index, (path, number, old, new, kind) in enumerate(rows, first):
+            out.write(f"m{index:02d}\t{path}\t{number}\t{kind}\t{old}\t{new}\t{test_for(path)}\n")
+    print(f"added m{first:02d} to m{first + len(rows) - 1:02d}")
+
+
+def rows_per_file():
+    have = {}
+    for line in TABLE.read_text().splitlines():
+        fields = line.split("\t")
+        if re.match(r"m\d+$", fields[0]) and len(fields) == 7:
+            have[fields[1]] = have.get(fields[1], 0) + 1
+    return have
+
+
+def taken_lines():
+    """Lines that a row already mutates, where they are now."""
+    from apply import locate
+    taken = set()
+    for line in TABLE.read_text().splitlines():
+        fields = line.split("\t")
+        if re.match(r"m\d+$", fields[0]) and len(fields) == 7:
+            text = (ROOT / fields[1]).read_text().split("\n")
+            number, _ = locate(text, int(fields[2]), fields[4].strip())
+            if number is not None:
+                taken.add(f"{fields[1]}:{number}")
+    return taken
+
+
+def add_quota():
+    have = rows_per_file()
+    taken = taken_lines()
+    rows = []
+    short = []
+    for path in rtl_files():
+        name = str(path.relative_to(ROOT))
+        text = path.read_text().splitlines()
+        need = max(2, -(-len(text) // 80)) - have.get(name, 0)
+        if need <= 0:
+            continue
+        candidates = [f"{name}:{number}" for number, line in enumerate(text, 1)
+                      if mutable(line) and f"{name}:{number}" not in taken]
+        drawn = pick(shuffled(candidates), (need + 1) // 2, need)[:need]
+        if len(drawn) < need:
+            short.append(f"{name} has only {len(drawn)} lines that take an operator")
+        rows += drawn
+    if not rows:
+        sys.exit("every file has its rows")
+    mark = "rows that each file lacked for one per 80 lines and two per file"
+    append_rows(rows, "; ".join([mark] + short))
+
+
+def add_ranges(ranges):
+    rows = []
+    taken = taken_lines()
+    for entry in ranges:
+        name, _, span = entry.rpartition(":")
+        first, _, last = span.partition("-")
+        text = (ROOT / name).read_text().splitlines()
+        candidates = [f"{name}:{number}" for number in range(int(first), int(last or first) + 1)
+                      if number <= len(text) and mutable(text[number - 1])
+                      and f"{name}:{number}" not in taken]
+        drawn = pick(shuffled(candidates), 1, 1)[:1]
+        if not drawn:
+            sys.exit(f"{entry}: no line takes an operator")
+        rows += drawn
+    append_rows(rows, "targeted draw, one row from each range " + " ".join(ranges))
+
+
 def main():
+    if "--add" in sys.argv and "--quota" in sys.argv:
+        if git("status", "--porcelain", "--", "rtl").strip():
+            sys.exit("rtl/ has uncommitted changes; commit them first")
+        add_quota()
+        return
+    if "--add" in sys.argv and "--lines" in sys.argv:
+        if git("status", "--porcelain", "--", "rtl").strip():
+            sys.exit("rtl/ has uncommitted changes; commit them first")
+        add_ranges([sys.argv[i + 1] for i, arg in enumerate(sys.argv) if arg == "--lines"])
+        return
     if "--add" in sys.argv:
         position = sys.argv.index("--add")
         count = int(sys.argv[position + 1]) if len(sys.argv) > position + 1 else 10
