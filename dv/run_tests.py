@@ -3,6 +3,8 @@
 import argparse
 import os
 import re
+import resource
+import shutil
 import signal
 import subprocess
 import sys
@@ -17,6 +19,10 @@ from rows import passed  # noqa: E402
 VERILATOR_ARGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                   "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                   "--verilate-jobs", "1"]
+
+# Small output files, so that a mutant, which changes one line of the design, recompiles only the
+# two or three files that hold that line and takes every other object from ccache
+OUTPUT_SPLIT = ["--output-split", "3000", "--output-split-cfuncs", "3000"]
 
 # Compile settings per configuration, chosen for the shortest build plus run, from CPU times
 # measured on the shared machine. The unit testbenches build in 20 to 140 s at -O0 and their
@@ -43,6 +49,52 @@ DEFAULT_ESTIMATE = {"verilate": 30, "compile": 60, "run": 120, "post": 30, "make
 
 def now():
     return time.monotonic()
+
+
+def own_cpu():
+    usage = resource.getrusage(resource.RUSAGE_SELF)
+    return usage.ru_utime + usage.ru_stime
+
+
+def job_slots():
+    if os.environ.get("JOBS"):
+        return int(os.environ["JOBS"])
+    return len(os.sched_getaffinity(0))
+
+
+class CompileCache:
+    """ccache for every C++ compile, when it is installed and CCACHE is not 0.
+
+    The cache goes to BUILD_DIR/ccache unless CCACHE_DIR is set. Precompiled headers are turned
+    off, because ccache cannot reuse an object built against a header precompiled in another
+    folder, and every mutant builds in its own folder."""
+
+    enabled = False
+
+    @classmethod
+    def setup(cls, build):
+        cls.enabled = os.environ.get("CCACHE", "1") != "0" and shutil.which("ccache") is not None
+        if not cls.enabled:
+            return
+        os.environ.setdefault("CCACHE_DIR", str(build / "ccache"))
+        os.environ.setdefault("CCACHE_MAXSIZE", "8G")
+        os.environ["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+        os.environ["CCACHE_NOHASHDIR"] = "1"
+        os.environ["CCACHE_BASEDIR"] = "/"
+
+    @classmethod
+    def verilator_args(cls):
+        return OUTPUT_SPLIT if cls.enabled else []
+
+    @classmethod
+    def make_args(cls):
+        return "OBJCACHE=ccache VK_PCH_I_FAST= VK_PCH_I_SLOW=" if cls.enabled else ""
+
+    @classmethod
+    def make_rules(cls):
+        if not cls.enabled:
+            return []
+        return ["$(VK_PCH_H).fast.gch $(VK_PCH_H).slow.gch:", "\t@touch $@"]
 
 
 def known_failures():
@@ -99,6 +151,7 @@ class Job:
         self.end = None
         self.process = None
         self.priority = 0.0
+        self.cpu = 0.0
         self.on_finish = []
 
     @property
@@ -153,11 +206,26 @@ class Pool:
         except ProcessLookupError:
             pass
 
+    # wait4 gives the CPU time of the job's process and of every child it waited for, which
+    # covers make, gcc and the simulator
+    @staticmethod
+    def reap(job, block=False):
+        if job.process.returncode is not None:
+            return job.process.returncode
+        pid, status, usage = os.wait4(job.process.pid, 0 if block else os.WNOHANG)
+        if pid == 0:
+            return None
+        job.cpu = usage.ru_utime + usage.ru_stime
+        job.process.returncode = os.waitstatus_to_exitcode(status)
+        return job.process.returncode
+
     def launch(self, job):
         job.state = "running"
         job.start = now()
         if job.action is not None:
+            before = own_cpu()
             job.rc = job.action()
+            job.cpu = own_cpu() - before
             self.finish(job)
             return
         if job.log is not None:
@@ -208,14 +276,14 @@ class Pool:
 
             for job in list(self.running):
                 if job.state == "cancelled":
-                    job.process.wait()
+                    self.reap(job, block=True)
                     self.running.remove(job)
                     self.finish(job)
                     continue
-                rc = job.process.poll()
+                rc = self.reap(job)
                 if rc is None and job.timeout and now() - job.start > job.timeout:
                     self.kill(job)
-                    job.process.wait()
+                    self.reap(job, block=True)
                     job.timed_out = True
                     rc = 124
                 if rc is not None:
@@ -278,7 +346,8 @@ class Runtime:
                                      needs=[self.prepare], log=self.out / "verilate.log",
                                      estimate=2.0))
         command = ["make", "-s", "-C", str(self.out / "obj"), "-f", f"V{top}.mk",
-                   f"-j{len(self.OBJECTS)}", f"OPT_GLOBAL={RUNTIME_OPT}", *self.OBJECTS]
+                   f"-j{len(self.OBJECTS)}", f"OPT_GLOBAL={RUNTIME_OPT}",
+                   *CompileCache.make_args().split(), *self.OBJECTS]
         self.compile = pool.add(Job("runtime/compile", "compile", "test", command=command,
                                     weight=len(self.OBJECTS), needs=[self.verilate],
                                     log=self.out / "compile.log", estimate=30.0))
@@ -322,8 +391,8 @@ class Testbench:
             self.prepare = pool.add(Job(f"{prefix}{self.label}/files", "prepare", group,
                                         action=self.write_files, estimate=0.0))
 
-        command = ["verilator", *VERILATOR_ARGS,
-                   f"+incdir+{root}/rtl", f"+incdir+{root}/dv/model", "-f", str(files),
+        command = ["verilator", *VERILATOR_ARGS, *CompileCache.verilator_args(),
+                   "+incdir+rtl", "+incdir+dv/model", "-f", str(files),
                    "--top-module", top, "-CFLAGS", f"-I{root}/dv/model",
                    "-Mdir", str(out / "obj"), "-o", str(out / "sim")]
         self.verilate = pool.add(Job(
@@ -336,7 +405,7 @@ class Testbench:
                                  estimate=0.0))
         make = (f'make -s -C "{out / "obj"}" -f V{top}.mk -f tak_opt.mk -j{settings["jobs"]} '
                 f'OPT_FAST="{settings["fast"]}" OPT_SLOW="{settings["slow"]}" '
-                f'OPT_GLOBAL={RUNTIME_OPT}')
+                f'OPT_GLOBAL={RUNTIME_OPT} {CompileCache.make_args()}')
         command = ["bash", "-c", f"{runtime.copy_command(out / 'obj')} && {make}"]
         self.compile = pool.add(Job(
             f"{prefix}{self.label}/compile", "compile", group, command=command, cwd=root,
@@ -384,7 +453,7 @@ class Testbench:
     # header precompiled at another -O level.
     def write_overrides(self):
         obj = self.out / "obj"
-        lines = []
+        lines = CompileCache.make_rules()
         for path in sorted(obj.glob(f"V{self.top}*.cpp")):
             if "__Slow" not in path.name and path.stat().st_size > BIG_FILE:
                 lines.append(f"{path.stem}.o: override OPT_FAST := $(OPT_SLOW)")
@@ -413,9 +482,10 @@ def parse_arguments():
 def main():
     arguments = parse_arguments()
     build = Path(os.environ.get("BUILD_DIR", ROOT / "build")).resolve()
-    slots = int(os.environ.get("JOBS", os.cpu_count() or 1))
+    slots = job_slots()
     run_timeout = float(os.environ.get("RUN_TIMEOUT", 1800))
     build.mkdir(parents=True, exist_ok=True)
+    CompileCache.setup(build)
     start = now()
 
     pool = Pool(slots)
@@ -494,14 +564,7 @@ def main():
             else:
                 failures.append(job.name)
 
-    print()
-    print("wall time per run, longest first:")
-    runs = [job for job in pool.jobs if job.group == "test" and job.kind in ("run", "post")]
-    for job in sorted(runs, key=lambda job: -job.seconds):
-        print(f"  {job.seconds:8.1f} s  {run_verdict(job, known):10}  {job.name}")
-    builds = [job for job in pool.jobs if job.group == "test" and job.kind in ("verilate", "compile")]
-    for job in sorted(builds, key=lambda job: -job.seconds):
-        print(f"  {job.seconds:8.1f} s  {'ok' if job.ok else 'FAILED':10}  {job.name}")
+    report_times(pool, known)
 
     if mutants is not None:
         mutant_ok = mutants.summary()
@@ -510,13 +573,7 @@ def main():
         else:
             failures.append("mutants")
 
-    print()
-    for group in sorted({job.group for job in pool.jobs}):
-        members = [job for job in pool.jobs if job.group == group and job.start is not None]
-        if members:
-            span = max(job.end for job in members) - min(job.start for job in members)
-            print(f"step {group}: {span:.0f} s wall")
-    print(f"total wall time {now() - start:.0f} s on {slots} slots")
+    report_cpu(pool, build, now() - start, slots)
 
     Times.save(times, pool.jobs, build / "run_times.tsv")
     if arguments.save_times:
@@ -527,6 +584,41 @@ def main():
         print("failed: " + " ".join(failures))
     print(f"{passed_count} passed, {len(failures)} failed")
     return 0 if not failures else 1
+
+
+def report_times(pool, known):
+    print()
+    print("wall and CPU time (user plus system) per run, longest first:")
+    runs = [job for job in pool.jobs if job.group == "test" and job.kind in ("run", "post")]
+    for job in sorted(runs, key=lambda job: -job.seconds):
+        print(f"  {job.seconds:8.1f} s {job.cpu:8.1f} s CPU  {run_verdict(job, known):10}  {job.name}")
+    builds = [job for job in pool.jobs if job.group == "test" and job.kind in ("verilate", "compile")]
+    for job in sorted(builds, key=lambda job: -job.seconds):
+        print(f"  {job.seconds:8.1f} s {job.cpu:8.1f} s CPU  {'ok' if job.ok else 'FAILED':10}  {job.name}")
+
+
+# Every job's CPU time comes from wait4, and the runner's own time from getrusage, so the total is
+# the user plus system time of the whole command. The table in BUILD_DIR/run_cpu.tsv gives the
+# same figures per job.
+def report_cpu(pool, build, wall, slots):
+    started = [job for job in pool.jobs if job.start is not None]
+    lines = ["# job\tstep\tkind\twall s\tCPU s"]
+    lines += [f"{job.name}\t{job.group}\t{job.kind}\t{job.seconds:.1f}\t{job.cpu:.1f}"
+              for job in started]
+    (build / "run_cpu.tsv").write_text("\n".join(lines) + "\n")
+    print()
+    for group in sorted({job.group for job in started}):
+        members = [job for job in started if job.group == group]
+        span = max(job.end for job in members) - min(job.start for job in members)
+        cpu = sum(job.cpu for job in members)
+        kinds = ", ".join(f"{kind} {sum(job.cpu for job in members if job.kind == kind):.0f} s"
+                          for kind in sorted({job.kind for job in members}))
+        print(f"step {group}: {span:.0f} s wall, {cpu:.0f} s CPU ({kinds})")
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    total = children.ru_utime + children.ru_stime + own_cpu()
+    print(f"total wall time {wall:.0f} s on {slots} slots")
+    print(f"total CPU time {total:.0f} s ({total / 60:.1f} core-minutes), user plus system of "
+          f"the runner and every job")
 
 
 def run_verdict(job, known):

@@ -7,7 +7,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
-MAX_WAIVED = 2
+WAIVED_SHARE = 0.05
 
 
 def listed(path):
@@ -58,6 +58,8 @@ class Row:
         where = f"{self.file}:{self.line}"
         if not self.prepare.ok:
             return "LINE-GONE", where
+        if self.bench is None:
+            return "WAIVED", f"{where}, applied and not run"
         if self.bench.build_failed() is not None:
             return "NO-BUILD", where
         if self.killer is not None:
@@ -72,7 +74,8 @@ class Row:
 
 class Mutants:
     """Every enabled row builds only its own testbench and runs only its own run, if it names
-    one. A row stops at its first failing run. A build error or a wall-clock time-out is no kill,
+    one. A row that names only its folder tries the folder's runs one after the other, shortest
+    first, and stops at the first that fails. A build error or a wall-clock time-out is no kill,
     while the testbench's cycle watchdog is one."""
 
     def __init__(self, pool, times, runtime, work, testbench, job_type):
@@ -88,6 +91,11 @@ class Mutants:
                 continue
             row.prepare = pool.add(job_type(f"{row.id}/apply", "prepare", "mutants", action=row.apply,
                                        estimate=1.0))
+            # A waived row is argued equivalent, so it is only applied, which shows that its
+            # line is still there
+            if row.id in self.waived and not os.environ.get("MUTANT_WAIVED"):
+                self.rows.append(row)
+                continue
             name = Path(row.folder).name
             row.bench = testbench(pool, times, runtime, f"dv/{row.folder}", "one", row.tree,
                                   row.work / name, "mutants", timeout, label=name,
@@ -96,9 +104,21 @@ class Mutants:
             if row.run and not row.bench.runs:
                 raise SystemExit(f"mutant {row.id}: no run {row.run} in dv/{row.folder}/runs")
             row.bench.verilate.needs.append(row.prepare)
+            if not row.run:
+                self.chain(row.bench.runs, timeout)
             for job in row.bench.runs:
                 job.on_finish.append(lambda job, row=row: self.stop_at_kill(pool, row, job))
             self.rows.append(row)
+
+    # A mutant that hangs a run costs its time-out, so each run of a chain gets ten times its
+    # recorded time, at least two minutes
+    @staticmethod
+    def chain(runs, timeout):
+        runs.sort(key=lambda job: job.estimate)
+        for before, after in zip(runs, runs[1:]):
+            after.after.append(before)
+        for job in runs:
+            job.timeout = min(timeout, max(120.0, 10 * job.estimate))
 
     @staticmethod
     def stop_at_kill(pool, row, job):
@@ -112,28 +132,36 @@ class Mutants:
 
     def summary(self):
         lines = []
+        killers = []
         killed = waived = neither = 0
         for row in self.rows:
             verdict, detail = row.verdict()
-            jobs = [job for job in [row.prepare, row.bench.verilate, row.bench.plan,
-                                    row.bench.compile] + row.bench.runs if job.end is not None]
+            stages = [row.prepare]
+            if row.bench is not None:
+                stages += [row.bench.verilate, row.bench.plan, row.bench.compile] + row.bench.runs
+            jobs = [job for job in stages if job.end is not None]
             seconds = max(job.end for job in jobs) - row.prepare.start if jobs and row.prepare.start else 0.0
-            lines.append(f"{row.id} {verdict} {detail}, {seconds:.0f} s")
+            cpu = sum(job.cpu for job in jobs)
+            lines.append(f"{row.id} {verdict} {detail}, {seconds:.0f} s, {cpu:.0f} s CPU")
+            if row.killer is not None:
+                killers.append(f"{row.id}\t{row.folder}/{row.killer.split('/', 1)[1]}")
             if verdict == "KILLED":
                 killed += 1
-            elif verdict == "SURVIVED" and row.id in self.waived:
+            elif verdict in ("SURVIVED", "WAIVED") and row.id in self.waived:
                 waived += 1
             else:
                 neither += 1
         self.work.mkdir(parents=True, exist_ok=True)
         (self.work / "summary.txt").write_text("\n".join(lines) + "\n")
+        (self.work / "killers.tsv").write_text("".join(line + "\n" for line in killers))
+        limit = int(WAIVED_SHARE * len(read_table(HERE / "table.tsv")))
         print()
         print("\n".join(lines))
         print(f"mutants: {killed} killed, {waived} waived, {neither} neither, "
               f"of {len(self.rows)} enabled")
-        if waived > MAX_WAIVED:
-            print(f"mutants: more than {MAX_WAIVED} rows waived")
-        return neither == 0 and waived <= MAX_WAIVED
+        if waived > limit:
+            print(f"mutants: more than {limit} rows waived")
+        return neither == 0 and waived <= limit
 
 
 def passed(log):
