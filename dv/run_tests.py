@@ -80,7 +80,9 @@ class CompileCache:
         os.environ.setdefault("CCACHE_MAXSIZE", "8G")
         os.environ["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
         os.environ["CCACHE_NOHASHDIR"] = "1"
-        os.environ["CCACHE_BASEDIR"] = "/"
+        # Paths inside the build folder are hashed relative to it, so the mutants' copies of
+        # the tree share the product's objects, while the Verilator headers keep their path
+        os.environ["CCACHE_BASEDIR"] = str(build)
 
     @classmethod
     def verilator_args(cls):
