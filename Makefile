@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs)))
 TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
-.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal clean
+.PHONY: all ci lint elab test test-unit test-top test-full lint-unit model-test mutants formal clean
 
 all: lint elab test
 
@@ -65,13 +65,20 @@ model-test:
 clean:
 	rm -rf $(BUILD_DIR)
 
-# The test command that CI runs. Lint, elaboration, the model self-test, the testbenches and the
-# mutants share one pool of JOBS slots (all cores by default), each step taking the slots it uses.
+# The test command that CI runs. Lint, elaboration, the model self-test, the one-bank testbenches
+# and the mutants share one pool of JOBS slots (all CPUs by default), each step taking the slots
+# it uses. The full-build runs are left to test-full, because their build and simulation alone
+# would take most of CI's CPU budget. CI_STEPS lists the make targets that join the pool.
+CI_STEPS ?= lint:3 elab:3 model-test:1
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --make lint:3 --make elab:3 --make model-test:1 \
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --builds one $(addprefix --make ,$(CI_STEPS)) \
 	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
+
+# The runs of dv/top/tak_top/runs.full on the full build (outside CI)
+test-full: | $(BUILD_DIR)
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --builds full dv/top/tak_top
 
 # Bounded proof of context swap and kill at 16 patterns, outside CI for now
 formal:

@@ -476,6 +476,8 @@ def parse_arguments():
                         help="also apply and run the enabled rows of dv/mutants/table.tsv")
     parser.add_argument("--make", action="append", default=[], metavar="TARGET:WEIGHT",
                         help="run a make target in the pool, taking WEIGHT slots")
+    parser.add_argument("--builds", metavar="LIST",
+                        help="only these builds, comma-separated (one, full); all by default")
     parser.add_argument("--save-times", action="store_true",
                         help="write the wall times to dv/run_times.tsv")
     return parser.parse_args()
@@ -515,6 +517,8 @@ def main():
         configs = ["one"] + sorted(path.name.split(".", 1)[1]
                                    for path in (ROOT / folder).glob("runs.*")
                                    if re.fullmatch(r"runs\.\w+", path.name))
+        if arguments.builds:
+            configs = [config for config in configs if config in arguments.builds.split(",")]
         for config in configs:
             name = Path(folder).name
             label = name if config == "one" else f"{name}.{config}"
