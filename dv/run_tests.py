@@ -131,6 +131,9 @@ def tail(path, count=15):
     return "\n".join(lines[-count:])
 
 
+# A job's tier comes before its priority: the mutant rows take tiers above every other job, one
+# per row, so that they start after the tests and finish row by row. The first row of each
+# testbench then fills ccache before the next row of that testbench compiles.
 class Job:
     def __init__(self, name, kind, group, command=None, action=None, weight=1, needs=(),
                  after=(), cwd=ROOT, log=None, timeout=None, estimate=0.0):
@@ -153,6 +156,7 @@ class Job:
         self.end = None
         self.process = None
         self.priority = 0.0
+        self.tier = 0
         self.cpu = 0.0
         self.on_finish = []
 
@@ -252,7 +256,7 @@ class Pool:
 
     def run(self):
         self.rank()
-        waiting = sorted(self.jobs, key=lambda job: -job.priority)
+        waiting = sorted(self.jobs, key=lambda job: (job.tier, -job.priority))
         while waiting or self.running:
             # Jobs whose inputs failed never start
             for job in waiting:

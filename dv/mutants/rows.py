@@ -1,5 +1,6 @@
 """Mutant rows as jobs of the test pool: copy, apply, build the row's testbench, run its runs."""
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -104,6 +105,13 @@ class Mutants:
             if row.run and not row.bench.runs:
                 raise SystemExit(f"mutant {row.id}: no run {row.run} in dv/{row.folder}/runs")
             row.bench.verilate.needs.append(row.prepare)
+            # Mostly cache hits, so one slot each, and the top-level rows last as they cost most
+            row.bench.compile.weight = 1
+            row.bench.compile.command[-1] = re.sub(r" -j\d+ ", " -j1 ", row.bench.compile.command[-1], 1)
+            tier = 1 + len(self.rows) + (10000 if row.folder.startswith("top/") else 0)
+            for job in [row.prepare, row.bench.verilate, row.bench.plan, row.bench.compile,
+                        *row.bench.runs]:
+                job.tier = tier
             if not row.run:
                 self.chain(row.bench.runs, timeout)
             for job in row.bench.runs:
