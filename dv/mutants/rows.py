@@ -85,6 +85,7 @@ class Mutants:
         enabled = listed(HERE / "enabled")
         self.waived = listed(HERE / "waived")
         only = os.environ.get("MUTANT_IDS", "").split()
+        seen = set()
         timeout = float(os.environ.get("MUTANT_TIMEOUT", 600))
         for fields in read_table(HERE / "table.tsv"):
             row = Row(fields, work)
@@ -105,9 +106,15 @@ class Mutants:
             if row.run and not row.bench.runs:
                 raise SystemExit(f"mutant {row.id}: no run {row.run} in dv/{row.folder}/runs")
             row.bench.verilate.needs.append(row.prepare)
-            # Mostly cache hits, so one slot each, and the top-level rows last as they cost most
-            row.bench.compile.weight = 1
-            row.bench.compile.command[-1] = re.sub(r" -j\d+ ", " -j1 ", row.bench.compile.command[-1], 1)
+            # The first row of a testbench compiles it whole and fills ccache, the later rows
+            # mostly hit the cache and take one slot each. The top-level rows compile at -O0, as
+            # their killing runs are short, and come last because they cost most.
+            compile = row.bench.compile
+            if row.folder in seen:
+                compile.weight = 1
+                compile.command[-1] = re.sub(r" -j\d+ ", " -j1 ", compile.command[-1], 1)
+            seen.add(row.folder)
+            compile.command[-1] = compile.command[-1].replace('OPT_FAST="-O1"', 'OPT_FAST="-O0"')
             tier = 1 + len(self.rows) + (10000 if row.folder.startswith("top/") else 0)
             for job in [row.prepare, row.bench.verilate, row.bench.plan, row.bench.compile,
                         *row.bench.runs]:
