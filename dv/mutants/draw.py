@@ -41,7 +41,7 @@ CONTROL_WORDS = re.compile(r"valid|ready|state|busy|release|kind|last|flush|cred
 TESTS = {"tak_csr": "top/tak_top", "tak_load": "top/tak_top", "tak_penc": "unit/tak_bank",
          "tak_hitbuf": "unit/tak_comb", "tak_fifo": "unit/tak_comb",
          "tak_ram_1r1w_model": "unit/tak_fit", "tak_ram_1r1w": "unit/tak_comb",
-         "tak_ram_1p_model": "top/tak_top", "tak_ram_1p": "unit/tak_rw",
+         "tak_ram_1p_model": "top/tak_top", "tak_macro_model": "unit/tak_comb", "tak_ram_1p": "unit/tak_rw",
          "fakeram7_2048x39": "unit/tak_rw", "fakeram_256x64": "unit/tak_spy",
          "fakeregfile_128x64": "unit/tak_ssmap", "fakeregfile_32x46": "unit/tak_dedup"}
 
