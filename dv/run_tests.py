@@ -480,10 +480,10 @@ def parse_arguments():
                         help="also apply and run the enabled rows of dv/mutants/table.tsv")
     parser.add_argument("--make", action="append", default=[], metavar="TARGET:WEIGHT",
                         help="run a make target in the pool, taking WEIGHT slots")
-    parser.add_argument("--builds", metavar="LIST",
-                        help="only these builds, comma-separated (one, full); all by default")
     parser.add_argument("--save-times", action="store_true",
                         help="write the wall times to dv/run_times.tsv")
+    parser.add_argument("--builds", metavar="LIST",
+                        help="only these builds, comma-separated (one, full); all by default")
     return parser.parse_args()
 
 
