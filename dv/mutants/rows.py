@@ -85,7 +85,7 @@ class Mutants:
         enabled = listed(HERE / "enabled")
         self.waived = listed(HERE / "waived")
         only = os.environ.get("MUTANT_IDS", "").split()
-        seen = set()
+        seen = {}
         timeout = float(os.environ.get("MUTANT_TIMEOUT", 600))
         for fields in read_table(HERE / "table.tsv"):
             row = Row(fields, work)
@@ -113,7 +113,9 @@ class Mutants:
             if row.folder in seen:
                 compile.weight = 1
                 compile.command[-1] = re.sub(r" -j\d+ ", " -j1 ", compile.command[-1], 1)
-            seen.add(row.folder)
+                compile.after.append(seen[row.folder])
+            else:
+                seen[row.folder] = compile
             compile.command[-1] = compile.command[-1].replace('OPT_FAST="-O1"', 'OPT_FAST="-O0"')
             tier = 1 + len(self.rows) + (10000 if row.folder.startswith("top/") else 0)
             for job in [row.prepare, row.bench.verilate, row.bench.plan, row.bench.compile,
