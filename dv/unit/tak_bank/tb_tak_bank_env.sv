@@ -485,6 +485,11 @@ module tb_tak_bank_env #(
       // Access in the first cycle after reset
       rst_n = 1'b0;
       repeat (4) @(negedge clk);
+      // A bank in reset holds no work
+      if (!bank_idle) begin
+        $error("bank not idle in reset");
+        errors++;
+      end
       rst_n = 1'b1;
       write_pattern(0, random_pattern());
       load_all_patterns();
