@@ -173,6 +173,7 @@ class Job:
 
 class Pool:
     def __init__(self, slots):
+        self.stopping = False
         self.slots = max(1, slots)
         self.jobs = []
         self.running = []
@@ -258,6 +259,13 @@ class Pool:
         self.rank()
         waiting = sorted(self.jobs, key=lambda job: (job.tier, -job.priority))
         while waiting or self.running:
+            # SIGINT stops the pool and still gives the report, with the jobs not run
+            if self.stopping:
+                for job in list(self.running):
+                    self.cancel(job)
+                for job in waiting:
+                    job.state = "cancelled"
+                waiting = []
             # Jobs whose inputs failed never start
             for job in waiting:
                 if job.state == "waiting" and any(dep.state in ("done", "skipped", "cancelled")
@@ -542,6 +550,7 @@ def main():
     for job in steps:
         job.on_finish.append(report_step)
 
+    signal.signal(signal.SIGINT, lambda number, frame: setattr(pool, "stopping", True))
     try:
         pool.run()
     finally:
