@@ -57,6 +57,8 @@ class Row:
 
     def verdict(self):
         where = f"{self.file}:{self.line}"
+        if self.prepare.state != "done":
+            return "NOT-RUN", where
         if not self.prepare.ok:
             return "LINE-GONE", where
         if self.bench is None:
@@ -117,7 +119,8 @@ class Mutants:
             else:
                 seen[row.folder] = compile
             compile.command[-1] = compile.command[-1].replace('OPT_FAST="-O1"', 'OPT_FAST="-O0"')
-            tier = 1 + len(self.rows) + (10000 if row.folder.startswith("top/") else 0)
+            order = only.index(row.id) if only else len(self.rows)
+            tier = 1 + order + (10000 if row.folder.startswith("top/") else 0)
             for job in [row.prepare, row.bench.verilate, row.bench.plan, row.bench.compile,
                         *row.bench.runs]:
                 job.tier = tier
