@@ -63,7 +63,10 @@ class Row:
             return "LINE-GONE", where
         if self.bench is None:
             return "WAIVED", f"{where}, applied and not run"
-        if self.bench.build_failed() is not None:
+        broken = self.bench.build_failed()
+        if broken is not None and broken.state == "cancelled":
+            return "NOT-RUN", where
+        if broken is not None:
             return "NO-BUILD", where
         if self.killer is not None:
             return "KILLED", f"{where} ({self.test}) by {self.killer}"
