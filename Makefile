@@ -67,8 +67,8 @@ clean:
 
 # The test command that CI runs. Lint, elaboration, the model self-test, the one-bank testbenches
 # and the mutants share one pool of JOBS slots (all CPUs by default), each step taking the slots
-# it uses. The full-build runs are left to test-full, because their build and simulation alone
-# would take most of CI's CPU budget. CI_STEPS lists the make targets that join the pool.
+# it uses. The full-build runs are left to test-full, because the full build alone costs about
+# 23 core-minutes of CPU, most of it in gcc. CI_STEPS lists the make targets that join the pool.
 CI_STEPS ?= lint:3 elab:3 model-test:1
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
