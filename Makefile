@@ -66,13 +66,14 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # The test command that CI runs. Lint, elaboration, the model self-test, the one-bank testbenches
-# and the mutants share one pool of JOBS slots (all CPUs by default), each step taking the slots
-# it uses. The full-build runs are left to test-full, because the full build alone costs about
+# and the mutant rows of the folders in dv/mutants/ci share one pool of JOBS slots (all CPUs by
+# default), each step taking the slots it uses. The full-build runs are left to test-full, because the full build alone costs about
 # 23 core-minutes of CPU, most of it in gcc. CI_STEPS lists the make targets that join the pool.
 CI_STEPS ?= lint:3 elab:3 model-test:1
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --builds one $(addprefix --make ,$(CI_STEPS)) \
+	BUILD_DIR=$(BUILD_DIR) MUTANT_FOLDERS=dv/mutants/ci \
+	  dv/run_tests.sh --mutants --builds one $(addprefix --make ,$(CI_STEPS)) \
 	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
 

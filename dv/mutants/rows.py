@@ -87,7 +87,7 @@ class Mutants:
     def __init__(self, pool, times, runtime, work, testbench, job_type):
         self.work = work
         self.rows = []
-        enabled = listed(HERE / "enabled")
+        enabled = listed(Path(os.environ.get("MUTANT_FOLDERS", HERE / "enabled")))
         self.waived = listed(HERE / "waived")
         only = os.environ.get("MUTANT_IDS", "").split()
         seen = {}
