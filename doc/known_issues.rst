@@ -26,7 +26,9 @@ Features not built
 * The full-size build (8 banks) simulates about ten times slower than the one-bank build, so it
   runs only the seven runs of dv/top/tak_top/runs.full. Its rate runs send 60 events rather than
   300, so the 99th-percentile latency they report is the largest of 60. The other top-level tests
-  run on one bank.
+  run on one bank. The full-build runs are not part of CI. They run in ``make test`` and
+  ``make test-full``, which took 22.6 core-minutes of CPU (1,168 s of it compiling the full
+  build), so in CI the readout across eight banks is not tested.
 
 Targets not met
 ---------------
@@ -106,13 +108,31 @@ Weaknesses
 * The simulation models of the ASAP7 RAM macros hold their output while not read and return the
   old word on a read of the word being written. The macros' Liberty files give timing only, so
   this behaviour is assumed, not taken from the macros.
-* ``make ci`` took 1,740 s (29 minutes) on 8 cores, just inside its 30 minutes, with a synthesis
-  job running beside it. The mutant rows on the top-level testbench and the bank's watchdog runs
-  make up the longest chain, and the job pool leaves slots idle while a wide build waits for them,
-  so the load stayed near 5 for much of the run.
+* ``make ci`` has not been run as a whole since its CPU budget was set, so its wall time on two
+  cores is not measured. Its steps were run one at a time, each with an empty ccache, and
+  dv/run_tests.py reported the user and system time of every job: lint 113 s, elab 281 s, the
+  model self-test 18 s, the unit testbenches 1,118 s and the one-bank top-level testbench 725 s,
+  37.6 core-minutes together. The mutant rows are given in the next entry, and the coverage
+  builds and ``make formal`` are not in these figures.
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
-* Two mutants of dv/mutants/table.tsv survive and are waived in dv/mutants/waived, each with its
-  reason: both change the reset value of a register that is never read before it is loaded. Row
-  m32 left the table after it was drawn. It sat on a tak_penc register that was read only one
-  cycle after it was loaded either way, so no test could kill it, and that register is now a wire.
+* dv/mutants/table.tsv has 162 rows over every RTL and library file (two wrappers of the macro
+  models, which only connect ports, take no operator, and tak_top.v has five such lines where one
+  per 80 lines would be eight). In the last runs of ``make mutants``, one row at a time with
+  MUTANT_IDS, 122 rows were killed, each by the run it now names, and 8 are waived as equivalent in
+  dv/mutants/waived, the 5% limit. Four rows survive, all equivalent by the same kind of argument
+  but over the limit, so the mutant step fails until they are settled: m58 (the reset value of
+  comb's page register, which every header loads before a trailer reads it), m59 (a walk of the
+  hit chains in comb_fetch that stays pending on chain a after it ends, which cannot happen
+  because chain a is never shorter than chain b), m64 (``<`` or ``<=`` in a minimum whose arms are
+  then equal) and m65 (an extra pass of the suffix sums that writes outside the array). The runs
+  were stopped before 28 rows had run: the 22 rows on tak_top and the tak_bank rows m49, m50,
+  m113, m165 to m168, m175 and m176. m30, m31, m34, m36 and m37 name the runs that killed them
+  before the bank readout and register changes, and were not run again since. m77 left the table
+  because it does not build.
+* CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
+  run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
+  rows took 301 s of CPU each on average, with their killing run, against 25 to 31 s for a row on
+  the other unit testbenches, where ccache leaves only the two or three changed files to compile.
+  The rows in CI come to about 55 core-minutes, so with the steps above CI needs about 93
+  core-minutes before coverage and ``make formal`` are added.
