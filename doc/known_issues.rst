@@ -112,7 +112,7 @@ Weaknesses
   cores is not measured. Its steps were run one at a time, each with an empty ccache, and
   dv/run_tests.py reported the user and system time of every job: lint 113 s, elab 281 s, the
   model self-test 18 s, the unit testbenches 1,118 s and the one-bank top-level testbench 725 s,
-  37.6 core-minutes together. The mutant rows are given in the next entry, and the coverage
+  37.6 core-minutes together. The mutant rows are given in the last two entries, and the coverage
   builds and ``make formal`` are not in these figures.
 * The toy detector's sector constants come from an SVD. Generating them again with another
   LAPACK can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
