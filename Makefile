@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs)))
 TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
-.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal formal-deep clean coverage
+.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal formal-deep clean coverage test-full
 
 all: lint elab test
 
@@ -61,7 +61,7 @@ test-top:
 
 # The one-bank testbenches with line and covergroup coverage, checked by dv/coverage.py
 coverage:
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --coverage --one-bank $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS))
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --coverage --builds one $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS))
 
 model-test:
 	$(MAKE) -C dv/model test BUILD_DIR=$(BUILD_DIR)/model
@@ -69,14 +69,21 @@ model-test:
 clean:
 	rm -rf $(BUILD_DIR)
 
-# The test command that CI runs. Lint, elaboration, the model self-test, the testbenches and the
-# mutants share one pool of JOBS slots (all cores by default), each step taking the slots it uses.
-# The one-bank testbenches are coverage builds, so the same runs are checked by dv/coverage.py.
+# The test command that CI runs. Lint, elaboration, the model self-test, the proofs, the one-bank
+# testbenches and the mutants share one pool of JOBS slots (all CPUs by default), each step taking
+# the slots it uses. The one-bank testbenches are coverage builds, so the same runs are checked by
+# dv/coverage.py. The full-build runs are left to test-full, because their build and simulation
+# alone would take most of CI's CPU budget. CI_STEPS lists the make targets that join the pool.
+CI_STEPS ?= lint:3 elab:3 model-test:1 formal:2
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --coverage --make lint:3 --make elab:3 --make model-test:1 --make formal:2 \
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --coverage --builds one $(addprefix --make ,$(CI_STEPS)) \
 	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
+
+# The runs of dv/top/tak_top/runs.full on the full build (outside CI)
+test-full: | $(BUILD_DIR)
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --builds full dv/top/tak_top
 
 # Both rate cases on the full build, 1,000 events each, on two slots (outside CI)
 .PHONY: rate-full

@@ -3,6 +3,7 @@
 import argparse
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -18,6 +19,10 @@ from rows import passed  # noqa: E402
 VERILATOR_ARGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                   "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                   "--verilate-jobs", "1"]
+
+# Small output files, so that a mutant, which changes one line of the design, recompiles only the
+# two or three files that hold that line and takes every other object from ccache
+OUTPUT_SPLIT = ["--output-split", "3000", "--output-split-cfuncs", "3000"]
 
 # Compile settings per configuration, chosen for the shortest build plus run, from CPU times
 # measured on the shared machine. The unit testbenches build in 20 to 140 s at -O0 and their
@@ -44,6 +49,54 @@ DEFAULT_ESTIMATE = {"verilate": 30, "compile": 60, "run": 120, "post": 30, "make
 
 def now():
     return time.monotonic()
+
+
+def own_cpu():
+    usage = resource.getrusage(resource.RUSAGE_SELF)
+    return usage.ru_utime + usage.ru_stime
+
+
+def job_slots():
+    if os.environ.get("JOBS"):
+        return int(os.environ["JOBS"])
+    return len(os.sched_getaffinity(0))
+
+
+class CompileCache:
+    """ccache for every C++ compile, when it is installed and CCACHE is not 0.
+
+    The cache goes to BUILD_DIR/ccache unless CCACHE_DIR is set. Precompiled headers are turned
+    off, because ccache cannot reuse an object built against a header precompiled in another
+    folder, and every mutant builds in its own folder."""
+
+    enabled = False
+
+    @classmethod
+    def setup(cls, build):
+        cls.enabled = os.environ.get("CCACHE", "1") != "0" and shutil.which("ccache") is not None
+        if not cls.enabled:
+            return
+        os.environ.setdefault("CCACHE_DIR", str(build / "ccache"))
+        os.environ.setdefault("CCACHE_MAXSIZE", "8G")
+        os.environ["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+        os.environ["CCACHE_NOHASHDIR"] = "1"
+        # Paths inside the build folder are hashed relative to it, so the mutants' copies of
+        # the tree share the product's objects, while the Verilator headers keep their path
+        os.environ["CCACHE_BASEDIR"] = str(build)
+
+    @classmethod
+    def verilator_args(cls):
+        return OUTPUT_SPLIT if cls.enabled else []
+
+    @classmethod
+    def make_args(cls):
+        return "OBJCACHE=ccache VK_PCH_I_FAST= VK_PCH_I_SLOW=" if cls.enabled else ""
+
+    @classmethod
+    def make_rules(cls):
+        if not cls.enabled:
+            return []
+        return ["$(VK_PCH_H).fast.gch $(VK_PCH_H).slow.gch:", "\t@touch $@"]
 
 
 def known_failures():
@@ -78,6 +131,9 @@ def tail(path, count=15):
     return "\n".join(lines[-count:])
 
 
+# A job's tier comes before its priority: the mutant rows take tiers above every other job, one
+# per row, so that they start after the tests and finish row by row. The first row of each
+# testbench then fills ccache before the next row of that testbench compiles.
 class Job:
     def __init__(self, name, kind, group, command=None, action=None, weight=1, needs=(),
                  after=(), cwd=ROOT, log=None, timeout=None, estimate=0.0):
@@ -100,6 +156,8 @@ class Job:
         self.end = None
         self.process = None
         self.priority = 0.0
+        self.tier = 0
+        self.cpu = 0.0
         self.on_finish = []
 
     @property
@@ -115,6 +173,7 @@ class Job:
 
 class Pool:
     def __init__(self, slots):
+        self.stopping = False
         self.slots = max(1, slots)
         self.jobs = []
         self.running = []
@@ -154,11 +213,26 @@ class Pool:
         except ProcessLookupError:
             pass
 
+    # wait4 gives the CPU time of the job's process and of every child it waited for, which
+    # covers make, gcc and the simulator
+    @staticmethod
+    def reap(job, block=False):
+        if job.process.returncode is not None:
+            return job.process.returncode
+        pid, status, usage = os.wait4(job.process.pid, 0 if block else os.WNOHANG)
+        if pid == 0:
+            return None
+        job.cpu = usage.ru_utime + usage.ru_stime
+        job.process.returncode = os.waitstatus_to_exitcode(status)
+        return job.process.returncode
+
     def launch(self, job):
         job.state = "running"
         job.start = now()
         if job.action is not None:
+            before = own_cpu()
             job.rc = job.action()
+            job.cpu = own_cpu() - before
             self.finish(job)
             return
         if job.log is not None:
@@ -183,8 +257,15 @@ class Pool:
 
     def run(self):
         self.rank()
-        waiting = sorted(self.jobs, key=lambda job: -job.priority)
+        waiting = sorted(self.jobs, key=lambda job: (job.tier, -job.priority))
         while waiting or self.running:
+            # SIGINT stops the pool and still gives the report, with the jobs not run
+            if self.stopping:
+                for job in list(self.running):
+                    self.cancel(job)
+                for job in waiting:
+                    job.state = "cancelled"
+                waiting = []
             # Jobs whose inputs failed never start
             for job in waiting:
                 if job.state == "waiting" and any(dep.state in ("done", "skipped", "cancelled")
@@ -209,14 +290,14 @@ class Pool:
 
             for job in list(self.running):
                 if job.state == "cancelled":
-                    job.process.wait()
+                    self.reap(job, block=True)
                     self.running.remove(job)
                     self.finish(job)
                     continue
-                rc = job.process.poll()
+                rc = self.reap(job)
                 if rc is None and job.timeout and now() - job.start > job.timeout:
                     self.kill(job)
-                    job.process.wait()
+                    self.reap(job, block=True)
                     job.timed_out = True
                     rc = 124
                 if rc is not None:
@@ -279,7 +360,8 @@ class Runtime:
                                      needs=[self.prepare], log=self.out / "verilate.log",
                                      estimate=2.0))
         command = ["make", "-s", "-C", str(self.out / "obj"), "-f", f"V{top}.mk",
-                   f"-j{len(self.OBJECTS)}", f"OPT_GLOBAL={RUNTIME_OPT}", *self.OBJECTS]
+                   f"-j{len(self.OBJECTS)}", f"OPT_GLOBAL={RUNTIME_OPT}",
+                   *CompileCache.make_args().split(), *self.OBJECTS]
         self.compile = pool.add(Job("runtime/compile", "compile", "test", command=command,
                                     weight=len(self.OBJECTS), needs=[self.verilate],
                                     log=self.out / "compile.log", estimate=30.0))
@@ -323,8 +405,8 @@ class Testbench:
             self.prepare = pool.add(Job(f"{prefix}{self.label}/files", "prepare", group,
                                         action=self.write_files, estimate=0.0))
 
-        command = ["verilator", *VERILATOR_ARGS,
-                   f"+incdir+{root}/rtl", f"+incdir+{root}/dv/model", "-f", str(files),
+        command = ["verilator", *VERILATOR_ARGS, *CompileCache.verilator_args(),
+                   "+incdir+rtl", "+incdir+dv/model", "-f", str(files),
                    "--top-module", top, "-CFLAGS", f"-I{root}/dv/model",
                    "-Mdir", str(out / "obj"), "-o", str(out / "sim")]
         self.verilate = pool.add(Job(
@@ -337,7 +419,7 @@ class Testbench:
                                  estimate=0.0))
         make = (f'make -s -C "{out / "obj"}" -f V{top}.mk -f tak_opt.mk -j{settings["jobs"]} '
                 f'OPT_FAST="{settings["fast"]}" OPT_SLOW="{settings["slow"]}" '
-                f'OPT_GLOBAL={RUNTIME_OPT}')
+                f'OPT_GLOBAL={RUNTIME_OPT} {CompileCache.make_args()}')
         command = ["bash", "-c", f"{runtime.copy_command(out / 'obj')} && {make}"]
         self.compile = pool.add(Job(
             f"{prefix}{self.label}/compile", "compile", group, command=command, cwd=root,
@@ -385,7 +467,7 @@ class Testbench:
     # header precompiled at another -O level.
     def write_overrides(self):
         obj = self.out / "obj"
-        lines = []
+        lines = CompileCache.make_rules()
         for path in sorted(obj.glob(f"V{self.top}*.cpp")):
             if "__Slow" not in path.name and path.stat().st_size > BIG_FILE:
                 lines.append(f"{path.stem}.o: override OPT_FAST := $(OPT_SLOW)")
@@ -403,14 +485,6 @@ class Testbench:
 # builds are instrumented: the full build runs the same RTL files with more bank instances, and
 # coverage of its 4,096 pattern instances would multiply its build and run time.
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
-
-
-def one_bank_only(pool, benches):
-    dropped = [bench for bench in benches if bench.config != "one"]
-    jobs = {id(job) for bench in dropped
-            for job in [bench.prepare, bench.verilate, bench.plan, bench.compile, *bench.runs]}
-    pool.jobs[:] = [job for job in pool.jobs if id(job) not in jobs]
-    benches[:] = [bench for bench in benches if bench.config == "one"]
 
 
 def add_coverage(pool, benches, build, known):
@@ -443,19 +517,20 @@ def parse_arguments():
                         help="run a make target in the pool, taking WEIGHT slots")
     parser.add_argument("--coverage", action="store_true",
                         help="build the one-bank testbenches with coverage and check the merged data")
-    parser.add_argument("--one-bank", action="store_true",
-                        help="leave out the builds other than the one-bank build")
     parser.add_argument("--save-times", action="store_true",
                         help="write the wall times to dv/run_times.tsv")
+    parser.add_argument("--builds", metavar="LIST",
+                        help="only these builds, comma-separated (one, full); all by default")
     return parser.parse_args()
 
 
 def main():
     arguments = parse_arguments()
     build = Path(os.environ.get("BUILD_DIR", ROOT / "build")).resolve()
-    slots = int(os.environ.get("JOBS", os.cpu_count() or 1))
+    slots = job_slots()
     run_timeout = float(os.environ.get("RUN_TIMEOUT", 1800))
     build.mkdir(parents=True, exist_ok=True)
+    CompileCache.setup(build)
     start = now()
 
     pool = Pool(slots)
@@ -483,14 +558,14 @@ def main():
         configs = ["one"] + sorted(path.name.split(".", 1)[1]
                                    for path in (ROOT / folder).glob("runs.*")
                                    if re.fullmatch(r"runs\.\w+", path.name))
+        if arguments.builds:
+            configs = [config for config in configs if config in arguments.builds.split(",")]
         for config in configs:
             name = Path(folder).name
             label = name if config == "one" else f"{name}.{config}"
             benches.append(Testbench(pool, times, runtime, folder, config, ROOT, build / label, "test",
                                      run_timeout))
 
-    if arguments.one_bank:
-        one_bank_only(pool, benches)
     if arguments.coverage:
         steps.append(add_coverage(pool, benches, build, known))
 
@@ -507,6 +582,7 @@ def main():
     for job in steps:
         job.on_finish.append(report_step)
 
+    signal.signal(signal.SIGINT, lambda number, frame: setattr(pool, "stopping", True))
     try:
         pool.run()
     finally:
@@ -539,14 +615,7 @@ def main():
             else:
                 failures.append(job.name)
 
-    print()
-    print("wall time per run, longest first:")
-    runs = [job for job in pool.jobs if job.group == "test" and job.kind in ("run", "post")]
-    for job in sorted(runs, key=lambda job: -job.seconds):
-        print(f"  {job.seconds:8.1f} s  {run_verdict(job, known):10}  {job.name}")
-    builds = [job for job in pool.jobs if job.group == "test" and job.kind in ("verilate", "compile")]
-    for job in sorted(builds, key=lambda job: -job.seconds):
-        print(f"  {job.seconds:8.1f} s  {'ok' if job.ok else 'FAILED':10}  {job.name}")
+    report_times(pool, known)
 
     if mutants is not None:
         mutant_ok = mutants.summary()
@@ -555,13 +624,7 @@ def main():
         else:
             failures.append("mutants")
 
-    print()
-    for group in sorted({job.group for job in pool.jobs}):
-        members = [job for job in pool.jobs if job.group == group and job.start is not None]
-        if members:
-            span = max(job.end for job in members) - min(job.start for job in members)
-            print(f"step {group}: {span:.0f} s wall")
-    print(f"total wall time {now() - start:.0f} s on {slots} slots")
+    report_cpu(pool, build, now() - start, slots)
 
     Times.save(times, pool.jobs, build / "run_times.tsv")
     if arguments.save_times:
@@ -572,6 +635,41 @@ def main():
         print("failed: " + " ".join(failures))
     print(f"{passed_count} passed, {len(failures)} failed")
     return 0 if not failures else 1
+
+
+def report_times(pool, known):
+    print()
+    print("wall and CPU time (user plus system) per run, longest first:")
+    runs = [job for job in pool.jobs if job.group == "test" and job.kind in ("run", "post")]
+    for job in sorted(runs, key=lambda job: -job.seconds):
+        print(f"  {job.seconds:8.1f} s {job.cpu:8.1f} s CPU  {run_verdict(job, known):10}  {job.name}")
+    builds = [job for job in pool.jobs if job.group == "test" and job.kind in ("verilate", "compile")]
+    for job in sorted(builds, key=lambda job: -job.seconds):
+        print(f"  {job.seconds:8.1f} s {job.cpu:8.1f} s CPU  {'ok' if job.ok else 'FAILED':10}  {job.name}")
+
+
+# Every job's CPU time comes from wait4, and the runner's own time from getrusage, so the total is
+# the user plus system time of the whole command. The table in BUILD_DIR/run_cpu.tsv gives the
+# same figures per job.
+def report_cpu(pool, build, wall, slots):
+    started = [job for job in pool.jobs if job.start is not None]
+    lines = ["# job\tstep\tkind\twall s\tCPU s"]
+    lines += [f"{job.name}\t{job.group}\t{job.kind}\t{job.seconds:.1f}\t{job.cpu:.1f}"
+              for job in started]
+    (build / "run_cpu.tsv").write_text("\n".join(lines) + "\n")
+    print()
+    for group in sorted({job.group for job in started}):
+        members = [job for job in started if job.group == group]
+        span = max(job.end for job in members) - min(job.start for job in members)
+        cpu = sum(job.cpu for job in members)
+        kinds = ", ".join(f"{kind} {sum(job.cpu for job in members if job.kind == kind):.0f} s"
+                          for kind in sorted({job.kind for job in members}))
+        print(f"step {group}: {span:.0f} s wall, {cpu:.0f} s CPU ({kinds})")
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    total = children.ru_utime + children.ru_stime + own_cpu()
+    print(f"total wall time {wall:.0f} s on {slots} slots")
+    print(f"total CPU time {total:.0f} s ({total / 60:.1f} core-minutes), user plus system of "
+          f"the runner and every job")
 
 
 def run_verdict(job, known):
