@@ -84,23 +84,29 @@ mutants: | $(BUILD_DIR)
 
 # Synthesis with the ORFS flow, then OpenSTA at the slow corner before placement (outside CI).
 # SYNTH_TOP and SYNTH_PERIOD pick the design and the clock, synth-fit runs the fitter alone.
-# The top takes tak_fit as a black box and links the netlist that synth-fit makes at 1.5 ns.
+# The bank group (128 instances) and the fitter are synthesized once each as parts of their own
+# and linked into the top as black boxes. The fitter runs at 1.5 ns, the rest at SYNTH_PERIOD.
+# SYNTH_FROM names another synthesis work folder whose finished parts are copied instead of
+# synthesized again. It is meant for a part whose sources have not changed since that run.
 SYNTH_TOP ?= tak_top
 SYNTH_PERIOD ?= 2778
 FIT_PERIOD = 1500
+SYNTH_LINKED = tak_bank_group tak_fit
+SYNTH_FROM ?=
 SYNTH_WORK = $(BUILD_DIR)/synth
 SYNTH_OUT = $(SYNTH_WORK)/$(SYNTH_TOP)
-SYNTH_PARTS = $(if $(filter tak_top,$(SYNTH_TOP)),tak_fit) $(SYNTH_TOP)
+SYNTH_PARTS = $(if $(filter tak_top,$(SYNTH_TOP)),$(SYNTH_LINKED)) $(SYNTH_TOP)
 SYNTH_NETLIST = $(SYNTH_WORK)/results/asap7/$(1)/base/1_2_yosys.v
+PART_PERIOD = $(if $(filter tak_fit,$(1)),$(FIT_PERIOD),$(SYNTH_PERIOD))
 ORFS = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(SYNTH_WORK)
 
 .PHONY: synth synth-fit
 synth:
 	mkdir -p $(SYNTH_OUT)
-	$(foreach part,$(SYNTH_PARTS),$(ORFS) SYNTH_TOP=$(part) \
-	  SYNTH_PERIOD=$(if $(filter tak_fit,$(part)),$(FIT_PERIOD),$(SYNTH_PERIOD)) \
-	  $(call SYNTH_NETLIST,$(part)) &&) true
+	$(if $(SYNTH_FROM),syn/reuse.sh $(SYNTH_FROM) $(SYNTH_WORK) $(SYNTH_PARTS))
+	$(foreach part,$(SYNTH_PARTS),$(ORFS) SYNTH_TOP=$(part) SYNTH_PERIOD=$(call PART_PERIOD,$(part)) \
+	  SYNTH_LINKED="$(SYNTH_LINKED)" $(call SYNTH_NETLIST,$(part)) &&) true
 	SYNTH_TOP=$(SYNTH_TOP) SYNTH_PERIOD=$(SYNTH_PERIOD) SYNTH_OUT=$(SYNTH_OUT) \
 	  NETLIST="$(foreach part,$(SYNTH_PARTS),$(call SYNTH_NETLIST,$(part)))" \
 	  STA_LIBS="$$($(ORFS) SYNTH_TOP=$(SYNTH_TOP) --no-print-directory print-LIB_FILES | \

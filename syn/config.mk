@@ -11,11 +11,12 @@ export DESIGN_NICKNAME = $(SYNTH_TOP)
 # Sources of the full-size build, with the macro models left out
 export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake%,$(filter %.v,$(RTL_LIST))))
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
+SYNTH_LINKED ?= tak_bank_group tak_fit
 ifeq ($(SYNTH_TOP),tak_top)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(RTL_LIST))))
-# The fitter is synthesized alone at its own clock and linked for timing. Every module is kept,
+# The linked parts are synthesized alone, each once, and linked for timing. Every module is kept,
 # because the size threshold of keep_hierarchy fails on a black box without a cost.
-export SYNTH_BLACKBOXES = tak_fit
+export SYNTH_BLACKBOXES = $(SYNTH_LINKED)
 export SYNTH_MINIMUM_KEEP_SIZE =
 endif
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
