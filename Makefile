@@ -116,3 +116,18 @@ synth:
 
 synth-fit:
 	$(MAKE) synth SYNTH_TOP=tak_fit SYNTH_PERIOD=$(FIT_PERIOD)
+
+# Layout of one partition with the ORFS flow (outside CI): make pnr PART=<name>, with the names in
+# syn/config.mk. Setup is timed at WC and hold at BC on the extracted parasitics of the routed block.
+PNR_WORK = $(BUILD_DIR)/pnr
+PNR_CORES ?= 4
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PART)/base
+PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK) PART=$(PART)
+
+.PHONY: pnr netlist-check
+pnr:
+	@test -n "$(PART)" || { echo "pnr: give PART=<name>"; exit 1; }
+	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v
+	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
+	python3 syn/pnr_report.py $(PNR_WORK) $(PART)

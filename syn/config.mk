@@ -1,15 +1,31 @@
 # ORFS design configuration, read with DESIGN_CONFIG from the top-level Makefile
 SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYNTH_TOP ?= tak_top
+
+# Layout of one partition (make pnr PART=<name>). Each partition names its top module, and the
+# wrappers under syn/ give a top to the ones that are a group of units.
+PART ?=
+PART_TOP_group = tak_bank_group
+PART_TOP_front = tak_part_front
+PART_TOP_road = tak_part_road
+PART_TOP_control = tak_part_control
+PART_TOP_fitslot = tak_fit_slot
+ifneq ($(PART),)
+override SYNTH_TOP := $(PART_TOP_$(PART))
+ifeq ($(SYNTH_TOP),)
+$(error unknown partition $(PART))
+endif
+endif
 SYNTH_PERIOD ?= 2778
 RTL_LIST := $(shell cat $(SYN_ROOT)/rtl/tak_full.f)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(SYNTH_TOP)
-export DESIGN_NICKNAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(or $(PART),$(SYNTH_TOP))
 
 # Sources of the full-size build, with the macro models left out
 export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake%,$(filter %.v,$(RTL_LIST))))
+export VERILOG_FILES += $(if $(PART),$(wildcard $(SYN_ROOT)/syn/tak_part_*.v))
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
 SYNTH_LINKED ?= tak_bank_group tak_fit
 ifeq ($(SYNTH_TOP),tak_top)
@@ -45,3 +61,12 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and repair of a partition. The hold margin is kept at the fast corner.
+ifneq ($(PART),)
+export SYNTH_HIERARCHICAL = 0
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export HOLD_SLACK_MARGIN = 20
+endif
