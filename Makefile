@@ -101,17 +101,23 @@ PART_PERIOD = $(if $(filter tak_fit,$(1)),$(FIT_PERIOD),$(SYNTH_PERIOD))
 ORFS = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(SYNTH_WORK)
 
+# OpenSTA on one part, with the models of the parts linked into it. A linked part writes its model.
+SYNTH_STA = mkdir -p $(SYNTH_WORK)/$(1) && \
+  SYNTH_TOP=$(1) SYNTH_PERIOD=$(call PART_PERIOD,$(1)) SYNTH_WORK=$(SYNTH_WORK) \
+  SYNTH_OUT=$(SYNTH_WORK)/$(1) NETLIST=$(call SYNTH_NETLIST,$(1)) \
+  LINKED="$(if $(filter $(SYNTH_TOP),$(1)),$(filter-out $(1),$(SYNTH_PARTS)))" \
+  MODEL=$(if $(filter $(SYNTH_TOP),$(1)),,$(SYNTH_WORK)/$(1)/$(1).lib) \
+  STA_LIBS="$$($(ORFS) SYNTH_TOP=$(1) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+  /usr/bin/time -v -o $(SYNTH_WORK)/$(1)/sta.time sta -no_splash -exit syn/sta.tcl \
+  >$(SYNTH_WORK)/$(1)/sta.log
+
 .PHONY: synth synth-fit
 synth:
 	mkdir -p $(SYNTH_OUT)
 	$(if $(SYNTH_FROM),syn/reuse.sh $(SYNTH_FROM) $(SYNTH_WORK) $(SYNTH_PARTS))
 	$(foreach part,$(SYNTH_PARTS),$(ORFS) SYNTH_TOP=$(part) SYNTH_PERIOD=$(call PART_PERIOD,$(part)) \
 	  SYNTH_LINKED="$(SYNTH_LINKED)" $(call SYNTH_NETLIST,$(part)) &&) true
-	SYNTH_TOP=$(SYNTH_TOP) SYNTH_PERIOD=$(SYNTH_PERIOD) SYNTH_OUT=$(SYNTH_OUT) \
-	  NETLIST="$(foreach part,$(SYNTH_PARTS),$(call SYNTH_NETLIST,$(part)))" \
-	  STA_LIBS="$$($(ORFS) SYNTH_TOP=$(SYNTH_TOP) --no-print-directory print-LIB_FILES | \
-	    sed -n 's/^LIB_FILES: //p')" \
-	  /usr/bin/time -v -o $(SYNTH_OUT)/sta.time sta -no_splash -exit syn/sta.tcl >$(SYNTH_OUT)/sta.log
+	$(foreach part,$(SYNTH_PARTS),$(call SYNTH_STA,$(part)) &&) true
 	python3 syn/report.py $(SYNTH_WORK) $(SYNTH_TOP) $(SYNTH_PARTS)
 
 synth-fit:
@@ -125,9 +131,17 @@ PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PART)/base
 PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK) PART=$(PART)
 
-.PHONY: pnr netlist-check
+.PHONY: pnr netlist-check lint-syn
 pnr:
 	@test -n "$(PART)" || { echo "pnr: give PART=<name>"; exit 1; }
 	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v
 	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
 	python3 syn/pnr_report.py $(PNR_WORK) $(PART)
+
+# The partition wrappers under syn/, linted on the full-size sources
+lint-syn: | $(BUILD_DIR)
+	grep -v '^-G' rtl/tak_full.f >$(BUILD_DIR)/syn.f
+	for top in $(basename $(notdir $(wildcard syn/tak_part_*.v))); do \
+	  verilator --lint-only -Wall rtl/lint.vlt -f $(BUILD_DIR)/syn.f syn/$$top.v --top-module $$top && \
+	  slang -q -f $(BUILD_DIR)/syn.f syn/$$top.v --top $$top || exit 1; \
+	done

@@ -35,9 +35,18 @@ for name, body in re.findall(r"^=== (\S+) ===\n(.*?)(?=^=== )", stats + "=== end
         "macros": sum(int(n) for n in re.findall(r"^\s+(\d+)\s+\S+\s+fake\S+$", local, re.M)),
         "area": float(area.group(1)) if area else 0.0,
         "subs": re.findall(r"(\d+)\s+-\s+(\S+)", subs.group(1)) if subs else [],
+        "types": re.findall(r"^\s+(\d+)\s+\S+\s+(\S+)$",
+                            re.split(r"^\s+\d+\s+-\s+submodules$", local, flags=re.M)[0], re.M),
     }
 if top not in modules:
     fail(f"no module {top} in the statistics")
+
+# A linked part is a black box cell where it is used. Count it as a submodule instead.
+for module in modules.values():
+    for count, kind in module["types"]:
+        if kind.lstrip("\\") in modules:
+            module["cells"] -= int(count)
+            module["subs"].append((count, kind))
 
 
 def total(name):
@@ -62,41 +71,68 @@ for module, instance in re.findall(r"^\s+\\?(\S+)\s+\\?(\S+)\s+\(", body, re.M):
     if module in modules:
         instances[instance] = module
 
-# Worst slack per instance
-slack = {}
-for line in read(out / "slack.rpt").splitlines():
-    fields = line.split()
-    if len(fields) < 2:
-        fail(f"unparsed line in slack.rpt: {line}")
-    value = float(fields[1]) if fields[1] != "unconstrained" else None
-    slack[fields[0].replace("\\", "")] = "-" if value is None else f"{value:.0f}"
-if "design" not in slack:
-    fail("no design slack in slack.rpt")
+# Worst slack per instance, and of each linked part in its own run
+def read_slack(part):
+    values = {}
+    for line in read(work / part / "slack.rpt").splitlines():
+        fields = line.split()
+        if len(fields) < 2:
+            fail(f"unparsed line in the slack.rpt of {part}: {line}")
+        value = "-" if fields[1] == "unconstrained" else f"{float(fields[1]):.0f}"
+        values[fields[0].replace("\\", "")] = value
+    if "design" not in values:
+        fail(f"no design slack in the slack.rpt of {part}")
+    return values
+
+
+slack = read_slack(top)
+for part in parts:
+    if part != top:
+        slack[f"{part} alone"] = read_slack(part)["design"]
 
 mine = modules[top]
 print(f"{'unit':<38} {'module':<22} {'cells':>9} {'macros':>6} {'area um2':>10} {'slack ps':>8}")
 rows = [(i, m.split("$")[0], *total(m)) for i, m in sorted(instances.items())]
 rows.append(("top", "(glue and ports)", mine["cells"], mine["macros"], mine["area"]))
 rows.append(("design", top, *total(top)))
+rows += [(f"{part} alone", part, *total(part)) for part in parts if part != top]
 for instance, module, cells, macros, area in rows:
     print(f"{instance:<38} {module:<22} {cells:>9} {macros:>6} {area:>10.0f} "
           f"{slack.get(instance, '-'):>8}")
 
-# Worst paths
-checks = json.loads(read(out / "paths.json")).get("checks")
-if not checks:
-    fail("no paths in paths.json")
-print("\nworst paths (slack ps, logic levels, start, end)")
-for check in checks:
-    points = check["source_path"]
-    names = []
-    for point in points:
-        name = point.get("instance", "")
-        if name and name not in names:
-            names.append(name)
-    levels = max(len(names) - 2, 0)
-    slack_ps = float(check["slack"]) * 1e12
-    print(f"{slack_ps:8.0f} {levels:3d}  {check['startpoint']}  ->  {check['endpoint']}")
+
+def timing(part):
+    """Worst slack per stage, generate indices folded, and the worst paths of one STA run."""
+    where = work / part
+    print(f"\n{part}: worst setup slack per stage (ps, endpoints)")
+    stages = read(where / "stages.rpt").splitlines()
+    if not stages:
+        fail(f"no stages in the stages.rpt of {part}")
+    for line in stages:
+        fields = line.split()
+        if len(fields) != 3:
+            fail(f"unparsed line in the stages.rpt of {part}: {line}")
+        value = "-" if fields[1] == "unconstrained" else f"{float(fields[1]):.0f}"
+        print(f"{value:>8} {fields[2]:>8}  {fields[0]}")
+
+    checks = json.loads(read(where / "paths.json")).get("checks")
+    if not checks:
+        fail(f"no paths in the paths.json of {part}")
+    print(f"\n{part}: worst paths (slack ps, logic levels, start, end)")
+    for check in checks:
+        names = []
+        for point in check["source_path"]:
+            name = point.get("instance", "")
+            if name and name not in names:
+                names.append(name)
+        levels = max(len(names) - 2, 0)
+        slack_ps = float(check["slack"]) * 1e12
+        print(f"{slack_ps:8.0f} {levels:3d}  {check['startpoint']}  ->  {check['endpoint']}")
+
+
+# The top with the linked parts as timing models, then each linked part alone
+for part in [top] + [p for p in parts if p != top]:
+    timing(part)
 
 # Run time and peak memory
 for part in parts:
@@ -106,9 +142,10 @@ for part in parts:
         if not usage:
             fail(f"no run time in the {step} log of {part}")
         print(f"{part} {step}: {usage.group(1)} wall, {int(usage.group(2)) / 1e6:.1f} GB peak")
-usage = read(out / "sta.time")
-wall = re.search(r"Elapsed \(wall clock\) time.*: (\S+)", usage)
-peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", usage)
-if not wall or not peak:
-    fail("unparsed sta.time")
-print(f"sta: {wall.group(1)} wall, {int(peak.group(1)) / 1e6:.1f} GB peak")
+for part in parts:
+    usage = read(work / part / "sta.time")
+    wall = re.search(r"Elapsed \(wall clock\) time.*: (\S+)", usage)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", usage)
+    if not wall or not peak:
+        fail(f"unparsed sta.time of {part}")
+    print(f"{part} sta: {wall.group(1)} wall, {int(peak.group(1)) / 1e6:.1f} GB peak")

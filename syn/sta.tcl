@@ -2,6 +2,13 @@
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
+
+# A linked part enters as the timing model that its own run wrote, because the flat netlist of
+# 128 bank groups and the fitter would not fit in memory here. Paths inside a part are timed in
+# that run.
+foreach part $::env(LINKED) {
+  read_liberty $::env(SYNTH_WORK)/$part/$part.lib
+}
 foreach netlist $::env(NETLIST) {
   read_verilog $netlist
 }
@@ -14,30 +21,71 @@ set options {-path_delay max -group_path_count 20 -endpoint_path_count 1 -unique
 report_checks {*}$options -fields {fanout} -digits 0 > $out/paths.rpt
 report_checks {*}$options -format json > $out/paths.json
 
-# Worst slack per instance below the top, taken over the flop and macro data pins inside it.
-# Output ports count towards the top.
+# Worst slack per instance below the top, taken over the flop data pins and the inputs of macros
+# and linked parts inside it. Output ports count towards the top.
 set slack [dict create]
 set ends [all_registers -edge_triggered -data_pins]
 foreach macro [get_cells -hierarchical -filter "ref_name =~ fake*"] {
   set ends [concat $ends [get_pins -of_objects $macro -filter "direction == input"]]
 }
+set boundary [dict create]
+foreach part $::env(LINKED) {
+  foreach box [get_cells -quiet -hierarchical -filter "ref_name == $part"] {
+    foreach pin [get_pins -of_objects $box -filter "direction == input"] {
+      lappend ends $pin
+      dict set boundary [get_full_name $pin] 1
+    }
+  }
+}
+
+# The same per stage, with generate indices folded, so that the bank stage, the group stage, the
+# patterns and the leaf encoders of all groups each give one figure. A linked part is flat, and
+# there the stage is the prefix of the cell name. At a linked part's boundary it is the port.
+set stages [dict create]
 foreach pin $ends {
+  set value [get_property $pin slack_max]
   set path [split [get_full_name $pin] /]
   set unit [expr {[llength $path] > 2 ? [lindex $path 0] : "top"}]
-  dict lappend slack $unit [get_property $pin slack_max]
+  dict lappend slack $unit $value
+  set cell [regsub {\$.*} [lindex $path end-1] {}]
+  set stage [lrange $path 0 end-2]
+  if {[dict exists $boundary [get_full_name $pin]]} {
+    lappend stage $cell [regsub {\[[0-9]+\]$} [lindex $path end] {}]
+  } elseif {[string first . $cell] > 0} {
+    lappend stage [string range $cell 0 [expr {[string last . $cell] - 1}]]
+  }
+  set stage [regsub -all {\\?\[[0-9]+\\?\]} [join $stage /] {[*]}]
+  dict lappend stages [expr {$stage eq {} ? "top" : $stage}] $value
 }
 foreach port [all_outputs] {
   dict lappend slack top [get_property $port slack_max]
 }
-set file [open $out/slack.rpt w]
-puts $file "design [worst_slack -max]"
-dict for {unit values} $slack {
+
+proc worst {values} {
   set worst {}
   foreach value $values {
     if {[string is double -strict $value] && ($worst eq {} || $value < $worst)} {
       set worst $value
     }
   }
-  puts $file "$unit [expr {$worst eq {} ? {unconstrained} : $worst}] [llength $values]"
+  return [expr {$worst eq {} ? {unconstrained} : $worst}]
+}
+
+set file [open $out/slack.rpt w]
+puts $file "design [worst_slack -max]"
+dict for {unit values} $slack {
+  puts $file "$unit [worst $values] [llength $values]"
 }
 close $file
+
+set file [open $out/stages.rpt w]
+foreach stage [lsort [dict keys $stages]] {
+  set values [dict get $stages $stage]
+  puts $file "$stage [worst $values] [llength $values]"
+}
+close $file
+
+# Timing model of a linked part, for the run of the top
+if {$::env(MODEL) ne {}} {
+  write_timing_model -library_name $::env(SYNTH_TOP) -cell_name $::env(SYNTH_TOP) $::env(MODEL)
+}
