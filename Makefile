@@ -138,6 +138,25 @@ pnr:
 	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
 	python3 syn/pnr_report.py $(PNR_WORK) $(PART)
 
+# Sequential equivalence of a routed partition with its RTL (outside CI). Yosys builds a miter on
+# the cell functions of the liberty files, both sides from a zero state, and ABC proves it (dprove).
+# Anything but a proof fails. Partitions with RAM macros are not supported, since the macros have
+# no function to compare.
+netlist-check:
+	@test -n "$(PART)" || { echo "netlist-check: give PART=<name>"; exit 1; }
+	mkdir -p $(PNR_WORK)/check/$(PART)
+	grep -v '^-G' rtl/tak_full.f >$(PNR_WORK)/check/$(PART)/rtl.f
+	CHECK_TOP=$$($(PNR_ORFS) --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p') \
+	  CHECK_OUT=$(PNR_WORK)/check/$(PART) CHECK_FILES=$(PNR_WORK)/check/$(PART)/rtl.f \
+	  CHECK_WRAPPERS="$(wildcard syn/tak_part_*.v)" CHECK_NETLIST=$(PNR_RESULTS)/6_final.v \
+	  CHECK_LIBS="$$($(PNR_ORFS) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | \
+	    tr ' ' '\n' | grep -v /fake)" \
+	  yosys -q -l $(PNR_WORK)/check/$(PART)/miter.log -c syn/netlist_check.tcl
+	cd $(PNR_WORK)/check/$(PART) && /usr/bin/time -f "dprove: %e s, %M kB" \
+	  timeout 3600 yosys-abc -c "read_aiger miter.aig; print_stats; dprove -v" 2>&1 | tee dprove.log
+	grep -q "Networks are equivalent" $(PNR_WORK)/check/$(PART)/dprove.log
+	@echo "netlist-check $(PART): routed netlist equivalent to the RTL"
+
 # The partition wrappers under syn/, linted on the full-size sources
 lint-syn: | $(BUILD_DIR)
 	grep -v '^-G' rtl/tak_full.f >$(BUILD_DIR)/syn.f

@@ -576,3 +576,62 @@ models hold their output while not read and on a write, and a read of the word w
 same cycle returns the old word. The liberty files give only timing, so these are our
 assumptions about the fake macros, and the wrappers need nothing else from them. Synthesis reads
 the wrappers with the macros as black boxes from their liberty and LEF files (``make synth``).
+
+Synthesis and layout
+--------------------
+
+The full-size block is too large to synthesize or time flat here: the 128 bank groups alone are
+about 3.6 million cells. ``make synth`` therefore splits it into parts. The bank group
+(tak_bank_group, 32 patterns with their group stage and leaf encoder) and the fitter (tak_fit) are
+each synthesized once, as a design of their own, and the top is synthesized with both as black
+boxes. All 128 groups use the module's default parameters and identical ports, so one netlist
+serves every instance, and the parts are picked by module name rather than by parameters. The
+fitter is synthesized at its own 1.5 ns clock, everything else at 2,778 ps. ``SYNTH_FROM`` lets a
+run copy a finished part from another work folder instead of synthesizing it again, which is
+meant for the fitter's 70-minute run when its sources have not changed.
+
+OpenSTA then runs at the slow corner before placement, on data pins only, once per part and once
+for the top. Each linked part is timed alone with the port budgets of syn/constraint.sdc and writes
+a timing model (a liberty cell with setup and hold at its inputs and clock-to-output delays),
+and the top is timed with those models in place of the parts' netlists. Paths inside a part are
+covered by the part's own run, and paths that cross its boundary (the bank stage into the groups,
+the readout loop through tak_penc into leaf_take) by the top's run. syn/report.py prints cells,
+area and worst slack per unit, the worst slack per stage with generate indices folded (so the
+bank stage, the group stage, the patterns and the leaf encoders each give one figure) and the
+worst paths, and fails on a missing report or section.
+
+Layout runs one partition at a time (``make pnr PART=<name>``), with the same syn/config.mk and SDC
+as synthesis and each partition naming its top module:
+
+.. list-table::
+   :header-rows: 1
+
+   * - PART
+     - top
+     - contents
+   * - group
+     - tak_bank_group
+     - 32 patterns, group stage and leaf encoder, the tile repeated 128 times
+   * - front
+     - tak_part_front
+     - tak_ingress, tak_ssmap and tak_hitbuf
+   * - road
+     - tak_part_road
+     - tak_penc at the full 128-group interface, tak_rw, tak_mon, tak_comb and tak_dedup
+   * - control
+     - tak_part_control
+     - tak_csr with check-pattern, tak_load and tak_spy
+   * - fitslot
+     - tak_fit_slot
+     - one combination slot of the fitter
+
+The three wrappers (syn/tak_part_*.v) connect their units as tak_top does and bring every other
+signal out as a port. ``make lint-syn`` lints them. Inputs and outputs carry 40% of the period as
+external delay. Macros are placed with a 2 um halo, setup is repaired and reported at WC, and hold
+at BC with a 20 ps margin. syn/pnr_report.py prints cells, area, utilization, setup and hold worst
+and total negative slack, DRC count, run time and peak memory per partition.
+
+``make netlist-check PART=<name>`` compares a routed partition with its RTL. Yosys builds a miter
+of the RTL and of the netlist on the liberty functions of the cells, both from a zero state, and
+ABC's ``dprove`` must prove it. It works on partitions without RAM macros only, because the macros
+have no function to compare.

@@ -1,0 +1,35 @@
+# Sequential equivalence of a partition's routed netlist with its RTL, as an AIGER miter for ABC
+yosys -import
+set top $::env(CHECK_TOP)
+set out $::env(CHECK_OUT)
+
+# RTL
+read_slang -D SYNTHESIS --ignore-assertions --top $top -f $::env(CHECK_FILES) {*}$::env(CHECK_WRAPPERS)
+hierarchy -top $top
+yosys proc
+flatten -noscopeinfo
+memory
+opt_clean
+yosys rename $top gold
+
+# Netlist on the functions of the standard cells. The flow keeps hierarchy by attribute.
+foreach lib $::env(CHECK_LIBS) {
+  read_liberty -ignore_miss_func $lib
+}
+read_verilog $::env(CHECK_NETLIST)
+setattr -mod -unset keep_hierarchy
+flatten -noscopeinfo $top
+yosys rename $top gate
+
+# Miter from a zero state on both sides, since neither has an initial value
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+techmap
+opt -fast
+setundef -zero -init
+dffunmap
+async2sync
+aigmap
+opt_clean
+tee -o $out/miter_stat.txt stat
+write_aiger -zinit $out/miter.aig
