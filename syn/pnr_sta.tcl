@@ -9,7 +9,7 @@ foreach {check corner flag} {setup WC -max hold BC -min} {
 }
 close $file
 
-report_checks -corner WC -path_delay max -group_path_count 5 -fields {fanout} -digits 0 \
+# Worst paths over both corners, which are WC for setup and BC for hold
+report_checks -path_delay max -group_path_count 5 -fields {fanout} -digits 0 \
   > $::env(REPORTS_DIR)/pnr_setup.rpt
-report_checks -corner BC -path_delay min -group_path_count 5 -digits 0 \
-  > $::env(REPORTS_DIR)/pnr_hold.rpt
+report_checks -path_delay min -group_path_count 5 -digits 0 > $::env(REPORTS_DIR)/pnr_hold.rpt
