@@ -9,12 +9,26 @@ foreach lib $::env(STA_LIBS) {
 foreach part $::env(LINKED) {
   read_liberty $::env(SYNTH_WORK)/$part/$part.lib
 }
+# The instances of a black box keep their parameters in the netlist, and OpenSTA refuses a
+# parameter on a cell. They are dropped in a copy of the netlist.
+set out $::env(SYNTH_OUT)
 foreach netlist $::env(NETLIST) {
+  if {$::env(LINKED) ne {}} {
+    set file [open $netlist]
+    set text [read $file]
+    close $file
+    foreach part $::env(LINKED) {
+      regsub -all "\n(\\s*)$part #\\(\[^;\]*?\\) " $text "\n\\1$part " text
+    }
+    set netlist $out/[file tail $netlist]
+    set file [open $netlist w]
+    puts -nonewline $file $text
+    close $file
+  }
   read_verilog $netlist
 }
 link_design $::env(SYNTH_TOP)
 read_sdc [file dirname [info script]]/constraint.sdc
-set out $::env(SYNTH_OUT)
 
 # Worst paths, one per endpoint
 set options {-path_delay max -group_path_count 20 -endpoint_path_count 1 -unique_paths_to_endpoint}
