@@ -667,7 +667,7 @@ as synthesis and each partition naming its top module:
      - tak_ingress, tak_ssmap and tak_hitbuf
    * - road
      - tak_part_road
-     - tak_penc at the full 128-group interface, tak_rw, tak_mon, tak_comb and tak_dedup
+     - tak_penc at the full-size bank interface, tak_rw, tak_mon, tak_comb and tak_dedup
    * - control
      - tak_part_control
      - tak_csr with check-pattern, tak_load and tak_spy

@@ -1,14 +1,12 @@
-// Road-path partition for layout: tak_penc at the full 128-group interface, the road warrior, the
+// Road-path partition for layout: tak_penc at the full-size bank interface, the road warrior, the
 // monitor formatter, the combination builder and duplicate removal, wired as in tak_top
 `include "tak_defs.vh"
 
 module tak_part_road #(
-    parameter NUM_BANKS      = 8,
-    parameter BANK_PATTERNS  = 512,
+    parameter NUM_BANKS     = 8,
+    parameter BANK_PATTERNS = 512,
     // Derived, never overridden
-    parameter GROUP_PATTERNS = (BANK_PATTERNS < 32) ? BANK_PATTERNS : 32,
-    parameter NUM_GROUPS     = NUM_BANKS * (BANK_PATTERNS / GROUP_PATTERNS),
-    parameter INDEX_W        = $clog2(GROUP_PATTERNS)
+    parameter ADDR_W        = $clog2(BANK_PATTERNS)
 ) (
     input  wire                                   clk,
     input  wire                                   rst_n,
@@ -22,11 +20,11 @@ module tak_part_road #(
     output wire                                   rd_ctx,
     output wire [                            1:0] ctx_read,
     output wire [                            1:0] ctx_release,
-    input  wire [                 NUM_GROUPS-1:0] cand_valid,
-    input  wire [         NUM_GROUPS*INDEX_W-1:0] cand_index,
-    input  wire [   NUM_GROUPS*`TAK_BITMAP_W-1:0] cand_bitmap,
+    input  wire [                  NUM_BANKS-1:0] cand_valid,
+    input  wire [           NUM_BANKS*ADDR_W-1:0] cand_index,
+    input  wire [    NUM_BANKS*`TAK_BITMAP_W-1:0] cand_bitmap,
     output wire                                   leaf_load,
-    output wire [                 NUM_GROUPS-1:0] leaf_take,
+    output wire [                  NUM_BANKS-1:0] leaf_take,
     // Check-pattern roads
     output wire                                   chk_valid,
     output wire [                `TAK_ROAD_W-1:0] chk_road,
