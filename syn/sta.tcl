@@ -3,9 +3,9 @@ foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
 
-# A linked part enters as the timing model that its own run wrote, because the flat netlist of
-# 128 bank groups and the fitter would not fit in memory here. Paths inside a part are timed in
-# that run.
+# A linked part enters as the timing model that its own run wrote. OpenSTA took 2.7 GB for the
+# fitter's 762,606 cells, so the flat design of about 4.5 million cells would need some 15 GB.
+# Paths inside a part are timed in the part's own run.
 foreach part $::env(LINKED) {
   read_liberty $::env(SYNTH_WORK)/$part/$part.lib
 }
