@@ -19,7 +19,18 @@ Features not built
 ------------------
 
 * The coverage target does not exist, so the 90% line and branch figure is not measured.
-* ``make pnr`` does not exist, so no layout figure has been measured.
+* Only the bank group tile has been laid out (``make pnr PART=group``), and its first run had
+  reached detailed routing when this was written. After global routing it had +975 ps of setup
+  slack at WC, +52 ps of hold slack at BC and 42% utilization, with 28,112 cells before placement.
+  The front-end, road-path and control partitions have their wrappers, linted by ``make lint-syn``,
+  but no layout run. The fitter partition is one combination slot, 62,453 cells with 7
+  register-file macros in ``make synth-fit``, just over the 60,000 cells that a layout here holds in
+  memory, and it has not been run. The rest of the fitter (the product front end of 477,738 cells,
+  the track FIFO of 129,778 cells and the other slot) is not routed.
+* ``make netlist-check`` compares partitions without RAM macros only, because the macros have no
+  function in their liberty files. That leaves the group tile. On the group's synthesized netlist
+  the check proved equivalence in 2 minutes, and a copy of that netlist with one AND3 cell changed
+  to an OR3 was found different in the fourth cycle. The routed netlist had not been checked yet.
 * The formal proof of context swap and kill (``make formal``) passes bounded at depth 17. That
   covers the readout of the first event while the second loads, but not the second context's
   readout. It runs outside CI.
@@ -31,13 +42,12 @@ Features not built
 Targets not met
 ---------------
 
-* The timing of the full-size design has not been measured. ``make synth`` synthesizes it
-  hierarchically, with the fitter linked from its own run, but the first run stopped after
-  45 minutes on the flow's module-size threshold, which needs an area for the black-boxed fitter.
-  The configuration now keeps every module. The second run was stopped unfinished, after
-  45 minutes in synthesis, to free the machine for the tests. The synthesis of tak_fit alone takes about 70 minutes, and the slang front end gives
-  every instance of a parameterized module (the 128 bank groups, the 24 constant RAMs) its own copy,
-  so the full run takes well over an hour.
+* The whole-design timing of ``make synth`` has not been read yet. The bank group part took
+  5 minutes and 0.2 GB, and the fitter is linked from its 69-minute ``make synth-fit`` run (3.7 GB),
+  but the top part, which still synthesizes its own copy of each of the eight layer ports, hit
+  buffer layers, fetch units and spy taps, had run for over two hours on a machine loaded to about
+  22 on 8 cores when this was written. Its timing step with the models of the group and the fitter
+  follows the synthesis in the same run.
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot,
   on the path from the row-sum delay RAM, which became a macro, to the correction add, and -37 ps
@@ -100,6 +110,11 @@ Weaknesses
   placement the pick has +289 ps of slack in ``make synth SYNTH_TOP=tak_penc``, where the 40%
   input and output budgets stand in for the bank's head register and queue. The wire delay across
   the array is not in this figure and cannot be measured until a layout exists.
+* The whole-design timing of ``make synth`` sees the bank group and the fitter through timing
+  models written by their own runs. A model gives setup and hold at each input and the delay from
+  the clock to each output, with ideal clocks and no wires, so a path through the group or the
+  fitter is timed only up to its first and from its last register. The 128 groups share one
+  model, so any difference between their placements is not in the figure.
 * The bank unit test (dv/unit/tak_bank) reads out one or two banks. Readout across all eight
   banks, where the pick changes bank, runs only in the full-build top-level runs.
 * The simulation models of the ASAP7 RAM macros hold their output while not read and return the
