@@ -630,8 +630,8 @@ the wrappers with the macros as black boxes from their liberty and LEF files (``
 Synthesis and layout
 --------------------
 
-The full-size block is too large to synthesize or time flat here: the 128 bank groups alone are
-about 3.6 million cells. ``make synth`` therefore splits it into parts. The bank group
+The full-size block is too large to synthesize or time flat on our machines, because the 128 bank
+groups alone are about 3.6 million cells. ``make synth`` splits it into parts. The bank group
 (tak_bank_group, 32 patterns with their group stage and leaf encoder) and the fitter (tak_fit) are
 each synthesized once, as a design of their own, and the top is synthesized with both as black
 boxes. All 128 groups use the module's default parameters and identical ports, so one netlist
