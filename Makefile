@@ -139,29 +139,83 @@ mutants: | $(BUILD_DIR)
 
 # Synthesis with the ORFS flow, then OpenSTA at the slow corner before placement (outside CI).
 # SYNTH_TOP and SYNTH_PERIOD pick the design and the clock, synth-fit runs the fitter alone.
-# The top takes tak_fit as a black box and links the netlist that synth-fit makes at 1.5 ns.
+# The bank group (128 instances) and the fitter are synthesized once each as parts of their own
+# and linked into the top as black boxes. The fitter runs at 1.5 ns, the rest at SYNTH_PERIOD.
+# SYNTH_FROM names another synthesis work folder whose finished parts are copied instead of
+# synthesized again. It is meant for a part whose sources have not changed since that run.
 SYNTH_TOP ?= tak_top
 SYNTH_PERIOD ?= 2778
 FIT_PERIOD = 1500
+SYNTH_LINKED = tak_bank_group tak_fit
+SYNTH_FROM ?=
 SYNTH_WORK = $(BUILD_DIR)/synth
 SYNTH_OUT = $(SYNTH_WORK)/$(SYNTH_TOP)
-SYNTH_PARTS = $(if $(filter tak_top,$(SYNTH_TOP)),tak_fit) $(SYNTH_TOP)
+SYNTH_PARTS = $(if $(filter tak_top,$(SYNTH_TOP)),$(SYNTH_LINKED)) $(SYNTH_TOP)
 SYNTH_NETLIST = $(SYNTH_WORK)/results/asap7/$(1)/base/1_2_yosys.v
+PART_PERIOD = $(if $(filter tak_fit,$(1)),$(FIT_PERIOD),$(SYNTH_PERIOD))
 ORFS = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(SYNTH_WORK)
+
+# OpenSTA on one part, with the models of the parts linked into it. A linked part writes its model.
+SYNTH_STA = mkdir -p $(SYNTH_WORK)/$(1) && \
+  SYNTH_TOP=$(1) SYNTH_PERIOD=$(call PART_PERIOD,$(1)) SYNTH_WORK=$(SYNTH_WORK) \
+  SYNTH_OUT=$(SYNTH_WORK)/$(1) NETLIST=$(call SYNTH_NETLIST,$(1)) \
+  LINKED="$(if $(filter $(SYNTH_TOP),$(1)),$(filter-out $(1),$(SYNTH_PARTS)))" \
+  MODEL=$(if $(filter $(SYNTH_TOP),$(1)),,$(SYNTH_WORK)/$(1)/$(1).lib) \
+  STA_LIBS="$$($(ORFS) SYNTH_TOP=$(1) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+  /usr/bin/time -v -o $(SYNTH_WORK)/$(1)/sta.time sta -no_splash -exit syn/sta.tcl \
+  >$(SYNTH_WORK)/$(1)/sta.log
 
 .PHONY: synth synth-fit
 synth:
 	mkdir -p $(SYNTH_OUT)
-	$(foreach part,$(SYNTH_PARTS),$(ORFS) SYNTH_TOP=$(part) \
-	  SYNTH_PERIOD=$(if $(filter tak_fit,$(part)),$(FIT_PERIOD),$(SYNTH_PERIOD)) \
-	  $(call SYNTH_NETLIST,$(part)) &&) true
-	SYNTH_TOP=$(SYNTH_TOP) SYNTH_PERIOD=$(SYNTH_PERIOD) SYNTH_OUT=$(SYNTH_OUT) \
-	  NETLIST="$(foreach part,$(SYNTH_PARTS),$(call SYNTH_NETLIST,$(part)))" \
-	  STA_LIBS="$$($(ORFS) SYNTH_TOP=$(SYNTH_TOP) --no-print-directory print-LIB_FILES | \
-	    sed -n 's/^LIB_FILES: //p')" \
-	  /usr/bin/time -v -o $(SYNTH_OUT)/sta.time sta -no_splash -exit syn/sta.tcl >$(SYNTH_OUT)/sta.log
+	$(if $(SYNTH_FROM),syn/reuse.sh $(SYNTH_FROM) $(SYNTH_WORK) $(SYNTH_PARTS))
+	$(foreach part,$(SYNTH_PARTS),$(ORFS) SYNTH_TOP=$(part) SYNTH_PERIOD=$(call PART_PERIOD,$(part)) \
+	  SYNTH_LINKED="$(SYNTH_LINKED)" $(call SYNTH_NETLIST,$(part)) &&) true
+	$(foreach part,$(SYNTH_PARTS),$(call SYNTH_STA,$(part)) &&) true
 	python3 syn/report.py $(SYNTH_WORK) $(SYNTH_TOP) $(SYNTH_PARTS)
 
 synth-fit:
 	$(MAKE) synth SYNTH_TOP=tak_fit SYNTH_PERIOD=$(FIT_PERIOD)
+
+# Layout of one partition with the ORFS flow (outside CI): make pnr PART=<name>, with the names in
+# syn/config.mk. Setup is timed at WC and hold at BC on the extracted parasitics of the routed block.
+PNR_WORK = $(BUILD_DIR)/pnr
+PNR_CORES ?= 4
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PART)/base
+PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK) PART=$(PART)
+
+.PHONY: pnr netlist-check lint-syn
+pnr:
+	@test -n "$(PART)" || { echo "pnr: give PART=<name>"; exit 1; }
+	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v
+	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
+	python3 syn/pnr_report.py $(PNR_WORK) $(PART)
+
+# Sequential equivalence of a routed partition with its RTL (outside CI). Yosys builds a miter on
+# the cell functions of the liberty files, both sides from a zero state, and ABC proves it (dprove).
+# Anything but a proof fails. Partitions with RAM macros are not supported, since the macros have
+# no function to compare.
+netlist-check:
+	@test -n "$(PART)" || { echo "netlist-check: give PART=<name>"; exit 1; }
+	mkdir -p $(PNR_WORK)/check/$(PART)
+	grep -v '^-G' rtl/tak_full.f >$(PNR_WORK)/check/$(PART)/rtl.f
+	CHECK_TOP=$$($(PNR_ORFS) --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p') \
+	  CHECK_OUT=$(PNR_WORK)/check/$(PART) CHECK_FILES=$(PNR_WORK)/check/$(PART)/rtl.f \
+	  CHECK_WRAPPERS="$(wildcard syn/tak_part_*.v)" CHECK_NETLIST=$(PNR_RESULTS)/6_final.v \
+	  CHECK_LIBS="$$($(PNR_ORFS) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | \
+	    tr ' ' '\n' | grep -v /fake)" \
+	  yosys -q -l $(PNR_WORK)/check/$(PART)/miter.log -c syn/netlist_check.tcl
+	cd $(PNR_WORK)/check/$(PART) && /usr/bin/time -f "dprove: %e s, %M kB" \
+	  timeout 3600 yosys-abc -c "read_aiger miter.aig; print_stats; dprove -v" 2>&1 | tee dprove.log
+	grep -q "Networks are equivalent" $(PNR_WORK)/check/$(PART)/dprove.log
+	@echo "netlist-check $(PART): routed netlist equivalent to the RTL"
+
+# The partition wrappers under syn/, linted on the full-size sources
+lint-syn: | $(BUILD_DIR)
+	grep -v '^-G' rtl/tak_full.f >$(BUILD_DIR)/syn.f
+	for top in $(basename $(notdir $(wildcard syn/tak_part_*.v))); do \
+	  verilator --lint-only -Wall rtl/lint.vlt -f $(BUILD_DIR)/syn.f syn/$$top.v --top-module $$top && \
+	  slang -q -f $(BUILD_DIR)/syn.f syn/$$top.v --top $$top || exit 1; \
+	done
