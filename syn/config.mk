@@ -24,7 +24,7 @@ export DESIGN_NAME = $(SYNTH_TOP)
 export DESIGN_NICKNAME = $(or $(PART),$(SYNTH_TOP))
 
 # Sources of the full-size build, with the macro models left out
-export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake%,$(filter %.v,$(RTL_LIST))))
+export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake% rtl/lib/tak_macro_model.v,$(filter %.v,$(RTL_LIST))))
 export VERILOG_FILES += $(if $(PART),$(wildcard $(SYN_ROOT)/syn/tak_part_*.v))
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
 SYNTH_LINKED ?= tak_bank_group tak_fit
