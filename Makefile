@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs)))
 TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
-.PHONY: all ci lint elab test test-unit test-top test-full lint-unit model-test mutants formal clean
+.PHONY: all ci lint elab test test-unit test-top test-full lint-unit model-test mutants mutants-eqy formal clean
 
 all: lint elab test
 
@@ -89,6 +89,11 @@ formal:
 # Deliberate test bugs, each applied to a copy; see dv/mutants/table.tsv
 mutants: | $(BUILD_DIR)
 	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh
+
+# The eqy proofs of the rows in dv/mutants/equivalent, on their own. make mutants and make ci run
+# them as jobs of the pool.
+mutants-eqy: | $(BUILD_DIR)
+	python3 dv/mutants/eqy.py --build $(BUILD_DIR)
 
 # Synthesis with the ORFS flow, then OpenSTA at the slow corner before placement (outside CI).
 # SYNTH_TOP and SYNTH_PERIOD pick the design and the clock, synth-fit runs the fitter alone.

@@ -9,6 +9,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 WAIVED_SHARE = 0.05
+EQY_TIMEOUT = 120.0
 
 
 def listed(path):
@@ -44,6 +45,7 @@ class Row:
         self.bench = None
         self.prepare = None
         self.killer = None
+        self.proof = None
 
     def apply(self):
         shutil.rmtree(self.work, ignore_errors=True)
@@ -61,6 +63,10 @@ class Row:
             return "NOT-RUN", where
         if not self.prepare.ok:
             return "LINE-GONE", where
+        if self.proof is not None:
+            if self.proof.ok:
+                return "EQUIVALENT", f"{where}, proved by eqy"
+            return "UNPROVED", f"{where}, eqy did not prove it, see {self.proof.log}"
         if self.bench is None:
             return "WAIVED", f"{where}, applied and not run"
         broken = self.bench.build_failed()
@@ -89,15 +95,30 @@ class Mutants:
         self.rows = []
         enabled = listed(Path(os.environ.get("MUTANT_FOLDERS", HERE / "enabled")))
         self.waived = listed(HERE / "waived")
+        self.equivalent = listed(HERE / "equivalent")
         only = os.environ.get("MUTANT_IDS", "").split()
         seen = {}
         timeout = float(os.environ.get("MUTANT_TIMEOUT", 600))
         for fields in read_table(HERE / "table.tsv"):
             row = Row(fields, work)
-            if row.folder not in enabled or (only and row.id not in only):
+            # The eqy proofs take seconds, so they run whatever folders are enabled
+            if row.folder not in enabled and row.id not in self.equivalent:
+                continue
+            if only and row.id not in only:
                 continue
             row.prepare = pool.add(job_type(f"{row.id}/apply", "prepare", "mutants", action=row.apply,
                                        estimate=1.0))
+            # A row listed as equivalent is resolved by its eqy proof in this run, never by the
+            # list alone, so a proof that fails or cannot run leaves the row unresolved
+            if row.id in self.equivalent and not os.environ.get("MUTANT_WAIVED"):
+                row.proof = pool.add(job_type(
+                    f"{row.id}/eqy", "eqy", "mutants",
+                    command=[sys.executable, str(HERE / "eqy.py"), "--build", str(work), "--jobs", "1",
+                             row.id],
+                    log=str(work / "eqy" / f"{row.id}.log"), timeout=EQY_TIMEOUT, estimate=15.0))
+                row.proof.tier = 1 + (only.index(row.id) if only else len(self.rows))
+                self.rows.append(row)
+                continue
             # A waived row is argued equivalent, so it is only applied, which shows that its
             # line is still there
             if row.id in self.waived and not os.environ.get("MUTANT_WAIVED"):
@@ -156,12 +177,14 @@ class Mutants:
     def summary(self):
         lines = []
         killers = []
-        killed = waived = neither = 0
+        killed = proved = waived = neither = 0
         for row in self.rows:
             verdict, detail = row.verdict()
             stages = [row.prepare]
             if row.bench is not None:
                 stages += [row.bench.verilate, row.bench.plan, row.bench.compile] + row.bench.runs
+            if row.proof is not None:
+                stages.append(row.proof)
             jobs = [job for job in stages if job.end is not None]
             seconds = max(job.end for job in jobs) - row.prepare.start if jobs and row.prepare.start else 0.0
             cpu = sum(job.cpu for job in jobs)
@@ -170,6 +193,8 @@ class Mutants:
                 killers.append(f"{row.id}\t{row.folder}/{row.killer.split('/', 1)[1]}")
             if verdict == "KILLED":
                 killed += 1
+            elif verdict == "EQUIVALENT":
+                proved += 1
             elif verdict in ("SURVIVED", "WAIVED") and row.id in self.waived:
                 waived += 1
             else:
@@ -180,7 +205,7 @@ class Mutants:
         limit = int(WAIVED_SHARE * len(read_table(HERE / "table.tsv")))
         print()
         print("\n".join(lines))
-        print(f"mutants: {killed} killed, {waived} waived, {neither} neither, "
+        print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} waived, {neither} neither, "
               f"of {len(self.rows)} enabled")
         if waived > limit:
             print(f"mutants: more than {limit} rows waived")

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Prove the rows of dv/mutants/equivalent with eqy, each on a copy of rtl/ with its row applied."""
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+sys.path.insert(0, str(HERE))
+import apply  # noqa: E402
+import rows  # noqa: E402
+
+EQY = os.environ.get("EQY", "/opt/eqy/bin/eqy")
+
+
+def listed():
+    entries = []
+    for line in (HERE / "equivalent").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            fields = line.split("\t")
+            if len(fields) != 3:
+                raise SystemExit(f"dv/mutants/equivalent: a row needs 3 tab-separated fields: {line}")
+            entries.append(fields)
+    return entries
+
+
+def gate_tree(row, work):
+    tree = work / "gate"
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", tree / "rtl")
+    path = tree / row["file"]
+    lines = path.read_text().split("\n")
+    number, problem = apply.locate(lines, int(row["line"]), row["old"].strip())
+    if number is None:
+        return f"{row['file']}: {problem}: {row['old'].strip()}"
+    current = lines[number - 1]
+    lines[number - 1] = current[:len(current) - len(current.lstrip())] + row["new"].strip()
+    path.write_text("\n".join(lines))
+    return None
+
+
+# The configs name the two trees as @GOLD@ and @GATE@, filled in here
+def prove(row, config, work, timeout):
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    log = work / "eqy.log"
+    problem = gate_tree(row, work)
+    if problem is not None:
+        log.write_text(problem + "\n")
+        return False, 0.0, 0.0
+    text = (HERE / config).read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(work / "gate"))
+    (work / "proof.eqy").write_text(text)
+    start = time.monotonic()
+    with open(log, "w") as output:
+        process = subprocess.Popen([sys.executable, EQY, "-f", "proof.eqy", "-d", "run"], cwd=work,
+                                   stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+        except BaseException:
+            os.killpg(process.pid, 9)
+            raise
+    seconds = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    # eqy passes only when every partition is proved, so an unknown result is a failure
+    passed = process.returncode == 0 and "Successfully proved designs equivalent" in log.read_text()
+    if seconds > timeout:
+        passed = False
+    return passed, seconds, cpu
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="rows to prove (all listed rows by default)")
+    parser.add_argument("--build", default=os.environ.get("BUILD_DIR", str(ROOT / "build")))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=float, default=120.0)
+    arguments = parser.parse_args()
+
+    table = {row["id"]: row for row in rows.read_table(HERE / "table.tsv")}
+    entries = [entry for entry in listed() if not arguments.ids or entry[0] in arguments.ids]
+    work = Path(arguments.build) / "mutants-eqy"
+    if not Path(EQY).exists():
+        print(f"mutants-eqy: {EQY} is missing")
+        return 1
+
+    def one(entry):
+        ident, config, _ = entry
+        if ident not in table:
+            return ident, False, 0.0, 0.0
+        return (ident, *prove(table[ident], config, work / ident, arguments.timeout))
+
+    with ThreadPoolExecutor(max(1, arguments.jobs)) as executor:
+        results = list(executor.map(one, entries))
+    failed = 0
+    for ident, passed, seconds, cpu in results:
+        print(f"{ident} {'PROVED' if passed else 'FAILED'} {seconds:.1f} s, {cpu:.1f} s CPU"
+              + ("" if passed else f", see {work / ident / 'eqy.log'}"))
+        failed += not passed
+    work.mkdir(parents=True, exist_ok=True)
+    (work / "proved").write_text("".join(f"{ident}\n" for ident, passed, _, _ in results if passed))
+    print(f"mutants-eqy: {len(results) - failed} proved, {failed} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
