@@ -119,19 +119,22 @@ Weaknesses
 * dv/mutants/table.tsv has 162 rows over every RTL and library file (two wrappers of the macro
   models, which only connect ports, take no operator, and tak_top.v has five such lines where one
   per 80 lines would be eight). In the last runs of ``make mutants``, one row at a time with
-  MUTANT_IDS, 122 rows were killed, each by the run it now names, and 8 are waived as equivalent in
-  dv/mutants/waived, the 5% limit. Four rows survive, all equivalent by the same kind of argument
-  but over the limit, so the mutant step fails until they are settled: m58 (the reset value of
-  comb's page register, which every header loads before a trailer reads it), m59 (a walk of the
-  hit chains in comb_fetch that stays pending on chain a after it ends, which cannot happen
-  because chain a is never shorter than chain b), m64 (``<`` or ``<=`` in a minimum whose arms are
-  then equal) and m65 (an extra pass of the suffix sums that writes outside the array). The runs
-  were stopped before 28 rows had run: the 22 rows on tak_top and the tak_bank rows m49, m50,
+  MUTANT_IDS, 122 rows were killed, each by the run it now names. Three rows are proved
+  equivalent by eqy in every run of the mutant step (dv/mutants/equivalent, ``make mutants-eqy``):
+  m106 and the two tak_ram_1p_model rows m141 and m142. Eight are waived on an argument in
+  dv/mutants/waived, the 5% limit, among them m58 (the reset value of comb's page register, which
+  every header loads before a trailer reads it), m59 (chain a of a comb_fetch walk never ends
+  before chain b) and m64 (``<`` or ``<=`` in a minimum whose arms are then equal). m65 (an extra
+  pass of the suffix sums that writes outside the array) survives, so the mutant step fails until
+  it is settled. eqy proves m64 and m65 with its default partitions in about 430 s of CPU each,
+  which is too long for CI, and a single partition of tak_comb_gather did not close in minutes.
+  The runs were stopped before 28 rows had run: the 22 rows on tak_top and the tak_bank rows m49, m50,
   m113, m165 to m168, m175 and m176. m30, m31, m34, m36 and m37 name the runs that killed them
   before the bank readout and register changes, and were not run again since. m77 left the table
   because it does not build.
-* CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
-  run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
+* CI runs the mutant rows of the folders in dv/mutants/ci, and the eqy proof of every row in
+  dv/mutants/equivalent whatever its folder (about 30 s of CPU for the three). The other rows on
+  tak_bank and tak_top run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average, with their killing run, against 25 to 31 s for a row on
   the other unit testbenches, where ccache leaves only the two or three changed files to compile.
   The rows in CI come to about 55 core-minutes, so with the steps above CI needs about 93

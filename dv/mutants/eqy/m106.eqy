@@ -6,7 +6,7 @@ prep -top tak_ingress_newest
 read_verilog -I @GATE@/rtl @GATE@/rtl/tak_ingress_newest.v
 prep -top tak_ingress_newest
 
-# One partition, as the per-bit partitions cost seconds each
+# One partition, because one per bit takes minutes here
 [collect *]
 group *
 

@@ -8,7 +8,7 @@ read_verilog -lib @GATE@/rtl/lib/fakeram7_2048x39.v @GATE@/rtl/lib/fakeram_256x6
 read_verilog -I @GATE@/rtl @GATE@/rtl/lib/tak_ram_1p.v @GATE@/rtl/lib/tak_ram_1p_model.v @GOLD@/dv/mutants/eqy/tak_ram_1p_builds.v
 prep -top tak_ram_1p_builds
 
-# One partition, as the per-bit partitions cost seconds each
+# One partition, because one per bit takes minutes here
 [collect *]
 group *
 
