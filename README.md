@@ -65,14 +65,15 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy, and gcc. Synthesis
-uses the OpenROAD flow scripts (`$FLOW_HOME`) with the ASAP7 platform and OpenSTA.
+The tools are Verilator 5, slang, Yosys with `read_slang`, eqy (`/opt/eqy/bin`, or `EQY`), Python 3
+with NumPy, and gcc. Synthesis uses the OpenROAD flow scripts (`$FLOW_HOME`) with the ASAP7 platform and OpenSTA.
 
 ```
 make lint      # Verilator -Wall and slang on every shipped build
 make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test      # model self-test, unit tests and top-level tests on the one-bank and full builds
 make mutants   # the deliberate test bugs of dv/mutants/table.tsv, each on a copy of the tree
+make mutants-eqy # eqy proofs of the rows in dv/mutants/equivalent (also run by mutants and ci)
 make ci        # all four in one pool of jobs, the command that CI runs
 make formal    # bounded proof of context swap and kill at 16 patterns (outside CI)
 make synth     # full-size synthesis for ASAP7 and OpenSTA at the slow corner (outside CI)
