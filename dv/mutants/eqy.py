@@ -44,6 +44,13 @@ def gate_tree(row, work):
     return None
 
 
+def descendants(pid):
+    found = []
+    for child in Path(f"/proc/{pid}/task/{pid}/children").read_text().split():
+        found += descendants(int(child)) + [int(child)]
+    return found
+
+
 # The configs name the two trees as @GOLD@ and @GATE@, filled in here
 def prove(row, config, work, timeout):
     shutil.rmtree(work, ignore_errors=True)
@@ -52,26 +59,32 @@ def prove(row, config, work, timeout):
     problem = gate_tree(row, work)
     if problem is not None:
         log.write_text(problem + "\n")
-        return False, 0.0, 0.0
+        return False, 0.0
     text = (HERE / config).read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(work / "gate"))
     (work / "proof.eqy").write_text(text)
     start = time.monotonic()
+    timed_out = False
     with open(log, "w") as output:
+        # eqy starts make and the solvers in sessions of their own, so a time-out kills every
+        # descendant by its id rather than one process group
         process = subprocess.Popen([sys.executable, EQY, "-f", "proof.eqy", "-d", "run"], cwd=work,
-                                   stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
+                                   stdout=output, stderr=subprocess.STDOUT)
         try:
-            _, status, usage = os.wait4(process.pid, 0)
-            process.returncode = os.waitstatus_to_exitcode(status)
-        except BaseException:
-            os.killpg(process.pid, 9)
-            raise
+            process.wait(timeout)
+        except subprocess.TimeoutExpired:
+            timed_out = True
+            for pid in descendants(process.pid) + [process.pid]:
+                try:
+                    os.kill(pid, 9)
+                except ProcessLookupError:
+                    pass
+            process.wait()
     seconds = time.monotonic() - start
-    cpu = usage.ru_utime + usage.ru_stime
     # eqy passes only when every partition is proved, so an unknown result is a failure
     passed = process.returncode == 0 and "Successfully proved designs equivalent" in log.read_text()
-    if seconds > timeout:
+    if timed_out:
         passed = False
-    return passed, seconds, cpu
+    return passed, seconds
 
 
 def main():
@@ -92,19 +105,21 @@ def main():
     def one(entry):
         ident, config, _ = entry
         if ident not in table:
-            return ident, False, 0.0, 0.0
+            return ident, False, 0.0
         return (ident, *prove(table[ident], config, work / ident, arguments.timeout))
 
     with ThreadPoolExecutor(max(1, arguments.jobs)) as executor:
         results = list(executor.map(one, entries))
     failed = 0
-    for ident, passed, seconds, cpu in results:
-        print(f"{ident} {'PROVED' if passed else 'FAILED'} {seconds:.1f} s, {cpu:.1f} s CPU"
+    for ident, passed, seconds in results:
+        print(f"{ident} {'PROVED' if passed else 'FAILED'} in {seconds:.1f} s"
               + ("" if passed else f", see {work / ident / 'eqy.log'}"))
         failed += not passed
     work.mkdir(parents=True, exist_ok=True)
-    (work / "proved").write_text("".join(f"{ident}\n" for ident, passed, _, _ in results if passed))
-    print(f"mutants-eqy: {len(results) - failed} proved, {failed} failed")
+    (work / "proved").write_text("".join(f"{ident}\n" for ident, passed, _ in results if passed))
+    times = os.times()
+    print(f"mutants-eqy: {len(results) - failed} proved, {failed} failed, "
+          f"{times.children_user + times.children_system:.1f} s CPU")
     return 1 if failed or not results else 0
 
 

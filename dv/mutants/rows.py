@@ -9,6 +9,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 WAIVED_SHARE = 0.05
+# The pool's time-out of a proof comes 30 s after eqy.py's own, which also stops eqy's solvers
 EQY_TIMEOUT = 120.0
 
 
@@ -114,8 +115,8 @@ class Mutants:
                 row.proof = pool.add(job_type(
                     f"{row.id}/eqy", "eqy", "mutants",
                     command=[sys.executable, str(HERE / "eqy.py"), "--build", str(work), "--jobs", "1",
-                             row.id],
-                    log=str(work / "eqy" / f"{row.id}.log"), timeout=EQY_TIMEOUT, estimate=15.0))
+                             "--timeout", str(EQY_TIMEOUT), row.id],
+                    log=str(work / "eqy" / f"{row.id}.log"), timeout=EQY_TIMEOUT + 30, estimate=15.0))
                 row.proof.tier = 1 + (only.index(row.id) if only else len(self.rows))
                 self.rows.append(row)
                 continue
