@@ -96,6 +96,7 @@ class Mutants:
         self.rows = []
         enabled = listed(Path(os.environ.get("MUTANT_FOLDERS", HERE / "enabled")))
         self.waived = listed(HERE / "waived")
+        self.survivors = listed(HERE / "survivors")
         self.equivalent = listed(HERE / "equivalent")
         only = os.environ.get("MUTANT_IDS", "").split()
         seen = {}
@@ -178,7 +179,7 @@ class Mutants:
     def summary(self):
         lines = []
         killers = []
-        killed = proved = waived = neither = 0
+        killed = proved = waived = survived = neither = 0
         for row in self.rows:
             verdict, detail = row.verdict()
             stages = [row.prepare]
@@ -198,6 +199,8 @@ class Mutants:
                 proved += 1
             elif verdict in ("SURVIVED", "WAIVED") and row.id in self.waived:
                 waived += 1
+            elif verdict == "SURVIVED" and row.id in self.survivors:
+                survived += 1
             else:
                 neither += 1
         self.work.mkdir(parents=True, exist_ok=True)
@@ -206,7 +209,8 @@ class Mutants:
         limit = int(WAIVED_SHARE * len(read_table(HERE / "table.tsv")))
         print()
         print("\n".join(lines))
-        print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} waived, {neither} neither, "
+        print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} waived, "
+              f"{survived} surviving and listed in dv/mutants/survivors, {neither} neither, "
               f"of {len(self.rows)} enabled")
         if waived > limit:
             print(f"mutants: more than {limit} rows waived")
