@@ -14,15 +14,6 @@ Failing tests
   block's generations, so it is not yet known whether the model's accounting of late words or the
   ingress is wrong. Until that is settled, the hit and dropped counts of events next to a timeout
   must be taken as unverified.
-* dv/top/tak_top cov_flush_streaming (seed 94) fails. It writes a flush while an event of 120 hits
-  per layer streams in, with the hit inputs left running. Flags, roads and tracks agree with the
-  model, but the dropped counts of the two events after each flush differ from it by 8 to 13
-  words, one up and the next down. The model applies the flush at the AXI write handshake and the
-  block a few cycles later, and the scoreboard stops skipping at the first hit accepted after the
-  flush, so words accepted in between can be charged to different events. It is not yet known
-  whether the model, the scoreboard or the block is wrong. The same cut with the inputs held for
-  the flush (cov_flush_joining) passes. A failing run writes no coverage data, so this run adds
-  nothing to ``make coverage``.
 * dv/top/tak_top timeout_cut (seed 24) fails in rounds 1 and 4, where the late words of a layer
   cut by the timeout arrive in the same cycles as the first words of the next event. One late word
   is counted in the dropped words of the event after the next one (event 10 reports 2 dropped
@@ -125,6 +116,11 @@ Weaknesses
 * The testbench allows 8 cycles between a COMMIT write and an event start before it requires the
   event to take the commit, because the interface does not give the delay from the write
   handshake to the ingress.
+* The interface does not give the delay from a word accepted at a hit port to the event start it
+  causes. A word dropped while a layer joins is counted in the next event started, so a drop that
+  is accepted within that delay can land in either of two events. The flush tests therefore start
+  the next event only after every layer has sent the rest of the cut event (cov_flush_streaming
+  lets the hit streams run through the flush and then waits for them to finish the cut event).
 * The random test shapes every event so that it can run as a six-layer event, so layers 6 and 7
   are never longer than the shortest of layers 0 to 5.
 * Code coverage (``make coverage``) is measured on the one-bank build only. The full build is not

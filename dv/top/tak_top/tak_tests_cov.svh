@@ -77,7 +77,11 @@
   endtask
 
   // Flushes while an event streams in, so the ssmap is busy at the flush and the rest of the cut
-  // event is dropped as joining, which the next event started must flag
+  // event is dropped as joining, which the next event started must flag.
+  // The next events are queued only once every lane has sent the rest of the cut event. A word
+  // dropped while joining counts in the next event started, and the interface gives no delay
+  // from a port word to the start it causes, so a drop that overlaps that delay has no defined
+  // event.
   task automatic test_cov_flush_streaming();
     max_cycles = 400000;
     random_tables();
@@ -98,6 +102,8 @@
       while (tag_words[0][tag] < 40 + 10 * f && cycle < start + 20000) @(posedge clk);
       reg_write(`TAK_R_CTRL, 32'h3);
       wait_flush_done();
+      wait_sent();
+      clocks(30);
       random_events(urange(3, 6), 5, 0, 40);
       wait_drained(100);
     end

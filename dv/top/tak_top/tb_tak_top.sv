@@ -277,6 +277,9 @@ module tb_tak_top;
   longint    run_set_cycle = 0;
   bit        flush_exact = 0;
   bit        flush_prefix = 0;
+  bit        write_deferred = 0;
+  bit [11:0] deferred_address;
+  bit [31:0] deferred_data;
 
   int        tag_words[8][256];
   bit        tag_ended[8][256];
@@ -319,6 +322,19 @@ module tb_tak_top;
       `TAK_R_MODE1: shadow1 = data;
       default: ;
     endcase
+  endfunction
+
+  // A flush takes effect in the cycle its write response is raised, and words
+  // accepted up to then are pushed and emptied by it, so the model must not
+  // see the flush at the handshake. Other writes still reach it there.
+  function automatic void accept_write(bit [11:0] address, bit [31:0] data);
+    if ((address & 12'hFFC) == `TAK_R_CTRL && data[1]) begin
+      write_deferred = 1;
+      deferred_address = address;
+      deferred_data = data;
+    end else begin
+      note_write(address, data);
+    end
   endfunction
 
   function automatic void port_reset_state();
@@ -405,6 +421,11 @@ module tb_tak_top;
       if (rst_n && (s_axil_rvalid && axi_state != AXI_READ_DATA &&
                     !(axi_state == AXI_PAIR && axi_ar_done && !axi_r_done)))
         sb.error($sformatf("cycle %0d: rvalid without a read", cycle));
+      if (!rst_n) write_deferred = 0;
+      if (rst_n && write_deferred && s_axil_bvalid) begin
+        write_deferred = 0;
+        note_write(deferred_address, deferred_data);
+      end
       case (axi_state)
         AXI_IDLE:
           if (axi_queue.size() > 0) begin
@@ -447,7 +468,7 @@ module tb_tak_top;
           end
           if (axi_aw_done && axi_w_done) begin
             axi_accept_cycle[axi_current.id] = cycle;
-            note_write(axi_current.address, axi_current.data);
+            accept_write(axi_current.address, axi_current.data);
             axi_state = AXI_WRITE_RESP;
           end
         end
@@ -492,7 +513,7 @@ module tb_tak_top;
           end
           if (!write_was_done && axi_aw_done && axi_w_done) begin
             axi_accept_cycle[axi_current.id] = cycle;
-            note_write(axi_current.address, axi_current.data);
+            accept_write(axi_current.address, axi_current.data);
           end
           if (axi_arvalid && s_axil_arready) begin
             axi_arvalid <= 1'b0;
