@@ -1407,10 +1407,13 @@ frame that has sent at least one word but not its end-event word is closed by an
 STATUS[2] clears when both ports are closed. Afterwards the layers join again, the expected tag is
 taken from the next event, and events restart as after the port reset.
 
-The flush takes effect a few cycles after the CTRL write is accepted, and the interface does not
-give that delay, so the point at which the output streams are cut is not specified. On each port
-the words accepted after the write are the next words that the events in flight would have sent,
-in order, up to some point, followed by the closing word where that leaves a frame open. For
+The flush takes effect in the cycle in which the write response of the CTRL write is raised (see
+`Registers`_), and ``s_hit_tready`` is low from that cycle on while the flush is busy. Words
+accepted on ``s_hit`` before that cycle are pushed and then emptied with the FIFOs, so they are
+counted in no event. How far the pipelines have carried the events in flight by then is not
+specified, so the point at which the output streams are cut is not either. On each port the words
+accepted after the write are the next words that the events in flight would have sent, in order,
+up to some point, followed by the closing word where that leaves a frame open. For
 example, if m_track has sent two tracks of event 7 when the write is accepted, it may go on to send
 the rest of event 7 and part of event 8 before its closing word (tag 8), or send the closing word
 (tag 7) at once. Either port may be cut inside a different event from the other, and an event cut
