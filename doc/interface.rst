@@ -1408,9 +1408,9 @@ STATUS[2] clears when both ports are closed. Afterwards the layers join again, t
 taken from the next event, and events restart as after the port reset.
 
 The flush takes effect in the cycle in which the write response of the CTRL write is raised (see
-`Registers`_), and ``s_hit_tready`` is low from that cycle on while the flush is busy. Words
-accepted on ``s_hit`` before that cycle are pushed and then emptied with the FIFOs, so they are
-counted in no event. How far the pipelines have carried the events in flight by then is not
+`Registers`_), and ``s_hit_tready`` is low from that cycle on while the flush is busy. Words that
+a layer in push mode accepted before that cycle are pushed and then emptied with the FIFOs, so they
+are counted in no event. How far the pipelines have carried the events in flight by then is not
 specified, so the point at which the output streams are cut is not either. On each port the words
 accepted after the write are the next words that the events in flight would have sent, in order,
 up to some point, followed by the closing word where that leaves a frame open. For
