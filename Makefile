@@ -73,11 +73,14 @@ clean:
 # testbenches and the mutants share one pool of JOBS slots (all CPUs by default), each step taking
 # the slots it uses. The one-bank testbenches are coverage builds, so the same runs are checked by
 # dv/coverage.py. The full-build runs are left to test-full, because their build and simulation
-# alone would take most of CI's CPU budget. CI_STEPS lists the make targets that join the pool.
+# alone would take most of CI's CPU budget, and the mutant rows on the tak_bank and tak_top
+# testbenches to make mutants (dv/mutants/ci lists the folders whose rows run in CI). CI_STEPS
+# lists the make targets that join the pool.
 CI_STEPS ?= lint:3 elab:3 model-test:1 formal:2
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --mutants --coverage --builds one $(addprefix --make ,$(CI_STEPS)) \
+	BUILD_DIR=$(BUILD_DIR) MUTANT_FOLDERS=dv/mutants/ci \
+	  dv/run_tests.sh --mutants --coverage --builds one $(addprefix --make ,$(CI_STEPS)) \
 	  $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS)); rc=$$?; \
 	echo "make ci: $$(( $$(date +%s) - start )) s wall, exit $$rc"; exit $$rc
 

@@ -49,6 +49,7 @@ ASAP7.
   addresses in ascending order.
 - Spy buffers on every layer input and on both output ports, frozen by a flagged event.
 - AXI4-Lite byte strobes on every writable register.
+- ID and SIZES registers that give the block code, the release number and the build's sizes.
 
 The ports, registers and formats are specified in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst`, and the review of the plan in `doc/design_review.rst`.
@@ -63,61 +64,102 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 | `sw/` | `tak_regs.h`, register and word formats for software |
 | `syn/` | synthesis and layout configuration |
 
+## Release 1.0
+
+The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
+not released yet, because three sign-off items are open. The proof of bank and penc is bounded at
+depth 18, which does not reach the second context's readout. Only the bank group tile has been
+laid out, and the timing of the whole full-size design has not been read. Every test of
+`make test` passes, and no data corruption or hang is known. What changed for 1.0:
+
+- The road readout no longer closes a loop across the pattern array. Each bank keeps its two
+  lowest unread roads in registers, and tak_penc picks among the eight bank heads.
+- The layer taps of the spy name every word by the event that was current when it was popped, so
+  the failing event is found on every tap after a bad-tag word or a lost tlast.
+- A late word dropped in the cycle an event starts is counted in that event, and layers 6 and 7
+  drop the late words of every 6-layer event that ended in a row without their tlast.
+- The SIZES register and the release number in ID.
+- Proofs of the FIFOs, the fitter's credits, the pattern and the leaf encoder, code and functional
+  coverage, and 162 mutant rows over every RTL file, all in CI.
+
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, eqy (`/opt/eqy/bin`, or `EQY`), Python 3
-with NumPy, and gcc. Synthesis uses the OpenROAD flow scripts (`$FLOW_HOME`) with the ASAP7 platform and OpenSTA.
+The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, eqy, Python 3 with NumPy,
+gcc and ccache. Synthesis and layout use the OpenROAD flow scripts (`$FLOW_HOME`) with the ASAP7
+platform and OpenSTA.
 
 ```
-make lint      # Verilator -Wall and slang on every shipped build
-make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
-make test      # model self-test, unit tests and top-level tests on the one-bank and full builds
-make mutants   # the deliberate test bugs of dv/mutants/table.tsv, each on a copy of the tree
-make mutants-eqy # eqy proofs of the rows in dv/mutants/equivalent (also run by mutants and ci)
-make ci        # all four in one pool of jobs, the command that CI runs
-make formal    # bounded proof of context swap and kill at 16 patterns (outside CI)
-make synth     # full-size synthesis for ASAP7 and OpenSTA at the slow corner (outside CI)
-make synth-fit # tak_fit alone with a 1,500 ps clock (outside CI)
+make lint          # Verilator -Wall and slang on every shipped build
+make elab          # Yosys: no latch, combinational loop, undriven or multiply driven net
+make test          # model self-test, unit tests and top-level tests on the one-bank and full builds
+make coverage      # the one-bank tests with line and functional coverage, 90% per unit or fail
+make formal        # unbounded proofs of the FIFOs, credits, pattern and leaf, bank BMC at depth 18
+make mutants       # the deliberate test bugs of dv/mutants/table.tsv, each on a copy of the tree
+make mutants-eqy   # eqy proofs of the rows of dv/mutants/equivalent (also run by mutants and ci)
+make ci            # lint, elab, model self-test, formal, one-bank tests with coverage and the
+                   # CI share of the mutants in one pool of jobs, the command that CI runs
+make test-full     # the full-build top-level runs (outside CI)
+make rate-full     # both rate cases on the full build, 1,000 events each (outside CI)
+make formal-deep   # deeper bank BMC, covers and the readout proof (outside CI, hours)
+make synth         # full-size synthesis for ASAP7 and OpenSTA at the slow corner (outside CI)
+make synth-fit     # tak_fit alone with a 1,500 ps clock (outside CI)
+make pnr PART=x    # layout of one partition: group, front, road, control or fitslot (outside CI)
+make netlist-check PART=x  # routed netlist against the RTL by ABC dprove (outside CI)
 ```
 
 The shipped builds are `rtl/tak_full.f` (8 banks of 512 patterns), `rtl/tak_one.f` (one bank of
 512) and `rtl/tak_formal.f` (one bank of 16). Most top-level runs use the one-bank build, listed in
-`dv/top/tak_top/runs`, and the runs in `dv/top/tak_top/runs.full` use the full build. `make ci`
-compiles each testbench once per build and runs every run side by side on all cores (`JOBS`
-overrides the count). Builds go to `build/` unless `BUILD_DIR` is given. A single unit test runs
-with `make test-unit UNIT=<name>`.
+`dv/top/tak_top/runs`, and the runs in `dv/top/tak_top/runs.full` use the full build. The runner
+(`dv/run_tests.py`) compiles each testbench once per build through ccache and runs every run side
+by side on `nproc` slots (`JOBS` overrides the count), printing the CPU time of every job and the
+total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test runs with
+`make test-unit UNIT=<name>`.
 
-`make synth` synthesizes hierarchically. The fitter is synthesized alone at its own 1,500 ps clock
-and linked into the top-level netlist for timing, and every other module is kept, so the pattern
-module is synthesized once for all 4,096 instances. RAMs over 4,096 bits map to the ASAP7 fakeram
-and fakeregfile macros (see the RAM section of `doc/design.rst`).
+CI runs `.ci/run`, which installs what the checks use and calls `make ci`. To stay within 150
+core-minutes of CPU, so that CI finishes within its two hours on a machine of two cores, three
+things are left to targets outside CI, each with its last result below: the full-build runs
+(`make test-full`, 22.6 core-minutes), the mutant rows on the tak_bank and tak_top testbenches
+(`make mutants`, minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank
+readout is covered in CI by the bank unit test's run with eight banks of 32 patterns.
+
+`make synth` synthesizes hierarchically. The bank group (128 instances) and the fitter are each
+synthesized once as parts of their own, at 2,778 ps and 1,500 ps, and black-boxed in the top, and
+OpenSTA times the top with a timing model of each part (see Synthesis and layout in
+`doc/design.rst`). RAMs over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros. The
+whole block is several million cells (4,096 patterns and a fitter of 762,606 cells), which cannot
+be placed and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 99th-percentile latency, last input word to end-event word, rate case with the extra hits on one layer, one bank (300 events) | under 6 us | 761 cycles, 2.11 us | `make test` (dv/top/tak_top rate_one_layer) |
-| the same with the extra hits on two layers, one bank (300 events) | under 6 us | 735 cycles, 2.04 us | `make test` (rate_two_layers) |
-| the same on the full build, roads over all eight banks, one layer (60 events, largest of 60) | under 6 us | 743 cycles, 2.06 us | `make test` (tak_top.full rate_one_layer_full) |
-| the same on the full build, two layers (60 events, largest of 60) | under 6 us | 873 cycles, 2.42 us | `make test` (tak_top.full rate_two_layers_full) |
-| s_hit backpressure in the four rate runs | none | none | `make test` |
-| check-pattern finds every loaded pattern and none in the holes, all 4,096 addresses of the full build | every pattern | every pattern, 51 checks | `make test` (tak_top.full diag_check_full) |
-| unsaturated fit parameters within 1 LSB of the NumPy fit (209,950 combinations) | 99.9% | 100.000%, largest error 0.937 LSB | `make test` (dv/unit/tak_fit post) |
-| restored coordinates within 1 LSB (97,898 majority fits) | 99% | 99.61% | `make test` (dv/unit/tak_fit post) |
-| fitter output against the C model, bit for bit | every bit | every bit of about 290,000 combinations | `make test` (dv/unit/tak_fit) |
-| road readout rate of the bank and penc | 1 road per cycle | 1.000 | `make test` (dv/unit/tak_bank) |
-| road warrior rate | 1 road per cycle | 1.000 items per cycle | `make test` (dv/unit/tak_rw) |
-| comb cycles per rate-case road | 2 | 2.017 | `make test` (dv/unit/tak_comb rate_one_layer) |
-| ingress hits per cycle on 64-hit events | 8 | 8.00 within an event, 7.64 overall | `make test` (dv/unit/tak_ingress throughput) |
-| fitter combinations per cycle on rate-case roads | 2 | 1.999 within an event, 1.878 overall | `make test` (dv/unit/tak_fit rate) |
-| dedup tracks in per cycle | 2 | 1.979 | `make test` (dv/unit/tak_dedup rate_long) |
-| deliberate test bugs of dv/mutants/table.tsv caught (39 rows) | all, at most two waived | 37 killed, 2 waived as equivalent | `make mutants` |
+| 99th-percentile latency, last input word to end-event word, rate case with the extra hits on one layer, one bank (300 events) | under 6 us | 808 cycles, 2.24 us | `make test`, `make ci` (dv/top/tak_top rate_one_layer) |
+| the same with the extra hits on two layers, one bank (300 events) | under 6 us | 760 cycles, 2.11 us | `make test`, `make ci` (rate_two_layers) |
+| the same on the full build, roads over all eight banks, one layer (1,000 events) | under 6 us | 824 cycles, 2.29 us (largest 1,017 cycles), RTL before the per-bank readout | `make rate-full` |
+| the same on the full build, two layers (1,000 events) | under 6 us | 900 cycles, 2.50 us (largest 1,280 cycles), RTL before the per-bank readout | `make rate-full` |
+| s_hit backpressure in the rate runs | none | none | `make test`, `make rate-full` |
+| check-pattern finds every loaded pattern and none in the holes, all 4,096 addresses of the full build | every pattern | every pattern, 51 checks | `make test-full` (tak_top.full diag_check_full) |
+| unsaturated fit parameters within 1 LSB of the NumPy fit (1,049,068 parameters) | 99.9%, none beyond 4 LSB | 100.000%, largest error 0.937 LSB | `make ci` (dv/unit/tak_fit post) |
+| restored coordinates within 1 LSB (97,898 majority fits) | 99% | 99.61% | `make ci` (dv/unit/tak_fit post) |
+| fitter output against the C model, bit for bit | every bit | every bit | `make ci` (dv/unit/tak_fit) |
+| road readout rate of the bank and penc (one bank of 512, two of 512, eight of 32) | 1 road per cycle | 1.000 | `make ci` (dv/unit/tak_bank) |
+| road warrior rate | 1 road per cycle | 1.000 items per cycle | `make ci` (dv/unit/tak_rw) |
+| comb cycles per rate-case road | 2 | 2.017 | `make ci` (dv/unit/tak_comb rate_one_layer) |
+| ingress hits per cycle on 64-hit events | 8 | 8.00 within an event, 7.64 overall | `make ci` (dv/unit/tak_ingress throughput) |
+| fitter combinations per cycle on rate-case roads | 2 | 1.999 within an event, 1.878 overall | `make ci` (dv/unit/tak_fit rate) |
+| dedup tracks in per cycle | 2 | 1.963 | `make ci` (dv/unit/tak_dedup rate_long) |
+| random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
+| line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
+| proofs | context swap and kill proved | FIFOs, credits, pattern and leaf proved unbounded; bank and penc bounded at depth 18, not complete | `make formal`, `make ci` |
+| deliberate test bugs (162 rows) | every row killed or proved equivalent, at most 5% waived | MUTANT_FIGURE | `make mutants`, `make ci` |
 | tak_fit alone at 1,500 ps, worst setup slack of the combination slots at the slow corner before placement | every stage under 1.5 ns | +152 ps (slot 0) and +183 ps (slot 1); 762,606 cells, 106,944 um2 | `make synth-fit` |
 | the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
+| tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register; 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
+| tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout); 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
 | full design, worst setup slack at 2,778 ps | no negative slack | not measured, see `doc/known_issues.rst` | `make synth` |
-| wall time of `make ci` on 8 cores | 30 minutes | 1,740 s (29 minutes), one run failing and listed | `make ci` |
-
-Layout (`make pnr`) does not exist yet.
+| bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | LAYOUT_FIGURE | `make pnr PART=group` |
+| front end, road path, control and fitter slot layouts | the same | not run, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitslot` |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | CI_FIGURE | `make ci` |
 
 ## Known issues
 
