@@ -56,21 +56,32 @@ Targets not met
 
 * dv/mutants/table.tsv has 162 rows over every RTL and library file. The two wrappers of the
   register-file models, which only connect ports, take no operator, and tak_top.v has five such
-  lines where one per 80 lines would give eight. In the last runs of ``make mutants``, one row at a
-  time with MUTANT_IDS on the tree before the last ingress fixes, 122 rows were killed, each by the
-  run it now names. Three rows are proved equivalent by eqy (dv/mutants/equivalent, m106, m141 and
-  m142), and the proofs run in the mutant step. Eight rows are waived as equivalent on an argument
-  alone (dv/mutants/waived), the limit of 5%. Row m65 survives. It adds one more pass of the suffix
-  sums in tak_comb_gather, whose writes fall outside the array, and an eqy proof with one partition
-  per bit closed in about 430 s of CPU, too slow for CI, so it is listed in dv/mutants/survivors,
-  which the mutant step reports without failing. The 28 rows on the tak_top and tak_bank testbenches
-  (m30, m31, m34, m36, m37, m49, m50, m67 to m71, m110 to m113, m124 to m128, m163, m165 to m168,
-  m175 and m176) have not run on the final tree; m30 to m37 killed their runs before the bank
-  readout and register changes. Row m77 left the table because it does not build.
+  lines where one per 80 lines would give eight. In the closing run of ``make ci`` (which ran every
+  row, see below), 140 rows were killed by their named runs, three are proved equivalent by eqy in
+  the mutant step (dv/mutants/equivalent, m106, m141 and m142), and eight are waived as equivalent
+  on an argument alone (dv/mutants/waived), the limit of 5%. Ten rows survive and are listed in
+  dv/mutants/survivors, which the mutant step reports without failing, the way a listed failing
+  run does not fail the tests. m65 adds one more pass of the suffix sums in tak_comb_gather, whose
+  writes fall outside the array, and an eqy proof with one partition per bit closed in about 430 s
+  of CPU, too slow for CI. m80, m82, m87, m90 and m150 (tak_fit_delay, tak_fit_prod and
+  tak_fit_slot) survive their named run, tak_fit/rate, and m49, m50, m113 and m167 (the bank stage
+  and tak_penc) survive dv/unit/tak_bank. These nine have not been analyzed, so they are either
+  equivalent or gaps of the unit tests. m67 (tak_csr) was stopped by the wall-clock time-out, which
+  is no kill, so it is undecided. Row m77 left the table because it does not build.
+* A mutant row whose run cannot start counts as killed. When ``make mutants`` runs only tak_fit
+  rows with MUTANT_IDS, the tak_fit testbench stops at once because its result folder, which the
+  test step makes, does not exist, and the runner takes that stop as a kill. The kills recorded
+  for m80, m82, m87, m90 and m150 before the closing run were of this kind. In ``make ci`` the
+  test step makes the folder first for the rows that run after it, but the order is not enforced.
 * CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
   the other unit testbenches, where ccache leaves only the two or three changed files to compile.
+* The CPU time of the final ci target has not been measured as a whole. The closing run of
+  ``.ci/run`` ran every mutant row, because the ci target had lost its list of CI's mutant folders
+  in a merge, and took 442.5 core-minutes and 4,556 s on 8 slots with a synthesis, a layout and the
+  full-build tests running beside it. Its per-job figures give about 124 core-minutes for the steps
+  that CI now runs, which is within the 150 core-minutes of the budget but was not run as such.
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave

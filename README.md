@@ -69,8 +69,8 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
 not released yet, because three sign-off items are open. The proof of bank and penc is bounded at
 depth 18, which does not reach the second context's readout. Only the bank group tile has been
-laid out, and the timing of the whole full-size design has not been read. Every test of
-`make test` passes, and no data corruption or hang is known. What changed for 1.0:
+laid out, and the timing of the whole full-size design has not been read. No run is listed as
+failing, and no data corruption or hang is known. What changed for 1.0:
 
 - The road readout no longer closes a loop across the pattern array. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads.
@@ -137,7 +137,8 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | the same with the extra hits on two layers, one bank (300 events) | under 6 us | 760 cycles, 2.11 us | `make test`, `make ci` (rate_two_layers) |
 | the same on the full build, roads over all eight banks, one layer (1,000 events) | under 6 us | 824 cycles, 2.29 us (largest 1,017 cycles), RTL before the per-bank readout | `make rate-full` |
 | the same on the full build, two layers (1,000 events) | under 6 us | 900 cycles, 2.50 us (largest 1,280 cycles), RTL before the per-bank readout | `make rate-full` |
-| s_hit backpressure in the rate runs | none | none | `make test`, `make rate-full` |
+| the same on the full build with the final RTL, 60 events each, largest of 60 | under 6 us | 786 cycles, 2.18 us (one layer); 1,070 cycles, 2.97 us (two layers) | `make test-full` (rate_one_layer_full, rate_two_layers_full) |
+| s_hit backpressure in the rate runs | none | none | `make test`, `make test-full`, `make rate-full` |
 | check-pattern finds every loaded pattern and none in the holes, all 4,096 addresses of the full build | every pattern | every pattern, 51 checks | `make test-full` (tak_top.full diag_check_full) |
 | unsaturated fit parameters within 1 LSB of the NumPy fit (1,049,068 parameters) | 99.9%, none beyond 4 LSB | 100.000%, largest error 0.937 LSB | `make ci` (dv/unit/tak_fit post) |
 | restored coordinates within 1 LSB (97,898 majority fits) | 99% | 99.61% | `make ci` (dv/unit/tak_fit post) |
@@ -151,15 +152,15 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | FIFOs, credits, pattern and leaf proved unbounded; bank and penc bounded at depth 18, not complete | `make formal`, `make ci` |
-| deliberate test bugs (162 rows) | every row killed or proved equivalent, at most 5% waived | MUTANT_FIGURE | `make mutants`, `make ci` |
+| deliberate test bugs (162 rows) | every row killed or proved equivalent, at most 5% waived | 140 killed, 3 proved equivalent by eqy, 8 waived (5%), 10 survive and are listed in dv/mutants/survivors (6 of them in CI's share), 1 undecided (m67, time-out) | `make mutants`, `make ci` |
 | tak_fit alone at 1,500 ps, worst setup slack of the combination slots at the slow corner before placement | every stage under 1.5 ns | +152 ps (slot 0) and +183 ps (slot 1); 762,606 cells, 106,944 um2 | `make synth-fit` |
 | the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register; 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout); 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
 | full design, worst setup slack at 2,778 ps | no negative slack | not measured, see `doc/known_issues.rst` | `make synth` |
-| bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | LAYOUT_FIGURE | `make pnr PART=group` |
+| bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | in detailed routing when this was written; after global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization | `make pnr PART=group` |
 | front end, road path, control and fitter slot layouts | the same | not run, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitslot` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | CI_FIGURE | `make ci` |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | not measured as a whole for the final ci target. The closing run also ran the 28 rows on tak_bank and tak_top, because the ci target had lost its folder list in a merge: 442.5 core-minutes and 4,556 s on 8 slots. From its per-job figures, the steps that CI now runs come to about 124 core-minutes (tests 57, CI's mutant rows 56, elab, lint, formal and the rest 10) | `make ci` |
 
 ## Known issues
 
