@@ -79,8 +79,8 @@ failing, and no data corruption or hang is known. What changed for 1.0:
 - A late word dropped in the cycle an event starts is counted in that event, and layers 6 and 7
   drop the late words of every 6-layer event that ended in a row without their tlast.
 - The SIZES register and the release number in ID.
-- Proofs of the FIFOs, the fitter's credits, the pattern and the leaf encoder, code and functional
-  coverage, and 162 mutant rows over every RTL file, all in CI.
+- Proofs of the FIFOs, the fitter's credits, the pattern and the leaf encoder, and code and
+  functional coverage, in CI, and 162 mutant rows over every RTL file, most of them in CI.
 
 ## Build and test
 
