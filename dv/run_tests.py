@@ -434,7 +434,7 @@ class Testbench:
                 continue
             key = f"{self.label}/{run}"
             command = [str(out / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                       f"+seed={seed}", *args]
+                       f"+seed={seed}", f"+results={out}", *args]
             estimate = times.table.get(key, times.longest(f"{self.label}/", "run"))
             self.runs.append(pool.add(Job(
                 prefix + key, "run", group, command=command, cwd=root, needs=[self.compile],

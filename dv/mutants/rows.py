@@ -46,6 +46,7 @@ class Row:
         self.bench = None
         self.prepare = None
         self.killer = None
+        self.evidence = None
         self.proof = None
 
     def apply(self):
@@ -76,20 +77,25 @@ class Row:
         if broken is not None:
             return "NO-BUILD", where
         if self.killer is not None:
-            return "KILLED", f"{where} ({self.test}) by {self.killer}"
+            return "KILLED", f"{where} ({self.test}) by {self.killer}: {self.evidence}"
         timed_out = [job.name for job in self.bench.runs if job.timed_out]
         if timed_out:
             return "TIMEOUT", f"{where} ({self.test}) at {timed_out[0]}"
         if any(job.state != "done" for job in self.bench.runs):
             return "NOT-RUN", where
+        broken = [job for job in self.bench.runs if not (job.rc == 0 and passed(job.log))]
+        if broken:
+            return "RUN-ERROR", (f"{where} ({self.test}) at {broken[0].name}, rc {broken[0].rc}, "
+                                 f"no failed check or watchdog in {broken[0].log}")
         return "SURVIVED", f"{where} ({self.test})"
 
 
 class Mutants:
     """Every enabled row builds only its own testbench and runs only its own run, if it names
     one. A row that names only its folder tries the folder's runs one after the other, shortest
-    first, and stops at the first that fails. A build error or a wall-clock time-out is no kill,
-    while the testbench's cycle watchdog is one."""
+    first, and stops at the first that kills it. A kill is a failed check or the testbench's
+    cycle watchdog, read from the run's output (see failed_check). A build error, a wall-clock
+    time-out or a run that stops without either is an error of the row, never a kill."""
 
     def __init__(self, pool, times, runtime, work, testbench, job_type):
         self.work = work
@@ -170,8 +176,12 @@ class Mutants:
     def stop_at_kill(pool, row, job):
         if job.state != "done" or job.timed_out or row.killer is not None:
             return
-        if job.rc != 0 or not passed(job.log):
+        if job.rc == 0 and passed(job.log):
+            return
+        evidence = failed_check(job.log)
+        if evidence is not None:
             row.killer = job.name.split("/", 1)[1]
+            row.evidence = evidence
             for other in row.bench.runs:
                 if other is not job:
                     pool.cancel(other)
@@ -215,6 +225,24 @@ class Mutants:
         if waived > limit:
             print(f"mutants: more than {limit} rows waived")
         return neither == 0 and waived <= limit
+
+
+# Lines that show a failed check: the testbench's verdict, a failed $error or assertion, a check
+# printed as ERROR or the cycle watchdog. A $fatal of the testbench's setup (a file it cannot
+# open, an unknown test) and a crash print none of them.
+CHECK_FAILED = re.compile(r"TEST FAILED|%Error: \S+:\d+: Assertion failed|\bwatchdog\b|^ERROR\b")
+SETUP_FAILED = re.compile(r"unknown test")
+
+
+def failed_check(log):
+    try:
+        with open(log, errors="replace") as text:
+            for line in text:
+                if CHECK_FAILED.search(line) and not SETUP_FAILED.search(line):
+                    return line.strip()[:160]
+    except OSError:
+        pass
+    return None
 
 
 def passed(log):

@@ -23,7 +23,7 @@
     waited = 0;
     while (port_flush_busy) begin
       @(posedge clk);
-      if (++waited > 5000) $fatal(1, "flush busy never cleared");
+      if (++waited > 5000) $fatal(1, "watchdog: flush busy not cleared within 5000 cycles");
     end
   endtask
 

@@ -663,7 +663,8 @@ module tb_tak_fit;
       @(posedge clk);
       waited++;
       if (waited > 200000)
-        $fatal(1, "timeout waiting for idle, %0d expected items pending", exp_q.size());
+        $fatal(1, "watchdog: not idle within 200000 cycles, %0d expected items pending",
+               exp_q.size());
     end
   endtask
 
@@ -730,9 +731,10 @@ module tb_tak_fit;
     last_items = 0;
     budget = 64'(target_combs) * 40 + 200000;
 
-    dir = tb_fit_build_dir();
-    dump_fd = $fopen({dir, "/tak_fit/fit_", run_name, ".txt"}, "w");
-    if (dump_fd == 0) $fatal(1, "cannot open the result file in %s/tak_fit", dir);
+    // Results go to the run's own folder, so that a mutant's runs never write the product's
+    if (!$value$plusargs("results=%s", dir)) dir = {tb_fit_build_dir(), "/tak_fit"};
+    dump_fd = $fopen({dir, "/fit_", run_name, ".txt"}, "w");
+    if (dump_fd == 0) $fatal(1, "cannot open the result file in %s", dir);
 
     // constants: toy sets in sectors 0..63, tame random sets up to 159, full random above
     for (int s = 0; s < SECTORS; s++) sector_toy_set[s] = -1;
