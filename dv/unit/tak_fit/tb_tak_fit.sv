@@ -17,6 +17,8 @@ module tb_tak_fit;
   localparam int TOY_TRACKS = 32;
   localparam int SECTORS = 256;
   localparam int CREDITS = 64;
+  localparam int TIE_FIRST = 64;
+  localparam int TIE_LAST = 127;
 
   // Clock and reset
   logic   clk;
@@ -90,6 +92,7 @@ module tb_tak_fit;
   int flush_every;
   int reset_every;
   int reload_at;
+  int ties_pct;
   string run_name;
 
   // Stimulus and expectations
@@ -137,6 +140,8 @@ module tb_tak_fit;
   longint events_sent;
   longint flushes;
   longint resets;
+  longint ties_seen;
+  longint even_ties_seen;
   int tag_next;
   longint road_hits_seen[17];
   bit generating;
@@ -182,6 +187,35 @@ module tb_tak_fit;
       set[1480+6*l+:6]   = tame ? 6'(urange(20, 40)) : 6'($urandom);
     end
     return set;
+  endfunction
+
+  // Small constants and parameter exponents of 1 to 3, so that about one parameter in four of
+  // a full fit lands exactly halfway between two values and is rounded to even unsaturated
+  function automatic bit [1535:0] tie_cset();
+    bit [1535:0] set = random_cset(1'b1);
+    for (int r = 0; r < 8; r++) begin
+      for (int l = 0; l < 8; l++) set[18*(8*r+l)+:18] = 18'($signed(urange(-48, 48)));
+      if (r >= 3) set[1152+5*r+:5] = 5'(urange(1, 3));
+      set[1192+18*r+:18] = 18'($signed(urange(-2000, 2000)));
+    end
+    return set;
+  endfunction
+
+  // Full fits of the tie sets whose parameter sum A has its rounding bit set and none below
+  function automatic void count_ties(int sector, logic [127:0] coords);
+    for (int k = 0; k < 5; k++) begin
+      longint sum = 0;
+      int exponent = int'(cset_mem[sector][1152+5*(3+k)+:5]);
+      longint half = longint'(1) << (exponent - 1);
+      for (int l = 0; l < 8; l++) begin
+        sum += longint'($signed(cset_mem[sector][18*(8*(3+k)+l)+:18]))
+             * longint'($signed(coords[16*l+:16]));
+      end
+      if ((sum & ((half << 1) - 1)) == half) begin
+        ties_seen++;
+        if (((sum >> exponent) & 1) == 0) even_ties_seen++;
+      end
+    end
   endfunction
 
   task automatic read_toy_files();
@@ -294,6 +328,10 @@ module tb_tak_fit;
       toy_set = sector;
       track   = urange(0, TOY_TRACKS - 1);
       for (int l = 0; l < 8; l++) base[l] = toy_x[sector][track][l];
+    end else if (ties_pct > 0 && int'($urandom % 100) < ties_pct) begin
+      sector  = urange(TIE_FIRST, TIE_LAST);
+      toy_set = -1;
+      for (int l = 0; l < 8; l++) base[l] = urange(-500, 500);
     end else begin
       sector  = urange(TOY_SETS, SECTORS - 1);
       toy_set = -1;
@@ -442,6 +480,8 @@ module tb_tak_fit;
             end
           end
           tak_dpi_fit(cset_mem[sector], e.coords, layers, majority, missing, fields);
+          if (ties_pct > 0 && sector >= TIE_FIRST && sector <= TIE_LAST && majority == 0)
+            count_ties(sector, e.coords);
           e.data = e.data | fields;
           e.data[`TAK_TK_ROAD] = road[11:0];
           e.data[`TAK_TK_SECTOR] = 8'(sector);
@@ -703,6 +743,7 @@ module tb_tak_fit;
     if (!$value$plusargs("flush=%d", flush_every)) flush_every = 0;
     if (!$value$plusargs("reset=%d", reset_every)) reset_every = 0;
     if (!$value$plusargs("reload=%d", reload_at)) reload_at = 0;
+    if (!$value$plusargs("ties=%d", ties_pct)) ties_pct = 0;
     if (!$value$plusargs("name=%s", run_name)) run_name = "run";
     void'($urandom(seed));
 
@@ -717,6 +758,8 @@ module tb_tak_fit;
     events_sent = 0;
     flushes = 0;
     resets = 0;
+    ties_seen = 0;
+    even_ties_seen = 0;
     tag_next = urange(0, 255);
     foreach (road_hits_seen[n]) road_hits_seen[n] = 0;
     generating = 1'b0;
@@ -740,6 +783,7 @@ module tb_tak_fit;
     for (int s = 0; s < SECTORS; s++) sector_toy_set[s] = -1;
     read_toy_files();
     for (int s = TOY_SETS; s < SECTORS; s++) cset_mem[s] = random_cset(s < 160);
+    if (ties_pct > 0) for (int s = TIE_FIRST; s <= TIE_LAST; s++) cset_mem[s] = tie_cset();
 
     rst_n = 1'b0;
     dp_flush = 1'b0;
@@ -797,6 +841,14 @@ module tb_tak_fit;
         events_sent, roads_sent, combs_sent, combs_checked, majority_checked, saturated_checked,
         lone_beats);
     $display("flushes %0d, resets %0d, FD stall cycles %0d", flushes, resets, fd_stall_cycles);
+    if (ties_pct > 0) begin
+      $display("parameters halfway between two values %0d, of them rounded down to even %0d",
+               ties_seen, even_ties_seen);
+      if (even_ties_seen < 100) begin
+        $display("ERROR: ", "fewer than 100 parameters rounded down to even");
+        errors++;
+      end
+    end
     $write("roads by hit count:");
     for (int n = 1; n <= 16; n++) $write(" %0d:%0d", n, road_hits_seen[n]);
     $write("\n");
