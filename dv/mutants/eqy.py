@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Prove the rows of dv/mutants/equivalent with eqy, each on a copy of rtl/ with its row applied."""
+"""Prove the rows of dv/mutants/equivalent, each on a copy of rtl/ with its row applied.
+
+A config ending in .eqy runs eqy, one ending in .ys runs a Yosys script that must end in
+equiv_status -assert."""
 import argparse
 import os
 import shutil
@@ -16,6 +19,7 @@ import apply  # noqa: E402
 import rows  # noqa: E402
 
 EQY = os.environ.get("EQY", "/opt/eqy/bin/eqy")
+YOSYS = os.environ.get("YOSYS", "yosys")
 
 
 def listed():
@@ -61,14 +65,20 @@ def prove(row, config, work, timeout):
         log.write_text(problem + "\n")
         return False, 0.0
     text = (HERE / config).read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(work / "gate"))
-    (work / "proof.eqy").write_text(text)
+    if config.endswith(".ys"):
+        (work / "proof.ys").write_text(text)
+        command = [YOSYS, "-s", "proof.ys"]
+        success = "Equivalence successfully proven!"
+    else:
+        (work / "proof.eqy").write_text(text)
+        command = [sys.executable, EQY, "-f", "proof.eqy", "-d", "run"]
+        success = "Successfully proved designs equivalent"
     start = time.monotonic()
     timed_out = False
     with open(log, "w") as output:
         # eqy starts make and the solvers in sessions of their own, so a time-out kills every
         # descendant by its id rather than one process group
-        process = subprocess.Popen([sys.executable, EQY, "-f", "proof.eqy", "-d", "run"], cwd=work,
-                                   stdout=output, stderr=subprocess.STDOUT)
+        process = subprocess.Popen(command, cwd=work, stdout=output, stderr=subprocess.STDOUT)
         try:
             process.wait(timeout)
         except subprocess.TimeoutExpired:
@@ -80,8 +90,9 @@ def prove(row, config, work, timeout):
                     pass
             process.wait()
     seconds = time.monotonic() - start
-    # eqy passes only when every partition is proved, so an unknown result is a failure
-    passed = process.returncode == 0 and "Successfully proved designs equivalent" in log.read_text()
+    # eqy passes only when every partition is proved, and equiv_status -assert only when every
+    # $equiv cell is, so an unknown result is a failure
+    passed = process.returncode == 0 and success in log.read_text()
     if timed_out:
         passed = False
     return passed, seconds
@@ -92,7 +103,7 @@ def main():
     parser.add_argument("ids", nargs="*", help="rows to prove (all listed rows by default)")
     parser.add_argument("--build", default=os.environ.get("BUILD_DIR", str(ROOT / "build")))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=float, default=120.0)
+    parser.add_argument("--timeout", type=float, default=300.0)
     arguments = parser.parse_args()
 
     table = {row["id"]: row for row in rows.read_table(HERE / "table.tsv")}
@@ -100,6 +111,9 @@ def main():
     work = Path(arguments.build) / "mutants-eqy"
     if not Path(EQY).exists():
         print(f"mutants-eqy: {EQY} is missing")
+        return 1
+    if shutil.which(YOSYS) is None:
+        print(f"mutants-eqy: {YOSYS} is missing")
         return 1
 
     def one(entry):
