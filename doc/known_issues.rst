@@ -57,22 +57,26 @@ Targets not met
 * dv/mutants/table.tsv has 162 rows over every RTL and library file. The two wrappers of the
   register-file models, which only connect ports, take no operator, and tak_top.v has five such
   lines where one per 80 lines would give eight. In the closing run of ``make ci`` (which ran every
-  row, see below), 140 rows were killed by their named runs, three are proved equivalent by eqy in
-  the mutant step (dv/mutants/equivalent, m106, m141 and m142), and eight are waived as equivalent
-  on an argument alone (dv/mutants/waived), the limit of 5%. Ten rows survive and are listed in
-  dv/mutants/survivors, which the mutant step reports without failing, the way a listed failing
-  run does not fail the tests. m65 adds one more pass of the suffix sums in tak_comb_gather, whose
-  writes fall outside the array, and an eqy proof with one partition per bit closed in about 430 s
-  of CPU, too slow for CI. m80, m82, m87, m90 and m150 (tak_fit_delay, tak_fit_prod and
-  tak_fit_slot) survive their named run, tak_fit/rate, and m49, m50, m113 and m167 (the bank stage
-  and tak_penc) survive dv/unit/tak_bank. These nine have not been analyzed, so they are either
-  equivalent or gaps of the unit tests. m67 (tak_csr) was stopped by the wall-clock time-out, which
-  is no kill, so it is undecided. Row m77 left the table because it does not build.
-* A mutant row whose run cannot start counts as killed. When ``make mutants`` runs only tak_fit
-  rows with MUTANT_IDS, the tak_fit testbench stops at once because its result folder, which the
-  test step makes, does not exist, and the runner takes that stop as a kill. The kills recorded
-  for m80, m82, m87, m90 and m150 before the closing run were of this kind. In ``make ci`` the
-  test step makes the folder first for the rows that run after it, but the order is not enforced.
+  row, see below), 140 rows were killed by their named runs. Since then m82 and m150 are killed by
+  tak_fit/flush and the new tak_fit/ties, and m64, m65 and m90 are proved equivalent by Yosys
+  equiv scripts in the mutant step, which takes m64 out of the waivers (``make mutants`` with
+  MUTANT_IDS, ``make mutants-eqy``). That gives 142 killed rows, six proved equivalent
+  (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90 by Yosys) and seven waived
+  as equivalent on an argument alone (dv/mutants/waived), one under the limit of 5%. Six rows
+  survive and are listed in dv/mutants/survivors, which the mutant step reports without failing,
+  the way a listed failing run does not fail the tests.
+
+  m80 resets the pointer of tak_fit_delay to all ones. It is equivalent at the ports of tak_fit,
+  because the start value only moves the slot that each word takes, and a slot read before its
+  first write after a reset belongs to an item that the reset has dropped. No run can see it, and
+  tak_fit_delay alone is not equivalent (it then reads another stale slot), so a proof needs the
+  whole fitter. m87 runs one more iteration of the multiplier loop in tak_fit_prod, whose reads
+  and writes fall above the ends of its registers, so its writes are dropped. A Yosys equiv proof
+  of tak_fit_prod with its RAMs as black boxes had not closed after 6 minutes of CPU, too slow for
+  CI. m49, m50, m113 and m167 (the bank stage and tak_penc) survive dv/unit/tak_bank and have not
+  been analyzed, so they are either equivalent or gaps of the unit tests. m67 (tak_csr) was
+  stopped by the wall-clock time-out, which is no kill, so it is undecided. Row m77 left the table
+  because it does not build.
 * CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
@@ -82,6 +86,10 @@ Targets not met
   in a merge, and took 442.5 core-minutes and 4,556 s on 8 slots with a synthesis, a layout and the
   full-build tests running beside it. Its per-job figures give about 124 core-minutes for the steps
   that CI now runs, which is within the 150 core-minutes of the budget but was not run as such.
+  Since then the tak_fit ties run (2 s of CPU in a plain build) and the Yosys proofs of m64, m65
+  and m90 (79 s, measured with the tak_fit rows in ``make mutants``) joined CI. The proofs replace
+  the builds and runs of those three rows, about 60 s estimated from dv/run_times.tsv, so CI grows
+  by about half a core-minute.
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave

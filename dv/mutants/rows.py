@@ -48,6 +48,7 @@ class Row:
         self.killer = None
         self.evidence = None
         self.proof = None
+        self.config = None
 
     def apply(self):
         shutil.rmtree(self.work, ignore_errors=True)
@@ -67,8 +68,9 @@ class Row:
             return "LINE-GONE", where
         if self.proof is not None:
             if self.proof.ok:
-                return "EQUIVALENT", f"{where}, proved by eqy"
-            return "UNPROVED", f"{where}, eqy did not prove it, see {self.proof.log}"
+                return "EQUIVALENT", f"{where}, proved by dv/mutants/{self.config}"
+            return "UNPROVED", (f"{where}, dv/mutants/{self.config} did not prove it, "
+                                f"see {self.proof.log}")
         if self.bench is None:
             return "WAIVED", f"{where}, applied and not run"
         broken = self.bench.build_failed()
@@ -119,6 +121,7 @@ class Mutants:
             # A row listed as equivalent is resolved by its eqy proof in this run, never by the
             # list alone, so a proof that fails or cannot run leaves the row unresolved
             if row.id in self.equivalent and not os.environ.get("MUTANT_WAIVED"):
+                row.config = self.equivalent[row.id].split()[0]
                 row.proof = pool.add(job_type(
                     f"{row.id}/eqy", "eqy", "mutants",
                     command=[sys.executable, str(HERE / "eqy.py"), "--build", str(work), "--jobs", "1",
