@@ -5,6 +5,7 @@ A config ending in .eqy runs eqy, one ending in .ys runs a Yosys script that mus
 equiv_status -assert."""
 import argparse
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -56,7 +57,7 @@ def descendants(pid):
 
 
 # The configs name the two trees as @GOLD@ and @GATE@, filled in here
-def prove(row, config, work, timeout):
+def prove(row, config, work, timeout, cpu_limit):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     log = work / "eqy.log"
@@ -73,12 +74,18 @@ def prove(row, config, work, timeout):
         (work / "proof.eqy").write_text(text)
         command = [sys.executable, EQY, "-f", "proof.eqy", "-d", "run"]
         success = "Successfully proved designs equivalent"
+    # Every process of the proof gets cpu_limit seconds of CPU, so that a loaded machine
+    # stretches the wall time without failing the proof, while a runaway proof still stops
+    def limit_cpu():
+        resource.setrlimit(resource.RLIMIT_CPU, (int(cpu_limit), int(cpu_limit) + 5))
+
     start = time.monotonic()
     timed_out = False
     with open(log, "w") as output:
         # eqy starts make and the solvers in sessions of their own, so a time-out kills every
         # descendant by its id rather than one process group
-        process = subprocess.Popen(command, cwd=work, stdout=output, stderr=subprocess.STDOUT)
+        process = subprocess.Popen(command, cwd=work, stdout=output, stderr=subprocess.STDOUT,
+                                   preexec_fn=limit_cpu)
         try:
             process.wait(timeout)
         except subprocess.TimeoutExpired:
@@ -103,7 +110,9 @@ def main():
     parser.add_argument("ids", nargs="*", help="rows to prove (all listed rows by default)")
     parser.add_argument("--build", default=os.environ.get("BUILD_DIR", str(ROOT / "build")))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=float, default=300.0)
+    parser.add_argument("--timeout", type=float, default=900.0, help="wall seconds per proof")
+    parser.add_argument("--cpu-limit", type=float, default=120.0,
+                        help="CPU seconds per process of a proof")
     arguments = parser.parse_args()
 
     table = {row["id"]: row for row in rows.read_table(HERE / "table.tsv")}
@@ -120,7 +129,8 @@ def main():
         ident, config, _ = entry
         if ident not in table:
             return ident, False, 0.0
-        return (ident, *prove(table[ident], config, work / ident, arguments.timeout))
+        return (ident, *prove(table[ident], config, work / ident, arguments.timeout,
+                              arguments.cpu_limit))
 
     with ThreadPoolExecutor(max(1, arguments.jobs)) as executor:
         results = list(executor.map(one, entries))

@@ -10,7 +10,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 WAIVED_SHARE = 0.05
 # The pool's time-out of a proof comes 30 s after eqy.py's own, which also stops eqy's solvers
-EQY_TIMEOUT = 300.0
+EQY_TIMEOUT = 900.0
 
 
 def listed(path):
