@@ -66,11 +66,11 @@ Targets not met
   survive and are listed in dv/mutants/survivors, which the mutant step reports without failing,
   the way a listed failing run does not fail the tests.
 
-  m80 resets the pointer of tak_fit_delay to all ones. It is equivalent at the ports of tak_fit,
-  because the start value only moves the slot that each word takes, and a slot read before its
-  first write after a reset belongs to an item that the reset has dropped. No run can see it, and
-  tak_fit_delay alone is not equivalent (it then reads another stale slot), so a proof needs the
-  whole fitter. m87 runs one more iteration of the multiplier loop in tak_fit_prod, whose reads
+  m80 resets the pointer of tak_fit_delay to all ones. By analysis it is equivalent at the ports
+  of tak_fit, because the start value only moves the slot that each word takes, and a slot read
+  before its first write after a reset belongs to an item that the reset has dropped, so no run
+  can see it. This is not proved. tak_fit_delay alone is not equivalent (it then reads another
+  stale slot), so a proof needs the whole fitter. m87 runs one more iteration of the multiplier loop in tak_fit_prod, whose reads
   and writes fall above the ends of its registers, so its writes are dropped. A Yosys equiv proof
   of tak_fit_prod with its RAMs as black boxes had not closed after 6 minutes of CPU, and a miter
   with the RAMs cut, for ABC, was still being mapped after 5 minutes, both too slow for CI. m49, m50, m113 and m167 (the bank stage and tak_penc) survive dv/unit/tak_bank and have not
