@@ -73,7 +73,8 @@ Targets not met
   stale slot), so a proof needs the whole fitter. m87 runs one more iteration of the multiplier loop in tak_fit_prod, whose reads
   and writes fall above the ends of its registers, so its writes are dropped. A Yosys equiv proof
   of tak_fit_prod with its RAMs as black boxes had not closed after 6 minutes of CPU, and a miter
-  with the RAMs cut, for ABC, was still being mapped after 5 minutes, both too slow for CI. m49, m50, m113 and m167 (the bank stage and tak_penc) survive dv/unit/tak_bank and have not
+  with the RAMs cut, for ABC, was still being mapped after 5 minutes and at 5.7 GB of memory when
+  it was stopped, both too slow for CI. m49, m50, m113 and m167 (the bank stage and tak_penc) survive dv/unit/tak_bank and have not
   been analyzed, so they are either equivalent or gaps of the unit tests. m67 (tak_csr) was
   stopped by the wall-clock time-out, which is no kill, so it is undecided. Row m77 left the table
   because it does not build.
