@@ -66,18 +66,18 @@ Targets not met
   survive and are listed in dv/mutants/survivors, which the mutant step reports without failing,
   the way a listed failing run does not fail the tests.
 
-  m80 resets the pointer of tak_fit_delay to all ones. By analysis it is equivalent at the ports
-  of tak_fit, because the start value only moves the slot that each word takes, and a slot read
-  before its first write after a reset belongs to an item that the reset has dropped, so no run
-  can see it. This is not proved. tak_fit_delay alone is not equivalent (it then reads another
-  stale slot), so a proof needs the whole fitter. m87 runs one more iteration of the multiplier loop in tak_fit_prod, whose reads
-  and writes fall above the ends of its registers, so its writes are dropped. A Yosys equiv proof
-  of tak_fit_prod with its RAMs as black boxes had not closed after 6 minutes of CPU, and a miter
-  with the RAMs cut, for ABC, was still being mapped after 5 minutes and at 5.7 GB of memory when
-  it was stopped, both too slow for CI. m49, m50, m113 and m167 (the bank stage and tak_penc) survive dv/unit/tak_bank and have not
-  been analyzed, so they are either equivalent or gaps of the unit tests. m67 (tak_csr) was
-  stopped by the wall-clock time-out, which is no kill, so it is undecided. Row m77 left the table
-  because it does not build.
+  m80 resets the pointer of tak_fit_delay to all ones. By analysis it is equivalent at the ports of
+  tak_fit, because the start value only moves the slot that each word takes, and a slot read before
+  its first write after a reset belongs to an item that the reset has dropped, so no run can see it.
+  This is not proved. tak_fit_delay alone is not equivalent (it then reads another stale slot), so a
+  proof needs the whole fitter. m87 runs one more iteration of the multiplier loop in tak_fit_prod,
+  whose reads and writes fall above the ends of its registers, so its writes are dropped. A Yosys
+  equiv proof of tak_fit_prod with its RAMs as black boxes had not closed after 6 minutes of CPU,
+  and a miter with the RAMs cut, for ABC, was still being mapped after 5 minutes and at 5.7 GB of
+  memory when it was stopped, both too slow for CI. m49, m50, m113 and m167 (the bank stage and
+  tak_penc) survive dv/unit/tak_bank and have not been analyzed, so they are either equivalent or
+  gaps of the unit tests. m67 (tak_csr) was stopped by the wall-clock time-out, which is no kill, so
+  it is undecided. Row m77 left the table because it does not build.
 * CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
