@@ -1,7 +1,11 @@
 #!/usr/bin/env python3
-"""Prove the rows of dv/mutants/equivalent with eqy, each on a copy of rtl/ with its row applied."""
+"""Prove the rows of dv/mutants/equivalent, each on a copy of rtl/ with its row applied.
+
+A config ending in .eqy runs eqy, one ending in .ys runs a Yosys script that must end in
+equiv_status -assert."""
 import argparse
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -16,6 +20,7 @@ import apply  # noqa: E402
 import rows  # noqa: E402
 
 EQY = os.environ.get("EQY", "/opt/eqy/bin/eqy")
+YOSYS = os.environ.get("YOSYS", "yosys")
 
 
 def listed():
@@ -52,7 +57,7 @@ def descendants(pid):
 
 
 # The configs name the two trees as @GOLD@ and @GATE@, filled in here
-def prove(row, config, work, timeout):
+def prove(row, config, work, timeout, cpu_limit):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     log = work / "eqy.log"
@@ -61,14 +66,26 @@ def prove(row, config, work, timeout):
         log.write_text(problem + "\n")
         return False, 0.0
     text = (HERE / config).read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(work / "gate"))
-    (work / "proof.eqy").write_text(text)
+    if config.endswith(".ys"):
+        (work / "proof.ys").write_text(text)
+        command = [YOSYS, "-s", "proof.ys"]
+        success = "Equivalence successfully proven!"
+    else:
+        (work / "proof.eqy").write_text(text)
+        command = [sys.executable, EQY, "-f", "proof.eqy", "-d", "run"]
+        success = "Successfully proved designs equivalent"
+    # Every process of the proof gets cpu_limit seconds of CPU, so that a loaded machine
+    # stretches the wall time without failing the proof, while a runaway proof still stops
+    def limit_cpu():
+        resource.setrlimit(resource.RLIMIT_CPU, (int(cpu_limit), int(cpu_limit) + 5))
+
     start = time.monotonic()
     timed_out = False
     with open(log, "w") as output:
         # eqy starts make and the solvers in sessions of their own, so a time-out kills every
         # descendant by its id rather than one process group
-        process = subprocess.Popen([sys.executable, EQY, "-f", "proof.eqy", "-d", "run"], cwd=work,
-                                   stdout=output, stderr=subprocess.STDOUT)
+        process = subprocess.Popen(command, cwd=work, stdout=output, stderr=subprocess.STDOUT,
+                                   preexec_fn=limit_cpu)
         try:
             process.wait(timeout)
         except subprocess.TimeoutExpired:
@@ -80,8 +97,9 @@ def prove(row, config, work, timeout):
                     pass
             process.wait()
     seconds = time.monotonic() - start
-    # eqy passes only when every partition is proved, so an unknown result is a failure
-    passed = process.returncode == 0 and "Successfully proved designs equivalent" in log.read_text()
+    # eqy passes only when every partition is proved, and equiv_status -assert only when every
+    # $equiv cell is, so an unknown result is a failure
+    passed = process.returncode == 0 and success in log.read_text()
     if timed_out:
         passed = False
     return passed, seconds
@@ -92,7 +110,9 @@ def main():
     parser.add_argument("ids", nargs="*", help="rows to prove (all listed rows by default)")
     parser.add_argument("--build", default=os.environ.get("BUILD_DIR", str(ROOT / "build")))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=float, default=120.0)
+    parser.add_argument("--timeout", type=float, default=900.0, help="wall seconds per proof")
+    parser.add_argument("--cpu-limit", type=float, default=120.0,
+                        help="CPU seconds per process of a proof")
     arguments = parser.parse_args()
 
     table = {row["id"]: row for row in rows.read_table(HERE / "table.tsv")}
@@ -101,12 +121,16 @@ def main():
     if not Path(EQY).exists():
         print(f"mutants-eqy: {EQY} is missing")
         return 1
+    if shutil.which(YOSYS) is None:
+        print(f"mutants-eqy: {YOSYS} is missing")
+        return 1
 
     def one(entry):
         ident, config, _ = entry
         if ident not in table:
             return ident, False, 0.0
-        return (ident, *prove(table[ident], config, work / ident, arguments.timeout))
+        return (ident, *prove(table[ident], config, work / ident, arguments.timeout,
+                              arguments.cpu_limit))
 
     with ThreadPoolExecutor(max(1, arguments.jobs)) as executor:
         results = list(executor.map(one, entries))
