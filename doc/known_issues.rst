@@ -110,7 +110,11 @@ Design weaknesses
   inside one bank. Composed from the unit runs (head register, penc, queue registers), the loop has
   about +2,176 ps of slack before placement, and tak_penc alone has +289 ps in
   ``make synth SYNTH_TOP=tak_penc``, where the 40% input and output budgets stand in for the
-  registers. The wire delay across the array is not in these figures.
+  registers. Timed in place, with the netlist of that run linked by hand in OpenSTA to eight
+  copies of the timing model of tak_bank_slice (written from the slice run of the README), the
+  loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load reaches
+  the load registers of the banks with +2,576 ps. The wire delay across the array is not in these
+  figures.
 * Each of layers 6 and 7 keeps one set of closed tags, either the run of 6-layer events or the tag
   of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
   timeout cut are still due on that layer, the run replaces the cut tag. Those late words then
@@ -122,7 +126,11 @@ Design weaknesses
   forgotten or flushed between a late word of a closed event and an event with the same tag. The
   spy unit test checks this choice, and no top-level run reaches the case.
 * The check-pattern result FIFO is a 256-entry flop FIFO, so CHECK_RESULT is read through a 256 to
-  1 mux of 12 bits ahead of the register read mux. This path has not been timed.
+  1 mux of 12 bits ahead of the register read mux. In ``make synth SYNTH_TOP=tak_csr`` this path,
+  from the FIFO's read pointer to the read data register, has +1,961 ps before placement, and the
+  pop from the s_axil_araddr port into the FIFO's pointers has +1,096 ps under the 40% input
+  budget, so we left the FIFO as it is. The 3,072 flops of the FIFO and the wires of its mux are
+  not in these figures.
 * tak_fifo works only for DEPTH below 2^COUNT_W, because s_ready compares the count with DEPTH cut
   to COUNT_W bits. Every instance meets this today, and nothing checks it at elaboration.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the

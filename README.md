@@ -157,6 +157,14 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register; 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout); 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
+| tak_bank_slice alone at 2,778 ps with its 16 groups linked as black boxes, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,443 ps from the head_take port to the head registers, +1,994 ps register to register (group candidates through the pick of 16 groups to leaf_take), +2,642 ps from the bank stage to the group inputs; 450,499 cells with the groups, 69,166 um2 | `make synth SYNTH_TOP=tak_bank_slice SYNTH_PARTS="tak_bank_group tak_bank_slice" SYNTH_BLACKBOXES=tak_bank_group SYNTH_MINIMUM_KEEP_SIZE=` |
+| tak_ssmap alone at 2,778 ps, slow corner before placement | no negative slack | +953 ps from the mt_wr_addr port to the module-table valid flops, +1,792 ps register to register; 34,462 cells and 16 macros, 9,029 um2 | `make synth SYNTH_TOP=tak_ssmap` |
+| tak_hitbuf alone at 2,778 ps, slow corner before placement | no negative slack | +590 ps register to register, from the bucket register of a layer to the write mask of its head RAM through an unbuffered fan-out of 77 loads; 67,569 cells and 96 macros, 35,181 um2 | `make synth SYNTH_TOP=tak_hitbuf` |
+| tak_rw alone at 2,778 ps, slow corner before placement | no negative slack | +1,187 ps from the pat_wr_en port to the pattern RAM address, +1,771 ps register to register; 87,866 cells and 8 macros, 38,794 um2 | `make synth SYNTH_TOP=tak_rw` |
+| tak_mon alone at 2,778 ps, slow corner before placement | no negative slack | +287 ps from the dp_flush port to the rm_ready port, through both port budgets, +2,385 ps register to register; 272 cells, 41 um2 | `make synth SYNTH_TOP=tak_mon` |
+| tak_csr alone at 2,778 ps, with check-pattern, slow corner before placement | no negative slack | +451 ps from the dp_idle port to the load_allow port, through both port budgets, +1,961 ps register to register (CHECK_RESULT, from the result FIFO read pointer through its 256 to 1 mux to the read data register); 26,586 cells, 3,660 um2 | `make synth SYNTH_TOP=tak_csr` |
+| tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register; 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
+| tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register; 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
 | full design, worst setup slack at 2,778 ps | no negative slack | not measured, see `doc/known_issues.rst` | `make synth` |
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | in detailed routing when this was written; after global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization | `make pnr PART=group` |
 | front end, road path, control and fitter slot layouts | the same | not run, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitslot` |
