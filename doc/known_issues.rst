@@ -91,6 +91,21 @@ Targets not met
 * In the fitter's own run the write enable of the constant store reaches the RAM address through
   one mux and misses by 14 ps, because the port budget of the unit run takes 40% of the period.
   Inside tak_top the enable comes from a flop.
+* In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses by 32 ps, from the
+  hb_hit_rd_data port to the hb_hit_rd_page port. That figure charges 40% of the period to each
+  port, but inside tak_top the data come from the registered read of the hit RAMs through the page
+  mux of the hit buffer, and the page and address go through two gates to the RAM pins. With the
+  netlists of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top, the walk has
+  +1,751 ps before placement and no path through their ports has less than +1,434 ps, so the RTL
+  was left unchanged.
+* In the fitter's own run at 1,500 ps one register-to-register path of tak_fit_prod misses by
+  6 ps before placement, from a constant register of the partial-product stage to the top bit of
+  the 9 x 16 low partial product (``g_mult[2].g_row[2]``). The same stage alone, eight rows of one
+  hit in a small test module through the same synthesis settings, had +230 ps, so the miss comes
+  from the loads and the mapping of the whole front end rather than from the depth of the
+  multiplier. Splitting each constant into three 6-bit parts gained 8 ps there and cost 131 ps in
+  the following sum stage, so the RTL was left unchanged and the path is left to the repair of
+  placement, which has not been run for the fitter.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
   (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.

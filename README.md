@@ -162,6 +162,8 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | tak_hitbuf alone at 2,778 ps, slow corner before placement | no negative slack | +590 ps register to register, from the bucket register of a layer to the write mask of its head RAM through an unbuffered fan-out of 77 loads; 67,569 cells and 96 macros, 35,181 um2 | `make synth SYNTH_TOP=tak_hitbuf` |
 | tak_rw alone at 2,778 ps, slow corner before placement | no negative slack | +1,187 ps from the pat_wr_en port to the pattern RAM address, +1,771 ps register to register; 87,866 cells and 8 macros, 38,794 um2 | `make synth SYNTH_TOP=tak_rw` |
 | tak_mon alone at 2,778 ps, slow corner before placement | no negative slack | +287 ps from the dp_flush port to the rm_ready port, through both port budgets, +2,385 ps register to register; 272 cells, 41 um2 | `make synth SYNTH_TOP=tak_mon` |
+| tak_comb alone at 2,778 ps, slow corner before placement | no negative slack | -32 ps from the hb_hit_rd_data port to the hb_hit_rd_page port (the chain walk of a fetch unit), through both port budgets, +1,087 ps register to register; in place, with the netlist of `make synth SYNTH_TOP=tak_hitbuf` linked in OpenSTA, the walk from the hit RAM of the hit buffer back to its read enable has +1,751 ps and no path through the hit-buffer ports has less than +1,434 ps; 87,707 cells and 4 macros, 12,579 um2 | `make synth SYNTH_TOP=tak_comb` |
+| tak_dedup alone at 2,778 ps, slow corner before placement | no negative slack | +222 ps from the dp_flush port to the fd_ready port, through both port budgets, +1,507 ps register to register; 49,049 cells and 12 macros, 7,687 um2 | `make synth SYNTH_TOP=tak_dedup` |
 | tak_csr alone at 2,778 ps, with check-pattern, slow corner before placement | no negative slack | +451 ps from the dp_idle port to the load_allow port, through both port budgets, +1,961 ps register to register (CHECK_RESULT, from the result FIFO read pointer through its 256 to 1 mux to the read data register); 26,586 cells, 3,660 um2 | `make synth SYNTH_TOP=tak_csr` |
 | tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register; 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
 | tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register; 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
