@@ -33,7 +33,12 @@ Sign-off items not done
   synthesizes its own copy of each of the eight layer ports, hit-buffer layers, fetch units and spy
   taps, and took over two hours on a loaded machine. Linking those modules as parts of their own
   is the next step. Until the whole design is timed, the bank stage, penc, dedup, comb and ingress
-  paths have only the unit figures of the README.
+  paths have only the unit figures of the README. The top of tak_bank was also synthesized by
+  hand with the flow's synthesis, its eight slices as black boxes, and timed with syn/sta.tcl and
+  the slice's timing model. It has +411 ps from the rd_ctx port to the fire_valid port through
+  both port budgets, +2,436 ps register to register and +2,608 ps from the top stage into the
+  bank stages of the slices. Linked in the same way to the netlist of tak_penc, fire_valid
+  reaches the leaf load registers of the banks with +2,457 ps. This run has no make target.
 * The proof of bank and penc at 16 patterns is not complete. Its harness (dv/formal/tak_bank) runs
   both contexts, check-pattern events, a flush and a port reset at any cycle and PE backpressure
   against a reference that sees only the ports of tak_bank and tak_penc. In CI it is bounded at
