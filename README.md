@@ -157,7 +157,7 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register; 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout); 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
-| tak_penc in place, its netlist linked in OpenSTA to the timing model of tak_bank_slice on each of the eight bank inputs, 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +2,221 ps from a bank head register through the pick to head_take, +2,576 ps on leaf_load | the netlists of `make synth SYNTH_TOP=tak_penc` and of the tak_bank_slice row, linked by hand (see `doc/known_issues.rst`) |
+| tak_penc in place, its netlist linked in OpenSTA to the timing model of tak_bank_slice on each of the eight bank inputs, 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +2,221 ps from a bank head register through the pick to head_take, +2,457 ps from the readout context register of tak_bank through fire_valid and leaf_load to the load registers of the banks, with the top of tak_bank linked as well | the netlists of `make synth SYNTH_TOP=tak_penc` and of the tak_bank_slice row, linked by hand (see `doc/known_issues.rst`) |
 | tak_bank_slice alone at 2,778 ps with its 16 groups linked as black boxes, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,443 ps from the head_take port to the head registers, +1,994 ps register to register (group candidates through the pick of 16 groups to leaf_take), +2,642 ps from the bank stage to the group inputs; 450,499 cells with the groups, 69,166 um2 | `make synth SYNTH_TOP=tak_bank_slice SYNTH_PARTS="tak_bank_group tak_bank_slice" SYNTH_BLACKBOXES=tak_bank_group SYNTH_MINIMUM_KEEP_SIZE=` |
 | tak_ssmap alone at 2,778 ps, slow corner before placement | no negative slack | +953 ps from the mt_wr_addr port to the module-table valid flops, +1,792 ps register to register; 34,462 cells and 16 macros, 9,029 um2 | `make synth SYNTH_TOP=tak_ssmap` |
 | tak_hitbuf alone at 2,778 ps, slow corner before placement | no negative slack | +590 ps register to register, from the bucket register of a layer to the write mask of its head RAM through an unbuffered fan-out of 77 loads; 67,569 cells and 96 macros, 35,181 um2 | `make synth SYNTH_TOP=tak_hitbuf` |
