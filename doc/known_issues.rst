@@ -133,8 +133,8 @@ Design weaknesses
   registers. Timed in place, with the netlist of that run linked by hand in OpenSTA to eight
   copies of the timing model of tak_bank_slice (written from the slice run of the README), the
   loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load reaches
-  the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. The wire delay across
-  the array is not in these figures.
+  the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. The wire
+  delay across the array is not in these figures.
 * Each of layers 6 and 7 keeps one set of closed tags, either the run of 6-layer events or the tag
   of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
   timeout cut are still due on that layer, the run replaces the cut tag. Those late words then
