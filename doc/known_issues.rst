@@ -33,7 +33,12 @@ Sign-off items not done
   synthesizes its own copy of each of the eight layer ports, hit-buffer layers, fetch units and spy
   taps, and took over two hours on a loaded machine. Linking those modules as parts of their own
   is the next step. Until the whole design is timed, the bank stage, penc, dedup, comb and ingress
-  paths have only the unit figures of the README.
+  paths have only the unit figures of the README. The top of tak_bank was also synthesized by
+  hand with the flow's synthesis, its eight slices as black boxes, and timed with syn/sta.tcl and
+  the slice's timing model. It has +411 ps from the rd_ctx port to the fire_valid port through
+  both port budgets, +2,436 ps register to register and +2,608 ps from the top stage into the
+  bank stages of the slices. Linked in the same way to the netlist of tak_penc, fire_valid
+  reaches the leaf load registers of the banks with +2,457 ps. This run has no make target.
 * The proof of bank and penc at 16 patterns is not complete. Its harness (dv/formal/tak_bank) runs
   both contexts, check-pattern events, a flush and a port reset at any cycle and PE backpressure
   against a reference that sees only the ports of tak_bank and tak_penc. In CI it is bounded at
@@ -100,6 +105,21 @@ Targets not met
 * In the fitter's own run the write enable of the constant store reaches the RAM address through
   one mux and misses by 14 ps, because the port budget of the unit run takes 40% of the period.
   Inside tak_top the enable comes from a flop.
+* In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses by 32 ps, from the
+  hb_hit_rd_data port to the hb_hit_rd_page port. That figure charges 40% of the period to each
+  port, but inside tak_top the data come from the registered read of the hit RAMs through the page
+  mux of the hit buffer, and the page and address go through two gates to the RAM pins. With the
+  netlists of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top, the walk has
+  +1,751 ps before placement and no path through their ports has less than +1,434 ps, so the RTL
+  was left unchanged.
+* In the fitter's own run at 1,500 ps one register-to-register path of tak_fit_prod misses by
+  6 ps before placement, from a constant register of the partial-product stage to the top bit of
+  the 9 x 16 low partial product (``g_mult[2].g_row[2]``). The same stage alone, eight rows of one
+  hit in a small test module through the same synthesis settings, had +230 ps, so the miss comes
+  from the loads and the mapping of the whole front end rather than from the depth of the
+  multiplier. Splitting each constant into three 6-bit parts gained 8 ps there and cost 131 ps in
+  the following sum stage, so the RTL was left unchanged and the path is left to the repair of
+  placement, which has not been run for the fitter.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
   (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.
@@ -119,7 +139,11 @@ Design weaknesses
   inside one bank. Composed from the unit runs (head register, penc, queue registers), the loop has
   about +2,176 ps of slack before placement, and tak_penc alone has +289 ps in
   ``make synth SYNTH_TOP=tak_penc``, where the 40% input and output budgets stand in for the
-  registers. The wire delay across the array is not in these figures.
+  registers. Timed in place, with the netlist of that run linked by hand in OpenSTA to eight
+  copies of the timing model of tak_bank_slice (written from the slice run of the README), the
+  loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load reaches
+  the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. The wire
+  delay across the array is not in these figures.
 * Each of layers 6 and 7 keeps one set of closed tags, either the run of 6-layer events or the tag
   of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
   timeout cut are still due on that layer, the run replaces the cut tag. Those late words then
@@ -131,7 +155,11 @@ Design weaknesses
   forgotten or flushed between a late word of a closed event and an event with the same tag. The
   spy unit test checks this choice, and no top-level run reaches the case.
 * The check-pattern result FIFO is a 256-entry flop FIFO, so CHECK_RESULT is read through a 256 to
-  1 mux of 12 bits ahead of the register read mux. This path has not been timed.
+  1 mux of 12 bits ahead of the register read mux. In ``make synth SYNTH_TOP=tak_csr`` this path,
+  from the FIFO's read pointer to the read data register, has +1,961 ps before placement, and the
+  pop from the s_axil_araddr port into the FIFO's pointers has +1,096 ps under the 40% input
+  budget, so we left the FIFO as it is. The 3,072 flops of the FIFO and the wires of its mux are
+  not in these figures.
 * tak_fifo works only for DEPTH below 2^COUNT_W, because s_ready compares the count with DEPTH cut
   to COUNT_W bits. Every instance meets this today, and nothing checks it at elaboration.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
