@@ -98,7 +98,7 @@ class Mutants:
         self.waived = listed(HERE / "waived")
         self.survivors = listed(HERE / "survivors")
         self.equivalent = listed(HERE / "equivalent")
-        only = os.environ.get("MUTANT_IDS", "").split()
+        only = os.environ.get("MUTANT_IDS", "").replace(",", " ").split()
         seen = {}
         timeout = float(os.environ.get("MUTANT_TIMEOUT", 600))
         for fields in read_table(HERE / "table.tsv"):
