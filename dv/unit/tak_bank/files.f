@@ -9,6 +9,6 @@ rtl/tak_penc.v
 dv/check/tak_bank_chk.sv
 dv/check/tak_bank_slice_chk.sv
 dv/check/tak_penc_chk.sv
-dv/formal/tak_bank/tak_bank_ref_chk.sv
+dv/check/tak_bank_road_chk.sv
 dv/unit/tak_bank/tb_tak_bank_env.sv
 dv/unit/tak_bank/tb_tak_bank.sv

@@ -47,6 +47,13 @@ module tb_tak_bank_env #(
   logic [ NUM_BANKS*`TAK_BITMAP_W-1:0] cand_bitmap;
   logic                                leaf_load;
   logic [               NUM_BANKS-1:0] leaf_take;
+  logic                                chk_valid;
+  logic [             `TAK_ROAD_W-1:0] chk_road;
+  logic                                chk_done;
+  logic [                         1:0] chk_release;
+
+  // A check-pattern context is freed by its own release, as in tak_top
+  wire  [                         1:0] bank_release = ctx_release | chk_release;
 
   tak_bank #(
       .NUM_BANKS    (NUM_BANKS),
@@ -69,7 +76,7 @@ module tb_tak_bank_env #(
       .ctx_trl      (ctx_trl),
       .rd_ctx       (rd_ctx),
       .ctx_read     (ctx_read),
-      .ctx_release  (ctx_release),
+      .ctx_release  (bank_release),
       .cand_valid   (cand_valid),
       .cand_index   (cand_index),
       .cand_bitmap  (cand_bitmap),
@@ -100,13 +107,17 @@ module tb_tak_bank_env #(
       .pe_ready   (pe_ready),
       .pe_kind    (pe_kind),
       .pe_data    (pe_data),
-      .ctx_release(ctx_release)
+      .ctx_release(ctx_release),
+      .chk_valid  (chk_valid),
+      .chk_road   (chk_road),
+      .chk_done   (chk_done),
+      .chk_release(chk_release)
   );
 
-  // Properties of the formal proof, run here at its size
+  // Road reference of the formal proof, run here at the small sizes
   generate
     if (NUM_BANKS * BANK_PATTERNS <= 64) begin : g_ref
-      tak_bank_ref_chk #(
+      tak_bank_road_chk #(
           .NUM_BANKS    (NUM_BANKS),
           .BANK_PATTERNS(BANK_PATTERNS)
       ) u_ref (
@@ -123,7 +134,13 @@ module tb_tak_bank_env #(
           .pe_valid     (pe_valid),
           .pe_ready     (pe_ready),
           .pe_kind      (pe_kind),
-          .pe_data      (pe_data)
+          .pe_data      (pe_data),
+          .ctx_release  (ctx_release),
+          .chk_valid    (chk_valid),
+          .chk_road     (chk_road),
+          .chk_done     (chk_done),
+          .chk_release  (chk_release),
+          .given_fired  ('0)
       );
     end
   endgenerate
@@ -143,6 +160,8 @@ module tb_tak_bank_env #(
   int gap_percent;
   int thr_low;
   int events_per_batch;
+  int pool_used;
+  int rounds;
   longint max_cycles;
 
   // Measurements
@@ -171,7 +190,7 @@ module tb_tak_bank_env #(
 
   function automatic logic [`TAK_LWORD_W-1:0] random_word(int layer);
     logic [`TAK_LWORD_W-1:0] w;
-    w[15:0]  = chance(90) ? pool[layer][$urandom%POOL] : 16'($urandom);
+    w[15:0]  = chance(90) ? pool[layer][$urandom%pool_used] : 16'($urandom);
     w[17:16] = chance(50) ? 2'd0 : 2'($urandom);
     return w;
   endfunction
@@ -237,7 +256,7 @@ module tb_tak_bank_env #(
     int quiet = 0;
     while (quiet < 4) begin
       @(negedge clk);
-      if (bank_idle && penc_idle && expected.size() == 0 && ctx_free == 2'b11) quiet++;
+      if (bank_idle && penc_idle && expected.size() == 0 && ctx_free == 2'b11 && !check_open) quiet++;
       else quiet = 0;
     end
   endtask
@@ -361,6 +380,26 @@ module tb_tak_bank_env #(
     if (chance(gap_percent)) repeat (rand_range(1, 20)) @(negedge clk);
   endtask
 
+  // Check-pattern reference
+  logic [`TAK_ROAD_W-1:0] check_expected[$];
+  bit check_open;
+  bit check_ctx;
+  longint checks_total;
+  longint check_roads;
+
+  // Flush or reset cuts, timed by the monitor at a chosen point of the readout
+  localparam int AT_NONE = 0;
+  localparam int AT_ROAD = 1;
+  localparam int AT_TRAILER = 2;
+  localparam int AT_CHECK_ROAD = 3;
+  localparam int AT_CHECK_END = 4;
+  localparam int AT_LOAD = 5;
+  localparam int CUT_POINTS = 6;
+  int cut_at = AT_NONE;
+  bit cut_reset;
+  bit cut_fired;
+  int cuts_done[CUT_POINTS];
+
   // PE monitor and release check
   int road_count_event;
   longint ready_since_first;
@@ -368,6 +407,8 @@ module tb_tak_bank_env #(
   logic [1:0] release_expected;
   logic [1:0] trl_ctx_q[$];
 
+  // The tasks drive rst_n and dp_flush with nonblocking writes, so this block sees at every
+  // negedge the values of the posedge just passed, whatever the order of the processes.
   always @(negedge clk) begin
     if (enable) begin
       cycle++;
@@ -382,7 +423,39 @@ module tb_tak_bank_env #(
       ctx_free |= ctx_release;
       release_expected = 2'b00;
 
+      // Check roads in ascending order, then one release of the check's context
+      if (chk_valid) begin
+        if (!check_open || check_expected.size() == 0) begin
+          $error("check road %0d outside a check or beyond its fired set", chk_road);
+          errors++;
+        end else begin
+          logic [`TAK_ROAD_W-1:0] road;
+          road = check_expected.pop_front();
+          if (chk_road !== road) begin
+            $error("check road %0d, expected %0d", chk_road, road);
+            errors++;
+          end
+          check_roads++;
+        end
+      end
+      if (chk_done || chk_release != 2'b00) begin
+        if (!check_open || !chk_done || chk_release !== (check_ctx ? 2'b10 : 2'b01)) begin
+          $error("check done %b with release %b, check %s in context %0d", chk_done, chk_release,
+                 check_open ? "open" : "closed", check_ctx);
+          errors++;
+        end else if (check_expected.size() != 0) begin
+          $error("check done with %0d fired roads not sent, the first %0d", check_expected.size(),
+                 check_expected[0]);
+          errors++;
+        end
+        ctx_free |= chk_release;
+        check_open = 0;
+        check_expected.delete();
+        checks_total++;
+      end
+
       pe_ready = phase_full_ready ? 1'b1 : chance(ready_percent);
+      if (cut_at == AT_TRAILER && pe_valid && pe_kind == `TAK_K_TRL) pe_ready = 1'b1;
       if (road_count_event > 0 && pe_ready) ready_since_first++;
       if (pe_valid && pe_ready) begin
         item_t got;
@@ -419,42 +492,207 @@ module tb_tak_bank_env #(
           void'(expected_roads.pop_front());
         end
       end
+
+      // Cut at the next edge, which the waiting task starts at once. leaf_take and ctx_read are
+      // the penc's take of a road and end of a context in that edge, and both are settled here.
+      if (cut_at != AT_NONE && !cut_fired) begin
+        bit due;
+        case (cut_at)
+          AT_ROAD: due = pe_valid && pe_ready && pe_kind == `TAK_K_DATA;
+          AT_TRAILER: due = pe_valid && pe_ready && pe_kind == `TAK_K_TRL;
+          AT_CHECK_ROAD: due = check_open && (leaf_take != '0);
+          AT_CHECK_END: due = check_open && (ctx_read != 2'b00);
+          default: due = 0;
+        endcase
+        if (due) cut_fired = 1;
+      end
+    end else if (enable) begin
+      // Registered at a flush or reset edge, so cleared: a handshake in that edge is void
+      if (ctx_release !== 2'b00 || chk_valid !== 1'b0 || chk_done !== 1'b0 || chk_release !== 2'b00) begin
+        $error("after a %s edge: ctx_release %b, chk_valid %b, chk_done %b, chk_release %b",
+               rst_n ? "flush" : "reset", ctx_release, chk_valid, chk_done, chk_release);
+        errors++;
+      end
+      pe_ready = 1'b0;
+      release_expected = 2'b00;
     end else begin
       pe_ready = 1'b0;
       release_expected = 2'b00;
     end
   end
 
-  // Flush in the middle of traffic: everything in flight is dropped, patterns kept
-  task automatic flush_now();
-    @(negedge clk);
-    sm_valid = 1'b0;
-    dp_flush = 1'b1;
-    @(negedge clk);
-    dp_flush = 1'b0;
+  // Everything in flight is dropped, patterns are kept through a flush and unloaded by a reset
+  task automatic forget_traffic(bit reset);
     expected.delete();
     expected_roads.delete();
+    check_expected.delete();
+    check_open = 0;
     ctx_free = 2'b11;
     event_count = 0;
     events_checked = 0;
     road_count_event = 0;
+    if (reset) for (int a = 0; a < ADDRESSES; a++) pattern[a] = '0;
+  endtask
+
+  // The cut edge follows the negedge of this call
+  task automatic finish_cut(bit reset, int length);
+    @(negedge clk);
+    sm_valid  = 1'b0;
+    pat_wr_en = 1'b0;
+    if (reset) begin
+      repeat (length - 1) @(negedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      dp_flush <= 1'b0;
+    end
+    forget_traffic(reset);
+  endtask
+
+  // Flush in the middle of traffic: everything in flight is dropped, patterns kept
+  task automatic flush_now();
+    @(negedge clk);
+    sm_valid = 1'b0;
+    dp_flush <= 1'b1;
+    finish_cut(0, 1);
   endtask
 
   task automatic reset_now();
     @(negedge clk);
     sm_valid = 1'b0;
     pat_wr_en = 1'b0;
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    expected.delete();
-    expected_roads.delete();
-    ctx_free = 2'b11;
-    event_count = 0;
-    events_checked = 0;
-    road_count_event = 0;
-    // Enables are reset, so the bank is unloaded
-    for (int a = 0; a < ADDRESSES; a++) pattern[a] = '0;
+    rst_n <= 1'b0;
+    finish_cut(1, 3);
+  endtask
+
+  // Check-pattern event: one beat of check words on the masked layers, in the context that the
+  // next event takes, sent only while the bank is idle
+  task automatic send_check();
+    logic [`TAK_DESC_W-1:0] desc;
+    logic [7:0] mask;
+    logic [15:0] words[`TAK_LAYERS];
+    logic [255:0] data;
+    int ctx = event_count % 2;
+    int threshold;
+    int source;
+
+    mask = chance(8) ? 8'h00 : 8'($urandom) & 8'($urandom);
+    if (mask == 8'h00 && chance(50)) mask = 8'(1 << rand_range(0, 7));
+    threshold = $countones(mask);
+    source = rand_range(0, NUM_BANKS - 1) * 512 + rand_range(0, BANK_PATTERNS - 1);
+    for (int l = 0; l < `TAK_LAYERS; l++)
+      words[l] = chance(90) ? pattern[source][l*18+:16] : pool[l][$urandom%pool_used];
+
+    // Fired set: every masked layer equal, don't-care bits not used
+    for (int a = 0; a < ADDRESSES; a++) begin
+      bit all = (mask != 8'h00);
+      if (!in_build(a) || pattern[a] == '0) continue;
+      for (int l = 0; l < `TAK_LAYERS; l++)
+        if (mask[l] && pattern[a][l*18+:16] != words[l]) all = 0;
+      if (all) check_expected.push_back(12'(a));
+    end
+
+    desc = {$urandom, $urandom};
+    desc[`TAK_D_TAG] = 8'($urandom);
+    desc[`TAK_D_CTX] = 1'(ctx);
+    desc[`TAK_D_CHECK] = 1'b1;
+    desc[`TAK_D_EIGHT] = 1'b1;
+    desc[`TAK_D_THRESHOLD] = 4'(threshold);
+    desc[`TAK_D_REQUIRED] = mask;
+    desc[`TAK_D_DCW] = '0;
+
+    while (!ctx_free[ctx]) @(negedge clk);
+    ctx_free[ctx] = 1'b0;
+    check_open = 1;
+    check_ctx = 1'(ctx);
+
+    sm_valid = 1'b1;
+    sm_kind = `TAK_K_HDR;
+    sm_lane_valid = '0;
+    sm_data = {192'd0, desc};
+    @(negedge clk);
+    data = {8{$urandom}};
+    for (int l = 0; l < `TAK_LAYERS; l++) data[32*l+16+:16] = words[l];
+    sm_kind = `TAK_K_DATA;
+    sm_lane_valid = mask;
+    sm_data = data;
+    @(negedge clk);
+    sm_kind = `TAK_K_TRL;
+    sm_lane_valid = '0;
+    sm_data = {8{$urandom}};
+    @(negedge clk);
+    sm_valid = 1'b0;
+  endtask
+
+  // Events, with a check between two of them now and then
+  task automatic run_mixed(int count, int roads_bias, int check_percent);
+    for (int i = 0; i < count; i++) begin
+      if (chance(check_percent)) begin
+        wait_idle();
+        send_check();
+      end
+      send_event(roads_bias);
+    end
+  endtask
+
+  // Cut at a point of the readout, chosen by the monitor
+  task automatic cut_at_point(int at, bit reset, int length);
+    cut_reset = reset;
+    cut_fired = 0;
+    cut_at = at;
+    fork
+      begin
+        for (int i = 0; i < 8; i++) begin
+          if (at == AT_CHECK_ROAD || at == AT_CHECK_END) begin
+            wait_idle();
+            send_check();
+          end else begin
+            send_event(1);
+          end
+        end
+        wait_idle();
+      end
+      wait (cut_fired);
+    join_any
+    disable fork;
+    cut_at = AT_NONE;
+    if (cut_fired) begin
+      if (reset) rst_n <= 1'b0;
+      else dp_flush <= 1'b1;
+      finish_cut(reset, length);
+      cuts_done[at]++;
+    end
+  endtask
+
+  // Cut at a random cycle of the SM stream, mostly inside an event or a check
+  task automatic cut_in_load(bit reset, int length);
+    fork
+      run_mixed(4, 1, 30);
+      repeat (rand_range(1, 60)) @(negedge clk);
+    join_any
+    disable fork;
+    if (reset) rst_n <= 1'b0;
+    else dp_flush <= 1'b1;
+    finish_cut(reset, length);
+    cuts_done[AT_LOAD]++;
+  endtask
+
+  // Rounds of traffic, each cut once and followed by events checked in full
+  task automatic run_cuts(bit load_points, bit readout_points, int reset_percent);
+    for (int round = 0; round < rounds; round++) begin
+      bit reset = chance(reset_percent);
+      int length = chance(50) ? 1 : rand_range(2, 4);
+      int at;
+      if (load_points && (!readout_points || chance(40))) at = AT_LOAD;
+      else at = AT_ROAD + round % 4;
+      if (at == AT_LOAD) cut_in_load(reset, length);
+      else cut_at_point(at, reset, length);
+      if (reset) begin
+        load_all_patterns();
+        write_holes(4);
+      end
+      run_mixed(3, round % 2, 25);
+      wait_idle();
+    end
   endtask
 
   task automatic run_batch(int count, int roads_bias);
@@ -462,15 +700,19 @@ module tb_tak_bank_env #(
   endtask
 
   initial begin
+    string test;
     @(posedge clk);
     if (enable) begin
+      if (!$value$plusargs("test=%s", test)) test = "base";
       if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
       if (!$value$plusargs("gaps=%d", gap_percent)) gap_percent = 10;
       if (!$value$plusargs("events=%d", events_per_batch)) events_per_batch = 60;
       if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+      if (!$value$plusargs("pool=%d", pool_used)) pool_used = POOL;
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
       $display(
-          "tak_bank env: %0d bank(s) of %0d patterns, ready %0d%%, gaps %0d%%, %0d events per batch",
-          NUM_BANKS, BANK_PATTERNS, ready_percent, gap_percent, events_per_batch);
+          "tak_bank env: %s, %0d bank(s) of %0d patterns, ready %0d%%, gaps %0d%%, %0d events per batch",
+          test, NUM_BANKS, BANK_PATTERNS, ready_percent, gap_percent, events_per_batch);
       for (int l = 0; l < `TAK_LAYERS; l++)
       for (int i = 0; i < POOL; i++) pool[l][i] = 16'($urandom);
       // Superstrip 0 is a legal value, and it tells an enabled zero pattern apart
@@ -490,79 +732,110 @@ module tb_tak_bank_env #(
         $error("bank not idle in reset");
         errors++;
       end
-      rst_n = 1'b1;
+      rst_n <= 1'b1;
       write_pattern(0, random_pattern());
       load_all_patterns();
       write_holes(64);
 
-      // Random backpressure, both contexts overlapped
-      run_batch(events_per_batch, 0);
-      wait_idle();
+      case (test)
+        "flush_load": run_cuts(1, 0, 0);
+        "flush_readout": run_cuts(0, 1, 0);
+        "reset_mid": run_cuts(1, 1, 100);
+        "base": run_base();
+        default: $fatal(1, "unknown test %s", test);
+      endcase
+      if (test != "base") report_cuts(test == "flush_load", test != "flush_load");
 
-      // Full rate readout with many roads
-      phase_full_ready = 1;
-      rewrite_patterns(BANK_PATTERNS / 4);
-      run_batch(events_per_batch / 2, 1);
-      wait_idle();
-      phase_full_ready = 0;
-
-      // Flush in mid traffic, then more events on the same patterns
-      fork
-        run_batch(events_per_batch / 4, 1);
-        begin
-          repeat (rand_range(50, 400)) @(negedge clk);
-        end
-      join_any
-      disable fork;
-      flush_now();
-      run_batch(events_per_batch / 4, 0);
-      wait_idle();
-
-      // Reset in mid traffic: the bank comes back unloaded
-      fork
-        run_batch(events_per_batch / 4, 1);
-        begin
-          repeat (rand_range(50, 400)) @(negedge clk);
-        end
-      join_any
-      disable fork;
-      reset_now();
-      run_batch(4, 1);
-      wait_idle();
-      load_all_patterns();
-      write_holes(16);
-      rewrite_patterns(BANK_PATTERNS / 8);
-      run_batch(events_per_batch, 0);
-      wait_idle();
-
-      $display("events checked %0d, roads %0d, cycles %0d", events_total, roads_checked, cycle);
-      for (int p = 0; p < 2; p++) begin
-        if (long_ready_cycles[p] != 0)
-          $display(
-              "readout rate (%s, events with %0d roads or more): %0d roads in %0d ready cycles, %.3f roads per cycle",
-              p ? "pe_ready high" : "random pe_ready",
-              LONG_READOUT,
-              long_roads[p],
-              long_ready_cycles[p],
-              real'(long_roads[p]) / real'(long_ready_cycles[p])
-          );
-      end
-      $display("roads sent while the other context was loading: %0d", overlap_cycles);
-      if (overlap_cycles == 0) begin
-        $error("contexts never overlapped");
-        errors++;
-      end
-      if (long_ready_cycles[1] == 0) begin
-        $error("no long readout measured at full rate");
-        errors++;
-      end else if (real'(long_roads[1]) / real'(long_ready_cycles[1]) < 0.95) begin
-        $error("readout below 0.95 roads per cycle");
-        errors++;
-      end
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
       $finish;
     end
   end
+
+  // Every cut point of the run was reached, and traffic was checked after the cuts
+  task automatic report_cuts(bit load_points, bit readout_points);
+    string names[CUT_POINTS] = '{"", "road", "trailer", "check road", "check end", "load"};
+    $display("events checked %0d, roads %0d, checks %0d with %0d roads, cycles %0d", events_total,
+             roads_checked, checks_total, check_roads, cycle);
+    for (int at = AT_ROAD; at < CUT_POINTS; at++) begin
+      bit used = (at == AT_LOAD) ? load_points : readout_points;
+      $display("cuts at a %s: %0d", names[at], cuts_done[at]);
+      if (used && cuts_done[at] == 0) begin
+        $error("no cut at a %s", names[at]);
+        errors++;
+      end
+    end
+    if (checks_total == 0 || check_roads == 0 || events_total == 0) begin
+      $error("too little traffic checked between the cuts");
+      errors++;
+    end
+  endtask
+
+  task automatic run_base();
+    // Random backpressure, both contexts overlapped
+    run_batch(events_per_batch, 0);
+    wait_idle();
+
+    // Full rate readout with many roads
+    phase_full_ready = 1;
+    rewrite_patterns(BANK_PATTERNS / 4);
+    run_batch(events_per_batch / 2, 1);
+    wait_idle();
+    phase_full_ready = 0;
+
+    // Flush in mid traffic, then more events on the same patterns
+    fork
+      run_batch(events_per_batch / 4, 1);
+      begin
+        repeat (rand_range(50, 400)) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    flush_now();
+    run_batch(events_per_batch / 4, 0);
+    wait_idle();
+
+    // Reset in mid traffic: the bank comes back unloaded
+    fork
+      run_batch(events_per_batch / 4, 1);
+      begin
+        repeat (rand_range(50, 400)) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    reset_now();
+    run_batch(4, 1);
+    wait_idle();
+    load_all_patterns();
+    write_holes(16);
+    rewrite_patterns(BANK_PATTERNS / 8);
+    run_batch(events_per_batch, 0);
+    wait_idle();
+
+    $display("events checked %0d, roads %0d, cycles %0d", events_total, roads_checked, cycle);
+    for (int p = 0; p < 2; p++) begin
+      if (long_ready_cycles[p] != 0)
+        $display(
+            "readout rate (%s, events with %0d roads or more): %0d roads in %0d ready cycles, %.3f roads per cycle",
+            p ? "pe_ready high" : "random pe_ready",
+            LONG_READOUT,
+            long_roads[p],
+            long_ready_cycles[p],
+            real'(long_roads[p]) / real'(long_ready_cycles[p])
+        );
+    end
+    $display("roads sent while the other context was loading: %0d", overlap_cycles);
+    if (overlap_cycles == 0) begin
+      $error("contexts never overlapped");
+      errors++;
+    end
+    if (long_ready_cycles[1] == 0) begin
+      $error("no long readout measured at full rate");
+      errors++;
+    end else if (real'(long_roads[1]) / real'(long_ready_cycles[1]) < 0.95) begin
+      $error("readout below 0.95 roads per cycle");
+      errors++;
+    end
+  endtask
 
 endmodule
