@@ -210,6 +210,8 @@ module tb_tak_top;
   bit           axi_bready = 1'b1;
   bit           axi_rready = 1'b1;
   int           axi_ready_percent = 100;
+  int           axi_busy_cycles = 0;
+  int           axi_limit = 2000;
 
   // Response stalls, drawn only when asked for so that other runs keep their random sequence
   always @(posedge clk)
@@ -528,6 +530,14 @@ module tb_tak_top;
         default: ;
       endcase
 
+      // Register access limit. A response that never comes would otherwise hold the test in
+      // axi_wait until the run's own watchdog, which the spy tests set to millions of cycles.
+      if (axi_state == AXI_IDLE || !rst_n) axi_busy_cycles = 0;
+      else axi_busy_cycles++;
+      if (axi_busy_cycles > axi_limit)
+        $fatal(1, "TEST FAILED: AXI4-Lite %s at %03x without a response for %0d cycles (state %0d)",
+               axi_kind(axi_current), axi_current.address, axi_limit, axi_state);
+
       // m_track: stability of a stalled beat, then the scoreboard
       if (rst_n && track_pending && (!m_track_tvalid || m_track_tdata !== track_pending_data ||
                                      m_track_tlast !== track_pending_last))
@@ -657,6 +667,12 @@ module tb_tak_top;
     request.read_address = read_address;
     axi_queue.push_back(request);
     return request.id;
+  endfunction
+
+  function automatic string axi_kind(axi_request_t request);
+    if (request.pair) return "write and read";
+    if (request.write) return "write";
+    return "read";
   endfunction
 
   task automatic axi_wait(int id);
@@ -1007,6 +1023,7 @@ module tb_tak_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("axi_limit=%d", axi_limit));
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     tables = new();
