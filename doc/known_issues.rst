@@ -59,15 +59,24 @@ Targets not met
   lines where one per 80 lines would give eight. In the closing run of ``make ci`` (which ran every
   row, see below), 140 rows were killed by their named runs, three are proved equivalent by eqy in
   the mutant step (dv/mutants/equivalent, m106, m141 and m142), and eight are waived as equivalent
-  on an argument alone (dv/mutants/waived), the limit of 5%. Ten rows survive and are listed in
-  dv/mutants/survivors, which the mutant step reports without failing, the way a listed failing
-  run does not fail the tests. m65 adds one more pass of the suffix sums in tak_comb_gather, whose
-  writes fall outside the array, and an eqy proof with one partition per bit closed in about 430 s
-  of CPU, too slow for CI. m80, m82, m87, m90 and m150 (tak_fit_delay, tak_fit_prod and
-  tak_fit_slot) survive their named run, tak_fit/rate, and m49, m50, m113 and m167 (the bank stage
-  and tak_penc) survive dv/unit/tak_bank. These nine have not been analyzed, so they are either
-  equivalent or gaps of the unit tests. m67 (tak_csr) was stopped by the wall-clock time-out, which
-  is no kill, so it is undecided. Row m77 left the table because it does not build.
+  on an argument alone (dv/mutants/waived), the limit of 5%. Three more rows were killed since, in
+  ``make mutants`` with MUTANT_IDS set to them: m67 (tak_csr) by top/tak_top diag_spy_reset, whose
+  SPY_DATA read gets no response and is failed by the testbench's limit of 2,000 cycles on every
+  register access, and m113 and m167 (tak_penc) by the new run unit/tak_bank flush_readout, which
+  flushes in the cycle in which a trailer is taken or a check road leaves. That makes 143 killed.
+  Eight rows survive and are listed in dv/mutants/survivors, which the mutant step reports without
+  failing, the way a listed failing run does not fail the tests. m65 adds one more pass of the
+  suffix sums in tak_comb_gather, whose writes fall outside the array, and an eqy proof with one
+  partition per bit closed in about 430 s of CPU, too slow for CI. m80, m82, m87, m90 and m150
+  (tak_fit_delay, tak_fit_prod and tak_fit_slot) survive their named run, tak_fit/rate, and have not
+  been analyzed, so they are either equivalent or gaps of the unit test. m49 and m50
+  (tak_bank_stage) let the hits and inits in flight through a flush or reset, or send hits on every
+  layer during it. These only change the match flops of a context, and a context is read only after
+  the init of a header sent after the flush has cleared them, because that init follows the same
+  stages. We found no port of tak_bank or tak_penc that they change, and the four flush and reset
+  runs of dv/unit/tak_bank do not kill them. They are not waived, because the waivers are at their
+  limit, and eqy cannot prove them, because the match flops do differ. Row m77 left the table
+  because it does not build.
 * A mutant row whose run cannot start counts as killed. When ``make mutants`` runs only tak_fit
   rows with MUTANT_IDS, the tak_fit testbench stops at once because its result folder, which the
   test step makes, does not exist, and the runner takes that stop as a kill. The kills recorded
@@ -82,6 +91,9 @@ Targets not met
   in a merge, and took 442.5 core-minutes and 4,556 s on 8 slots with a synthesis, a layout and the
   full-build tests running beside it. Its per-job figures give about 124 core-minutes for the steps
   that CI now runs, which is within the 150 core-minutes of the budget but was not run as such.
+  The four flush and reset runs added to dv/unit/tak_bank since then take about 39 s of CPU
+  together without coverage (flush_load 8.4 s, flush_readout 9.5 s, reset_mid 7.5 s and
+  flush_eight 13.7 s, from ``make test-unit UNIT=tak_bank`` and one direct run of flush_eight).
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave
@@ -152,6 +164,12 @@ Verification weaknesses
 * The bank unit test (dv/unit/tak_bank) measures the readout rate on one bank of 512, two banks of
   512 and eight banks of 32. Eight banks of 512 run only in the full-build top-level runs, which
   check the road order but do not measure the rate.
+* The bank unit test cuts traffic with a one-cycle flush, as tak_csr gives it, or a reset of one
+  to four cycles. Its cut points are a road or trailer taken on PE, tak_penc's take of a check road
+  or its end of a check, and random cycles of the SM stream. The road checker of the formal harness
+  (dv/check/tak_bank_road_chk.sv) is bound only at 64 patterns or fewer, so flush_eight (eight
+  banks of 32) and the runs at 512 patterns are checked against the testbench's own list of
+  expected items alone.
 * The FIFO, credit, pattern and leaf proofs close by k-induction or PDR at small sizes. The
   ingress FIFO is proved at 8 and 16 words, where the RAM wrapper is a flop model, and the 512-word
   FIFO of the build tiles register-file macros that the proof does not see. The lemmas of these

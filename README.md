@@ -152,7 +152,7 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | FIFOs, credits, pattern and leaf proved unbounded; bank and penc bounded at depth 18, not complete | `make formal`, `make ci` |
-| deliberate test bugs (162 rows) | every row killed or proved equivalent, at most 5% waived | 140 killed, 3 proved equivalent by eqy, 8 waived (5%), 10 survive and are listed in dv/mutants/survivors (6 of them in CI's share), 1 undecided (m67, time-out) | `make mutants`, `make ci` |
+| deliberate test bugs (162 rows) | every row killed or proved equivalent, at most 5% waived | 143 killed, 3 proved equivalent by eqy, 8 waived (5%), 8 survive and are listed in dv/mutants/survivors (6 of them in CI's share), the 3 rows killed since the closing run of `make ci` (m67, m113, m167) in `make mutants` with MUTANT_IDS | `make mutants`, `make ci` |
 | tak_fit alone at 1,500 ps, worst setup slack of the combination slots at the slow corner before placement | every stage under 1.5 ns | +152 ps (slot 0) and +183 ps (slot 1); 762,606 cells, 106,944 um2 | `make synth-fit` |
 | the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register; 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
