@@ -75,8 +75,9 @@ Targets not met
   the init of a header sent after the flush has cleared them, because that init follows the same
   stages. We found no port of tak_bank or tak_penc that they change, and the four flush and reset
   runs of dv/unit/tak_bank do not kill them. They are not waived, because the waivers are at their
-  limit, and eqy cannot prove them, because the match flops do differ. Row m77 left the table
-  because it does not build.
+  limit. No eqy proof was tried, because the match flops do differ, so a proof would need tak_bank
+  and tak_penc in one sequential partition with invariants over the context records. Row m77 left
+  the table because it does not build.
 * A mutant row whose run cannot start counts as killed. When ``make mutants`` runs only tak_fit
   rows with MUTANT_IDS, the tak_fit testbench stops at once because its result folder, which the
   test step makes, does not exist, and the runner takes that stop as a kill. The kills recorded
