@@ -62,27 +62,33 @@ Targets not met
 * dv/mutants/table.tsv has 162 rows over every RTL and library file. The two wrappers of the
   register-file models, which only connect ports, take no operator, and tak_top.v has five such
   lines where one per 80 lines would give eight. In the closing run of ``make ci`` (which ran every
-  row, see below), 140 rows were killed by their named runs. Since then m82 and m150 are killed by
-  tak_fit/flush and the new tak_fit/ties, and m64, m65 and m90 are proved equivalent by Yosys
-  equiv scripts in the mutant step, which takes m64 out of the waivers (``make mutants`` with
-  MUTANT_IDS, ``make mutants-eqy``). That gives 142 killed rows, six proved equivalent
-  (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90 by Yosys) and seven waived
-  as equivalent on an argument alone (dv/mutants/waived), one under the limit of 5%. Six rows
-  survive and are listed in dv/mutants/survivors, which the mutant step reports without failing,
-  the way a listed failing run does not fail the tests.
+  row, see below), 140 rows were killed by their named runs. Since then, in ``make mutants`` with
+  MUTANT_IDS set to them, m82 and m150 are killed by tak_fit/flush and the new tak_fit/ties, m67
+  (tak_csr) by top/tak_top diag_spy_reset, whose SPY_DATA read gets no response and is failed by the
+  testbench's limit of 2,000 cycles on every register access, and m113 and m167 (tak_penc) by the
+  new run unit/tak_bank flush_readout, which flushes in the cycle in which a trailer is taken or a
+  check road leaves. m64, m65 and m90 are proved equivalent by Yosys equiv scripts in the mutant
+  step (``make mutants-eqy``), which takes m64 out of the waivers. That gives 145 killed rows, six
+  proved equivalent (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90 by Yosys)
+  and eight waived as equivalent on an argument alone (dv/mutants/waived), within the limit of 5%.
+  m87, one more iteration of the multiplier loop in tak_fit_prod whose reads and writes fall above
+  the ends of its registers, is waived on that argument, because a Yosys equiv proof of
+  tak_fit_prod had not closed after 6 minutes of CPU and an ABC miter was stopped at 5.7 GB of
+  memory. Three rows survive and are listed in dv/mutants/survivors, which the mutant step reports
+  without failing, the way a listed failing run does not fail the tests.
 
   m80 resets the pointer of tak_fit_delay to all ones. By analysis it is equivalent at the ports of
   tak_fit, because the start value only moves the slot that each word takes, and a slot read before
   its first write after a reset belongs to an item that the reset has dropped, so no run can see it.
   This is not proved. tak_fit_delay alone is not equivalent (it then reads another stale slot), so a
-  proof needs the whole fitter. m87 runs one more iteration of the multiplier loop in tak_fit_prod,
-  whose reads and writes fall above the ends of its registers, so its writes are dropped. A Yosys
-  equiv proof of tak_fit_prod with its RAMs as black boxes had not closed after 6 minutes of CPU,
-  and a miter with the RAMs cut, for ABC, was still being mapped after 5 minutes and at 5.7 GB of
-  memory when it was stopped, both too slow for CI. m49, m50, m113 and m167 (the bank stage and
-  tak_penc) survive dv/unit/tak_bank and have not been analyzed, so they are either equivalent or
-  gaps of the unit tests. m67 (tak_csr) was stopped by the wall-clock time-out, which is no kill, so
-  it is undecided. Row m77 left the table because it does not build.
+  proof needs the whole fitter. m49 and m50 (tak_bank_stage) let the hits and inits in flight
+  through a flush or reset, or send hits on every layer during it. These only change the match
+  flops of a context, and a context is read only after the init of a header sent after the flush has
+  cleared them, because that init follows the same stages. We found no port of tak_bank or tak_penc
+  that they change, and the four flush and reset runs of dv/unit/tak_bank do not kill them. No eqy
+  proof was tried, because the match flops do differ, so a proof would need tak_bank and tak_penc in
+  one sequential partition with invariants over the context records. Row m77 left the table because
+  it does not build.
 * CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
@@ -94,8 +100,10 @@ Targets not met
   that CI now runs, which is within the 150 core-minutes of the budget but was not run as such.
   Since then the tak_fit ties run (2 s of CPU in a plain build) and the Yosys proofs of m64, m65
   and m90 (79 s, measured with the tak_fit rows in ``make mutants``) joined CI. The proofs replace
-  the builds and runs of those three rows, about 60 s estimated from dv/run_times.tsv, so CI grows
-  by about half a core-minute.
+  the builds and runs of those three rows, about 60 s estimated from dv/run_times.tsv. The four
+  flush and reset runs added to dv/unit/tak_bank take about 39 s of CPU together without coverage
+  (flush_load 8.4 s, flush_readout 9.5 s, reset_mid 7.5 s and flush_eight 13.7 s, from
+  ``make test-unit UNIT=tak_bank`` and one direct run of flush_eight).
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave
@@ -189,6 +197,12 @@ Verification weaknesses
 * The bank unit test (dv/unit/tak_bank) measures the readout rate on one bank of 512, two banks of
   512 and eight banks of 32. Eight banks of 512 run only in the full-build top-level runs, which
   check the road order but do not measure the rate.
+* The bank unit test cuts traffic with a one-cycle flush, as tak_csr gives it, or a reset of one
+  to four cycles. Its cut points are a road or trailer taken on PE, tak_penc's take of a check road
+  or its end of a check, and random cycles of the SM stream. The road checker of the formal harness
+  (dv/check/tak_bank_road_chk.sv) is bound only at 64 patterns or fewer, so flush_eight (eight
+  banks of 32) and the runs at 512 patterns are checked against the testbench's own list of
+  expected items alone.
 * The FIFO, credit, pattern and leaf proofs close by k-induction or PDR at small sizes. The
   ingress FIFO is proved at 8 and 16 words, where the RAM wrapper is a flop model, and the 512-word
   FIFO of the build tiles register-file macros that the proof does not see. The lemmas of these
