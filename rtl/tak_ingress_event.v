@@ -63,7 +63,7 @@ module tak_ingress_event #(
   localparam [7:0] LAYERS_EIGHT = 8'hFF;
   localparam [7:0] LAYERS_SIX = 8'h3F;
   localparam [TAG_W-1:0] AHEAD_LIMIT = `TAK_TAG_AHEAD_LIMIT;
-  localparam [TAG_W-1:0] CUT_SPAN_MAX = 8'd126;
+  localparam [TAG_W-1:0] SIX_SPAN_MAX = 8'd126;
 
   // Event state
   reg ev_open_reg;
@@ -86,11 +86,14 @@ module tak_ingress_event #(
   reg [TIMER_W-1:0] timer_reg;
   reg [LAYERS-1:0] popped_reg;
 
-  // Late drop state per layer
+  // Late words of a timeout cut, counted
   reg [LAYERS-1:0] cut_valid_reg;
-  reg [LAYERS-1:0] cut_count_reg;
   reg [TAG_W-1:0] cut_tag_reg[0:LAYERS-1];
-  reg [TAG_W-1:0] cut_first_reg[0:LAYERS-1];
+
+  // Leftovers of 6-layer events on layers 6 and 7, not counted
+  reg [LAYERS-1:0] six_valid_reg;
+  reg [TAG_W-1:0] six_first_reg[0:LAYERS-1];
+  reg [TAG_W-1:0] six_last_reg[0:LAYERS-1];
 
   // Mode sets
   reg [31:0] act_mode0_reg;
@@ -110,11 +113,13 @@ module tak_ingress_event #(
   reg [LAYERS-1:0] finish;
   reg [LAYERS-1:0] tlast_pop;
   reg [LAYERS-1:0] cut_clear;
-  reg [LAYERS-1:0] cut_advance;
-  reg [LAYERS-1:0] cut_extend;
-  reg [LAYERS-1:0] cut_full;
-  reg [TAG_W-1:0] cut_offset;
-  reg [TAG_W-1:0] cut_span;
+  reg [LAYERS-1:0] six_clear;
+  reg [LAYERS-1:0] six_advance;
+  reg [LAYERS-1:0] six_extend;
+  reg [LAYERS-1:0] six_full;
+  reg [TAG_W-1:0] six_offset;
+  reg [TAG_W-1:0] six_span;
+  reg [TAG_W-1:0] six_distance;
   reg [7:0] new_flags;
   reg [DATA_W-1:0] lane_data;
   reg [TAG_W-1:0] distance;
@@ -136,7 +141,8 @@ module tak_ingress_event #(
     finish      = {LAYERS{1'b0}};
     tlast_pop   = {LAYERS{1'b0}};
     cut_clear   = {LAYERS{1'b0}};
-    cut_advance = {LAYERS{1'b0}};
+    six_clear   = {LAYERS{1'b0}};
+    six_advance = {LAYERS{1'b0}};
     new_flags   = 8'd0;
     lane_data   = {DATA_W{1'b0}};
     for (l = 0; l < LAYERS; l = l + 1) begin
@@ -145,21 +151,32 @@ module tak_ingress_event #(
       upstream = |head_word[l*WORD_W+W_COORD_LSB+:8];
       distance = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - tag_reg;
       cut_distance = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - cut_tag_reg[l];
-      cut_offset = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - cut_first_reg[l];
-      cut_span = cut_tag_reg[l] - cut_first_reg[l];
+      six_distance = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - six_last_reg[l];
+      six_offset = head_word[l*WORD_W+W_TAG_LSB+:TAG_W] - six_first_reg[l];
+      six_span = six_last_reg[l] - six_first_reg[l];
       lane_data[l*`TAK_IL_W+:`TAK_IL_W] = head_word[l*WORD_W+W_COORD_LSB+:`TAK_IL_W];
 
-      if (cut_valid_reg[l] && head_valid[l] && (cut_offset <= cut_span)) begin
-        // late word of a closed layer, up to the tlast of the newest closed tag
+      // A cut tag is always older than the 6-layer leftovers kept beside it, so its late words
+      // go first.
+      if (cut_valid_reg[l] && head_valid[l] && (cut_distance == {TAG_W{1'b0}})) begin
+        // late word of a closed layer
         pop[l]  = 1'b1;
-        drop[l] = cut_count_reg[l];
-        if (head_last && (cut_distance == {TAG_W{1'b0}})) begin
+        drop[l] = 1'b1;
+        if (head_last) begin
           cut_clear[l] = 1'b1;
-        end else if (head_last) begin
-          cut_advance[l] = 1'b1;
         end
       end else if (cut_valid_reg[l] && head_valid[l] && !cut_distance[TAG_W-1]) begin
         cut_clear[l] = 1'b1;
+      end else if (six_valid_reg[l] && head_valid[l] && (six_offset <= six_span)) begin
+        // leftover of a 6-layer event, up to the tlast of the newest one
+        pop[l] = 1'b1;
+        if (head_last && (six_distance == {TAG_W{1'b0}})) begin
+          six_clear[l] = 1'b1;
+        end else if (head_last) begin
+          six_advance[l] = 1'b1;
+        end
+      end else if (six_valid_reg[l] && head_valid[l] && !six_distance[TAG_W-1]) begin
+        six_clear[l] = 1'b1;
       end else if (in_event && head_valid[l]) begin
         if (active_reg[l]) begin
           if (!finished_reg[l] && !fire) begin
@@ -220,15 +237,14 @@ module tak_ingress_event #(
   // half the tag space.
   always @(*) begin
     for (l = 0; l < LAYERS; l = l + 1) begin
-      cut_extend[l] = cut_valid_reg[l] && !cut_count_reg[l] && !cut_clear[l] &&
-          (tag_reg == cut_tag_reg[l] + 1'b1);
-      cut_full[l] = !cut_advance[l] && (cut_tag_reg[l] - cut_first_reg[l] >= CUT_SPAN_MAX);
+      six_extend[l] = six_valid_reg[l] && !six_clear[l] && (tag_reg == six_last_reg[l] + 1'b1);
+      six_full[l] = !six_advance[l] && (six_last_reg[l] - six_first_reg[l] >= SIX_SPAN_MAX);
     end
   end
 
   // Event start gate
   wire [LAYERS-1:0] gate_layers = act_mode0_reg[`TAK_M0_EIGHT] ? LAYERS_EIGHT : LAYERS_SIX;
-  wire [LAYERS-1:0] startable = head_valid & gate_layers & ~cut_valid_reg;
+  wire [LAYERS-1:0] startable = head_valid & gate_layers & ~cut_valid_reg & ~six_valid_reg;
   wire start = !ev_open_reg && (|startable) && !ctx_busy_reg[evnum_reg] &&
       !page_busy_reg[evnum_reg] && !check_busy && !dp_flush;
 
@@ -322,7 +338,7 @@ module tak_ingress_event #(
       timer_reg      <= {TIMER_W{1'b0}};
       popped_reg     <= {LAYERS{1'b0}};
       cut_valid_reg  <= {LAYERS{1'b0}};
-      cut_count_reg  <= {LAYERS{1'b0}};
+      six_valid_reg  <= {LAYERS{1'b0}};
     end else begin
       ctx_busy_reg  <= ctx_busy_reg & ~ctx_release;
       page_busy_reg <= page_busy_reg & ~page_release;
@@ -382,16 +398,22 @@ module tak_ingress_event #(
         end
       end
 
-      // Late drop state: closed by the timeout, or left unfinished in a 6-layer event
+      // Late drop state: closed by the timeout, or left unfinished in a 6-layer event. A cut
+      // forgets the 6-layer leftovers of its layer, while a 6-layer event leaves the cut alone.
       for (l = 0; l < LAYERS; l = l + 1) begin
         if (fire && active_reg[l] && !finished_reg[l]) begin
           cut_valid_reg[l] <= 1'b1;
-          cut_count_reg[l] <= 1'b1;
-        end else if (ending && !active_reg[l] && !finished_reg[l]) begin
-          cut_valid_reg[l] <= 1'b1;
-          cut_count_reg[l] <= 1'b0;
         end else if (cut_clear[l]) begin
           cut_valid_reg[l] <= 1'b0;
+        end
+        if (LAYERS_SIX[l]) begin
+          six_valid_reg[l] <= 1'b0;
+        end else if (fire && active_reg[l] && !finished_reg[l]) begin
+          six_valid_reg[l] <= 1'b0;
+        end else if (ending && !active_reg[l] && !finished_reg[l]) begin
+          six_valid_reg[l] <= 1'b1;
+        end else if (six_clear[l]) begin
+          six_valid_reg[l] <= 1'b0;
         end
       end
     end
@@ -401,8 +423,8 @@ module tak_ingress_event #(
   reg [LAYERS*TAG_W-1:0] advanced_first;
   always @(*) begin
     for (l = 0; l < LAYERS; l = l + 1) begin
-      advanced_first[l*TAG_W+:TAG_W] = cut_advance[l] ?
-          head_word[l*WORD_W+W_TAG_LSB+:TAG_W] + 1'b1 : cut_first_reg[l];
+      advanced_first[l*TAG_W+:TAG_W] = six_advance[l] ?
+          head_word[l*WORD_W+W_TAG_LSB+:TAG_W] + 1'b1 : six_first_reg[l];
     end
   end
 
@@ -410,19 +432,22 @@ module tak_ingress_event #(
   always @(posedge clk) begin
     for (l = 0; l < LAYERS; l = l + 1) begin
       if (fire && active_reg[l] && !finished_reg[l]) begin
-        cut_tag_reg[l]   <= tag_reg;
-        cut_first_reg[l] <= tag_reg;
-      end else if (ending && !active_reg[l] && !finished_reg[l]) begin
         cut_tag_reg[l] <= tag_reg;
-        if (!cut_extend[l]) begin
-          cut_first_reg[l] <= tag_reg;
-        end else if (cut_full[l]) begin
-          cut_first_reg[l] <= cut_first_reg[l] + 1'b1;
+      end
+      if (LAYERS_SIX[l]) begin
+        six_last_reg[l]  <= {TAG_W{1'b0}};
+        six_first_reg[l] <= {TAG_W{1'b0}};
+      end else if (ending && !active_reg[l] && !finished_reg[l]) begin
+        six_last_reg[l] <= tag_reg;
+        if (!six_extend[l]) begin
+          six_first_reg[l] <= tag_reg;
+        end else if (six_full[l]) begin
+          six_first_reg[l] <= six_first_reg[l] + 1'b1;
         end else begin
-          cut_first_reg[l] <= advanced_first[l*TAG_W+:TAG_W];
+          six_first_reg[l] <= advanced_first[l*TAG_W+:TAG_W];
         end
       end else begin
-        cut_first_reg[l] <= advanced_first[l*TAG_W+:TAG_W];
+        six_first_reg[l] <= advanced_first[l*TAG_W+:TAG_W];
       end
       if (start) begin
         hit_count_reg[l] <= {CAP_W{1'b0}};

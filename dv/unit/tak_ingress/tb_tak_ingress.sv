@@ -1042,6 +1042,107 @@ module tb_tak_ingress;
     wait_idle(20000);
   endtask
 
+  // A layer cut by the timeout in an 8-layer event sends its late words only after the 6-layer
+  // event that follows has ended without that layer's tlast. The late words are counted, in the
+  // event current when they go or the next one started, and never flagged, while the words of
+  // the 6-layer event on layers 6 and 7 go without count. The next event runs with six or eight
+  // layers, and some rounds send part of the late words while the 6-layer event runs.
+  task automatic scenario_cut_six();
+    commit_t c;
+    int first;
+    int round;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    timeout = 16'd100;
+    for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
+
+    // Schedule of commits: 6 layers for the third event of each round, then six or eight
+    c.by_tag = 1;
+    c.mode1 = `TAK_M1_RESET;
+    first = 0;
+    for (int six_next = 0; six_next < 2; six_next++) begin
+      for (int late_count = 1; late_count <= 3; late_count++) begin
+        for (int part = 0; part <= late_count; part++) begin
+          c.mode0 = `TAK_M0_RESET;
+          c.target = first + 2;
+          c.mode0[`TAK_M0_EIGHT] = 0;
+          commits.push_back(c);
+          c.target = first + 3 + six_next;
+          c.mode0[`TAK_M0_EIGHT] = 1;
+          commits.push_back(c);
+          first += 4 + six_next;
+        end
+      end
+    end
+    fork
+      commit_driver();
+    join_none
+
+    first = 0;
+    round = 0;
+    for (int six_next = 0; six_next < 2; six_next++) begin
+      for (int late_count = 1; late_count <= 3; late_count++) begin
+        for (int part = 0; part <= late_count; part++) begin
+          int late_layer;
+          bit [31:0] six_mode0;
+          Event cut;
+          Event six;
+          Event next;
+          word_t late[$];
+          word_t held[LAYERS][$];
+          late_layer = 6 + round % 2;
+          six_mode0 = `TAK_M0_RESET;
+          six_mode0[`TAK_M0_EIGHT] = 0;
+
+          // 8-layer event whose late layer is cut
+          plain_events(first, 1, 3);
+          cut = make_event(first + 1, tag_of(first + 1), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 8);
+          for (int k = 0; k < late_count; k++) late.push_front(cut.words[late_layer].pop_back());
+          compute(cut);
+          cut.flags[F_TIMEOUT] = 1'b1;
+          enqueue(cut);
+          wait_idle(5000);
+
+          // 6-layer event with nothing on layers 6 and 7, while the first late words go
+          six = make_event(first + 2, tag_of(first + 2), six_mode0, `TAK_M1_RESET, 0, 0, 0, 3);
+          for (int l = 6; l < LAYERS; l++) begin
+            foreach (six.words[l][k]) held[l].push_back(six.words[l][k]);
+            six.words[l].delete();
+          end
+          for (int l = 0; l < 6; l++) six.words[l][0].pause = 20;
+          compute(six);
+          six.dropped += part;
+          for (int k = 0; k < part; k++) source[late_layer].push_back(late[k]);
+          words_queued += part;
+          enqueue(six);
+          wait_idle(5000);
+
+          // The rest of the late words, then the 6-layer event's words, ahead of the next event
+          next = make_event(first + 3, tag_of(first + 3), six_next ? six_mode0 : `TAK_M0_RESET,
+                            `TAK_M1_RESET, 0, 0, 0, 3);
+          compute(next);
+          next.dropped += late_count - part;
+          if (six_next || round % 4 < 2) begin
+            for (int l = 0; l < 6; l++) next.words[l][0].pause = 10;
+          end else if (part < late_count) begin
+            late[part].pause = 10;
+          end
+          for (int k = part; k < late_count; k++) source[late_layer].push_back(late[k]);
+          words_queued += late_count - part;
+          for (int l = 6; l < LAYERS; l++) begin
+            foreach (held[l][k]) source[l].push_back(held[l][k]);
+            words_queued += held[l].size();
+          end
+          enqueue(next);
+          if (six_next) plain_events(first + 4, 1, 3);
+          wait_idle(5000);
+          first += 4 + six_next;
+          round++;
+        end
+      end
+    end
+  endtask
+
   // Run cleared with 30 of 65 words of an event delivered on every layer. With
   // lag set, layer 7 has delivered only part of the event before, so it must
   // keep pushing words older than the stop tag.
@@ -1313,6 +1414,7 @@ module tb_tak_ingress;
       "late_start": scenario_late_start();
       "six_leftover": scenario_six_leftover();
       "six_window": scenario_six_window();
+      "cut_six": scenario_cut_six();
       "buffered": scenario_buffered();
       "six_to_eight": scenario_six_to_eight();
       "run_clear": scenario_run_clear(0);
