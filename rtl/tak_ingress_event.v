@@ -179,7 +179,7 @@ module tak_ingress_event #(
         six_clear[l] = 1'b1;
       end else if (in_event && head_valid[l]) begin
         if (active_reg[l]) begin
-          if (!finished_reg[l] && !fire) begin
+          if (!finished_reg[l]) begin
             if (distance == {TAG_W{1'b0}}) begin
               pop[l] = 1'b1;
               if (head_last) begin
@@ -226,10 +226,12 @@ module tak_ingress_event #(
         end
       end
     end
-    if (fire) begin
-      new_flags[`TAK_F_TIMEOUT] = 1'b1;
-    end
   end
+
+  // The timeout closes layers only in a cycle in which no unfinished layer pops, so a word that
+  // reaches the head just as the count runs out is still taken. A layer found ahead is finished.
+  wire [LAYERS-1:0] closing = active_reg & ~finished_reg & ~finish;
+  wire expire = fire && !(|(pop & active_reg & ~finished_reg));
 
   // A 6-layer event that ends while an inactive layer still holds the range of the 6-layer event
   // before it extends that range, so the leftover words of both are dropped without count. The
@@ -380,12 +382,15 @@ module tak_ingress_event #(
         if (!ev_open_reg && tag_forget) begin
           tag_known_reg <= 1'b0;
         end
-        if (fire) begin
+        if (expire) begin
           finished_reg <= finished_reg | active_reg;
         end else begin
           finished_reg <= finished_reg | finish;
         end
         flags_reg <= flags_reg | new_flags;
+        if (expire) begin
+          flags_reg[`TAK_F_TIMEOUT] <= 1'b1;
+        end
         if (in_event) begin
           popped_reg <= popped_reg | pop;
         end
@@ -401,14 +406,14 @@ module tak_ingress_event #(
       // Late drop state: closed by the timeout, or left unfinished in a 6-layer event. A cut
       // forgets the 6-layer leftovers of its layer, while a 6-layer event leaves the cut alone.
       for (l = 0; l < LAYERS; l = l + 1) begin
-        if (fire && active_reg[l] && !finished_reg[l]) begin
+        if (expire && closing[l]) begin
           cut_valid_reg[l] <= 1'b1;
         end else if (cut_clear[l]) begin
           cut_valid_reg[l] <= 1'b0;
         end
         if (LAYERS_SIX[l]) begin
           six_valid_reg[l] <= 1'b0;
-        end else if (fire && active_reg[l] && !finished_reg[l]) begin
+        end else if (expire && closing[l]) begin
           six_valid_reg[l] <= 1'b0;
         end else if (ending && !active_reg[l] && !finished_reg[l]) begin
           six_valid_reg[l] <= 1'b1;
@@ -431,7 +436,7 @@ module tak_ingress_event #(
   // Datapath state
   always @(posedge clk) begin
     for (l = 0; l < LAYERS; l = l + 1) begin
-      if (fire && active_reg[l] && !finished_reg[l]) begin
+      if (expire && closing[l]) begin
         cut_tag_reg[l] <= tag_reg;
       end
       if (LAYERS_SIX[l]) begin

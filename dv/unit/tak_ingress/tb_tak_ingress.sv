@@ -893,6 +893,43 @@ module tb_tak_ingress;
         fail("buffered hits were cut by the timeout");
   endtask
 
+  // Layer 3 stops short of its tlast while layer 0 still pops 240 buffered hits when the count
+  // reaches the timeout. The timeout must wait for layer 0's tlast and close layer 3 alone, whose
+  // late words are counted in the next event.
+  task automatic scenario_timeout_stream();
+    Event ev;
+    Event next;
+    word_t late[$];
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    timeout = 16'd50;
+    release_hold = 1;
+    plain_events(0, 2, 3);
+    ev = make_event(2, tag_of(2), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 4);
+    ev.words[0].delete();
+    for (int h = 0; h < 240; h++)
+      ev.words[0].push_back('{data: hit_word($urandom(), $urandom(), 0), tag: tag_of(2), last: 0,
+                            pause: 0});
+    ev.words[0].push_back('{data: end_word(0, 0), tag: tag_of(2), last: 1, pause: 0});
+    for (int k = 0; k < 3; k++) late.push_front(ev.words[3].pop_back());
+    compute(ev);
+    ev.flags[F_TIMEOUT] = 1'b1;
+    enqueue(ev);
+    wait_sources_empty();
+    repeat (20) @(posedge clk);
+    release_hold = 0;
+    wait_idle(20000);
+    foreach (late[k]) source[3].push_back(late[k]);
+    words_queued += late.size();
+    next = make_event(3, tag_of(3), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 3);
+    for (int l = 0; l < LAYERS; l++) next.words[l][0].pause = 10;
+    compute(next);
+    next.dropped += late.size();
+    enqueue(next);
+    plain_events(4, 2, 3);
+    wait_idle(20000);
+  endtask
+
   // Change from 6 to 8 layers while events are queued
   task automatic scenario_six_to_eight();
     commit_t c;
@@ -1415,6 +1452,7 @@ module tb_tak_ingress;
       "six_leftover": scenario_six_leftover();
       "six_window": scenario_six_window();
       "cut_six": scenario_cut_six();
+      "timeout_stream": scenario_timeout_stream();
       "buffered": scenario_buffered();
       "six_to_eight": scenario_six_to_eight();
       "run_clear": scenario_run_clear(0);
