@@ -20,6 +20,14 @@ module tak_fifo #(
   localparam integer LAST_INDEX = DEPTH - 1;
   localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
 
+  // The full compare cuts DEPTH to COUNT_W bits, so a depth of 2^COUNT_W or more would never
+  // read full. Such an instance names a module that does not exist, which stops elaboration.
+  generate
+    if (DEPTH >= (1 << COUNT_W)) begin : g_depth_check
+      tak_fifo_depth_needs_wider_count u_depth_check ();
+    end
+  endgenerate
+
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
   reg [COUNT_W-1:0] count_reg;
   reg [PTR_W-1:0] rd_ptr_reg;
