@@ -158,7 +158,14 @@ come later are dropped without count. Several 6-layer events in a row can end th
 example when a layer skips events 10, 11 and 12 and sends their words afterwards, so the layer
 keeps a range of tags (10 to 12 here) and not a single tag. The range grows by one tag per such
 event and keeps the last 127, a tlast moves its start past that tag, and the tlast of the newest
-tag ends it. A timeout cut on the layer replaces the range with its own tag, whose late words are counted.
+tag ends it. A timeout cut is kept apart from the range, as one tag per layer whose late words are
+counted. A cut on layer 6 or 7 clears the range, while a 6-layer event that ends with late words
+of a cut still due leaves the cut in place and starts the range after it, so those late words are
+still dropped and counted, without a flag.
+
+The timeout counter is compared with TIMEOUT every cycle, but the cut waits for a cycle in which no
+unfinished layer pops. A word that reaches the head in the cycle the count runs out is taken, and a
+layer that streams buffered words holds off the cut until it stops or pops its tlast.
 
 Dropped words are counted in the current event. A late word of a layer closed by the timeout can
 be dropped while no event is current, and it then goes into a carry that the next event takes over

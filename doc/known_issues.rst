@@ -91,6 +91,12 @@ Targets not met
 * In the fitter's own run the write enable of the constant store reaches the RAM address through
   one mux and misses by 14 ps, because the port budget of the unit run takes 40% of the period.
   Inside tak_top the enable comes from a flop.
+* In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs flush_busy, run and
+  dp_flush reach the newest-tag register of tak_ingress_newest through about 38 levels and miss by
+  127, 123 and 107 ps, because the port budget takes 40% of the period. Inside tak_top, run is the
+  run register of tak_csr, and flush_busy and dp_flush are compares of its 2-bit flush state
+  register. Register to register the ingress has +715 ps, from OpenSTA run by hand on the netlist
+  of the same run with its paths limited to flops.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
   (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.
@@ -111,20 +117,12 @@ Design weaknesses
   about +2,176 ps of slack before placement, and tak_penc alone has +289 ps in
   ``make synth SYNTH_TOP=tak_penc``, where the 40% input and output budgets stand in for the
   registers. The wire delay across the array is not in these figures.
-* Each of layers 6 and 7 keeps one set of closed tags, either the run of 6-layer events or the tag
-  of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
-  timeout cut are still due on that layer, the run replaces the cut tag. Those late words then
-  reach the head as behind words, counted and flagged TAG_BEHIND in an 8-layer event or dropped
-  without count in a 6-layer event, where Timeout counts them without a flag. No run covers the
-  case.
 * A layer tap of the spy treats words popped with no event current and the next current event as
   two events, even when they carry the same tag. That happens only when the expected tag was
   forgotten or flushed between a late word of a closed event and an event with the same tag. The
   spy unit test checks this choice, and no top-level run reaches the case.
 * The check-pattern result FIFO is a 256-entry flop FIFO, so CHECK_RESULT is read through a 256 to
   1 mux of 12 bits ahead of the register read mux. This path has not been timed.
-* tak_fifo works only for DEPTH below 2^COUNT_W, because s_ready compares the count with DEPTH cut
-  to COUNT_W bits. Every instance meets this today, and nothing checks it at elaboration.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row
@@ -175,6 +173,13 @@ Verification weaknesses
 * The block starts an event later than the reference model would, so the model learns which event
   took a commit from the generation in the block's end-event words. After a flush it learns the set
   in force from STATUS and COMMIT, because the event that took a commit may have been discarded.
+* The C model forgets a timeout cut when a word of any other tag reaches the head of the layer,
+  where Timeout forgets it only on a word 1 to 127 tags later, as the ingress does. A behind word
+  that reaches a cut layer ahead of the late words would make the model take those late words as
+  behind and flag them, and so would a second cut of the layer before the late words of the
+  first. This was found by reading the model, and no run was made to show it. The random test
+  places a cut only in a layer's pause after the block has drained, and its runs pass, but
+  whether it can draw either order was not checked.
 * The random test cuts a layer by the timeout only after the block has drained, so that the cut
   must fall in the layer's pause. A cut of an event queued behind others is not drawn, and the
   planned cut is an error when the block does not make it.
