@@ -164,8 +164,8 @@ of a cut still due leaves the cut in place and starts the range after it, so tho
 still dropped and counted, without a flag.
 
 The timeout counter is compared with TIMEOUT every cycle, but the cut waits for a cycle in which no
-unfinished layer pops. A word that reaches the head in the cycle the count runs out is taken, and a
-layer that streams buffered words holds off the cut until it stops or pops its tlast.
+unfinished layer holds a word. A word that reaches the head in the cycle the count runs out is
+taken, and a layer that streams buffered words holds off the cut until it stops or pops its tlast.
 
 Dropped words are counted in the current event. A late word of a layer closed by the timeout can
 be dropped while no event is current, and it then goes into a carry that the next event takes over

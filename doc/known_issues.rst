@@ -91,12 +91,13 @@ Targets not met
 * In the fitter's own run the write enable of the constant store reaches the RAM address through
   one mux and misses by 14 ps, because the port budget of the unit run takes 40% of the period.
   Inside tak_top the enable comes from a flop.
-* In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs flush_busy, run and
-  dp_flush reach the newest-tag register of tak_ingress_newest through about 38 levels and miss by
-  127, 123 and 107 ps, because the port budget takes 40% of the period. Inside tak_top, run is the
+* In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
+  dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
+  235, 207 and 122 ps, because the port budget takes 40% of the period. Inside tak_top, run is the
   run register of tak_csr, and flush_busy and dp_flush are compares of its 2-bit flush state
-  register. Register to register the ingress has +715 ps, from OpenSTA run by hand on the netlist
-  of the same run with its paths limited to flops.
+  register. Register to register the ingress has +687 ps, from OpenSTA run by hand on the netlist
+  of the same run with its paths limited to flops. An earlier run of the same target on nearly the
+  same RTL missed by 127 ps on these paths, so the figure moves by about 100 ps from run to run.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
   (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.

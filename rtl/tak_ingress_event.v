@@ -228,10 +228,12 @@ module tak_ingress_event #(
     end
   end
 
-  // The timeout closes layers only in a cycle in which no unfinished layer pops, so a word that
-  // reaches the head just as the count runs out is still taken. A layer found ahead is finished.
+  // The timeout closes layers only in a cycle in which no unfinished layer pops or holds a word,
+  // so a word that reaches the head just as the count runs out is still taken. A layer found
+  // ahead is finished and not closed.
   wire [LAYERS-1:0] closing = active_reg & ~finished_reg & ~finish;
-  wire expire = fire && !(|(pop & active_reg & ~finished_reg));
+  wire [LAYERS-1:0] holding = active_reg & ~finished_reg & head_valid & (pop | ~finish);
+  wire expire = fire && !(|holding);
 
   // A 6-layer event that ends while an inactive layer still holds the range of the 6-layer event
   // before it extends that range, so the leftover words of both are dropped without count. The
