@@ -128,6 +128,13 @@ Targets not met
   multiplier. Splitting each constant into three 6-bit parts gained 8 ps there and cost 131 ps in
   the following sum stage, so the RTL was left unchanged and the path is left to the repair of
   placement, which has not been run for the fitter.
+* In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
+  dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
+  235, 207 and 122 ps, because the port budget takes 40% of the period. Inside tak_top, run is the
+  run register of tak_csr, and flush_busy and dp_flush are compares of its 2-bit flush state
+  register. Register to register the ingress has +687 ps, from OpenSTA run by hand on the netlist
+  of the same run with its paths limited to flops. An earlier run of the same target on nearly the
+  same RTL missed by 127 ps on these paths, so the figure moves by about 100 ps from run to run.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
   (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.
@@ -152,12 +159,6 @@ Design weaknesses
   loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load reaches
   the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. The wire
   delay across the array is not in these figures.
-* Each of layers 6 and 7 keeps one set of closed tags, either the run of 6-layer events or the tag
-  of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
-  timeout cut are still due on that layer, the run replaces the cut tag. Those late words then
-  reach the head as behind words, counted and flagged TAG_BEHIND in an 8-layer event or dropped
-  without count in a 6-layer event, where Timeout counts them without a flag. No run covers the
-  case.
 * A layer tap of the spy treats words popped with no event current and the next current event as
   two events, even when they carry the same tag. That happens only when the expected tag was
   forgotten or flushed between a late word of a closed event and an event with the same tag. The
@@ -168,8 +169,6 @@ Design weaknesses
   pop from the s_axil_araddr port into the FIFO's pointers has +1,096 ps under the 40% input
   budget, so we left the FIFO as it is. The 3,072 flops of the FIFO and the wires of its mux are
   not in these figures.
-* tak_fifo works only for DEPTH below 2^COUNT_W, because s_ready compares the count with DEPTH cut
-  to COUNT_W bits. Every instance meets this today, and nothing checks it at elaboration.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row
@@ -226,6 +225,13 @@ Verification weaknesses
 * The block starts an event later than the reference model would, so the model learns which event
   took a commit from the generation in the block's end-event words. After a flush it learns the set
   in force from STATUS and COMMIT, because the event that took a commit may have been discarded.
+* The C model forgets a timeout cut when a word of any other tag reaches the head of the layer,
+  where Timeout forgets it only on a word 1 to 127 tags later, as the ingress does. A behind word
+  that reaches a cut layer ahead of the late words would make the model take those late words as
+  behind and flag them, and so would a second cut of the layer before the late words of the
+  first. This was found by reading the model, and no run was made to show it. The random test
+  places a cut only in a layer's pause after the block has drained, and its runs pass, but
+  whether it can draw either order was not checked.
 * The random test cuts a layer by the timeout only after the block has drained, so that the cut
   must fall in the layer's pause. A cut of an event queued behind others is not drawn, and the
   planned cut is an error when the block does not make it.

@@ -168,6 +168,7 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | tak_csr alone at 2,778 ps, with check-pattern, slow corner before placement | no negative slack | +451 ps from the dp_idle port to the load_allow port, through both port budgets, +1,961 ps register to register (CHECK_RESULT, from the result FIFO read pointer through its 256 to 1 mux to the read data register); 26,586 cells, 3,660 um2 | `make synth SYNTH_TOP=tak_csr` |
 | tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register; 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
 | tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register; 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
+| tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget (41 levels to the newest-tag register, see `doc/known_issues.rst`), +687 ps register to register (OpenSTA on the same netlist, flops to flops only); 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
 | full design, worst setup slack at 2,778 ps | no negative slack | not measured, see `doc/known_issues.rst` | `make synth` |
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | in detailed routing when this was written; after global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization | `make pnr PART=group` |
 | front end, road path, control and fitter slot layouts | the same | not run, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitslot` |
