@@ -147,18 +147,20 @@ mutants-eqy: | $(BUILD_DIR)
 
 # Synthesis with the ORFS flow, then OpenSTA at the slow corner before placement (outside CI).
 # SYNTH_TOP and SYNTH_PERIOD pick the design and the clock, synth-fit runs the fitter alone.
-# The bank group (128 instances) and the fitter are synthesized once each as parts of their own
-# and linked into the top as black boxes. The fitter runs at 1.5 ns, the rest at SYNTH_PERIOD.
+# Repeated modules and the fitter are synthesized once each as parts of their own and linked into
+# the design above them as black boxes (syn/parts.mk). The parts run side by side on SYNTH_JOBS
+# slots. The fitter runs at 1.5 ns, the rest at SYNTH_PERIOD.
 # SYNTH_FROM names another synthesis work folder whose finished parts are copied instead of
 # synthesized again. It is meant for a part whose sources have not changed since that run.
+include syn/parts.mk
 SYNTH_TOP ?= tak_top
 SYNTH_PERIOD ?= 2778
 FIT_PERIOD = 1500
-SYNTH_LINKED = tak_bank_group tak_fit
+SYNTH_JOBS ?= 4
 SYNTH_FROM ?=
 SYNTH_WORK = $(BUILD_DIR)/synth
 SYNTH_OUT = $(SYNTH_WORK)/$(SYNTH_TOP)
-SYNTH_PARTS = $(if $(filter tak_top,$(SYNTH_TOP)),$(SYNTH_LINKED)) $(SYNTH_TOP)
+SYNTH_PARTS = $(sort $(call SYNTH_TREE,$(SYNTH_TOP)))
 SYNTH_NETLIST = $(SYNTH_WORK)/results/asap7/$(1)/base/1_2_yosys.v
 PART_PERIOD = $(if $(filter tak_fit,$(1)),$(FIT_PERIOD),$(SYNTH_PERIOD))
 ORFS = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
@@ -167,20 +169,27 @@ ORFS = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/sy
 # OpenSTA on one part, with the models of the parts linked into it. A linked part writes its model.
 SYNTH_STA = mkdir -p $(SYNTH_WORK)/$(1) && \
   SYNTH_TOP=$(1) SYNTH_PERIOD=$(call PART_PERIOD,$(1)) SYNTH_WORK=$(SYNTH_WORK) \
-  SYNTH_OUT=$(SYNTH_WORK)/$(1) NETLIST=$(call SYNTH_NETLIST,$(1)) \
-  LINKED="$(if $(filter $(SYNTH_TOP),$(1)),$(filter-out $(1),$(SYNTH_PARTS)))" \
+  SYNTH_OUT=$(SYNTH_WORK)/$(1) NETLIST=$(call SYNTH_NETLIST,$(1)) LINKED="$(SYNTH_LINKS_$(1))" \
   MODEL=$(if $(filter $(SYNTH_TOP),$(1)),,$(SYNTH_WORK)/$(1)/$(1).lib) \
   STA_LIBS="$$($(ORFS) SYNTH_TOP=$(1) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
   /usr/bin/time -v -o $(SYNTH_WORK)/$(1)/sta.time sta -no_splash -exit syn/sta.tcl \
   >$(SYNTH_WORK)/$(1)/sta.log
 
+# Netlist and timing of each part. A part is timed once the parts linked into it have their models.
+define SYNTH_PART
+.PHONY: synth-netlist-$(1) synth-sta-$(1)
+synth-netlist-$(1):
+	$$(ORFS) SYNTH_TOP=$(1) SYNTH_PERIOD=$$(call PART_PERIOD,$(1)) $$(call SYNTH_NETLIST,$(1))
+synth-sta-$(1): synth-netlist-$(1) $(addprefix synth-sta-,$(SYNTH_LINKS_$(1)))
+	$$(call SYNTH_STA,$(1))
+endef
+$(foreach part,$(SYNTH_PARTS),$(eval $(call SYNTH_PART,$(part))))
+
 .PHONY: synth synth-fit
 synth:
 	mkdir -p $(SYNTH_OUT)
 	$(if $(SYNTH_FROM),syn/reuse.sh $(SYNTH_FROM) $(SYNTH_WORK) $(SYNTH_PARTS))
-	$(foreach part,$(SYNTH_PARTS),$(ORFS) SYNTH_TOP=$(part) SYNTH_PERIOD=$(call PART_PERIOD,$(part)) \
-	  SYNTH_LINKED="$(SYNTH_LINKED)" $(call SYNTH_NETLIST,$(part)) &&) true
-	$(foreach part,$(SYNTH_PARTS),$(call SYNTH_STA,$(part)) &&) true
+	$(MAKE) -j$(SYNTH_JOBS) --no-print-directory synth-sta-$(SYNTH_TOP)
 	python3 syn/report.py $(SYNTH_WORK) $(SYNTH_TOP) $(SYNTH_PARTS)
 
 synth-fit:

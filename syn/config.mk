@@ -27,12 +27,14 @@ export DESIGN_NICKNAME = $(or $(PART),$(SYNTH_TOP))
 export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake% rtl/lib/tak_macro_model.v,$(filter %.v,$(RTL_LIST))))
 export VERILOG_FILES += $(if $(PART),$(wildcard $(SYN_ROOT)/syn/tak_part_*.v))
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
-SYNTH_LINKED ?= tak_bank_group tak_fit
+include $(SYN_ROOT)/syn/parts.mk
 ifeq ($(SYNTH_TOP),tak_top)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(RTL_LIST))))
+endif
 # The linked parts are synthesized alone, each once, and linked for timing. Every module is kept,
 # because the size threshold of keep_hierarchy fails on a black box without a cost.
-export SYNTH_BLACKBOXES = $(SYNTH_LINKED)
+ifneq ($(SYNTH_LINKS_$(SYNTH_TOP)),)
+export SYNTH_BLACKBOXES = $(SYNTH_LINKS_$(SYNTH_TOP))
 export SYNTH_MINIMUM_KEEP_SIZE =
 endif
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc

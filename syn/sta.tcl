@@ -30,6 +30,15 @@ foreach netlist $::env(NETLIST) {
 link_design $::env(SYNTH_TOP)
 read_sdc [file dirname [info script]]/constraint.sdc
 
+# A linked part writes its model first. Its own figures then leave out the paths from and to its
+# ports, because the run of the design above it times those through the model in their real
+# context instead of the 40% port budgets.
+if {$::env(MODEL) ne {}} {
+  write_timing_model -library_name $::env(SYNTH_TOP) -cell_name $::env(SYNTH_TOP) $::env(MODEL)
+  set_false_path -from [delete_from_list [all_inputs] [get_ports clk]]
+  set_false_path -to [all_outputs]
+}
+
 # Worst paths, one per endpoint
 set options {-path_delay max -group_path_count 20 -endpoint_path_count 1 -unique_paths_to_endpoint}
 report_checks {*}$options -fields {fanout} -digits 0 > $out/paths.rpt
@@ -98,8 +107,3 @@ foreach stage [lsort [dict keys $stages]] {
   puts $file "$stage [worst $values] [llength $values]"
 }
 close $file
-
-# Timing model of a linked part, for the run of the top
-if {$::env(MODEL) ne {}} {
-  write_timing_model -library_name $::env(SYNTH_TOP) -cell_name $::env(SYNTH_TOP) $::env(MODEL)
-}
