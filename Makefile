@@ -167,9 +167,12 @@ ORFS = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/sy
   WORK_HOME=$(SYNTH_WORK)
 
 # OpenSTA on one part, with the models of the parts linked into it. A linked part writes its model.
+# Endpoints under LIST_SLACK are listed, 700 ps for the margin the array stages need, failing only
+# for the fitter.
 SYNTH_STA = mkdir -p $(SYNTH_WORK)/$(1) && \
   SYNTH_TOP=$(1) SYNTH_PERIOD=$(call PART_PERIOD,$(1)) SYNTH_WORK=$(SYNTH_WORK) \
   SYNTH_OUT=$(SYNTH_WORK)/$(1) NETLIST=$(call SYNTH_NETLIST,$(1)) LINKED="$(SYNTH_LINKS_$(1))" \
+  LIST_SLACK=$(if $(filter tak_fit,$(1)),0,700) \
   MODEL=$(if $(filter $(SYNTH_TOP),$(1)),,$(SYNTH_WORK)/$(1)/$(1).lib) \
   STA_LIBS="$$($(ORFS) SYNTH_TOP=$(1) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
   /usr/bin/time -v -o $(SYNTH_WORK)/$(1)/sta.time sta -no_splash -exit syn/sta.tcl \

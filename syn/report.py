@@ -52,12 +52,15 @@ for module in modules.values():
 def total(name):
     module = modules[name]
     cells, macros, area = module["cells"], module["macros"], module["area"]
+    inside = set()
     for count, sub in module["subs"]:
-        sub_cells, sub_macros, sub_area = total(sub.lstrip("\\"))
+        sub = sub.lstrip("\\")
+        sub_cells, sub_macros, sub_area, sub_inside = total(sub)
         cells += int(count) * sub_cells
         macros += int(count) * sub_macros
         area += int(count) * sub_area
-    return cells, macros, area
+        inside |= sub_inside | ({sub} & set(parts))
+    return cells, macros, area, inside
 
 
 # Instances of the top module, from the netlist
@@ -78,27 +81,49 @@ def read_slack(part):
         fields = line.split()
         if len(fields) < 2:
             fail(f"unparsed line in the slack.rpt of {part}: {line}")
-        value = "-" if fields[1] == "unconstrained" else f"{float(fields[1]):.0f}"
-        values[fields[0].replace("\\", "")] = value
+        value = None if fields[1] == "unconstrained" else float(fields[1])
+        values[fields[0].replace("\\", "")] = None if value == float("inf") else value
     if "design" not in values:
         fail(f"no design slack in the slack.rpt of {part}")
     return values
 
 
+def number(value):
+    return "-" if value is None else f"{value:.0f}"
+
+
+def worst(*values):
+    values = [v for v in values if v is not None]
+    return min(values) if values else None
+
+
 slack = read_slack(top)
+alone = {part: read_slack(part)["design"] for part in parts if part != top}
+
+# Per unit: slack in the run of the top, worst slack inside the linked parts in their own runs
+# (register to register), and the worse of the two
+print(f"{'unit':<24} {'module':<20} {'cells':>9} {'macros':>6} {'area um2':>10} "
+      f"{'top ps':>7} {'parts ps':>8} {'worst ps':>8}")
+rows = []
+for instance, module in sorted(instances.items()):
+    cells, macros, area, inside = total(module)
+    if module in parts:
+        inside |= {module}
+    rows.append((instance, module.split("$")[0], cells, macros, area, slack.get(instance),
+                 worst(*(alone[part] for part in inside))))
+mine = modules[top]
+rows.append(("top", "(glue and ports)", mine["cells"], mine["macros"], mine["area"],
+             slack.get("top"), None))
+cells, macros, area, inside = total(top)
+rows.append(("design", top, cells, macros, area, slack["design"],
+             worst(*(alone[part] for part in inside))))
 for part in parts:
     if part != top:
-        slack[f"{part} alone"] = read_slack(part)["design"]
-
-mine = modules[top]
-print(f"{'unit':<38} {'module':<22} {'cells':>9} {'macros':>6} {'area um2':>10} {'slack ps':>8}")
-rows = [(i, m.split("$")[0], *total(m)) for i, m in sorted(instances.items())]
-rows.append(("top", "(glue and ports)", mine["cells"], mine["macros"], mine["area"]))
-rows.append(("design", top, *total(top)))
-rows += [(f"{part} alone", part, *total(part)) for part in parts if part != top]
-for instance, module, cells, macros, area in rows:
-    print(f"{instance:<38} {module:<22} {cells:>9} {macros:>6} {area:>10.0f} "
-          f"{slack.get(instance, '-'):>8}")
+        cells, macros, area, _ = total(part)
+        rows.append((f"{part} alone", part, cells, macros, area, None, alone[part]))
+for instance, module, cells, macros, area, own, inner in rows:
+    print(f"{instance:<24} {module:<20} {cells:>9} {macros:>6} {area:>10.0f} "
+          f"{number(own):>7} {number(inner):>8} {number(worst(own, inner)):>8}")
 
 
 def timing(part):
@@ -131,8 +156,52 @@ def timing(part):
 
 
 # The top with the linked parts as timing models, then each linked part alone
-for part in [top] + [p for p in parts if p != top]:
+runs = [top] + [p for p in parts if p != top]
+for part in runs:
     timing(part)
+
+
+def listed(part):
+    """Endpoints under the listing limit of one run, as (slack ps, start, end)."""
+    text = read(work / part / "near.rpt")
+    if "No paths found" in text:
+        return []
+    lines = [line for line in text.splitlines() if line.strip()]
+    if not lines or not lines[0].startswith("Startpoint"):
+        fail(f"no header in the near.rpt of {part}")
+    paths = []
+    for line in lines[2:]:
+        row = re.match(r"^(\S+) \([^)]*\)\s+(\S+) \([^)]*\)\s+(-?[\d.]+)$", line)
+        if not row:
+            fail(f"unparsed line in the near.rpt of {part}: {line}")
+        paths.append((float(row.group(3)), row.group(1), row.group(2)))
+    return paths
+
+
+# Worst path of the design over all runs
+first = []
+for part in runs:
+    check = json.loads(read(work / part / "paths.json"))["checks"][0]
+    first.append((float(check["slack"]) * 1e12, part, check["startpoint"], check["endpoint"]))
+value, part, start, end = min(first)
+print(f"\ndesign: worst path {value:.0f} ps in the run of {part}: {start} -> {end}")
+
+# Every failing endpoint, then every path across the pattern array under 700 ps: paths in the
+# runs of the bank slice and group, and paths of the top that start or end in the bank
+array_parts = ("tak_bank_slice", "tak_bank_group")
+failing, array = [], []
+for part in runs:
+    for value, start, end in listed(part):
+        if value < 0:
+            failing.append((value, part, start, end))
+        crosses = part in array_parts or (part == top and "u_bank/" in start + " " + end)
+        if crosses and value < 700:
+            array.append((value, part, start, end))
+for title, paths in (("failing endpoints", failing),
+                     ("paths across the pattern array under 700 ps", array)):
+    print(f"\n{title}: {len(paths)} (slack ps, run, start, end)")
+    for value, part, start, end in sorted(paths):
+        print(f"{value:8.0f}  {part}  {start}  ->  {end}")
 
 # Run time and peak memory
 for part in parts:

@@ -44,6 +44,11 @@ set options {-path_delay max -group_path_count 20 -endpoint_path_count 1 -unique
 report_checks {*}$options -fields {fanout} -digits 0 > $out/paths.rpt
 report_checks {*}$options -format json > $out/paths.json
 
+# Every endpoint under LIST_SLACK (failing ones unless given), with its worst startpoint
+set limit [expr {[info exists ::env(LIST_SLACK)] ? $::env(LIST_SLACK) : 0}]
+report_checks -path_delay max -slack_max $limit -group_path_count 10000000 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -format summary -digits 0 > $out/near.rpt
+
 # Worst slack per instance below the top, taken over the flop data pins and the inputs of macros
 # and linked parts inside it. Output ports count towards the top.
 set slack [dict create]
