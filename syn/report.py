@@ -137,8 +137,8 @@ def timing(part):
         fields = line.split()
         if len(fields) != 3:
             fail(f"unparsed line in the stages.rpt of {part}: {line}")
-        value = "-" if fields[1] == "unconstrained" else f"{float(fields[1]):.0f}"
-        print(f"{value:>8} {fields[2]:>8}  {fields[0]}")
+        value = None if fields[1] == "unconstrained" else float(fields[1])
+        print(f"{number(None if value == float('inf') else value):>8} {fields[2]:>8}  {fields[0]}")
 
     checks = json.loads(read(where / "paths.json")).get("checks")
     if not checks:

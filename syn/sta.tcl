@@ -60,6 +60,9 @@ set boundary [dict create]
 foreach part $::env(LINKED) {
   foreach box [get_cells -quiet -hierarchical -filter "ref_name == $part"] {
     foreach pin [get_pins -of_objects $box -filter "direction == input"] {
+      if {[get_property $pin name] eq "clk"} {
+        continue
+      }
       lappend ends $pin
       dict set boundary [get_full_name $pin] 1
     }
