@@ -178,10 +178,16 @@ SYNTH_STA = mkdir -p $(SYNTH_WORK)/$(1) && \
   /usr/bin/time -v -o $(SYNTH_WORK)/$(1)/sta.time sta -no_splash -exit syn/sta.tcl \
   >$(SYNTH_WORK)/$(1)/sta.log
 
+# The flow reads the sources again only when they change. A part whose black boxes or settings
+# changed in syn/parts.mk or syn/config.mk is read again by removing its first netlist.
+SYNTH_STALE = canon=$(SYNTH_WORK)/results/asap7/$(1)/base/1_1_yosys_canonicalize.rtlil; \
+  if [ syn/config.mk -nt $$canon ] || [ syn/parts.mk -nt $$canon ]; then rm -f $$canon; fi
+
 # Netlist and timing of each part. A part is timed once the parts linked into it have their models.
 define SYNTH_PART
 .PHONY: synth-netlist-$(1) synth-sta-$(1)
 synth-netlist-$(1):
+	$$(call SYNTH_STALE,$(1))
 	$$(ORFS) SYNTH_TOP=$(1) SYNTH_PERIOD=$$(call PART_PERIOD,$(1)) $$(call SYNTH_NETLIST,$(1))
 synth-sta-$(1): synth-netlist-$(1) $(addprefix synth-sta-,$(SYNTH_LINKS_$(1)))
 	$$(call SYNTH_STA,$(1))
