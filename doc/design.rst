@@ -663,24 +663,69 @@ Synthesis and layout
 --------------------
 
 The full-size block is too large to synthesize or time flat on our machines, because the 128 bank
-groups alone are about 3.6 million cells. ``make synth`` splits it into parts. The bank group
-(tak_bank_group, 32 patterns with their group stage and leaf encoder) and the fitter (tak_fit) are
-each synthesized once, as a design of their own, and the top is synthesized with both as black
-boxes. All 128 groups use the module's default parameters and identical ports, so one netlist
-serves every instance, and the parts are picked by module name rather than by parameters. The
-fitter is synthesized at its own 1.5 ns clock, everything else at 2,778 ps. ``SYNTH_FROM`` lets a
-run copy a finished part from another work folder instead of synthesizing it again, which is
-meant for the fitter's 70-minute run when its sources have not changed.
+groups alone are about 3.6 million cells. ``make synth`` therefore splits it into parts, listed in
+syn/parts.mk. A part is synthesized once, as a design of its own, and is a black box in the design
+above it:
 
-OpenSTA then runs at the slow corner before placement, on data pins only, once per part and once
-for the top. Each linked part is timed alone with the port budgets of syn/constraint.sdc and writes
-a timing model (a liberty cell with setup and hold at its inputs and clock-to-output delays),
-and the top is timed with those models in place of the parts' netlists. Paths inside a part are
-covered by the part's own run, and paths that cross its boundary (the bank stage into the groups,
-the readout loop through tak_penc into leaf_take) by the top's run. syn/report.py prints cells,
-area and worst slack per unit, the worst slack per stage with generate indices folded (so the
-bank stage, the group stage, the patterns and the leaf encoders each give one figure) and the
-worst paths, and fails on a missing report or section.
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - instances
+     - linked into
+   * - tak_bank_group
+     - 128, 16 per bank
+     - tak_bank_slice
+   * - tak_bank_slice
+     - 8
+     - tak_top (in tak_bank)
+   * - tak_ingress_port
+     - 8
+     - tak_top (in tak_ingress)
+   * - tak_hitbuf_layer
+     - 8
+     - tak_top (in tak_hitbuf)
+   * - tak_comb_fetch
+     - 8
+     - tak_comb
+   * - tak_comb, tak_dedup, tak_rw, tak_spy
+     - 1 each
+     - tak_top
+   * - tak_fit
+     - 1
+     - tak_top
+
+We link the repeated modules because the slang frontend with kept hierarchy gives every instance
+its own copy of the module, and the top would otherwise synthesize each copy again. The fitter is
+a part because of its size and its own 1.5 ns clock, everything else runs at 2,778 ps. Comb,
+dedup, rw and spy are parts so that they are synthesized beside the top, which runs ABC on one
+module after another. Every
+instance of a part uses the module's default parameters and has the same ports, so one netlist
+serves them all and a part is picked by module name. The spy taps stay in the top, because the
+monitor and track taps have other entry widths than the eight layer taps. The parts are
+synthesized side by side (``SYNTH_JOBS``, four by default). ``SYNTH_FROM`` lets a run copy a
+finished part from another work folder instead of synthesizing it again, which is meant for the
+fitter's 70-minute run when its sources have not changed.
+
+OpenSTA then runs at the slow corner before placement, on data pins only, once per part, inner
+parts first, and once for the top. A part's run first writes a timing model (a liberty cell with
+setup and hold at its inputs and clock-to-output delays) and then reports only the paths between
+its own registers and macros. The paths through its ports are timed in the run above it, where
+the model sits in their real context instead of the 40% port budgets of syn/constraint.sdc. So
+the bank stage into a slice is timed in the top's run, the slice's stage into the group stages in
+the slice's run (with the group's model), and the patterns and leaf encoder in the group's run.
+The readout loop through tak_penc into leaf_take closes in the top's run on the slice's model.
+The flow reads the sources of a part again only when they change, so the Makefile removes a
+part's first netlist when syn/parts.mk or syn/config.mk is newer.
+
+syn/report.py prints, per unit of the top, the cells, the area, the worst slack in the top's run,
+the worst slack inside the parts the unit contains and the worse of the two. It then gives the
+worst slack per stage with generate indices folded (so the bank stage, the group stage, the
+patterns and the leaf encoders each give one figure), the worst paths of every run, the worst
+path of the design, every failing endpoint and every path across the pattern array under 700 ps.
+Those are the paths of the slice and group runs and the paths of the top's run that start or end
+in tak_bank, because the array stages need that margin for the wire delay a figure before
+placement does not show. The script fails on a missing report or section.
 
 Layout runs one partition at a time (``make pnr PART=<name>``), with the same syn/config.mk and SDC
 as synthesis and each partition naming its top module:

@@ -122,12 +122,14 @@ things are left to targets outside CI, each with its last result below: the full
 (`make mutants`, minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank
 readout is covered in CI by the bank unit test's run with eight banks of 32 patterns.
 
-`make synth` synthesizes hierarchically. The bank group (128 instances) and the fitter are each
-synthesized once as parts of their own, at 2,778 ps and 1,500 ps, and black-boxed in the top, and
-OpenSTA times the top with a timing model of each part (see Synthesis and layout in
-`doc/design.rst`). RAMs over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros. The
-whole block is several million cells (4,096 patterns and a fitter of 762,606 cells), which cannot
-be placed and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
+`make synth` synthesizes hierarchically. Repeated modules (the bank slice with its 16 bank groups,
+the ingress port, the hit-buffer layer and the fetch unit, eight of each), the fitter, comb, dedup,
+rw and spy are synthesized once each as parts of their own, side by side, and black-boxed in the
+design above them (syn/parts.mk). OpenSTA times each part alone and then the top with a timing model of each
+part (see Synthesis and layout in `doc/design.rst`). The fitter runs at 1,500 ps, the rest at
+2,778 ps. RAMs over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros. The whole block
+is several million cells (4,096 patterns and a fitter of 762,606 cells), which cannot be placed
+and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 
 ## Measured results
 
