@@ -70,7 +70,8 @@ start = re.search(rf"^module \\?{re.escape(top)}\s*\(", text, re.M)
 if not start:
     fail(f"no module {top} in {netlist}")
 body = text[start.end():text.index("\nendmodule", start.end())]
-for module, instance in re.findall(r"^\s+\\?(\S+)\s+\\?(\S+)\s+\(", body, re.M):
+# A black box keeps its parameters, as in "tak_comb #(...) u_comb ("
+for module, instance in re.findall(r"^\s+\\?(\S+)\s+(?:#\([^;]*?\)\s+)?\\?(\S+)\s+\(", body, re.M):
     if module in modules:
         instances[instance] = module
 

@@ -76,7 +76,8 @@ set stages [dict create]
 foreach pin $ends {
   set value [get_property $pin slack_max]
   set path [split [get_full_name $pin] /]
-  set unit [expr {[llength $path] > 2 ? [lindex $path 0] : "top"}]
+  set unit [expr {[llength $path] > 2 || [dict exists $boundary [get_full_name $pin]] ?
+                  [lindex $path 0] : "top"}]
   dict lappend slack $unit $value
   set cell [regsub {\$.*} [lindex $path end-1] {}]
   set stage [lrange $path 0 end-2]
