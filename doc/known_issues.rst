@@ -27,13 +27,12 @@ Sign-off items not done
   the check proved equivalence in 2 minutes, and a copy of that netlist with one AND3 cell changed
   to an OR3 was found different in the fourth cycle. The routed netlist has not been checked yet,
   because its layout had not finished.
-* The whole-design timing of ``make synth`` has not been read. The bank group part took 5 minutes
-  and the fitter is linked from its 69-minute ``make synth-fit`` run, but the top part had not
-  finished synthesis after more than three hours on a machine loaded to about 20 on 8 cores. The top part still
-  synthesizes its own copy of each of the eight layer ports, hit-buffer layers, fetch units and spy
-  taps, and took over two hours on a loaded machine. Linking those modules as parts of their own
-  is the next step. Until the whole design is timed, the bank stage, penc, dedup, comb and ingress
-  paths have only the unit figures of the README.
+* The whole design is timed only before placement, with ideal clocks and without wires
+  (``make synth``). The linked parts enter the top's run as timing models written from their own
+  netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy
+  taps are still synthesized one by one inside the spy's part, because they use three entry widths.
+  The earlier top run that stopped in ABC on tak_ssmap was not held up by that unit: the same ABC
+  input finished in 94 s of CPU when run again, and tak_ssmap alone takes under 3 minutes.
 * The proof of bank and penc at 16 patterns is not complete. Its harness (dv/formal/tak_bank) runs
   both contexts, check-pattern events, a flush and a port reset at any cycle and PE backpressure
   against a reference that sees only the ports of tak_bank and tak_penc. In CI it is bounded at
@@ -90,7 +89,10 @@ Targets not met
   close to the worst figure whatever their logic depth.
 * In the fitter's own run the write enable of the constant store reaches the RAM address through
   one mux and misses by 14 ps, because the port budget of the unit run takes 40% of the period.
-  Inside tak_top the enable comes from a flop.
+  Inside tak_top the enable comes from a flop, and ``make synth`` gives that port +1,764 ps.
+* One register-to-register path of the fitter fails by 6 ps at 1,500 ps in ``make synth``, in
+  u_prod from g_mult[2].g_row[2].coefficient[6] to g_sum[2].g_row[2].low_part[24]. It is the only
+  failing endpoint of the whole design before placement.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
   (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.
@@ -110,7 +112,8 @@ Design weaknesses
   inside one bank. Composed from the unit runs (head register, penc, queue registers), the loop has
   about +2,176 ps of slack before placement, and tak_penc alone has +289 ps in
   ``make synth SYNTH_TOP=tak_penc``, where the 40% input and output budgets stand in for the
-  registers. The wire delay across the array is not in these figures.
+  registers. In the whole design (``make synth``) the loop into the banks' head_take has +2,232 ps.
+  The wire delay across the array is not in these figures.
 * Each of layers 6 and 7 keeps one set of closed tags, either the run of 6-layer events or the tag
   of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
   timeout cut are still due on that layer, the run replaces the cut tag. Those late words then
@@ -122,7 +125,8 @@ Design weaknesses
   forgotten or flushed between a late word of a closed event and an event with the same tag. The
   spy unit test checks this choice, and no top-level run reaches the case.
 * The check-pattern result FIFO is a 256-entry flop FIFO, so CHECK_RESULT is read through a 256 to
-  1 mux of 12 bits ahead of the register read mux. This path has not been timed.
+  1 mux of 12 bits ahead of the register read mux. Before placement every endpoint of tak_csr
+  has at least +858 ps in ``make synth``, and the FIFO's own endpoints +1,115 ps.
 * tak_fifo works only for DEPTH below 2^COUNT_W, because s_ready compares the count with DEPTH cut
   to COUNT_W bits. Every instance meets this today, and nothing checks it at elaboration.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the

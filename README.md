@@ -159,10 +159,32 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 | the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register; 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout); 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
-| full design, worst setup slack at 2,778 ps | no negative slack | not measured, see `doc/known_issues.rst` | `make synth` |
+| full design at 2,778 ps (the fitter in its own run at 1,500 ps), worst setup slack at the slow corner before placement, data pins only | no negative slack | -6 ps in the fitter's product stage (u_prod, coefficient to low_part), the only failing endpoint; +253 ps in the top's run (u_csr flush state to the newest tag of u_ingress); 4,770,776 cells, 224 macros, 792,787 um2 | `make synth` |
+| the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,478 ps in tak_bank (top's run), +1,994 ps in the slice, +1,736 ps in the group, +2,232 ps on the readout loop into head_take | `make synth` |
+| the same, run time and memory on 8 shared cores at a load of 30 to 40 | none in the requirements, 3 hours and 20 GB on our build machines | 28:35 wall and 28 core-minutes with the fitter's netlist copied by `SYNTH_FROM` and the bank and front-end parts up to date from a run 55 minutes earlier (group 9:00, the others under 4 minutes); largest process 2.7 GB (the fitter's OpenSTA), 3.7 GB when the fitter is synthesized (69 minutes) | `make synth` |
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | in detailed routing when this was written; after global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization | `make pnr PART=group` |
 | front end, road path, control and fitter slot layouts | the same | not run, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitslot` |
 | CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | not measured as a whole for the final ci target. The closing run also ran the 28 rows on tak_bank and tak_top, because the ci target had lost its folder list in a merge: 442.5 core-minutes and 4,556 s on 8 slots. From its per-job figures, the steps that CI now runs come to about 124 core-minutes (tests 57, CI's mutant rows 56, elab, lint, formal and the rest 10) | `make ci` |
+
+Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
+own runs of the parts inside the unit:
+
+| unit | cells | macros | area um2 | worst setup slack |
+|---|---|---|---|---|
+| tak_bank (8 slices of 16 groups) | 3,606,127 | 0 | 553,697 | +1,478 ps |
+| tak_comb | 87,538 | 4 | 12,624 | +1,027 ps |
+| tak_csr | 26,321 | 0 | 3,648 | +858 ps |
+| tak_dedup | 49,049 | 12 | 7,687 | +858 ps |
+| tak_fit (1,500 ps in its own run) | 762,606 | 42 | 106,944 | -6 ps |
+| tak_hitbuf | 71,303 | 96 | 35,398 | +589 ps |
+| tak_ingress | 19,726 | 32 | 11,377 | +253 ps |
+| tak_load | 1,156 | 0 | 212 | +1,187 ps |
+| tak_mon | 295 | 0 | 44 | +1,339 ps |
+| tak_penc | 3,624 | 0 | 486 | +1,601 ps |
+| tak_rw | 87,866 | 8 | 38,794 | +1,211 ps |
+| tak_spy | 20,103 | 14 | 12,789 | +1,538 ps |
+| tak_ssmap | 34,462 | 16 | 9,032 | +1,568 ps |
+| glue and ports of tak_top | 600 | 0 | 56 | +905 ps |
 
 ## Known issues
 
