@@ -699,11 +699,11 @@ We link the repeated modules because the slang frontend with kept hierarchy give
 its own copy of the module, and the top would otherwise synthesize each copy again. The fitter is
 a part because of its size and its own 1.5 ns clock, everything else runs at 2,778 ps. Comb,
 dedup, rw and spy are parts so that they are synthesized beside the top, which runs ABC on one
-module after another. Every
-instance of a part uses the module's default parameters and has the same ports, so one netlist
-serves them all and a part is picked by module name. The spy taps stay in the top, because the
-monitor and track taps have other entry widths than the eight layer taps. The parts are
-synthesized side by side (``SYNTH_JOBS``, four by default). ``SYNTH_FROM`` lets a run copy a
+module after another. Every instance of a part uses the module's default parameters and has the
+same ports, so one netlist serves them all and a part is picked by module name. The ten spy taps
+are not a part and are synthesized one by one inside tak_spy, because the monitor and track taps
+have other entry widths than the eight layer taps. The parts are synthesized side by side
+(``SYNTH_JOBS``, four by default). ``SYNTH_FROM`` lets a run copy a
 finished part from another work folder instead of synthesizing it again, which is meant for the
 fitter's 70-minute run when its sources have not changed.
 
@@ -714,7 +714,7 @@ its own registers and macros. The paths through its ports are timed in the run a
 the model sits in their real context instead of the 40% port budgets of syn/constraint.sdc. So
 the bank stage into a slice is timed in the top's run, the slice's stage into the group stages in
 the slice's run (with the group's model), and the patterns and leaf encoder in the group's run.
-The readout loop through tak_penc into leaf_take closes in the top's run on the slice's model.
+The readout loop through tak_penc into head_take closes in the top's run on the slice's model.
 The flow reads the sources of a part again only when they change, so the Makefile removes a
 part's first netlist when syn/parts.mk or syn/config.mk is newer.
 
