@@ -27,18 +27,12 @@ Sign-off items not done
   the check proved equivalence in 2 minutes, and a copy of that netlist with one AND3 cell changed
   to an OR3 was found different in the fourth cycle. The routed netlist has not been checked yet,
   because its layout had not finished.
-* The whole-design timing of ``make synth`` has not been read. The bank group part took 5 minutes
-  and the fitter is linked from its 69-minute ``make synth-fit`` run, but the top part had not
-  finished synthesis after more than three hours on a machine loaded to about 20 on 8 cores. The top part still
-  synthesizes its own copy of each of the eight layer ports, hit-buffer layers, fetch units and spy
-  taps, and took over two hours on a loaded machine. Linking those modules as parts of their own
-  is the next step. Until the whole design is timed, the bank stage, penc, dedup, comb and ingress
-  paths have only the unit figures of the README. The top of tak_bank was also synthesized by
-  hand with the flow's synthesis, its eight slices as black boxes, and timed with syn/sta.tcl and
-  the slice's timing model. It has +411 ps from the rd_ctx port to the fire_valid port through
-  both port budgets, +2,436 ps register to register and +2,608 ps from the top stage into the
-  bank stages of the slices. Linked in the same way to the netlist of tak_penc, fire_valid
-  reaches the leaf load registers of the banks with +2,457 ps. This run has no make target.
+* The whole design is timed only before placement, with ideal clocks and without wires
+  (``make synth``). The linked parts enter the top's run as timing models written from their own
+  netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy
+  taps are still synthesized one by one inside the spy's part, because they use three entry widths.
+  The earlier top run that stopped in ABC on tak_ssmap was not held up by that unit: the same ABC
+  input finished in 94 s of CPU when run again, and tak_ssmap alone takes under 3 minutes.
 * The proof of bank and penc at 16 patterns is not complete. Its harness (dv/formal/tak_bank) runs
   both contexts, check-pattern events, a flush and a port reset at any cycle and PE backpressure
   against a reference that sees only the ports of tak_bank and tak_penc. In CI it is bounded at
@@ -112,7 +106,7 @@ Targets not met
   close to the worst figure whatever their logic depth.
 * In the fitter's own run the write enable of the constant store reaches the RAM address through
   one mux and misses by 14 ps, because the port budget of the unit run takes 40% of the period.
-  Inside tak_top the enable comes from a flop.
+  Inside tak_top the enable comes from a flop, and ``make synth`` gives that port +1,764 ps.
 * In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses by 32 ps, from the
   hb_hit_rd_data port to the hb_hit_rd_page port. That figure charges 40% of the period to each
   port, but inside tak_top the data come from the registered read of the hit RAMs through the page
@@ -127,7 +121,8 @@ Targets not met
   from the loads and the mapping of the whole front end rather than from the depth of the
   multiplier. Splitting each constant into three 6-bit parts gained 8 ps there and cost 131 ps in
   the following sum stage, so the RTL was left unchanged and the path is left to the repair of
-  placement, which has not been run for the fitter.
+  placement, which has not been run for the fitter. It is the only failing endpoint of the whole
+  design before placement in ``make synth``.
 * In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
   dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
   235, 207 and 122 ps, because the port budget takes 40% of the period. Inside tak_top, run is the
@@ -157,8 +152,9 @@ Design weaknesses
   registers. Timed in place, with the netlist of that run linked by hand in OpenSTA to eight
   copies of the timing model of tak_bank_slice (written from the slice run of the README), the
   loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load reaches
-  the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. The wire
-  delay across the array is not in these figures.
+  the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. In the
+  whole design (``make synth``) the loop into the banks' head_take has +2,232 ps. The wire delay
+  across the array is not in these figures.
 * A layer tap of the spy treats words popped with no event current and the next current event as
   two events, even when they carry the same tag. That happens only when the expected tag was
   forgotten or flushed between a late word of a closed event and an event with the same tag. The
@@ -168,7 +164,8 @@ Design weaknesses
   from the FIFO's read pointer to the read data register, has +1,961 ps before placement, and the
   pop from the s_axil_araddr port into the FIFO's pointers has +1,096 ps under the 40% input
   budget, so we left the FIFO as it is. The 3,072 flops of the FIFO and the wires of its mux are
-  not in these figures.
+  not in these figures. In the whole design (``make synth``)
+  every endpoint of tak_csr has at least +858 ps and the FIFO's own endpoints +1,115 ps.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row

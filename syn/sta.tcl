@@ -30,10 +30,24 @@ foreach netlist $::env(NETLIST) {
 link_design $::env(SYNTH_TOP)
 read_sdc [file dirname [info script]]/constraint.sdc
 
+# A linked part writes its model first. Its own figures then leave out the paths from and to its
+# ports, because the run of the design above it times those through the model in their real
+# context instead of the 40% port budgets.
+if {$::env(MODEL) ne {}} {
+  write_timing_model -library_name $::env(SYNTH_TOP) -cell_name $::env(SYNTH_TOP) $::env(MODEL)
+  set_false_path -from [delete_from_list [all_inputs] [get_ports clk]]
+  set_false_path -to [all_outputs]
+}
+
 # Worst paths, one per endpoint
 set options {-path_delay max -group_path_count 20 -endpoint_path_count 1 -unique_paths_to_endpoint}
 report_checks {*}$options -fields {fanout} -digits 0 > $out/paths.rpt
 report_checks {*}$options -format json > $out/paths.json
+
+# Every endpoint under LIST_SLACK (failing ones unless given), with its worst startpoint
+set limit [expr {[info exists ::env(LIST_SLACK)] ? $::env(LIST_SLACK) : 0}]
+report_checks -path_delay max -slack_max $limit -group_path_count 10000000 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -format summary -digits 0 > $out/near.rpt
 
 # Worst slack per instance below the top, taken over the flop data pins and the inputs of macros
 # and linked parts inside it. Output ports count towards the top.
@@ -46,6 +60,9 @@ set boundary [dict create]
 foreach part $::env(LINKED) {
   foreach box [get_cells -quiet -hierarchical -filter "ref_name == $part"] {
     foreach pin [get_pins -of_objects $box -filter "direction == input"] {
+      if {[get_property $pin name] eq "clk"} {
+        continue
+      }
       lappend ends $pin
       dict set boundary [get_full_name $pin] 1
     }
@@ -59,7 +76,8 @@ set stages [dict create]
 foreach pin $ends {
   set value [get_property $pin slack_max]
   set path [split [get_full_name $pin] /]
-  set unit [expr {[llength $path] > 2 ? [lindex $path 0] : "top"}]
+  set unit [expr {[llength $path] > 2 || [dict exists $boundary [get_full_name $pin]] ?
+                  [lindex $path 0] : "top"}]
   dict lappend slack $unit $value
   set cell [regsub {\$.*} [lindex $path end-1] {}]
   set stage [lrange $path 0 end-2]
@@ -98,8 +116,3 @@ foreach stage [lsort [dict keys $stages]] {
   puts $file "$stage [worst $values] [llength $values]"
 }
 close $file
-
-# Timing model of a linked part, for the run of the top
-if {$::env(MODEL) ne {}} {
-  write_timing_model -library_name $::env(SYNTH_TOP) -cell_name $::env(SYNTH_TOP) $::env(MODEL)
-}

@@ -122,12 +122,14 @@ things are left to targets outside CI, each with its last result below: the full
 (`make mutants`, minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank
 readout is covered in CI by the bank unit test's run with eight banks of 32 patterns.
 
-`make synth` synthesizes hierarchically. The bank group (128 instances) and the fitter are each
-synthesized once as parts of their own, at 2,778 ps and 1,500 ps, and black-boxed in the top, and
-OpenSTA times the top with a timing model of each part (see Synthesis and layout in
-`doc/design.rst`). RAMs over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros. The
-whole block is several million cells (4,096 patterns and a fitter of 762,606 cells), which cannot
-be placed and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
+`make synth` synthesizes hierarchically. Repeated modules (the bank slice with its 16 bank groups,
+the ingress port, the hit-buffer layer and the fetch unit, eight of each), the fitter, comb, dedup,
+rw and spy are synthesized once each as parts of their own, side by side, and black-boxed in the
+design above them (syn/parts.mk). OpenSTA times each part alone and then the top with a timing model of each
+part (see Synthesis and layout in `doc/design.rst`). The fitter runs at 1,500 ps, the rest at
+2,778 ps. RAMs over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros. The whole block
+is several million cells (4,096 patterns and a fitter of 762,606 cells), which cannot be placed
+and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 
 ## Measured results
 
@@ -169,10 +171,32 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register; 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
 | tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register; 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
 | tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget (41 levels to the newest-tag register, see `doc/known_issues.rst`), +687 ps register to register (OpenSTA on the same netlist, flops to flops only); 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
-| full design, worst setup slack at 2,778 ps | no negative slack | not measured, see `doc/known_issues.rst` | `make synth` |
+| full design at 2,778 ps (the fitter in its own run at 1,500 ps), worst setup slack at the slow corner before placement, data pins only | no negative slack | -6 ps in the fitter's product stage (u_prod, coefficient to low_part), the only failing endpoint; +253 ps in the top's run (u_csr flush state to the newest tag of u_ingress); 4,770,776 cells, 224 macros, 792,787 um2 | `make synth` |
+| the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,478 ps in tak_bank (top's run), +1,994 ps in the slice, +1,736 ps in the group, +2,232 ps on the readout loop into head_take | `make synth` |
+| the same, run time and memory on 8 shared cores at a load of 30 to 40 | none in the requirements, 3 hours and 20 GB on our build machines | 28:35 wall and 28 core-minutes with the fitter's netlist copied by `SYNTH_FROM` and the bank and front-end parts up to date from a run 55 minutes earlier (group 9:00, the others under 4 minutes); largest process 2.7 GB (the fitter's OpenSTA), 3.7 GB when the fitter is synthesized (69 minutes) | `make synth` |
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | in detailed routing when this was written; after global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization | `make pnr PART=group` |
 | front end, road path, control and fitter slot layouts | the same | not run, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitslot` |
 | CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | not measured as a whole for the final ci target. The closing run also ran the 28 rows on tak_bank and tak_top, because the ci target had lost its folder list in a merge: 442.5 core-minutes and 4,556 s on 8 slots. From its per-job figures, the steps that CI now runs come to about 124 core-minutes (tests 57, CI's mutant rows 56, elab, lint, formal and the rest 10) | `make ci` |
+
+Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
+own runs of the parts inside the unit:
+
+| unit | cells | macros | area um2 | worst setup slack |
+|---|---|---|---|---|
+| tak_bank (8 slices of 16 groups) | 3,606,127 | 0 | 553,697 | +1,478 ps |
+| tak_comb | 87,538 | 4 | 12,624 | +1,027 ps |
+| tak_csr | 26,321 | 0 | 3,648 | +858 ps |
+| tak_dedup | 49,049 | 12 | 7,687 | +858 ps |
+| tak_fit (1,500 ps in its own run) | 762,606 | 42 | 106,944 | -6 ps |
+| tak_hitbuf | 71,303 | 96 | 35,398 | +589 ps |
+| tak_ingress | 19,726 | 32 | 11,377 | +253 ps |
+| tak_load | 1,156 | 0 | 212 | +1,187 ps |
+| tak_mon | 295 | 0 | 44 | +1,339 ps |
+| tak_penc | 3,624 | 0 | 486 | +1,601 ps |
+| tak_rw | 87,866 | 8 | 38,794 | +1,211 ps |
+| tak_spy | 20,103 | 14 | 12,789 | +1,538 ps |
+| tak_ssmap | 34,462 | 16 | 9,032 | +1,568 ps |
+| glue and ports of tak_top | 600 | 0 | 56 | +905 ps |
 
 ## Known issues
 
