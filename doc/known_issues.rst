@@ -7,7 +7,16 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No run fails. dv/known_failures is empty.
+* tak_top/diag_cut_six fails in all of its eight rounds, which is the design weakness on the closed
+  tags of layers 6 and 7 below. In each round an 8-layer event T is cut by the timeout on layer 6
+  or 7, the 6-layer event T+1 ends before that layer has sent anything of it, and then the late
+  words of T arrive, followed by the layer's words of T+1. By Timeout the late words must be
+  counted in event T+2 without a flag. When T+2 has eight layers it reports them with TAG_BEHIND
+  (the count is right, and the m_mon end word has its error bit set), and when it has six layers
+  its DROPPED count is 0. Both hold whether T+2 is already current when the late words arrive or
+  starts after them. The model and the counts worked from the specification agree on the
+  expected values, and the events T and T+1 and the 8-layer and 6-layer events after each round
+  are as expected.
 
 Sign-off items not done
 -----------------------
@@ -115,8 +124,8 @@ Design weaknesses
   of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
   timeout cut are still due on that layer, the run replaces the cut tag. Those late words then
   reach the head as behind words, counted and flagged TAG_BEHIND in an 8-layer event or dropped
-  without count in a 6-layer event, where Timeout counts them without a flag. No run covers the
-  case.
+  without count in a 6-layer event, where Timeout counts them without a flag. diag_cut_six shows
+  both and is listed as failing.
 * A layer tap of the spy treats words popped with no event current and the next current event as
   two events, even when they carry the same tag. That happens only when the expected tag was
   forgotten or flushed between a late word of a closed event and an event with the same tag. The

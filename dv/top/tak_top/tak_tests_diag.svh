@@ -2164,6 +2164,128 @@
     random_events(4, 5, 0, 40);
   endtask
 
+  // Stored hits among the first count hit words of a layer, by the module
+  // table as Superstrip mapping gives it
+  function automatic int stored_hits(tak_event ev, int layer, int count);
+    int stored = 0;
+    for (int h = 0; h < count && h < ev.hits[layer].size(); h++) begin
+      bit [31:0] word = ev.hits[layer][h];
+      int index = layer * 256 + int'(word[23:16]);
+      bit [53:0] entry = tables.module_loaded[index] ? tables.module_entry[index] : 54'h0;
+      int offset = int'($signed(word[15:0])) - int'($signed(entry[`TAK_MT_ORIGIN]));
+      if (!entry[`TAK_MT_VALID] || !entry[`TAK_MT_IN_SECTOR]) continue;
+      if (offset < 0 || (offset >>> int'(entry[`TAK_MT_SHIFT])) >= int'(entry[`TAK_MT_COUNT])) continue;
+      stored++;
+    end
+    return stored;
+  endfunction
+
+  function automatic int event_stored(tak_event ev, bit eight);
+    int total = 0;
+    for (int l = 0; l < (eight ? 8 : 6); l++) total += stored_hits(ev, l, ev.hits[l].size());
+    return total;
+  endfunction
+
+  function automatic void expect_hits(int mark, bit [7:0] tag, int hits, string name);
+    bit [255:0] word;
+    if (find_end(mark, tag, word) && int'(word[96 +: 12]) != hits)
+      sb.error($sformatf("%s: event %0d has HITS %0d, expected %0d", name, tag, word[96 +: 12], hits));
+  endfunction
+
+  // Flags of the input side: PARITY to SS_RANGE
+  localparam bit [12:0] INPUT_FLAGS = 13'h1FF;
+
+  // An eight-layer event T is cut by the timeout on layer 6 or 7 while its
+  // late words are still due there, and the six-layer event T+1 ends before
+  // that layer has sent anything of it. The late words of T come next, then
+  // the layer's words of T+1, while no event is current (T+2 sent later) or
+  // while T+2 is current, with eight or six layers. By Timeout the late
+  // words are dropped and counted in T+2 without a flag, and by Active
+  // layers the words of T+1 are dropped without count or flag. Eight- and
+  // six-layer events follow, which must see none of it. Noise stays inside
+  // usable modules, so the stored hits are the hit words taken.
+  task automatic test_diag_cut_six();
+    bit [31:0] eight_mode = mode0(6, 8'h0, 1, 1, 1, 1, 16, 0);
+    bit [31:0] six_mode = mode0(5, 8'h0, 0, 1, 1, 1, 16, 0);
+    bit [31:0] m1 = mode1(16'h0, 256);
+    max_cycles = 2000000;
+    if (sb.report_limit < 40) sb.report_limit = 40;
+    gen.bad_module_percent = 0;
+    gen.out_of_range_percent = 0;
+    random_tables();
+    bring_up(PATTERNS, eight_mode, m1, 200);
+    random_events(3, 4, 0, 20);
+    wait_drained(50);
+
+    for (int round = 0; round < 8; round++) begin
+      int layer = 6 + round % 2;
+      bit idle = round < 4;
+      bit next_eight = (round / 2) % 2 == 0;
+      bit [7:0] tag = next_tag;
+      tak_event cut_event = gen.random_event(tag, 4, m1[15:0]);
+      tak_event six_event = gen.random_event(tag + 8'd1, 4, m1[15:0]);
+      tak_event next_event = gen.random_event(tag + 8'd2, 4, m1[15:0]);
+      longint resume = cycle + 700;
+      int late_words;
+      int cut_hits;
+      int mark = end_log.size();
+      bit [7:0] first_after;
+
+      while (cut_event.hits[layer].size() < 4) gen.add_noise(cut_event, layer);
+      while (six_event.hits[layer].size() < 2) gen.add_noise(six_event, layer);
+      cut_event.cut_layer = layer;
+      cut_event.cut_resume = resume;
+      cut_event.cut_index = round % 3 == 2 ? 0 : urange(1, cut_event.hits[layer].size() - 1);
+      late_words = cut_event.hits[layer].size() - cut_event.cut_index + 1;
+      cut_hits = event_stored(cut_event, 1) - stored_hits(cut_event, layer, cut_event.hits[layer].size()) +
+                 stored_hits(cut_event, layer, cut_event.cut_index);
+      $display("round %0d: event %0d cut on layer %0d after %0d of %0d hits, %0d late words at cycle %0d, six-layer event %0d, event %0d with %0d layers %0s",
+               round, tag, layer, cut_event.cut_index, cut_event.hits[layer].size(), late_words, resume, tag + 8'd1,
+               tag + 8'd2, next_eight ? 8 : 6, idle ? "after them" : "current when they come");
+
+      commit(six_mode, m1, 1, tag + 8'd1);
+      send_next(cut_event);
+      send_next(six_event);
+      if (idle) begin
+        while (!tag_ended[layer][tag + 8'd1]) @(posedge clk);
+        wait_drained(100);
+      end
+      if (next_eight) commit(eight_mode, m1, 1, tag + 8'd2);
+      if (idle) send_next(next_event);
+      else begin
+        // A six-layer event holds its tlasts back, so that it is still
+        // current, and its timeout not started, when the late words come
+        if (!next_eight) for (int l = 0; l < 6; l++) next_event.end_gap[l] = 250;
+        if (cycle > resume - 100) sb.error($sformatf("round %0d: event %0d queued too late", round, tag + 8'd2));
+        send_next(next_event, resume - 60);
+      end
+      wait_sent();
+      wait_drained(50);
+
+      expect_end(mark, tag, 13'h1 << `TAK_F_TIMEOUT, INPUT_FLAGS, 0, "event cut on a late layer");
+      expect_hits(mark, tag, cut_hits, "event cut on a late layer");
+      expect_end(mark, tag + 8'd1, 13'h0, INPUT_FLAGS, 0, "six-layer event after the cut");
+      expect_hits(mark, tag + 8'd1, event_stored(six_event, 0), "six-layer event after the cut");
+      expect_end(mark, tag + 8'd2, 13'h0, INPUT_FLAGS, late_words, "event that counts the late words");
+      expect_hits(mark, tag + 8'd2, event_stored(next_event, next_eight), "event that counts the late words");
+
+      // A flag wrongly set would stay in STICKY and show in every later end-event word
+      clear_status();
+
+      // Eight- and six-layer events after it
+      first_after = next_tag;
+      if (!next_eight) commit(eight_mode, m1, 1, next_tag);
+      random_events(2, 4, 0, 20);
+      commit(six_mode, m1, 1, next_tag);
+      random_events(2, 4, 0, 20);
+      commit(eight_mode, m1, 1, next_tag);
+      random_events(1, 4, 0, 20);
+      wait_drained(50);
+      for (bit [7:0] t = first_after; t != next_tag; t++)
+        expect_end(mark, t, 13'h0, INPUT_FLAGS, 0, "event after the late words");
+    end
+  endtask
+
   // ID and SIZES as the register table gives them, the same on every build
   localparam bit [31:0] ID_RELEASE = 32'h5441_4B10;
   localparam bit [31:0] SIZES_VALUE = {12'd256, 12'd256, 8'd8};
@@ -2222,6 +2344,7 @@
       "diag_check_after_load": test_diag_check_after_load();
       "diag_stop_late": test_diag_stop_late();
       "diag_spy_read_meet": test_diag_spy_read_meet();
+      "diag_cut_six": test_diag_cut_six();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask
