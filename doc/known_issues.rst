@@ -153,11 +153,14 @@ Verification weaknesses
 -----------------------
 
 * CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in
-  ``make test`` and ``make test-full``, which took 22.6 core-minutes of CPU, 1,168 s of it for the
-  build, so in CI the readout of eight banks of 512 is covered only by the bank unit test's run with
-  eight banks of 32. The full-size random runs draw without +all_shapes, so there an event that may
-  run with six layers keeps layers 6 and 7 short, and late words never arrive with the next
-  event's first words.
+  ``make test`` and ``make test-full``, which took 34.6 core-minutes of CPU in its last run, 1,917 s
+  of it for the build, on a machine loaded to several times its cores (22.6 core-minutes before).
+  So in CI the readout of eight banks of 512 is covered only by the bank unit test's run with eight
+  banks of 32. Two of the three full-size random runs draw without +all_shapes, so there an event
+  that may run with six layers keeps layers 6 and 7 short. random_full_all_shapes draws every shape
+  over 120 events, and its seed gives five timeout cuts, one of them on layer 6 and one whose late
+  words come in the same cycles as the next event's first words. It passed in its one run, with
+  10.7 s of CPU.
 * The bank unit test (dv/unit/tak_bank) measures the readout rate on one bank of 512, two banks of
   512 and eight banks of 32. Eight banks of 512 run only in the full-build top-level runs, which
   check the road order but do not measure the rate.

@@ -118,7 +118,7 @@ total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test run
 CI runs `.ci/run`, which installs what the checks use and calls `make ci`. To stay within 150
 core-minutes of CPU, so that CI finishes within its two hours on a machine of two cores, three
 things are left to targets outside CI, each with its last result below: the full-build runs
-(`make test-full`, 22.6 core-minutes), the mutant rows on the tak_bank and tak_top testbenches
+(`make test-full`, 34.6 core-minutes on a heavily loaded machine), the mutant rows on the tak_bank and tak_top testbenches
 (`make mutants`, minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank
 readout is covered in CI by the bank unit test's run with eight banks of 32 patterns.
 
