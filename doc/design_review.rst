@@ -157,7 +157,7 @@ dv/top/tak_top.
        tree still carried the last pattern write and the start was refused.
      - documentation
      - STATUS[0] includes no pattern write in the bank tree.
-     - diag_check_after_load
+     - diag_check_after_load, diag_check_tree_busy
    * - 20
      - After a stop, a late word of a layer closed by the timeout would have started an event that
        never ends, which blocks loads and checks until a flush.

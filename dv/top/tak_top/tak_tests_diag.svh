@@ -2082,10 +2082,16 @@
   // variable keeps the forced value.
   task automatic spy_write_and_read(bit [11:0] address, bit [31:0] data, int lag, output bit [31:0] value,
                                     output longint write_cycle, output longint read_cycle, output longint response);
+    write_and_read(address, data, `TAK_R_SPY_DATA, lag, value, write_cycle, read_cycle, response);
+  endtask
+
+  task automatic write_and_read(bit [11:0] address, bit [31:0] data, bit [11:0] read_address, int lag,
+                                output bit [31:0] value, output longint write_cycle, output longint read_cycle,
+                                output longint response);
     int id;
     while (axi_queue.size() > 0 || axi_state != AXI_IDLE) @(posedge clk);
     if (lag >= 0) force axi_arvalid = 1'b0;
-    id = axi_submit_pair(address, data, `TAK_R_SPY_DATA);
+    id = axi_submit_pair(address, data, read_address);
     if (lag >= 0) begin
       do @(negedge clk); while (!axi_accept_cycle.exists(id));
       repeat (lag) @(negedge clk);
@@ -2286,6 +2292,172 @@
     end
   endtask
 
+  // Converse of diag_check_after_load. A check start is written during or
+  // right after a one-pattern packet, with a STATUS read placed in the
+  // cycle before the start takes effect, whose state the start is judged
+  // on. Where that read shows the datapath busy (the packet open or its
+  // pattern write in the bank tree), the start must be refused and leave
+  // the status, mask and results of the check before it as they were.
+  // Where it shows idle, the start must run and find the new pattern.
+  task automatic test_diag_check_tree_busy();
+    load_beat_t beats[$];
+    bit [17:0] words[8];
+    int busy_judged = 0;
+    int tree_judged = 0;
+    int idle_judged = 0;
+    max_cycles = 2000000;
+    check_tables();
+    bring_up(NUM_BANKS * BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(3, 4, 0, 40);
+    stop_for_check();
+
+    for (int round = 0; round < 30; round++) begin
+      int address = urange(0, BANK_PATTERNS - 1);
+      int delay = round % 10;
+      bit [7:0] old_mask = 8'(urange(1, 254));
+      bit [143:0] pattern = tables.random_pattern(0);
+      int old_fired;
+      int fired;
+      bit [31:0] status;
+      bit [31:0] check_status;
+      longint header_cycle;
+      longint write_cycle;
+      longint read_cycle;
+      longint response;
+      bit judged;
+
+      // A finished check with its results left in the FIFO but the first
+      check_words_of(urange(0, BANK_PATTERNS - 1), words);
+      write_check_words(words);
+      check_run_keep(old_mask, old_fired);
+
+      for (int l = 0; l < 8; l++) words[l] = {2'b00, pattern[18 * l +: 16]};
+      write_check_words(words);
+      beats.delete();
+      tables.header(beats, 0, address, 1);
+      tables.data_beat(beats, pattern[63:0], 0);
+      tables.data_beat(beats, pattern[127:64], 0);
+      tables.data_beat(beats, {48'h0, pattern[143:128]}, 1);
+      tables.pattern[address] = pattern;
+      fork
+        load(beats);
+        begin
+          do @(posedge clk); while (!(load_valid && s_load_tready));
+          header_cycle = cycle;
+          repeat (delay) @(posedge clk);
+          write_and_read(`TAK_R_CHECK_CTRL, 32'h1FF, `TAK_R_STATUS, 0, status, write_cycle, read_cycle, response);
+        end
+      join
+      wait_check_idle(check_status);
+      judged = read_cycle == response - 1;
+      $display("round %0d: start taken %0d cycles after the header, STATUS read %0d cycles before the response, STATUS %08x, CHECK_STATUS %08x",
+               round, write_cycle - header_cycle, response - read_cycle, status, check_status);
+
+      // STATUS[0] does not cover an open packet, which refuses a start as well
+      if (judged && (!status[0] || status[3])) begin
+        busy_judged++;
+        if (!status[3]) tree_judged++;
+        if (!check_status[18])
+          sb.error($sformatf("round %0d: STATUS %08x read in the cycle before the start shows the datapath busy or a packet open, but the start was taken",
+                             round, status));
+      end
+      if (judged && status[0] && !status[3]) begin
+        idle_judged++;
+        if (check_status[18])
+          sb.error($sformatf("round %0d: STATUS %08x read in the cycle before the start shows idle, but the start was refused",
+                             round, status));
+      end
+
+      if (check_status[18]) begin
+        if (check_status[18:16] != 3'b110 || int'(check_status[12:0]) != old_fired)
+          sb.error($sformatf("round %0d: CHECK_STATUS %08x after a refused start, expected done and refused with %0d fired",
+                             round, check_status, old_fired));
+        expect_reg(`TAK_R_CHECK_CTRL, old_mask, 32'hFFFF_FFFF, $sformatf("round %0d: CHECK_CTRL after a refused start", round));
+        read_check_results(old_fired, old_fired > 0 ? 1 : 0, old_fired < 256 ? old_fired : 256,
+                           $sformatf("results kept by a refused start, round %0d", round));
+      end else begin
+        fired = tak_model_check(packed_check_words(), 32'hFF);
+        if (check_status[18:16] != 3'b010 || int'(check_status[12:0]) != fired)
+          sb.error($sformatf("round %0d: CHECK_STATUS %08x, expected done with %0d fired", round, check_status, fired));
+        else if (fired == 0) sb.error($sformatf("round %0d: the model does not find pattern %0d", round, address));
+        expect_reg(`TAK_R_CHECK_CTRL, 32'hFF, 32'hFFFF_FFFF, $sformatf("round %0d: CHECK_CTRL after a start", round));
+        read_check_results(fired, 0, fired < 256 ? fired : 256, $sformatf("check after a load, round %0d", round));
+      end
+    end
+    $display("check with the bank tree busy: %0d starts judged busy (%0d of them with the packet closed), %0d judged idle",
+             busy_judged, tree_judged, idle_judged);
+    if (tree_judged == 0 || idle_judged == 0)
+      sb.error("no start was judged on a busy bank tree after the packet, or none on an idle datapath, so the case was not exercised");
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    set_run_quiet(1);
+    random_events(4, 4, 0, 40);
+  endtask
+
+  // Requests that meet: check words and the mask written while a check is
+  // busy are stored, and the running check keeps the values of its start.
+  // CHECK_RESULT reads while it is busy return the oldest address stored
+  // so far, or 0. The check fires 300 patterns, and the reads come early,
+  // before the FIFO can fill, so the addresses after them stay countable.
+  task automatic test_diag_check_write_busy();
+    bit [17:0] words[8];
+    bit [17:0] later_words[8];
+    bit [31:0] status;
+    int fired;
+    int popped = 0;
+    int zeros = 0;
+    max_cycles = 2000000;
+    check_tables();
+    for (int a = 0; a < 300; a++) tables.pattern[a][15:0] = 16'h2222;
+    bring_up(NUM_BANKS * BANK_PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 4, 0, 40);
+    stop_for_check();
+
+    for (int round = 0; round < 3; round++) begin
+      bit [7:0] later_mask = 8'(urange(2, 254));
+      int stored;
+      words = '{default: 18'h0};
+      words[0] = {2'(round), 16'h2222};
+      write_check_words(words);
+      fired = tak_model_check(packed_check_words(), 1);
+      axi_wait(axi_submit(1, `TAK_R_CHECK_CTRL, 32'h101));
+
+      // New words and mask while busy, then early reads
+      foreach (later_words[k]) later_words[k] = 18'($urandom);
+      write_check_words(later_words);
+      reg_write(`TAK_R_CHECK_CTRL, {24'h0, later_mask});
+      popped = 0;
+      zeros = 0;
+      for (int r = 0; r < 6; r++) begin
+        bit [31:0] value;
+        reg_read(`TAK_R_CHECK_RESULT, value);
+        if (value == 32'h0) zeros++;
+        else if (value == (32'h8000_0000 | 32'(tak_model_check_address(popped)))) popped++;
+        else sb.error($sformatf("round %0d: CHECK_RESULT read while busy gives %08x, expected 0 or address %0d", round,
+                                value, tak_model_check_address(popped)));
+      end
+      reg_read(`TAK_R_CHECK_STATUS, status);
+      if (!status[16])
+        sb.error($sformatf("round %0d: CHECK_STATUS %08x, the check ended before the writes and reads were done", round,
+                           status));
+      if (popped == 0) sb.error($sformatf("round %0d: no CHECK_RESULT read while busy returned an address", round));
+
+      wait_check_idle(status);
+      if (status[18:16] != 3'b010 || int'(status[12:0]) != fired)
+        sb.error($sformatf("round %0d: CHECK_STATUS %08x, expected done with %0d fired by the words of the start", round,
+                           status, fired));
+      stored = fired < popped + 256 ? fired : popped + 256;
+      read_check_results(fired, popped, stored, $sformatf("check with writes while busy, round %0d", round));
+      for (int k = 0; k < 8; k++)
+        expect_reg(12'(`TAK_R_CHECK_WORD0 + 4 * k), {14'h0, later_words[k]}, 32'hFFFF_FFFF,
+                   $sformatf("round %0d: CHECK_WORD%0d written while busy", round, k));
+      expect_reg(`TAK_R_CHECK_CTRL, {24'h0, later_mask}, 32'hFFFF_FFFF, $sformatf("round %0d: CHECK_CTRL written while busy", round));
+      $display("round %0d: %0d fired, %0d popped and %0d empty reads while busy", round, fired, popped, zeros);
+      reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
+    end
+    set_run_quiet(1);
+    random_events(4, 4, 0, 40);
+  endtask
+
   // ID and SIZES as the register table gives them, the same on every build
   localparam bit [31:0] ID_RELEASE = 32'h5441_4B10;
   localparam bit [31:0] SIZES_VALUE = {12'd256, 12'd256, 8'd8};
@@ -2345,6 +2517,8 @@
       "diag_stop_late": test_diag_stop_late();
       "diag_spy_read_meet": test_diag_spy_read_meet();
       "diag_cut_six": test_diag_cut_six();
+      "diag_check_tree_busy": test_diag_check_tree_busy();
+      "diag_check_write_busy": test_diag_check_write_busy();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask
