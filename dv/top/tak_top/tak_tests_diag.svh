@@ -2393,6 +2393,424 @@
     random_events(4, 4, 0, 40);
   endtask
 
+  // ------------------------------------------------------------------
+  // A register access that meets an end-event word on m_track
+  // ------------------------------------------------------------------
+  // An empty event whose end-event word carries UPSTREAM waits at m_track
+  // behind a held sink. A register access is issued, and the sink takes
+  // the word in one cycle, chosen a few cycles before or after the issue. The
+  // outcome is judged from the cycles measured: the cycle the word was
+  // accepted, and the cycle a read was accepted or a write took effect.
+  longint end_cycle[$];
+
+  always @(posedge clk)
+    if (rst_n && m_track_tvalid && track_ready && m_track_tlast && m_track_tdata[255]) end_cycle.push_back(cycle);
+
+  task automatic hold_upstream_event();
+    tak_event ev = new(next_tag);
+    ev.upstream[urange(0, 7)] = 8'(urange(1, 255));
+    track_hold = 1;
+    send_next(ev);
+    while (!(m_track_tvalid && m_track_tdata[255])) @(posedge clk);
+    clocks(4);
+  endtask
+
+  task automatic send_upstream_event();
+    tak_event ev = new(next_tag);
+    ev.upstream[urange(0, 7)] = 8'(urange(1, 255));
+    send_next(ev);
+    wait_drained(50);
+  endtask
+
+  task automatic meet_end_word(bit write, bit [11:0] address, bit [31:0] data, int release_after,
+                               output bit [31:0] value, output longint access, output longint taken);
+    int id;
+    int mark = end_cycle.size();
+    wait_axi_idle();
+    @(negedge clk);
+    if (release_after < 0) begin
+      track_hold = 0;
+      @(negedge clk);
+      track_hold = 1;
+      repeat (-release_after - 1) @(negedge clk);
+      id = axi_submit(write, address, data);
+    end else begin
+      id = axi_submit(write, address, data);
+      repeat (release_after) @(negedge clk);
+      track_hold = 0;
+      @(negedge clk);
+      track_hold = 1;
+    end
+    axi_wait(id);
+    while (end_cycle.size() == mark) @(posedge clk);
+    taken = end_cycle[mark];
+    access = write ? response_cycle : axi_accept_cycle[id];
+    value = axi_result[id];
+    track_hold = 0;
+  endtask
+
+  // Rounds whose access fell first, first + 1 and first + 2 cycles after
+  // the cycle the end-event word was taken
+  task automatic expect_placements(int seen[3], string name, int first);
+    $display("%s: %0d accesses %0d cycles after the end-event word was taken, %0d at %0d, %0d at %0d", name,
+             seen[0], first, seen[1], first + 1, seen[2], first + 2);
+    if (seen[0] == 0 || seen[1] == 0 || seen[2] == 0)
+      sb.error($sformatf("%s: not every placement was reached, so the case was not fully exercised", name));
+  endtask
+
+  function automatic void count_placement(ref int seen[3], input longint access, longint taken, int first);
+    if (access - taken >= first && access - taken <= first + 2) seen[access - taken - first]++;
+  endfunction
+
+  // Requests that meet: a counter read, and a STICKY read, in the cycle
+  // the end-event word updates them return the value before the update.
+  // A read accepted later returns the new value.
+  task automatic test_diag_meet_read();
+    int seen[3] = '{0, 0, 0};
+    max_cycles = 400000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 4, 0, 20);
+    for (int round = 0; round < 16; round++) begin
+      bit sticky = round % 2;
+      bit [11:0] address = sticky ? `TAK_R_STICKY : `TAK_R_COUNTER0;
+      bit [31:0] old_value;
+      bit [31:0] new_value;
+      bit [31:0] value;
+      longint access;
+      longint taken;
+      clear_status();
+      random_events(1, 4, 0, 0);
+      wait_drained(50);
+      reg_write(`TAK_R_STICKY, 32'hFFFF_FFFF);
+      reg_read(address, old_value);
+      new_value = sticky ? 32'h1 << `TAK_F_UPSTREAM : old_value + 1;
+      hold_upstream_event();
+      meet_end_word(0, address, 0, round / 2 - 2, value, access, taken);
+      count_placement(seen, access, taken, -1);
+      if (value != (access <= taken ? old_value : new_value))
+        sb.error($sformatf("round %0d: %0s read at cycle %0d gives %08x, end-event word taken at %0d, value %08x before it and %08x after it",
+                           round, sticky ? "STICKY" : "EVENTS", access, value, taken, old_value, new_value));
+      wait_drained(50);
+    end
+    expect_placements(seen, "counter and STICKY reads", -1);
+  endtask
+
+  // Requests that meet: a counter clear that takes effect in the cycle an
+  // end-event word updates the counters wins, and the update is lost. A
+  // read sees the update from the cycle after the word was taken, and the
+  // clear from the cycle its response is raised, so the two meet when the
+  // response comes one cycle after the word.
+  task automatic test_diag_meet_clear();
+    int seen[3] = '{0, 0, 0};
+    max_cycles = 400000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 4, 0, 20);
+    wait_drained(50);
+    for (int round = 0; round < 8; round++) begin
+      bit [31:0] value;
+      bit [31:0] events;
+      bit [31:0] upstream;
+      longint access;
+      longint taken;
+      bit counted;
+      hold_upstream_event();
+      meet_end_word(1, `TAK_R_CTRL, {29'h0, 1'b1, 1'b0, tb_run}, round, value, access, taken);
+      count_placement(seen, access, taken, 0);
+      counted = access <= taken;
+      wait_drained(50);
+      reg_read(`TAK_R_COUNTER0, events);
+      reg_read(12'(`TAK_R_COUNTER0 + 4 * (10 + `TAK_F_UPSTREAM)), upstream);
+      if (events != 32'(counted) || upstream != 32'(counted))
+        sb.error($sformatf("round %0d: counter clear at cycle %0d, end-event word taken at %0d: EVENTS %0d and FLAG_UPSTREAM %0d, expected %0d",
+                           round, access, taken, events, upstream, counted));
+      // The model took the clear at the handshake
+      clear_status();
+    end
+    expect_placements(seen, "counter clears", 0);
+    random_events(4, 4, 0, 20);
+  endtask
+
+  // Requests that meet: a W1C write to STICKY that takes effect in the
+  // cycle the end-event word sets the same flag leaves the flag set. They
+  // meet when the response comes one cycle after the word was taken, the
+  // first cycle in which a read sees the flag.
+  task automatic test_diag_meet_sticky();
+    int seen[3] = '{0, 0, 0};
+    max_cycles = 400000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 4, 0, 20);
+    for (int round = 0; round < 8; round++) begin
+      bit [31:0] value;
+      bit [31:0] sticky;
+      longint access;
+      longint taken;
+      bit kept;
+      clear_status();
+      send_upstream_event();
+      expect_reg(`TAK_R_STICKY, 32'h1 << `TAK_F_UPSTREAM, 32'hFFFF_FFFF, "STICKY after the first event");
+      hold_upstream_event();
+      meet_end_word(1, `TAK_R_STICKY, 32'h1 << `TAK_F_UPSTREAM, round, value, access, taken);
+      count_placement(seen, access, taken, 0);
+      kept = access <= taken + 1;
+      wait_drained(50);
+      reg_read(`TAK_R_STICKY, sticky);
+      if (sticky != (32'(kept) << `TAK_F_UPSTREAM))
+        sb.error($sformatf("round %0d: W1C of UPSTREAM at cycle %0d, end-event word setting it taken at %0d: STICKY %08x, expected %08x",
+                           round, access, taken, sticky, 32'(kept) << `TAK_F_UPSTREAM));
+    end
+    clear_status();
+    expect_placements(seen, "STICKY W1C writes", 0);
+    random_events(4, 4, 0, 20);
+  endtask
+
+  // Requests that meet: a spy release that takes effect in the cycle a
+  // freezing end-event word is accepted wins, and the buffers stay
+  // recording. A release before it lets the word freeze them, a release
+  // after it undoes the freeze. The word is the only m_track word after
+  // the release, so tap 9 holds it exactly when frozen.
+  task automatic test_diag_meet_release();
+    int seen[3] = '{0, 0, 0};
+    max_cycles = 400000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 4, 0, 20);
+    wait_drained(50);
+    reg_write(`TAK_R_FREEZE_MASK, 32'h1 << `TAK_F_UPSTREAM);
+    for (int round = 0; round < 8; round++) begin
+      bit [31:0] value;
+      bit [31:0] status;
+      bit [31:0] spy_status;
+      bit [31:0] spy_ctrl;
+      bit [7:0] tag;
+      longint access;
+      longint taken;
+      bit frozen;
+      reg_write(`TAK_R_SPY_CTRL, 32'h109);
+      expect_reg(`TAK_R_SPY_STATUS, 32'h0, 32'hFFFF_FFFF, "SPY_STATUS before the round");
+      tag = next_tag;
+      hold_upstream_event();
+      meet_end_word(1, `TAK_R_SPY_CTRL, 32'h109, round, value, access, taken);
+      count_placement(seen, access, taken, -1);
+      frozen = taken > access;
+      clocks(8);
+      reg_read(`TAK_R_STATUS, status);
+      reg_read(`TAK_R_SPY_STATUS, spy_status);
+      reg_read(`TAK_R_SPY_CTRL, spy_ctrl);
+      if (status[5] != frozen || spy_status[0] != frozen || (frozen && spy_status[15:8] != tag) ||
+          int'(spy_ctrl[31:16]) != int'(frozen))
+        sb.error($sformatf("round %0d: release at cycle %0d, freezing end-event word of event %0d taken at %0d: STATUS %08x, SPY_STATUS %08x, SPY_CTRL %08x, expected %0s",
+                           round, access, tag, taken, status, spy_status, spy_ctrl,
+                           frozen ? "frozen with one m_track entry" : "recording with no m_track entry"));
+      wait_drained(50);
+    end
+    expect_placements(seen, "spy releases", -1);
+    reg_write(`TAK_R_FREEZE_MASK, 32'h0);
+    reg_write(`TAK_R_SPY_CTRL, 32'h100);
+    random_events(4, 4, 0, 20);
+  endtask
+
+  // Requests that meet: a read and a write of one register in one cycle.
+  // The read returns the value before the write, and a read accepted from
+  // the cycle of the write response on returns the new value.
+  task automatic test_diag_meet_same_register();
+    bit [11:0] addresses[5] = '{`TAK_R_IRQ_MASK, `TAK_R_TIMEOUT, `TAK_R_MODE1, 12'(`TAK_R_CHECK_WORD0 + 12), `TAK_R_SPY_ADDR};
+    bit [31:0] writable[5] = '{32'hFFFF_FFFF, 32'h0000_FFFF, 32'h01FF_FFFF, 32'h0003_FFFF, 32'h000F_FFFF};
+    int together = 0;
+    int later = 0;
+    max_cycles = 400000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 4, 0, 20);
+    wait_drained(50);
+    for (int round = 0; round < 20; round++) begin
+      int k = round % 5;
+      int lag = round / 5 - 1;
+      bit [31:0] old_value;
+      bit [31:0] new_value;
+      bit [31:0] seen;
+      longint write_cycle;
+      longint read_cycle;
+      longint response;
+      reg_read(addresses[k], old_value);
+      do begin
+        new_value = $urandom & writable[k];
+        if (addresses[k] == `TAK_R_TIMEOUT && new_value < 1000) new_value += 1000;
+      end while (new_value == old_value);
+      write_and_read(addresses[k], new_value, addresses[k], lag, seen, write_cycle, read_cycle, response);
+      if (read_cycle == write_cycle) together++;
+      if (read_cycle >= response) later++;
+      if (seen != (read_cycle >= response ? new_value : old_value))
+        sb.error($sformatf("round %0d: register %03x read at cycle %0d, write of %08x over %08x taken at %0d with its response at %0d, gives %08x",
+                           round, addresses[k], read_cycle, new_value, old_value, write_cycle, response, seen));
+      expect_reg(addresses[k], new_value, 32'hFFFF_FFFF, $sformatf("round %0d: register %03x after the write", round,
+                                                                   addresses[k]));
+    end
+    $display("same register: %0d reads taken with the write, %0d from the response on", together, later);
+    if (together == 0 || later == 0) sb.error("no read was taken with its write, or none after the response");
+    reg_write(`TAK_R_TIMEOUT, 8000);
+    random_events(4, 4, 0, 20);
+  endtask
+
+  // Requests that meet: a flush write while a flush is busy has no further
+  // effect, and a COMMIT during a flush is taken as usual and stays pending
+  // through it. m_track is held inside a frame, so the flush stays busy
+  // until the sink takes the closing word. The second flush reaches the
+  // model as a write without effect.
+  // Queued words after the tlast of the event each lane is inside, and
+  // every queued word of the other lanes, are never sent, so that the
+  // first event after a flush is the next one queued
+  function automatic void trim_lanes();
+    for (int l = 0; l < 8; l++) begin
+      bit mid_event = hit_valid[l] ? !hit_last[l] : lane_in_event[l];
+      int keep = 0;
+      if (mid_event) begin
+        keep = hit_queue[l].size();
+        foreach (hit_queue[l][i])
+          if (hit_queue[l][i].last) begin
+            keep = i + 1;
+            break;
+          end
+      end
+      while (hit_queue[l].size() > keep) void'(hit_queue[l].pop_back());
+    end
+  endfunction
+
+  task automatic test_diag_flush_twice();
+    bit [31:0] status;
+    bit [31:0] value;
+    max_cycles = 400000;
+    flush_exact = 1;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(2, 4, 0, 20);
+    wait_drained(50);
+    for (int round = 0; round < 3; round++) begin
+      int track_ends = sb.flushed_track_ends;
+      int mon_ends = sb.flushed_mon_ends;
+      bit [31:0] m0 = mode0(round == 1 ? 5 : 6, 8'h0, round != 1, 1, 1, 1, 8 + round, 0);
+      bit [7:0] generation;
+      bit [7:0] first_tag;
+      bit track_close;
+      bit mon_close;
+      int mark;
+      longint start = cycle;
+
+      track_hold_after = 2 + round;
+      while (!(track_hold && m_track_tvalid)) begin
+        if (queued_words() < 20) send_next(gen.random_event(next_tag, 6, shadow1[15:0]));
+        @(posedge clk);
+        if (cycle > start + 50000) $fatal(1, "TEST FAILED: m_track never stalled inside a frame");
+      end
+      start = cycle;
+      while (!(mon_open_words > 0 && m_mon_tvalid) && cycle < start + 2000) @(posedge clk);
+      mon_hold = 1;
+      clocks(200);
+      track_close = (track_open_words > 0 || m_track_tvalid) && !(m_track_tvalid && m_track_tlast);
+      mon_close = (mon_open_words > 0 || m_mon_tvalid) && !(m_mon_tvalid && m_mon_tlast);
+
+      hit_hold = 1;
+      start = cycle;
+      while (hit_valid.or() != 0 && cycle < start + 200) @(posedge clk);
+      trim_lanes();
+      reg_write(`TAK_R_CTRL, {29'h0, 1'b0, 1'b1, tb_run});
+      reg_read(`TAK_R_STATUS, status);
+      if (!status[2]) sb.error($sformatf("round %0d: STATUS %08x, flush not busy with m_track held inside a frame", round, status));
+      partial_write(`TAK_R_CTRL, {29'h0, 1'b0, 1'b1, tb_run}, 4'hF, UNMAPPED, 32'h0);
+      commit(m0, mode1(16'h0, 256), 0, 0);
+      reg_read(`TAK_R_STATUS, status);
+      generation = status[23:16];
+      if (!status[2] || !status[1])
+        sb.error($sformatf("round %0d: STATUS %08x after a second flush and a commit, expected the flush busy and the commit pending",
+                           round, status));
+      clocks(urange(20, 200));
+      track_hold_after = 0;
+      track_hold = 0;
+      mon_hold = 0;
+      fork
+        deliver_tails();
+        wait_flush_done();
+      join
+      if (sb.flushed_track_ends != track_ends + (track_close ? 1 : 0))
+        sb.error($sformatf("round %0d: m_track gave %0d FLUSHED end-event words, expected %0d", round,
+                           sb.flushed_track_ends - track_ends, track_close));
+      if (sb.flushed_mon_ends != mon_ends + (mon_close ? 1 : 0))
+        sb.error($sformatf("round %0d: m_mon gave %0d flushed end words, expected %0d", round,
+                           sb.flushed_mon_ends - mon_ends, mon_close));
+      expect_reg(`TAK_R_STATUS, {8'h0, generation, 8'h0, 8'h2}, 32'h00FF_0006, $sformatf("round %0d: STATUS after the flush", round));
+
+      // The first event after the flush takes the commit
+      first_tag = next_tag;
+      mark = end_log.size();
+      random_events(4, 5, 0, 40);
+      wait_drained(50);
+      reg_read(`TAK_R_COMMIT, value);
+      if (!value[10] || value[31:24] != first_tag)
+        sb.error($sformatf("round %0d: COMMIT %08x, expected the commit taken by event %0d", round, value, first_tag));
+      begin
+        bit [255:0] word;
+        if (!find_end(mark, first_tag, word)) sb.error($sformatf("round %0d: no end-event word of event %0d", round, first_tag));
+        else if (word[`TAK_EE_GEN] != generation)
+          sb.error($sformatf("round %0d: event %0d has generation %0d, expected %0d", round, first_tag, word[`TAK_EE_GEN],
+                             generation));
+      end
+      clear_status();
+    end
+    flush_exact = 0;
+  endtask
+
+  // Requests that meet: a flush during a load leaves the load alone, and
+  // s_load_tready is low while the flush is busy. Here s_hit_tready is low
+  // only while the flush is busy, so it marks the busy cycles. Each round
+  // loads a new bank, which the events after it must match.
+  bit flush_load_watch = 0;
+  int flush_load_busy = 0;
+
+  always @(posedge clk)
+    if (flush_load_watch && rst_n && s_hit_tready == 8'h0) begin
+      flush_load_busy++;
+      if (s_load_tready) sb.error($sformatf("cycle %0d: s_load tready while the flush is busy", cycle));
+    end
+
+  task automatic test_diag_flush_load();
+    int mid_load = 0;
+    max_cycles = 600000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 4, 0, 20);
+    for (int round = 0; round < 4; round++) begin
+      load_beat_t beats[$];
+      int busy_before = flush_load_busy;
+      bit loading;
+      wait_drained(50);
+      set_run_quiet(0);
+      wait_status_idle();
+      tables.random_bank(PATTERNS, 5, 30, 25);
+      tables.pack_patterns(beats, 0, PATTERNS);
+      fork
+        load(beats);
+        begin
+          clocks(urange(5, 3 * PATTERNS));
+          flush_load_watch = 1;
+          reg_write(`TAK_R_CTRL, 32'h2);
+          loading = load_queue.size() > 0;
+          wait_flush_done();
+          clocks(2);
+          flush_load_watch = 0;
+        end
+      join
+      if (loading) mid_load++;
+      $display("round %0d: flush %0s the load, %0d busy cycles", round, loading ? "inside" : "after",
+               flush_load_busy - busy_before);
+      if (flush_load_busy == busy_before) sb.error($sformatf("round %0d: s_hit tready never low for the flush", round));
+      set_run_quiet(1);
+      random_events(6, 6, 0, 20);
+    end
+    if (mid_load == 0) sb.error("no flush came inside a load, so the case was not exercised");
+  endtask
+
   // Requests that meet: check words and the mask written while a check is
   // busy are stored, and the running check keeps the values of its start.
   // CHECK_RESULT reads while it is busy return the oldest address stored
@@ -2518,6 +2936,13 @@
       "diag_spy_read_meet": test_diag_spy_read_meet();
       "diag_cut_six": test_diag_cut_six();
       "diag_check_tree_busy": test_diag_check_tree_busy();
+      "diag_meet_read": test_diag_meet_read();
+      "diag_meet_clear": test_diag_meet_clear();
+      "diag_meet_sticky": test_diag_meet_sticky();
+      "diag_meet_release": test_diag_meet_release();
+      "diag_meet_same_register": test_diag_meet_same_register();
+      "diag_flush_twice": test_diag_flush_twice();
+      "diag_flush_load": test_diag_flush_load();
       "diag_check_write_busy": test_diag_check_write_busy();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
