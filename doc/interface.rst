@@ -1461,7 +1461,9 @@ Requests that meet
    * - read of any other register in a cycle the block updates it (CHECK_STATUS, STATUS, STICKY)
      - the read returns the value before the update
    * - counter clear in a cycle a counter is updated
-     - the clear wins, and the update is lost
+     - the clear wins, and the update is lost. A clear meets the update of an end-event word when
+       it takes effect in the cycle after that word is sent, the first cycle in which a read sees
+       the update.
    * - read and write of one register in one cycle
      - the read returns the value before the write
    * - SPY_DATA read accepted in the cycle a SPY_ADDR or SPY_CTRL write takes effect
@@ -1471,7 +1473,9 @@ Requests that meet
      - the address is counted, not stored, and sets CHECK_OVF, and the read pops the oldest
        address
    * - W1C write to STICKY in the cycle a flag is set
-     - the new flag stays set (set wins, bit by bit)
+     - the new flag stays set (set wins, bit by bit). The W1C write meets a flag of an end-event
+       word when it takes effect in the cycle after that word is sent, the first cycle in which a
+       read sees the flag.
    * - load while run is set or the datapath is not idle
      - ``s_load_tready`` stays low until run is clear and the datapath idle, also inside a packet
        that has already started

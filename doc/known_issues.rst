@@ -215,9 +215,26 @@ Verification weaknesses
   tag (diag_spy_tagfault) names that word's event itself.
 * The testbench master always strobes all four bytes, so the strobe test (diag_strobe) forces
   ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes, and
-  diag_spy_read_meet forces ``s_axil_arvalid`` to place its reads. A release of the spy in the
-  cycle of a freeze is tested only in the spy unit test, and the overflow of the check result FIFO
-  only on the one-bank build.
-* diag_check_after_load checks that a start is never refused while a STATUS read of the same cycle
-  shows the datapath idle. The converse, a start refused while the state before the write shows
-  the bank tree busy, is not checked.
+  diag_flush_twice forces them for a second flush that the model must not see.
+  diag_spy_read_meet, diag_check_tree_busy and diag_meet_same_register force ``s_axil_arvalid`` to
+  place a read together with a write or a set number of cycles after it. The overflow of the check
+  result FIFO is tested only on the one-bank build.
+* diag_check_after_load and diag_check_tree_busy judge a check start by a STATUS read accepted in
+  the cycle before the start takes effect, which must refuse the start when it shows the datapath
+  busy or a packet open, and accept it otherwise. STATUS[0] does not include an open packet, so
+  the run judges by STATUS[3] as well. Only one-pattern packets are used, and the judged cycle
+  falls on a busy bank tree after the packet only for starts taken 4 to 6 cycles after its header,
+  so a pattern write in the tree inside a packet of several patterns is not tried. Note that the
+  cycle right after the packet's tlast reads idle with the packet closed, before the bank tree
+  turns busy. A start judged there is accepted, and in every such round the check found the
+  pattern just written.
+* Every row of Requests that meet in the interface specification has a top-level run except two.
+  A COMMIT in the cycle the ingress applies the pending set is not placed, because no port shows
+  the cycle an event starts, and no run reads STATUS in a cycle the block updates it (STICKY is
+  read so in diag_meet_read and CHECK_STATUS in diag_check_ovf_read). The runs that meet an
+  end-event word (diag_meet_read, diag_meet_clear, diag_meet_sticky and diag_meet_release) hold
+  m_track and let the word go in one chosen cycle, and judge each round by the cycles measured, a
+  read by the cycle it was accepted and a write by the cycle of its response. Each of them must
+  reach the cycle of the rule and the cycles on either side of it. The model takes register writes
+  at the handshake, so these runs check the outcome themselves and clear STICKY and the counters
+  at idle after each round to bring the model back in step.
