@@ -91,6 +91,12 @@ Targets not met
   in a merge, and took 442.5 core-minutes and 4,556 s on 8 slots with a synthesis, a layout and the
   full-build tests running beside it. Its per-job figures give about 124 core-minutes for the steps
   that CI now runs, which is within the 150 core-minutes of the budget but was not run as such.
+  The ten top-level runs added since (diag_cut_six, diag_check_tree_busy, diag_check_write_busy,
+  diag_meet_read, diag_meet_clear, diag_meet_sticky, diag_meet_release, diag_meet_same_register,
+  diag_flush_twice and diag_flush_load) took 0.2 to 1.4 s of CPU each, 8 s in all. They make the
+  largest generated file of the one-bank testbench 41.0 MB instead of 34.6 MB, and that file is
+  compiled at -O0 in every CI run. Its whole compile took 456 s of CPU with the other objects
+  from ccache, so the added share is estimated at about 70 s from the file sizes, not measured.
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave
