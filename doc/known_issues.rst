@@ -7,7 +7,8 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No run fails. dv/known_failures is empty.
+No run fails. dv/known_failures is empty. diag_cut_six, which failed on the closed tags of layers
+6 and 7 before the ingress kept a timeout cut apart from the leftovers of 6-layer events, passes.
 
 Sign-off items not done
 -----------------------
@@ -98,6 +99,12 @@ Targets not met
   flush and reset runs added to dv/unit/tak_bank take about 39 s of CPU together without coverage
   (flush_load 8.4 s, flush_readout 9.5 s, reset_mid 7.5 s and flush_eight 13.7 s, from
   ``make test-unit UNIT=tak_bank`` and one direct run of flush_eight).
+  The ten top-level runs added since (diag_cut_six, diag_check_tree_busy, diag_check_write_busy,
+  diag_meet_read, diag_meet_clear, diag_meet_sticky, diag_meet_release, diag_meet_same_register,
+  diag_flush_twice and diag_flush_load) took 0.2 to 1.4 s of CPU each, 8 s in all. They make the
+  largest generated file of the one-bank testbench 41.0 MB instead of 34.6 MB, and that file is
+  compiled at -O0 in every CI run. Its whole compile took 456 s of CPU with the other objects
+  from ccache, so the added share is estimated at about 70 s from the file sizes, not measured.
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave
@@ -185,11 +192,14 @@ Verification weaknesses
 -----------------------
 
 * CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in
-  ``make test`` and ``make test-full``, which took 22.6 core-minutes of CPU, 1,168 s of it for the
-  build, so in CI the readout of eight banks of 512 is covered only by the bank unit test's run with
-  eight banks of 32. The full-size random runs draw without +all_shapes, so there an event that may
-  run with six layers keeps layers 6 and 7 short, and late words never arrive with the next
-  event's first words.
+  ``make test`` and ``make test-full``, which took 34.6 core-minutes of CPU in its last run, 1,917 s
+  of it for the build, on a machine loaded to several times its cores (22.6 core-minutes before).
+  So in CI the readout of eight banks of 512 is covered only by the bank unit test's run with eight
+  banks of 32. Two of the three full-size random runs draw without +all_shapes, so there an event
+  that may run with six layers keeps layers 6 and 7 short. random_full_all_shapes draws every shape
+  over 120 events, and its seed gives five timeout cuts, one of them on layer 6 and one whose late
+  words come in the same cycles as the next event's first words. It passed in its one run, with
+  10.7 s of CPU.
 * The bank unit test (dv/unit/tak_bank) measures the readout rate on one bank of 512, two banks of
   512 and eight banks of 32. Eight banks of 512 run only in the full-build top-level runs, which
   check the road order but do not measure the rate.
@@ -257,9 +267,26 @@ Verification weaknesses
   tag (diag_spy_tagfault) names that word's event itself.
 * The testbench master always strobes all four bytes, so the strobe test (diag_strobe) forces
   ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes, and
-  diag_spy_read_meet forces ``s_axil_arvalid`` to place its reads. A release of the spy in the
-  cycle of a freeze is tested only in the spy unit test, and the overflow of the check result FIFO
-  only on the one-bank build.
-* diag_check_after_load checks that a start is never refused while a STATUS read of the same cycle
-  shows the datapath idle. The converse, a start refused while the state before the write shows
-  the bank tree busy, is not checked.
+  diag_flush_twice forces them for a second flush that the model must not see.
+  diag_spy_read_meet, diag_check_tree_busy and diag_meet_same_register force ``s_axil_arvalid`` to
+  place a read together with a write or a set number of cycles after it. The overflow of the check
+  result FIFO is tested only on the one-bank build.
+* diag_check_after_load and diag_check_tree_busy judge a check start by a STATUS read accepted in
+  the cycle before the start takes effect, which must refuse the start when it shows the datapath
+  busy or a packet open, and accept it otherwise. STATUS[0] does not include an open packet, so
+  the run judges by STATUS[3] as well. Only one-pattern packets are used, and the judged cycle
+  falls on a busy bank tree after the packet only for starts taken 4 to 6 cycles after its header,
+  so a pattern write in the tree inside a packet of several patterns is not tried. Note that the
+  cycle right after the packet's tlast reads idle with the packet closed, before the bank tree
+  turns busy. A start judged there is accepted, and in every such round the check found the
+  pattern just written.
+* Every row of Requests that meet in the interface specification has a top-level run except two.
+  A COMMIT in the cycle the ingress applies the pending set is not placed, because no port shows
+  the cycle an event starts, and no run reads STATUS in a cycle the block updates it (STICKY is
+  read so in diag_meet_read and CHECK_STATUS in diag_check_ovf_read). The runs that meet an
+  end-event word (diag_meet_read, diag_meet_clear, diag_meet_sticky and diag_meet_release) hold
+  m_track and let the word go in one chosen cycle, and judge each round by the cycles measured, a
+  read by the cycle it was accepted and a write by the cycle of its response. Each of them must
+  reach the cycle of the rule and the cycles on either side of it. The model takes register writes
+  at the handshake, so these runs check the outcome themselves and clear STICKY and the counters
+  at idle after each round to bring the model back in step.

@@ -67,17 +67,20 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 ## Release 1.0
 
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
-not released yet, because three sign-off items are open. The proof of bank and penc is bounded at
-depth 18, which does not reach the second context's readout. Only the bank group tile has been
-laid out, and the timing of the whole full-size design has not been read. No run is listed as
-failing, and no data corruption or hang is known. What changed for 1.0:
+not released yet, because two sign-off items are open. The whole design is timed only before
+placement, where one path of the fitter misses its 1.5 ns stage target by 6 ps, and only parts of
+it have been laid out. No run is listed as failing, and no data corruption or hang is known. What
+changed for 1.0:
 
 - The road readout no longer closes a loop across the pattern array. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads.
 - The layer taps of the spy name every word by the event that was current when it was popped, so
   the failing event is found on every tap after a bad-tag word or a lost tlast.
 - A late word dropped in the cycle an event starts is counted in that event, and layers 6 and 7
-  drop the late words of every 6-layer event that ended in a row without their tlast.
+  drop the late words of every 6-layer event that ended in a row without their tlast, kept apart
+  from the late words of a timeout cut, which are counted.
+- The timeout expires only in a cycle in which no unfinished layer pops or holds a word, so it
+  never cuts buffered words.
 - The SIZES register and the release number in ID.
 - Proofs of the FIFOs, the fitter's credits, the pattern and the leaf encoder, and code and
   functional coverage, in CI, and 162 mutant rows over every RTL file, most of them in CI.
@@ -118,7 +121,7 @@ total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test run
 CI runs `.ci/run`, which installs what the checks use and calls `make ci`. To stay within 150
 core-minutes of CPU, so that CI finishes within its two hours on a machine of two cores, three
 things are left to targets outside CI, each with its last result below: the full-build runs
-(`make test-full`, 22.6 core-minutes), the mutant rows on the tak_bank and tak_top testbenches
+(`make test-full`, 34.6 core-minutes on a heavily loaded machine), the mutant rows on the tak_bank and tak_top testbenches
 (`make mutants`, minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank
 readout is covered in CI by the bank unit test's run with eight banks of 32 patterns.
 
