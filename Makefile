@@ -194,26 +194,36 @@ PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PART)/base
 PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK) PART=$(PART)
 
+PNR_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(PNR_WORK)/split/tak_fit_slot_split.v)
+
 .PHONY: pnr netlist-check lint-syn
-pnr:
+pnr: $(PNR_SPLIT)
 	@test -n "$(PART)" || { echo "pnr: give PART=<name>"; exit 1; }
 	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v
 	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
 	python3 syn/pnr_report.py $(PNR_WORK) $(PART)
 
+# The two halves of a fitter slot, cut from the RTL by Yosys
+$(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell cat rtl/tak_full.f))
+	mkdir -p $(@D)
+	grep -v '^-G' rtl/tak_full.f >$(@D)/rtl.f
+	SPLIT_OUT=$(@D) SPLIT_FILES=$(@D)/rtl.f TMPDIR=/tmp yosys -q -l $(@D)/split.log -c syn/pnr_split.tcl
+
 # Sequential equivalence of a routed partition with its RTL (outside CI). Yosys builds a miter on
 # the cell functions of the liberty files, both sides from a zero state, and ABC proves it (dprove).
 # Anything but a proof fails. Partitions with RAM macros are not supported, since the macros have
 # no function to compare.
-netlist-check:
+netlist-check: $(PNR_SPLIT)
 	@test -n "$(PART)" || { echo "netlist-check: give PART=<name>"; exit 1; }
 	mkdir -p $(PNR_WORK)/check/$(PART)
 	grep -v '^-G' rtl/tak_full.f >$(PNR_WORK)/check/$(PART)/rtl.f
 	CHECK_TOP=$$($(PNR_ORFS) --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p') \
 	  CHECK_OUT=$(PNR_WORK)/check/$(PART) CHECK_FILES=$(PNR_WORK)/check/$(PART)/rtl.f \
-	  CHECK_WRAPPERS="$(wildcard syn/tak_part_*.v)" CHECK_NETLIST=$(PNR_RESULTS)/6_final.v \
+	  CHECK_WRAPPERS="$(wildcard syn/tak_part_*.v) $(PNR_SPLIT)" CHECK_NETLIST=$(PNR_RESULTS)/6_final.v \
 	  CHECK_LIBS="$$($(PNR_ORFS) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | \
 	    tr ' ' '\n' | grep -v /fake)" \
+	  CHECK_MACRO_LIBS="$$($(PNR_ORFS) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | \
+	    tr ' ' '\n' | grep /fake)" \
 	  yosys -q -l $(PNR_WORK)/check/$(PART)/miter.log -c syn/netlist_check.tcl
 	cd $(PNR_WORK)/check/$(PART) && /usr/bin/time -f "dprove: %e s, %M kB" \
 	  timeout 3600 yosys-abc -c "read_aiger miter.aig; print_stats; dprove -v" 2>&1 | tee dprove.log

@@ -3,13 +3,17 @@ SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYNTH_TOP ?= tak_top
 
 # Layout of one partition (make pnr PART=<name>). Each partition names its top module, and the
-# wrappers under syn/ give a top to the ones that are a group of units.
+# wrappers under syn/ give a top to the ones that are a group of units. A combination slot of the
+# fitter is too large for one layout here, so syn/pnr_split.tcl cuts it at its stage 15 registers
+# into two halves, written to the work folder.
 PART ?=
 PART_TOP_group = tak_bank_group
 PART_TOP_front = tak_part_front
 PART_TOP_road = tak_part_road
 PART_TOP_control = tak_part_control
-PART_TOP_fitslot = tak_fit_slot
+PART_TOP_fitfront = tak_fit_slot_front
+PART_TOP_fitback = tak_fit_slot_back
+PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
 ifneq ($(PART),)
 override SYNTH_TOP := $(PART_TOP_$(PART))
 ifeq ($(SYNTH_TOP),)
@@ -25,7 +29,7 @@ export DESIGN_NICKNAME = $(or $(PART),$(SYNTH_TOP))
 
 # Sources of the full-size build, with the macro models left out
 export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake% rtl/lib/tak_macro_model.v,$(filter %.v,$(RTL_LIST))))
-export VERILOG_FILES += $(if $(PART),$(wildcard $(SYN_ROOT)/syn/tak_part_*.v))
+export VERILOG_FILES += $(if $(PART),$(wildcard $(SYN_ROOT)/syn/tak_part_*.v) $(PART_SPLIT))
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
 SYNTH_LINKED ?= tak_bank_group tak_fit
 ifeq ($(SYNTH_TOP),tak_top)
@@ -69,4 +73,11 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export HOLD_SLACK_MARGIN = 20
+endif
+
+# The fitter halves run at the fitter's stage limit. Their ports are register and macro pins on
+# both sides, so they take smaller port budgets than the units.
+ifneq ($(PART_SPLIT),)
+export SYNTH_PERIOD = 1500
+export SDC_FILE = $(SYN_ROOT)/syn/pnr_fit.sdc
 endif
