@@ -703,9 +703,12 @@ as synthesis and each partition naming its top module:
    * - control
      - tak_part_control
      - tak_csr with check-pattern, tak_load and tak_spy
-   * - fitslot
-     - tak_fit_slot
-     - one combination slot of the fitter
+   * - fitfront
+     - tak_fit_slot_front
+     - stages 2 to 15 of one combination slot of the fitter, with the row-sum delay line
+   * - fitback
+     - tak_fit_slot_back
+     - stages 16 to 23 of the same slot
 
 The three wrappers (syn/tak_part_*.v) connect their units as tak_top does and bring every other
 signal out as a port. ``make lint-syn`` lints them. Inputs and outputs carry 40% of the period as
@@ -713,7 +716,25 @@ external delay. Macros are placed with a 2 um halo, setup is repaired and report
 at BC with a 20 ps margin. syn/pnr_report.py prints cells, area, utilization, setup and hold worst
 and total negative slack, DRC count, run time and peak memory per partition.
 
+A whole combination slot (62,453 cells and 7 register-file macros in ``make synth-fit``) needs
+more memory than a layout here has, so the layout cuts it in two at its stage 15 registers.
+syn/pnr_split.tcl reads the RTL of tak_fit_slot into Yosys and grows the back half from the
+slot's outputs, stage by stage, through logic and flops until it reaches x_rest_s15_reg,
+rest_sat_s15_reg, the output of the row-sum delay line or a slot input. Yosys moves those cells
+into tak_fit_slot_back and the rest into tak_fit_slot_front, and writes both to the work folder
+(split/tak_fit_slot_split.v), where ``make pnr`` picks them up. The back half holds the
+corrections, the final rounding and the chi-square, the front half the row sums, the delay line,
+the residuals and the restoration. Both halves are laid out at 1,500 ps, the fitter's stage limit,
+with syn/pnr_fit.sdc, which gives each port 15% of the period, because every port of a half is a
+flop or macro pin inside tak_fit (the macros' clock-to-output time is 218 ps). The other slot, the
+product front end and the track FIFO of the fitter are not laid out.
+
 ``make netlist-check PART=<name>`` compares a routed partition with its RTL. Yosys builds a miter
 of the RTL and of the netlist on the liberty functions of the cells, both from a zero state, and
-ABC's ``dprove`` must prove it. It works on partitions without RAM macros only, because the macros
-have no function to compare.
+ABC's ``dprove`` must prove it. The RAM macros have no function in their liberty files, so they
+are cut out on both sides. Every macro instance becomes ports of its partition, named after the
+instance: its outputs are free inputs shared by the two sides, and its inputs are outputs that
+must match. That proves the logic around the macros and every connection to a macro pin, but not
+the macros themselves, their read latency or what a read returns after a write, which rest on the
+simulation models in rtl/lib. For a fitter half the reference is the half that syn/pnr_split.tcl
+cut from the RTL, so the cut itself is not checked against tak_fit_slot.
