@@ -211,8 +211,8 @@ $(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell c
 
 # Sequential equivalence of a routed partition with its RTL (outside CI). Yosys builds a miter on
 # the cell functions of the liberty files, both sides from a zero state, and ABC proves it (dprove).
-# Anything but a proof fails. Partitions with RAM macros are not supported, since the macros have
-# no function to compare.
+# Anything but a proof fails. The RAM macros have no function to compare, so both sides leave them
+# out and share their outputs as free inputs.
 netlist-check: $(PNR_SPLIT)
 	@test -n "$(PART)" || { echo "netlist-check: give PART=<name>"; exit 1; }
 	mkdir -p $(PNR_WORK)/check/$(PART)
