@@ -12,21 +12,58 @@ No run fails. dv/known_failures is empty.
 Sign-off items not done
 -----------------------
 
-* Only the bank group tile has been laid out (``make pnr PART=group``), and its first run was in detailed routing when this
-  was written. After global routing it had +975 ps of setup slack at WC, +52 ps of hold slack at BC
-  (with a 20 ps margin), no negative slack and 42% utilization, with 28,112 cells before placement.
-  The front-end,
-  road-path and control partitions have their wrappers (syn/tak_part_*.v, linted by
-  ``make lint-syn``) but no layout run yet, because one layout here takes one to three hours and
-  the machine holds one at a time. The fitter partition is one combination slot, 62,453 cells with
-  7 register-file macros in ``make synth-fit``, just over the 60,000 cells that a layout here holds
-  in memory, and it has not been split or run. The rest of the fitter (the product front end of
-  477,738 cells, the track FIFO of 129,778 cells and the other slot) is not routed.
-* ``make netlist-check`` compares partitions without RAM macros only, because the macros have no
-  function in their Liberty files. That leaves the group tile. On the group's synthesized netlist
-  the check proved equivalence in 2 minutes, and a copy of that netlist with one AND3 cell changed
-  to an OR3 was found different in the fourth cycle. The routed netlist has not been checked yet,
-  because its layout had not finished.
+* Only the bank group tile has been laid out (``make pnr PART=group``), and its run was still in
+  detailed routing when this was written, on a machine loaded to about 32 on 8 cores. After global
+  routing it had +975 ps of setup slack at WC, +52 ps of hold slack at BC (with a 20 ps margin),
+  no negative slack and 42% utilization, with 28,112 cells before placement. The other partitions
+  have not been laid out. The synthesis step of ``make pnr`` alone gave these sizes:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - PART
+       - cells
+       - macros
+     * - front
+       - 126,700
+       - 144 fakeregfile_128x64
+     * - road
+       - 223,841
+       - 8 fakeram7_2048x39, 4 fakeregfile_128x64, 12 fakeregfile_32x46
+     * - control
+       - 41,486
+       - 14 fakeram_256x64
+     * - fitfront
+       - 25,490
+       - 7 fakeregfile_32x46
+     * - fitback
+       - 36,397
+       - none
+
+  The cell counts include the macros. Front and road are two to four times the 60,000 cells that a
+  layout here holds in memory, so they need partitions of one unit or less, which do not exist yet.
+  Counted by flops, tak_hitbuf (9,405 flops and 96 of the macros) is the largest unit of the front,
+  ahead of tak_ssmap (5,461) and tak_ingress (2,443). In the road partition tak_rw (13,002 flops,
+  9,216 of them the words of the road window) and tak_comb (12,850) are each likely too large for
+  one layout, tak_dedup has 6,396 flops, and tak_penc and tak_mon together 539. Control, fitfront
+  and fitback are within the limit but have not been laid out yet.
+* A combination slot of the fitter (62,453 cells in ``make synth-fit``) is laid out as two
+  partitions, fitfront (stages 2 to 15 with the row-sum delay line) and fitback (stages 16 to 23),
+  cut by syn/pnr_split.tcl (see Synthesis and layout in doc/design.rst). Each half takes 15% of the
+  1,500 ps period per port instead of the 40% of the other partitions, since its ports are flop or
+  macro pins in tak_fit. The wires between the halves are in neither layout. The rest of the fitter
+  is not laid out: the other slot, the product front end (477,738 cells) and the track FIFO
+  (129,778 cells).
+* ``make netlist-check`` cuts the RAM macros out of both sides of its miter, because their liberty
+  files have no function. Each macro's outputs become free inputs shared by the RTL and the
+  netlist, and its inputs become outputs that must match, so the check covers the logic around the
+  macros and every connection to a macro pin, but not the macros' behaviour, which rests on the
+  models in rtl/lib. No partition with macros has a routed netlist yet, so the cut has not been
+  used on one. The check of a fitter half compares the netlist with the half cut from the RTL, not with
+  tak_fit_slot itself. On the group's synthesized netlist the check proved equivalence in
+  2 minutes, and a copy of that netlist with one AND3 cell changed to an OR3 was found different
+  in the fourth cycle. The routed group netlist is checked after its layout, which had not
+  finished.
 * The whole-design timing of ``make synth`` has not been read. The bank group part took 5 minutes
   and the fitter is linked from its 69-minute ``make synth-fit`` run, but the top part had not
   finished synthesis after more than three hours on a machine loaded to about 20 on 8 cores. The top part still
