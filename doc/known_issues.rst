@@ -12,11 +12,13 @@ No run fails. dv/known_failures is empty.
 Sign-off items not done
 -----------------------
 
-* Only the bank group tile has been laid out (``make pnr PART=group``), and its run was still in
-  detailed routing when this was written, on a machine loaded to about 32 on 8 cores. After global
-  routing it had +975 ps of setup slack at WC, +52 ps of hold slack at BC (with a 20 ps margin),
-  no negative slack and 42% utilization, with 28,112 cells before placement. The other partitions
-  have not been laid out. The synthesis step of ``make pnr`` alone gave these sizes:
+* No partition has finished its layout. The bank group tile (``make pnr PART=group``, 28,112 cells
+  before placement) had +975 ps of setup slack at WC, +52 ps of hold slack at BC (with a 20 ps
+  margin), no negative slack and 42% utilization after global routing. Its first attempt was
+  stopped by the kernel's out-of-memory killer in detailed routing, at 80% of the first iteration
+  with 3,839 violations open, after 1 h 45 min and at 10 GB, on a machine loaded to between 30 and
+  60 on 8 cores. A second attempt from the same global route was running when this was written,
+  and so was the fitfront layout. The synthesis step of ``make pnr`` alone gave these sizes:
 
   .. list-table::
      :header-rows: 1
@@ -45,8 +47,8 @@ Sign-off items not done
   Counted by flops, tak_hitbuf (9,405 flops and 96 of the macros) is the largest unit of the front,
   ahead of tak_ssmap (5,461) and tak_ingress (2,443). In the road partition tak_rw (13,002 flops,
   9,216 of them the words of the road window) and tak_comb (12,850) are each likely too large for
-  one layout, tak_dedup has 6,396 flops, and tak_penc and tak_mon together 539. Control, fitfront
-  and fitback are within the limit but have not been laid out yet.
+  one layout, tak_dedup has 6,396 flops, and tak_penc and tak_mon together 539. Control and
+  fitback are within the limit but have not been laid out yet.
 * A combination slot of the fitter (62,453 cells in ``make synth-fit``) is laid out as two
   partitions, fitfront (stages 2 to 15 with the row-sum delay line) and fitback (stages 16 to 23),
   cut by syn/pnr_split.tcl (see Synthesis and layout in doc/design.rst). Each half takes 15% of the
@@ -58,12 +60,17 @@ Sign-off items not done
   files have no function. Each macro's outputs become free inputs shared by the RTL and the
   netlist, and its inputs become outputs that must match, so the check covers the logic around the
   macros and every connection to a macro pin, but not the macros' behaviour, which rests on the
-  models in rtl/lib. No partition with macros has a routed netlist yet, so the cut has not been
-  used on one. The check of a fitter half compares the netlist with the half cut from the RTL, not with
-  tak_fit_slot itself. On the group's synthesized netlist the check proved equivalence in
-  2 minutes, and a copy of that netlist with one AND3 cell changed to an OR3 was found different
-  in the fourth cycle. The routed group netlist is checked after its layout, which had not
-  finished.
+  models in rtl/lib. No partition with macros has a routed netlist yet. The check of a fitter half
+  compares the netlist with the half cut from the RTL, not with tak_fit_slot itself. On the
+  group's synthesized netlist the check proved equivalence in 2 minutes, and a copy of that
+  netlist with one AND3 cell changed to an OR3 was found different in the fourth cycle. The routed
+  group netlist is checked after its layout, which had not finished.
+* The netlist check may not decide the fitter halves, whose adders and multipliers are mapped
+  differently by ABC than by the miter's own techmap. The same script on the synthesized netlists
+  (before layout) built both miters, with the 7 macros of fitfront cut on each side, but
+  ``dprove`` left fitfront undecided after 1,117 s, and fitback was stopped undecided after 784 s.
+  A proof of these halves probably needs the arithmetic matched first, for example by cutting at
+  the partial products or by proving each stage between its registers alone.
 * The whole-design timing of ``make synth`` has not been read. The bank group part took 5 minutes
   and the fitter is linked from its 69-minute ``make synth-fit`` run, but the top part had not
   finished synthesis after more than three hours on a machine loaded to about 20 on 8 cores. The top part still

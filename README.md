@@ -158,9 +158,9 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register; 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout); 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
 | full design, worst setup slack at 2,778 ps | no negative slack | not measured, see `doc/known_issues.rst` | `make synth` |
-| bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | in detailed routing when this was written; after global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization | `make pnr PART=group` |
+| bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | not finished. After global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization. The first attempt was stopped by the out-of-memory killer in detailed routing, the second was running when this was written | `make pnr PART=group` |
 | bank group tile, routed netlist against the RTL | equivalent | not run, the layout had not finished | `make netlist-check PART=group` |
-| front end, road path, control and fitter slot halves, layouts | the same as the bank group tile | not run. Cells after the synthesis step of the layout: front 126,700, road 223,841 (both over the 60,000 a layout here holds), control 41,486, fitfront 25,490, fitback 36,397, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitfront`, `fitback` |
+| front end, road path, control and fitter slot halves, layouts | the same as the bank group tile | not finished (fitfront running when this was written) or not run. Cells after the synthesis step of the layout: front 126,700, road 223,841 (both over the 60,000 a layout here holds), control 41,486, fitfront 25,490, fitback 36,397, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitfront`, `fitback` |
 | CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | not measured as a whole for the final ci target. The closing run also ran the 28 rows on tak_bank and tak_top, because the ci target had lost its folder list in a merge: 442.5 core-minutes and 4,556 s on 8 slots. From its per-job figures, the steps that CI now runs come to about 124 core-minutes (tests 57, CI's mutant rows 56, elab, lint, formal and the rest 10) | `make ci` |
 
 ## Known issues
