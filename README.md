@@ -68,8 +68,8 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
 not released yet, because three sign-off items are open. The proof of bank and penc is bounded at
-depth 18, which does not reach the second context's readout. Only the bank group tile has been
-laid out, and the timing of the whole full-size design has not been read. No run is listed as
+depth 18, which does not reach the second context's readout. No layout partition has finished,
+and the timing of the whole full-size design has not been read. No run is listed as
 failing, and no data corruption or hang is known. What changed for 1.0:
 
 - The road readout no longer closes a loop across the pattern array. Each bank keeps its two
