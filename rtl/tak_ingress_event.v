@@ -114,6 +114,8 @@ module tak_ingress_event #(
   reg [LAYERS-1:0] tlast_pop;
   reg [LAYERS-1:0] cut_clear;
   reg [LAYERS-1:0] six_clear;
+  reg [LAYERS-1:0] late_head;
+  reg [LAYERS-1:0] leftover_head;
   reg [LAYERS-1:0] six_advance;
   reg [LAYERS-1:0] six_extend;
   reg [LAYERS-1:0] six_full;
@@ -142,6 +144,8 @@ module tak_ingress_event #(
     tlast_pop   = {LAYERS{1'b0}};
     cut_clear   = {LAYERS{1'b0}};
     six_clear   = {LAYERS{1'b0}};
+    late_head   = {LAYERS{1'b0}};
+    leftover_head = {LAYERS{1'b0}};
     six_advance = {LAYERS{1'b0}};
     new_flags   = 8'd0;
     lane_data   = {DATA_W{1'b0}};
@@ -160,8 +164,9 @@ module tak_ingress_event #(
       // go first.
       if (cut_valid_reg[l] && head_valid[l] && (cut_distance == {TAG_W{1'b0}})) begin
         // late word of a closed layer
-        pop[l]  = 1'b1;
-        drop[l] = 1'b1;
+        pop[l]       = 1'b1;
+        drop[l]      = 1'b1;
+        late_head[l] = 1'b1;
         if (head_last) begin
           cut_clear[l] = 1'b1;
         end
@@ -169,7 +174,8 @@ module tak_ingress_event #(
         cut_clear[l] = 1'b1;
       end else if (six_valid_reg[l] && head_valid[l] && (six_offset <= six_span)) begin
         // leftover of a 6-layer event, up to the tlast of the newest one
-        pop[l] = 1'b1;
+        pop[l]           = 1'b1;
+        leftover_head[l] = 1'b1;
         if (head_last && (six_distance == {TAG_W{1'b0}})) begin
           six_clear[l] = 1'b1;
         end else if (head_last) begin
@@ -248,7 +254,9 @@ module tak_ingress_event #(
 
   // Event start gate
   wire [LAYERS-1:0] gate_layers = act_mode0_reg[`TAK_M0_EIGHT] ? LAYERS_EIGHT : LAYERS_SIX;
-  wire [LAYERS-1:0] startable = head_valid & gate_layers & ~cut_valid_reg & ~six_valid_reg;
+  // Late words of a cut and 6-layer leftovers are dropped at the head and never start an event,
+  // while a behind word at a cut layer does start one, as on any other layer.
+  wire [LAYERS-1:0] startable = head_valid & gate_layers & ~late_head & ~leftover_head;
   wire start = !ev_open_reg && (|startable) && !ctx_busy_reg[evnum_reg] &&
       !page_busy_reg[evnum_reg] && !check_busy && !dp_flush;
 
