@@ -676,18 +676,22 @@ static int try_start(void)
 
 /* Words left behind by a timeout or by six-layer events, dropped at the head of their layer up to
    their tlast. Late words are counted, the others are not. Layers 6 and 7 keep the six-layer events
-   that ended in a row without their tlast, as Active layers gives it. */
+   that ended in a row without their tlast, as Active layers gives it, apart from the cut. */
 static int drop_leftover(layer_state *ls, const in_word *w, uint32_t *dropped)
 {
   if (ls->late) {
-    if (w->tag == ls->late_tag) {
+    int later = (w->tag - ls->late_tag) & 0xFF;
+    if (later == 0) {
       if (w->last)
         ls->late = 0;
       ls->fifo.head++;
       (*dropped)++;
       return 1;
     }
-    ls->late = 0;
+
+    /* a word behind the cut tag leaves the cut in place */
+    if (later < 128)
+      ls->late = 0;
   }
   if (ls->quiet_count > 0) {
     int back = (ls->quiet_newest - w->tag) & 0xFF;

@@ -757,6 +757,76 @@ static void test_six_leftovers(void)
   expect_idle(name);
 }
 
+/* Late words of a cut behind a word of an older tag, and a second cut of layer 7 before the late
+   words of the first. Words of a tag before the cut are behind words and leave the cut in place,
+   and a layer keeps its newest cut only. Each 6-layer event drops its layer 7 words without count,
+   but counts the late words of the cut. */
+static void test_cut_orders(void)
+{
+  const char *name = "cut orders";
+  static const int counts_cut[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  static const int counts_six[8] = {0, 6, 0, 0, 0, 0, 0, 0};
+  static const int counts_six_late[8] = {2, 6, 0, 0, 0, 0, 0, 0};
+  static const int counts_late[8] = {2, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_behind[8] = {3, 8, 0, 0, 0, 0, 0, 0};
+  const uint32_t timeout = 1u << 4, behind = 1u << 3;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+
+  /* a behind word ahead of the late words of 80 */
+  tak_model_timeout_after(7, 80, 0);
+  send_simple(80, straight, 0x7F);
+  expect_end(name, 80, 1, timeout, timeout, counts_cut);
+  commit(0x00100006, 0x01000000, 1, 81);
+  tak_model_hit(7, hit_word(5, 0), 79, 0);
+  send_layer(7, 80, &straight[7], NULL, 1, 0);
+  send_simple(81, straight, 0x3F);
+  expect_end(name, 81, 2, 0, timeout, counts_six_late);
+
+  /* 82 and 83 cut, both late in the 6-layer event 84 */
+  commit(0x00101008, 0x01000000, 1, 82);
+  tak_model_timeout_after(7, 82, 0);
+  send_simple(82, straight, 0x7F);
+  tak_model_timeout_after(7, 83, 0);
+  send_simple(83, straight, 0x7F);
+  expect_end(name, 82, 3, timeout, timeout, counts_cut);
+  expect_end(name, 83, 3, timeout, timeout, counts_cut);
+  commit(0x00100006, 0x01000000, 1, 84);
+  send_layer(7, 82, &straight[7], NULL, 1, 0);
+  send_layer(7, 83, &straight[7], NULL, 1, 0);
+  send_simple(84, straight, 0x3F);
+  expect_end(name, 84, 4, 0, timeout, counts_six_late);
+
+  /* 85 and 86 cut, the late words of 86 come after the 6-layer event 87 has ended */
+  commit(0x00101008, 0x01000000, 1, 85);
+  tak_model_timeout_after(7, 85, 0);
+  send_simple(85, straight, 0x7F);
+  tak_model_timeout_after(7, 86, 0);
+  send_simple(86, straight, 0x7F);
+  expect_end(name, 85, 5, timeout, timeout, counts_cut);
+  expect_end(name, 86, 5, timeout, timeout, counts_cut);
+  commit(0x00100006, 0x01000000, 1, 87);
+  send_layer(7, 85, &straight[7], NULL, 1, 0);
+  send_simple(87, straight, 0x3F);
+  expect_end(name, 87, 6, 0, timeout, counts_six);
+  commit(0x00101008, 0x01000000, 1, 88);
+  send_layer(7, 86, &straight[7], NULL, 1, 0);
+  send_simple(88, straight, 0xFF);
+  expect_end(name, 88, 7, 0, timeout, counts_late);
+
+  /* in an 8-layer event the behind word is counted and flagged, the late words are not flagged */
+  tak_model_timeout_after(7, 89, 0);
+  send_simple(89, straight, 0x7F);
+  expect_end(name, 89, 7, timeout, timeout, counts_cut);
+  tak_model_hit(7, hit_word(5, 0), 70, 0);
+  send_layer(7, 89, &straight[7], NULL, 1, 0);
+  send_simple(90, straight, 0xFF);
+  expect_end(name, 90, 7, behind, timeout | behind, counts_behind);
+  expect_idle(name);
+}
+
 /* Per-road hit limits: 24 matching hits keep the first 81 combinations */
 static void test_road_limits(void)
 {
@@ -1005,6 +1075,7 @@ int main(void)
   test_timeout();
   test_timeout_cut();
   test_six_leftovers();
+  test_cut_orders();
   test_road_limits();
   test_dont_care();
   test_end_parity();
