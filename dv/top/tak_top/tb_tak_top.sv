@@ -1002,6 +1002,7 @@ module tb_tak_top;
 `include "tak_tests_diag.svh"
 `include "tak_cov.svh"
 `include "tak_tests_cov.svh"
+`include "tak_tests_cut.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1026,6 +1027,7 @@ module tb_tak_top;
     $display("test %s seed %0d", test_name, seed);
     if (test_name.substr(0, 3) == "cov_") run_cov_test(test_name);
     else if (test_name.substr(0, 4) == "diag_") run_diag_test(test_name);
+    else if (test_name == "cut_order") test_cut_order();
     else run_test(test_name);
     end_checks();
     finish_test();
