@@ -352,6 +352,7 @@
     int flushes = 0;
     int skips = 0;
     int foreign = 0;
+    int cut_behind = 0;
     void'($value$plusargs("events=%d", events));
     max_cycles = 100000 + 5000 * events;
     random_tables(1);
@@ -472,6 +473,16 @@
         ev.cut_index = urange(0, ev.hits[layer].size());
         ev.cut_resume = cycle + timeout + 800;
         late_words = ev.hits[layer].size() - ev.cut_index + 1;
+        // A word of an older tag may come ahead of the late words. It is a
+        // behind word and leaves the cut in place. Layers 6 and 7 are left
+        // out, because in a 6-layer next event the late words behind it
+        // would be dropped while that event ends, and the split of their
+        // count between it and the event after cannot be predicted.
+        if (layer < 6 && ev.cut_index < ev.hits[layer].size() && chance(30)) begin
+          ev.odd_index[layer] = ev.cut_index;
+          ev.odd_tag[layer] = tag - 8'(urange(1, 120));
+          cut_behind++;
+        end
         // Layers 6 and 7 may be inactive in the next event, which then
         // does not wait for the late words, so they come before it. Late
         // words in the same cycles as the next event's first words are
@@ -533,6 +544,7 @@
              events, sb.commits.size(), sb.resolved, sb.set_index);
     $display("random: %0d of %0d planned cuts made, %0d flushes with %0d m_mon words checked for framing only, %0d skipped layers, %0d events with foreign tags",
              sb.cuts_seen, sb.cuts_planned, flushes, sb.flush_unmatched, skips, foreign);
+    $display("random: %0d cuts with a behind word ahead of the late words", cut_behind);
   endtask
 
   task automatic test_backpressure();
