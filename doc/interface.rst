@@ -334,7 +334,10 @@ flagged TIMEOUT. A layer with a word waiting pops it, so expiry never cuts buffe
 only close layers that have nothing waiting. The late words of a closed layer with that tag are
 dropped up to and including their tlast, or up to a word whose tag is 1 to 127 later, without a
 flag. Each is counted in the dropped words of the event that is current when it is dropped, or of
-the next event started when none is current.
+the next event started when none is current. A 6-layer event that ends while late words of a cut
+are still due on layer 6 or 7 does not change this. A layer keeps the tag of its newest cut only,
+so when the timeout closes it again before the late words of the earlier cut arrive, those words
+are behind words.
 
 Dropped words
 ~~~~~~~~~~~~~
