@@ -7,7 +7,25 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No run fails. dv/known_failures is empty.
+* dv/top/tak_top cut_order (seed 26) fails in two of its five rounds. Each round cuts layer 7 of
+  one or two 8-layer events at their first word, and then sends the late words, behind a word of an
+  older tag or behind the late words of the earlier cut, 100 cycles ahead of the other layers of
+  the next event.
+
+  In round 2, layer 7 of events 6 and 7 is cut and their late words (13 each) arrive before the
+  6-layer event 8. By Event start and end and by Timeout, the words of tag 6 at the head of layer
+  7, which is active in the set in force, start event 8 at once and are dropped without count, and
+  the 13 words of tag 7 are counted in event 8. The block starts event 8 only when the other layers
+  send, 105 cycles later, and the event ends before layer 7 has popped all its words, so event 8
+  reports 3 dropped words and event 9 the other 10, where the model expects 13 and 0. The block
+  started as late in rounds 0 and 1, where the drops still fell in one event. Whether the start
+  waits for any word at the head of a layer closed by the timeout is not known, because the RTL was
+  not read.
+
+  In round 4 the late words of the second cut arrive after the 6-layer event 14 has ended, and the
+  block flags them TAG_BEHIND in the 8-layer event 15, so the TAG_BEHIND counter (COUNTER13) reads
+  4 where the model gives 2. This is the design weakness of layers 6 and 7 below. Round 4 passes
+  with the ingress that keeps the cut tag apart from the 6-layer events.
 
 Sign-off items not done
 -----------------------
@@ -148,8 +166,8 @@ Design weaknesses
   of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
   timeout cut are still due on that layer, the run replaces the cut tag. Those late words then
   reach the head as behind words, counted and flagged TAG_BEHIND in an 8-layer event or dropped
-  without count in a 6-layer event, where Timeout counts them without a flag. No run covers the
-  case.
+  without count in a 6-layer event, where Timeout counts them without a flag. Round 4 of cut_order
+  shows it.
 * A layer tap of the spy treats words popped with no event current and the next current event as
   two events, even when they carry the same tag. That happens only when the expected tag was
   forgotten or flushed between a late word of a closed event and an event with the same tag. The
@@ -214,7 +232,14 @@ Verification weaknesses
   in force from STATUS and COMMIT, because the event that took a commit may have been discarded.
 * The random test cuts a layer by the timeout only after the block has drained, so that the cut
   must fall in the layer's pause. A cut of an event queued behind others is not drawn, and the
-  planned cut is an error when the block does not make it.
+  planned cut is an error when the block does not make it. A word of an older tag ahead of the
+  late words is drawn on layers 0 to 5 only. On layer 6 or 7 ahead of a 6-layer event it would
+  hold the late words back until that event starts, and they would then be dropped while it ends,
+  so their count could fall in either event. A second cut of a layer before the late words of the
+  first is never drawn, because cuts are at least two events apart. cut_order sends both orders.
+  Note that a model that forgot the cut on the older word would give the same counts and flags
+  when the late words meet an 8-layer event, because the older word is counted and flagged
+  TAG_BEHIND there too, so only the rounds of cut_order that pass a 6-layer event tell them apart.
 * The random test stops the lanes between words before a flush and drops the events still queued
   after it, so that every layer resumes at one tag. A flush is never drawn within two events of a
   cut, and the case of late words waiting for the next event at a flush is tested only by the last
