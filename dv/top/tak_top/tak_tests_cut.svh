@@ -82,5 +82,25 @@
       end
     end
 
+    // Both sets of late words meet a 6-layer event whose other layers are
+    // in, with the tlast of layer 0 held for 120 cycles
+    begin
+      tak_event ev;
+      commit_layers(1);
+      send_cut(first);
+      send_cut(second);
+      commit_layers(0);
+      wait_drained(50);
+      ev = gen.random_event(next_tag, 4, shadow1[15:0]);
+      ev.skip[7] = 1;
+      ev.end_gap[0] = 120;
+      $display("round 5: events %0d and %0d cut on layer 7, late words in the 6-layer event %0d", first.tag,
+               second.tag, ev.tag);
+      send_next(ev, cycle);
+      send_late_layer(first, 7, cycle + 10, 0);
+      send_late_layer(second, 7, 0, 0);
+      wait_drained(50);
+    end
+
     random_events(3, 4, 0, 20);
   endtask
