@@ -7,10 +7,10 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-* dv/top/tak_top cut_order (seed 26) fails in two of its five rounds. Each round cuts layer 7 of
-  one or two 8-layer events at their first word, and then sends the late words, behind a word of an
-  older tag or behind the late words of the earlier cut, 100 cycles ahead of the other layers of
-  the next event.
+* dv/top/tak_top cut_order (seed 26) fails in round 2. Each round cuts layer 7 of one or two
+  8-layer events at their first word, and then sends the late words, behind a word of an older tag
+  or behind the late words of the earlier cut, 100 cycles ahead of the other layers of the next
+  event.
 
   In round 2, layer 7 of events 6 and 7 is cut and their late words (13 each) arrive before the
   6-layer event 8. By Event start and end and by Timeout, the words of tag 6 at the head of layer
@@ -20,12 +20,8 @@ Failing tests
   reports 3 dropped words and event 9 the other 10, where the model expects 13 and 0. The block
   started as late in rounds 0 and 1, where the drops still fell in one event. Whether the start
   waits for any word at the head of a layer closed by the timeout is not known, because the RTL was
-  not read.
-
-  In round 4 the late words of the second cut arrive after the 6-layer event 14 has ended, and the
-  block flags them TAG_BEHIND in the 8-layer event 15, so the TAG_BEHIND counter (COUNTER13) reads
-  4 where the model gives 2. This is the design weakness of layers 6 and 7 below. Round 4 passes
-  with the ingress that keeps the cut tag apart from the 6-layer events.
+  not read. diag_cut_six, which failed on the closed tags of layers 6 and 7 before the ingress kept
+  a timeout cut apart from the leftovers of 6-layer events, passes.
 
 Sign-off items not done
 -----------------------
@@ -45,18 +41,12 @@ Sign-off items not done
   the check proved equivalence in 2 minutes, and a copy of that netlist with one AND3 cell changed
   to an OR3 was found different in the fourth cycle. The routed netlist has not been checked yet,
   because its layout had not finished.
-* The whole-design timing of ``make synth`` has not been read. The bank group part took 5 minutes
-  and the fitter is linked from its 69-minute ``make synth-fit`` run, but the top part had not
-  finished synthesis after more than three hours on a machine loaded to about 20 on 8 cores. The top part still
-  synthesizes its own copy of each of the eight layer ports, hit-buffer layers, fetch units and spy
-  taps, and took over two hours on a loaded machine. Linking those modules as parts of their own
-  is the next step. Until the whole design is timed, the bank stage, penc, dedup, comb and ingress
-  paths have only the unit figures of the README. The top of tak_bank was also synthesized by
-  hand with the flow's synthesis, its eight slices as black boxes, and timed with syn/sta.tcl and
-  the slice's timing model. It has +411 ps from the rd_ctx port to the fire_valid port through
-  both port budgets, +2,436 ps register to register and +2,608 ps from the top stage into the
-  bank stages of the slices. Linked in the same way to the netlist of tak_penc, fire_valid
-  reaches the leaf load registers of the banks with +2,457 ps. This run has no make target.
+* The whole design is timed only before placement, with ideal clocks and without wires
+  (``make synth``). The linked parts enter the top's run as timing models written from their own
+  netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy
+  taps are still synthesized one by one inside the spy's part, because they use three entry widths.
+  The earlier top run that stopped in ABC on tak_ssmap was not held up by that unit: the same ABC
+  input finished in 94 s of CPU when run again, and tak_ssmap alone takes under 3 minutes.
 * The proof of bank and penc at 16 patterns is not complete. Its harness (dv/formal/tak_bank) runs
   both contexts, check-pattern events, a flush and a port reset at any cycle and PE backpressure
   against a reference that sees only the ports of tak_bank and tak_penc. In CI it is bounded at
@@ -80,27 +70,33 @@ Targets not met
 * dv/mutants/table.tsv has 162 rows over every RTL and library file. The two wrappers of the
   register-file models, which only connect ports, take no operator, and tak_top.v has five such
   lines where one per 80 lines would give eight. In the closing run of ``make ci`` (which ran every
-  row, see below), 140 rows were killed by their named runs. Since then m82 and m150 are killed by
-  tak_fit/flush and the new tak_fit/ties, and m64, m65 and m90 are proved equivalent by Yosys
-  equiv scripts in the mutant step, which takes m64 out of the waivers (``make mutants`` with
-  MUTANT_IDS, ``make mutants-eqy``). That gives 142 killed rows, six proved equivalent
-  (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90 by Yosys) and seven waived
-  as equivalent on an argument alone (dv/mutants/waived), one under the limit of 5%. Six rows
-  survive and are listed in dv/mutants/survivors, which the mutant step reports without failing,
-  the way a listed failing run does not fail the tests.
+  row, see below), 140 rows were killed by their named runs. Since then, in ``make mutants`` with
+  MUTANT_IDS set to them, m82 and m150 are killed by tak_fit/flush and the new tak_fit/ties, m67
+  (tak_csr) by top/tak_top diag_spy_reset, whose SPY_DATA read gets no response and is failed by the
+  testbench's limit of 2,000 cycles on every register access, and m113 and m167 (tak_penc) by the
+  new run unit/tak_bank flush_readout, which flushes in the cycle in which a trailer is taken or a
+  check road leaves. m64, m65 and m90 are proved equivalent by Yosys equiv scripts in the mutant
+  step (``make mutants-eqy``), which takes m64 out of the waivers. That gives 145 killed rows, six
+  proved equivalent (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90 by Yosys)
+  and eight waived as equivalent on an argument alone (dv/mutants/waived), within the limit of 5%.
+  m87, one more iteration of the multiplier loop in tak_fit_prod whose reads and writes fall above
+  the ends of its registers, is waived on that argument, because a Yosys equiv proof of
+  tak_fit_prod had not closed after 6 minutes of CPU and an ABC miter was stopped at 5.7 GB of
+  memory. Three rows survive and are listed in dv/mutants/survivors, which the mutant step reports
+  without failing, the way a listed failing run does not fail the tests.
 
   m80 resets the pointer of tak_fit_delay to all ones. By analysis it is equivalent at the ports of
   tak_fit, because the start value only moves the slot that each word takes, and a slot read before
   its first write after a reset belongs to an item that the reset has dropped, so no run can see it.
   This is not proved. tak_fit_delay alone is not equivalent (it then reads another stale slot), so a
-  proof needs the whole fitter. m87 runs one more iteration of the multiplier loop in tak_fit_prod,
-  whose reads and writes fall above the ends of its registers, so its writes are dropped. A Yosys
-  equiv proof of tak_fit_prod with its RAMs as black boxes had not closed after 6 minutes of CPU,
-  and a miter with the RAMs cut, for ABC, was still being mapped after 5 minutes and at 5.7 GB of
-  memory when it was stopped, both too slow for CI. m49, m50, m113 and m167 (the bank stage and
-  tak_penc) survive dv/unit/tak_bank and have not been analyzed, so they are either equivalent or
-  gaps of the unit tests. m67 (tak_csr) was stopped by the wall-clock time-out, which is no kill, so
-  it is undecided. Row m77 left the table because it does not build.
+  proof needs the whole fitter. m49 and m50 (tak_bank_stage) let the hits and inits in flight
+  through a flush or reset, or send hits on every layer during it. These only change the match
+  flops of a context, and a context is read only after the init of a header sent after the flush has
+  cleared them, because that init follows the same stages. We found no port of tak_bank or tak_penc
+  that they change, and the four flush and reset runs of dv/unit/tak_bank do not kill them. No eqy
+  proof was tried, because the match flops do differ, so a proof would need tak_bank and tak_penc in
+  one sequential partition with invariants over the context records. Row m77 left the table because
+  it does not build.
 * CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
@@ -112,8 +108,16 @@ Targets not met
   that CI now runs, which is within the 150 core-minutes of the budget but was not run as such.
   Since then the tak_fit ties run (2 s of CPU in a plain build) and the Yosys proofs of m64, m65
   and m90 (79 s, measured with the tak_fit rows in ``make mutants``) joined CI. The proofs replace
-  the builds and runs of those three rows, about 60 s estimated from dv/run_times.tsv, so CI grows
-  by about half a core-minute.
+  the builds and runs of those three rows, about 60 s estimated from dv/run_times.tsv. The four
+  flush and reset runs added to dv/unit/tak_bank take about 39 s of CPU together without coverage
+  (flush_load 8.4 s, flush_readout 9.5 s, reset_mid 7.5 s and flush_eight 13.7 s, from
+  ``make test-unit UNIT=tak_bank`` and one direct run of flush_eight).
+  The ten top-level runs added since (diag_cut_six, diag_check_tree_busy, diag_check_write_busy,
+  diag_meet_read, diag_meet_clear, diag_meet_sticky, diag_meet_release, diag_meet_same_register,
+  diag_flush_twice and diag_flush_load) took 0.2 to 1.4 s of CPU each, 8 s in all. They make the
+  largest generated file of the one-bank testbench 41.0 MB instead of 34.6 MB, and that file is
+  compiled at -O0 in every CI run. Its whole compile took 456 s of CPU with the other objects
+  from ccache, so the added share is estimated at about 70 s from the file sizes, not measured.
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave
@@ -122,7 +126,7 @@ Targets not met
   close to the worst figure whatever their logic depth.
 * In the fitter's own run the write enable of the constant store reaches the RAM address through
   one mux and misses by 14 ps, because the port budget of the unit run takes 40% of the period.
-  Inside tak_top the enable comes from a flop.
+  Inside tak_top the enable comes from a flop, and ``make synth`` gives that port +1,764 ps.
 * In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses by 32 ps, from the
   hb_hit_rd_data port to the hb_hit_rd_page port. That figure charges 40% of the period to each
   port, but inside tak_top the data come from the registered read of the hit RAMs through the page
@@ -137,7 +141,15 @@ Targets not met
   from the loads and the mapping of the whole front end rather than from the depth of the
   multiplier. Splitting each constant into three 6-bit parts gained 8 ps there and cost 131 ps in
   the following sum stage, so the RTL was left unchanged and the path is left to the repair of
-  placement, which has not been run for the fitter.
+  placement, which has not been run for the fitter. It is the only failing endpoint of the whole
+  design before placement in ``make synth``.
+* In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
+  dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
+  235, 207 and 122 ps, because the port budget takes 40% of the period. Inside tak_top, run is the
+  run register of tak_csr, and flush_busy and dp_flush are compares of its 2-bit flush state
+  register. Register to register the ingress has +687 ps, from OpenSTA run by hand on the netlist
+  of the same run with its paths limited to flops. An earlier run of the same target on nearly the
+  same RTL missed by 127 ps on these paths, so the figure moves by about 100 ps from run to run.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
   (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.
@@ -160,14 +172,9 @@ Design weaknesses
   registers. Timed in place, with the netlist of that run linked by hand in OpenSTA to eight
   copies of the timing model of tak_bank_slice (written from the slice run of the README), the
   loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load reaches
-  the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. The wire
-  delay across the array is not in these figures.
-* Each of layers 6 and 7 keeps one set of closed tags, either the run of 6-layer events or the tag
-  of a timeout cut. When a 6-layer event ends without the layer's tlast while late words of a
-  timeout cut are still due on that layer, the run replaces the cut tag. Those late words then
-  reach the head as behind words, counted and flagged TAG_BEHIND in an 8-layer event or dropped
-  without count in a 6-layer event, where Timeout counts them without a flag. Round 4 of cut_order
-  shows it.
+  the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. In the
+  whole design (``make synth``) the loop into the banks' head_take has +2,232 ps. The wire delay
+  across the array is not in these figures.
 * A layer tap of the spy treats words popped with no event current and the next current event as
   two events, even when they carry the same tag. That happens only when the expected tag was
   forgotten or flushed between a late word of a closed event and an event with the same tag. The
@@ -177,9 +184,8 @@ Design weaknesses
   from the FIFO's read pointer to the read data register, has +1,961 ps before placement, and the
   pop from the s_axil_araddr port into the FIFO's pointers has +1,096 ps under the 40% input
   budget, so we left the FIFO as it is. The 3,072 flops of the FIFO and the wires of its mux are
-  not in these figures.
-* tak_fifo works only for DEPTH below 2^COUNT_W, because s_ready compares the count with DEPTH cut
-  to COUNT_W bits. Every instance meets this today, and nothing checks it at elaboration.
+  not in these figures. In the whole design (``make synth``)
+  every endpoint of tak_csr has at least +858 ps and the FIFO's own endpoints +1,115 ps.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
   about 250 events. The specification asks software to flush before such a restart (review row
@@ -199,14 +205,23 @@ Verification weaknesses
 -----------------------
 
 * CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in
-  ``make test`` and ``make test-full``, which took 22.6 core-minutes of CPU, 1,168 s of it for the
-  build, so in CI the readout of eight banks of 512 is covered only by the bank unit test's run with
-  eight banks of 32. The full-size random runs draw without +all_shapes, so there an event that may
-  run with six layers keeps layers 6 and 7 short, and late words never arrive with the next
-  event's first words.
+  ``make test`` and ``make test-full``, which took 34.6 core-minutes of CPU in its last run, 1,917 s
+  of it for the build, on a machine loaded to several times its cores (22.6 core-minutes before).
+  So in CI the readout of eight banks of 512 is covered only by the bank unit test's run with eight
+  banks of 32. Two of the three full-size random runs draw without +all_shapes, so there an event
+  that may run with six layers keeps layers 6 and 7 short. random_full_all_shapes draws every shape
+  over 120 events, and its seed gives five timeout cuts, one of them on layer 6 and one whose late
+  words come in the same cycles as the next event's first words. It passed in its one run, with
+  10.7 s of CPU.
 * The bank unit test (dv/unit/tak_bank) measures the readout rate on one bank of 512, two banks of
   512 and eight banks of 32. Eight banks of 512 run only in the full-build top-level runs, which
   check the road order but do not measure the rate.
+* The bank unit test cuts traffic with a one-cycle flush, as tak_csr gives it, or a reset of one
+  to four cycles. Its cut points are a road or trailer taken on PE, tak_penc's take of a check road
+  or its end of a check, and random cycles of the SM stream. The road checker of the formal harness
+  (dv/check/tak_bank_road_chk.sv) is bound only at 64 patterns or fewer, so flush_eight (eight
+  banks of 32) and the runs at 512 patterns are checked against the testbench's own list of
+  expected items alone.
 * The FIFO, credit, pattern and leaf proofs close by k-induction or PDR at small sizes. The
   ingress FIFO is proved at 8 and 16 words, where the RAM wrapper is a flop model, and the 512-word
   FIFO of the build tiles register-file macros that the proof does not see. The lemmas of these
@@ -265,9 +280,26 @@ Verification weaknesses
   tag (diag_spy_tagfault) names that word's event itself.
 * The testbench master always strobes all four bytes, so the strobe test (diag_strobe) forces
   ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes, and
-  diag_spy_read_meet forces ``s_axil_arvalid`` to place its reads. A release of the spy in the
-  cycle of a freeze is tested only in the spy unit test, and the overflow of the check result FIFO
-  only on the one-bank build.
-* diag_check_after_load checks that a start is never refused while a STATUS read of the same cycle
-  shows the datapath idle. The converse, a start refused while the state before the write shows
-  the bank tree busy, is not checked.
+  diag_flush_twice forces them for a second flush that the model must not see.
+  diag_spy_read_meet, diag_check_tree_busy and diag_meet_same_register force ``s_axil_arvalid`` to
+  place a read together with a write or a set number of cycles after it. The overflow of the check
+  result FIFO is tested only on the one-bank build.
+* diag_check_after_load and diag_check_tree_busy judge a check start by a STATUS read accepted in
+  the cycle before the start takes effect, which must refuse the start when it shows the datapath
+  busy or a packet open, and accept it otherwise. STATUS[0] does not include an open packet, so
+  the run judges by STATUS[3] as well. Only one-pattern packets are used, and the judged cycle
+  falls on a busy bank tree after the packet only for starts taken 4 to 6 cycles after its header,
+  so a pattern write in the tree inside a packet of several patterns is not tried. Note that the
+  cycle right after the packet's tlast reads idle with the packet closed, before the bank tree
+  turns busy. A start judged there is accepted, and in every such round the check found the
+  pattern just written.
+* Every row of Requests that meet in the interface specification has a top-level run except two.
+  A COMMIT in the cycle the ingress applies the pending set is not placed, because no port shows
+  the cycle an event starts, and no run reads STATUS in a cycle the block updates it (STICKY is
+  read so in diag_meet_read and CHECK_STATUS in diag_check_ovf_read). The runs that meet an
+  end-event word (diag_meet_read, diag_meet_clear, diag_meet_sticky and diag_meet_release) hold
+  m_track and let the word go in one chosen cycle, and judge each round by the cycles measured, a
+  read by the cycle it was accepted and a write by the cycle of its response. Each of them must
+  reach the cycle of the rule and the cycles on either side of it. The model takes register writes
+  at the handshake, so these runs check the outcome themselves and clear STICKY and the counters
+  at idle after each round to bring the model back in step.
