@@ -7,8 +7,21 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No run fails. dv/known_failures is empty. diag_cut_six, which failed on the closed tags of layers
-6 and 7 before the ingress kept a timeout cut apart from the leftovers of 6-layer events, passes.
+* dv/top/tak_top cut_order (seed 26) fails in round 2. Each round cuts layer 7 of one or two
+  8-layer events at their first word, and then sends the late words, behind a word of an older tag
+  or behind the late words of the earlier cut, 100 cycles ahead of the other layers of the next
+  event.
+
+  In round 2, layer 7 of events 6 and 7 is cut and their late words (13 each) arrive before the
+  6-layer event 8. By Event start and end and by Timeout, the words of tag 6 at the head of layer
+  7, which is active in the set in force, start event 8 at once and are dropped without count, and
+  the 13 words of tag 7 are counted in event 8. The block starts event 8 only when the other layers
+  send, 105 cycles later, and the event ends before layer 7 has popped all its words, so event 8
+  reports 3 dropped words and event 9 the other 10, where the model expects 13 and 0. The block
+  started as late in rounds 0 and 1, where the drops still fell in one event. Whether the start
+  waits for any word at the head of a layer closed by the timeout is not known, because the RTL was
+  not read. diag_cut_six, which failed on the closed tags of layers 6 and 7 before the ingress kept
+  a timeout cut apart from the leftovers of 6-layer events, passes.
 
 Sign-off items not done
 -----------------------
@@ -283,16 +296,16 @@ Verification weaknesses
 * The block starts an event later than the reference model would, so the model learns which event
   took a commit from the generation in the block's end-event words. After a flush it learns the set
   in force from STATUS and COMMIT, because the event that took a commit may have been discarded.
-* The C model forgets a timeout cut when a word of any other tag reaches the head of the layer,
-  where Timeout forgets it only on a word 1 to 127 tags later, as the ingress does. A behind word
-  that reaches a cut layer ahead of the late words would make the model take those late words as
-  behind and flag them, and so would a second cut of the layer before the late words of the
-  first. This was found by reading the model, and no run was made to show it. The random test
-  places a cut only in a layer's pause after the block has drained, and its runs pass, but
-  whether it can draw either order was not checked.
 * The random test cuts a layer by the timeout only after the block has drained, so that the cut
   must fall in the layer's pause. A cut of an event queued behind others is not drawn, and the
-  planned cut is an error when the block does not make it.
+  planned cut is an error when the block does not make it. A word of an older tag ahead of the
+  late words is drawn on layers 0 to 5 only. On layer 6 or 7 ahead of a 6-layer event it would
+  hold the late words back until that event starts, and they would then be dropped while it ends,
+  so their count could fall in either event. A second cut of a layer before the late words of the
+  first is never drawn, because cuts are at least two events apart. cut_order sends both orders.
+  Note that a model that forgot the cut on the older word would give the same counts and flags
+  when the late words meet an 8-layer event, because the older word is counted and flagged
+  TAG_BEHIND there too, so only the rounds of cut_order that pass a 6-layer event tell them apart.
 * The random test stops the lanes between words before a flush and drops the events still queued
   after it, so that every layer resumes at one tag. A flush is never drawn within two events of a
   cut, and the case of late words waiting for the next event at a flush is tested only by the last
