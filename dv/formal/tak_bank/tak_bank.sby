@@ -14,7 +14,8 @@
 # in CI: the trailer count and the release after roads, the readout of context 1 and the
 # roads of a check. The deep and cover tasks run outside CI (make formal-deep). The matching
 # rule per context, the kill flops and the leaf encoder are proved unbounded in
-# tak_bank_pattern and tak_bank_leaf.
+# tak_bank_pattern and tak_bank_leaf, and the readout of both contexts with the group cut out
+# in tak_bank_readout.
 [tasks]
 bmc
 deep

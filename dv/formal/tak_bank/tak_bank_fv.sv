@@ -346,6 +346,260 @@ module tak_bank_fv #(
       assume (group_index == lowest_index && group_bitmap == {4'd0, lowest_index});
   end
 
+  // Lemmas for k-induction of the readout. We replay the PE FIFO on top of the reference's
+  // readout state and require the result to meet tak_penc where it stands, and we split each
+  // fired set into roads taken, roads in flight, the candidate queue and the group's rest.
+  localparam ITEM_W = 1 + `TAK_KIND_W + `TAK_ROAD_ITEM_W;
+
+  reg [1:0] desc_known_reg = 2'b00;
+  always @(posedge clk) begin
+    if (sm_valid && sm_kind == `TAK_K_HDR) desc_known_reg[sm_data[`TAK_D_CTX]] <= 1'b1;
+  end
+
+  // Events alive: header given and trailer not yet taken at PE, or a check under way
+  wire       check_fly = check_busy;
+  wire [1:0] alive = busy_reg & ~ctx_release;
+  wire       pc = u_penc.rd_ctx_reg;
+  wire [1:0] pstate = u_penc.state_reg;
+  wire       reading = (pstate != 2'd0);
+  wire [63:0] desc_of [0:1];
+  assign desc_of[0] = u_bank.desc0_reg;
+  assign desc_of[1] = u_bank.desc1_reg;
+
+  // Fired patterns below each address, so that the road count needs no population count
+  reg [4:0] rank0[0:BANK_PATTERNS];
+  reg [4:0] rank1[0:BANK_PATTERNS];
+  always @* begin
+    rank0[0] = 5'd0;
+    rank1[0] = 5'd0;
+    for (p = 0; p < BANK_PATTERNS; p = p + 1) begin
+      rank0[p+1] = rank0[p] + {4'd0, fired_set_reg[0][p]};
+      rank1[p+1] = rank1[p] + {4'd0, fired_set_reg[1][p]};
+    end
+  end
+
+  // FIFO replay
+  wire [ITEM_W-1:0] fifo_mem [0:2];
+  assign fifo_mem[0] = u_penc.u_out.mem_reg[0];
+  assign fifo_mem[1] = u_penc.u_out.mem_reg[1];
+  assign fifo_mem[2] = u_penc.u_out.mem_reg[2];
+  wire [1:0] fifo_rd = u_penc.u_out.rd_ptr_reg;
+  wire [1:0] fifo_wr = u_penc.u_out.wr_ptr_reg;
+  wire [1:0] fifo_count = u_penc.u_out.count_reg;
+
+  reg                     replay_ok;
+  reg                     replay_ctx;
+  reg                     replay_open;
+  reg [BANK_PATTERNS-1:0] replay_taken;
+  reg                     replay_any;
+  reg [3:0]               replay_last;
+  reg [1:0]               replay_trls;
+  reg [ITEM_W-1:0]        item;
+  reg [1:0]               item_slot;
+  reg [4:0]               set_count;
+  integer i;
+  always @* begin
+    replay_ok    = 1'b1;
+    replay_ctx   = u_chk.out_ctx_reg;
+    replay_open  = u_chk.out_open_reg;
+    replay_taken = u_chk.taken_reg;
+    replay_any   = u_chk.any_road_reg;
+    replay_last  = u_chk.last_road_reg[3:0];
+    replay_trls  = 2'd0;
+    if (replay_any && u_chk.last_road_reg[11:4] != 8'd0) replay_ok = 1'b0;
+    for (i = 0; i < 3; i = i + 1) begin
+      item_slot = (i == 0) ? fifo_rd : (i == 1) ? ((fifo_rd == 2'd2) ? 2'd0 : fifo_rd + 2'd1) :
+          ((fifo_rd == 2'd0) ? 2'd2 : fifo_rd - 2'd1);
+      item = fifo_mem[item_slot];
+      if (i < fifo_count) begin
+        if (item[ITEM_W-1] != replay_ctx) replay_ok = 1'b0;
+        if (!alive[replay_ctx]) replay_ok = 1'b0;
+        case (item[`TAK_ROAD_ITEM_W+:`TAK_KIND_W])
+          `TAK_K_HDR: begin
+            if (replay_open || item[63:0] != u_chk.desc_reg[replay_ctx]) replay_ok = 1'b0;
+            replay_open  = 1'b1;
+            replay_taken = {BANK_PATTERNS{1'b0}};
+            replay_any   = 1'b0;
+          end
+          `TAK_K_DATA: begin
+            if (!replay_open || item[11:4] != 8'd0 || item[19:12] != {4'd0, item[3:0]}) replay_ok = 1'b0;
+            if (!fired_set_reg[replay_ctx][item[3:0]] || replay_taken[item[3:0]]) replay_ok = 1'b0;
+            if (replay_any && item[3:0] <= replay_last) replay_ok = 1'b0;
+            replay_taken[item[3:0]] = 1'b1;
+            replay_any  = 1'b1;
+            replay_last = item[3:0];
+          end
+          `TAK_K_TRL: begin
+            set_count = replay_ctx ? rank1[BANK_PATTERNS] : rank0[BANK_PATTERNS];
+            if (!replay_open || replay_taken != fired_set_reg[replay_ctx] ||
+                item[`TAK_T_ROADS_FIRED] != {8'd0, set_count}) replay_ok = 1'b0;
+            replay_open = 1'b0;
+            replay_ctx  = !replay_ctx;
+            replay_trls = replay_trls + 2'd1;
+          end
+          default: replay_ok = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  // Roads of the context tak_penc reads: taken or in flight, queued, and left in the group
+  wire [BANK_PATTERNS-1:0] head_set = u_bank.g_bank[0].u_slice.head_valid_reg ?
+      (16'd1 << u_bank.g_bank[0].u_slice.head_index_reg) : 16'd0;
+  wire [BANK_PATTERNS-1:0] tail_set = u_bank.g_bank[0].u_slice.tail_valid_reg ?
+      (16'd1 << u_bank.g_bank[0].u_slice.tail_index_reg) : 16'd0;
+  wire head_valid = u_bank.g_bank[0].u_slice.head_valid_reg;
+  wire tail_valid = u_bank.g_bank[0].u_slice.tail_valid_reg;
+  wire [3:0] head_index = u_bank.g_bank[0].u_slice.head_index_reg;
+  wire [3:0] tail_index = u_bank.g_bank[0].u_slice.tail_index_reg;
+  wire [BANK_PATTERNS-1:0] left_set = group_loaded_reg ? left_reg : 16'd0;
+  wire chk_pending = u_penc.chk_valid_reg;
+  wire [BANK_PATTERNS-1:0] pending_set = chk_pending ? (16'd1 << u_penc.chk_road_reg[3:0]) : 16'd0;
+  wire [BANK_PATTERNS-1:0] done_set = check_fly ? (u_chk.taken_reg | pending_set) : replay_taken;
+  wire done_any = check_fly ? (u_chk.any_road_reg || chk_pending) : replay_any;
+  wire [3:0] done_last = (check_fly && chk_pending) ? u_penc.chk_road_reg[3:0] :
+      check_fly ? u_chk.last_road_reg[3:0] : replay_last;
+  wire [BANK_PATTERNS-1:0] read_set = fired_set_reg[pc];
+  reg [BANK_PATTERNS-1:0] above_head;
+  reg [BANK_PATTERNS-1:0] above_tail;
+  reg [BANK_PATTERNS-1:0] above_last;
+  reg [BANK_PATTERNS-1:0] above_record;
+  reg [BANK_PATTERNS-1:0] below_pending;
+  reg [BANK_PATTERNS-1:0] below_head;
+  always @* begin
+    for (p = 0; p < BANK_PATTERNS; p = p + 1) begin
+      above_head[p] = (p > head_index);
+      above_tail[p] = (p > tail_index);
+      above_last[p] = (p > done_last);
+      above_record[p] = (p > u_chk.last_road_reg[3:0]);
+      below_pending[p] = (p < u_penc.chk_road_reg[3:0]);
+      below_head[p] = (p < head_index);
+    end
+  end
+
+  wire [2:0] end_at = {u_bank.group_end_reg, u_bank.bank_end_reg, u_bank.top_end_reg};
+  wire [2:0] end_ctx = {u_bank.group_end_ctx_reg, u_bank.bank_end_ctx_reg, u_bank.top_ctx_reg};
+  // A context tak_penc has not yet finished: its trailer is neither pushed nor taken
+  wire [1:0] unread = {pc ? (replay_trls != 2'd2) : (replay_trls == 2'd0),
+                       pc ? (replay_trls == 2'd0) : (replay_trls != 2'd2)};
+  wire fill_first = (pstate == 2'd3) && (u_penc.fill_reg == 2'd0);
+
+  // Descriptors are kept through a reset and a flush
+  always @(posedge clk) begin
+    for (i = 0; i < 2; i = i + 1)
+      if (desc_known_reg[i]) assert (desc_of[i] == u_chk.desc_reg[i] && desc_of[i][`TAK_D_CTX] == i);
+  end
+
+  always @(posedge clk) begin
+    if (running) begin
+      // PE FIFO
+      assert (fifo_rd != 2'd3);
+      assert ({1'b0, fifo_wr} == (({1'b0, fifo_rd} + {1'b0, fifo_count}) % 3'd3));
+
+      // Context records and descriptors
+      for (i = 0; i < 2; i = i + 1) begin
+        if (alive[i]) assert (desc_known_reg[i] && !desc_of[i][`TAK_D_CHECK]);
+        if (u_bank.ctx_done_reg[i]) assert ((alive[i] || (check_fly && next_ctx_reg == i)) && unread[i]);
+        if (end_at[0] && end_ctx[0] == i || end_at[1] && end_ctx[1] == i || end_at[2] && end_ctx[2] == i)
+          assert (unread[i]);
+        assert (u_bank.ctx_busy_reg[i] == (busy_reg[i] || (check_fly && next_ctx_reg == i)));
+      end
+      if (check_fly) assert (desc_known_reg[next_ctx_reg] && desc_of[next_ctx_reg][`TAK_D_CHECK]);
+      assert (u_chk.release_due_reg == ctx_release);
+      assert (ctx_release != 2'b11);
+      for (i = 0; i < 2; i = i + 1) if (ctx_release[i]) assert (busy_reg[i]);
+
+      // Event order
+      if (alive[next_ctx_reg]) assert (alive[!next_ctx_reg]);
+      if (alive == {!next_ctx_reg, next_ctx_reg}) assert (u_chk.out_ctx_reg == !next_ctx_reg);
+      else assert (u_chk.out_ctx_reg == next_ctx_reg);
+      if (open_reg) assert (alive[!next_ctx_reg] && !check_fly);
+      if (check_fly) assert (busy_reg == 2'b00 && !open_reg);
+      assert (u_chk.check_open_reg == check_fly);
+      if (check_fly) assert (u_chk.check_ctx_reg == next_ctx_reg);
+
+      // Reference's readout record
+      if (!u_chk.any_road_reg) assert (u_chk.taken_reg == 16'd0);
+      if (u_chk.any_road_reg) assert (u_chk.last_road_reg[11:4] == 8'd0 &&
+          u_chk.taken_reg[u_chk.last_road_reg[3:0]] && (u_chk.taken_reg & above_record) == 16'd0);
+
+      // Replay of the FIFO meets tak_penc
+      assert (replay_ok);
+      if (check_fly) begin
+        assert (fifo_count == 2'd0 && !u_chk.out_open_reg && pc == next_ctx_reg);
+      end else begin
+        assert (replay_ctx == pc && replay_open == reading);
+        assert (!chk_pending && u_penc.chk_release_reg == 2'b00);
+      end
+      if (reading && !check_fly) assert (alive[pc] && u_bank.ctx_done_reg[pc]);
+      if (reading && check_fly) assert (check_state_reg == C_WAIT && u_bank.ctx_done_reg[pc]);
+      if (u_penc.chk_release_reg != 2'b00)
+        assert (check_fly && check_state_reg == C_WAIT && !reading && !u_bank.ctx_done_reg[pc] &&
+                u_penc.chk_release_reg == {pc, !pc} && !chk_pending && u_chk.taken_reg == read_set);
+      if (chk_pending) assert (check_fly && pstate == 2'd2 && u_penc.chk_road_reg[11:4] == 8'd0 &&
+          (u_chk.taken_reg & ~below_pending) == 16'd0);
+      if (check_fly && check_state_reg != C_WAIT) assert (!reading && u_bank.ctx_done_reg == 2'b00);
+
+      // Trailers on their way through the tree
+      if (u_bank.top_end_reg) assert (!u_bank.ctx_done_reg[u_bank.top_ctx_reg] &&
+          (alive[u_bank.top_ctx_reg] ? !(open_reg && u_bank.top_ctx_reg == !next_ctx_reg) :
+           (check_fly && check_state_reg == C_WAIT && u_bank.top_ctx_reg == next_ctx_reg)));
+      if (u_bank.bank_end_reg) assert (!u_bank.ctx_done_reg[u_bank.bank_end_ctx_reg] &&
+          (alive[u_bank.bank_end_ctx_reg] ? !(open_reg && u_bank.bank_end_ctx_reg == !next_ctx_reg) :
+           (check_fly && check_state_reg == C_WAIT && u_bank.bank_end_ctx_reg == next_ctx_reg)));
+      if (u_bank.group_end_reg) assert (!u_bank.ctx_done_reg[u_bank.group_end_ctx_reg] &&
+          (alive[u_bank.group_end_ctx_reg] ? !(open_reg && u_bank.group_end_ctx_reg == !next_ctx_reg) :
+           (check_fly && check_state_reg == C_WAIT && u_bank.group_end_ctx_reg == next_ctx_reg)));
+      if (check_fly && end_at != 3'b000) assert (!reading && u_penc.chk_release_reg == 2'b00);
+      if (u_bank.top_end_reg && u_bank.bank_end_reg) assert (u_bank.top_ctx_reg != u_bank.bank_end_ctx_reg);
+      if (u_bank.top_end_reg && u_bank.group_end_reg) assert (u_bank.top_ctx_reg != u_bank.group_end_ctx_reg);
+      if (u_bank.bank_end_reg && u_bank.group_end_reg) assert (u_bank.bank_end_ctx_reg != u_bank.group_end_ctx_reg);
+      if (u_bank.top_end_reg && reading) assert (u_bank.top_ctx_reg != pc);
+      if (u_bank.bank_end_reg && reading) assert (u_bank.bank_end_ctx_reg != pc);
+      if (u_bank.group_end_reg && reading) assert (u_bank.group_end_ctx_reg != pc);
+      if (open_reg && reading) assert (pc == next_ctx_reg);
+      if (open_reg) assert (!u_bank.ctx_done_reg[!next_ctx_reg] && unread[!next_ctx_reg]);
+      if (open_reg && end_at[0]) assert (end_ctx[0] == next_ctx_reg);
+      if (open_reg && end_at[1]) assert (end_ctx[1] == next_ctx_reg);
+      if (open_reg && end_at[2]) assert (end_ctx[2] == next_ctx_reg);
+      if (open_reg) assert (u_bank.load_ctx_reg == !next_ctx_reg);
+      if (check_fly) assert (u_bank.load_ctx_reg == next_ctx_reg);
+
+      // Sequencer and candidate queue
+      assert (u_penc.fill_reg == 2'd0 || (pstate == 2'd3 && u_penc.fill_reg == 2'd1) ||
+              (pstate == 2'd2 && u_penc.fill_reg == 2'd2));
+      assert (group_load == fill_first);
+      if (tail_valid) assert (head_valid);
+      if (head_valid) assert (u_bank.g_bank[0].u_slice.head_bitmap_reg == {4'd0, head_index});
+      if (tail_valid) assert (u_bank.g_bank[0].u_slice.tail_bitmap_reg == {4'd0, tail_index});
+      if (head_valid && tail_valid) assert (head_index < tail_index);
+      if (pstate == 2'd0) begin
+        assert (!head_valid && left_set == 16'd0);
+        if (check_fly && u_penc.chk_release_reg == 2'b00) assert (done_set == 16'd0 && !done_any);
+      end else if (pstate == 2'd1 || fill_first) begin
+        assert (!head_valid && left_set == 16'd0 && done_set == 16'd0 && !done_any);
+      end else begin
+        assert (group_loaded_reg);
+        assert ((done_set | head_set | tail_set | left_set) == read_set);
+        assert ((done_set & (head_set | tail_set | left_set)) == 16'd0);
+        assert ((head_set & (tail_set | left_set)) == 16'd0 && (tail_set & left_set) == 16'd0);
+        if (head_valid) assert ((left_set & ~above_head) == 16'd0);
+        if (tail_valid) assert ((left_set & ~above_tail) == 16'd0);
+        if (left_set != 16'd0 && pstate == 2'd2) assert (head_valid);
+        if (done_any && head_valid) assert (head_index > done_last);
+        if (done_any) assert ((done_set & above_last) == 16'd0);
+        if (pstate == 2'd3) assert (!head_valid && done_set == 16'd0 && !done_any);
+      end
+      if (pstate != 2'd2) assert (u_penc.count_reg == 13'd0);
+      if (pstate == 2'd2 && head_valid) assert (done_set == (read_set & below_head));
+      if (pstate == 2'd2 && !head_valid) assert (done_set == read_set);
+      if (pstate == 2'd2 && head_valid && !check_fly)
+        assert (u_penc.count_reg == {8'd0, pc ? rank1[head_index] : rank0[head_index]});
+      if (pstate == 2'd2 && !head_valid && !check_fly)
+        assert (u_penc.count_reg == {8'd0, pc ? rank1[BANK_PATTERNS] : rank0[BANK_PATTERNS]});
+
+    end
+  end
 `endif
 
   // Scenes the proof must reach: full readouts of context 0, context 1 and context 0 again
@@ -369,14 +623,17 @@ module tak_bank_fv #(
     end
   end
 
+  // The readout proof's cover task stops at the first roads of context 1
   always @(posedge clk) begin
     if (running) begin
       cover (trl_take && u_chk.any_road_reg && u_chk.out_ctx_reg);
+      cover (chk_done && u_chk.any_road_reg);
+`ifndef ABSTRACT_GROUPS
       cover (full_read && full_reads_reg == 2'd1 && open_reg);
       cover (full_read && full_reads_reg == 2'd2);
-      cover (chk_done && u_chk.any_road_reg);
       cover (trl_take && u_chk.any_road_reg && flushed_reg);
       cover (trl_take && u_chk.any_road_reg && was_reset_reg);
+`endif
     end
   end
 

@@ -9,20 +9,35 @@
 #   - the fired flops hold the matching rule's set when the leaf is loaded, with the tree
 #     drained and the firing rule settled (assumed, not proved)
 # The leaf proof's own assumption, a take only of a valid candidate and never with a load, is
-# asserted here. PDR proved 3 of the 10 assertions in 15 minutes and left 7 undecided, so this
-# proof runs only in make formal-deep, where it fails until it has the invariants of the
-# candidate queue, the PE FIFO and the context records for k-induction.
+# asserted here.
+# Unbounded by k-induction (prove task, smtbmc yices, depth 2) with the lemmas of the harness
+# (ABSTRACT_GROUPS part of tak_bank_fv.sv). The PE FIFO is replayed on the reference's readout
+# state and must end where tak_penc stands. Each fired set splits into roads taken or in
+# flight, the candidate queue and the group's rest, in ascending order, and the road count is
+# tied to the fired patterns below the queue head. The context records, the end markers in the
+# tree and the check sequence agree with the events alive. The prove task runs in CI. The
+# cover task reaches a road and a trailer of context 1 and runs in make formal-deep.
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-timeout 900
+prove: mode prove
+prove: depth 2
+prove: timeout 900
+cover: mode cover
+cover: depth 26
+cover: timeout 3600
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D ABSTRACT_GROUPS +incdir+. --blackboxed-module tak_bank_group tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
 cutpoint -blackbox
 prep -top tak_bank_fv
+memory_map
+opt -fast
 
 [files]
 tak_defs.vh ../../../rtl/tak_defs.vh
