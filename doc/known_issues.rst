@@ -34,22 +34,37 @@ Sign-off items not done
   taps, and took over two hours on a loaded machine. Linking those modules as parts of their own
   is the next step. Until the whole design is timed, the bank stage, penc, dedup, comb and ingress
   paths have only the unit figures of the README.
-* The proof of bank and penc at 16 patterns is not complete. Its harness (dv/formal/tak_bank) runs
-  both contexts, check-pattern events, a flush and a port reset at any cycle and PE backpressure
-  against a reference that sees only the ports of tak_bank and tak_penc. In CI it is bounded at
-  depth 18 (steps 0 to 17). That checks every road of context 0 after a reset or a flush, every
+* The proof of bank and penc at 16 patterns is complete for the readout only. The readout proof
+  (dv/formal/tak_bank_readout) replaces the pattern group by what the pattern and leaf proofs
+  guarantee, with each event's fired set free and fixed at its header. It is proved unbounded by
+  k-induction (smtbmc yices, depth 2) in ``make formal``, where it took 183 s of CPU and 195 s on a
+  machine loaded to about 20 on 8 cores. Loads and readouts of both contexts interleave freely,
+  with check-pattern events, a flush and a port reset at any cycle and PE backpressure. Every road is one of its context's
+  fired patterns with its bitmap, reported once and in ascending order inside its header and
+  trailer. Every trailer follows the last road and carries the fired count, every header carries
+  its context's descriptor, a context is released only after its trailer is taken, and a check
+  reports its roads to the csr and releases its own context. The induction needs lemmas over the
+  PE FIFO, the candidate queue, the context records, the end markers in the tree and the
+  reference's state. They are written in the harness for the readout build only, so the formal
+  simulation in Verilator runs the properties of the reference but not the lemmas.
+
+  Its cover task in ``make formal-deep`` (19 s of CPU) reaches the roads of a check at step 16 and
+  the trailer of context 1 after its roads at step 23, so the assumptions leave both contexts'
+  readouts reachable. Two things are not covered by the proof. It assumes, without proof, that the group's fired
+  flops hold the matching rule's set when the leaf is loaded, with the tree drained and the
+  firing rule settled. The pattern proof shows the match, kill and fired flops of one pattern
+  against the rule under any order of inputs, but not that the settle count and the end marker
+  give the tree enough cycles. The harness has one bank of one group, so the pick of the lowest
+  group in tak_bank_slice and of the lowest bank in tak_penc are covered only by the unit tests.
+
+  The whole harness with its patterns (dv/formal/tak_bank) is still bounded at depth 18 (steps 0
+  to 17, abc bmc3) in CI. That checks every road of context 0 after a reset or a flush, every
   header and every event without roads through its release, but not the trailer and release after
   roads (first reached at step 18), the roads of a check (step 19) or the readout of context 1 (not
   reached by step 25). BMC costs seconds per step up to step 16, two minutes for step 17 and more
   than half an hour for step 18, and two full swaps at the largest event of the harness (two hit
-  beats, 16 roads) take about 100 cycles. Two ways to an unbounded proof were tried. PDR on the
-  whole harness did not converge in several minutes. The readout proof (dv/formal/tak_bank_readout)
-  replaces the pattern group by what the pattern and leaf proofs guarantee, with each event's fired
-  set free, and PDR proved 3 of its 10 assertions and left 7 undecided in 15 minutes. Both run only
-  in ``make formal-deep``, where the readout proof fails as undecided. Closing it needs k-induction
-  with invariants over the candidate queue, the PE FIFO and the context records. The readout proof
-  also assumes, without proof, that the group's fired flops hold the matching rule's set when the
-  leaf is loaded.
+  beats, 16 roads) take about 100 cycles. BMC of the readout model is no cheaper, because its cost
+  also doubles per step from about step 15 (abc bmc3 took 33 s for step 19 and 82 s for step 20).
 
 Targets not met
 ---------------
@@ -82,6 +97,8 @@ Targets not met
   in a merge, and took 442.5 core-minutes and 4,556 s on 8 slots with a synthesis, a layout and the
   full-build tests running beside it. Its per-job figures give about 124 core-minutes for the steps
   that CI now runs, which is within the 150 core-minutes of the budget but was not run as such.
+  Since then the readout proof has joined ``make formal``, which took 6.3 core-minutes (user plus
+  system) and 401 s on a machine loaded to about 20, so CI comes to about 127 core-minutes.
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave

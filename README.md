@@ -67,10 +67,11 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 ## Release 1.0
 
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
-not released yet, because three sign-off items are open. The proof of bank and penc is bounded at
-depth 18, which does not reach the second context's readout. Only the bank group tile has been
-laid out, and the timing of the whole full-size design has not been read. No run is listed as
-failing, and no data corruption or hang is known. What changed for 1.0:
+not released yet, because three sign-off items are open. The readout of bank and penc is proved
+unbounded with the pattern group abstracted, but the whole bank with its patterns is bounded at
+depth 18, and the fired set at the leaf load is assumed between the two. Only the bank group tile
+has been laid out, and the timing of the whole full-size design has not been read. No run is
+listed as failing, and no data corruption or hang is known. What changed for 1.0:
 
 - The road readout no longer closes a loop across the pattern array. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads.
@@ -93,14 +94,14 @@ make lint          # Verilator -Wall and slang on every shipped build
 make elab          # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test          # model self-test, unit tests and top-level tests on the one-bank and full builds
 make coverage      # the one-bank tests with line and functional coverage, 90% per unit or fail
-make formal        # unbounded proofs of the FIFOs, credits, pattern and leaf, bank BMC at depth 18
+make formal        # unbounded proofs of the FIFOs, credits, pattern, leaf and readout, bank BMC at depth 18
 make mutants       # the deliberate test bugs of dv/mutants/table.tsv, each on a copy of the tree
 make mutants-eqy   # eqy proofs of the rows of dv/mutants/equivalent (also run by mutants and ci)
 make ci            # lint, elab, model self-test, formal, one-bank tests with coverage and the
                    # CI share of the mutants in one pool of jobs, the command that CI runs
 make test-full     # the full-build top-level runs (outside CI)
 make rate-full     # both rate cases on the full build, 1,000 events each (outside CI)
-make formal-deep   # deeper bank BMC, covers and the readout proof (outside CI, hours)
+make formal-deep   # deeper bank BMC and the covers of both bank harnesses (outside CI, hours)
 make synth         # full-size synthesis for ASAP7 and OpenSTA at the slow corner (outside CI)
 make synth-fit     # tak_fit alone with a 1,500 ps clock (outside CI)
 make pnr PART=x    # layout of one partition: group, front, road, control or fitslot (outside CI)
@@ -151,7 +152,7 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | dedup tracks in per cycle | 2 | 1.963 | `make ci` (dv/unit/tak_dedup rate_long) |
 | random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
-| proofs | context swap and kill proved | FIFOs, credits, pattern and leaf proved unbounded; bank and penc bounded at depth 18, not complete | `make formal`, `make ci` |
+| proofs | context swap and kill proved | FIFOs, credits, pattern and leaf proved unbounded; readout of bank and penc (both contexts, checks, flush, reset) proved unbounded by k-induction with the pattern group abstracted, assuming the fired set at the leaf load; whole bank with patterns bounded at depth 18 | `make formal`, `make ci` |
 | deliberate test bugs (162 rows) | every row killed or proved equivalent, at most 5% waived | 140 killed, 3 proved equivalent by eqy, 8 waived (5%), 10 survive and are listed in dv/mutants/survivors (6 of them in CI's share), 1 undecided (m67, time-out) | `make mutants`, `make ci` |
 | tak_fit alone at 1,500 ps, worst setup slack of the combination slots at the slow corner before placement | every stage under 1.5 ns | +152 ps (slot 0) and +183 ps (slot 1); 762,606 cells, 106,944 um2 | `make synth-fit` |
 | the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
@@ -160,7 +161,7 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | full design, worst setup slack at 2,778 ps | no negative slack | not measured, see `doc/known_issues.rst` | `make synth` |
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | in detailed routing when this was written; after global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization | `make pnr PART=group` |
 | front end, road path, control and fitter slot layouts | the same | not run, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitslot` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | not measured as a whole for the final ci target. The closing run also ran the 28 rows on tak_bank and tak_top, because the ci target had lost its folder list in a merge: 442.5 core-minutes and 4,556 s on 8 slots. From its per-job figures, the steps that CI now runs come to about 124 core-minutes (tests 57, CI's mutant rows 56, elab, lint, formal and the rest 10) | `make ci` |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | not measured as a whole for the final ci target. The closing run also ran the 28 rows on tak_bank and tak_top, because the ci target had lost its folder list in a merge: 442.5 core-minutes and 4,556 s on 8 slots. From its per-job figures, the steps that CI now runs come to about 124 core-minutes (tests 57, CI's mutant rows 56, elab, lint, formal and the rest 10). The readout proof added since brings `make formal` to 6.3 core-minutes and CI to about 127 | `make ci`, `make formal` |
 
 ## Known issues
 
