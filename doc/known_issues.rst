@@ -37,25 +37,29 @@ Sign-off items not done
 * The proof of bank and penc at 16 patterns is complete for the readout only. The readout proof
   (dv/formal/tak_bank_readout) replaces the pattern group by what the pattern and leaf proofs
   guarantee, with each event's fired set free and fixed at its header. It is proved unbounded by
-  k-induction (smtbmc yices, depth 2) in ``make formal``, where it took 183 s of CPU and 195 s on a
-  machine loaded to about 20 on 8 cores. Loads and readouts of both contexts interleave freely,
-  with check-pattern events, a flush and a port reset at any cycle and PE backpressure. Every road is one of its context's
-  fired patterns with its bitmap, reported once and in ascending order inside its header and
-  trailer. Every trailer follows the last road and carries the fired count, every header carries
-  its context's descriptor, a context is released only after its trailer is taken, and a check
-  reports its roads to the csr and releases its own context. The induction needs lemmas over the
-  PE FIFO, the candidate queue, the context records, the end markers in the tree and the
+  k-induction (smtbmc yices, depth 2) in ``make formal``, where it took 136 s of CPU and 141 s on a
+  machine loaded to about 13 on 8 cores. Loads and readouts of both contexts interleave freely, with
+  check-pattern events, a flush and a port reset at any cycle and PE backpressure. Every road is one
+  of its context's fired patterns with its bitmap, reported once and in ascending order inside its
+  header and trailer. Every trailer follows the last road and carries the fired count, every header
+  carries its context's descriptor, a context is released only after its trailer is taken, and a
+  check reports its roads to the csr and releases its own context. The induction needs lemmas over
+  the PE FIFO, the candidate queue, the context records, the end markers in the tree and the
   reference's state. They are written in the harness for the readout build only, so the formal
   simulation in Verilator runs the properties of the reference but not the lemmas.
 
-  Its cover task in ``make formal-deep`` (19 s of CPU) reaches the roads of a check at step 16 and
-  the trailer of context 1 after its roads at step 23, so the assumptions leave both contexts'
-  readouts reachable. Two things are not covered by the proof. It assumes, without proof, that the group's fired
-  flops hold the matching rule's set when the leaf is loaded, with the tree drained and the
-  firing rule settled. The pattern proof shows the match, kill and fired flops of one pattern
-  against the rule under any order of inputs, but not that the settle count and the end marker
-  give the tree enough cycles. The harness has one bank of one group, so the pick of the lowest
-  group in tak_bank_slice and of the lowest bank in tak_penc are covered only by the unit tests.
+  Its cover tasks, also in ``make formal``, show that the assumptions leave these scenes reachable.
+  The roads of a check are reached at step 16 and context 1 read out while context 0 loads again at
+  step 24. Without resets, flushes, checks, pattern writes or PE stalls, context 0 is read out a
+  second time at step 33 (events n and n+2 in context 0, n+1 in context 1, one road each). An
+  unconstrained search reached the same scene at step 33 as well, but took 17 minutes. Readouts
+  of 16 roads are covered only by the whole harness's cover task in ``make formal-deep``. Two
+  things are not covered by the proof. It assumes, without proof, that the group's fired flops hold
+  the matching rule's set when the leaf is loaded, with the tree drained and the firing rule
+  settled. The pattern proof shows the match, kill and fired flops of one pattern against the rule
+  under any order of inputs, but not that the settle count and the end marker give the tree enough
+  cycles. The harness has one bank of one group, so the pick of the lowest group in tak_bank_slice
+  and of the lowest bank in tak_penc are covered only by the unit tests.
 
   The whole harness with its patterns (dv/formal/tak_bank) is still bounded at depth 18 (steps 0
   to 17, abc bmc3) in CI. That checks every road of context 0 after a reset or a flush, every
@@ -97,8 +101,9 @@ Targets not met
   in a merge, and took 442.5 core-minutes and 4,556 s on 8 slots with a synthesis, a layout and the
   full-build tests running beside it. Its per-job figures give about 124 core-minutes for the steps
   that CI now runs, which is within the 150 core-minutes of the budget but was not run as such.
-  Since then the readout proof has joined ``make formal``, which took 6.3 core-minutes (user plus
-  system) and 401 s on a machine loaded to about 20, so CI comes to about 127 core-minutes.
+  Since then the readout proof and its covers have joined ``make formal``, which took 6.1
+  core-minutes (user plus system) and 371 s on a machine loaded to about 13, so CI comes to about
+  127 core-minutes.
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave

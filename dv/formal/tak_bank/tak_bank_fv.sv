@@ -605,10 +605,21 @@ module tak_bank_fv #(
   // Scenes the proof must reach: full readouts of context 0, context 1 and context 0 again
   // while the other context loads, a check with roads, and readouts after a flush and a reset
   reg [1:0] full_reads_reg;
+  reg [1:0] road_reads_reg;
   reg       flushed_reg;
   reg       was_reset_reg;
   wire trl_take = pe_valid && pe_ready && (pe_kind == `TAK_K_TRL);
   wire full_read = trl_take && (pe_data[`TAK_T_ROADS_FIRED] == BANK_PATTERNS);
+  wire road_read = trl_take && u_chk.any_road_reg;
+
+  // Readouts with roads, of any size
+  always @(posedge clk) begin
+    if (!running) begin
+      road_reads_reg <= 2'd0;
+    end else if (road_read && road_reads_reg != 2'd3) begin
+      road_reads_reg <= road_reads_reg + 2'd1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -623,16 +634,30 @@ module tak_bank_fv #(
     end
   end
 
-  // The readout proof's cover task stops at the first roads of context 1
+`ifdef QUIET_SCENES
+  // The swap scenes are searched without resets, flushes, checks, pattern writes or PE stalls
+  // after the first cycle, which keeps the search short
+  always @* begin
+    if (!first_reg) assume (rst_n && !dp_flush && pe_ready && !check_go && !pat_wr_en);
+  end
+`endif
+
+  // Context 1 read out while context 0 loads again, then context 0 read out a second time
   always @(posedge clk) begin
     if (running) begin
       cover (trl_take && u_chk.any_road_reg && u_chk.out_ctx_reg);
+      cover (road_read && road_reads_reg == 2'd1 && u_chk.out_ctx_reg && open_reg);
+`ifndef QUIET_SCENES
       cover (chk_done && u_chk.any_road_reg);
+`endif
 `ifndef ABSTRACT_GROUPS
+      cover (road_read && road_reads_reg == 2'd2 && !u_chk.out_ctx_reg);
       cover (full_read && full_reads_reg == 2'd1 && open_reg);
       cover (full_read && full_reads_reg == 2'd2);
       cover (trl_take && u_chk.any_road_reg && flushed_reg);
       cover (trl_take && u_chk.any_road_reg && was_reset_reg);
+`elsif QUIET_SCENES
+      cover (road_read && road_reads_reg == 2'd2 && !u_chk.out_ctx_reg);
 `endif
     end
   end

@@ -15,11 +15,16 @@
 # state and must end where tak_penc stands. Each fired set splits into roads taken or in
 # flight, the candidate queue and the group's rest, in ascending order, and the road count is
 # tied to the fired patterns below the queue head. The context records, the end markers in the
-# tree and the check sequence agree with the events alive. The prove task runs in CI. The
-# cover task reaches a road and a trailer of context 1 and runs in make formal-deep.
+# tree and the check sequence agree with the events alive.
+# The cover tasks show that the assumptions leave the scenes of the proof reachable. The cover
+# task reaches the roads of a check and context 1 read out while context 0 loads again. The
+# swap task, without resets, flushes, checks, pattern writes or PE stalls, also reaches context
+# 0 read out a second time (events n and n+2 in context 0, n+1 in context 1) at step 33.
+# All three tasks run in make formal.
 [tasks]
 prove
 cover
+swap
 
 [options]
 prove: mode prove
@@ -28,12 +33,16 @@ prove: timeout 900
 cover: mode cover
 cover: depth 26
 cover: timeout 3600
+swap: mode cover
+swap: depth 40
+swap: timeout 3600
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D ABSTRACT_GROUPS +incdir+. --blackboxed-module tak_bank_group tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
+~swap: read_slang -D FORMAL -D ABSTRACT_GROUPS +incdir+. --blackboxed-module tak_bank_group tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
+swap: read_slang -D FORMAL -D QUIET_SCENES -D ABSTRACT_GROUPS +incdir+. --blackboxed-module tak_bank_group tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
 cutpoint -blackbox
 prep -top tak_bank_fv
 memory_map

@@ -101,7 +101,7 @@ make ci            # lint, elab, model self-test, formal, one-bank tests with co
                    # CI share of the mutants in one pool of jobs, the command that CI runs
 make test-full     # the full-build top-level runs (outside CI)
 make rate-full     # both rate cases on the full build, 1,000 events each (outside CI)
-make formal-deep   # deeper bank BMC and the covers of both bank harnesses (outside CI, hours)
+make formal-deep   # deeper bank BMC and its covers (outside CI, hours)
 make synth         # full-size synthesis for ASAP7 and OpenSTA at the slow corner (outside CI)
 make synth-fit     # tak_fit alone with a 1,500 ps clock (outside CI)
 make pnr PART=x    # layout of one partition: group, front, road, control or fitslot (outside CI)
@@ -161,7 +161,7 @@ be placed and routed here, so `make pnr` lays out partitions of under about 60,0
 | full design, worst setup slack at 2,778 ps | no negative slack | not measured, see `doc/known_issues.rst` | `make synth` |
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | in detailed routing when this was written; after global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization | `make pnr PART=group` |
 | front end, road path, control and fitter slot layouts | the same | not run, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitslot` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | not measured as a whole for the final ci target. The closing run also ran the 28 rows on tak_bank and tak_top, because the ci target had lost its folder list in a merge: 442.5 core-minutes and 4,556 s on 8 slots. From its per-job figures, the steps that CI now runs come to about 124 core-minutes (tests 57, CI's mutant rows 56, elab, lint, formal and the rest 10). The readout proof added since brings `make formal` to 6.3 core-minutes and CI to about 127 | `make ci`, `make formal` |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | not measured as a whole for the final ci target. The closing run also ran the 28 rows on tak_bank and tak_top, because the ci target had lost its folder list in a merge: 442.5 core-minutes and 4,556 s on 8 slots. From its per-job figures, the steps that CI now runs come to about 124 core-minutes (tests 57, CI's mutant rows 56, elab, lint, formal and the rest 10). The readout proof and its covers added since bring `make formal` to 6.1 core-minutes and CI to about 127 | `make ci`, `make formal` |
 
 ## Known issues
 
