@@ -32,10 +32,10 @@ prove: depth 2
 prove: timeout 900
 cover: mode cover
 cover: depth 26
-cover: timeout 3600
+cover: timeout 600
 swap: mode cover
 swap: depth 40
-swap: timeout 3600
+swap: timeout 600
 
 [engines]
 smtbmc yices
