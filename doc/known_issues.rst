@@ -53,7 +53,9 @@ Sign-off items not done
   step 24. Without resets, flushes, checks, pattern writes or PE stalls, context 0 is read out a
   second time at step 33 (events n and n+2 in context 0, n+1 in context 1, one road each). An
   unconstrained search reached the same scene at step 33 as well, but took 17 minutes. Readouts
-  of 16 roads are covered only by the whole harness's cover task in ``make formal-deep``. Two
+  of 16 roads are covered only by the whole harness's cover task in ``make formal-deep``. A search
+  for two of them in the readout build, without resets, flushes, checks or stalls, got to step 56
+  in 12 minutes without reaching the second (it needs about step 55, the third about step 77). Two
   things are not covered by the proof. It assumes, without proof, that the group's fired flops hold
   the matching rule's set when the leaf is loaded, with the tree drained and the firing rule
   settled. The pattern proof shows the match, kill and fired flops of one pattern against the rule
