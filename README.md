@@ -69,8 +69,10 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
 not released yet, because two sign-off items are open. The whole design is timed only before
 placement, where one path of the fitter misses its 1.5 ns stage target by 6 ps, and only parts of
-it have been laid out. No run is listed as failing, and no data corruption or hang is known. What
-changed for 1.0:
+it have been laid out. The readout of bank and penc is proved unbounded with the pattern group
+abstracted, while the whole bank with its patterns is bounded at depth 18, and the fired set at
+the leaf load is assumed between the two. No run is listed as failing, and no data corruption or
+hang is known. What changed for 1.0:
 
 - The road readout no longer closes a loop across the pattern array. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads.
@@ -96,14 +98,14 @@ make lint          # Verilator -Wall and slang on every shipped build
 make elab          # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test          # model self-test, unit tests and top-level tests on the one-bank and full builds
 make coverage      # the one-bank tests with line and functional coverage, 90% per unit or fail
-make formal        # unbounded proofs of the FIFOs, credits, pattern and leaf, bank BMC at depth 18
+make formal        # unbounded proofs of the FIFOs, credits, pattern, leaf and readout, bank BMC at depth 18
 make mutants       # the deliberate test bugs of dv/mutants/table.tsv, each on a copy of the tree
 make mutants-eqy   # eqy and Yosys proofs of the rows of dv/mutants/equivalent (also run by mutants and ci)
 make ci            # lint, elab, model self-test, formal, one-bank tests with coverage and the
                    # CI share of the mutants in one pool of jobs, the command that CI runs
 make test-full     # the full-build top-level runs (outside CI)
 make rate-full     # both rate cases on the full build, 1,000 events each (outside CI)
-make formal-deep   # deeper bank BMC, covers and the readout proof (outside CI, hours)
+make formal-deep   # deeper bank BMC and its covers (outside CI, hours)
 make synth         # full-size synthesis for ASAP7 and OpenSTA at the slow corner (outside CI)
 make synth-fit     # tak_fit alone with a 1,500 ps clock (outside CI)
 make pnr PART=x    # layout of one partition: group, front, road, control, fitfront or fitback (outside CI)
@@ -156,7 +158,7 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 | dedup tracks in per cycle | 2 | 1.963 | `make ci` (dv/unit/tak_dedup rate_long) |
 | random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
-| proofs | context swap and kill proved | FIFOs, credits, pattern and leaf proved unbounded; bank and penc bounded at depth 18, not complete | `make formal`, `make ci` |
+| proofs | context swap and kill proved | FIFOs, credits, pattern and leaf proved unbounded; readout of bank and penc (both contexts, checks, flush, reset) proved unbounded by k-induction with the pattern group abstracted, assuming the fired set at the leaf load; whole bank with patterns bounded at depth 18 | `make formal`, `make ci` |
 | deliberate test bugs (162 rows) | every row killed or proved equivalent, at most 5% waived | 145 killed, 6 proved equivalent (3 by eqy, 3 by Yosys equiv scripts), 8 waived (4.9%), 3 survive and are listed in dv/mutants/survivors (m80 in CI's share, m49 and m50 on tak_bank); the rows killed or proved since the closing run of `make ci` (m64, m65, m67, m82, m90, m113, m150, m167) were run by `make mutants` with MUTANT_IDS | `make mutants`, `make mutants-eqy`, `make ci` |
 | tak_fit alone at 1,500 ps, worst setup slack of the combination slots at the slow corner before placement | every stage under 1.5 ns | +152 ps (slot 0) and +183 ps (slot 1); 762,606 cells, 106,944 um2 | `make synth-fit` |
 | the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
