@@ -69,8 +69,9 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
 not released yet, because two sign-off items are open. The whole design is timed only before
 placement, where one path of the fitter misses its 1.5 ns stage target by 6 ps, and only parts of
-it have been laid out. No run is listed as failing, and no data corruption or hang is known. What
-changed for 1.0:
+it have been laid out. One run is listed as failing (cut_order), where an event that a word at
+the head of a layer closed by the timeout should start starts late, and some dropped words are
+counted in the next event. No data corruption or hang is known. What changed for 1.0:
 
 - The road readout no longer closes a loop across the pattern array. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads.
