@@ -161,7 +161,9 @@ event and keeps the last 127, a tlast moves its start past that tag, and the tla
 tag ends it. A timeout cut is kept apart from the range, as one tag per layer whose late words are
 counted. A cut on layer 6 or 7 clears the range, while a 6-layer event that ends with late words
 of a cut still due leaves the cut in place and starts the range after it, so those late words are
-still dropped and counted, without a flag.
+still dropped and counted, without a flag. A late word or a leftover at the head never starts an
+event, but any other word does, so a word behind the cut tag at the head of a closed layer starts
+the next event as it would on any layer.
 
 The timeout counter is compared with TIMEOUT every cycle, but the cut waits for a cycle in which no
 unfinished layer holds a word. A word that reaches the head in the cycle the count runs out is

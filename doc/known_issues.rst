@@ -7,21 +7,13 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-* dv/top/tak_top cut_order (seed 26) fails in round 2. Each round cuts layer 7 of one or two
-  8-layer events at their first word, and then sends the late words, behind a word of an older tag
-  or behind the late words of the earlier cut, 100 cycles ahead of the other layers of the next
-  event.
-
-  In round 2, layer 7 of events 6 and 7 is cut and their late words (13 each) arrive before the
-  6-layer event 8. By Event start and end and by Timeout, the words of tag 6 at the head of layer
-  7, which is active in the set in force, start event 8 at once and are dropped without count, and
-  the 13 words of tag 7 are counted in event 8. The block starts event 8 only when the other layers
-  send, 105 cycles later, and the event ends before layer 7 has popped all its words, so event 8
-  reports 3 dropped words and event 9 the other 10, where the model expects 13 and 0. The block
-  started as late in rounds 0 and 1, where the drops still fell in one event. Whether the start
-  waits for any word at the head of a layer closed by the timeout is not known, because the RTL was
-  not read. diag_cut_six, which failed on the closed tags of layers 6 and 7 before the ingress kept
-  a timeout cut apart from the leftovers of 6-layer events, passes.
+No run fails. dv/known_failures is empty. Two runs written against the specification failed
+until the ingress was changed, and both pass now. diag_cut_six found that a 6-layer event ending on
+layer 6 or 7 replaced the tag of a pending timeout cut, so the late words of the cut were flagged
+TAG_BEHIND or not counted. cut_order found that a layer closed by the timeout could not start an
+event while it held a word behind the cut tag at its head, which Event start and end allows, so the
+event started late and its dropped words were split between two events. Only a late word of a cut
+or a 6-layer leftover at the head now keeps a layer from starting an event.
 
 Sign-off items not done
 -----------------------

@@ -83,6 +83,8 @@ hang is known. What changed for 1.0:
   from the late words of a timeout cut, which are counted.
 - The timeout expires only in a cycle in which no unfinished layer pops or holds a word, so it
   never cuts buffered words.
+- A layer closed by the timeout starts an event on a word behind its cut tag, as any layer does,
+  and only late words of the cut and 6-layer leftovers are kept from starting one.
 - The SIZES register and the release number in ID.
 - Proofs of the FIFOs, the fitter's credits, the pattern and the leaf encoder, and code and
   functional coverage, in CI, and 162 mutant rows over every RTL file, most of them in CI.
