@@ -165,26 +165,6 @@ Targets not met
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
   the other unit testbenches, where ccache leaves only the two or three changed files to compile.
-* The CPU time of the final ci target has not been measured as a whole. The closing run of
-  ``.ci/run`` ran every mutant row, because the ci target had lost its list of CI's mutant folders
-  in a merge, and took 442.5 core-minutes and 4,556 s on 8 slots with a synthesis, a layout and the
-  full-build tests running beside it. Its per-job figures give about 124 core-minutes for the steps
-  that CI now runs, which is within the 150 core-minutes of the budget but was not run as such.
-  Since then the tak_fit ties run (2 s of CPU in a plain build) and the Yosys proofs of m64, m65
-  and m90 (79 s, measured with the tak_fit rows in ``make mutants``) joined CI. The proofs replace
-  the builds and runs of those three rows, about 60 s estimated from dv/run_times.tsv. The four
-  flush and reset runs added to dv/unit/tak_bank take about 39 s of CPU together without coverage
-  (flush_load 8.4 s, flush_readout 9.5 s, reset_mid 7.5 s and flush_eight 13.7 s, from
-  ``make test-unit UNIT=tak_bank`` and one direct run of flush_eight).
-  The ten top-level runs added since (diag_cut_six, diag_check_tree_busy, diag_check_write_busy,
-  diag_meet_read, diag_meet_clear, diag_meet_sticky, diag_meet_release, diag_meet_same_register,
-  diag_flush_twice and diag_flush_load) took 0.2 to 1.4 s of CPU each, 8 s in all. They make the
-  largest generated file of the one-bank testbench 41.0 MB instead of 34.6 MB, and that file is
-  compiled at -O0 in every CI run. Its whole compile took 456 s of CPU with the other objects
-  from ccache, so the added share is estimated at about 70 s from the file sizes, not measured.
-  Since then the readout proof and its covers have joined ``make formal``, which took 6.1
-  core-minutes (user plus system) and 371 s on a machine loaded to about 13, so CI comes to about
-  127 core-minutes.
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave
@@ -270,6 +250,18 @@ Design weaknesses
 
 Verification weaknesses
 -----------------------
+
+* The full-build figures of ``make rate-full`` and ``make test-full`` were measured before the last
+  two ingress changes (the timeout expiry and the start gate of a layer closed by the timeout) and
+  were not run again after them. Both changes act only after the timeout closes a layer. The
+  one-bank rate runs of the closing ``make ci`` gave the same figures as before them (808 and 760
+  cycles).
+
+* The closing ``.ci/run`` took 129.1 core-minutes of CPU (user plus system) and 24 min 45 s of
+  wall time on a machine of 8 cores, with a layout running beside it. It was not run on a machine
+  of two cores, where the same CPU time spread over two slots gives a little over an hour, within
+  CI's limit of 120 minutes, as long as no single job is longer than the rest together. The
+  largest jobs are the coverage build of the one-bank top-level testbench and the mutant builds.
 
 * CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in
   ``make test`` and ``make test-full``, which took 34.6 core-minutes of CPU in its last run, 1,917 s

@@ -122,12 +122,13 @@ by side on `nproc` slots (`JOBS` overrides the count), printing the CPU time of 
 total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test runs with
 `make test-unit UNIT=<name>`.
 
-CI runs `.ci/run`, which installs what the checks use and calls `make ci`. To stay within 150
-core-minutes of CPU, so that CI finishes within its two hours on a machine of two cores, three
-things are left to targets outside CI, each with its last result below: the full-build runs
-(`make test-full`, 34.6 core-minutes on a heavily loaded machine), the mutant rows on the tak_bank and tak_top testbenches
-(`make mutants`, minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank
-readout is covered in CI by the bank unit test's run with eight banks of 32 patterns.
+CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took
+129.1 core-minutes of CPU and 24 min 45 s on 8 slots. To stay within 150 core-minutes, so that CI
+finishes within its two hours on a machine of two cores, three things are left to targets outside
+CI, each with its last result below: the full-build runs (`make test-full`, 34.6 core-minutes on a
+heavily loaded machine), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`,
+minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank readout is
+covered in CI by the bank unit test's run with eight banks of 32 patterns.
 
 `make synth` synthesizes hierarchically. Repeated modules (the bank slice with its 16 bank groups,
 the ingress port, the hit-buffer layer and the fetch unit, eight of each), the fitter, comb, dedup,
@@ -146,11 +147,11 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 | the same with the extra hits on two layers, one bank (300 events) | under 6 us | 760 cycles, 2.11 us | `make test`, `make ci` (rate_two_layers) |
 | the same on the full build, roads over all eight banks, one layer (1,000 events) | under 6 us | 881 cycles, 2.45 us (largest 1,313 cycles) | `make rate-full` |
 | the same on the full build, two layers (1,000 events) | under 6 us | 902 cycles, 2.51 us (largest 1,243 cycles) | `make rate-full` |
-| the same on the full build with the final RTL, 60 events each, largest of 60 | under 6 us | 786 cycles, 2.18 us (one layer); 1,070 cycles, 2.97 us (two layers) | `make test-full` (rate_one_layer_full, rate_two_layers_full) |
+| the same on the full build, 60 events each, largest of 60 | under 6 us | 786 cycles, 2.18 us (one layer); 1,070 cycles, 2.97 us (two layers) | `make test-full` (rate_one_layer_full, rate_two_layers_full) |
 | s_hit backpressure in the rate runs | none | none | `make test`, `make test-full`, `make rate-full` |
 | check-pattern finds every loaded pattern and none in the holes, all 4,096 addresses of the full build | every pattern | every pattern, 51 checks | `make test-full` (tak_top.full diag_check_full) |
-| unsaturated fit parameters within 1 LSB of the NumPy fit (1,049,068 parameters) | 99.9%, none beyond 4 LSB | 100.000%, largest error 0.937 LSB | `make ci` (dv/unit/tak_fit post) |
-| restored coordinates within 1 LSB (97,898 majority fits) | 99% | 99.61% | `make ci` (dv/unit/tak_fit post) |
+| unsaturated fit parameters within 1 LSB of the NumPy fit (1,069,272 parameters) | 99.9%, none beyond 4 LSB | 100.000%, largest error 0.937 LSB | `make ci` (dv/unit/tak_fit post) |
+| restored coordinates within 1 LSB (102,071 majority fits) | 99% | 99.59% | `make ci` (dv/unit/tak_fit post) |
 | fitter output against the C model, bit for bit | every bit | every bit | `make ci` (dv/unit/tak_fit) |
 | road readout rate of the bank and penc (one bank of 512, two of 512, eight of 32) | 1 road per cycle | 1.000 | `make ci` (dv/unit/tak_bank) |
 | road warrior rate | 1 road per cycle | 1.000 items per cycle | `make ci` (dv/unit/tak_rw) |
@@ -184,7 +185,7 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | not finished. After global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization. The first attempt was stopped by the out-of-memory killer in detailed routing, the second was running when this was written | `make pnr PART=group` |
 | bank group tile, routed netlist against the RTL | equivalent | not run, the layout had not finished | `make netlist-check PART=group` |
 | front end, road path, control and fitter slot halves, layouts | the same as the bank group tile | not finished (fitfront running when this was written) or not run. Cells after the synthesis step of the layout: front 126,700, road 223,841 (both over the 60,000 a layout here holds), control 41,486, fitfront 25,490, fitback 36,397, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitfront`, `fitback` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | not measured as a whole for the final ci target. The closing run also ran the 28 rows on tak_bank and tak_top, because the ci target had lost its folder list in a merge: 442.5 core-minutes and 4,556 s on 8 slots. From its per-job figures, the steps that CI now runs come to about 124 core-minutes (tests 57, CI's mutant rows 56, elab, lint, formal and the rest 10) | `make ci` |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 129.1 core-minutes (7,748 s), 24 min 45 s of wall time on 8 slots with a layout beside it; 180 runs passed, 106 mutant rows killed, 6 proved equivalent, 8 waived, m80 listed as surviving | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
 own runs of the parts inside the unit:
