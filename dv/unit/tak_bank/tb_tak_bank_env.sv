@@ -695,6 +695,15 @@ module tb_tak_bank_env #(
     end
   endtask
 
+  // Traffic stopped after 50 to 400 cycles, for a cut in mid traffic
+  task automatic run_batch_until_cut(int count);
+    fork
+      run_batch(count, 1);
+      repeat (rand_range(50, 400)) @(negedge clk);
+    join_any
+    disable fork;
+  endtask
+
   task automatic run_batch(int count, int roads_bias);
     for (int i = 0; i < count; i++) send_event(roads_bias);
   endtask
@@ -784,25 +793,13 @@ module tb_tak_bank_env #(
     phase_full_ready = 0;
 
     // Flush in mid traffic, then more events on the same patterns
-    fork
-      run_batch(events_per_batch / 4, 1);
-      begin
-        repeat (rand_range(50, 400)) @(negedge clk);
-      end
-    join_any
-    disable fork;
+    run_batch_until_cut(events_per_batch / 4);
     flush_now();
     run_batch(events_per_batch / 4, 0);
     wait_idle();
 
     // Reset in mid traffic: the bank comes back unloaded
-    fork
-      run_batch(events_per_batch / 4, 1);
-      begin
-        repeat (rand_range(50, 400)) @(negedge clk);
-      end
-    join_any
-    disable fork;
+    run_batch_until_cut(events_per_batch / 4);
     reset_now();
     run_batch(4, 1);
     wait_idle();

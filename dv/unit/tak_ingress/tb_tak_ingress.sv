@@ -867,6 +867,17 @@ module tb_tak_ingress;
     if (late_at_start == 0) fail("no late word was dropped in the cycle of an event start");
   endtask
 
+  // Event 2 with 240 hits on layer 0
+  function automatic Event long_layer_event();
+    Event ev = make_event(2, tag_of(2), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 4);
+    ev.words[0].delete();
+    for (int h = 0; h < 240; h++)
+      ev.words[0].push_back('{data: hit_word($urandom(), $urandom(), 0), tag: tag_of(2), last: 0,
+                            pause: 0});
+    ev.words[0].push_back('{data: end_word(0, 0), tag: tag_of(2), last: 1, pause: 0});
+    return ev;
+  endfunction
+
   // One layer with 240 buffered hits, the others with few, under a short timeout
   task automatic scenario_buffered();
     Event ev;
@@ -875,12 +886,7 @@ module tb_tak_ingress;
     timeout = 16'd50;
     release_hold = 1;
     plain_events(0, 2, 3);
-    ev = make_event(2, tag_of(2), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 4);
-    ev.words[0].delete();
-    for (int h = 0; h < 240; h++)
-      ev.words[0].push_back('{data: hit_word($urandom(), $urandom(), 0), tag: tag_of(2), last: 0,
-                            pause: 0});
-    ev.words[0].push_back('{data: end_word(0, 0), tag: tag_of(2), last: 1, pause: 0});
+    ev = long_layer_event();
     compute(ev);
     enqueue(ev);
     wait_sources_empty();
@@ -905,12 +911,7 @@ module tb_tak_ingress;
     timeout = 16'd50;
     release_hold = 1;
     plain_events(0, 2, 3);
-    ev = make_event(2, tag_of(2), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 4);
-    ev.words[0].delete();
-    for (int h = 0; h < 240; h++)
-      ev.words[0].push_back('{data: hit_word($urandom(), $urandom(), 0), tag: tag_of(2), last: 0,
-                            pause: 0});
-    ev.words[0].push_back('{data: end_word(0, 0), tag: tag_of(2), last: 1, pause: 0});
+    ev = long_layer_event();
     for (int k = 0; k < 3; k++) late.push_front(ev.words[3].pop_back());
     compute(ev);
     ev.flags[F_TIMEOUT] = 1'b1;
