@@ -23,8 +23,7 @@ Sign-off items not done
   margin), no negative slack and 42% utilization after global routing. Its first attempt was
   stopped by the kernel's out-of-memory killer in detailed routing, at 80% of the first iteration
   with 3,839 violations open, after 1 h 45 min and at 10 GB, on a machine loaded to between 30 and
-  60 on 8 cores. A second attempt from the same global route was running when this was written,
-  and so was the fitfront layout. The synthesis step of ``make pnr`` alone gave these sizes:
+  60 on 8 cores. A second attempt from the same global route was running when this was written. The synthesis step of ``make pnr`` alone gave these sizes:
 
   .. list-table::
      :header-rows: 1
@@ -62,6 +61,10 @@ Sign-off items not done
   macro pins in tak_fit. The wires between the halves are in neither layout. The rest of the fitter
   is not laid out: the other slot, the product front end (477,738 cells) and the track FIFO
   (129,778 cells).
+  The first layout of fitfront (``make pnr PART=fitfront``) stopped in clock tree synthesis. Hold
+  repair at BC inserted 5,921 hold buffers, reached the flow's buffer limit (RSZ-0060) and left
+  -128 ps of hold slack on the stage-3 sum registers (sum1_s3_reg). The cause was not analysed and
+  no second attempt was made. fitback has not been laid out.
 * ``make netlist-check`` cuts the RAM macros out of both sides of its miter, because their liberty
   files have no function. Each macro's outputs become free inputs shared by the RTL and the
   netlist, and its inputs become outputs that must match, so the check covers the logic around the
