@@ -218,7 +218,8 @@ PNR_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(PNR_WORK)/split/tak_fit_sl
 .PHONY: pnr netlist-check lint-syn
 pnr: $(PNR_SPLIT)
 	@test -n "$(PART)" || { echo "pnr: give PART=<name>"; exit 1; }
-	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v
+	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v \
+	  $(PNR_RESULTS)/6_final.sdc
 	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
 	python3 syn/pnr_report.py $(PNR_WORK) $(PART)
 

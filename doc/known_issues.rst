@@ -18,12 +18,16 @@ or a 6-layer leftover at the head now keeps a layer from starting an event.
 Sign-off items not done
 -----------------------
 
-* No partition has finished its layout. The bank group tile (``make pnr PART=group``, 28,112 cells
-  before placement) had +975 ps of setup slack at WC, +52 ps of hold slack at BC (with a 20 ps
-  margin), no negative slack and 42% utilization after global routing. Its first attempt was
-  stopped by the kernel's out-of-memory killer in detailed routing, at 80% of the first iteration
-  with 3,839 violations open, after 1 h 45 min and at 10 GB, on a machine loaded to between 30 and
-  60 on 8 cores. A second attempt from the same global route was running when this was written. The synthesis step of ``make pnr`` alone gave these sizes:
+* Only the bank group tile has finished its layout (``make pnr PART=group``): +964 ps of setup
+  slack at WC, +51 ps of hold slack at BC with a 20 ps margin, no DRC, 42% utilization, and its
+  routed netlist is proved equivalent to the RTL (``make netlist-check PART=group``). The first
+  attempt was stopped by the kernel's out-of-memory killer in detailed routing, at 80% of the first
+  iteration with 3,839 violations open, after 1 h 45 min and at 10 GB, on a machine loaded to
+  between 30 and 60 on 8 cores, and the second was resumed from the same global route. The routed
+  figures come from the flow's final parasitics, read by syn/pnr_sta.tcl at the two corners. Both
+  the layout and the check ran from a copy of the tree taken before the netlist check learned to
+  cut RAM macros, which the tile does not have, and whose tile sources equal today's.
+  The synthesis step of ``make pnr`` alone gave these sizes:
 
   .. list-table::
      :header-rows: 1

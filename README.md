@@ -182,8 +182,8 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 | full design at 2,778 ps (the fitter in its own run at 1,500 ps), worst setup slack at the slow corner before placement, data pins only | no negative slack | -6 ps in the fitter's product stage (u_prod, coefficient to low_part), the only failing endpoint; +253 ps in the top's run (u_csr flush state to the newest tag of u_ingress); 4,770,776 cells, 224 macros, 792,787 um2 | `make synth` |
 | the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,478 ps in tak_bank (top's run), +1,994 ps in the slice, +1,736 ps in the group, +2,232 ps on the readout loop into head_take | `make synth` |
 | the same, run time and memory on 8 shared cores at a load of 30 to 40 | none in the requirements, 3 hours and 20 GB on our build machines | 28:35 wall and 28 core-minutes with the fitter's netlist copied by `SYNTH_FROM` and the bank and front-end parts up to date from a run 55 minutes earlier (group 9:00, the others under 4 minutes); largest process 2.7 GB (the fitter's OpenSTA), 3.7 GB when the fitter is synthesized (69 minutes) | `make synth` |
-| bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | not finished. After global routing +975 ps setup (WC), +52 ps hold (BC, 20 ps margin), 42% utilization. The first attempt was stopped by the out-of-memory killer in detailed routing, the second was running when this was written | `make pnr PART=group` |
-| bank group tile, routed netlist against the RTL | equivalent | not run, the layout had not finished | `make netlist-check PART=group` |
+| bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | +964 ps setup (WC), +51 ps hold (BC, 20 ps margin), no negative slack, 0 DRC, 29,871 cells, 4,548 um2, 42% utilization; second attempt, resumed at detailed routing after the first was stopped by the out-of-memory killer, peak 11.1 GB | `make pnr PART=group` |
+| bank group tile, routed netlist against the RTL | equivalent | equivalent (ABC dprove on the miter, 10,779 latches, 27 s) | `make netlist-check PART=group` |
 | front end, road path, control and fitter slot halves, layouts | the same as the bank group tile | fitfront stopped in clock tree synthesis on hold repair at BC (-128 ps hold left after 5,921 hold buffers, the flow's buffer limit), the others not run. Cells after the synthesis step of the layout: front 126,700, road 223,841 (both over the 60,000 a layout here holds), control 41,486, fitfront 25,490, fitback 36,397, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitfront`, `fitback` |
 | CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 129.1 core-minutes (7,748 s), 24 min 45 s of wall time on 8 slots with a layout beside it; 180 runs passed, 106 mutant rows killed, 6 proved equivalent, 8 waived, m80 listed as surviving | `make ci` (`.ci/run`) |
 
