@@ -68,8 +68,9 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
 not released yet, because two sign-off items are open. The whole design is timed only before
-placement, where one path of the fitter misses its 1.5 ns stage target by 6 ps, and only parts of
-it have been laid out. The readout of bank and penc is proved unbounded with the pattern group
+placement, where one path of the fitter misses its 1.5 ns stage target by 6 ps, and of its
+partitions only the bank group tile has been laid out (no negative slack, no DRC, routed netlist
+proved equivalent). The readout of bank and penc is proved unbounded with the pattern group
 abstracted, while the whole bank with its patterns is bounded at depth 18, and the fired set at
 the leaf load is assumed between the two. No run is listed as failing, and no data corruption or
 hang is known. What changed for 1.0:
@@ -86,8 +87,10 @@ hang is known. What changed for 1.0:
 - A layer closed by the timeout starts an event on a word behind its cut tag, as any layer does,
   and only late words of the cut and 6-layer leftovers are kept from starting one.
 - The SIZES register and the release number in ID.
-- Proofs of the FIFOs, the fitter's credits, the pattern and the leaf encoder, and code and
-  functional coverage, in CI, and 162 mutant rows over every RTL file, most of them in CI.
+- Proofs of the FIFOs, the fitter's credits, the pattern, the leaf encoder and the readout of bank
+  and penc, and code and functional coverage, in CI, and 162 mutant rows over every RTL file, most
+  of them in CI.
+- The whole design synthesizes in under half an hour, with repeated modules linked as parts.
 
 ## Build and test
 
