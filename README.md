@@ -90,7 +90,8 @@ hang is known. What changed for 1.0:
 - Proofs of the FIFOs, the fitter's credits, the pattern, the leaf encoder and the readout of bank
   and penc, and code and functional coverage, in CI, and 162 mutant rows over every RTL file, most
   of them in CI.
-- The whole design synthesizes in under half an hour, with repeated modules linked as parts.
+- `make synth` synthesizes and times the whole design, with repeated modules linked as parts (28
+  minutes with the fitter's netlist reused, whose own synthesis takes 69).
 
 ## Build and test
 
