@@ -833,16 +833,10 @@ module tb_tak_ingress;
     first = 0;
     for (int offset = -2; offset <= 2; offset++) begin
       for (int late_count = 1; late_count <= 4; late_count++) begin
-        Event  cut;
         Event  next;
         word_t late [$];
         plain_events(first, 2, 3);
-        cut = make_event(first + 2, tag_of(first + 2), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 8);
-        for (int k = 0; k < late_count; k++) late.push_front(cut.words[late_layer].pop_back());
-        compute(cut);
-        cut.flags[F_TIMEOUT] = 1'b1;
-        enqueue(cut);
-        wait_idle(5000);
+        send_cut_event(first + 2, late_layer, late_count, late);
 
         // The late words and the next event's words leave their sources in the same cycle
         source_hold = '1;
@@ -865,6 +859,16 @@ module tb_tak_ingress;
     end
     $display("rounds with a late word dropped in the start cycle: %0d", late_at_start);
     if (late_at_start == 0) fail("no late word was dropped in the cycle of an event start");
+  endtask
+
+  // 8-layer event cut by the timeout on one layer, whose last late_count words go to late
+  task automatic send_cut_event(int idx, int layer, int late_count, ref word_t late[$]);
+    Event cut = make_event(idx, tag_of(idx), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 8);
+    for (int k = 0; k < late_count; k++) late.push_front(cut.words[layer].pop_back());
+    compute(cut);
+    cut.flags[F_TIMEOUT] = 1'b1;
+    enqueue(cut);
+    wait_idle(5000);
   endtask
 
   // Event 2 with 240 hits on layer 0
@@ -1123,7 +1127,6 @@ module tb_tak_ingress;
         for (int part = 0; part <= late_count; part++) begin
           int late_layer;
           bit [31:0] six_mode0;
-          Event cut;
           Event six;
           Event next;
           word_t late[$];
@@ -1134,12 +1137,7 @@ module tb_tak_ingress;
 
           // 8-layer event whose late layer is cut
           plain_events(first, 1, 3);
-          cut = make_event(first + 1, tag_of(first + 1), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 8);
-          for (int k = 0; k < late_count; k++) late.push_front(cut.words[late_layer].pop_back());
-          compute(cut);
-          cut.flags[F_TIMEOUT] = 1'b1;
-          enqueue(cut);
-          wait_idle(5000);
+          send_cut_event(first + 1, late_layer, late_count, late);
 
           // 6-layer event with nothing on layers 6 and 7, while the first late words go
           six = make_event(first + 2, tag_of(first + 2), six_mode0, `TAK_M1_RESET, 0, 0, 0, 3);
