@@ -73,30 +73,21 @@ Sign-off items not done
   files have no function. Each macro's outputs become free inputs shared by the RTL and the
   netlist, and its inputs become outputs that must match, so the check covers the logic around the
   macros and every connection to a macro pin, but not the macros' behaviour, which rests on the
-  models in rtl/lib. No partition with macros has a routed netlist yet. The check of a fitter half
-  compares the netlist with the half cut from the RTL, not with tak_fit_slot itself. On the
-  group's synthesized netlist the check proved equivalence in 2 minutes, and a copy of that
-  netlist with one AND3 cell changed to an OR3 was found different in the fourth cycle. The routed
-  group netlist is checked after its layout, which had not finished.
+  models in rtl/lib. The check of a fitter half compares the netlist with the half cut from the
+  RTL, not with tak_fit_slot itself. On the group's synthesized netlist the check proved
+  equivalence in 2 minutes, and a copy of that netlist with one AND3 cell changed to an OR3 was
+  found different in the fourth cycle. The routed group netlist is proved equivalent to the RTL
+  (``make netlist-check PART=group``, 27 s).
 * The netlist check may not decide the fitter halves, whose adders and multipliers are mapped
   differently by ABC than by the miter's own techmap. The same script on the synthesized netlists
   (before layout) built both miters, with the 7 macros of fitfront cut on each side, but
   ``dprove`` left fitfront undecided after 1,117 s, and fitback was stopped undecided after 784 s.
   A proof of these halves probably needs the arithmetic matched first, for example by cutting at
   the partial products or by proving each stage between its registers alone.
-* The whole-design timing of ``make synth`` has not been read. The bank group part took 5 minutes
-  and the fitter is linked from its 69-minute ``make synth-fit`` run, but the top part had not
-  finished synthesis after more than three hours on a machine loaded to about 20 on 8 cores. The top part still
-  synthesizes its own copy of each of the eight layer ports, hit-buffer layers, fetch units and spy
-  taps, and took over two hours on a loaded machine. Linking those modules as parts of their own
-  is the next step. Until the whole design is timed, the bank stage, penc, dedup, comb and ingress
-  paths have only the unit figures of the README.
 * The whole design is timed only before placement, with ideal clocks and without wires
   (``make synth``). The linked parts enter the top's run as timing models written from their own
   netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy
   taps are still synthesized one by one inside the spy's part, because they use three entry widths.
-  The earlier top run that stopped in ABC on tak_ssmap was not held up by that unit: the same ABC
-  input finished in 94 s of CPU when run again, and tak_ssmap alone takes under 3 minutes.
 * The proof of bank and penc at 16 patterns is complete for the readout only. The readout proof
   (dv/formal/tak_bank_readout) replaces the pattern group by what the pattern and leaf proofs
   guarantee, with each event's fired set free and fixed at its header. It is proved unbounded by
