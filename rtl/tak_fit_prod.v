@@ -122,7 +122,7 @@ module tak_fit_prod (
   reg                           f3_beat_reg;
   reg  [             CTX_W-1:0] f3_ctx_reg;
   reg  [    LAYERS*ROWS*CW-1:0] f3_column_reg;
-  reg  [         LAYERS*XW-1:0] f3_coord_reg;
+  reg  [    LAYERS*ROWS*XW-1:0] f3_coord_reg;
   reg                           f4_valid_reg;
   reg                           f4_last_reg;
   reg                           f4_beat_reg;
@@ -269,10 +269,14 @@ module tak_fit_prod (
             f3_column_reg[(ROWS*k+r)*CW+:CW] <= cst_reg[CW*(8*r+layer)+:CW];
           end
         end
-      end
-      always @(posedge clk) begin
-        if (advance) begin
-          f3_coord_reg[k*XW+:XW] <= f2_hit_reg[HIT_W*k+:XW];
+
+        // Row copy of the coordinate. A single register per hit drove sixteen multipliers through
+        // a long buffer chain, and keep stops Yosys from merging the copies back.
+        (* keep *)
+        always @(posedge clk) begin
+          if (advance) begin
+            f3_coord_reg[(ROWS*k+r)*XW+:XW] <= f2_hit_reg[HIT_W*k+:XW];
+          end
         end
       end
     end
@@ -289,9 +293,9 @@ module tak_fit_prod (
   // f4: partial products, constant split into a signed high and an unsigned low half
   generate
     for (k = 0; k < LAYERS; k = k + 1) begin : g_mult
-      wire [XW-1:0] coord = f3_coord_reg[k*XW+:XW];
-      wire signed [PART_W-1:0] coord_ext = {{(PART_W - XW) {coord[XW-1]}}, coord};
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
+        wire [XW-1:0] coord = f3_coord_reg[(ROWS*k+r)*XW+:XW];
+        wire signed [PART_W-1:0] coord_ext = {{(PART_W - XW) {coord[XW-1]}}, coord};
         wire [CW-1:0] coefficient = f3_column_reg[(ROWS*k+r)*CW+:CW];
         wire signed [PART_W-1:0] low_ext = {{(PART_W - HALF_W) {1'b0}}, coefficient[HALF_W-1:0]};
         wire signed [PART_W-1:0] high_ext = {
