@@ -321,7 +321,10 @@ products, and a hit shared by many combinations needs its products only once. Th
 road's constant set in one cycle (256 sets of 1,536 bits in one RAM). The 64 multipliers form eight
 hit slots of eight rows, so a road's products take ceil(hits / 8) cycles. They go into a
 double-buffered product store of 16 hits, so the next road's products are formed while the current
-road's combinations are summed.
+road's combinations are summed. The stage ahead of the multipliers registers, for every row of a
+slot, the row's constant of the hit's layer and a copy of the hit's coordinate. A copy then drives
+only the two multipliers of its row, where one register per hit would drive sixteen through a long
+buffer chain.
 
 Two combination slots each add the selected column products into eight row accumulators per
 cycle. A sum of eight 34-bit products always fits 37 bits, so the accumulators are 37 bits wide

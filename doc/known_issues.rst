@@ -138,7 +138,7 @@ Sign-off items not done
 Targets not met
 ---------------
 
-* dv/mutants/table.tsv has 162 rows over every RTL and library file. The two wrappers of the
+* dv/mutants/table.tsv has 163 rows over every RTL and library file. The two wrappers of the
   register-file models, which only connect ports, take no operator, and tak_top.v has five such
   lines where one per 80 lines would give eight. In the closing run of ``make ci`` (which ran every
   row, see below), 140 rows were killed by their named runs. Since then, in ``make mutants`` with
@@ -146,10 +146,12 @@ Targets not met
   (tak_csr) by top/tak_top diag_spy_reset, whose SPY_DATA read gets no response and is failed by the
   testbench's limit of 2,000 cycles on every register access, and m113 and m167 (tak_penc) by the
   new run unit/tak_bank flush_readout, which flushes in the cycle in which a trailer is taken or a
-  check road leaves. m64, m65 and m90 are proved equivalent by Yosys equiv scripts in the mutant
-  step (``make mutants-eqy``), which takes m64 out of the waivers. That gives 145 killed rows, six
-  proved equivalent (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90 by Yosys)
-  and eight waived as equivalent on an argument alone (dv/mutants/waived), within the limit of 5%.
+  check road leaves. m177, drawn on the row copies of the hit coordinate in tak_fit_prod, is
+  killed by tak_fit/reset. m64, m65 and m90 are proved equivalent by Yosys equiv scripts in the
+  mutant step (``make mutants-eqy``), which takes m64 out of the waivers. That gives 146 killed
+  rows, six proved equivalent (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90
+  by Yosys) and eight waived as equivalent on an argument alone (dv/mutants/waived), within the
+  limit of 5%.
   m87, one more iteration of the multiplier loop in tak_fit_prod whose reads and writes fall above
   the ends of its registers, is waived on that argument, because a Yosys equiv proof of
   tak_fit_prod had not closed after 6 minutes of CPU and an ABC miter was stopped at 5.7 GB of
@@ -188,15 +190,28 @@ Targets not met
   netlists of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top, the walk has
   +1,751 ps before placement and no path through their ports has less than +1,434 ps, so the RTL
   was left unchanged.
-* In the fitter's own run at 1,500 ps one register-to-register path of tak_fit_prod misses by
+* In the fitter's own run at 1,500 ps one register-to-register path of tak_fit_prod missed by
   6 ps before placement, from a constant register of the partial-product stage to the top bit of
-  the 9 x 16 low partial product (``g_mult[2].g_row[2]``). The same stage alone, eight rows of one
-  hit in a small test module through the same synthesis settings, had +230 ps, so the miss comes
-  from the loads and the mapping of the whole front end rather than from the depth of the
-  multiplier. Splitting each constant into three 6-bit parts gained 8 ps there and cost 131 ps in
-  the following sum stage, so the RTL was left unchanged and the path is left to the repair of
-  placement, which has not been run for the fitter. It is the only failing endpoint of the whole
-  design before placement in ``make synth``.
+  the 9 x 16 low partial product (``g_mult[2].g_row[2]``). Splitting each constant into three
+  6-bit parts gained 8 ps there and cost 131 ps in the following sum stage, so that change was
+  dropped. tak_fit_prod alone through the same flow
+  (``make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500``) missed by 94 ps at 171
+  register-to-register endpoints, and 163 of them started at a hit coordinate register of that
+  stage. Each of those registers fed the sixteen multipliers of its hit, 188 to 318 gate inputs
+  behind ABC's buffer chains of up to 13 levels, and the chain alone took about 300 ps. We now
+  register the coordinate once per row, so a copy feeds the two multipliers of its row (24 to 59
+  inputs, at most 5 buffer levels), and the copies carry ``keep`` because Yosys would merge them
+  otherwise. The netlist holds all 1,024 copies.
+
+  In the same run after the change the stage misses by 1 ps at one endpoint, from
+  ``g_mult[1].g_row[4].coefficient[6]`` to the top bit of its low partial product, and the next
+  endpoint has +9 ps. That path is 28 gates of multiplier logic and two buffers, with no load above
+  nine inputs, so no register on it has a load worth splitting. Of the registers ahead of the
+  multipliers, only the constant word of the road (``cst_reg``) feeds more than one hit, with at
+  most nine select inputs per bit, and its stage has +960 ps, so it was not copied.
+  ``make synth-fit`` has not been run since the change, and the figure of the fitter's own run is
+  not known. The remaining path is left to the repair of placement, which has not been run for the
+  fitter.
 * In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
   dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
   235, 207 and 122 ps, because the port budget takes 40% of the period. Inside tak_top, run is the
