@@ -1,21 +1,6 @@
 // Reset from an unknown state, for the RTL and the synthesized netlist in Icarus
 `timescale 1ns / 1ps
 
-// Control outputs, checked for 0 or 1 on every cycle from the end of reset:
-//   s_hit_tready[7:0], m_track_tvalid, m_track_tlast, m_mon_tvalid, m_mon_tlast, s_load_tready,
-//   s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid, irq
-// Data outputs left out, because they may be X while their valid is low:
-//   m_track_tdata, m_mon_tdata, s_axil_rdata, s_axil_bresp, s_axil_rresp
-// The data outputs are still checked where a handshake qualifies them. Every response must
-// carry OKAY, the ID, BUILD, SIZES, STATUS and EVENTS reads are compared with their expected
-// values, and every word on m_track and m_mon has its type and tag checked.
-
-`ifdef TAK_NETLIST
-`define TAK_TOP_PARAMETERS
-`else
-`define TAK_TOP_PARAMETERS #(.NUM_BANKS(NUM_BANKS), .BANK_PATTERNS(BANK_PATTERNS))
-`endif
-
 module tb_reset_x #(
     parameter NUM_BANKS     = 1,
     parameter BANK_PATTERNS = 512
@@ -27,6 +12,7 @@ module tb_reset_x #(
   localparam WATCHDOG_CYCLES = 20000;
   localparam RESPONSE_CYCLES = 64;
   localparam IRQ_CYCLES = 8;
+  localparam TEXT_BITS = 8 * 160;
 
   // register offsets
   localparam [11:0] ID_OFFSET = 12'h000;
@@ -105,7 +91,7 @@ module tb_reset_x #(
   reg s_axil_rready = 1'b1;
   wire irq;
 
-  tak_top `TAK_TOP_PARAMETERS dut (
+  tak_top dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .s_hit_tdata   (s_hit_tdata),
@@ -145,6 +131,11 @@ module tb_reset_x #(
       .irq           (irq)
   );
 
+  // A synthesized netlist has lost the parameters, so TAK_NETLIST drops the override.
+`ifndef TAK_NETLIST
+  defparam dut.NUM_BANKS = NUM_BANKS, dut.BANK_PATTERNS = BANK_PATTERNS;
+`endif
+
   // 360 MHz
   always #1.389 clk = ~clk;
 
@@ -154,7 +145,7 @@ module tb_reset_x #(
   integer read_wait = 0;
 
   // Failure report
-  task fail(input [8*96-1:0] text);
+  task fail(input [TEXT_BITS-1:0] text);
     begin
       $display("FAIL tb_reset_x: %0s", text);
       $fatal(1);
@@ -162,7 +153,7 @@ module tb_reset_x #(
   endtask
 
   task check_known(input [8*16-1:0] port, input [7:0] value);
-    reg [8*96-1:0] text;
+    reg [TEXT_BITS-1:0] text;
     begin
       if (^value === 1'bx) begin
         $sformat(text, "%0s = %b at cycle %0d", port, value, cycle);
@@ -172,7 +163,7 @@ module tb_reset_x #(
   endtask
 
   task check_low(input [8*16-1:0] port, input [7:0] value);
-    reg [8*96-1:0] text;
+    reg [TEXT_BITS-1:0] text;
     begin
       if (value !== 8'd0) begin
         $sformat(text, "%0s = %b during reset, edge %0d", port, value, reset_edges);
@@ -181,7 +172,15 @@ module tb_reset_x #(
     end
   endtask
 
-  // Control outputs on every edge
+  // Control outputs, checked for 0 or 1 on every cycle from the end of reset:
+  //   s_hit_tready[7:0], m_track_tvalid, m_track_tlast, m_mon_tvalid, m_mon_tlast,
+  //   s_load_tready, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
+  //   s_axil_rvalid, irq
+  // Data outputs, left out because they may be X while their valid is low:
+  //   m_track_tdata, m_mon_tdata, s_axil_rdata, s_axil_bresp, s_axil_rresp
+  // We still check the data where a handshake qualifies it. Every response must be OKAY, the
+  // register reads are compared with their expected values, and the monitors below check the
+  // type and tag of every word on m_track and m_mon.
   always @(posedge clk) begin
     if (rst_n) begin
       check_known("s_hit_tready", s_hit_tready);
@@ -230,7 +229,7 @@ module tb_reset_x #(
   // AXI4-Lite master
   task axil_read(input [11:0] address, output [31:0] data);
     integer waited;
-    reg [8*96-1:0] text;
+    reg [TEXT_BITS-1:0] text;
     begin
       s_axil_araddr  <= address;
       s_axil_arvalid <= 1'b1;
@@ -268,7 +267,7 @@ module tb_reset_x #(
     integer waited;
     reg address_done;
     reg data_done;
-    reg [8*96-1:0] text;
+    reg [TEXT_BITS-1:0] text;
     begin
       s_axil_awaddr  <= address;
       s_axil_awvalid <= 1'b1;
@@ -313,7 +312,7 @@ module tb_reset_x #(
 
   task expect_read(input [11:0] address, input [31:0] expected, input [8*16-1:0] name);
     reg [31:0] data;
-    reg [8*96-1:0] text;
+    reg [TEXT_BITS-1:0] text;
     begin
       axil_read(address, data);
       if (data !== expected) begin
@@ -327,7 +326,7 @@ module tb_reset_x #(
   // Load packets
   task load_beat(input [63:0] data, input last);
     integer waited;
-    reg [8*96-1:0] text;
+    reg [TEXT_BITS-1:0] text;
     begin
       s_load_tdata  <= data;
       s_load_tlast  <= last;
@@ -400,7 +399,7 @@ module tb_reset_x #(
     begin
       word_data[layer*MAX_WORDS+word_count[layer]] = data;
       word_last[layer*MAX_WORDS+word_count[layer]] = last;
-      word_tag[layer*MAX_WORDS+word_count[layer]]  = tag;
+      word_tag[layer*MAX_WORDS+word_count[layer]] = tag;
       word_count[layer] = word_count[layer] + 1;
     end
   endtask
@@ -427,7 +426,8 @@ module tb_reset_x #(
             if (event_index == ERROR_EVENT && layer == 5)
               add_word(layer, hit_word(0, MATCH_COORDINATE) ^ 32'h8000_0000, 1'b0, tag);
           end
-          if (event_index == UPSTREAM_EVENT && layer == 2) add_word(layer, end_word(8'h01), 1'b1, tag);
+          if (event_index == UPSTREAM_EVENT && layer == 2)
+            add_word(layer, end_word(8'h01), 1'b1, tag);
           else add_word(layer, end_word(8'h00), 1'b1, tag);
           if (event_index == FIRST_BURST - 1) burst_words[layer] = word_count[layer];
         end
@@ -475,7 +475,7 @@ module tb_reset_x #(
   integer expected_generation;
   reg [7:0] track_tag;
   reg [7:0] mon_tag;
-  reg [8*96-1:0] monitor_text;
+  reg [TEXT_BITS-1:0] monitor_text;
 
   always @(posedge clk) begin
     track_tag = FIRST_TAG + track_events;
@@ -488,7 +488,8 @@ module tb_reset_x #(
       if (m_track_tlast) begin
         if (m_track_tdata[255] !== 1'b1 || m_track_tdata[7:0] !== track_tag ||
             m_track_tdata[15:8] !== expected_generation) begin
-          $sformat(monitor_text, "m_track end-event word type %b tag 0x%02h generation %0d, expected tag 0x%02h generation %0d, at cycle %0d",
+          $sformat(monitor_text,
+                   "m_track end word type %b tag %h gen %0d, expected tag %h gen %0d, cycle %0d",
                    m_track_tdata[255], m_track_tdata[7:0], m_track_tdata[15:8], track_tag,
                    expected_generation, cycle);
           fail(monitor_text);
@@ -503,9 +504,11 @@ module tb_reset_x #(
       end else begin
         if (m_track_tdata[255] !== 1'b0 || m_track_tdata[233:226] !== track_tag ||
             m_track_tdata[11:0] !== ROAD_ADDRESS) begin
-          $sformat(monitor_text, "m_track track word type %b tag 0x%02h road %0d, expected tag 0x%02h road %0d, at cycle %0d",
-                   m_track_tdata[255], m_track_tdata[233:226], m_track_tdata[11:0], track_tag,
-                   ROAD_ADDRESS, cycle);
+          $sformat(
+              monitor_text,
+              "m_track track word type %b tag %h road %0d, expected tag %h road %0d, cycle %0d",
+              m_track_tdata[255], m_track_tdata[233:226], m_track_tdata[11:0], track_tag,
+              ROAD_ADDRESS, cycle);
           fail(monitor_text);
         end
         event_tracks = event_tracks + 1;
@@ -525,7 +528,8 @@ module tb_reset_x #(
         2'd0: begin
           if (m_mon_tlast !== 1'b0 || m_mon_tdata[11:0] !== ROAD_ADDRESS ||
               m_mon_tdata[20:13] !== mon_tag || m_mon_tdata[12] !== 1'b0) begin
-            $sformat(monitor_text, "m_mon road word 0x%08h tlast %b, expected tag 0x%02h road %0d, at cycle %0d",
+            $sformat(monitor_text,
+                     "m_mon road word 0x%08h tlast %b, expected tag 0x%02h road %0d, at cycle %0d",
                      m_mon_tdata, m_mon_tlast, mon_tag, ROAD_ADDRESS, cycle);
             fail(monitor_text);
           end
@@ -541,13 +545,14 @@ module tb_reset_x #(
         2'd2: begin
           if (m_mon_tlast !== 1'b1 || m_mon_tdata[7:0] !== mon_tag ||
               m_mon_tdata[20:8] !== event_roads || event_roads != expected_roads[mon_events]) begin
-            $sformat(monitor_text, "m_mon end-event word 0x%08h tlast %b after %0d road words, expected tag 0x%02h and %0d roads, at cycle %0d",
-                     m_mon_tdata, m_mon_tlast, event_roads, mon_tag, expected_roads[mon_events],
-                     cycle);
+            $sformat(
+                monitor_text,
+                "m_mon end word %h tlast %b after %0d roads, expected tag %h, %0d roads, cycle %0d",
+                m_mon_tdata, m_mon_tlast, event_roads, mon_tag, expected_roads[mon_events], cycle);
             fail(monitor_text);
           end
           event_roads = 0;
-          mon_events = mon_events + 1;
+          mon_events  = mon_events + 1;
         end
         default: begin
           $sformat(monitor_text, "m_mon word 0x%08h of unknown type at cycle %0d", m_mon_tdata,
@@ -567,7 +572,7 @@ module tb_reset_x #(
   end
 
   task wait_events(input integer count);
-    reg [8*96-1:0] text;
+    reg [TEXT_BITS-1:0] text;
     begin
       while (track_events < count || mon_events < count) begin
         if (cycle > WATCHDOG_CYCLES) begin
@@ -582,7 +587,7 @@ module tb_reset_x #(
 
   task wait_irq(input expected);
     integer waited;
-    reg [8*96-1:0] text;
+    reg [TEXT_BITS-1:0] text;
     begin
       waited = 0;
       while (irq !== expected) begin
@@ -639,8 +644,9 @@ module tb_reset_x #(
     expect_read(EVENTS_OFFSET, EVENTS, "EVENTS");
 
     while (cycle < CHECK_CYCLES) @(posedge clk);
-    $display("PASS tb_reset_x: NUM_BANKS=%0d BANK_PATTERNS=%0d, %0d reset cycles, %0d cycles checked, %0d events",
-             NUM_BANKS, BANK_PATTERNS, reset_cycles, cycle, track_events);
+    $display(
+        "PASS tb_reset_x: %0d x %0d patterns, reset %0d cycles, %0d cycles checked, %0d events",
+        NUM_BANKS, BANK_PATTERNS, reset_cycles, cycle, track_events);
     $finish;
   end
 
