@@ -2,7 +2,7 @@
 """Prove the rows of dv/mutants/equivalent, each on a copy of rtl/ with its row applied.
 
 A config ending in .eqy runs eqy, one ending in .ys runs a Yosys script that must end in
-equiv_status -assert."""
+equiv_status -assert, and one ending in .sby runs a SymbiYosys proof of a miter."""
 import argparse
 import os
 import resource
@@ -21,6 +21,7 @@ import rows  # noqa: E402
 
 EQY = os.environ.get("EQY", "/opt/eqy/bin/eqy")
 YOSYS = os.environ.get("YOSYS", "yosys")
+SBY = os.environ.get("SBY", "sby")
 
 
 def listed():
@@ -70,6 +71,10 @@ def prove(row, config, work, timeout, cpu_limit):
         (work / "proof.ys").write_text(text)
         command = [YOSYS, "-s", "proof.ys"]
         success = "Equivalence successfully proven!"
+    elif config.endswith(".sby"):
+        (work / "proof.sby").write_text(text)
+        command = [SBY, "-f", "proof.sby"]
+        success = "DONE (PASS, rc=0)"
     else:
         (work / "proof.eqy").write_text(text)
         command = [sys.executable, EQY, "-f", "proof.eqy", "-d", "run"]
@@ -97,8 +102,8 @@ def prove(row, config, work, timeout, cpu_limit):
                     pass
             process.wait()
     seconds = time.monotonic() - start
-    # eqy passes only when every partition is proved, and equiv_status -assert only when every
-    # $equiv cell is, so an unknown result is a failure
+    # eqy passes only when every partition is proved, equiv_status -assert only when every
+    # $equiv cell is and sby only when every assertion is, so an unknown result is a failure
     passed = process.returncode == 0 and success in log.read_text()
     if timed_out:
         passed = False
@@ -117,12 +122,15 @@ def main():
 
     table = {row["id"]: row for row in rows.read_table(HERE / "table.tsv")}
     entries = [entry for entry in listed() if not arguments.ids or entry[0] in arguments.ids]
-    work = Path(arguments.build) / "mutants-eqy"
+    work = Path(arguments.build).resolve() / "mutants-eqy"
     if not Path(EQY).exists():
         print(f"mutants-eqy: {EQY} is missing")
         return 1
     if shutil.which(YOSYS) is None:
         print(f"mutants-eqy: {YOSYS} is missing")
+        return 1
+    if any(entry[1].endswith(".sby") for entry in entries) and shutil.which(SBY) is None:
+        print(f"mutants-eqy: {SBY} is missing")
         return 1
 
     def one(entry):
