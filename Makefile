@@ -141,7 +141,7 @@ formal-deep: | $(BUILD_DIR)
 mutants: | $(BUILD_DIR)
 	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh
 
-# The eqy and Yosys proofs of the rows in dv/mutants/equivalent, on their own. make mutants and
+# The eqy, Yosys and SymbiYosys proofs of the rows in dv/mutants/equivalent, on their own. make mutants and
 # make ci run them as jobs of the pool.
 mutants-eqy: | $(BUILD_DIR)
 	python3 dv/mutants/eqy.py --build $(BUILD_DIR)

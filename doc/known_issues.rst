@@ -147,27 +147,35 @@ Targets not met
   testbench's limit of 2,000 cycles on every register access, and m113 and m167 (tak_penc) by the
   new run unit/tak_bank flush_readout, which flushes in the cycle in which a trailer is taken or a
   check road leaves. m64, m65 and m90 are proved equivalent by Yosys equiv scripts in the mutant
-  step (``make mutants-eqy``), which takes m64 out of the waivers. That gives 145 killed rows, six
-  proved equivalent (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90 by Yosys)
-  and eight waived as equivalent on an argument alone (dv/mutants/waived), within the limit of 5%.
-  m87, one more iteration of the multiplier loop in tak_fit_prod whose reads and writes fall above
-  the ends of its registers, is waived on that argument, because a Yosys equiv proof of
-  tak_fit_prod had not closed after 6 minutes of CPU and an ABC miter was stopped at 5.7 GB of
-  memory. Three rows survive and are listed in dv/mutants/survivors, which the mutant step reports
-  without failing, the way a listed failing run does not fail the tests.
+  step (``make mutants-eqy``), which takes m64 out of the waivers, and m49, m50 and m80 by
+  SymbiYosys miters in the same step. That gives 145 killed rows, nine proved equivalent
+  (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90 by Yosys, m49, m50 and m80
+  by miters) and eight waived as equivalent on an argument alone (dv/mutants/waived), within the
+  limit of 5%, and no row survives. m87, one more iteration of the multiplier loop in tak_fit_prod
+  whose reads and writes fall above the ends of its registers, is waived on that argument, because
+  a Yosys equiv proof of tak_fit_prod had not closed after 6 minutes of CPU and an ABC miter was
+  stopped at 5.7 GB of memory. Row m77 left the table because it does not build.
 
-  m80 resets the pointer of tak_fit_delay to all ones. By analysis it is equivalent at the ports of
-  tak_fit, because the start value only moves the slot that each word takes, and a slot read before
-  its first write after a reset belongs to an item that the reset has dropped, so no run can see it.
-  This is not proved. tak_fit_delay alone is not equivalent (it then reads another stale slot), so a
-  proof needs the whole fitter. m49 and m50 (tak_bank_stage) let the hits and inits in flight
-  through a flush or reset, or send hits on every layer during it. These only change the match
-  flops of a context, and a context is read only after the init of a header sent after the flush has
-  cleared them, because that init follows the same stages. We found no port of tak_bank or tak_penc
-  that they change, and the four flush and reset runs of dv/unit/tak_bank do not kill them. No eqy
-  proof was tried, because the match flops do differ, so a proof would need tak_bank and tak_penc in
-  one sequential partition with invariants over the context records. Row m77 left the table because
-  it does not build.
+  The three miters put the product and a copy with the row applied side by side on the same
+  inputs and close by k-induction (smtbmc with yices). They hold at the sizes they are built at,
+  which are smaller than the shipped ones. m80 resets the pointer of tak_fit_delay to all ones,
+  which moves every word one slot down. We pair each mutant state with the product state whose
+  pointer is one higher and whose words sit one slot up. Every power-up state of either copy has
+  exactly one partner, and dv/mutants/eqy/m80.sby proves at depth 2 that the pairing lasts and
+  keeps the outputs equal, for the four delay lines of the fitter at their own depths and delays
+  with a 2-bit word in the flop RAM (1 s of CPU). m49 and m50 (tak_bank_stage) let the hits and
+  inits in flight through a flush or reset, or send hits on every layer during it. They only
+  change the match and kill flops of a context that no init has cleared since the flush, and a
+  context is read only after the init of a header sent after the flush, which follows the same
+  stages. dv/mutants/eqy/tak_bank_stage.sby proves that tak_bank and tak_penc (one bank of two
+  patterns) give the same outputs from the same power-up state, at depth 4 with lemmas over the
+  contexts cleared since the flush, the end markers in the tree and the readout sequence (41 s of
+  CPU each). It assumes that after the port reset and after a flush every item on the SM stream
+  other than a header follows a header, the rule that a_item_open of dv/check/tak_bank_chk.sv
+  asserts in the unit and top-level testbenches. Without that assumption the miter of m49 fails at
+  step 12, where the mutant sends a road and the product the trailer, because a trailer right
+  after the reset marks context 0 done with stale match flops. So no run that keeps the framing
+  rule can kill these two rows.
 * CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on

@@ -1,5 +1,4 @@
-// Product and mutant delay lines side by side, slot s of the mutant paired with slot s + 1 of
-// the product
+// Miter of the fitter's delay lines against a copy with the pointer mutant
 module tak_fit_delay_miter (
     input wire       clk,
     input wire       rst_n,
@@ -59,8 +58,9 @@ module tak_fit_delay_miter (
       .acc_mem   (gate_acc_mem)
   );
 
-  // The pairing maps every power-up state of one copy to exactly one of the other, so the
-  // first cycle may assume it without losing a state of either
+  // Slot s of the mutant pairs with slot s + 1 of the product. The pairing maps every power-up
+  // state of one copy to exactly one of the other, so the first cycle may assume it without
+  // losing a state of either.
   wire paired = (gold_side_ptr == gate_side_ptr + 5'd1) &&
       (gate_side_mem == {gold_side_mem[1:0], gold_side_mem[63:2]}) &&
       (gold_column_ptr == gate_column_ptr + 4'd1) &&
