@@ -106,7 +106,7 @@ make test          # model self-test, unit tests and top-level tests on the one-
 make coverage      # the one-bank tests with line and functional coverage, 90% per unit or fail
 make formal        # unbounded proofs of the FIFOs, credits, pattern, leaf and readout, bank BMC at depth 18
 make mutants       # the deliberate test bugs of dv/mutants/table.tsv, each on a copy of the tree
-make mutants-eqy   # eqy and Yosys proofs of the rows of dv/mutants/equivalent (also run by mutants and ci)
+make mutants-eqy   # eqy, Yosys and SymbiYosys proofs of the rows of dv/mutants/equivalent (also run by mutants and ci)
 make ci            # lint, elab, model self-test, formal, one-bank tests with coverage and the
                    # CI share of the mutants in one pool of jobs, the command that CI runs
 make test-full     # the full-build top-level runs (outside CI)
