@@ -1438,7 +1438,10 @@ While ``rst_n`` is low, every ``s_`` port holds tready low, every ``m_`` port ho
 AXI4-Lite slave holds awready, wready, arready, bvalid and rvalid low. Every register, counter,
 mode set and generation returns to its reset value, pattern enables and module-table valid bits are
 cleared, an open load packet is abandoned, and the spy and check-pattern return to their reset
-state. Every port may accept a transfer at the first clock edge at which ``rst_n`` is sampled high.
+state. One clock edge with ``rst_n`` sampled low is enough for all of this. Every port may accept
+a transfer at the first clock edge at which ``rst_n`` is sampled high, and from then on every
+tvalid, tready, tlast, AXI4-Lite valid and ready and ``irq`` is 0 or 1 in every cycle, also when the
+block starts from unknown flop and RAM contents.
 
 Requests that meet
 ------------------

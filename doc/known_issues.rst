@@ -7,18 +7,12 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-The reset testbench (``dv/gls/reset_x.sh``) fails on the RTL of the formal and one-bank builds,
-listed as gls.formal/reset_x and gls/reset_x. It starts every flop and RAM word at X, holds rst_n
-low for 16 cycles and then requires every control output to be 0 or 1 on every cycle for 1,000
-cycles. m_track_tlast and m_mon_tlast are X from the end of reset until the first word leaves on
-their port, which is cycles 0 to 135 and 0 to 92 after reset in the formal build. tvalid is low
-throughout, so AXI4-Stream allows it, but the release asks for every control output known. The
-fix is either a reset of the tlast register of both output stages, or a decision that tlast is
-data, after which the testbench checks it only with tvalid high. In a copy without the two tlast
-checks the testbench passes on the formal, one-bank and full builds, and with a one-cycle reset
-on the formal build.
+No run fails. dv/known_failures is empty. The reset testbench (``dv/gls/reset_x.sh``), written
+against the specification, found m_track_tlast and m_mon_tlast at X from the end of reset until the
+first word left on their port, with tvalid low. Both tlast registers are now reset with tvalid, and
+the testbench passes on the RTL of the formal and one-bank builds.
 
-Two other runs written against the specification failed until the ingress was changed, and both
+Two runs written against the specification failed until the ingress was changed, and both
 pass now. diag_cut_six found that a 6-layer event ending on
 layer 6 or 7 replaced the tag of a pending timeout cut, so the late words of the cut were flagged
 TAG_BEHIND or not counted. cut_order found that a layer closed by the timeout could not start an
@@ -392,8 +386,9 @@ Verification weaknesses
   reach the cycle of the rule and the cycles on either side of it. The model takes register writes
   at the handshake, so these runs check the outcome themselves and clear STICKY and the counters
   at idle after each round to bring the model back in step.
-* Clock, reset and builds gives no length for the port reset, so the reset testbench holds rst_n
-  low for 16 cycles (``+reset_cycles=N`` changes it). Its traffic is small: one pattern at address
+* The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes
+  it), although Port reset asks for one sampled edge only. A one-cycle reset was run on the RTL of
+  the formal build. Its traffic is small: one pattern at address
   3, eight events, one commit and one interrupt. It never flushes, loads with run set or starts a
   check, and it checks the words on m_track and m_mon for type, tag and count only. It has been run
   on the RTL only, not yet on a synthesized netlist from the synthesis flow.

@@ -482,8 +482,10 @@ module tak_dedup (
   always @(posedge clk) begin
     if (!rst_n) begin
       tvalid_reg <= 1'b0;
+      tlast_reg  <= 1'b0;
     end else if (port_load || close_word) begin
       tvalid_reg <= 1'b1;
+      tlast_reg  <= close_word || out_last;
     end else if (m_track_tready) begin
       tvalid_reg <= 1'b0;
     end
@@ -492,7 +494,6 @@ module tak_dedup (
   always @(posedge clk) begin
     if (port_load || close_word) begin
       tdata_reg <= port_word;
-      tlast_reg <= close_word || out_last;
     end
   end
 

@@ -95,8 +95,10 @@ module tak_mon (
   always @(posedge clk) begin
     if (!rst_n) begin
       tvalid_reg <= 1'b0;
+      tlast_reg  <= 1'b0;
     end else if (load) begin
       tvalid_reg <= 1'b1;
+      tlast_reg  <= end_word || close_word;
     end else if (m_mon_tready) begin
       tvalid_reg <= 1'b0;
     end
@@ -105,7 +107,6 @@ module tak_mon (
   always @(posedge clk) begin
     if (load) begin
       tdata_reg <= word;
-      tlast_reg <= end_word || close_word;
     end
   end
 
