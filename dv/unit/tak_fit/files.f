@@ -14,6 +14,7 @@ rtl/tak_fit_prod.v
 rtl/tak_fit.v
 dv/check/tak_fit_chk.sv
 dv/check/tak_fit_prod_chk.sv
+dv/check/tak_fit_trkfifo_chk.sv
 dv/unit/tak_fit/tb_tak_fit.sv
 dv/unit/tak_fit/tb_tak_fit.c
 dv/model/tak_fit_ref.c
