@@ -97,7 +97,7 @@ rate-full: | $(BUILD_DIR)
 # task of the proof's sby file. Each sby file sets its own time limit, and a failed, undecided
 # or timed-out proof fails the target. formal-deep runs the bank proof's deeper BMC and its
 # covers, which take hours and stay outside CI.
-FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_bank_pattern tak_bank_leaf tak_bank:bmc \
+FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_fit_trkfifo tak_bank_pattern tak_bank_leaf tak_bank:bmc \
   tak_bank_readout:prove tak_bank_readout:cover tak_bank_readout:swap
 FORMAL_DEEP := tak_bank:deep tak_bank:cover
 FORMAL_JOBS ?= 2
