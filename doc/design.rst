@@ -370,6 +370,26 @@ alike) must hold a credit of the track FIFO at its output. The earlier combinati
 lone one, always takes slot 0, and the FIFO reads slot 0 before slot 1, so the combination order
 survives odd counts and backpressure.
 
+The track FIFO holds 64 entries of 258 bits (kind and track word) in two register-file banks of 32
+entries. Entry n of the ring is kept in bank n[0], so the two items of a cycle, which are always
+consecutive, fall into different banks, and each bank takes at most one write and one read per
+cycle. Every item is written to its bank. A head register per bank holds a copy of the bank's
+oldest item, and the item after it waits in a next register or in the bank's read data, because
+the bank reads its third item in every cycle that the item exists. When the head pops, the second
+item moves into the head register and the third becomes the second, so the FIFO shows its two
+oldest items in the cycle after their write and pops two per cycle, as a flop array would. For
+example, with five items held from entry 6 on, bank 0 holds entries 6, 8
+and 10 and bank 1 holds entries 7 and 9. The output shows entry 6 from the head register of bank
+0 and entry 7 from that of bank 1. Bank 0 has entry 8 in its next register or read data and reads
+entry 10, so a pop of two moves entries 8 and 9 into the head registers in one cycle.
+
+The bank read has one cycle of latency, so an item written in the cycle before cannot be read yet.
+While a bank holds fewer than three items, a written item goes straight from the write port into
+the head or next register instead, and the bank is not read at the address being written. The
+registers only copy bank entries, so the 64 credits match the 64 bank entries. A flush or reset
+clears the pointers, the count and the flags that select the read data, and whatever is left in
+the prefetch registers is never shown.
+
 tak_dedup
 ~~~~~~~~~
 
@@ -626,6 +646,12 @@ register file, and a write sets only its own half.
      - 1R1W
      - fakeregfile_32x46, 7 wide
      - 14
+   * - track FIFO
+     - fit
+     - 2 x 32 x 258 bits
+     - 1R1W
+     - fakeregfile_32x46, 6 wide
+     - 12
    * - track store
      - dedup
      - 2 x 32 x 256 bits
@@ -645,11 +671,10 @@ register file, and a write sets only its own half.
      - by the same rule
      -
 
-The two short delay lines of the fitter (16 x 144 and 16 x 189 bits) stay in flops. The track FIFO
-of the fitter (64 x 258 bits, two writes and two reads per cycle) and the road window of rw
-(64 x 144 bits, compared in parallel) are register arrays in their units, since no macro offers
-those ports. The synthesis limit on inferred arrays (SYNTH_MEMORY_MAX_BITS in syn/config.mk) is
-raised to 16,512 bits for them alone.
+The two short delay lines of the fitter (16 x 144 and 16 x 189 bits) stay in flops. The road
+window of rw (64 x 144 bits, compared in parallel) is a register array in its unit, since no macro
+offers those ports. The synthesis limit on inferred arrays (SYNTH_MEMORY_MAX_BITS in syn/config.mk)
+is raised to 9,216 bits for it alone.
 
 The pattern copy of rw is the one RAM on a single-port macro, because one port is enough: its
 words are written by the load engine, which writes patterns only while the datapath is idle, and a

@@ -51,9 +51,9 @@ export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
 # Every RAM goes through the wrappers, which keep at most 4,096 bits in flops. The limit is raised
-# for two register arrays that are read in parallel and cannot be macros: the track FIFO of the
-# fitter (64 x 258, two writes and two reads per cycle) and the road window of rw (64 x 144).
-export SYNTH_MEMORY_MAX_BITS = 16512
+# for the road window of rw (64 x 144), a register array whose words are all compared at once, so
+# it cannot be a macro.
+export SYNTH_MEMORY_MAX_BITS = 9216
 
 # RAM macros that the wrappers in rtl/lib instantiate
 MACROS = fakeram7_2048x39 fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46
