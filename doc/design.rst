@@ -373,15 +373,15 @@ survives odd counts and backpressure.
 The track FIFO holds 64 entries of 258 bits (kind and track word) in two register-file banks of 32
 entries. Entry n of the ring is kept in bank n[0], so the two items of a cycle, which are always
 consecutive, fall into different banks, and each bank takes at most one write and one read per
-cycle. Every item is written to its bank. A head register per bank holds a copy of the bank's
-oldest item, and the item after it waits in a next register or in the bank's read data, because
-the bank reads its third item in every cycle that the item exists. When the head pops, the second
-item moves into the head register and the third becomes the second, so the FIFO shows its two
-oldest items in the cycle after their write and pops two per cycle, as a flop array would. For
-example, with five items held from entry 6 on, bank 0 holds entries 6, 8
-and 10 and bank 1 holds entries 7 and 9. The output shows entry 6 from the head register of bank
-0 and entry 7 from that of bank 1. Bank 0 has entry 8 in its next register or read data and reads
-entry 10, so a pop of two moves entries 8 and 9 into the head registers in one cycle.
+cycle. Every item is written to its bank. A head register per bank holds a copy of the bank's oldest
+item, and the item after it waits in a next register or in the bank's read data, because the bank
+reads its third item in every cycle that the item exists. When the head pops, the second item moves
+into the head register and the third becomes the second, so the FIFO shows its two oldest items in
+the cycle after their write and pops two per cycle, as a flop array would. For example, with five
+items held from entry 6 on, bank 0 holds entries 6, 8 and 10 and bank 1 holds entries 7 and 9. The
+output shows entry 6 from the head register of bank 0 and entry 7 from that of bank 1. Bank 0 has
+entry 8 in its next register or read data and reads entry 10, so a pop of two moves entries 8 and 9
+into the head registers in one cycle.
 
 The bank read has one cycle of latency, so an item written in the cycle before cannot be read yet.
 While a bank holds fewer than three items, a written item goes straight from the write port into
