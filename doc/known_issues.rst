@@ -134,7 +134,7 @@ Sign-off items not done
 Targets not met
 ---------------
 
-* dv/mutants/table.tsv has 163 rows over every RTL and library file. The two wrappers of the
+* dv/mutants/table.tsv has 171 rows over every RTL and library file. The two wrappers of the
   register-file models, which only connect ports, take no operator, and tak_top.v has five such
   lines where one per 80 lines would give eight. In the closing run of ``make ci`` (which ran every
   row, see below), 140 rows were killed by their named runs. Since then, in ``make mutants`` with
@@ -142,10 +142,10 @@ Targets not met
   (tak_csr) by top/tak_top diag_spy_reset, whose SPY_DATA read gets no response and is failed by the
   testbench's limit of 2,000 cycles on every register access, and m113 and m167 (tak_penc) by the
   new run unit/tak_bank flush_readout, which flushes in the cycle in which a trailer is taken or a
-  check road leaves. m177, drawn on the row copies of the hit coordinate in tak_fit_prod, is
-  killed by tak_fit/reset. m64, m65 and m90 are proved equivalent by Yosys equiv scripts in the mutant
+  check road leaves. m177, drawn on the row copies of the hit coordinate in tak_fit_prod, and
+  m178 to m185, drawn on the track FIFO in register-file banks, are killed by tak_fit/reset. m64, m65 and m90 are proved equivalent by Yosys equiv scripts in the mutant
   step (``make mutants-eqy``), which takes m64 out of the waivers, and m49, m50 and m80 by
-  SymbiYosys miters in the same step. That gives 146 killed rows, nine proved equivalent
+  SymbiYosys miters in the same step. That gives 154 killed rows, nine proved equivalent
   (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90 by Yosys, m49, m50 and m80
   by miters) and eight waived as equivalent on an argument alone (dv/mutants/waived), within the
   limit of 5%, and no row survives. m87, one more iteration of the multiplier loop in tak_fit_prod
