@@ -336,6 +336,18 @@ Verification weaknesses
   predicted. cov_flush_streaming therefore sends the next events only after every lane has sent
   the rest of the cut event and 30 more cycles. The model takes a flush in the cycle of its write
   response, as Registers gives it, and other register writes at the write handshake.
+* flush_stalled predicts a flush with both outputs held exactly: after the held beat, each port
+  must send its closing word at once. The interface specification (Flush) also lets a port go on
+  with further words of the events in flight before its closing word, so a design that does so
+  fails that run while meeting the specification. track_flush_full checks the rule as written,
+  with the words after the held beat compared as a prefix of the model's words.
+* No port shows when the fitter's output store is full. The track runs hold m_track for hundreds
+  of cycles behind events of 256 to 769 combinations, and the release sweeps (track_release_first
+  and track_release_mid) let m_track go at every offset from 0 to 319 cycles, one offset per step.
+  At two combinations per cycle the 64-entry track FIFO and the 64 tracks of dedup's store fill
+  well inside that range, but the cycle in which they fill was not observed. The s_hit check of
+  these runs bounds the words in each input FIFO by those accepted since it was last emptied, less
+  the words of events whose end-event word has left, and it does not judge tready during a flush.
 * tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern, the spy registers
   and SIZES are exercised by the top-level tests, with the csr, check-pattern and spy checkers
   bound there.
