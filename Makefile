@@ -98,7 +98,8 @@ rate-full: | $(BUILD_DIR)
 # or timed-out proof fails the target. formal-deep runs the bank proof's deeper BMC and its
 # covers, which take hours and stay outside CI.
 FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_bank_pattern tak_bank_leaf tak_bank:bmc \
-  tak_bank_readout:prove tak_bank_readout:cover tak_bank_readout:swap
+  tak_bank_readout:prove tak_bank_readout:cover tak_bank_readout:swap tak_bank_fired:prove \
+  tak_bank_fired:cover
 FORMAL_DEEP := tak_bank:deep tak_bank:cover
 FORMAL_JOBS ?= 2
 define run_proofs
@@ -121,9 +122,11 @@ FORMAL_SIM_FILES := rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r
   rtl/tak_bank_stage.v rtl/tak_bank.v rtl/tak_penc.v dv/check/tak_fifo_chk.sv \
   dv/check/tak_ingress_fifo_ref_chk.sv dv/check/tak_bank_leaf_ref_chk.sv \
   dv/check/tak_bank_pattern_ref_chk.sv dv/check/tak_bank_road_chk.sv \
+  dv/check/tak_bank_fired_ref_chk.sv \
   dv/formal/tak_fifo/tak_fifo_fv.sv dv/formal/tak_ingress_fifo/tak_ingress_fifo_fv.sv \
   dv/formal/tak_bank_leaf/tak_bank_leaf_fv.sv dv/formal/tak_bank_pattern/tak_bank_pattern_fv.sv \
-  dv/formal/tak_bank/tak_bank_fv.sv dv/formal/sim/tb_formal_sim.sv
+  dv/formal/tak_bank/tak_bank_fv.sv dv/formal/tak_bank_fired/tak_bank_fired_fv.sv \
+  dv/formal/sim/tb_formal_sim.sv
 
 formal: | $(BUILD_DIR)
 	$(call run_proofs,$(FORMAL_PROOFS))
