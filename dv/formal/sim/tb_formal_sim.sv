@@ -1,6 +1,7 @@
 // Runs the formal harnesses and the concurrent form of their checkers in Verilator: random
-// stimulus within each harness's assumptions for the FIFOs, the leaf and the pattern, and two
-// events in both contexts and a check through the bank and penc harness.
+// stimulus within each harness's assumptions for the FIFOs, the leaf, the pattern and the fired
+// set at the leaf load, and two events in both contexts and a check through the bank and penc
+// harness.
 `include "tak_defs.vh"
 
 module tb_formal_sim;
@@ -208,6 +209,99 @@ module tb_formal_sim;
     check_go = 1'b0;
     repeat (30) bank_step();
     if (roads != 8) $fatal(1, "tb_formal_sim: %0d roads from the bank, expected 8", roads);
+  end
+
+  // Fired-set harness: random events, checks, pattern writes, PE stalls, flushes and resets
+  // within the harness's assumptions
+  logic        fired_rst_n = 1'b0;
+  logic        fired_flush = 1'b0;
+  logic        fired_sm_valid = 1'b0;
+  logic [ 1:0] fired_sm_kind = '0;
+  logic [ 7:0] fired_lane_valid = '0;
+  logic [15:0] fired_ss = '0;
+  logic        fired_eight = 1'b0;
+  logic [ 3:0] fired_threshold = '0;
+  logic [ 7:0] fired_required = '0;
+  logic [15:0] fired_dcw = '0;
+  logic        fired_check_go = 1'b0;
+  logic [ 7:0] fired_check_mask = '0;
+  logic [15:0] fired_check_ss = '0;
+  logic        fired_wr_en = 1'b0;
+  logic [ 5:0] fired_wr_where = '0;
+  logic [31:0] fired_wr_fields = '0;
+  logic        fired_pe_ready = 1'b0;
+
+  tak_bank_fired_fv u_fired (
+      .clk             (clk),
+      .rst_n           (fired_rst_n),
+      .dp_flush        (fired_flush),
+      .sm_valid_in     (fired_sm_valid),
+      .sm_kind_in      (fired_sm_kind),
+      .sm_lane_valid_in(fired_lane_valid),
+      .sm_ss_in        (fired_ss),
+      .hdr_eight       (fired_eight),
+      .hdr_threshold   (fired_threshold),
+      .hdr_required    (fired_required),
+      .hdr_dcw         (fired_dcw),
+      .check_go        (fired_check_go),
+      .check_mask      (fired_check_mask),
+      .check_ss        (fired_check_ss),
+      .pat_wr_en       (fired_wr_en),
+      .pat_wr_where    (fired_wr_where),
+      .pat_wr_fields   (fired_wr_fields),
+      .pe_ready        (fired_pe_ready)
+  );
+
+  int fired_loads[2];
+  always @(posedge clk) begin
+    if (u_fired.group_load && u_fired.running && u_fired.group_fired != '0)
+      fired_loads[u_fired.rd_ctx] <= fired_loads[u_fired.rd_ctx] + 1;
+  end
+
+  initial begin
+    fired_loads = '{0, 0};
+    repeat (2) @(posedge clk);
+    repeat (CYCLES - 10) begin
+      @(posedge clk);
+      #1;
+      fired_rst_n = ($urandom % 3000) != 0;
+      fired_flush = ($urandom % 1500) == 0;
+      fired_pe_ready = ($urandom % 4) != 0;
+      fired_sm_valid = 1'b0;
+      fired_check_go = 1'b0;
+      fired_wr_en = 1'b0;
+      fired_ss = 16'($urandom);
+      fired_check_ss = 16'($urandom);
+      fired_eight = 1'($urandom);
+      fired_threshold = 4'($urandom % 4);
+      fired_required = ($urandom % 4 == 0) ? 8'($urandom & 32'h0F) : 8'd0;
+      fired_dcw = 16'($urandom);
+      fired_check_mask = 8'($urandom);
+      fired_lane_valid = 8'($urandom);
+      fired_wr_where = ($urandom % 4 == 0) ? 6'($urandom) : 6'($urandom % 16);
+      fired_wr_fields = $urandom;
+
+      // Headers into a free context, then hits and the trailer; checks and pattern writes
+      // only between events
+      if (fired_rst_n && !fired_flush) begin
+        if (!u_fired.check_busy) begin
+          if (!u_fired.open_reg && !u_fired.busy_reg[u_fired.next_ctx_reg] && ($urandom % 6 == 0)) begin
+            fired_sm_valid = 1'b1;
+            fired_sm_kind  = `TAK_K_HDR;
+          end else if (u_fired.open_reg && ($urandom % 2 == 0)) begin
+            fired_sm_valid = 1'b1;
+            fired_sm_kind  = ($urandom % 4 == 0) ? `TAK_K_TRL : `TAK_K_DATA;
+          end
+        end
+        if (!fired_sm_valid && ($urandom % 20 == 0)) fired_check_go = 1'b1;
+        if (!fired_sm_valid && !fired_check_go && u_fired.load_ok_reg && !u_fired.check_busy &&
+            ($urandom % 2 == 0))
+          fired_wr_en = 1'b1;
+      end
+    end
+    if (fired_loads[0] == 0 || fired_loads[1] == 0)
+      $fatal(1, "tb_formal_sim: fired-set harness loaded %0d and %0d contexts with fired patterns",
+             fired_loads[0], fired_loads[1]);
   end
 
 endmodule
