@@ -97,18 +97,18 @@ Sign-off items not done
   taps are still synthesized one by one inside the spy's part, because they use three entry widths.
   The earlier top run that stopped in ABC on tak_ssmap was not held up by that unit: the same ABC
   input finished in 94 s of CPU when run again, and tak_ssmap alone takes under 3 minutes.
-* The proof of bank and penc at 16 patterns is complete for the readout only. The readout proof
-  (dv/formal/tak_bank_readout) replaces the pattern group by what the pattern and leaf proofs
-  guarantee, with each event's fired set free and fixed at its header. It is proved unbounded by
-  k-induction (smtbmc yices, depth 2) in ``make formal``, where it took 136 s of CPU and 141 s on a
-  machine loaded to about 13 on 8 cores. Loads and readouts of both contexts interleave freely, with
-  check-pattern events, a flush and a port reset at any cycle and PE backpressure. Every road is one
-  of its context's fired patterns with its bitmap, reported once and in ascending order inside its
-  header and trailer. Every trailer follows the last road and carries the fired count, every header
-  carries its context's descriptor, a context is released only after its trailer is taken, and a
-  check reports its roads to the csr and releases its own context. The induction needs lemmas over
-  the PE FIFO, the candidate queue, the context records, the end markers in the tree and the
-  reference's state. They are written in the harness for the readout build only, so the formal
+* The proof of bank and penc at 16 patterns is made of four proofs whose assumptions meet. The
+  readout proof (dv/formal/tak_bank_readout) replaces the pattern group by what the pattern and leaf
+  proofs guarantee, with each event's fired set free and fixed at its header. It is proved unbounded
+  by k-induction (smtbmc yices, depth 2) in ``make formal``, where it took 136 s of CPU and 141 s on
+  a machine loaded to about 13 on 8 cores. Loads and readouts of both contexts interleave freely,
+  with check-pattern events, a flush and a port reset at any cycle and PE backpressure. Every road
+  is one of its context's fired patterns with its bitmap, reported once and in ascending order
+  inside its header and trailer. Every trailer follows the last road and carries the fired count,
+  every header carries its context's descriptor, a context is released only after its trailer is
+  taken, and a check reports its roads to the csr and releases its own context. The induction needs
+  lemmas over the PE FIFO, the candidate queue, the context records, the end markers in the tree and
+  the reference's state. They are written in the harness for the readout build only, so the formal
   simulation in Verilator runs the properties of the reference but not the lemmas.
 
   Its cover tasks, also in ``make formal``, show that the assumptions leave these scenes reachable.
@@ -118,13 +118,11 @@ Sign-off items not done
   unconstrained search reached the same scene at step 33 as well, but took 17 minutes. Readouts
   of 16 roads are covered only by the whole harness's cover task in ``make formal-deep``. A search
   for two of them in the readout build, without resets, flushes, checks or stalls, got to step 56
-  in 12 minutes without reaching the second (it needs about step 55, the third about step 77). Two
-  things are not covered by the proof. It assumes, without proof, that the group's fired flops hold
-  the matching rule's set when the leaf is loaded, with the tree drained and the firing rule
-  settled. The pattern proof shows the match, kill and fired flops of one pattern against the rule
-  under any order of inputs, but not that the settle count and the end marker give the tree enough
-  cycles. The harness has one bank of one group, so the pick of the lowest group in tak_bank_slice
-  and of the lowest bank in tak_penc are covered only by the unit tests.
+  in 12 minutes without reaching the second (it needs about step 55, the third about step 77). The
+  readout proof assumes that the group's fired flops hold the matching rule's set when the leaf is
+  loaded, which the fired-set proof below shows. The harness has one bank of one group, so the
+  pick of the lowest group in tak_bank_slice and of the lowest bank in tak_penc are covered only by
+  the unit tests.
 
   The whole harness with its patterns (dv/formal/tak_bank) is still bounded at depth 18 (steps 0
   to 17, abc bmc3) in CI. That checks every road of context 0 after a reset or a flush, every
@@ -134,6 +132,31 @@ Sign-off items not done
   than half an hour for step 18, and two full swaps at the largest event of the harness (two hit
   beats, 16 roads) take about 100 cycles. BMC of the readout model is no cheaper, because its cost
   also doubles per step from about step 15 (abc bmc3 took 33 s for step 19 and 82 s for step 20).
+
+  The fired-set proof (dv/formal/tak_bank_fired) keeps the real pattern group of 16 patterns beside
+  the bank and penc, with both contexts, check-pattern events, pattern writes between events, any
+  number of hit beats per event, a flush and a port reset at any cycle and PE backpressure. A
+  reference in the harness keeps the written words and, per context, the match bits and modes of its
+  event, built from the items at the bank's input. At every leaf load the readout context has had
+  its init and its trailer since the last reset or flush, and its fired flops and avail bits equal
+  the matching rule's set, with the matched active layers as bitmaps. From the load until penc ends
+  the readout, the fired flops and bitmaps hold and the avail bits lose exactly the candidates
+  taken. With a take only of a valid candidate and never with a load, also asserted, that is the
+  environment the leaf proof assumes. It is proved unbounded by k-induction (smtbmc bitwuzla, depth
+  2) in ``make formal`` in 30 to 41 s of CPU, and its cover task (smtbmc yices, 15 to 17 s of CPU)
+  reaches a leaf load with fired patterns in each context, of a check, after a flush that dropped an
+  event and while the next event's items are in the tree. The lemmas replay the items in flight on
+  the pattern flops and follow each context through the end markers, penc, the leaf, the candidate
+  queue and the PE FIFO. They are immediate assertions of the harness, so the formal simulation in
+  Verilator runs them with the reference.
+
+  Together, the pattern, leaf, fired-set and readout proofs state that at 16 patterns every
+  event's roads are exactly the patterns that fire under the matching rule for its hits and modes,
+  each reported once and in ascending order with its bitmap, in both contexts and for checks,
+  under the ingress, check and load-port behaviour that the harnesses assume. The composition is
+  an argument over the four proofs and is not checked by a tool. It does not reach the 512-pattern
+  bank of 16 groups or the eight banks, and the fired-set and readout harnesses narrow the
+  superstrips to two bits, so the full-width compare is proved only in the pattern proof.
 
 Targets not met
 ---------------

@@ -6,7 +6,8 @@
 # flops and avail bits equal the matching rule's set for its event, with the matched active
 # layers as bitmaps. From the load until tak_penc ends the readout (ctx_read), the readout
 # context stays put, the fired flops and bitmaps hold, and the avail bits are the set less the
-# candidates taken, which is the environment the leaf proof assumes.
+# candidates taken. With a take only of a valid candidate and never with a load, also asserted
+# here, that is the environment the leaf proof assumes.
 # The harness models what the upstream units guarantee and assumes only that:
 #   - the port reset is asserted in the first cycle
 #   - items are framed and a header opens an event only in a free context, the contexts

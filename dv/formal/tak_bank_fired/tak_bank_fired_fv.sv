@@ -632,6 +632,11 @@ module tak_bank_fired_fv #(
   end
   // verilog_format: on
 
+  // The leaf proof assumes a take only of a valid candidate and never with a load
+  always @(posedge clk) begin
+    if (running && group_take) assert (leaf_valid && !group_load);
+  end
+
   // Scenes: a leaf load with fired patterns in each context, of a check, after a flush that
   // dropped an event, and while the next event's items are in the tree
   reg flushed_reg;
