@@ -19,6 +19,7 @@
 # Superstrips and pattern fields are narrowed to two bits and the descriptor to the fields the
 # bank reads. The number of hit beats per event is not bounded.
 # Unbounded by k-induction (prove task, smtbmc bitwuzla, depth 2) with the lemmas of the harness.
+# We use bitwuzla here because yices had not finished the induction step after 7 minutes.
 # The pattern flops, with the items in flight replayed on them, meet the reference. The end
 # markers, items and writes in the tree keep their order per context, the firing rule copies
 # settle behind the readout context, and the leaf, the candidate queue, the PE FIFO and the
