@@ -7,7 +7,7 @@
 #   - the set at the load is the readout context's own, untouched by the other context's hits
 #     and kills (pattern proof, tak_bank_pattern)
 #   - the fired flops hold the matching rule's set when the leaf is loaded, with the tree
-#     drained and the firing rule settled (assumed, not proved)
+#     drained and the firing rule settled (fired-set proof, tak_bank_fired)
 # The leaf proof's own assumption, a take only of a valid candidate and never with a load, is
 # asserted here.
 # Unbounded by k-induction (prove task, smtbmc yices, depth 2) with the lemmas of the harness

@@ -165,7 +165,7 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 | dedup tracks in per cycle | 2 | 1.963 | `make ci` (dv/unit/tak_dedup rate_long) |
 | random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
-| proofs | context swap and kill proved | FIFOs, credits, pattern and leaf proved unbounded; readout of bank and penc (both contexts, checks, flush, reset) proved unbounded by k-induction with the pattern group abstracted, assuming the fired set at the leaf load; whole bank with patterns bounded at depth 18 | `make formal`, `make ci` |
+| proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded; the fired set at every leaf load of either context equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction); readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give; whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | `make formal`, `make ci` |
 | deliberate test bugs (171 rows) | every row killed or proved equivalent, at most 5% waived | 154 killed, 9 proved equivalent (3 by eqy, 3 by Yosys equiv scripts, 3 by SymbiYosys miters at reduced sizes), 8 waived (4.7%), none survive; the rows killed or proved since the closing run of `make ci` (m49, m50, m64, m65, m67, m80, m82, m90, m113, m150, m167, m177 to m185) were run by `make mutants` with MUTANT_IDS | `make mutants`, `make mutants-eqy`, `make ci` |
 | tak_fit alone at 1,500 ps, worst setup slack of the combination slots at the slow corner before placement | every stage under 1.5 ns | +152 ps (slot 0) and +183 ps (slot 1); 762,606 cells, 106,944 um2 | `make synth-fit` |
 | the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
