@@ -202,11 +202,12 @@ Targets not met
 * The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
   (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
   -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave
-  +152 ps and +183 ps for the two slots. Placement, buffering and wires are not in these figures.
+  +152 ps and +183 ps for the two slots, and the latest run +6 ps and +178 ps. Placement,
+  buffering and wires are not in these figures.
   Note that ABC pads every path of a module up to its slowest one, so most stages of a slot sit
   close to the worst figure whatever their logic depth.
 * In the fitter's own run the write enable of the constant store reaches the RAM address through
-  one mux and misses by 14 ps, because the port budget of the unit run takes 40% of the period.
+  one mux and misses by 12 to 14 ps, because the port budget of the unit run takes 40% of the period.
   Inside tak_top the enable comes from a flop, and ``make synth`` gives that port +1,764 ps.
 * In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses by 32 ps, from the
   hb_hit_rd_data port to the hb_hit_rd_page port. That figure charges 40% of the period to each
@@ -234,9 +235,17 @@ Targets not met
   nine inputs, so no register on it has a load worth splitting. Of the registers ahead of the
   multipliers, only the constant word of the road (``cst_reg``) feeds more than one hit, with at
   most nine select inputs per bit, and its stage has +960 ps, so it was not copied.
-  ``make synth-fit`` has not been run since the change, and the figure of the fitter's own run is
-  not known. The remaining path is left to the repair of placement, which has not been run for the
-  fitter.
+  ``make synth-fit`` after the change, with the track FIFO in register files as well, misses the
+  stage rule by 77 ps at 1,500 ps, at 206 endpoints of the same stage, from a coefficient register
+  (``g_mult[7].g_row[2].coefficient[14]`` and ``g_mult[2].g_row[2].coefficient[3]``) through 32 or
+  33 levels to a high or low partial product. The run before the change gave 6 ps on the same
+  stage, so that is the best figure of the two attempts. The path has no load worth splitting, and
+  the spread between runs of the same stage (from -1 ps alone to -77 ps in the fitter) comes from
+  ABC's mapping of the whole module. The stage rule is the design's own margin. At the chip clock
+  of 2,778 ps the same netlist has +1,201 ps on this path, and the fitter's worst path there is
+  +363 ps, a port-to-port path under the 40% budgets of the unit run. The change was kept, because
+  it cuts the load of the coordinate registers by a factor of seven, which placement would
+  otherwise have to buffer.
 * In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
   dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
   235, 207 and 122 ps, because the port budget takes 40% of the period. Inside tak_top, run is the
