@@ -208,6 +208,18 @@ synth:
 synth-fit:
 	$(MAKE) synth SYNTH_TOP=tak_fit SYNTH_PERIOD=$(FIT_PERIOD)
 
+# The fitter's netlist from synth-fit timed again at the chip clock
+.PHONY: synth-fit-chip
+synth-fit-chip:
+	test -f $(call SYNTH_NETLIST,tak_fit) || { echo "synth-fit-chip: run make synth-fit first"; exit 1; }
+	mkdir -p $(SYNTH_WORK)/tak_fit_chip
+	SYNTH_TOP=tak_fit SYNTH_PERIOD=$(SYNTH_PERIOD) SYNTH_WORK=$(SYNTH_WORK) \
+	  SYNTH_OUT=$(SYNTH_WORK)/tak_fit_chip NETLIST=$(call SYNTH_NETLIST,tak_fit) LINKED= LIST_SLACK=0 MODEL= \
+	  STA_LIBS="$$($(ORFS) SYNTH_TOP=tak_fit --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  sta -no_splash -exit syn/sta.tcl >$(SYNTH_WORK)/tak_fit_chip/sta.log
+	@echo "tak_fit at $(SYNTH_PERIOD) ps, worst setup slack per unit and per stage (ps, endpoints):"
+	@cat $(SYNTH_WORK)/tak_fit_chip/slack.rpt $(SYNTH_WORK)/tak_fit_chip/stages.rpt
+
 # Layout of one partition with the ORFS flow (outside CI): make pnr PART=<name>, with the names in
 # syn/config.mk. Setup is timed at WC and hold at BC on the extracted parasitics of the routed block.
 PNR_WORK = $(BUILD_DIR)/pnr

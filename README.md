@@ -114,6 +114,7 @@ make rate-full     # both rate cases on the full build, 1,000 events each (outsi
 make formal-deep   # deeper bank BMC and its covers (outside CI, hours)
 make synth         # full-size synthesis for ASAP7 and OpenSTA at the slow corner (outside CI)
 make synth-fit     # tak_fit alone with a 1,500 ps clock (outside CI)
+make synth-fit-chip  # the netlist of synth-fit timed at the chip clock (outside CI)
 make pnr PART=x    # layout of one partition: group, front, road, control, fitfront or fitback (outside CI)
 make netlist-check PART=x  # routed netlist against the RTL by ABC dprove (outside CI)
 ```
@@ -167,8 +168,8 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded; the fired set at every leaf load of either context equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction); readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give; whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | `make formal`, `make ci` |
 | deliberate test bugs (171 rows) | every row killed or proved equivalent, at most 5% waived | 154 killed, 9 proved equivalent (3 by eqy, 3 by Yosys equiv scripts, 3 by SymbiYosys miters at reduced sizes), 8 waived (4.7%), none survive; the rows killed or proved since the closing run of `make ci` (m49, m50, m64, m65, m67, m80, m82, m90, m113, m150, m167, m177 to m185) were run by `make mutants` with MUTANT_IDS | `make mutants`, `make mutants-eqy`, `make ci` |
-| tak_fit alone at 1,500 ps, worst setup slack of the combination slots at the slow corner before placement | every stage under 1.5 ns | +152 ps (slot 0) and +183 ps (slot 1); 762,606 cells, 106,944 um2 | `make synth-fit` |
-| the same, worst path of tak_fit, from the input cst_wr_en under the unit run's 40% port budget | no negative slack | -14 ps | `make synth-fit` |
+| tak_fit at the chip clock of 2,778 ps, its netlist from `make synth-fit`, worst setup slack at the slow corner before placement | no negative slack | +363 ps (a port-to-port path under the 40% budgets of the unit run), +1,201 ps in the partial-product stage, +1,284 ps in the combination slots | `make synth-fit-chip` |
+| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | -77 ps in the partial-product stage (206 endpoints, coefficient register to partial product), best of two attempts -6 ps; +6 ps (slot 0) and +178 ps (slot 1); -12 to -14 ps from the input cst_wr_en under the unit run's 40% port budget; 638,817 cells, 54 macros, 92,740 um2 (762,606 cells, 42 macros, 106,944 um2 with the track FIFO in flops) | `make synth-fit` |
 | tak_fit_prod alone at 1,500 ps, worst register-to-register setup slack at the slow corner before placement | every stage under 1.5 ns | -1 ps at one endpoint of the partial-product stage (coefficient to low_part), next endpoint +9 ps; -14 ps from the cst_wr_en port under the 40% port budget; 479,575 cells and 24 macros, 67,952 um2 | `make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500` |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register; 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout); 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
@@ -184,7 +185,7 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 | tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register; 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
 | tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register; 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
 | tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget (41 levels to the newest-tag register, see `doc/known_issues.rst`), +687 ps register to register (OpenSTA on the same netlist, flops to flops only); 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
-| full design at 2,778 ps (the fitter in its own run at 1,500 ps), worst setup slack at the slow corner before placement, data pins only | no negative slack | -6 ps in the fitter's product stage (u_prod, coefficient to low_part), the only failing endpoint; +253 ps in the top's run (u_csr flush state to the newest tag of u_ingress); 4,770,776 cells, 224 macros, 792,787 um2 | `make synth` |
+| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +253 ps in the top's run (u_csr flush state to the newest tag of u_ingress), from the run before the row copies and the track FIFO changed the fitter; the fitter's own netlist of today has +363 ps at 2,778 ps (row above); 4,770,776 cells, 224 macros, 792,787 um2 with the fitter of that run | `make synth`, `make synth-fit-chip` |
 | the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,478 ps in tak_bank (top's run), +1,994 ps in the slice, +1,736 ps in the group, +2,232 ps on the readout loop into head_take | `make synth` |
 | the same, run time and memory on 8 shared cores at a load of 30 to 40 | none in the requirements, 3 hours and 20 GB on our build machines | 28:35 wall and 28 core-minutes with the fitter's netlist copied by `SYNTH_FROM` and the bank and front-end parts up to date from a run 55 minutes earlier (group 9:00, the others under 4 minutes); largest process 2.7 GB (the fitter's OpenSTA), 3.7 GB when the fitter is synthesized (69 minutes) | `make synth` |
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | +964 ps setup (WC), +51 ps hold (BC, 20 ps margin), no negative slack, 0 DRC, 29,871 cells, 4,548 um2, 42% utilization; second attempt, resumed at detailed routing after the first was stopped by the out-of-memory killer, peak 11.1 GB | `make pnr PART=group` |
@@ -201,7 +202,7 @@ own runs of the parts inside the unit:
 | tak_comb | 87,538 | 4 | 12,624 | +1,027 ps |
 | tak_csr | 26,321 | 0 | 3,648 | +858 ps |
 | tak_dedup | 49,049 | 12 | 7,687 | +858 ps |
-| tak_fit (1,500 ps in its own run) | 762,606 | 42 | 106,944 | -6 ps |
+| tak_fit (from `make synth-fit`, at 2,778 ps) | 638,817 | 54 | 92,740 | +363 ps |
 | tak_hitbuf | 71,303 | 96 | 35,398 | +589 ps |
 | tak_ingress | 19,726 | 32 | 11,377 | +253 ps |
 | tak_load | 1,156 | 0 | 212 | +1,187 ps |
