@@ -2,17 +2,42 @@
 SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYNTH_TOP ?= tak_top
 
-# Layout of one partition (make pnr PART=<name>). Each partition names its top module, and the
-# wrappers under syn/ give a top to the ones that are a group of units. A combination slot of the
-# fitter is too large for one layout here, so syn/pnr_split.tcl cuts it at its stage 15 registers
-# into two halves, written to the work folder.
+# Layout of one partition (make pnr PART=<name>). A unit of up to about 60,000 cells is laid out
+# whole, and the wrappers under syn/ give a top to a group of small units. A larger unit is laid
+# out as its repeated sub-unit and the rest, with the sub-units as black boxes, or at reduced
+# parameters. A combination slot of the fitter is cut at its stage 15 registers into two halves
+# by syn/pnr_split.tcl, written to the work folder.
 PART ?=
-PART_TOP_group = tak_bank_group
-PART_TOP_front = tak_part_front
-PART_TOP_road = tak_part_road
-PART_TOP_control = tak_part_control
+PART_TOP_pencmon = tak_part_pencmon
+PART_TOP_csrload = tak_part_csrload
+PART_TOP_ingress = tak_ingress
+PART_TOP_spy = tak_spy
+PART_TOP_ssmap = tak_ssmap
+PART_TOP_dedup = tak_dedup
 PART_TOP_fitfront = tak_fit_slot_front
 PART_TOP_fitback = tak_fit_slot_back
+PART_TOP_hitlayer = tak_hitbuf_layer
+PART_TOP_hitrest = tak_hitbuf
+PART_TOP_fetch = tak_comb_fetch
+PART_TOP_combrest = tak_comb
+PART_TOP_rw = tak_rw
+PART_TOP_slice = tak_bank_slice
+PART_TOP_group = tak_bank_group
+PART_TOP_fitprod = tak_fit_prod
+PART_TOP_trkfifo = tak_fit_trkfifo
+
+# The bank slice at its fewest groups, two of two patterns each. The bank stage, candidate queue
+# and group pick are all there, but the pick chooses between two groups instead of sixteen.
+PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
+
+# Sub-units that the rest of their unit takes as black boxes, each with the abstract of its own
+# partition
+PART_BLOCK_hitrest = hitlayer
+PART_BLOCK_combrest = fetch
+PART_BLOCK = $(PART_BLOCK_$(PART))
+PART_BLOCK_TOP = $(PART_TOP_$(PART_BLOCK))
+PART_BLOCK_RESULTS = $(WORK_HOME)/results/asap7/$(PART_BLOCK)/base
+
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
 ifneq ($(PART),)
 override SYNTH_TOP := $(PART_TOP_$(PART))
@@ -35,11 +60,17 @@ include $(SYN_ROOT)/syn/parts.mk
 ifeq ($(SYNTH_TOP),tak_top)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(RTL_LIST))))
 endif
+ifneq ($(PART_PARAMS_$(PART)),)
+export VERILOG_TOP_PARAMS = $(PART_PARAMS_$(PART))
+endif
 # The linked parts are synthesized alone, each once, and linked for timing. Every module is kept,
 # because the size threshold of keep_hierarchy fails on a black box without a cost.
+# A partition takes no links and is synthesized whole, apart from its own black boxes below.
+ifeq ($(PART),)
 ifneq ($(SYNTH_LINKS_$(SYNTH_TOP)),)
 export SYNTH_BLACKBOXES = $(SYNTH_LINKS_$(SYNTH_TOP))
 export SYNTH_MINIMUM_KEEP_SIZE =
+endif
 endif
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 export ABC_CLOCK_PERIOD_IN_PS = $(SYNTH_PERIOD)
@@ -75,11 +106,23 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export HOLD_SLACK_MARGIN = 20
+
+# The netlist check compares both sides from the zero state, which is only the same state when
+# the netlist keeps the register encoding of the RTL, so state machines are not recoded.
+export SYNTH_ARGS += -nofsm
+
+# The flow repairs timing straight after building the clock tree. Partitions skip that repair and
+# run it in syn/pnr_cts.tcl, after the port clock clk_io takes the insertion delay of clk.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SYN_ROOT)/syn/pnr_cts.tcl
 endif
 
-# The fitter halves run at the fitter's stage limit. Their ports are register and macro pins on
-# both sides, so they take smaller port budgets than the units.
-ifneq ($(PART_SPLIT),)
-export SYNTH_PERIOD = 1500
-export SDC_FILE = $(SYN_ROOT)/syn/pnr_fit.sdc
+# A black-boxed sub-unit is placed as a macro, from the abstract (LEF and one timing model per
+# corner) that the flow writes of its own routed partition
+ifneq ($(PART_BLOCK),)
+export SYNTH_BLACKBOXES = $(PART_BLOCK_TOP)
+export ADDITIONAL_LEFS += $(PART_BLOCK_RESULTS)/$(PART_BLOCK_TOP).lef
+export WC_LIB_FILES += $(PART_BLOCK_RESULTS)/$(PART_BLOCK_TOP)_WC.lib
+export BC_LIB_FILES += $(PART_BLOCK_RESULTS)/$(PART_BLOCK_TOP)_BC.lib
+export ADDITIONAL_GDS = $(PART_BLOCK_RESULTS)/6_final.gds
 endif

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cells, area, utilization, WC setup and BC hold slack and DRC count of routed partitions."""
+"""Cells, area, utilization, slack, stage delay and DRC count of routed partitions."""
 import json
 import re
 import sys
@@ -28,8 +28,11 @@ def metric(data, key, path):
     return data[key]
 
 
+CHECKS = [(check, corner) for check in ("setup", "hold") for corner in ("WC", "BC")]
 print(f"{'partition':<10} {'cells':>8} {'macros':>6} {'area um2':>10} {'util %':>6} "
-      f"{'setup WC ws/tns ps':>20} {'hold BC ws/tns ps':>19} {'DRC':>5} {'wall':>9} {'peak GB':>7}")
+      + " ".join(f"{f'{check} {corner} ws/tns':>18}" for check, corner in CHECKS)
+      + f" {'reg2reg ps':>10} {'period ps':>9} {'DRC':>5} {'wall':>9} {'peak GB':>7}")
+failures = []
 for part in parts:
     logs = work / "logs/asap7" / part / "base"
     reports = work / "reports/asap7" / part / "base"
@@ -44,15 +47,26 @@ for part in parts:
     route = logs / "5_2_route.json"
     drc = metric(json.loads(read(route)), "detailedroute__route__drc_errors", route)
 
-    slack = {}
+    # Slack at both corners and the worst register-to-register path at WC
+    slack, stage, routed = {}, None, None
     for line in read(reports / "pnr_slack.txt").splitlines():
         fields = line.split()
-        if len(fields) != 4:
+        try:
+            if fields[0] == "routed" and len(fields) == 2:
+                routed = fields[1] == "1"
+            elif fields[0] in ("setup", "hold") and len(fields) == 4:
+                slack[fields[0], fields[1]] = (float(fields[2]), float(fields[3]))
+            elif fields[0] == "reg2reg" and len(fields) == 6:
+                stage = (float(fields[2]), float(fields[3]))
+            else:
+                raise ValueError
+        except (ValueError, IndexError):
             fail(f"unparsed line in pnr_slack.txt of {part}: {line}")
-        slack[fields[0]] = f"{float(fields[2]):.0f}/{float(fields[3]):.0f}"
-    for check in ("setup", "hold"):
-        if check not in slack:
-            fail(f"no {check} slack for {part}")
+    for check, corner in CHECKS:
+        if (check, corner) not in slack:
+            fail(f"no {check} slack at {corner} for {part}")
+    if stage is None or routed is None:
+        fail(f"no register-to-register path or routing state for {part}")
 
     # Run time and peak memory over the steps of the flow
     seconds, peak = 0.0, 0
@@ -67,5 +81,18 @@ for part in parts:
             peak = max(peak, int(memory))
     hours, rest = divmod(int(seconds), 3600)
     print(f"{part:<10} {cells:>8} {macros:>6} {area:>10.0f} {util * 100:>6.1f} "
-          f"{slack['setup']:>20} {slack['hold']:>19} {drc:>5} {hours:>3}:{rest // 60:02}:{rest % 60:02} "
-          f"{peak / 1e6:>7.1f}")
+          + " ".join(f"{f'{slack[key][0]:.0f}/{slack[key][1]:.0f}':>18}" for key in CHECKS)
+          + f" {stage[0]:>10.0f} {stage[1]:>9.0f} {drc:>5} {hours:>3}:{rest // 60:02}:{rest % 60:02}"
+          f" {peak / 1e6:>7.1f}")
+
+    # Sign-off: every net routed, no router DRC, no negative slack
+    if not routed:
+        failures.append(f"{part} has unrouted nets")
+    if drc:
+        failures.append(f"{part} has {drc} router DRC violations")
+    for check, corner in CHECKS:
+        if slack[check, corner][0] < 0:
+            failures.append(f"{part} has negative {check} slack at {corner}")
+
+if failures:
+    fail("; ".join(failures))
