@@ -206,7 +206,9 @@ synth-fit:
 	$(MAKE) synth SYNTH_TOP=tak_fit SYNTH_PERIOD=$(FIT_PERIOD)
 
 # Layout of one partition with the ORFS flow (outside CI): make pnr PART=<name>, with the names in
-# syn/config.mk. Setup is timed at WC and hold at BC on the extracted parasitics of the routed block.
+# syn/config.mk. Setup and hold are timed at WC and BC on the extracted parasitics of the routed
+# block, and the report fails on unrouted nets, router DRC or negative slack. A partition with a
+# black-boxed sub-unit first has the flow write the abstract of that sub-unit's own layout.
 PNR_WORK = $(BUILD_DIR)/pnr
 PNR_CORES ?= 4
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PART)/base
@@ -214,10 +216,13 @@ PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) -f $(FLOW_HOME)/Makefi
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK) PART=$(PART)
 
 PNR_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(PNR_WORK)/split/tak_fit_slot_split.v)
+PNR_PRINT = $(PNR_ORFS) --no-print-directory print-$(1) | sed -n 's/^$(1): //p'
 
-.PHONY: pnr netlist-check lint-syn
+.PHONY: pnr netlist-check netlist-sim lint-syn
 pnr: $(PNR_SPLIT)
 	@test -n "$(PART)" || { echo "pnr: give PART=<name>"; exit 1; }
+	block=$$($(call PNR_PRINT,PART_BLOCK)); \
+	  if [ -n "$$block" ]; then $(PNR_ORFS) PART=$$block generate_abstract; fi
 	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v \
 	  $(PNR_RESULTS)/6_final.sdc
 	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
@@ -230,25 +235,37 @@ $(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell c
 	SPLIT_OUT=$(@D) SPLIT_FILES=$(@D)/rtl.f TMPDIR=/tmp yosys -q -l $(@D)/split.log -c syn/pnr_split.tcl
 
 # Sequential equivalence of a routed partition with its RTL (outside CI). Yosys builds a miter on
-# the cell functions of the liberty files, both sides from a zero state, and ABC proves it (dprove).
-# Anything but a proof fails. The RAM macros have no function to compare, so both sides leave them
-# out and share their outputs as free inputs.
+# the cell functions of the liberty files, both sides from a zero state, and ABC proves it (dprove)
+# within 20 minutes. Anything but a proof fails. The RAM macros and the black-boxed sub-units have
+# no function to compare, so both sides leave them out and share their outputs as free inputs.
 netlist-check: $(PNR_SPLIT)
 	@test -n "$(PART)" || { echo "netlist-check: give PART=<name>"; exit 1; }
 	mkdir -p $(PNR_WORK)/check/$(PART)
 	grep -v '^-G' rtl/tak_full.f >$(PNR_WORK)/check/$(PART)/rtl.f
-	CHECK_TOP=$$($(PNR_ORFS) --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p') \
+	CHECK_TOP=$$($(call PNR_PRINT,DESIGN_NAME)) CHECK_PARAMS="$$($(call PNR_PRINT,VERILOG_TOP_PARAMS))" \
+	  CHECK_BLACKBOXES="$$($(call PNR_PRINT,SYNTH_BLACKBOXES))" \
 	  CHECK_OUT=$(PNR_WORK)/check/$(PART) CHECK_FILES=$(PNR_WORK)/check/$(PART)/rtl.f \
 	  CHECK_WRAPPERS="$(wildcard syn/tak_part_*.v) $(PNR_SPLIT)" CHECK_NETLIST=$(PNR_RESULTS)/6_final.v \
-	  CHECK_LIBS="$$($(PNR_ORFS) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | \
-	    tr ' ' '\n' | grep -v /fake)" \
-	  CHECK_MACRO_LIBS="$$($(PNR_ORFS) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | \
-	    tr ' ' '\n' | grep /fake)" \
+	  CHECK_LIBS="$$($(call PNR_PRINT,LIB_FILES) | tr ' ' '\n' | grep -v '/fake\|/tak_')" \
+	  CHECK_MACRO_LIBS="$$($(call PNR_PRINT,LIB_FILES) | tr ' ' '\n' | grep /fake)" \
 	  yosys -q -l $(PNR_WORK)/check/$(PART)/miter.log -c syn/netlist_check.tcl
 	cd $(PNR_WORK)/check/$(PART) && /usr/bin/time -f "dprove: %e s, %M kB" \
-	  timeout 3600 yosys-abc -c "read_aiger miter.aig; print_stats; dprove -v" 2>&1 | tee dprove.log
+	  timeout 1200 yosys-abc -c "read_aiger miter.aig; print_stats; dprove -v" 2>&1 | tee dprove.log
 	grep -q "Networks are equivalent" $(PNR_WORK)/check/$(PART)/dprove.log
 	@echo "netlist-check $(PART): routed netlist equivalent to the RTL"
+
+# Fallback where the proof does not decide (outside CI): the routed netlist and its RTL side by
+# side in Icarus from an unknown state, on random inputs, every output bit that the RTL gives as 0
+# or 1 compared each cycle after reset. It is a simulation, not a proof.
+netlist-sim: $(PNR_SPLIT)
+	@test -n "$(PART)" || { echo "netlist-sim: give PART=<name>"; exit 1; }
+	mkdir -p $(PNR_WORK)/sim/$(PART)
+	grep -v '^-G' rtl/tak_full.f >$(PNR_WORK)/sim/$(PART)/rtl.f
+	python3 syn/netlist_sim.py --top $$($(call PNR_PRINT,DESIGN_NAME)) \
+	  --params "$$($(call PNR_PRINT,VERILOG_TOP_PARAMS))" --netlist $(PNR_RESULTS)/6_final.v \
+	  --files $(PNR_WORK)/sim/$(PART)/rtl.f --wrappers "$(wildcard syn/tak_part_*.v) $(PNR_SPLIT)" \
+	  --cells "$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v" --out $(PNR_WORK)/sim/$(PART)
 
 # The partition wrappers under syn/, linted on the full-size sources
 lint-syn: | $(BUILD_DIR)

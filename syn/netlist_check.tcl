@@ -4,13 +4,22 @@ set top $::env(CHECK_TOP)
 set out $::env(CHECK_OUT)
 file delete $out/macros.txt
 
-# RAM macros stay black boxes on both sides
+# RAM macros and black-boxed sub-units stay black boxes on both sides
 set macros {}
 set blackboxes {}
+set names $::env(CHECK_BLACKBOXES)
 foreach lib $::env(CHECK_MACRO_LIBS) {
-  set name [file rootname [file tail $lib]]
+  lappend names [file rootname [file tail $lib]]
+}
+foreach name $names {
   lappend macros $name
   lappend blackboxes --blackboxed-module $name
+}
+
+# Top parameters of a partition at reduced size
+set params {}
+foreach {name value} $::env(CHECK_PARAMS) {
+  lappend params -G $name=$value
 }
 
 # Each macro instance becomes ports of its module, its outputs free inputs and its inputs
@@ -23,7 +32,7 @@ proc cut_macros {module} {
 }
 
 # RTL
-read_slang -D SYNTHESIS --ignore-assertions --top $top -f $::env(CHECK_FILES) \
+read_slang -D SYNTHESIS --ignore-assertions --top $top {*}$params -f $::env(CHECK_FILES) \
   {*}$::env(CHECK_WRAPPERS) {*}$blackboxes
 hierarchy -top $top
 yosys proc
