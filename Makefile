@@ -207,8 +207,7 @@ synth-fit:
 
 # Layout of one partition with the ORFS flow (outside CI): make pnr PART=<name>, with the names in
 # syn/config.mk. Setup and hold are timed at WC and BC on the extracted parasitics of the routed
-# block, and the report fails on unrouted nets, router DRC or negative slack. A partition with a
-# black-boxed sub-unit first has the flow write the abstract of that sub-unit's own layout.
+# block, and the report fails on unrouted nets, router DRC or negative slack.
 PNR_WORK = $(BUILD_DIR)/pnr
 PNR_CORES ?= 4
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PART)/base
@@ -216,13 +215,14 @@ PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) -f $(FLOW_HOME)/Makefi
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK) PART=$(PART)
 
 PNR_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(PNR_WORK)/split/tak_fit_slot_split.v)
+PNR_CUT = $(addprefix $(PNR_WORK)/cut/,$(if $(filter hitrest,$(PART)),tak_hitbuf_rest.v) \
+  $(if $(filter combrest,$(PART)),tak_comb_rest.v))
+PNR_SOURCES = $(PNR_SPLIT) $(PNR_CUT)
 PNR_PRINT = $(PNR_ORFS) --no-print-directory print-$(1) | sed -n 's/^$(1): //p'
 
 .PHONY: pnr netlist-check netlist-sim lint-syn
-pnr: $(PNR_SPLIT)
+pnr: $(PNR_SOURCES)
 	@test -n "$(PART)" || { echo "pnr: give PART=<name>"; exit 1; }
-	block=$$($(call PNR_PRINT,PART_BLOCK)); \
-	  if [ -n "$$block" ]; then $(PNR_ORFS) PART=$$block generate_abstract; fi
 	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v \
 	  $(PNR_RESULTS)/6_final.sdc
 	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
@@ -234,18 +234,27 @@ $(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell c
 	grep -v '^-G' rtl/tak_full.f >$(@D)/rtl.f
 	SPLIT_OUT=$(@D) SPLIT_FILES=$(@D)/rtl.f TMPDIR=/tmp yosys -q -l $(@D)/split.log -c syn/pnr_split.tcl
 
+# The rest of the hit buffer and of the comb, with their layer and fetch units cut out by Yosys
+CUT_BOXES_tak_hitbuf = tak_hitbuf_layer
+CUT_BOXES_tak_comb = tak_comb_fetch
+$(PNR_WORK)/cut/%_rest.v: syn/pnr_cut.tcl $(filter %.v,$(shell cat rtl/tak_full.f))
+	mkdir -p $(@D)
+	grep -v '^-G' rtl/tak_full.f >$(@D)/rtl.f
+	CUT_TOP=$* CUT_BOXES="$(CUT_BOXES_$*)" CUT_OUT=$(@D) CUT_FILES=$(@D)/rtl.f TMPDIR=/tmp \
+	  yosys -q -l $(@D)/$*.log -c syn/pnr_cut.tcl
+
 # Sequential equivalence of a routed partition with its RTL (outside CI). Yosys builds a miter on
 # the cell functions of the liberty files, both sides from a zero state, and ABC proves it (dprove)
 # within 20 minutes. Anything but a proof fails. The RAM macros and the black-boxed sub-units have
 # no function to compare, so both sides leave them out and share their outputs as free inputs.
-netlist-check: $(PNR_SPLIT)
+netlist-check: $(PNR_SOURCES)
 	@test -n "$(PART)" || { echo "netlist-check: give PART=<name>"; exit 1; }
 	mkdir -p $(PNR_WORK)/check/$(PART)
 	grep -v '^-G' rtl/tak_full.f >$(PNR_WORK)/check/$(PART)/rtl.f
 	CHECK_TOP=$$($(call PNR_PRINT,DESIGN_NAME)) CHECK_PARAMS="$$($(call PNR_PRINT,VERILOG_TOP_PARAMS))" \
 	  CHECK_BLACKBOXES="$$($(call PNR_PRINT,SYNTH_BLACKBOXES))" \
 	  CHECK_OUT=$(PNR_WORK)/check/$(PART) CHECK_FILES=$(PNR_WORK)/check/$(PART)/rtl.f \
-	  CHECK_WRAPPERS="$(wildcard syn/tak_part_*.v) $(PNR_SPLIT)" CHECK_NETLIST=$(PNR_RESULTS)/6_final.v \
+	  CHECK_WRAPPERS="$(wildcard syn/tak_part_*.v) $(PNR_SOURCES)" CHECK_NETLIST=$(PNR_RESULTS)/6_final.v \
 	  CHECK_LIBS="$$($(call PNR_PRINT,LIB_FILES) | tr ' ' '\n' | grep -v '/fake\|/tak_')" \
 	  CHECK_MACRO_LIBS="$$($(call PNR_PRINT,LIB_FILES) | tr ' ' '\n' | grep /fake)" \
 	  yosys -q -l $(PNR_WORK)/check/$(PART)/miter.log -c syn/netlist_check.tcl
@@ -257,13 +266,13 @@ netlist-check: $(PNR_SPLIT)
 # Fallback where the proof does not decide (outside CI): the routed netlist and its RTL side by
 # side in Icarus from an unknown state, on random inputs, every output bit that the RTL gives as 0
 # or 1 compared each cycle after reset. It is a simulation, not a proof.
-netlist-sim: $(PNR_SPLIT)
+netlist-sim: $(PNR_SOURCES)
 	@test -n "$(PART)" || { echo "netlist-sim: give PART=<name>"; exit 1; }
 	mkdir -p $(PNR_WORK)/sim/$(PART)
 	grep -v '^-G' rtl/tak_full.f >$(PNR_WORK)/sim/$(PART)/rtl.f
 	python3 syn/netlist_sim.py --top $$($(call PNR_PRINT,DESIGN_NAME)) \
 	  --params "$$($(call PNR_PRINT,VERILOG_TOP_PARAMS))" --netlist $(PNR_RESULTS)/6_final.v \
-	  --files $(PNR_WORK)/sim/$(PART)/rtl.f --wrappers "$(wildcard syn/tak_part_*.v) $(PNR_SPLIT)" \
+	  --files $(PNR_WORK)/sim/$(PART)/rtl.f --wrappers "$(wildcard syn/tak_part_*.v) $(PNR_SOURCES)" \
 	  --cells "$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v" --out $(PNR_WORK)/sim/$(PART)
 

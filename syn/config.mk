@@ -4,9 +4,10 @@ SYNTH_TOP ?= tak_top
 
 # Layout of one partition (make pnr PART=<name>). A unit of up to about 60,000 cells is laid out
 # whole, and the wrappers under syn/ give a top to a group of small units. A larger unit is laid
-# out as its repeated sub-unit and the rest, with the sub-units as black boxes, or at reduced
-# parameters. A combination slot of the fitter is cut at its stage 15 registers into two halves
-# by syn/pnr_split.tcl, written to the work folder.
+# out as its repeated sub-unit and the rest, or at reduced parameters. syn/pnr_cut.tcl writes the
+# rest of a unit with its sub-units cut out and their pins brought out as ports, and
+# syn/pnr_split.tcl cuts a combination slot of the fitter at its stage 15 registers into two
+# halves. Both write to the work folder.
 PART ?=
 PART_TOP_pencmon = tak_part_pencmon
 PART_TOP_csrload = tak_part_csrload
@@ -17,9 +18,9 @@ PART_TOP_dedup = tak_dedup
 PART_TOP_fitfront = tak_fit_slot_front
 PART_TOP_fitback = tak_fit_slot_back
 PART_TOP_hitlayer = tak_hitbuf_layer
-PART_TOP_hitrest = tak_hitbuf
+PART_TOP_hitrest = tak_hitbuf_rest
 PART_TOP_fetch = tak_comb_fetch
-PART_TOP_combrest = tak_comb
+PART_TOP_combrest = tak_comb_rest
 PART_TOP_rw = tak_rw
 PART_TOP_slice = tak_bank_slice
 PART_TOP_group = tak_bank_group
@@ -30,15 +31,8 @@ PART_TOP_trkfifo = tak_fit_trkfifo
 # and group pick are all there, but the pick chooses between two groups instead of sixteen.
 PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
 
-# Sub-units that the rest of their unit takes as black boxes, each with the abstract of its own
-# partition
-PART_BLOCK_hitrest = hitlayer
-PART_BLOCK_combrest = fetch
-PART_BLOCK = $(PART_BLOCK_$(PART))
-PART_BLOCK_TOP = $(PART_TOP_$(PART_BLOCK))
-PART_BLOCK_RESULTS = $(WORK_HOME)/results/asap7/$(PART_BLOCK)/base
-
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
+PART_CUT = $(if $(filter hitrest combrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
 ifneq ($(PART),)
 override SYNTH_TOP := $(PART_TOP_$(PART))
 ifeq ($(SYNTH_TOP),)
@@ -54,7 +48,7 @@ export DESIGN_NICKNAME = $(or $(PART),$(SYNTH_TOP))
 
 # Sources of the full-size build, with the macro models left out
 export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake% rtl/lib/tak_macro_model.v,$(filter %.v,$(RTL_LIST))))
-export VERILOG_FILES += $(if $(PART),$(wildcard $(SYN_ROOT)/syn/tak_part_*.v) $(PART_SPLIT))
+export VERILOG_FILES += $(if $(PART),$(wildcard $(SYN_ROOT)/syn/tak_part_*.v) $(PART_SPLIT) $(PART_CUT))
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
 include $(SYN_ROOT)/syn/parts.mk
 ifeq ($(SYNTH_TOP),tak_top)
@@ -117,12 +111,10 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SYN_ROOT)/syn/pnr_cts.tcl
 endif
 
-# A black-boxed sub-unit is placed as a macro, from the abstract (LEF and one timing model per
-# corner) that the flow writes of its own routed partition
-ifneq ($(PART_BLOCK),)
-export SYNTH_BLACKBOXES = $(PART_BLOCK_TOP)
-export ADDITIONAL_LEFS += $(PART_BLOCK_RESULTS)/$(PART_BLOCK_TOP).lef
-export WC_LIB_FILES += $(PART_BLOCK_RESULTS)/$(PART_BLOCK_TOP)_WC.lib
-export BC_LIB_FILES += $(PART_BLOCK_RESULTS)/$(PART_BLOCK_TOP)_BC.lib
-export ADDITIONAL_GDS = $(PART_BLOCK_RESULTS)/6_final.gds
+# The rest of the hit buffer and of the comb is mostly wiring to the cut sub-units, with 2,817 and
+# 4,573 port bits. The die is sized for the pins instead of the cells.
+ifneq ($(PART_CUT),)
+export CORE_UTILIZATION =
+export DIE_AREA = $(if $(filter hitrest,$(PART)),0 0 200 200,0 0 280 280)
+export CORE_AREA = $(if $(filter hitrest,$(PART)),2 2 198 198,2 2 278 278)
 endif

@@ -2,6 +2,8 @@
 
 # The flow repairs timing right after building the tree, with no hook in between, so the
 # partition skips that repair and we run it here once clk_io carries the insertion delay.
+# Without a scene the report spans both corners (min from BC, max from WC), and one latency has
+# to serve both, so we take the mean. A port then sees at most half the corner spread as skew.
 sta::redirect_string_begin
 report_clock_latency -clock clk -digits 6
 set report [sta::redirect_string_end]

@@ -1,0 +1,31 @@
+# The rest of a unit for layout, with its repeated sub-units cut out and their pins as ports
+yosys -import
+set top $::env(CUT_TOP)
+set out $::env(CUT_OUT)
+
+set blackboxes {}
+foreach name [concat $::env(CUT_BOXES) {fakeram7_2048x39 fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46}] {
+  lappend blackboxes --blackboxed-module $name
+}
+read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions --top $top -f $::env(CUT_FILES) \
+  {*}$blackboxes
+hierarchy -top $top
+yosys proc
+flatten -noscopeinfo $top
+opt_clean $top
+
+# Each sub-unit instance leaves its inputs as outputs of the rest and its outputs as inputs
+foreach name $::env(CUT_BOXES) {
+  select -assert-min 1 $top/t:$name
+  expose -evert $top/t:$name
+}
+
+# The clock reaches a sub-unit through its own tree, so it is not brought out as an output
+yosys cd $top
+delete o:*.clk
+yosys cd
+yosys rename $top ${top}_rest
+hierarchy -top ${top}_rest
+
+tee -o $out/${top}_stat.txt stat
+write_verilog -noattr $out/${top}_rest.v
