@@ -736,8 +736,10 @@ Those are the paths of the slice and group runs and the paths of the top's run t
 in tak_bank, because the array stages need that margin for the wire delay a figure before
 placement does not show. The script fails on a missing report or section.
 
-Layout runs one partition at a time (``make pnr PART=<name>``), with the same syn/config.mk and SDC
-as synthesis and each partition naming its top module:
+Layout runs one partition at a time (``make pnr PART=<name>``), with the same syn/config.mk and
+syn/constraint.sdc as synthesis and the chip clock of 2,778 ps for every partition. A unit of up to
+about 60,000 cells after synthesis is laid out whole. A larger unit is laid out as its repeated
+sub-unit and the rest, or at reduced parameters:
 
 .. list-table::
    :header-rows: 1
@@ -745,30 +747,93 @@ as synthesis and each partition naming its top module:
    * - PART
      - top
      - contents
-   * - group
-     - tak_bank_group
-     - 32 patterns, group stage and leaf encoder, the tile repeated 128 times
-   * - front
-     - tak_part_front
-     - tak_ingress, tak_ssmap and tak_hitbuf
-   * - road
-     - tak_part_road
-     - tak_penc at the full-size bank interface, tak_rw, tak_mon, tak_comb and tak_dedup
-   * - control
-     - tak_part_control
-     - tak_csr with check-pattern, tak_load and tak_spy
+   * - pencmon
+     - tak_part_pencmon
+     - tak_penc and tak_mon side by side
+   * - csrload
+     - tak_part_csrload
+     - tak_csr with check-pattern and tak_load, the spy signals as ports
+   * - ingress
+     - tak_ingress
+     - the whole unit, 32 register-file macros
+   * - spy
+     - tak_spy
+     - the whole unit, 14 macros
+   * - ssmap
+     - tak_ssmap
+     - the whole unit, 16 macros
+   * - dedup
+     - tak_dedup
+     - the whole unit, 12 macros
    * - fitfront
      - tak_fit_slot_front
      - stages 2 to 15 of one combination slot of the fitter, with the row-sum delay line
    * - fitback
      - tak_fit_slot_back
      - stages 16 to 23 of the same slot
+   * - hitlayer
+     - tak_hitbuf_layer
+     - one layer of the hit buffer, 12 macros
+   * - hitrest
+     - tak_hitbuf_rest
+     - tak_hitbuf with its eight layers cut out
+   * - fetch
+     - tak_comb_fetch
+     - one fetch unit of the comb
+   * - combrest
+     - tak_comb_rest
+     - tak_comb with its eight fetch units cut out
+   * - slice
+     - tak_bank_slice
+     - bank stage, candidate queue and group pick, at two groups of two patterns
+   * - group
+     - tak_bank_group
+     - 32 patterns, group stage and leaf encoder, the tile repeated 128 times
+   * - rw
+     - tak_rw
+     - defined whole but not laid out, being too large, and its window depth is a define
+   * - fitprod
+     - tak_fit_prod
+     - the product front end, defined whole
+   * - trkfifo
+     - tak_fit_trkfifo
+     - the track FIFO of the fitter, 64 x 258
 
-The three wrappers (syn/tak_part_*.v) connect their units as tak_top does and bring every other
-signal out as a port. ``make lint-syn`` lints them. Inputs and outputs carry 40% of the period as
-external delay. Macros are placed with a 2 um halo, setup is repaired and reported at WC, and hold
-at BC with a 20 ps margin. syn/pnr_report.py prints cells, area, utilization, setup and hold worst
-and total negative slack, DRC count, run time and peak memory per partition.
+The two wrappers (syn/tak_part_*.v) connect their units as tak_top does and bring every other
+signal out as a port. ``make lint-syn`` lints them. syn/pnr_cut.tcl writes the rest of the hit
+buffer and of the comb: Yosys reads the unit with its sub-units as black boxes and turns every
+sub-unit instance into ports (its inputs become outputs of the rest and its outputs inputs), except
+the clock. These two partitions are mostly wiring with thousands of port bits, so their die is
+sized for the pins. The bank slice runs at ``BANK_PATTERNS=4`` and ``GROUP_PATTERNS=2``, which
+keeps every stage of the slice, but its group pick chooses between two groups instead of sixteen.
+The product front end cannot be cut by hit slot. Its multipliers are one generate over the eight
+hits of a beat that shares the stage registers and the product store, and the number of hits is
+not a parameter.
+
+A partition's ports are flops of its neighbours on the same clock tree. The SDC therefore refers
+every input and output delay to a virtual clock clk_io with the period of clk. While clocks are
+ideal its source latency is zero, like the latency of clk. After clock tree synthesis it must be
+the insertion delay of the partition's own tree, or every input path would look like a hold
+violation against the propagated clock at the capturing flops. The flow has no hook between the
+tree and its timing repair, so partitions set ``SKIP_CTS_REPAIR_TIMING`` and syn/pnr_cts.tcl runs
+after the tree. It reads the
+rise latency of clk, takes the mean of its minimum (the fast corner) and maximum (the slow
+corner), sets it as the source latency of clk_io and then runs the repair, detailed placement and
+placement check that the flow skipped. The flow writes the latency into the SDC of every later
+step. For example, pencmon's tree measured about 113 ps, so an input of pencmon launches 113 ps
+plus its external delay after the clock edge. OpenSTA warns that a virtual clock cannot be
+propagated, which is harmless.
+
+Inputs and outputs carry 40% of the period as maximum delay, inputs 5% and outputs zero as
+minimum delay. Macros are placed with a 2 um halo, and repair keeps a hold margin of 20 ps.
+State machines are not recoded in a partition's synthesis, for the netlist check below.
+syn/pnr_sta.tcl times the routed block at WC and BC on the extracted parasitics, and
+syn/pnr_report.py prints cells, area, utilization, worst and total negative setup and hold slack
+at both corners, the worst register-to-register path at WC, DRC count, run time and peak memory.
+It fails on a missing or unparsed figure, an unrouted net, a router DRC violation or negative
+slack. The register-to-register figure gives the data delay and the clock period that path needs
+(period less slack). The 1.5 ns stage rule of the fitter is read off the period of fitfront and
+fitback, and ``make synth-fit`` checks it before placement.
 
 A whole combination slot (62,453 cells and 7 register-file macros in ``make synth-fit``) needs
 more memory than a layout here has, so the layout cuts it in two at its stage 15 registers.
@@ -778,17 +843,22 @@ rest_sat_s15_reg, the output of the row-sum delay line or a slot input. Yosys mo
 into tak_fit_slot_back and the rest into tak_fit_slot_front, and writes both to the work folder
 (split/tak_fit_slot_split.v), where ``make pnr`` picks them up. The back half holds the
 corrections, the final rounding and the chi-square, the front half the row sums, the delay line,
-the residuals and the restoration. Both halves are laid out at 1,500 ps, the fitter's stage limit,
-with syn/pnr_fit.sdc, which gives each port 15% of the period, because every port of a half is a
-flop or macro pin inside tak_fit (the macros' clock-to-output time is 218 ps). The other slot, the
-product front end and the track FIFO of the fitter are not laid out.
+the residuals and the restoration.
 
 ``make netlist-check PART=<name>`` compares a routed partition with its RTL. Yosys builds a miter
 of the RTL and of the netlist on the liberty functions of the cells, both from a zero state, and
-ABC's ``dprove`` must prove it. The RAM macros have no function in their liberty files, so they
-are cut out on both sides. Every macro instance becomes ports of its partition, named after the
-instance: its outputs are free inputs shared by the two sides, and its inputs are outputs that
-must match. That proves the logic around the macros and every connection to a macro pin, but not
-the macros themselves, their read latency or what a read returns after a write, which rest on the
-simulation models in rtl/lib. For a fitter half the reference is the half that syn/pnr_split.tcl
-cut from the RTL, so the cut itself is not checked against tak_fit_slot.
+ABC's ``dprove`` must prove it within 20 minutes. The RAM macros have no function in their liberty
+files, so they are cut out on both sides. Every macro instance becomes ports of its partition,
+named after the instance: its outputs are free inputs shared by the two sides, and its inputs are
+outputs that must match. That proves the logic around the macros and every connection to a macro
+pin, but not the macros themselves, their read latency or what a read returns after a write,
+which rest on the simulation models in rtl/lib. For a fitter half, hitrest and combrest the
+reference is what syn/pnr_split.tcl or syn/pnr_cut.tcl wrote, so the cut itself is not checked
+against the unit. The zero state is only the same state on both sides when the netlist keeps the
+register encoding of the RTL, which is why state machines are not recoded.
+
+Where the proof fails or does not decide, ``make netlist-sim PART=<name>`` is the fallback. It
+simulates the routed netlist (the ASAP7 cell models) beside its RTL in Icarus from an unknown
+state, drives random inputs (a flush input about once in 64 cycles, the reset only for the first
+16), and compares every output bit that the RTL gives as 0 or 1 on every cycle after reset. It
+fails on any mismatch or when no bit was compared. A pass is a simulation result and not a proof.

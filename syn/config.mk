@@ -21,9 +21,14 @@ PART_TOP_hitlayer = tak_hitbuf_layer
 PART_TOP_hitrest = tak_hitbuf_rest
 PART_TOP_fetch = tak_comb_fetch
 PART_TOP_combrest = tak_comb_rest
+# The road warrior is defined whole, at 87,866 cells after synthesis. Its window depth is the
+# define TAK_RW_WINDOW and not a parameter, so it cannot be laid out at a smaller window.
 PART_TOP_rw = tak_rw
 PART_TOP_slice = tak_bank_slice
 PART_TOP_group = tak_bank_group
+# The product front end is defined whole. Its multipliers sit in one generate over the eight hits
+# of a beat, which share the stage registers and the product store, and there is no parameter for
+# the number of hits, so one hit slot can only be laid out after a netlist split like the slot's.
 PART_TOP_fitprod = tak_fit_prod
 PART_TOP_trkfifo = tak_fit_trkfifo
 

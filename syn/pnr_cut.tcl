@@ -4,7 +4,8 @@ set top $::env(CUT_TOP)
 set out $::env(CUT_OUT)
 
 set blackboxes {}
-foreach name [concat $::env(CUT_BOXES) {fakeram7_2048x39 fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46}] {
+set macros {fakeram7_2048x39 fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46}
+foreach name [concat $::env(CUT_BOXES) $macros] {
   lappend blackboxes --blackboxed-module $name
 }
 read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions --top $top -f $::env(CUT_FILES) \
