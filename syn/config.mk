@@ -36,6 +36,9 @@ PART_TOP_trkfifo = tak_fit_trkfifo
 # and group pick are all there, but the pick chooses between two groups instead of sixteen.
 PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
 
+# The track FIFO is 114,846 cells at its 64 entries, so it is laid out at 16
+PART_PARAMS_trkfifo = DEPTH 16 PTR_W 4 COUNT_W 5
+
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
 PART_CUT = $(if $(filter hitrest combrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
 ifneq ($(PART),)
