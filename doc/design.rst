@@ -810,19 +810,21 @@ The product front end cannot be cut by hit slot. Its multipliers are one generat
 hits of a beat that shares the stage registers and the product store, and the number of hits is
 not a parameter.
 
-A partition's ports are flops of its neighbours on the same clock tree. The SDC therefore refers
-every input and output delay to a virtual clock clk_io with the period of clk. While clocks are
-ideal its source latency is zero, like the latency of clk. After clock tree synthesis it must be
-the insertion delay of the partition's own tree, or every input path would look like a hold
-violation against the propagated clock at the capturing flops. The flow has no hook between the
-tree and its timing repair, so partitions set ``SKIP_CTS_REPAIR_TIMING`` and syn/pnr_cts.tcl runs
-after the tree. It reads the
-rise latency of clk, takes the mean of its minimum (the fast corner) and maximum (the slow
-corner), sets it as the source latency of clk_io and then runs the repair, detailed placement and
-placement check that the flow skipped. The flow writes the latency into the SDC of every later
-step. For example, pencmon's tree measured about 113 ps, so an input of pencmon launches 113 ps
-plus its external delay after the clock edge. OpenSTA warns that a virtual clock cannot be
-propagated, which is harmless.
+A partition's ports are flops of its neighbours on the same clock tree, so syn/constraint.sdc
+refers every input and output delay to the clock pin of one register of the partition
+(``-reference_pin``, the middle register by name). While clocks are ideal that is the ideal edge.
+Once the tree is built, a port launches and captures at the propagated arrival of that pin, at
+each corner and each step, so it behaves like a register beside it. At the ideal edge every input
+would look like a hold violation against the propagated clock at the capturing flops. For
+example, the reference register of fitfront sees the clock at 130 ps at BC after routing, so an
+input of fitfront launches 130 ps plus its external delay after the edge.
+
+A single source latency on a virtual port clock, measured after clock tree synthesis, does not
+work here. fitfront was laid out that way with the mean of the tree's minimum and maximum
+latency, 251 ps. The routed tree measured 108 to 149 ps at BC and 177 to 242 ps at WC, because
+the placement estimate at that step runs high and the tree at BC is about 60% of the tree at WC.
+The outputs were left with -12 ps of hold at BC after the repair had put up to four hold buffers
+on each of them.
 
 Inputs and outputs carry 40% of the period as maximum delay, inputs 5% and outputs zero as
 minimum delay. Macros are placed with a 2 um halo, and repair keeps a hold margin of 20 ps.

@@ -112,11 +112,6 @@ export HOLD_SLACK_MARGIN = 20
 # The netlist check compares both sides from the zero state, which is only the same state when
 # the netlist keeps the register encoding of the RTL, so state machines are not recoded.
 export SYNTH_ARGS += -nofsm
-
-# The flow repairs timing straight after building the clock tree. Partitions skip that repair and
-# run it in syn/pnr_cts.tcl, after the port clock clk_io takes the insertion delay of clk.
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(SYN_ROOT)/syn/pnr_cts.tcl
 endif
 
 # The rest of the hit buffer and of the comb is mostly wiring to the cut sub-units, with 2,817 and
