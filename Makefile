@@ -245,17 +245,16 @@ $(PNR_WORK)/cut/%_rest.v: syn/pnr_cut.tcl $(filter %.v,$(shell cat rtl/tak_full.
 
 # Sequential equivalence of a routed partition with its RTL (outside CI). Yosys builds a miter on
 # the cell functions of the liberty files, both sides from a zero state, and ABC proves it (dprove)
-# within 20 minutes. Anything but a proof fails. The RAM macros and the black-boxed sub-units have
-# no function to compare, so both sides leave them out and share their outputs as free inputs.
+# within 20 minutes. Anything but a proof fails. The RAM macros have no function to compare, so
+# both sides leave them out and share their outputs as free inputs.
 netlist-check: $(PNR_SOURCES)
 	@test -n "$(PART)" || { echo "netlist-check: give PART=<name>"; exit 1; }
 	mkdir -p $(PNR_WORK)/check/$(PART)
 	grep -v '^-G' rtl/tak_full.f >$(PNR_WORK)/check/$(PART)/rtl.f
 	CHECK_TOP=$$($(call PNR_PRINT,DESIGN_NAME)) CHECK_PARAMS="$$($(call PNR_PRINT,VERILOG_TOP_PARAMS))" \
-	  CHECK_BLACKBOXES="$$($(call PNR_PRINT,SYNTH_BLACKBOXES))" \
 	  CHECK_OUT=$(PNR_WORK)/check/$(PART) CHECK_FILES=$(PNR_WORK)/check/$(PART)/rtl.f \
 	  CHECK_WRAPPERS="$(wildcard syn/tak_part_*.v) $(PNR_SOURCES)" CHECK_NETLIST=$(PNR_RESULTS)/6_final.v \
-	  CHECK_LIBS="$$($(call PNR_PRINT,LIB_FILES) | tr ' ' '\n' | grep -v '/fake\|/tak_')" \
+	  CHECK_LIBS="$$($(call PNR_PRINT,LIB_FILES) | tr ' ' '\n' | grep -v /fake)" \
 	  CHECK_MACRO_LIBS="$$($(call PNR_PRINT,LIB_FILES) | tr ' ' '\n' | grep /fake)" \
 	  yosys -q -l $(PNR_WORK)/check/$(PART)/miter.log -c syn/netlist_check.tcl
 	cd $(PNR_WORK)/check/$(PART) && /usr/bin/time -f "dprove: %e s, %M kB" \

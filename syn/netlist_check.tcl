@@ -4,14 +4,11 @@ set top $::env(CHECK_TOP)
 set out $::env(CHECK_OUT)
 file delete $out/macros.txt
 
-# RAM macros and black-boxed sub-units stay black boxes on both sides
+# RAM macros stay black boxes on both sides
 set macros {}
 set blackboxes {}
-set names $::env(CHECK_BLACKBOXES)
 foreach lib $::env(CHECK_MACRO_LIBS) {
-  lappend names [file rootname [file tail $lib]]
-}
-foreach name $names {
+  set name [file rootname [file tail $lib]]
   lappend macros $name
   lappend blackboxes --blackboxed-module $name
 }
