@@ -2,18 +2,45 @@
 SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYNTH_TOP ?= tak_top
 
-# Layout of one partition (make pnr PART=<name>). Each partition names its top module, and the
-# wrappers under syn/ give a top to the ones that are a group of units. A combination slot of the
-# fitter is too large for one layout here, so syn/pnr_split.tcl cuts it at its stage 15 registers
-# into two halves, written to the work folder.
+# Layout of one partition (make pnr PART=<name>). A unit of up to about 60,000 cells is laid out
+# whole, and the wrappers under syn/ give a top to a group of small units. A larger unit is laid
+# out as its repeated sub-unit and the rest, or at reduced parameters. syn/pnr_cut.tcl writes the
+# rest of a unit with its sub-units cut out and their pins brought out as ports, and
+# syn/pnr_split.tcl cuts a combination slot of the fitter at its stage 15 registers into two
+# halves. Both write to the work folder.
 PART ?=
-PART_TOP_group = tak_bank_group
-PART_TOP_front = tak_part_front
-PART_TOP_road = tak_part_road
-PART_TOP_control = tak_part_control
+PART_TOP_pencmon = tak_part_pencmon
+PART_TOP_csrload = tak_part_csrload
+PART_TOP_ingress = tak_ingress
+PART_TOP_spy = tak_spy
+PART_TOP_ssmap = tak_ssmap
+PART_TOP_dedup = tak_dedup
 PART_TOP_fitfront = tak_fit_slot_front
 PART_TOP_fitback = tak_fit_slot_back
+PART_TOP_hitlayer = tak_hitbuf_layer
+PART_TOP_hitrest = tak_hitbuf_rest
+PART_TOP_fetch = tak_comb_fetch
+PART_TOP_combrest = tak_comb_rest
+# The road warrior is defined whole, at 87,866 cells after synthesis. Its window depth is the
+# define TAK_RW_WINDOW and not a parameter, so it cannot be laid out at a smaller window.
+PART_TOP_rw = tak_rw
+PART_TOP_slice = tak_bank_slice
+PART_TOP_group = tak_bank_group
+# The product front end is defined whole. Its multipliers sit in one generate over the eight hits
+# of a beat, which share the stage registers and the product store, and there is no parameter for
+# the number of hits, so one hit slot can only be laid out after a netlist split like the slot's.
+PART_TOP_fitprod = tak_fit_prod
+PART_TOP_trkfifo = tak_fit_trkfifo
+
+# The bank slice at its fewest groups, two of two patterns each. The bank stage, candidate queue
+# and group pick are all there, but the pick chooses between two groups instead of sixteen.
+PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
+
+# The track FIFO is 114,846 cells at its 64 entries, so it is laid out at 16
+PART_PARAMS_trkfifo = DEPTH 16 PTR_W 4 COUNT_W 5
+
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
+PART_CUT = $(if $(filter hitrest combrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
 ifneq ($(PART),)
 override SYNTH_TOP := $(PART_TOP_$(PART))
 ifeq ($(SYNTH_TOP),)
@@ -29,17 +56,23 @@ export DESIGN_NICKNAME = $(or $(PART),$(SYNTH_TOP))
 
 # Sources of the full-size build, with the macro models left out
 export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out rtl/lib/fake% rtl/lib/tak_macro_model.v,$(filter %.v,$(RTL_LIST))))
-export VERILOG_FILES += $(if $(PART),$(wildcard $(SYN_ROOT)/syn/tak_part_*.v) $(PART_SPLIT))
+export VERILOG_FILES += $(if $(PART),$(wildcard $(SYN_ROOT)/syn/tak_part_*.v) $(PART_SPLIT) $(PART_CUT))
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
 include $(SYN_ROOT)/syn/parts.mk
 ifeq ($(SYNTH_TOP),tak_top)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(RTL_LIST))))
 endif
+ifneq ($(PART_PARAMS_$(PART)),)
+export VERILOG_TOP_PARAMS = $(PART_PARAMS_$(PART))
+endif
 # The linked parts are synthesized alone, each once, and linked for timing. Every module is kept,
 # because the size threshold of keep_hierarchy fails on a black box without a cost.
+# A partition takes no links and is synthesized whole, apart from its own black boxes below.
+ifeq ($(PART),)
 ifneq ($(SYNTH_LINKS_$(SYNTH_TOP)),)
 export SYNTH_BLACKBOXES = $(SYNTH_LINKS_$(SYNTH_TOP))
 export SYNTH_MINIMUM_KEEP_SIZE =
+endif
 endif
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 export ABC_CLOCK_PERIOD_IN_PS = $(SYNTH_PERIOD)
@@ -75,11 +108,16 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export HOLD_SLACK_MARGIN = 20
+
+# The netlist check compares both sides from the zero state, which is only the same state when
+# the netlist keeps the register encoding of the RTL, so state machines are not recoded.
+export SYNTH_ARGS += -nofsm
 endif
 
-# The fitter halves run at the fitter's stage limit. Their ports are register and macro pins on
-# both sides, so they take smaller port budgets than the units.
-ifneq ($(PART_SPLIT),)
-export SYNTH_PERIOD = 1500
-export SDC_FILE = $(SYN_ROOT)/syn/pnr_fit.sdc
+# The rest of the hit buffer and of the comb is mostly wiring to the cut sub-units, with 2,817 and
+# 4,573 port bits. The die is sized for the pins instead of the cells.
+ifneq ($(PART_CUT),)
+export CORE_UTILIZATION =
+export DIE_AREA = $(if $(filter hitrest,$(PART)),0 0 200 200,0 0 280 280)
+export CORE_AREA = $(if $(filter hitrest,$(PART)),2 2 198 198,2 2 278 278)
 endif

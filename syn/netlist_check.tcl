@@ -13,6 +13,12 @@ foreach lib $::env(CHECK_MACRO_LIBS) {
   lappend blackboxes --blackboxed-module $name
 }
 
+# Top parameters of a partition at reduced size
+set params {}
+foreach {name value} $::env(CHECK_PARAMS) {
+  lappend params -G $name=$value
+}
+
 # Each macro instance becomes ports of its module, its outputs free inputs and its inputs
 # compared outputs, named after the instance on both sides
 proc cut_macros {module} {
@@ -23,7 +29,7 @@ proc cut_macros {module} {
 }
 
 # RTL
-read_slang -D SYNTHESIS --ignore-assertions --top $top -f $::env(CHECK_FILES) \
+read_slang -D SYNTHESIS --ignore-assertions --top $top {*}$params -f $::env(CHECK_FILES) \
   {*}$::env(CHECK_WRAPPERS) {*}$blackboxes
 hierarchy -top $top
 yosys proc

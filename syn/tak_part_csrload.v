@@ -1,7 +1,7 @@
-// Control partition for layout: CSR block with check-pattern, load port and spy, wired as in tak_top
+// CSR block with check-pattern and the load port for layout, wired as in tak_top
 `include "tak_defs.vh"
 
-module tak_part_control #(
+module tak_part_csrload #(
     parameter NUM_BANKS     = 8,
     parameter BANK_PATTERNS = 512
 ) (
@@ -78,38 +78,28 @@ module tak_part_control #(
     output wire [          `TAK_SECTOR_W-1:0] cst_wr_addr,
     output wire [                        4:0] cst_wr_word,
     output wire [                       63:0] cst_wr_data,
-    // Spy taps, with the accepted beats of the output streams
-    input  wire [            `TAK_LAYERS-1:0] tap_valid,
-    input  wire [         `TAK_LAYERS*32-1:0] tap_data,
-    input  wire [ `TAK_LAYERS*`TAK_TAG_W-1:0] tap_tag,
-    input  wire [            `TAK_LAYERS-1:0] tap_last,
-    input  wire                               mon_valid,
-    input  wire [                       31:0] mon_data,
-    input  wire                               mon_last,
-    input  wire                               trk_valid,
-    input  wire [           `TAK_TRACK_W-1:0] trk_data,
-    input  wire                               trk_last
+    // Spy control and readout
+    output wire [                       31:0] freeze_mask,
+    output wire [                        3:0] spy_tap_sel,
+    output wire                               spy_release,
+    output wire                               spy_rd_req,
+    output wire [                       15:0] spy_rd_pos,
+    output wire [                        3:0] spy_rd_word,
+    input  wire                               spy_rd_valid,
+    input  wire [                       31:0] spy_rd_data,
+    input  wire                               spy_frozen,
+    input  wire [                        7:0] spy_fail_tag,
+    input  wire                               spy_sel_wrapped,
+    input  wire [                       15:0] spy_sel_next_pos,
+    input  wire                               spy_sel_overwritten,
+    input  wire                               spy_sel_missing,
+    input  wire [                       15:0] spy_sel_fail_pos
 );
 
-  wire        load_allow;
-  wire        load_open;
-  wire        load_flag_hole;
-  wire        load_flag_format;
-  wire [31:0] freeze_mask;
-  wire [ 3:0] spy_tap_sel;
-  wire        spy_release;
-  wire        spy_rd_req;
-  wire [15:0] spy_rd_pos;
-  wire [ 3:0] spy_rd_word;
-  wire        spy_rd_valid;
-  wire [31:0] spy_rd_data;
-  wire        spy_frozen;
-  wire [ 7:0] spy_fail_tag;
-  wire        spy_sel_wrapped;
-  wire [15:0] spy_sel_next_pos;
-  wire        spy_sel_overwritten;
-  wire        spy_sel_missing;
-  wire [15:0] spy_sel_fail_pos;
+  wire load_allow;
+  wire load_open;
+  wire load_flag_hole;
+  wire load_flag_format;
 
   tak_csr #(
       .NUM_BANKS    (NUM_BANKS),
@@ -215,36 +205,6 @@ module tak_part_control #(
       .cst_wr_addr  (cst_wr_addr),
       .cst_wr_word  (cst_wr_word),
       .cst_wr_data  (cst_wr_data)
-  );
-
-  tak_spy u_spy (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .hit_valid      (tap_valid),
-      .hit_data       (tap_data),
-      .hit_tag        (tap_tag),
-      .hit_last       (tap_last),
-      .mon_valid      (mon_valid),
-      .mon_data       (mon_data),
-      .mon_last       (mon_last),
-      .trk_valid      (trk_valid),
-      .trk_data       (trk_data),
-      .trk_last       (trk_last),
-      .freeze_mask    (freeze_mask),
-      .tap_sel        (spy_tap_sel),
-      .spy_release    (spy_release),
-      .rd_req         (spy_rd_req),
-      .rd_pos         (spy_rd_pos),
-      .rd_word        (spy_rd_word),
-      .rd_valid       (spy_rd_valid),
-      .rd_data        (spy_rd_data),
-      .frozen         (spy_frozen),
-      .fail_tag       (spy_fail_tag),
-      .sel_wrapped    (spy_sel_wrapped),
-      .sel_next_pos   (spy_sel_next_pos),
-      .sel_overwritten(spy_sel_overwritten),
-      .sel_missing    (spy_sel_missing),
-      .sel_fail_pos   (spy_sel_fail_pos)
   );
 
 endmodule
