@@ -1,13 +1,16 @@
 `include "tak_defs.vh"
 
 // Road warrior. Each road's pattern words are read from a copy of the pattern
-// bank and the road enters a 64-slot ring, where it is compared in one cycle with
-// every earlier road of its event that is still open. A road closes when its event
-// ends or when 63 later roads have entered (the ring is then full), and the ring
-// head leaves in order to the monitor stream with its dropped flag and, if kept,
-// to comb with its words. Headers and trailers wait in a marker FIFO tagged with
-// the road count at which they arrived, so they leave between the right roads.
-module tak_rw (
+// bank and the road enters a ring of WINDOW slots (64 in the product), where it is
+// compared in one cycle with every earlier road of its event that is still open. A
+// road closes when its event ends or when WINDOW - 1 later roads have entered (the
+// ring is then full), and the ring head leaves in order to the monitor stream with
+// its dropped flag and, if kept, to comb with its words. Headers and trailers wait
+// in a marker FIFO tagged with the road count at which they arrived, so they leave
+// between the right roads.
+module tak_rw #(
+    parameter WINDOW = `TAK_RW_WINDOW
+) (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        dp_flush,
@@ -35,15 +38,24 @@ module tak_rw (
 
   localparam ITEM_W = `TAK_KIND_W + `TAK_ROAD_ITEM_W;
   localparam IN_W = `TAK_KIND_W + `TAK_INFO_W;
-  localparam RING = `TAK_RW_WINDOW;
-  localparam PTR_W = 6;
+  localparam PTR_W = (WINDOW > 1) ? $clog2(WINDOW) : 1;
   localparam SEQ_W = PTR_W + 1;
   localparam LWORD_W = `TAK_LWORD_W;
   localparam LAYERS = `TAK_LAYERS;
   localparam INFO_W = `TAK_INFO_W;
   localparam MARK_W = 1 + SEQ_W + INFO_W;
   localparam KEPT_W = 13;
-  localparam [SEQ_W-1:0] RING_FULL = RING;
+  localparam integer WINDOW_COUNT = WINDOW;
+  localparam [SEQ_W-1:0] RING_FULL = WINDOW_COUNT[SEQ_W-1:0];
+
+  // The ring pointers are the low bits of the road sequence numbers, so the window must be a
+  // power of two (2 or more). Any other window names a module that does not exist, which stops
+  // elaboration.
+  generate
+    if (WINDOW != (1 << PTR_W)) begin : g_window_check
+      tak_rw_window_not_power_of_two u_window_check ();
+    end
+  endgenerate
 
   // Input buffer
   wire            in_valid;
@@ -149,11 +161,11 @@ module tak_rw (
   wire [ `TAK_BITMAP_W-1:0] s3_bitmap = s3_info_reg[`TAK_RI_BITMAP];
 
   // Ring state
-  reg  [`TAK_PATTERN_W-1:0] ring_words_reg                             [0:RING-1];
-  reg  [ `TAK_BITMAP_W-1:0] ring_bitmap_reg                            [0:RING-1];
-  reg  [   `TAK_ROAD_W-1:0] ring_road_reg                              [0:RING-1];
-  reg  [          RING-1:0] ring_open_reg;
-  reg  [          RING-1:0] ring_dropped_reg;
+  reg  [`TAK_PATTERN_W-1:0] ring_words_reg                             [0:WINDOW-1];
+  reg  [ `TAK_BITMAP_W-1:0] ring_bitmap_reg                            [0:WINDOW-1];
+  reg  [   `TAK_ROAD_W-1:0] ring_road_reg                              [0:WINDOW-1];
+  reg  [        WINDOW-1:0] ring_open_reg;
+  reg  [        WINDOW-1:0] ring_dropped_reg;
   reg  [         SEQ_W-1:0] wr_seq_reg;
   reg  [         SEQ_W-1:0] rd_seq_reg;
 
@@ -164,13 +176,13 @@ module tak_rw (
   wire                      ring_full = (ring_count == RING_FULL);
 
   // Pairwise subset test against every open road
-  wire [          RING-1:0] new_in_old;
-  wire [          RING-1:0] old_dropped_by_new;
-  wire [          RING-1:0] compare_en;
+  wire [        WINDOW-1:0] new_in_old;
+  wire [        WINDOW-1:0] old_dropped_by_new;
+  wire [        WINDOW-1:0] compare_en;
 
   genvar j, l;
   generate
-    for (j = 0; j < RING; j = j + 1) begin : g_slot
+    for (j = 0; j < WINDOW; j = j + 1) begin : g_slot
       localparam [PTR_W-1:0] SLOT = j;
       wire [LAYERS-1:0] word_equal;
       for (l = 0; l < LAYERS; l = l + 1) begin : g_layer
@@ -178,7 +190,7 @@ module tak_rw (
                                 s3_words_reg[LWORD_W*l+:LWORD_W]);
       end
 
-      // The slot at wr_ptr is either empty or the head leaving at distance 64
+      // The slot at wr_ptr is either empty or the head leaving at distance WINDOW
       assign compare_en[j] = ring_open_reg[j] && (wr_ptr != SLOT);
       assign new_in_old[j] = compare_en[j] && (&(~s3_bitmap | (ring_bitmap_reg[j] & word_equal)));
       assign old_dropped_by_new[j] = compare_en[j] &&
@@ -238,14 +250,14 @@ module tak_rw (
     if (!rst_n || dp_flush) begin
       wr_seq_reg    <= {SEQ_W{1'b0}};
       rd_seq_reg    <= {SEQ_W{1'b0}};
-      ring_open_reg <= {RING{1'b0}};
+      ring_open_reg <= {WINDOW{1'b0}};
     end else begin
       if (head_pop) begin
         rd_seq_reg <= rd_seq_reg + 1'b1;
         ring_open_reg[rd_ptr] <= 1'b0;
       end
       if (mark_push && s3_is_trl) begin
-        ring_open_reg <= {RING{1'b0}};
+        ring_open_reg <= {WINDOW{1'b0}};
       end
       if (road_write) begin
         wr_seq_reg <= wr_seq_reg + 1'b1;
@@ -256,7 +268,7 @@ module tak_rw (
 
   always @(posedge clk) begin
     if (road_write) begin
-      for (k = 0; k < RING; k = k + 1) begin
+      for (k = 0; k < WINDOW; k = k + 1) begin
         if (old_dropped_by_new[k]) begin
           ring_dropped_reg[k] <= 1'b1;
         end

@@ -1,7 +1,10 @@
 // Road warrior checker
 `include "tak_defs.vh"
 
-module tak_rw_chk (
+module tak_rw_chk #(
+    parameter int WINDOW = 64,
+    parameter int SEQ_W  = 7
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        dp_flush,
@@ -15,8 +18,8 @@ module tak_rw_chk (
     input logic                        rm_ready,
     input logic [     `TAK_KIND_W-1:0] rm_kind,
     input logic [`TAK_ROAD_ITEM_W-1:0] rm_data,
-    input logic [                 6:0] ring_count,
-    input logic [                63:0] ring_open_reg,
+    input logic [           SEQ_W-1:0] ring_count,
+    input logic [          WINDOW-1:0] ring_open_reg,
     input logic                        head_pop,
     input logic                        road_write,
     input logic                        ring_full,
@@ -35,9 +38,9 @@ module tak_rw_chk (
   a_rm_hold :
   assert property (rm_valid && !rm_ready |=> rm_valid && $stable({rm_kind, rm_data}));
 
-  // Ring bounds: 64 roads at most, and no open slot beyond the stored roads
+  // Ring bounds: WINDOW roads at most, and no open slot beyond the stored roads
   a_ring_bound :
-  assert property (ring_count <= 7'd64);
+  assert property (ring_count <= SEQ_W'(WINDOW));
   a_open_bound :
   assert property ($countones(ring_open_reg) <= ring_count);
   a_full_write :
@@ -72,4 +75,7 @@ module tak_rw_chk (
 
 endmodule
 
-bind tak_rw tak_rw_chk u_chk (.*);
+bind tak_rw tak_rw_chk #(
+    .WINDOW(WINDOW),
+    .SEQ_W (SEQ_W)
+) u_chk (.*);
