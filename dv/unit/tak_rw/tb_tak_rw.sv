@@ -6,7 +6,7 @@ module tb_tak_rw;
 
   localparam ITEM_W = `TAK_KIND_W + `TAK_ROAD_ITEM_W;
   localparam NPAT = 4096;
-  localparam WINDOW = 63;
+  localparam REDUCED_WINDOW = 4;
 
   typedef logic [ITEM_W-1:0] item_t;
 
@@ -30,27 +30,72 @@ module tb_tak_rw;
   logic [`TAK_KIND_W-1:0] rm_kind;
   logic [`TAK_ROAD_ITEM_W-1:0] rm_data;
 
+  // The product window and the reduced window of the layout partition. A run drives one of
+  // them (+window=4 picks the reduced one) and holds the other idle.
+  bit reduced = 1'b0;
+  logic [1:0] dut_idle;
+  logic [1:0] dut_pe_ready;
+  logic [1:0] dut_rc_valid;
+  logic [1:0] dut_rm_valid;
+  logic [`TAK_KIND_W-1:0] dut_rc_kind[2];
+  logic [`TAK_KIND_W-1:0] dut_rm_kind[2];
+  logic [`TAK_ROAD_ITEM_W-1:0] dut_rc_data[2];
+  logic [`TAK_ROAD_ITEM_W-1:0] dut_rm_data[2];
+
   tak_rw dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .dp_flush   (dp_flush),
-      .idle       (idle),
+      .idle       (dut_idle[0]),
       .pat_wr_en  (pat_wr_en),
       .pat_wr_addr(pat_wr_addr),
       .pat_wr_data(pat_wr_data),
-      .pe_valid   (pe_valid),
-      .pe_ready   (pe_ready),
+      .pe_valid   (pe_valid && !reduced),
+      .pe_ready   (dut_pe_ready[0]),
       .pe_kind    (pe_kind),
       .pe_data    (pe_data),
-      .rc_valid   (rc_valid),
-      .rc_ready   (rc_ready),
-      .rc_kind    (rc_kind),
-      .rc_data    (rc_data),
-      .rm_valid   (rm_valid),
-      .rm_ready   (rm_ready),
-      .rm_kind    (rm_kind),
-      .rm_data    (rm_data)
+      .rc_valid   (dut_rc_valid[0]),
+      .rc_ready   (rc_ready && !reduced),
+      .rc_kind    (dut_rc_kind[0]),
+      .rc_data    (dut_rc_data[0]),
+      .rm_valid   (dut_rm_valid[0]),
+      .rm_ready   (rm_ready && !reduced),
+      .rm_kind    (dut_rm_kind[0]),
+      .rm_data    (dut_rm_data[0])
   );
+
+  tak_rw #(
+      .WINDOW(REDUCED_WINDOW)
+  ) dut_reduced (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dp_flush   (dp_flush),
+      .idle       (dut_idle[1]),
+      .pat_wr_en  (pat_wr_en),
+      .pat_wr_addr(pat_wr_addr),
+      .pat_wr_data(pat_wr_data),
+      .pe_valid   (pe_valid && reduced),
+      .pe_ready   (dut_pe_ready[1]),
+      .pe_kind    (pe_kind),
+      .pe_data    (pe_data),
+      .rc_valid   (dut_rc_valid[1]),
+      .rc_ready   (rc_ready && reduced),
+      .rc_kind    (dut_rc_kind[1]),
+      .rc_data    (dut_rc_data[1]),
+      .rm_valid   (dut_rm_valid[1]),
+      .rm_ready   (rm_ready && reduced),
+      .rm_kind    (dut_rm_kind[1]),
+      .rm_data    (dut_rm_data[1])
+  );
+
+  assign idle     = dut_idle[reduced];
+  assign pe_ready = dut_pe_ready[reduced];
+  assign rc_valid = dut_rc_valid[reduced];
+  assign rc_kind  = dut_rc_kind[reduced];
+  assign rc_data  = dut_rc_data[reduced];
+  assign rm_valid = dut_rm_valid[reduced];
+  assign rm_kind  = dut_rm_kind[reduced];
+  assign rm_data  = dut_rm_data[reduced];
 
   always #1 clk = ~clk;
 
@@ -66,6 +111,7 @@ module tb_tak_rw;
   int min_rate_x1000;
   int stride;
   int resets;
+  int window;
 
   // Pattern copy kept by the testbench
   logic [`TAK_PATTERN_W-1:0] pattern[NPAT];
@@ -161,10 +207,10 @@ module tb_tak_rw;
     if (r < 8) return 0;
     if (r < 16) return 1;
     if (r < 26) return $urandom_range(2, 5);
-    if (r < 36) return 63;
-    if (r < 46) return 64;
-    if (r < 52) return 65;
-    if (r < 60) return 127 + $urandom_range(0, 2);
+    if (r < 36) return window - 1;
+    if (r < 46) return window;
+    if (r < 52) return window + 1;
+    if (r < 60) return 2 * window - 1 + $urandom_range(0, 2);
     return $urandom_range(2, max_roads);
   endfunction
 
@@ -189,7 +235,7 @@ module tb_tak_rw;
     for (int i = 0; i < n; i++) begin
       bit d = 0;
       for (int q = 0; q < n; q++) begin
-        if (q == i || q < i - WINDOW || q > i + WINDOW) continue;
+        if (q == i || q < i - (window - 1) || q > i + (window - 1)) continue;
         if (fired_subset(
                 road[i], bmap[i], road[q], bmap[q]
             ) && (!fired_subset(
@@ -377,6 +423,10 @@ module tb_tak_rw;
     if (!$value$plusargs("min_rate=%d", min_rate_x1000)) min_rate_x1000 = 0;
     if (!$value$plusargs("stride=%d", stride)) stride = 0;
     if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    if (!$value$plusargs("window=%d", window)) window = `TAK_RW_WINDOW;
+    if (window != `TAK_RW_WINDOW && window != REDUCED_WINDOW)
+      $fatal(1, "no DUT at window %0d", window);
+    reduced = (window == REDUCED_WINDOW);
     void'($urandom(seed));
     budget = 20000 + num_events * 3000;
 
