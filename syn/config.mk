@@ -21,8 +21,6 @@ PART_TOP_hitlayer = tak_hitbuf_layer
 PART_TOP_hitrest = tak_hitbuf_rest
 PART_TOP_fetch = tak_comb_fetch
 PART_TOP_combrest = tak_comb_rest
-# The road warrior is defined whole, at 87,866 cells after synthesis. Its window depth is the
-# define TAK_RW_WINDOW and not a parameter, so it cannot be laid out at a smaller window.
 PART_TOP_rw = tak_rw
 PART_TOP_slice = tak_bank_slice
 PART_TOP_group = tak_bank_group
@@ -38,6 +36,11 @@ PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
 
 # The track FIFO is 114,846 cells at its 64 entries, so it is laid out at 16
 PART_PARAMS_trkfifo = DEPTH 16 PTR_W 4 COUNT_W 5
+
+# The road warrior is 87,866 cells at its 64-road window and is laid out at a window of 4, the
+# fewest at which a new road is compared with several open roads in one cycle and can drop more
+# than one of them. The ring pointers and marker tags keep more than one bit.
+PART_PARAMS_rw = WINDOW 4
 
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
 PART_CUT = $(if $(filter hitrest combrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
