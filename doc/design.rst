@@ -819,13 +819,13 @@ sub-unit and the rest, or at reduced parameters:
      - 32 patterns, group stage and leaf encoder, the tile repeated 128 times
    * - rw
      - tak_rw
-     - defined whole but not laid out, being too large, and its window depth is a define
+     - the road warrior at a window of 4 roads (64 in the product)
    * - fitprod
      - tak_fit_prod
      - the product front end, defined whole
    * - trkfifo
      - tak_fit_trkfifo
-     - the track FIFO of the fitter, 64 x 258
+     - the track FIFO of the fitter at 16 entries (64 in the product)
 
 The two wrappers (syn/tak_part_*.v) connect their units as tak_top does and bring every other
 signal out as a port. ``make lint-syn`` lints them. syn/pnr_cut.tcl writes the rest of the hit
@@ -834,6 +834,9 @@ sub-unit instance into ports (its inputs become outputs of the rest and its outp
 the clock. These two partitions are mostly wiring with thousands of port bits, so their die is
 sized for the pins. The bank slice runs at ``BANK_PATTERNS=4`` and ``GROUP_PATTERNS=2``, which
 keeps every stage of the slice, but its group pick chooses between two groups instead of sixteen.
+The road warrior runs at ``WINDOW=4``, the fewest roads at which a new road meets three older ones
+and the pointers and tags keep more than one bit. Its compare network and the OR and mux trees
+behind it are much shallower than at 64, so its timing does not stand for the product's.
 The product front end cannot be cut by hit slot. Its multipliers are one generate over the eight
 hits of a beat that shares the stage registers and the product store, and the number of hits is
 not a parameter.
