@@ -825,7 +825,7 @@ sub-unit and the rest, or at reduced parameters:
      - the product front end, defined whole
    * - trkfifo
      - tak_fit_trkfifo
-     - the track FIFO of the fitter at 16 entries (64 in the product)
+     - the track FIFO of the fitter, two banks of 32 x 258 in 12 register-file macros
 
 The two wrappers (syn/tak_part_*.v) connect their units as tak_top does and bring every other
 signal out as a port. ``make lint-syn`` lints them. syn/pnr_cut.tcl writes the rest of the hit

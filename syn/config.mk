@@ -34,9 +34,6 @@ PART_TOP_trkfifo = tak_fit_trkfifo
 # and group pick are all there, but the pick chooses between two groups instead of sixteen.
 PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
 
-# The track FIFO is 114,846 cells at its 64 entries, so it is laid out at 16
-PART_PARAMS_trkfifo = DEPTH 16 PTR_W 4 COUNT_W 5
-
 # The road warrior is 87,866 cells at its 64-road window and is laid out at a window of 4, the
 # fewest at which a new road is compared with several open roads in one cycle and can drop more
 # than one of them. The ring pointers and marker tags keep more than one bit.
