@@ -159,7 +159,10 @@ SYNTH_PERIOD ?= 2778
 FIT_PERIOD = 1500
 SYNTH_JOBS ?= 4
 SYNTH_FROM ?=
-SYNTH_WORK = $(BUILD_DIR)/synth
+# SYNTH_BUILD=one or formal synthesizes that build of the top in a work folder of its own. The
+# linked parts take their defaults in every build, so they are the same netlists as in the full one.
+export SYNTH_BUILD ?=
+SYNTH_WORK = $(BUILD_DIR)/synth$(if $(SYNTH_BUILD),_$(SYNTH_BUILD))
 SYNTH_OUT = $(SYNTH_WORK)/$(SYNTH_TOP)
 SYNTH_PARTS = $(sort $(call SYNTH_TREE,$(SYNTH_TOP)))
 SYNTH_NETLIST = $(SYNTH_WORK)/results/asap7/$(1)/base/1_2_yosys.v

@@ -22,6 +22,10 @@ endif
 endif
 SYNTH_PERIOD ?= 2778
 RTL_LIST := $(shell cat $(SYN_ROOT)/rtl/tak_full.f)
+# Another build of the top for make gls (SYNTH_BUILD=one reads rtl/tak_one.f)
+ifneq ($(SYNTH_BUILD),)
+RTL_LIST := $(shell cat $(SYN_ROOT)/rtl/tak_$(SYNTH_BUILD).f)
+endif
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(SYNTH_TOP)
