@@ -108,7 +108,10 @@
     return widest;
   endfunction
 
-  // Variables of this block are static, so none of them is declared with an initial value
+  // The sampling reads signals inside the design, which a netlist run does not have, so the
+  // covergroups stay empty there. Variables of this block are static, so none of them is
+  // declared with an initial value.
+`ifndef TAK_GLS
   always @(posedge clk) begin
     bit [9:0] busy;
     busy = ~{dut.dedup_idle, dut.fit_idle, dut.comb_idle, dut.mon_idle, dut.rw_idle,
@@ -159,3 +162,4 @@
       if (m_mon_tvalid && !m_mon_tready) cov_output_stall.sample(m_mon_tlast ? 3 : 2);
     end
   end
+`endif

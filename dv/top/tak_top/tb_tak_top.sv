@@ -59,10 +59,15 @@ module tb_tak_top;
   logic         s_axil_rready;
   logic         irq;
 
-  tak_top #(
+  // A synthesized netlist has its build built in and takes no parameters
+  tak_top
+`ifndef TAK_GLS
+  #(
     .NUM_BANKS(NUM_BANKS),
     .BANK_PATTERNS(BANK_PATTERNS)
-  ) dut (
+  )
+`endif
+  dut (
     .clk(clk),
     .rst_n(rst_n),
     .s_hit_tdata(s_hit_tdata),
