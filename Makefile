@@ -208,6 +208,32 @@ synth:
 synth-fit:
 	$(MAKE) synth SYNTH_TOP=tak_fit SYNTH_PERIOD=$(FIT_PERIOD)
 
+# Gate-level simulation of the one-bank build (outside CI). The netlists of make synth
+# SYNTH_BUILD=one are brought up to date, linked as make synth links them and run through one
+# top-level test in Verilator and the reset testbench in Icarus (dv/gls/run.sh). With SYNTH_FROM,
+# every linked part whose netlist there is newer than ours is copied instead of synthesized, which
+# is how a new fitter netlist from make synth-fit comes in. The top is never copied, because its
+# netlist differs per build.
+GLS_WORK = $(BUILD_DIR)/synth_one
+GLS_PARTS = $(call SYNTH_TREE,tak_top)
+GLS_LINKED = $(sort $(filter-out tak_top,$(GLS_PARTS)))
+
+.PHONY: gls
+gls:
+	@for part in $(if $(SYNTH_FROM),$(GLS_LINKED)); do \
+	  netlist=results/asap7/$$part/base/1_2_yosys.v; \
+	  if [ $(SYNTH_FROM)/$$netlist -nt $(GLS_WORK)/$$netlist ]; then \
+	    rm -rf $(GLS_WORK)/{results,logs,reports,objects}/asap7/$$part; \
+	  fi; \
+	done
+	$(if $(SYNTH_FROM),syn/reuse.sh $(SYNTH_FROM) $(GLS_WORK) $(GLS_LINKED))
+	@start=$$(date +%s); \
+	$(MAKE) -j$(SYNTH_JOBS) --no-print-directory SYNTH_BUILD=one SYNTH_FROM= \
+	  $(addprefix synth-netlist-,$(sort $(GLS_PARTS))) >$(BUILD_DIR)/gls_synth.log 2>&1; \
+	r=$$?; echo "gls synthesis $$( [ $$r = 0 ] && echo done || echo failed ) in $$(( $$(date +%s) - start )) s, log $(BUILD_DIR)/gls_synth.log"; \
+	[ $$r = 0 ] || { tail -n 20 $(BUILD_DIR)/gls_synth.log; exit 1; }
+	dv/gls/run.sh $(GLS_WORK) $(BUILD_DIR)/gls $(GLS_PARTS)
+
 # Layout of one partition with the ORFS flow (outside CI): make pnr PART=<name>, with the names in
 # syn/config.mk. Setup is timed at WC and hold at BC on the extracted parasitics of the routed block.
 PNR_WORK = $(BUILD_DIR)/pnr

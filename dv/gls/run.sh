@@ -1,0 +1,135 @@
+#!/usr/bin/env bash
+# Gate-level runs of a synthesized tak_top: run.sh WORK OUT PART...
+set -uo pipefail
+work=$1
+out=$2
+shift 2
+parts=("$@")
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cells=${FLOW_HOME:?}/platforms/asap7/verilog/stdcell
+test=${GLS_TEST:-diag_version}
+seed=${GLS_SEED:-98}
+jobs=${GLS_JOBS:-3}
+steps=${GLS_STEPS:-test reset_x}
+reserve=${GLS_RESERVE_GB:-2}
+cd "$root" || exit 1
+mkdir -p "$out"
+
+# Register values of the one-bank build, from the register map
+expect_id=54414b10
+expect_sizes=10010008
+
+# Cell models. Verilator takes our flop instead of the UDP model of the library.
+combinational=("$cells"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_RVT_TT_201020.v "$cells/empty.v")
+macros=(rtl/lib/fake*.v rtl/lib/tak_macro_model.v)
+
+# Each step runs in its own process group, which is stopped when the machine runs short of
+# memory. The netlist builds take many GB and a layout may be running beside them.
+step() {
+  local name=$1 log=$2
+  shift 2
+  local start pid rc peak available
+  start=$(date +%s)
+  setsid /usr/bin/time -v -o "$log.time" "$@" >"$log" 2>&1 &
+  pid=$!
+  while kill -0 $pid 2>/dev/null; do
+    available=$(awk '/MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)
+    if [ "$available" -lt "$reserve" ]; then
+      kill -- -$pid
+      echo "gls $name: stopped with $available GB of memory left on the machine" >>"$log"
+      break
+    fi
+    sleep 2
+  done
+  wait $pid
+  rc=$?
+  peak=$(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$log.time" 2>/dev/null)
+  echo "gls $name: $([ $rc = 0 ] && echo done || echo failed) in $(($(date +%s) - start)) s, peak ${peak:-?} GB, log $log"
+  grep -h "^gls $name: stopped" "$log"
+  return $rc
+}
+
+# A cell or macro without a model must fail the run, never become an empty box
+unknown_modules() {
+  grep -E "Unknown module type|Cannot find file containing module|Cannot find module" "$1" | head -n 5
+}
+
+failures=()
+
+check() {
+  local name=$1
+  shift
+  if [ -n "$*" ]; then
+    echo "gls $name failed: $*"
+    failures+=("$name")
+    return 1
+  fi
+}
+
+# Top-level test in Verilator
+top_test() {
+  local rc missing register expect values
+  step "verilator build" "$out/verilator.log" \
+    verilator --binary --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
+    -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -DTAK_GLS +incdir+rtl +incdir+dv/model \
+    +incdir+dv/top/tak_top "${combinational[@]}" dv/gls/tak_gls_dff.v "${macros[@]}" \
+    "$out/netlist.v" dv/top/tak_top/tak_tb_pkg.sv dv/top/tak_top/tb_tak_top.sv \
+    dv/gls/tak_gls_reads.sv dv/model/tak_fit_ref.c dv/model/tak_model.c dv/model/tak_dpi.c \
+    dv/model/tak_check_ref.c -CFLAGS "-I$root/dv/model" --top-module tb_tak_top \
+    -Mdir "$out/verilator" -o sim --verilate-jobs 1 --build-jobs "$jobs" \
+    --output-split 20000 --output-split-cfuncs 20000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+  rc=$?
+  missing=$(unknown_modules "$out/verilator.log")
+  check "verilator build" "$missing" || return
+  [ $rc = 0 ] || { check "verilator build" "exit $rc, $(grep -m 3 '%Error' "$out/verilator.log")"; return; }
+
+  step "test $test seed $seed" "$out/$test.log" \
+    "$out/verilator/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" "+seed=$seed" "+test=$test"
+  rc=$?
+  grep -E "^(TEST|%Error|%Fatal)" "$out/$test.log" | head -n 5
+  if [ $rc != 0 ] || ! grep -q "^TEST PASSED $test\$" "$out/$test.log"; then
+    check "test $test" "exit $rc"
+  fi
+
+  # Version registers against the register map
+  for register in ID SIZES; do
+    expect=expect_$(echo $register | tr 'A-Z' 'a-z')
+    values=$(sed -n "s/^gls read $register //p" "$out/$test.log" | sort -u | tr '\n' ' ')
+    echo "gls $register read ${values:-nothing}, expected ${!expect}"
+    [ "$values" = "${!expect} " ] || check "$register" "read ${values:-nothing}"
+  done
+}
+
+# Reset from an unknown state in Icarus, with the UDP flops of the library, which start at X
+reset_x() {
+  local rc missing
+  printf '%s\n' "${combinational[@]}" "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" "${macros[@]}" \
+    "$out/netlist.v" >"$out/netlist.f"
+  step "reset from X" "$out/reset_x.log" env BUILD_DIR="$out" dv/gls/reset_x.sh --netlist \
+    -GNUM_BANKS=1 -GBANK_PATTERNS=512 "$out/netlist.f"
+  rc=$?
+  missing=$(unknown_modules "$out/reset_x.log")
+  check "reset from X" "$missing" || return
+  grep -E "^(PASS|FAIL)" "$out/reset_x.log" | head -n 5
+  [ $rc = 0 ] || check "reset from X" "exit $rc"
+}
+
+python3 dv/gls/link.py "$work" "$out/netlist.v" "${parts[@]}" | tee "$out/link.log"
+if [ "${PIPESTATUS[0]}" != 0 ]; then
+  echo "gls failed: the netlist of $work is not complete"
+  exit 1
+fi
+
+for name in $steps; do
+  case $name in
+    test) top_test ;;
+    reset_x) reset_x ;;
+    *) check "$name" "unknown step" ;;
+  esac
+done
+
+if [ ${#failures[@]} != 0 ]; then
+  echo "gls failed: ${failures[*]}"
+  exit 1
+fi
+echo "gls passed: $steps"
