@@ -17,6 +17,7 @@ def main():
     parser.add_argument("work")
     parser.add_argument("out")
     parser.add_argument("parts", nargs="+", help="inner parts first, the design last")
+    parser.add_argument("--rtl", nargs="*", default=[], help="parts left to their RTL")
     args = parser.parse_args()
 
     # A linked part keeps the parameters of its instances, which the part's own netlist no longer
@@ -29,6 +30,10 @@ def main():
     instances = {}
     with open(args.out, "w") as out:
         for part in args.parts:
+            if part in args.rtl:
+                instances[part] = (0, 0, 0, Counter())
+                print(f"gls: {part}: RTL")
+                continue
             path = Path(args.work) / "results/asap7" / part / "base/1_2_yosys.v"
             if not path.is_file():
                 print(f"gls: no netlist of {part} ({path})")
@@ -62,7 +67,8 @@ def main():
         return cells, flops, macros
 
     cells, flops, macros = flat(args.parts[-1])
-    print(f"gls: {args.parts[-1]} with {len(args.parts) - 1} linked parts, {cells} cells, "
+    rtl = f", {len(args.rtl)} of them as RTL" if args.rtl else ""
+    print(f"gls: {args.parts[-1]} with {len(args.parts) - 1} linked parts{rtl}, {cells} cells, "
           f"{flops} flops, {macros} macros")
     print("gls: cell types " + " ".join(sorted(total)))
     if flops == 0:

@@ -11,6 +11,7 @@ test=${GLS_TEST:-diag_version}
 seed=${GLS_SEED:-98}
 jobs=${GLS_JOBS:-3}
 steps=${GLS_STEPS:-test reset_x}
+rtl_parts=${GLS_RTL:-}
 reserve=${GLS_RESERVE_GB:-2}
 cd "$root" || exit 1
 mkdir -p "$out"
@@ -23,20 +24,32 @@ expect_sizes=10010008
 combinational=("$cells"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_RVT_TT_201020.v "$cells/empty.v")
 macros=(rtl/lib/fake*.v rtl/lib/tak_macro_model.v)
 
+# Parts left to their RTL are found by module name (GLS_RTL). A cell has no file there, so a cell
+# without a model still fails.
+search=()
+library=()
+if [ -n "$rtl_parts" ]; then
+  search=(-y rtl -y rtl/lib)
+  library=(+libdir+rtl +libdir+rtl/lib +libext+.v)
+fi
+
 # Each step runs in its own process group, which is stopped when the machine runs short of
 # memory. The netlist builds take many GB and a layout may be running beside them.
 step() {
   local name=$1 log=$2
   shift 2
-  local start pid rc peak available
+  local start pid rc peak available used group_peak
   start=$(date +%s)
   setsid /usr/bin/time -v -o "$log.time" "$@" >"$log" 2>&1 &
   pid=$!
+  group_peak=0
   while kill -0 $pid 2>/dev/null; do
+    used=$(ps -o rss= -p "$(pgrep -d, -g $pid)" | awk '{sum += $1} END {print int(sum / 1024)}')
+    [ "$used" -le "$group_peak" ] || group_peak=$used
     available=$(awk '/MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)
     if [ "$available" -lt "$reserve" ]; then
       kill -- -$pid
-      echo "gls $name: stopped with $available GB of memory left on the machine" >>"$log"
+      echo "gls $name: stopped at $((used / 1024)) GB with $available GB of memory left on the machine" >>"$log"
       break
     fi
     sleep 2
@@ -44,7 +57,8 @@ step() {
   wait $pid
   rc=$?
   peak=$(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$log.time" 2>/dev/null)
-  echo "gls $name: $([ $rc = 0 ] && echo done || echo failed) in $(($(date +%s) - start)) s, peak ${peak:-?} GB, log $log"
+  echo "gls $name: $([ $rc = 0 ] && echo done || echo failed) in $(($(date +%s) - start)) s," \
+    "largest process ${peak:-?} GB, all processes up to $((group_peak / 1024)) GB, log $log"
   grep -h "^gls $name: stopped" "$log"
   return $rc
 }
@@ -73,7 +87,7 @@ top_test() {
     verilator --binary --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
     -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -DTAK_GLS +incdir+rtl +incdir+dv/model \
     +incdir+dv/top/tak_top "${combinational[@]}" dv/gls/tak_gls_dff.v "${macros[@]}" \
-    "$out/netlist.v" dv/top/tak_top/tak_tb_pkg.sv dv/top/tak_top/tb_tak_top.sv \
+    "$out/netlist.v" "${search[@]}" dv/top/tak_top/tak_tb_pkg.sv dv/top/tak_top/tb_tak_top.sv \
     dv/gls/tak_gls_reads.sv dv/model/tak_fit_ref.c dv/model/tak_model.c dv/model/tak_dpi.c \
     dv/model/tak_check_ref.c -CFLAGS "-I$root/dv/model" --top-module tb_tak_top \
     -Mdir "$out/verilator" -o sim --verilate-jobs 1 --build-jobs "$jobs" \
@@ -103,8 +117,9 @@ top_test() {
 # Reset from an unknown state in Icarus, with the UDP flops of the library, which start at X
 reset_x() {
   local rc missing
+  [ -x dv/gls/reset_x.sh ] || { check "reset from X" "dv/gls/reset_x.sh is missing"; return; }
   printf '%s\n' "${combinational[@]}" "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" "${macros[@]}" \
-    "$out/netlist.v" >"$out/netlist.f"
+    "$out/netlist.v" +incdir+rtl "${library[@]}" >"$out/netlist.f"
   step "reset from X" "$out/reset_x.log" env BUILD_DIR="$out" dv/gls/reset_x.sh --netlist \
     -GNUM_BANKS=1 -GBANK_PATTERNS=512 "$out/netlist.f"
   rc=$?
@@ -114,7 +129,8 @@ reset_x() {
   [ $rc = 0 ] || check "reset from X" "exit $rc"
 }
 
-python3 dv/gls/link.py "$work" "$out/netlist.v" "${parts[@]}" | tee "$out/link.log"
+# shellcheck disable=SC2086
+python3 dv/gls/link.py "$work" "$out/netlist.v" "${parts[@]}" --rtl $rtl_parts | tee "$out/link.log"
 if [ "${PIPESTATUS[0]}" != 0 ]; then
   echo "gls failed: the netlist of $work is not complete"
   exit 1
