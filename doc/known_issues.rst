@@ -135,6 +135,31 @@ Sign-off items not done
   beats, 16 roads) take about 100 cycles. BMC of the readout model is no cheaper, because its cost
   also doubles per step from about step 15 (abc bmc3 took 33 s for step 19 and 82 s for step 20).
 
+* The gate-level simulation of the one-bank netlist (``make gls``) has not run to its end. The
+  netlist of ``make synth SYNTH_BUILD=one`` has 1,615,804 cells, 203,938 flops and 224 macros, and
+  its synthesis took 32 min 27 s on three jobs (the fitter 30 min 29 s at 3.7 GB, every other part
+  under 4 min 10 s). Verilator held 10.8 GB for its first build, which was stopped after 11 minutes
+  when other jobs left the machine short of memory. The second held 11.3 GB for 24 minutes without
+  reaching the C++ compile and was stopped to free the machine. A build of tak_rw alone (87,858
+  cells) took 1.5 GB, about 17 kB for every cell that Verilator inlines, which puts the whole
+  netlist, whose modules hold 1.09 million cells when each repeated part is counted once, near 18
+  GB. Icarus needs about 9.7 kB per cell instance to compile (857 MB for tak_rw), some 15 GB here. A
+  layout takes up to 11 GB beside these runs, so neither tb_tak_top nor the reset testbench has run
+  on the whole netlist. The formal build would not help, because the fitter (762,564 cells) is the
+  same in every build. On the netlist, tb_tak_top leaves out the bound checkers and the coverage
+  sampling inside the design (``TAK_GLS``).
+
+* The reset testbench was run on a mixed netlist instead, with tak_fit, tak_bank_slice and
+  tak_bank_group as RTL (402,741 cells, ``make gls GLS_STEPS=reset_x GLS_RTL=...``, 186 s, 3.7 GB).
+  It fails at cycle 0 on m_track_tlast, as on the RTL. A copy of it without the two tlast checks
+  fails at cycle 44 on s_load_tready, which is X because beat_reg[3] of tak_load never leaves X in
+  simulation. Synthesis built its next state under reset as the AND of an AO21 that passes
+  beat_reg[3] and an AO221 that passes its inverse. That is 0 in silicon for either value, but a
+  simulator gives X for X AND NOT X, so the flop keeps its start value through the reset and the X
+  spreads into the load state, pat_wr_en and dp_idle. This is pessimism of the X simulation, not a
+  missing reset. A reset check on a netlist needs a start state of random 0s and 1s, or a simulator
+  that resolves reconvergent X, before it can tell a real X from this one.
+
 Targets not met
 ---------------
 

@@ -58,7 +58,8 @@ step() {
   rc=$?
   peak=$(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$log.time" 2>/dev/null)
   echo "gls $name: $([ $rc = 0 ] && echo done || echo failed) in $(($(date +%s) - start)) s," \
-    "largest process ${peak:-?} GB, all processes up to $((group_peak / 1024)) GB, log $log"
+    "largest process ${peak:-?} GB, all processes up to $(awk "BEGIN {printf \"%.1f\", $group_peak / 1024}") GB," \
+    "log $log"
   grep -h "^gls $name: stopped" "$log"
   return $rc
 }

@@ -116,6 +116,7 @@ make synth         # full-size synthesis for ASAP7 and OpenSTA at the slow corne
 make synth-fit     # tak_fit alone with a 1,500 ps clock (outside CI)
 make pnr PART=x    # layout of one partition: group, front, road, control, fitfront or fitback (outside CI)
 make netlist-check PART=x  # routed netlist against the RTL by ABC dprove (outside CI)
+make gls           # one-bank netlist under tb_tak_top and the reset testbench (outside CI)
 ```
 
 The shipped builds are `rtl/tak_full.f` (8 banks of 512 patterns), `rtl/tak_one.f` (one bank of
@@ -142,6 +143,29 @@ part (see Synthesis and layout in `doc/design.rst`). The fitter runs at 1,500 ps
 2,778 ps. RAMs over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros. The whole block
 is several million cells (4,096 patterns and a fitter of 762,606 cells), which cannot be placed
 and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
+
+`make gls` simulates the synthesized netlist of the one-bank build. It first brings the netlists of
+`make synth SYNTH_BUILD=one` up to date in `build/synth_one`, where only the top differs from the
+full build, and joins the part netlists as `make synth` links them (`dv/gls/link.py` drops the
+parameters that the top keeps on a linked instance). Then `dv/gls/run.sh` runs two steps:
+
+- tb_tak_top, built with `-DTAK_GLS` in Verilator, runs diag_version. Its events are checked
+  against the C model as in the RTL run, and the ID and SIZES reads must give 0x5441_4B10 and
+  0x1001_0008. The combinational cells come from the ASAP7 Verilog models. Verilator cannot read
+  the UDP tables of the library's flop, so `dv/gls/tak_gls_dff.v` stands in for it.
+- The reset testbench `dv/gls/tb_reset_x.v` runs in Icarus with the library's own flop model, so
+  every flop and RAM word starts at X.
+
+A cell or macro without a model fails the step, and so does a netlist without flops. Each step
+is stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the machine.
+`GLS_STEPS` picks the steps (`test`, `reset_x`), and `GLS_RTL` names parts that run as RTL
+instead, for a machine without the memory for the whole netlist.
+
+A new fitter netlist comes in without synthesizing the rest again. After `make synth-fit` (or
+`make synth`) has written it to `build/synth`, `make gls SYNTH_FROM=build/synth` copies every
+linked part whose netlist there is newer than ours. The top is never copied, because its netlist
+differs per build. The other parts read every RTL file, so a changed fitter makes the flow
+synthesize them again, which took under 5 minutes each here.
 
 ## Measured results
 
@@ -186,6 +210,9 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 | full design at 2,778 ps (the fitter in its own run at 1,500 ps), worst setup slack at the slow corner before placement, data pins only | no negative slack | -6 ps in the fitter's product stage (u_prod, coefficient to low_part), the only failing endpoint; +253 ps in the top's run (u_csr flush state to the newest tag of u_ingress); 4,770,776 cells, 224 macros, 792,787 um2 | `make synth` |
 | the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,478 ps in tak_bank (top's run), +1,994 ps in the slice, +1,736 ps in the group, +2,232 ps on the readout loop into head_take | `make synth` |
 | the same, run time and memory on 8 shared cores at a load of 30 to 40 | none in the requirements, 3 hours and 20 GB on our build machines | 28:35 wall and 28 core-minutes with the fitter's netlist copied by `SYNTH_FROM` and the bank and front-end parts up to date from a run 55 minutes earlier (group 9:00, the others under 4 minutes); largest process 2.7 GB (the fitter's OpenSTA), 3.7 GB when the fitter is synthesized (69 minutes) | `make synth` |
+| one-bank synthesis for the netlist runs, three jobs | none in the requirements | 32:27 wall, the fitter 30:29 at 3.7 GB and every other part under 4:10; 1,615,804 cells, 203,938 flops, 224 macros | `make synth SYNTH_BUILD=one SYNTH_JOBS=3` |
+| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run, the Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`) | `make gls` |
+| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | not run on the whole netlist (about 15 GB); with tak_fit and the bank slice as RTL, X on m_track_tlast at cycle 0 as on the RTL | `make gls` |
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | +964 ps setup (WC), +51 ps hold (BC, 20 ps margin), no negative slack, 0 DRC, 29,871 cells, 4,548 um2, 42% utilization; second attempt, resumed at detailed routing after the first was stopped by the out-of-memory killer, peak 11.1 GB | `make pnr PART=group` |
 | bank group tile, routed netlist against the RTL | equivalent | equivalent (ABC dprove on the miter, 10,779 latches, 27 s) | `make netlist-check PART=group` |
 | front end, road path, control and fitter slot halves, layouts | the same as the bank group tile | fitfront stopped in clock tree synthesis on hold repair at BC (-128 ps hold left after 5,921 hold buffers, the flow's buffer limit), the others not run. Cells after the synthesis step of the layout: front 126,700, road 223,841 (both over the 60,000 a layout here holds), control 41,486, fitfront 25,490, fitback 36,397, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitfront`, `fitback` |
