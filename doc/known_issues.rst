@@ -149,16 +149,25 @@ Sign-off items not done
   same in every build. On the netlist, tb_tak_top leaves out the bound checkers and the coverage
   sampling inside the design (``TAK_GLS``).
 
-* The reset testbench was run on a mixed netlist instead, with tak_fit, tak_bank_slice and
-  tak_bank_group as RTL (402,741 cells, ``make gls GLS_STEPS=reset_x GLS_RTL=...``, 186 s, 3.7 GB).
-  It fails at cycle 0 on m_track_tlast, as on the RTL. A copy of it without the two tlast checks
-  fails at cycle 44 on s_load_tready, which is X because beat_reg[3] of tak_load never leaves X in
-  simulation. Synthesis built its next state under reset as the AND of an AO21 that passes
-  beat_reg[3] and an AO221 that passes its inverse. That is 0 in silicon for either value, but a
-  simulator gives X for X AND NOT X, so the flop keeps its start value through the reset and the X
-  spreads into the load state, pat_wr_en and dp_idle. This is pessimism of the X simulation, not a
-  missing reset. A reset check on a netlist needs a start state of random 0s and 1s, or a simulator
-  that resolves reconvergent X, before it can tell a real X from this one.
+* tb_tak_top ran diag_version on a mixed netlist instead, with tak_fit, tak_bank_slice and
+  tak_bank_group as RTL and the other 402,741 cells at gate level, and passed: 5,138 cycles, 12
+  events checked against the C model with 119 track words and 92 m_mon words, ID read as 0x5441_4B10
+  and SIZES as 0x1001_0008. Verilator took 21 minutes and 6.9 GB to write it, and the C++ compile 2
+  min 46 s at 5.7 GB after the 42 MB first file of the testbench module was moved to -O0
+  (dv/gls/opt.mk). The run itself took 1.9 s. That compile was finished by hand, after the first
+  attempt at -O1 was stopped, and ``make gls`` has the -O0 rule since then but has not been run
+  again with it.
+
+* The reset testbench ran on the same mixed netlist (402,741 cells at gate level, ``make gls
+  GLS_STEPS=reset_x GLS_RTL=...``, 186 s, 3.7 GB). It fails at cycle 0 on m_track_tlast, as on the
+  RTL. A copy of it without the two tlast checks fails at cycle 44 on s_load_tready, which is X
+  because beat_reg[3] of tak_load never leaves X in simulation. Synthesis built its next state under
+  reset as the AND of an AO21 that passes beat_reg[3] and an AO221 that passes its inverse. That is
+  0 in silicon for either value, but a simulator gives X for X AND NOT X, so the flop keeps its
+  start value through the reset and the X spreads into the load state, pat_wr_en and dp_idle. This
+  is pessimism of the X simulation, not a missing reset. A reset check on a netlist needs a start
+  state of random 0s and 1s, or a simulator that resolves reconvergent X, before it can tell a real
+  X from this one.
 
 Targets not met
 ---------------

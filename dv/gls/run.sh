@@ -92,7 +92,8 @@ top_test() {
     dv/gls/tak_gls_reads.sv dv/model/tak_fit_ref.c dv/model/tak_model.c dv/model/tak_dpi.c \
     dv/model/tak_check_ref.c -CFLAGS "-I$root/dv/model" --top-module tb_tak_top \
     -Mdir "$out/verilator" -o sim --verilate-jobs 1 --build-jobs "$jobs" \
-    --output-split 20000 --output-split-cfuncs 20000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+    --output-split 20000 --output-split-cfuncs 20000 \
+    -MAKEFLAGS "-f $root/dv/gls/opt.mk OPT_FAST=-O1 OPT_SLOW=-O0"
   rc=$?
   missing=$(unknown_modules "$out/verilator.log")
   check "verilator build" "$missing" || return

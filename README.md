@@ -211,7 +211,7 @@ synthesize them again, which took under 5 minutes each here.
 | the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,478 ps in tak_bank (top's run), +1,994 ps in the slice, +1,736 ps in the group, +2,232 ps on the readout loop into head_take | `make synth` |
 | the same, run time and memory on 8 shared cores at a load of 30 to 40 | none in the requirements, 3 hours and 20 GB on our build machines | 28:35 wall and 28 core-minutes with the fitter's netlist copied by `SYNTH_FROM` and the bank and front-end parts up to date from a run 55 minutes earlier (group 9:00, the others under 4 minutes); largest process 2.7 GB (the fitter's OpenSTA), 3.7 GB when the fitter is synthesized (69 minutes) | `make synth` |
 | one-bank synthesis for the netlist runs, three jobs | none in the requirements | 32:27 wall, the fitter 30:29 at 3.7 GB and every other part under 4:10; 1,615,804 cells, 203,938 flops, 224 macros | `make synth SYNTH_BUILD=one SYNTH_JOBS=3` |
-| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run, the Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`) | `make gls` |
+| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run on the whole netlist, whose Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`); with tak_fit and the bank slice as RTL (402,741 cells), passed: 5,138 cycles, 12 end-event words, 119 track words, 92 m_mon words, ID 0x5441_4B10, SIZES 0x1001_0008 | `make gls`, `GLS_RTL` for the mixed run |
 | reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | not run on the whole netlist (about 15 GB); with tak_fit and the bank slice as RTL, X on m_track_tlast at cycle 0 as on the RTL | `make gls` |
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | +964 ps setup (WC), +51 ps hold (BC, 20 ps margin), no negative slack, 0 DRC, 29,871 cells, 4,548 um2, 42% utilization; second attempt, resumed at detailed routing after the first was stopped by the out-of-memory killer, peak 11.1 GB | `make pnr PART=group` |
 | bank group tile, routed netlist against the RTL | equivalent | equivalent (ABC dprove on the miter, 10,779 latches, 27 s) | `make netlist-check PART=group` |
