@@ -159,8 +159,9 @@ SYNTH_PERIOD ?= 2778
 FIT_PERIOD = 1500
 SYNTH_JOBS ?= 4
 SYNTH_FROM ?=
-# SYNTH_BUILD=one or formal synthesizes that build of the top in a work folder of its own. The
-# linked parts take their defaults in every build, so they are the same netlists as in the full one.
+# SYNTH_BUILD=one synthesizes the one-bank build of the top in a work folder of its own. Its linked
+# parts take their defaults as in the full build, so their netlists are the same. The formal build
+# cannot be linked this way, because its bank slice has 16 patterns.
 export SYNTH_BUILD ?=
 SYNTH_WORK = $(BUILD_DIR)/synth$(if $(SYNTH_BUILD),_$(SYNTH_BUILD))
 SYNTH_OUT = $(SYNTH_WORK)/$(SYNTH_TOP)
