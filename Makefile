@@ -162,7 +162,11 @@ SYNTH_PERIOD ?= 2778
 FIT_PERIOD = 1500
 SYNTH_JOBS ?= 4
 SYNTH_FROM ?=
-SYNTH_WORK = $(BUILD_DIR)/synth
+# SYNTH_BUILD=one synthesizes the one-bank build of the top in a work folder of its own. Its linked
+# parts take their defaults as in the full build, so their netlists are the same. The formal build
+# cannot be linked this way, because its bank slice has 16 patterns.
+export SYNTH_BUILD ?=
+SYNTH_WORK = $(BUILD_DIR)/synth$(if $(SYNTH_BUILD),_$(SYNTH_BUILD))
 SYNTH_OUT = $(SYNTH_WORK)/$(SYNTH_TOP)
 SYNTH_PARTS = $(sort $(call SYNTH_TREE,$(SYNTH_TOP)))
 SYNTH_NETLIST = $(SYNTH_WORK)/results/asap7/$(1)/base/1_2_yosys.v
@@ -219,6 +223,32 @@ synth-fit-chip:
 	  sta -no_splash -exit syn/sta.tcl >$(SYNTH_WORK)/tak_fit_chip/sta.log
 	@echo "tak_fit at $(SYNTH_PERIOD) ps, worst setup slack per unit and per stage (ps, endpoints):"
 	@cat $(SYNTH_WORK)/tak_fit_chip/slack.rpt $(SYNTH_WORK)/tak_fit_chip/stages.rpt
+
+# Gate-level simulation of the one-bank build (outside CI). The netlists of make synth
+# SYNTH_BUILD=one are brought up to date, linked as make synth links them and run through one
+# top-level test in Verilator and the reset testbench in Icarus (dv/gls/run.sh). With SYNTH_FROM,
+# every linked part whose netlist there is newer than ours is copied instead of synthesized, which
+# is how a new fitter netlist from make synth-fit comes in. The top is never copied, because its
+# netlist differs per build.
+GLS_WORK = $(BUILD_DIR)/synth_one
+GLS_PARTS = $(call SYNTH_TREE,tak_top)
+GLS_LINKED = $(sort $(filter-out tak_top,$(GLS_PARTS)))
+
+.PHONY: gls
+gls:
+	@for part in $(if $(SYNTH_FROM),$(GLS_LINKED)); do \
+	  netlist=results/asap7/$$part/base/1_2_yosys.v; \
+	  if [ $(SYNTH_FROM)/$$netlist -nt $(GLS_WORK)/$$netlist ]; then \
+	    rm -rf $(GLS_WORK)/{results,logs,reports,objects}/asap7/$$part; \
+	  fi; \
+	done
+	$(if $(SYNTH_FROM),syn/reuse.sh $(SYNTH_FROM) $(GLS_WORK) $(GLS_LINKED))
+	@start=$$(date +%s); \
+	$(MAKE) -j$(SYNTH_JOBS) --no-print-directory SYNTH_BUILD=one SYNTH_FROM= \
+	  $(addprefix synth-netlist-,$(sort $(GLS_PARTS))) >$(BUILD_DIR)/gls_synth.log 2>&1; \
+	r=$$?; echo "gls synthesis $$( [ $$r = 0 ] && echo done || echo failed ) in $$(( $$(date +%s) - start )) s, log $(BUILD_DIR)/gls_synth.log"; \
+	[ $$r = 0 ] || { tail -n 20 $(BUILD_DIR)/gls_synth.log; exit 1; }
+	dv/gls/run.sh $(GLS_WORK) $(BUILD_DIR)/gls $(GLS_PARTS)
 
 # Layout of one partition with the ORFS flow (outside CI): make pnr PART=<name>, with the names in
 # syn/config.mk. Setup and hold are timed at WC and BC on the extracted parasitics of the routed

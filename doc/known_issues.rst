@@ -154,6 +154,41 @@ Sign-off items not done
   bank of 16 groups or the eight banks, and the fired-set and readout harnesses narrow the
   superstrips to two bits, so the full-width compare is proved only in the pattern proof.
 
+* The gate-level simulation of the one-bank netlist (``make gls``) has not run to its end. The
+  netlist of ``make synth SYNTH_BUILD=one`` has 1,615,804 cells, 203,938 flops and 224 macros, and
+  its synthesis took 32 min 27 s on three jobs (the fitter 30 min 29 s at 3.7 GB, every other part
+  under 4 min 10 s). Verilator held 10.8 GB for its first build, which was stopped after 11 minutes
+  when other jobs left the machine short of memory. The second held 11.3 GB for 24 minutes without
+  reaching the C++ compile and was stopped to free the machine. A build of tak_rw alone (87,858
+  cells) took 1.5 GB, about 17 kB for every cell that Verilator inlines, which puts the whole
+  netlist, whose modules hold 1.09 million cells when each repeated part is counted once, near 18
+  GB. Icarus needs about 9.7 kB per cell instance to compile (857 MB for tak_rw), some 15 GB here. A
+  layout takes up to 11 GB beside these runs, so neither tb_tak_top nor the reset testbench has run
+  on the whole netlist. The formal build would not help, because the fitter (762,564 cells) is the
+  same in every build. On the netlist, tb_tak_top leaves out the bound checkers and the coverage
+  sampling inside the design (``TAK_GLS``).
+
+* tb_tak_top ran diag_version on a mixed netlist instead, with tak_fit, tak_bank_slice and
+  tak_bank_group as RTL and the other 402,741 cells at gate level, and passed: 5,138 cycles, 12
+  events checked against the C model with 119 track words and 92 m_mon words, ID read as 0x5441_4B10
+  and SIZES as 0x1001_0008. Verilator took 21 minutes and 6.9 GB to write it, and the C++ compile 2
+  min 46 s at 5.7 GB after the 42 MB first file of the testbench module was moved to -O0
+  (dv/gls/opt.mk). The run itself took 1.9 s. That compile was finished by hand, after the first
+  attempt at -O1 was stopped, and ``make gls`` has the -O0 rule since then but has not been run
+  again with it.
+
+* The reset testbench ran on the same mixed netlist (402,741 cells at gate level, ``make gls
+  GLS_STEPS=reset_x GLS_RTL=...``, 186 s, 3.7 GB), from a tree before the tlast registers of the
+  output stages were reset. It failed at cycle 0 on m_track_tlast, as the RTL did then. A copy of it
+  without the two tlast checks fails at cycle 44 on s_load_tready, which is X
+  because beat_reg[3] of tak_load never leaves X in simulation. Synthesis built its next state under
+  reset as the AND of an AO21 that passes beat_reg[3] and an AO221 that passes its inverse. That is
+  0 in silicon for either value, but a simulator gives X for X AND NOT X, so the flop keeps its
+  start value through the reset and the X spreads into the load state, pat_wr_en and dp_idle. This
+  is pessimism of the X simulation, not a missing reset. A reset check on a netlist needs a start
+  state of random 0s and 1s, or a simulator that resolves reconvergent X, before it can tell a real
+  X from this one.
+
 Targets not met
 ---------------
 
