@@ -7,10 +7,16 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No run fails. dv/known_failures is empty. The reset testbench (``dv/gls/reset_x.sh``), written
-against the specification, found m_track_tlast and m_mon_tlast at X from the end of reset until the
-first word left on their port, with tvalid low. Both tlast registers are now reset with tvalid, and
-the testbench passes on the RTL of the formal and one-bank builds.
+One run fails, the reset testbench on the synthesized netlist (gls/netlist_reset_x in
+dv/known_failures, run by ``make gls`` outside CI). It fails at cycle 44 after reset on
+s_load_tready, which is X because one flop of tak_load never leaves X in the simulation of the
+netlist (see the gate-level items under Sign-off items not done). Every run of ``make test`` and
+``make ci`` passes.
+
+The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
+m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
+with tvalid low, on the RTL. Both tlast registers are now reset with tvalid, and the testbench
+passes on the RTL of the formal and one-bank builds.
 
 Two runs written against the specification failed until the ingress was changed, and both
 pass now. diag_cut_six found that a 6-layer event ending on
@@ -23,57 +29,32 @@ or a 6-layer leftover at the head now keeps a layer from starting an event.
 Sign-off items not done
 -----------------------
 
-* Only the bank group tile has finished its layout (``make pnr PART=group``): +964 ps of setup
-  slack at WC, +51 ps of hold slack at BC with a 20 ps margin, no DRC, 42% utilization, and its
-  routed netlist is proved equivalent to the RTL (``make netlist-check PART=group``). The first
-  attempt was stopped by the kernel's out-of-memory killer in detailed routing, at 80% of the first
-  iteration with 3,839 violations open, after 1 h 45 min and at 10 GB, on a machine loaded to
-  between 30 and 60 on 8 cores, and the second was resumed from the same global route. The routed
-  figures come from the flow's final parasitics, read by syn/pnr_sta.tcl at the two corners. Both
-  the layout and the check ran from a copy of the tree taken before the netlist check learned to
-  cut RAM macros, which the tile does not have, and whose tile sources equal today's.
-  The synthesis step of ``make pnr`` alone gave these sizes:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - PART
-       - cells
-       - macros
-     * - front
-       - 126,700
-       - 144 fakeregfile_128x64
-     * - road
-       - 223,841
-       - 8 fakeram7_2048x39, 4 fakeregfile_128x64, 12 fakeregfile_32x46
-     * - control
-       - 41,486
-       - 14 fakeram_256x64
-     * - fitfront
-       - 25,490
-       - 7 fakeregfile_32x46
-     * - fitback
-       - 36,397
-       - none
-
-  The cell counts include the macros. Front and road are two to four times the 60,000 cells that a
-  layout here holds in memory, so they need partitions of one unit or less, which do not exist yet.
-  Counted by flops, tak_hitbuf (9,405 flops and 96 of the macros) is the largest unit of the front,
-  ahead of tak_ssmap (5,461) and tak_ingress (2,443). In the road partition tak_rw (13,002 flops,
-  9,216 of them the words of the road window) and tak_comb (12,850) are each likely too large for
-  one layout, tak_dedup has 6,396 flops, and tak_penc and tak_mon together 539. Control and
-  fitback are within the limit but have not been laid out yet.
-* A combination slot of the fitter (62,453 cells in ``make synth-fit``) is laid out as two
-  partitions, fitfront (stages 2 to 15 with the row-sum delay line) and fitback (stages 16 to 23),
-  cut by syn/pnr_split.tcl (see Synthesis and layout in doc/design.rst). Each half takes 15% of the
-  1,500 ps period per port instead of the 40% of the other partitions, since its ports are flop or
-  macro pins in tak_fit. The wires between the halves are in neither layout. The rest of the fitter
-  is not laid out: the other slot, the product front end (477,738 cells) and the track FIFO
-  (129,778 cells).
-  The first layout of fitfront (``make pnr PART=fitfront``) stopped in clock tree synthesis. Hold
-  repair at BC inserted 5,921 hold buffers, reached the flow's buffer limit (RSZ-0060) and left
-  -128 ps of hold slack on the stage-3 sum registers (sum1_s3_reg). The cause was not analysed and
-  no second attempt was made. fitback has not been laid out.
+* Not every unit has a routed layout yet. Layout runs one partition at a time (memory), and each
+  took 4 to 26 minutes on 6 cores here. The partitions routed with no unrouted net, no router DRC
+  violation and no negative setup or hold slack at WC and BC, at 2,778 ps with the one
+  syn/config.mk and syn/constraint.sdc, are listed in the layout table of the README with their
+  figures. The others were not run for lack of time, except as said below. Of tak_top, this leaves
+  tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_hitbuf and tak_comb, the
+  other half of the fitter slot (fitback), the product front end and the track FIFO without a
+  layout. The product front end (tak_fit_prod, 476,038 cells) cannot be cut by hit slot today,
+  because its multipliers sit in one generate over the eight hits of a beat that share the stage
+  registers and the product store, and it would need a netlist split like the slot's. The wires
+  between partitions are in no layout, and the reduced partitions (slice at two groups, rw at a
+  window of 4 roads) do not stand for the timing of the full-size units.
+* The port delays of a partition refer to the clock pin of one of its registers
+  (``-reference_pin``), so that after clock tree synthesis a port launches and captures like a
+  register on the same tree. The first layout of fitfront, with the delays on the ideal clock
+  edge, stopped in clock tree synthesis after 5,921 hold buffers with -128 ps of hold left. A
+  second attempt with a virtual port clock whose latency was set to the mean insertion delay after
+  clock tree synthesis (251 ps) routed with -12 ps of hold at BC on 17 outputs, because the routed
+  tree was 108 to 149 ps at BC and 177 to 242 ps at WC. The reference pin keeps the spread of the
+  tree between registers, about half of it at most for a port. fitfront routed with +16 ps of hold
+  at BC, which is under the 20 ps margin that repair aims at but not negative.
+* The first layout of the ingress had -245 ps of setup at WC (total -1,591 ps) from the inputs
+  run, flush_busy and dp_flush, which reach the newest-tag register through about 40 levels and
+  had 40% of the period as input delay. They come from the run and flush state registers of tak_csr
+  through at most one compare, so syn/constraint.sdc now gives these three inputs 20% of the period
+  in every unit, with that reason. Register to register the first layout needed 2,170 ps.
 * ``make netlist-check`` cuts the RAM macros out of both sides of its miter, because their liberty
   files have no function. Each macro's outputs become free inputs shared by the RTL and the
   netlist, and its inputs become outputs that must match, so the check covers the logic around the
@@ -83,12 +64,14 @@ Sign-off items not done
   equivalence in 2 minutes, and a copy of that netlist with one AND3 cell changed to an OR3 was
   found different in the fourth cycle. The routed group netlist is proved equivalent to the RTL
   (``make netlist-check PART=group``, 27 s).
-* The netlist check may not decide the fitter halves, whose adders and multipliers are mapped
-  differently by ABC than by the miter's own techmap. The same script on the synthesized netlists
-  (before layout) built both miters, with the 7 macros of fitfront cut on each side, but
-  ``dprove`` left fitfront undecided after 1,117 s, and fitback was stopped undecided after 784 s.
-  A proof of these halves probably needs the arithmetic matched first, for example by cutting at
-  the partial products or by proving each stage between its registers alone.
+* The netlist check does not decide every routed partition. ``dprove`` proved the routed netlists
+  of pencmon, hitlayer and the bank group tile equivalent to their RTL, but left fitfront undecided
+  after 400 s and the ingress after 254 s. For those, ``make netlist-sim`` ran the routed netlist
+  in Icarus beside its RTL from unknown state on 20,000 cycles of random inputs and compared every
+  output bit that the RTL gives as 0 or 1, with no mismatch (6,371,936 bits for fitfront). That is a
+  simulation, not a proof, and random inputs reach little of the ingress's event logic. The check of
+  a fitter half compares the netlist with the half cut from the RTL by syn/pnr_split.tcl, so the
+  cut itself is not checked.
 * The whole design is timed only before placement, with ideal clocks and without wires
   (``make synth``). The linked parts enter the top's run as timing models written from their own
   netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy
@@ -164,30 +147,30 @@ Sign-off items not done
   netlist, whose modules hold 1.09 million cells when each repeated part is counted once, near 18
   GB. Icarus needs about 9.7 kB per cell instance to compile (857 MB for tak_rw), some 15 GB here. A
   layout takes up to 11 GB beside these runs, so neither tb_tak_top nor the reset testbench has run
-  on the whole netlist. The formal build would not help, because the fitter (762,564 cells) is the
-  same in every build. On the netlist, tb_tak_top leaves out the bound checkers and the coverage
-  sampling inside the design (``TAK_GLS``).
+  on the whole netlist. The formal build would not help, because the fitter (762,564 cells in
+  that run, 638,817 since the track FIFO moved to register files) is the same in every build. On
+  the netlist, tb_tak_top leaves out the bound checkers and the coverage sampling inside the
+  design (``TAK_GLS``).
 
 * tb_tak_top ran diag_version on a mixed netlist instead, with tak_fit, tak_bank_slice and
-  tak_bank_group as RTL and the other 402,741 cells at gate level, and passed: 5,138 cycles, 12
-  events checked against the C model with 119 track words and 92 m_mon words, ID read as 0x5441_4B10
-  and SIZES as 0x1001_0008. Verilator took 21 minutes and 6.9 GB to write it, and the C++ compile 2
-  min 46 s at 5.7 GB after the 42 MB first file of the testbench module was moved to -O0
-  (dv/gls/opt.mk). The run itself took 1.9 s. That compile was finished by hand, after the first
-  attempt at -O1 was stopped, and ``make gls`` has the -O0 rule since then but has not been run
-  again with it.
+  tak_bank_group as RTL and the other 401,519 cells at gate level, and passed on today's tree:
+  12 events checked against the C model, ID read as 0x5441_4B10 and SIZES as 0x1001_0008
+  (``make gls GLS_RTL="tak_fit tak_bank_slice tak_bank_group"``). Verilator took 1,116 s with 6.6
+  GB in its largest process and 12.5 GB over all its processes, and the run took 4 s. The part
+  netlists came from ``make synth SYNTH_BUILD=one``, 1,154 s on two jobs with the fitter's netlist
+  copied from ``make synth-fit``.
 
-* The reset testbench ran on the same mixed netlist (402,741 cells at gate level, ``make gls
-  GLS_STEPS=reset_x GLS_RTL=...``, 186 s, 3.7 GB), from a tree before the tlast registers of the
-  output stages were reset. It failed at cycle 0 on m_track_tlast, as the RTL did then. A copy of it
-  without the two tlast checks fails at cycle 44 on s_load_tready, which is X
-  because beat_reg[3] of tak_load never leaves X in simulation. Synthesis built its next state under
-  reset as the AND of an AO21 that passes beat_reg[3] and an AO221 that passes its inverse. That is
-  0 in silicon for either value, but a simulator gives X for X AND NOT X, so the flop keeps its
-  start value through the reset and the X spreads into the load state, pat_wr_en and dp_idle. This
-  is pessimism of the X simulation, not a missing reset. A reset check on a netlist needs a start
-  state of random 0s and 1s, or a simulator that resolves reconvergent X, before it can tell a real
-  X from this one.
+* The reset testbench ran on the same mixed netlist (192 s, 3.7 GB) and fails at cycle 44 on
+  s_load_tready, which is X because beat_reg[3] of tak_load never leaves X in simulation.
+  Synthesis built its next state under reset as the AND of an AO21 that passes beat_reg[3] and an
+  AO221 that passes its inverse. That is 0 in silicon for either value, but a simulator gives X for
+  X AND NOT X, so the flop keeps its start value through the reset and the X spreads into the load
+  state, pat_wr_en and dp_idle. This is pessimism of the X simulation, not a missing reset, and
+  other flops may show the same once this one is past. A reset check on a netlist needs the reset
+  kept as the last gate ahead of each flop, a start state of random 0s and 1s, or a simulator that
+  resolves reconvergent X, before it can tell a real X from this one. None of these was tried. An
+  earlier run of the same netlist, before the tlast registers of the output stages were reset,
+  failed at cycle 0 on m_track_tlast, as the RTL did then.
 
 Targets not met
 ---------------
