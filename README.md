@@ -67,13 +67,15 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 ## Release 1.0
 
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
-not released yet, because two sign-off items are open. The whole design is timed only before
-placement, where one path of the fitter misses its 1.5 ns stage target by 6 ps, and of its
-partitions only the bank group tile has been laid out (no negative slack, no DRC, routed netlist
-proved equivalent). The readout of bank and penc is proved unbounded with the pattern group
-abstracted, while the whole bank with its patterns is bounded at depth 18, and the fired set at
-the leaf load is assumed between the two. No run is listed as failing, and no data corruption or
-hang is known. What changed for 1.0:
+not released yet, because two sign-off items are open. Seven partitions of the block are routed
+at the chip clock with no negative slack and no DRC (see Layouts below), and the other units have
+no layout yet. On the synthesized netlist, the top-level test passes only with the fitter and the
+bank slice kept as RTL, because the whole netlist needs more memory than this machine has beside a
+layout, and the reset run from unknown state fails on X pessimism in the netlist of tak_load. The
+whole design has no negative slack at 2,778 ps before placement, and the fitter misses its own
+1.5 ns stage rule in one stage. The four proofs of bank and penc now close the step between
+matching and readout. No run of `make test` fails, and no data corruption or hang is known. What
+changed for 1.0:
 
 - The road readout no longer closes a loop across the pattern array. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads.
@@ -92,6 +94,14 @@ hang is known. What changed for 1.0:
   of them in CI.
 - `make synth` synthesizes and times the whole design, with repeated modules linked as parts (28
   minutes with the fitter's netlist reused, whose own synthesis takes 69).
+- The track FIFO of the fitter sits in two banks of register files with prefetch registers
+  (12 macros and 8,418 cells instead of 114,846 cells of flops), and each multiplier row of the
+  fitter takes its own copy of the hit coordinate.
+- tlast of m_track and m_mon is reset, so every control output is known after reset.
+- A proof that the fired flops hold the matching rule's set at every leaf load, and proofs of the
+  three mutant rows that survived, at reduced sizes.
+- Layout of partitions with port delays on the clock of a register of the partition, a netlist
+  check with a simulation fallback, `make gls` and the reset testbench from unknown state.
 
 ## Build and test
 
@@ -115,8 +125,9 @@ make formal-deep   # deeper bank BMC and its covers (outside CI, hours)
 make synth         # full-size synthesis for ASAP7 and OpenSTA at the slow corner (outside CI)
 make synth-fit     # tak_fit alone with a 1,500 ps clock (outside CI)
 make synth-fit-chip  # the netlist of synth-fit timed at the chip clock (outside CI)
-make pnr PART=x    # layout of one partition: group, front, road, control, fitfront or fitback (outside CI)
+make pnr PART=x    # layout of one partition of syn/config.mk, see Layouts below (outside CI)
 make netlist-check PART=x  # routed netlist against the RTL by ABC dprove (outside CI)
+make netlist-sim PART=x    # routed netlist beside the RTL in Icarus on random inputs (outside CI)
 make gls           # one-bank netlist under tb_tak_top and the reset testbench (outside CI)
 ```
 
@@ -142,7 +153,7 @@ rw and spy are synthesized once each as parts of their own, side by side, and bl
 design above them (syn/parts.mk). OpenSTA times each part alone and then the top with a timing model of each
 part (see Synthesis and layout in `doc/design.rst`). The fitter runs at 1,500 ps, the rest at
 2,778 ps. RAMs over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros. The whole block
-is several million cells (4,096 patterns and a fitter of 762,606 cells), which cannot be placed
+is several million cells (4,096 patterns and a fitter of 638,817 cells), which cannot be placed
 and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 
 `make gls` simulates the synthesized netlist of the one-bank build. It first brings the netlists of
@@ -208,13 +219,14 @@ synthesize them again, which took under 5 minutes each here.
 | tak_csr alone at 2,778 ps, with check-pattern, slow corner before placement | no negative slack | +451 ps from the dp_idle port to the load_allow port, through both port budgets, +1,961 ps register to register (CHECK_RESULT, from the result FIFO read pointer through its 256 to 1 mux to the read data register); 26,586 cells, 3,660 um2 | `make synth SYNTH_TOP=tak_csr` |
 | tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register; 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
 | tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register; 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
-| tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget (41 levels to the newest-tag register, see `doc/known_issues.rst`), +687 ps register to register (OpenSTA on the same netlist, flops to flops only); 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
+| tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget that the SDC gave run then (41 levels to the newest-tag register, see `doc/known_issues.rst`; the SDC now gives run, flush_busy and dp_flush 20%), +687 ps register to register (OpenSTA on the same netlist, flops to flops only); 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
 | full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +253 ps in the top's run (u_csr flush state to the newest tag of u_ingress), from the run before the row copies and the track FIFO changed the fitter; the fitter's own netlist of today has +363 ps at 2,778 ps (row above); 4,770,776 cells, 224 macros, 792,787 um2 with the fitter of that run | `make synth`, `make synth-fit-chip` |
 | the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,478 ps in tak_bank (top's run), +1,994 ps in the slice, +1,736 ps in the group, +2,232 ps on the readout loop into head_take | `make synth` |
 | the same, run time and memory on 8 shared cores at a load of 30 to 40 | none in the requirements, 3 hours and 20 GB on our build machines | 28:35 wall and 28 core-minutes with the fitter's netlist copied by `SYNTH_FROM` and the bank and front-end parts up to date from a run 55 minutes earlier (group 9:00, the others under 4 minutes); largest process 2.7 GB (the fitter's OpenSTA), 3.7 GB when the fitter is synthesized (69 minutes) | `make synth` |
 | one-bank synthesis for the netlist runs, three jobs | none in the requirements | 32:27 wall, the fitter 30:29 at 3.7 GB and every other part under 4:10; 1,615,804 cells, 203,938 flops, 224 macros | `make synth SYNTH_BUILD=one SYNTH_JOBS=3` |
-| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run on the whole netlist, whose Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`); with tak_fit and the bank slice as RTL (402,741 cells), passed: 5,138 cycles, 12 end-event words, 119 track words, 92 m_mon words, ID 0x5441_4B10, SIZES 0x1001_0008 | `make gls`, `GLS_RTL` for the mixed run |
-| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | not run on the whole netlist (about 15 GB); with tak_fit and the bank slice as RTL, X on m_track_tlast at cycle 0 as on the RTL | `make gls` |
+| reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
+| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run on the whole netlist, whose Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`); with tak_fit, tak_bank_slice and tak_bank_group as RTL (401,519 cells at gate level), passed: 12 end-event words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 1,116 s, 12.5 GB over all processes | `make gls GLS_RTL="tak_fit tak_bank_slice tak_bank_group"` |
+| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | not run on the whole netlist (about 15 GB); on the mixed netlist above, fails at cycle 44 on s_load_tready, X from X pessimism in the netlist of tak_load (see `doc/known_issues.rst`) | `make gls` |
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | +964 ps setup (WC), +51 ps hold (BC, 20 ps margin), no negative slack, 0 DRC, 29,871 cells, 4,548 um2, 42% utilization; second attempt, resumed at detailed routing after the first was stopped by the out-of-memory killer, peak 11.1 GB | `make pnr PART=group` |
 | bank group tile, routed netlist against the RTL | equivalent | equivalent (ABC dprove on the miter, 10,779 latches, 27 s) | `make netlist-check PART=group` |
 | front end, road path, control and fitter slot halves, layouts | the same as the bank group tile | fitfront stopped in clock tree synthesis on hold repair at BC (-128 ps hold left after 5,921 hold buffers, the flow's buffer limit), the others not run. Cells after the synthesis step of the layout: front 126,700, road 223,841 (both over the 60,000 a layout here holds), control 41,486, fitfront 25,490, fitback 36,397, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitfront`, `fitback` |
