@@ -325,17 +325,18 @@ Design weaknesses
 Verification weaknesses
 -----------------------
 
-* The full-build figures of ``make rate-full`` and ``make test-full`` were measured before the last
-  two ingress changes (the timeout expiry and the start gate of a layer closed by the timeout) and
-  were not run again after them. Both changes act only after the timeout closes a layer. The
-  one-bank rate runs of the closing ``make ci`` gave the same figures as before them (808 and 760
-  cycles).
+* The figures of ``make rate-full`` were measured before the last two ingress changes (the timeout
+  expiry and the start gate of a layer closed by the timeout), the register-file track FIFO and
+  the reset of tlast, and were not run again after them. ``make test-full`` was run again on
+  today's tree, and its nine runs passed with the same rate figures as before (786 and 1,070
+  cycles), as did the one-bank rate runs of the closing ``make ci`` (808 and 760 cycles).
 
-* The closing ``.ci/run`` took 129.1 core-minutes of CPU (user plus system) and 24 min 45 s of
-  wall time on a machine of 8 cores, with a layout running beside it. It was not run on a machine
-  of two cores, where the same CPU time spread over two slots gives a little over an hour, within
-  CI's limit of 120 minutes, as long as no single job is longer than the rest together. The
-  largest jobs are the coverage build of the one-bank top-level testbench and the mutant builds.
+* The closing ``.ci/run`` took 50.3 core-minutes of CPU (user plus system) and 9 min 53 s of wall
+  time on a machine of 8 cores, with a layout running beside it, against 129.1 core-minutes in the
+  closing run before. The difference was not analysed. It was not run on a machine of two cores,
+  where the same CPU time spread over two slots gives under half an hour, within CI's limit of 120
+  minutes. The largest jobs are the coverage build of the one-bank top-level testbench and the
+  mutant builds.
 
 * CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in
   ``make test`` and ``make test-full``, which took 34.6 core-minutes of CPU in its last run, 1,917 s

@@ -140,10 +140,10 @@ total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test run
 `make test-unit UNIT=<name>`.
 
 CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took
-129.1 core-minutes of CPU and 24 min 45 s on 8 slots. To stay within 150 core-minutes, so that CI
+50.3 core-minutes of CPU and 9 min 53 s on 8 slots, with a layout beside it. To stay within 150 core-minutes, so that CI
 finishes within its two hours on a machine of two cores, three things are left to targets outside
 CI, each with its last result below: the full-build runs (`make test-full`, 34.6 core-minutes on a
-heavily loaded machine), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`,
+heavily loaded machine, 13.1 core-minutes on three slots in its last run), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`,
 minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank readout is
 covered in CI by the bank unit test's run with eight banks of 32 patterns.
 
@@ -230,7 +230,7 @@ synthesize them again, which took under 5 minutes each here.
 | bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | +964 ps setup (WC), +51 ps hold (BC, 20 ps margin), no negative slack, 0 DRC, 29,871 cells, 4,548 um2, 42% utilization; second attempt, resumed at detailed routing after the first was stopped by the out-of-memory killer, peak 11.1 GB | `make pnr PART=group` |
 | bank group tile, routed netlist against the RTL | equivalent | equivalent (ABC dprove on the miter, 10,779 latches, 27 s) | `make netlist-check PART=group` |
 | front end, road path, control and fitter slot halves, layouts | the same as the bank group tile | fitfront stopped in clock tree synthesis on hold repair at BC (-128 ps hold left after 5,921 hold buffers, the flow's buffer limit), the others not run. Cells after the synthesis step of the layout: front 126,700, road 223,841 (both over the 60,000 a layout here holds), control 41,486, fitfront 25,490, fitback 36,397, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitfront`, `fitback` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 129.1 core-minutes (7,748 s), 24 min 45 s of wall time on 8 slots with a layout beside it; 180 runs passed, 106 mutant rows killed, 6 proved equivalent, 8 waived, m80 listed as surviving | `make ci` (`.ci/run`) |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 50.3 core-minutes (3,019 s), 9 min 53 s of wall time on 8 slots with a layout beside it; 190 runs passed, 115 mutant rows killed, 9 proved equivalent, 8 waived, none surviving, of the 132 rows in CI's share | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
 own runs of the parts inside the unit:
