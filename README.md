@@ -227,9 +227,6 @@ synthesize them again, which took under 5 minutes each here.
 | reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
 | one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run on the whole netlist, whose Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`); with tak_fit, tak_bank_slice and tak_bank_group as RTL (401,519 cells at gate level), passed: 12 end-event words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 1,116 s, 12.5 GB over all processes | `make gls GLS_RTL="tak_fit tak_bank_slice tak_bank_group"` |
 | reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | not run on the whole netlist (about 15 GB); on the mixed netlist above, fails at cycle 44 on s_load_tready, X from X pessimism in the netlist of tak_load (see `doc/known_issues.rst`) | `make gls` |
-| bank group tile layout, setup at WC and hold at BC | no negative slack, every net routed, no DRC | +964 ps setup (WC), +51 ps hold (BC, 20 ps margin), no negative slack, 0 DRC, 29,871 cells, 4,548 um2, 42% utilization; second attempt, resumed at detailed routing after the first was stopped by the out-of-memory killer, peak 11.1 GB | `make pnr PART=group` |
-| bank group tile, routed netlist against the RTL | equivalent | equivalent (ABC dprove on the miter, 10,779 latches, 27 s) | `make netlist-check PART=group` |
-| front end, road path, control and fitter slot halves, layouts | the same as the bank group tile | fitfront stopped in clock tree synthesis on hold repair at BC (-128 ps hold left after 5,921 hold buffers, the flow's buffer limit), the others not run. Cells after the synthesis step of the layout: front 126,700, road 223,841 (both over the 60,000 a layout here holds), control 41,486, fitfront 25,490, fitback 36,397, see `doc/known_issues.rst` | `make pnr PART=front`, `road`, `control`, `fitfront`, `fitback` |
 | CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 50.3 core-minutes (3,019 s), 9 min 53 s of wall time on 8 slots with a layout beside it; 190 runs passed, 115 mutant rows killed, 9 proved equivalent, 8 waived, none surviving, of the 132 rows in CI's share | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
@@ -251,6 +248,37 @@ own runs of the parts inside the unit:
 | tak_spy | 20,103 | 14 | 12,789 | +1,538 ps |
 | tak_ssmap | 34,462 | 16 | 9,032 | +1,568 ps |
 | glue and ports of tak_top | 600 | 0 | 56 | +905 ps |
+
+## Layouts
+
+Each partition is laid out by `make pnr PART=<name>` at the chip clock of 2,778 ps, from the one
+`syn/config.mk` and `syn/constraint.sdc`, with setup and hold timed at WC and BC on the routed
+parasitics, and then checked against its RTL by `make netlist-check PART=<name>` (ABC dprove) or,
+where dprove does not decide, by `make netlist-sim PART=<name>` (the routed netlist beside the RTL
+in Icarus from unknown state, 20,000 random cycles). Slack is worst and total negative slack in ps.
+Hold repair aims at a margin of 20 ps. Register to register gives the longest data path at WC,
+which for the fitter half is read against the 1.5 ns stage rule.
+
+| PART | contents | cells | macros | util | setup WC | setup BC | hold WC | hold BC | reg to reg | DRC | peak | netlist check |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| pencmon | tak_penc and tak_mon | 4,308 | 0 | 44.6% | +138/0 | +366/0 | +104/0 | +51/0 | 1,141 ps | 0 | 3.0 GB | equivalent (dprove) |
+| fitfront | stages 2 to 15 of one combination slot of the fitter | 29,916 | 7 | 43.2% | +377/0 | +1,057/0 | +66/0 | +16/0 | 1,361 ps | 0 | 10.2 GB | dprove undecided after 400 s; netlist-sim 0 mismatches |
+| hitlayer | one layer of tak_hitbuf | 10,056 | 12 | 40.8% | +653/0 | +1,172/0 | +82/0 | +16/0 | 1,637 ps | 0 | 6.4 GB | equivalent (dprove) |
+| fetch | one fetch unit of tak_comb | 4,647 | 0 | 42.4% | +20/0 | +308/0 | +91/0 | +45/0 | 968 ps | 0 | 3.5 GB | equivalent (dprove) |
+| group | tak_bank_group, 32 patterns (the tile of the bank, 128 per build) | 29,871 | 0 | 42% | +964 | not timed | not timed | +51 | not timed | 0 | 11.1 GB | equivalent (dprove, 27 s) |
+| ingress | tak_ingress | 26,204 | 32 | 42.0% | -245/-1,591 | +275/0 | +99/0 | +31/0 | 2,154 ps | 0 | 13.8 GB | dprove undecided after 254 s; netlist-sim 0 mismatches |
+
+The group tile was laid out in an earlier run, under the SDC of that time, which put the port
+delays on the ideal clock edge, and was timed at WC for setup and BC for hold only. The ingress row
+is its first attempt, whose negative setup slack comes from the inputs run, flush_busy and dp_flush
+under a 40% input budget. The SDC now gives those three inputs 20%, being register outputs of
+tak_csr, and the second attempt stopped in global routing, where detailed placement could not
+place four repeaters. Both attempts are in `doc/known_issues.rst`. The other units have no layout
+yet: tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_hitbuf and of tak_comb,
+tak_rw (defined at a window of 4 roads), the bank slice (defined at two groups of two patterns),
+the back half of the fitter slot, the fitter's product front end and its track FIFO. They were not
+run for lack of time, one layout running at a time. The product front end also cannot be cut by
+hit slot today (see `doc/known_issues.rst`).
 
 ## Known issues
 
