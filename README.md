@@ -265,6 +265,8 @@ which for the fitter half is read against the 1.5 ns stage rule.
 | fitfront | stages 2 to 15 of one combination slot of the fitter | 29,916 | 7 | 43.2% | +377/0 | +1,057/0 | +66/0 | +16/0 | 1,361 ps | 0 | 10.2 GB | dprove undecided after 400 s; netlist-sim 0 mismatches |
 | hitlayer | one layer of tak_hitbuf | 10,056 | 12 | 40.8% | +653/0 | +1,172/0 | +82/0 | +16/0 | 1,637 ps | 0 | 6.4 GB | equivalent (dprove) |
 | fetch | one fetch unit of tak_comb | 4,647 | 0 | 42.4% | +20/0 | +308/0 | +91/0 | +45/0 | 968 ps | 0 | 3.5 GB | equivalent (dprove) |
+| slice | tak_bank_slice at two groups of two patterns (16 groups of 32 in the product): bank stage, candidate queue and group pick | 4,424 | 0 | 42.0% | +1,451/0 | +1,573/0 | +58/0 | +32/0 | 897 ps | 0 | 4.4 GB | equivalent (dprove) |
+| trkfifo | tak_fit_trkfifo, the fitter's track FIFO, 64 entries of 258 bits in two register-file banks | 10,084 | 12 | 42.2% | +688/0 | +1,189/0 | +94/0 | +20/0 | 1,079 ps | 0 | 7.1 GB | equivalent (dprove) |
 | group | tak_bank_group, 32 patterns (the tile of the bank, 128 per build) | 29,871 | 0 | 42% | +964 | not timed | not timed | +51 | not timed | 0 | 11.1 GB | equivalent (dprove, 27 s) |
 | ingress | tak_ingress | 26,204 | 32 | 42.0% | -245/-1,591 | +275/0 | +99/0 | +31/0 | 2,154 ps | 0 | 13.8 GB | dprove undecided after 254 s; netlist-sim 0 mismatches |
 
@@ -275,8 +277,7 @@ under a 40% input budget. The SDC now gives those three inputs 20%, being regist
 tak_csr, and the second attempt stopped in global routing, where detailed placement could not
 place four repeaters. Both attempts are in `doc/known_issues.rst`. The other units have no layout
 yet: tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_hitbuf and of tak_comb,
-tak_rw (defined at a window of 4 roads), the bank slice (defined at two groups of two patterns),
-the back half of the fitter slot, the fitter's product front end and its track FIFO. They were not
+tak_rw (defined at a window of 4 roads), the back half of the fitter slot, and the fitter's product front end. They were not
 run for lack of time, one layout running at a time. The product front end also cannot be cut by
 hit slot today (see `doc/known_issues.rst`).
 
