@@ -30,17 +30,18 @@ Sign-off items not done
 -----------------------
 
 * Not every unit has a routed layout yet. Layout runs one partition at a time (memory), and each
-  took 4 to 26 minutes on 6 cores here. The partitions routed with no unrouted net, no router DRC
-  violation and no negative setup or hold slack at WC and BC, at 2,778 ps with the one
-  syn/config.mk and syn/constraint.sdc, are listed in the layout table of the README with their
-  figures. The others were not run for lack of time, except as said below. Of tak_top, this leaves
-  tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_hitbuf and tak_comb, the
-  other half of the fitter slot (fitback), the product front end and the track FIFO without a
-  layout. The product front end (tak_fit_prod, 476,038 cells) cannot be cut by hit slot today,
-  because its multipliers sit in one generate over the eight hits of a beat that share the stage
-  registers and the product store, and it would need a netlist split like the slot's. The wires
-  between partitions are in no layout, and the reduced partitions (slice at two groups, rw at a
-  window of 4 roads) do not stand for the timing of the full-size units.
+  took 4 to 26 minutes on 6 cores here, with up to 17.5 GB for rw. The partitions routed with no
+  unrouted net, no router DRC violation and no negative setup or hold slack at WC and BC, at 2,778
+  ps with the one syn/config.mk and syn/constraint.sdc, are listed in the layout table of the
+  README with their figures. The others were not run for lack of time, except the ingress (below).
+  Of tak_top, this leaves tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of
+  tak_hitbuf and tak_comb, the back half of the fitter slot (fitback), the other slot and the
+  product front end without a layout. The product front end (tak_fit_prod, 476,038 cells) cannot
+  be cut by hit slot today, because its multipliers sit in one generate over the eight hits of a
+  beat that share the stage registers and the product store, and it would need a netlist split like
+  the slot's. The wires between partitions are in no layout, and the reduced partitions (slice at
+  two groups, rw at a window of 4 roads) do not stand for the timing of the full-size units. The
+  group tile is from an earlier run under the SDC of that time.
 * The port delays of a partition refer to the clock pin of one of its registers
   (``-reference_pin``), so that after clock tree synthesis a port launches and captures like a
   register on the same tree. The first layout of fitfront, with the delays on the ideal clock
@@ -50,11 +51,15 @@ Sign-off items not done
   tree was 108 to 149 ps at BC and 177 to 242 ps at WC. The reference pin keeps the spread of the
   tree between registers, about half of it at most for a port. fitfront routed with +16 ps of hold
   at BC, which is under the 20 ps margin that repair aims at but not negative.
-* The first layout of the ingress had -245 ps of setup at WC (total -1,591 ps) from the inputs
-  run, flush_busy and dp_flush, which reach the newest-tag register through about 40 levels and
-  had 40% of the period as input delay. They come from the run and flush state registers of tak_csr
-  through at most one compare, so syn/constraint.sdc now gives these three inputs 20% of the period
-  in every unit, with that reason. Register to register the first layout needed 2,170 ps.
+* The ingress has no clean layout after two attempts. The first had -245 ps of setup at WC
+  (total -1,591 ps) from the inputs run, flush_busy and dp_flush, which reach the newest-tag
+  register through about 40 levels and had 40% of the period as input delay. They come from the
+  run and flush state registers of tak_csr through at most one compare, so syn/constraint.sdc now
+  gives these three inputs 20% of the period in every unit, with that reason. Register to register
+  the first layout needed 2,170 ps, and every other figure of it was met. The second attempt, with
+  20%, stopped in global routing, where detailed placement after the repair could not place four
+  repeaters (DPL-0036), probably between the 32 register-file macros at 42% utilization. A lower
+  utilization or a wider macro halo for this partition was not tried.
 * ``make netlist-check`` cuts the RAM macros out of both sides of its miter, because their liberty
   files have no function. Each macro's outputs become free inputs shared by the RTL and the
   netlist, and its inputs become outputs that must match, so the check covers the logic around the

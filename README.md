@@ -67,7 +67,7 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 ## Release 1.0
 
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
-not released yet, because two sign-off items are open. Seven partitions of the block are routed
+not released yet, because two sign-off items are open. Eight partitions of the block are routed
 at the chip clock with no negative slack and no DRC (see Layouts below), and the other units have
 no layout yet. On the synthesized netlist, the top-level test passes only with the fitter and the
 bank slice kept as RTL, because the whole netlist needs more memory than this machine has beside a
@@ -267,19 +267,24 @@ which for the fitter half is read against the 1.5 ns stage rule.
 | fetch | one fetch unit of tak_comb | 4,647 | 0 | 42.4% | +20/0 | +308/0 | +91/0 | +45/0 | 968 ps | 0 | 3.5 GB | equivalent (dprove) |
 | slice | tak_bank_slice at two groups of two patterns (16 groups of 32 in the product): bank stage, candidate queue and group pick | 4,424 | 0 | 42.0% | +1,451/0 | +1,573/0 | +58/0 | +32/0 | 897 ps | 0 | 4.4 GB | equivalent (dprove) |
 | trkfifo | tak_fit_trkfifo, the fitter's track FIFO, 64 entries of 258 bits in two register-file banks | 10,084 | 12 | 42.2% | +688/0 | +1,189/0 | +94/0 | +20/0 | 1,079 ps | 0 | 7.1 GB | equivalent (dprove) |
+| rw | tak_rw at a window of 4 roads (64 in the product) | 22,379 | 8 | 40.4% | +723/0 | +1,236/0 | +88/0 | +21/0 | 1,253 ps | 0 | 17.5 GB | equivalent (dprove) |
 | group | tak_bank_group, 32 patterns (the tile of the bank, 128 per build) | 29,871 | 0 | 42% | +964 | not timed | not timed | +51 | not timed | 0 | 11.1 GB | equivalent (dprove, 27 s) |
 | ingress | tak_ingress | 26,204 | 32 | 42.0% | -245/-1,591 | +275/0 | +99/0 | +31/0 | 2,154 ps | 0 | 13.8 GB | dprove undecided after 254 s; netlist-sim 0 mismatches |
 
 The group tile was laid out in an earlier run, under the SDC of that time, which put the port
-delays on the ideal clock edge, and was timed at WC for setup and BC for hold only. The ingress row
-is its first attempt, whose negative setup slack comes from the inputs run, flush_busy and dp_flush
-under a 40% input budget. The SDC now gives those three inputs 20%, being register outputs of
-tak_csr, and the second attempt stopped in global routing, where detailed placement could not
-place four repeaters. Both attempts are in `doc/known_issues.rst`. The other units have no layout
-yet: tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_hitbuf and of tak_comb,
-tak_rw (defined at a window of 4 roads), the back half of the fitter slot, and the fitter's product front end. They were not
-run for lack of time, one layout running at a time. The product front end also cannot be cut by
-hit slot today (see `doc/known_issues.rst`).
+delays on the ideal clock edge, and was timed at WC for setup and BC for hold only. pencmon,
+fitfront and hitlayer were laid out before the SDC gave run, flush_busy and dp_flush 20% of the
+period as input delay, so their figures hold those inputs to 40%. The ingress row is its first
+attempt, whose negative setup slack comes from those three inputs under the 40% budget. The second
+attempt, with 20%, stopped in global routing, where detailed placement could not place four
+repeaters. Both attempts are in `doc/known_issues.rst`. The slice and rw run at reduced sizes,
+whose compare and pick networks are much smaller than in the product.
+
+The other units have no layout yet, because one layout runs at a time and the time ran out:
+tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_hitbuf and of tak_comb, and
+the back half of the fitter slot (partitions ssmap, spy, dedup, csrload, hitrest, combrest and
+fitback). The fitter's product front end (476,038 cells) is defined whole as fitprod, but cannot be
+cut by hit slot today (see `doc/known_issues.rst`).
 
 ## Known issues
 
