@@ -93,7 +93,8 @@ changed for 1.0:
   and penc, and code and functional coverage, in CI, and 171 mutant rows over every RTL file, most
   of them in CI.
 - `make synth` synthesizes and times the whole design, with repeated modules linked as parts (28
-  minutes with the fitter's netlist reused, whose own synthesis takes 69).
+  minutes with the fitter's netlist reused, whose own synthesis took 69 minutes with the track FIFO
+  in flops and takes 19 with it in register files).
 - The track FIFO of the fitter sits in two banks of register files with prefetch registers
   (12 macros and 8,418 cells instead of 114,846 cells of flops), and each multiplier row of the
   fitter takes its own copy of the hit coordinate.
