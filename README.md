@@ -67,7 +67,7 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 ## Release 1.0
 
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
-not released yet, because two sign-off items are open. Eight partitions of the block are routed
+not released yet, because two sign-off items are open. Nine partitions of the block are routed
 at the chip clock with no negative slack and no DRC (see Layouts below), and the other units have
 no layout yet. On the synthesized netlist, the top-level test passes only with the fitter and the
 bank slice kept as RTL, because the whole netlist needs more memory than this machine has beside a
@@ -269,6 +269,7 @@ which for the fitter half is read against the 1.5 ns stage rule.
 | slice | tak_bank_slice at two groups of two patterns (16 groups of 32 in the product): bank stage, candidate queue and group pick | 4,424 | 0 | 42.0% | +1,451/0 | +1,573/0 | +58/0 | +32/0 | 897 ps | 0 | 4.4 GB | equivalent (dprove) |
 | trkfifo | tak_fit_trkfifo, the fitter's track FIFO, 64 entries of 258 bits in two register-file banks | 10,084 | 12 | 42.2% | +688/0 | +1,189/0 | +94/0 | +20/0 | 1,079 ps | 0 | 7.1 GB | equivalent (dprove) |
 | rw | tak_rw at a window of 4 roads (64 in the product) | 22,379 | 8 | 40.4% | +723/0 | +1,236/0 | +88/0 | +21/0 | 1,253 ps | 0 | 17.5 GB | equivalent (dprove) |
+| hitrest | tak_hitbuf with its eight layers cut out as ports, a die sized for its 2,817 port bits | 6,358 | 0 | 1.3% | +233/0 | +393/0 | +69/0 | +32/0 | 362 ps | 0 | 23.2 GB | equivalent (dprove) |
 | group | tak_bank_group, 32 patterns (the tile of the bank, 128 per build) | 29,871 | 0 | 42% | +964 | not timed | not timed | +51 | not timed | 0 | 11.1 GB | equivalent (dprove, 27 s) |
 | ingress | tak_ingress | 26,204 | 32 | 42.0% | -245/-1,591 | +275/0 | +99/0 | +31/0 | 2,154 ps | 0 | 13.8 GB | dprove undecided after 254 s; netlist-sim 0 mismatches |
 
@@ -282,9 +283,8 @@ repeaters. Both attempts are in `doc/known_issues.rst`. The slice and rw run at 
 whose compare and pick networks are much smaller than in the product.
 
 The other units have no layout yet, because one layout runs at a time and the time ran out:
-tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_hitbuf and of tak_comb, and
-the back half of the fitter slot (partitions ssmap, spy, dedup, csrload, hitrest, combrest and
-fitback). The fitter's product front end (476,038 cells) is defined whole as fitprod, but cannot be
+tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_comb and the back half of
+the fitter slot (partitions ssmap, spy, dedup, csrload, combrest and fitback). The fitter's product front end (476,038 cells) is defined whole as fitprod, but cannot be
 cut by hit slot today (see `doc/known_issues.rst`).
 
 ## Known issues
