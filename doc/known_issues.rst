@@ -71,7 +71,8 @@ Sign-off items not done
   found different in the fourth cycle. The routed group netlist is proved equivalent to the RTL
   (``make netlist-check PART=group``, 27 s).
 * The netlist check does not decide every routed partition. ``dprove`` proved the routed netlists
-  of pencmon, hitlayer and the bank group tile equivalent to their RTL, but left fitfront undecided
+  of pencmon, hitlayer, hitrest, fetch, slice, trkfifo, rw and the bank group tile equivalent to
+  their RTL, but left fitfront undecided
   after 400 s and the ingress after 254 s. For those, ``make netlist-sim`` ran the routed netlist
   in Icarus beside its RTL from unknown state on 20,000 cycles of random inputs and compared every
   output bit that the RTL gives as 0 or 1, with no mismatch (6,371,936 bits for fitfront). That is a
