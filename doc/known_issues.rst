@@ -31,18 +31,18 @@ Sign-off items not done
 
 * Not every unit has a routed layout yet. Layout runs one partition at a time (memory), and each
   took 4 to 26 minutes on 6 cores here, with up to 17.5 GB for rw and 23.2 GB for the rest of the
-  hit buffer, whose die is sized for its 2,817 port bits, which leaves no room for a second job. The partitions routed with no
-  unrouted net, no router DRC violation and no negative setup or hold slack at WC and BC, at 2,778
-  ps with the one syn/config.mk and syn/constraint.sdc, are listed in the layout table of the
-  README with their figures. The others were not run for lack of time, except the ingress (below).
-  Of tak_top, this leaves tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of
-  tak_comb, the back half of the fitter slot (fitback), the other slot and the product front end
-  without a layout. The product front end (tak_fit_prod, 476,038 cells) cannot
-  be cut by hit slot today, because its multipliers sit in one generate over the eight hits of a
-  beat that share the stage registers and the product store, and it would need a netlist split like
-  the slot's. The wires between partitions are in no layout, and the reduced partitions (slice at
-  two groups, rw at a window of 4 roads) do not stand for the timing of the full-size units. The
-  group tile is from an earlier run under the SDC of that time.
+  hit buffer, whose die is sized for its 2,817 port bits, which leaves no room for a second job. The
+  partitions routed with no unrouted net, no router DRC violation and no negative setup or hold
+  slack at WC and BC, at 2,778 ps with the one syn/config.mk and syn/constraint.sdc, are listed in
+  the layout table of the README with their figures. The others were not run for lack of time,
+  except the ingress (below). Of tak_top, this leaves tak_ssmap, tak_spy, tak_dedup, tak_csr with
+  tak_load, the rest of tak_comb, the back half of the fitter slot (fitback), the other slot and the
+  product front end without a layout. The product front end (tak_fit_prod, 476,038 cells) cannot be
+  cut by hit slot today, because its multipliers sit in one generate over the eight hits of a beat
+  that share the stage registers and the product store, and it would need a netlist split like the
+  slot's. The wires between partitions are in no layout, and the reduced partitions (slice at two
+  groups, rw at a window of 4 roads) do not stand for the timing of the full-size units. The group
+  tile is from an earlier run under the SDC of that time.
 * The port delays of a partition refer to the clock pin of one of its registers
   (``-reference_pin``), so that after clock tree synthesis a port launches and captures like a
   register on the same tree. The first layout of fitfront, with the delays on the ideal clock

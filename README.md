@@ -283,9 +283,10 @@ repeaters. Both attempts are in `doc/known_issues.rst`. The slice and rw run at 
 whose compare and pick networks are much smaller than in the product.
 
 The other units have no layout yet, because one layout runs at a time and the time ran out:
-tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_comb and the back half of
-the fitter slot (partitions ssmap, spy, dedup, csrload, combrest and fitback). The fitter's product front end (476,038 cells) is defined whole as fitprod, but cannot be
-cut by hit slot today (see `doc/known_issues.rst`).
+tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_comb and the back half of the
+fitter slot (partitions ssmap, spy, dedup, csrload, combrest and fitback). The fitter's product
+front end (476,038 cells) is defined whole as fitprod, but cannot be cut by hit slot today (see
+`doc/known_issues.rst`).
 
 ## Known issues
 
