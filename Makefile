@@ -175,16 +175,17 @@ ORFS = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/sy
   WORK_HOME=$(SYNTH_WORK)
 
 # OpenSTA on one part, with the models of the parts linked into it. A linked part writes its model.
+# A second and third argument time the part at another period into another folder, without a model.
 # Endpoints under LIST_SLACK are listed, 700 ps for the margin the array stages need, failing only
 # for the fitter.
-SYNTH_STA = mkdir -p $(SYNTH_WORK)/$(1) && \
-  SYNTH_TOP=$(1) SYNTH_PERIOD=$(call PART_PERIOD,$(1)) SYNTH_WORK=$(SYNTH_WORK) \
-  SYNTH_OUT=$(SYNTH_WORK)/$(1) NETLIST=$(call SYNTH_NETLIST,$(1)) LINKED="$(SYNTH_LINKS_$(1))" \
+SYNTH_STA = mkdir -p $(or $(3),$(SYNTH_WORK)/$(1)) && \
+  SYNTH_TOP=$(1) SYNTH_PERIOD=$(or $(2),$(call PART_PERIOD,$(1))) SYNTH_WORK=$(SYNTH_WORK) \
+  SYNTH_OUT=$(or $(3),$(SYNTH_WORK)/$(1)) NETLIST=$(call SYNTH_NETLIST,$(1)) LINKED="$(SYNTH_LINKS_$(1))" \
   LIST_SLACK=$(if $(filter tak_fit,$(1)),0,700) \
-  MODEL=$(if $(filter $(SYNTH_TOP),$(1)),,$(SYNTH_WORK)/$(1)/$(1).lib) \
+  MODEL=$(if $(3)$(filter $(SYNTH_TOP),$(1)),,$(SYNTH_WORK)/$(1)/$(1).lib) \
   STA_LIBS="$$($(ORFS) SYNTH_TOP=$(1) --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-  /usr/bin/time -v -o $(SYNTH_WORK)/$(1)/sta.time sta -no_splash -exit syn/sta.tcl \
-  >$(SYNTH_WORK)/$(1)/sta.log
+  /usr/bin/time -v -o $(or $(3),$(SYNTH_WORK)/$(1))/sta.time sta -no_splash -exit syn/sta.tcl \
+  >$(or $(3),$(SYNTH_WORK)/$(1))/sta.log
 
 # The flow reads the sources again only when they change. A part whose black boxes or settings
 # changed in syn/parts.mk or syn/config.mk is read again by removing its first netlist.
@@ -216,11 +217,7 @@ synth-fit:
 .PHONY: synth-fit-chip
 synth-fit-chip:
 	test -f $(call SYNTH_NETLIST,tak_fit) || { echo "synth-fit-chip: run make synth-fit first"; exit 1; }
-	mkdir -p $(SYNTH_WORK)/tak_fit_chip
-	SYNTH_TOP=tak_fit SYNTH_PERIOD=$(SYNTH_PERIOD) SYNTH_WORK=$(SYNTH_WORK) \
-	  SYNTH_OUT=$(SYNTH_WORK)/tak_fit_chip NETLIST=$(call SYNTH_NETLIST,tak_fit) LINKED= LIST_SLACK=0 MODEL= \
-	  STA_LIBS="$$($(ORFS) SYNTH_TOP=tak_fit --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  sta -no_splash -exit syn/sta.tcl >$(SYNTH_WORK)/tak_fit_chip/sta.log
+	$(call SYNTH_STA,tak_fit,$(SYNTH_PERIOD),$(SYNTH_WORK)/tak_fit_chip)
 	@echo "tak_fit at $(SYNTH_PERIOD) ps, worst setup slack per unit and per stage (ps, endpoints):"
 	@cat $(SYNTH_WORK)/tak_fit_chip/slack.rpt $(SYNTH_WORK)/tak_fit_chip/stages.rpt
 
