@@ -338,9 +338,9 @@ Verification weaknesses
   today's tree, and its nine runs passed with the same rate figures as before (786 and 1,070
   cycles), as did the one-bank rate runs of the closing ``make ci`` (808 and 760 cycles).
 
-* The closing ``.ci/run`` took 50.3 core-minutes of CPU (user plus system) and 9 min 53 s of wall
-  time on a machine of 8 cores, with a layout running beside it, against 129.1 core-minutes in the
-  closing run before. The difference was not analysed. It was not run on a machine of two cores,
+* The closing ``.ci/run`` took 44.7 core-minutes of CPU (user plus system) and 8 min 33 s of wall
+  time on a machine of 8 cores (50.3 core-minutes in the run before it, with a layout beside it),
+  against 129.1 core-minutes in the closing run of the previous release candidate. The difference was not analysed. It was not run on a machine of two cores,
   where the same CPU time spread over two slots gives under half an hour, within CI's limit of 120
   minutes. The largest jobs are the coverage build of the one-bank top-level testbench and the
   mutant builds.

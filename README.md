@@ -141,7 +141,7 @@ total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test run
 `make test-unit UNIT=<name>`.
 
 CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took
-50.3 core-minutes of CPU and 9 min 53 s on 8 slots, with a layout beside it. To stay within 150 core-minutes, so that CI
+44.7 core-minutes of CPU and 8 min 33 s on 8 slots. To stay within 150 core-minutes, so that CI
 finishes within its two hours on a machine of two cores, three things are left to targets outside
 CI, each with its last result below: the full-build runs (`make test-full`, 34.6 core-minutes on a
 heavily loaded machine, 13.1 core-minutes on three slots in its last run), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`,
@@ -228,7 +228,7 @@ synthesize them again, which took under 5 minutes each here.
 | reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
 | one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run on the whole netlist, whose Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`); with tak_fit, tak_bank_slice and tak_bank_group as RTL (401,519 cells at gate level), passed: 12 end-event words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 1,116 s, 12.5 GB over all processes | `make gls GLS_RTL="tak_fit tak_bank_slice tak_bank_group"` |
 | reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | not run on the whole netlist (about 15 GB); on the mixed netlist above, fails at cycle 44 on s_load_tready, X from X pessimism in the netlist of tak_load (see `doc/known_issues.rst`) | `make gls` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 50.3 core-minutes (3,019 s), 9 min 53 s of wall time on 8 slots with a layout beside it; 190 runs passed, 115 mutant rows killed, 9 proved equivalent, 8 waived, none surviving, of the 132 rows in CI's share | `make ci` (`.ci/run`) |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 44.7 core-minutes (2,682 s), 8 min 33 s of wall time on 8 slots (50.3 core-minutes in the run before, with a layout beside it); 190 runs passed, 115 mutant rows killed, 9 proved equivalent, 8 waived, none surviving, of the 132 rows in CI's share | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
 own runs of the parts inside the unit:
