@@ -125,8 +125,8 @@ FORMAL_SIM_FILES := rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r
   dv/check/tak_bank_fired_ref_chk.sv \
   dv/formal/tak_fifo/tak_fifo_fv.sv dv/formal/tak_ingress_fifo/tak_ingress_fifo_fv.sv \
   dv/formal/tak_bank_leaf/tak_bank_leaf_fv.sv dv/formal/tak_bank_pattern/tak_bank_pattern_fv.sv \
-  dv/formal/tak_bank/tak_bank_fv.sv dv/formal/tak_bank_fired/tak_bank_fired_fv.sv \
-  dv/formal/sim/tb_formal_sim.sv
+  dv/formal/lib/tak_bank_penc_fv.sv dv/formal/tak_bank/tak_bank_fv.sv \
+  dv/formal/tak_bank_fired/tak_bank_fired_fv.sv dv/formal/sim/tb_formal_sim.sv
 
 formal: | $(BUILD_DIR)
 	$(call run_proofs,$(FORMAL_PROOFS))

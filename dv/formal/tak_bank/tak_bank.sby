@@ -38,7 +38,7 @@ deep: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL +incdir+. tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
+read_slang -D FORMAL +incdir+. tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_penc_fv.sv tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
 prep -top tak_bank_fv
 
 [files]
@@ -51,5 +51,6 @@ tak_bank_slice.v ../../../rtl/tak_bank_slice.v
 tak_bank_stage.v ../../../rtl/tak_bank_stage.v
 tak_bank.v ../../../rtl/tak_bank.v
 tak_penc.v ../../../rtl/tak_penc.v
+tak_bank_penc_fv.sv ../lib/tak_bank_penc_fv.sv
 tak_bank_road_chk.sv ../../check/tak_bank_road_chk.sv
 tak_bank_fv.sv tak_bank_fv.sv

@@ -33,7 +33,6 @@ module tak_bank_fv #(
 );
 
   localparam NUM_BANKS = 1;
-  localparam CAND_W = $clog2(BANK_PATTERNS);
   // Largest event: header, two hit beats and the trailer
   localparam MAX_HIT_BEATS = 2;
 
@@ -189,28 +188,18 @@ module tak_bank_fv #(
   wire                        pe_valid;
   wire [     `TAK_KIND_W-1:0] pe_kind;
   wire [`TAK_ROAD_ITEM_W-1:0] pe_data;
-  wire [                 1:0] ctx_done;
-  wire                        fire_valid;
-  wire [   2*`TAK_DESC_W-1:0] ctx_desc;
-  wire [    2*`TAK_TRL_W-1:0] ctx_trl;
   wire                        rd_ctx;
-  wire [                 1:0] ctx_read;
-  wire                        cand_valid;
-  wire [          CAND_W-1:0] cand_index;
-  wire [   `TAK_BITMAP_W-1:0] cand_bitmap;
-  wire                        leaf_load;
-  wire                        leaf_take;
   wire                        chk_valid;
   wire [     `TAK_ROAD_W-1:0] chk_road;
 
-  tak_bank #(
-      .NUM_BANKS    (NUM_BANKS),
+  tak_bank_penc_fv #(
       .BANK_PATTERNS(BANK_PATTERNS)
-  ) u_bank (
+  ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .dp_flush     (dp_flush),
-      .idle         (bank_idle),
+      .bank_idle    (bank_idle),
+      .penc_idle    (penc_idle),
       .sm_valid     (sm_valid),
       .sm_kind      (sm_kind),
       .sm_lane_valid(sm_lane_valid),
@@ -218,48 +207,18 @@ module tak_bank_fv #(
       .pat_wr_en    (pat_wr_en),
       .pat_wr_addr  (pat_wr_addr),
       .pat_wr_data  (pat_wr_data),
-      .ctx_done     (ctx_done),
-      .fire_valid   (fire_valid),
-      .ctx_desc     (ctx_desc),
-      .ctx_trl      (ctx_trl),
+      .ctx_done     (),
       .rd_ctx       (rd_ctx),
-      .ctx_read     (ctx_read),
-      .ctx_release  (ctx_release | chk_release),
-      .cand_valid   (cand_valid),
-      .cand_index   (cand_index),
-      .cand_bitmap  (cand_bitmap),
-      .leaf_load    (leaf_load),
-      .leaf_take    (leaf_take)
-  );
-
-  tak_penc #(
-      .NUM_BANKS    (NUM_BANKS),
-      .BANK_PATTERNS(BANK_PATTERNS)
-  ) u_penc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .dp_flush   (dp_flush),
-      .idle       (penc_idle),
-      .ctx_done   (ctx_done),
-      .fire_valid (fire_valid),
-      .ctx_desc   (ctx_desc),
-      .ctx_trl    (ctx_trl),
-      .rd_ctx     (rd_ctx),
-      .ctx_read   (ctx_read),
-      .cand_valid (cand_valid),
-      .cand_index (cand_index),
-      .cand_bitmap(cand_bitmap),
-      .leaf_load  (leaf_load),
-      .leaf_take  (leaf_take),
-      .pe_valid   (pe_valid),
-      .pe_ready   (pe_ready),
-      .pe_kind    (pe_kind),
-      .pe_data    (pe_data),
-      .ctx_release(ctx_release),
-      .chk_valid  (chk_valid),
-      .chk_road   (chk_road),
-      .chk_done   (chk_done),
-      .chk_release(chk_release)
+      .ctx_read     (),
+      .pe_valid     (pe_valid),
+      .pe_ready     (pe_ready),
+      .pe_kind      (pe_kind),
+      .pe_data      (pe_data),
+      .ctx_release  (ctx_release),
+      .chk_valid    (chk_valid),
+      .chk_road     (chk_road),
+      .chk_done     (chk_done),
+      .chk_release  (chk_release)
   );
 
   reg [BANK_PATTERNS-1:0] fired_set_reg[0:1];
@@ -301,9 +260,9 @@ module tak_bank_fv #(
   );
 
   // The leaf proof assumes these of the bank's candidate queue
-  wire group_load = u_bank.g_bank[0].u_slice.load_reg;
-  wire group_take = u_bank.g_bank[0].u_slice.group_take[0];
-  wire group_valid = u_bank.g_bank[0].u_slice.group_valid[0];
+  wire group_load = u_dut.u_bank.g_bank[0].u_slice.load_reg;
+  wire group_take = u_dut.u_bank.g_bank[0].u_slice.group_take[0];
+  wire group_valid = u_dut.u_bank.g_bank[0].u_slice.group_valid[0];
   always @(posedge clk) begin
     if (running && group_take) assert (group_valid && !group_load);
   end
@@ -315,8 +274,8 @@ module tak_bank_fv #(
   // pattern p is p, so that its way through the queue and penc can be checked. That the fired
   // flops hold the matching rule's set at the load, with the tree drained and the firing rule
   // settled, is assumed, not proved.
-  wire [3:0] group_index = u_bank.g_bank[0].u_slice.group_index[3:0];
-  wire [7:0] group_bitmap = u_bank.g_bank[0].u_slice.group_bitmap[7:0];
+  wire [3:0] group_index = u_dut.u_bank.g_bank[0].u_slice.group_index[3:0];
+  wire [7:0] group_bitmap = u_dut.u_bank.g_bank[0].u_slice.group_bitmap[7:0];
   reg [BANK_PATTERNS-1:0] left_reg;
   reg [BANK_PATTERNS-1:0] lowest;
   reg [3:0] lowest_index;
@@ -359,12 +318,12 @@ module tak_bank_fv #(
   // Events alive: header given and trailer not yet taken at PE, or a check under way
   wire       check_fly = check_busy;
   wire [1:0] alive = busy_reg & ~ctx_release;
-  wire       pc = u_penc.rd_ctx_reg;
-  wire [1:0] pstate = u_penc.state_reg;
+  wire       pc = u_dut.u_penc.rd_ctx_reg;
+  wire [1:0] pstate = u_dut.u_penc.state_reg;
   wire       reading = (pstate != 2'd0);
   wire [63:0] desc_of [0:1];
-  assign desc_of[0] = u_bank.desc0_reg;
-  assign desc_of[1] = u_bank.desc1_reg;
+  assign desc_of[0] = u_dut.u_bank.desc0_reg;
+  assign desc_of[1] = u_dut.u_bank.desc1_reg;
 
   // Fired patterns below each address, so that the road count needs no population count
   reg [4:0] rank0[0:BANK_PATTERNS];
@@ -380,12 +339,12 @@ module tak_bank_fv #(
 
   // FIFO replay
   wire [ITEM_W-1:0] fifo_mem [0:2];
-  assign fifo_mem[0] = u_penc.u_out.mem_reg[0];
-  assign fifo_mem[1] = u_penc.u_out.mem_reg[1];
-  assign fifo_mem[2] = u_penc.u_out.mem_reg[2];
-  wire [1:0] fifo_rd = u_penc.u_out.rd_ptr_reg;
-  wire [1:0] fifo_wr = u_penc.u_out.wr_ptr_reg;
-  wire [1:0] fifo_count = u_penc.u_out.count_reg;
+  assign fifo_mem[0] = u_dut.u_penc.u_out.mem_reg[0];
+  assign fifo_mem[1] = u_dut.u_penc.u_out.mem_reg[1];
+  assign fifo_mem[2] = u_dut.u_penc.u_out.mem_reg[2];
+  wire [1:0] fifo_rd = u_dut.u_penc.u_out.rd_ptr_reg;
+  wire [1:0] fifo_wr = u_dut.u_penc.u_out.wr_ptr_reg;
+  wire [1:0] fifo_count = u_dut.u_penc.u_out.count_reg;
 
   reg                     replay_ok;
   reg                     replay_ctx;
@@ -444,20 +403,20 @@ module tak_bank_fv #(
   end
 
   // Roads of the context tak_penc reads: taken or in flight, queued, and left in the group
-  wire [BANK_PATTERNS-1:0] head_set = u_bank.g_bank[0].u_slice.head_valid_reg ?
-      (16'd1 << u_bank.g_bank[0].u_slice.head_index_reg) : 16'd0;
-  wire [BANK_PATTERNS-1:0] tail_set = u_bank.g_bank[0].u_slice.tail_valid_reg ?
-      (16'd1 << u_bank.g_bank[0].u_slice.tail_index_reg) : 16'd0;
-  wire head_valid = u_bank.g_bank[0].u_slice.head_valid_reg;
-  wire tail_valid = u_bank.g_bank[0].u_slice.tail_valid_reg;
-  wire [3:0] head_index = u_bank.g_bank[0].u_slice.head_index_reg;
-  wire [3:0] tail_index = u_bank.g_bank[0].u_slice.tail_index_reg;
+  wire [BANK_PATTERNS-1:0] head_set = u_dut.u_bank.g_bank[0].u_slice.head_valid_reg ?
+      (16'd1 << u_dut.u_bank.g_bank[0].u_slice.head_index_reg) : 16'd0;
+  wire [BANK_PATTERNS-1:0] tail_set = u_dut.u_bank.g_bank[0].u_slice.tail_valid_reg ?
+      (16'd1 << u_dut.u_bank.g_bank[0].u_slice.tail_index_reg) : 16'd0;
+  wire head_valid = u_dut.u_bank.g_bank[0].u_slice.head_valid_reg;
+  wire tail_valid = u_dut.u_bank.g_bank[0].u_slice.tail_valid_reg;
+  wire [3:0] head_index = u_dut.u_bank.g_bank[0].u_slice.head_index_reg;
+  wire [3:0] tail_index = u_dut.u_bank.g_bank[0].u_slice.tail_index_reg;
   wire [BANK_PATTERNS-1:0] left_set = group_loaded_reg ? left_reg : 16'd0;
-  wire chk_pending = u_penc.chk_valid_reg;
-  wire [BANK_PATTERNS-1:0] pending_set = chk_pending ? (16'd1 << u_penc.chk_road_reg[3:0]) : 16'd0;
+  wire chk_pending = u_dut.u_penc.chk_valid_reg;
+  wire [BANK_PATTERNS-1:0] pending_set = chk_pending ? (16'd1 << u_dut.u_penc.chk_road_reg[3:0]) : 16'd0;
   wire [BANK_PATTERNS-1:0] done_set = check_fly ? (u_chk.taken_reg | pending_set) : replay_taken;
   wire done_any = check_fly ? (u_chk.any_road_reg || chk_pending) : replay_any;
-  wire [3:0] done_last = (check_fly && chk_pending) ? u_penc.chk_road_reg[3:0] :
+  wire [3:0] done_last = (check_fly && chk_pending) ? u_dut.u_penc.chk_road_reg[3:0] :
       check_fly ? u_chk.last_road_reg[3:0] : replay_last;
   wire [BANK_PATTERNS-1:0] read_set = fired_set_reg[pc];
   reg [BANK_PATTERNS-1:0] above_head;
@@ -472,17 +431,21 @@ module tak_bank_fv #(
       above_tail[p] = (p > tail_index);
       above_last[p] = (p > done_last);
       above_record[p] = (p > u_chk.last_road_reg[3:0]);
-      below_pending[p] = (p < u_penc.chk_road_reg[3:0]);
+      below_pending[p] = (p < u_dut.u_penc.chk_road_reg[3:0]);
       below_head[p] = (p < head_index);
     end
   end
 
-  wire [2:0] end_at = {u_bank.group_end_reg, u_bank.bank_end_reg, u_bank.top_end_reg};
-  wire [2:0] end_ctx = {u_bank.group_end_ctx_reg, u_bank.bank_end_ctx_reg, u_bank.top_ctx_reg};
+  wire [2:0] end_at = {
+    u_dut.u_bank.group_end_reg, u_dut.u_bank.bank_end_reg, u_dut.u_bank.top_end_reg
+  };
+  wire [2:0] end_ctx = {
+    u_dut.u_bank.group_end_ctx_reg, u_dut.u_bank.bank_end_ctx_reg, u_dut.u_bank.top_ctx_reg
+  };
   // A context tak_penc has not yet finished: its trailer is neither pushed nor taken
   wire [1:0] unread = {pc ? (replay_trls != 2'd2) : (replay_trls == 2'd0),
                        pc ? (replay_trls == 2'd0) : (replay_trls != 2'd2)};
-  wire fill_first = (pstate == 2'd3) && (u_penc.fill_reg == 2'd0);
+  wire fill_first = (pstate == 2'd3) && (u_dut.u_penc.fill_reg == 2'd0);
 
   // Descriptors are kept through a reset and a flush
   always @(posedge clk) begin
@@ -499,10 +462,10 @@ module tak_bank_fv #(
       // Context records and descriptors
       for (i = 0; i < 2; i = i + 1) begin
         if (alive[i]) assert (desc_known_reg[i] && !desc_of[i][`TAK_D_CHECK]);
-        if (u_bank.ctx_done_reg[i]) assert ((alive[i] || (check_fly && next_ctx_reg == i)) && unread[i]);
+        if (u_dut.u_bank.ctx_done_reg[i]) assert ((alive[i] || (check_fly && next_ctx_reg == i)) && unread[i]);
         if (end_at[0] && end_ctx[0] == i || end_at[1] && end_ctx[1] == i || end_at[2] && end_ctx[2] == i)
           assert (unread[i]);
-        assert (u_bank.ctx_busy_reg[i] == (busy_reg[i] || (check_fly && next_ctx_reg == i)));
+        assert (u_dut.u_bank.ctx_busy_reg[i] == (busy_reg[i] || (check_fly && next_ctx_reg == i)));
       end
       if (check_fly) assert (desc_known_reg[next_ctx_reg] && desc_of[next_ctx_reg][`TAK_D_CHECK]);
       assert (u_chk.release_due_reg == ctx_release);
@@ -529,53 +492,55 @@ module tak_bank_fv #(
         assert (fifo_count == 2'd0 && !u_chk.out_open_reg && pc == next_ctx_reg);
       end else begin
         assert (replay_ctx == pc && replay_open == reading);
-        assert (!chk_pending && u_penc.chk_release_reg == 2'b00);
+        assert (!chk_pending && u_dut.u_penc.chk_release_reg == 2'b00);
       end
-      if (reading && !check_fly) assert (alive[pc] && u_bank.ctx_done_reg[pc]);
-      if (reading && check_fly) assert (check_state_reg == C_WAIT && u_bank.ctx_done_reg[pc]);
-      if (u_penc.chk_release_reg != 2'b00)
-        assert (check_fly && check_state_reg == C_WAIT && !reading && !u_bank.ctx_done_reg[pc] &&
-                u_penc.chk_release_reg == {pc, !pc} && !chk_pending && u_chk.taken_reg == read_set);
-      if (chk_pending) assert (check_fly && pstate == 2'd2 && u_penc.chk_road_reg[11:4] == 8'd0 &&
+      if (reading && !check_fly) assert (alive[pc] && u_dut.u_bank.ctx_done_reg[pc]);
+      if (reading && check_fly) assert (check_state_reg == C_WAIT && u_dut.u_bank.ctx_done_reg[pc]);
+      if (u_dut.u_penc.chk_release_reg != 2'b00)
+        assert (check_fly && check_state_reg == C_WAIT && !reading && !u_dut.u_bank.ctx_done_reg[pc] &&
+                u_dut.u_penc.chk_release_reg == {pc, !pc} && !chk_pending && u_chk.taken_reg == read_set);
+      if (chk_pending) assert (check_fly && pstate == 2'd2 && u_dut.u_penc.chk_road_reg[11:4] == 8'd0 &&
           (u_chk.taken_reg & ~below_pending) == 16'd0);
-      if (check_fly && check_state_reg != C_WAIT) assert (!reading && u_bank.ctx_done_reg == 2'b00);
+      if (check_fly && check_state_reg != C_WAIT)
+        assert (!reading && u_dut.u_bank.ctx_done_reg == 2'b00);
 
       // Trailers on their way through the tree
-      if (u_bank.top_end_reg) assert (!u_bank.ctx_done_reg[u_bank.top_ctx_reg] &&
-          (alive[u_bank.top_ctx_reg] ? !(open_reg && u_bank.top_ctx_reg == !next_ctx_reg) :
-           (check_fly && check_state_reg == C_WAIT && u_bank.top_ctx_reg == next_ctx_reg)));
-      if (u_bank.bank_end_reg) assert (!u_bank.ctx_done_reg[u_bank.bank_end_ctx_reg] &&
-          (alive[u_bank.bank_end_ctx_reg] ? !(open_reg && u_bank.bank_end_ctx_reg == !next_ctx_reg) :
-           (check_fly && check_state_reg == C_WAIT && u_bank.bank_end_ctx_reg == next_ctx_reg)));
-      if (u_bank.group_end_reg) assert (!u_bank.ctx_done_reg[u_bank.group_end_ctx_reg] &&
-          (alive[u_bank.group_end_ctx_reg] ? !(open_reg && u_bank.group_end_ctx_reg == !next_ctx_reg) :
-           (check_fly && check_state_reg == C_WAIT && u_bank.group_end_ctx_reg == next_ctx_reg)));
-      if (check_fly && end_at != 3'b000) assert (!reading && u_penc.chk_release_reg == 2'b00);
-      if (u_bank.top_end_reg && u_bank.bank_end_reg) assert (u_bank.top_ctx_reg != u_bank.bank_end_ctx_reg);
-      if (u_bank.top_end_reg && u_bank.group_end_reg) assert (u_bank.top_ctx_reg != u_bank.group_end_ctx_reg);
-      if (u_bank.bank_end_reg && u_bank.group_end_reg) assert (u_bank.bank_end_ctx_reg != u_bank.group_end_ctx_reg);
-      if (u_bank.top_end_reg && reading) assert (u_bank.top_ctx_reg != pc);
-      if (u_bank.bank_end_reg && reading) assert (u_bank.bank_end_ctx_reg != pc);
-      if (u_bank.group_end_reg && reading) assert (u_bank.group_end_ctx_reg != pc);
+      if (u_dut.u_bank.top_end_reg) assert (!u_dut.u_bank.ctx_done_reg[u_dut.u_bank.top_ctx_reg] &&
+          (alive[u_dut.u_bank.top_ctx_reg] ? !(open_reg && u_dut.u_bank.top_ctx_reg == !next_ctx_reg) :
+           (check_fly && check_state_reg == C_WAIT && u_dut.u_bank.top_ctx_reg == next_ctx_reg)));
+      if (u_dut.u_bank.bank_end_reg) assert (!u_dut.u_bank.ctx_done_reg[u_dut.u_bank.bank_end_ctx_reg] &&
+          (alive[u_dut.u_bank.bank_end_ctx_reg] ? !(open_reg && u_dut.u_bank.bank_end_ctx_reg == !next_ctx_reg) :
+           (check_fly && check_state_reg == C_WAIT && u_dut.u_bank.bank_end_ctx_reg == next_ctx_reg)));
+      if (u_dut.u_bank.group_end_reg) assert (!u_dut.u_bank.ctx_done_reg[u_dut.u_bank.group_end_ctx_reg] &&
+          (alive[u_dut.u_bank.group_end_ctx_reg] ? !(open_reg && u_dut.u_bank.group_end_ctx_reg == !next_ctx_reg) :
+           (check_fly && check_state_reg == C_WAIT && u_dut.u_bank.group_end_ctx_reg == next_ctx_reg)));
+      if (check_fly && end_at != 3'b000) assert (!reading && u_dut.u_penc.chk_release_reg == 2'b00);
+      if (u_dut.u_bank.top_end_reg && u_dut.u_bank.bank_end_reg) assert (u_dut.u_bank.top_ctx_reg != u_dut.u_bank.bank_end_ctx_reg);
+      if (u_dut.u_bank.top_end_reg && u_dut.u_bank.group_end_reg) assert (u_dut.u_bank.top_ctx_reg != u_dut.u_bank.group_end_ctx_reg);
+      if (u_dut.u_bank.bank_end_reg && u_dut.u_bank.group_end_reg) assert (u_dut.u_bank.bank_end_ctx_reg != u_dut.u_bank.group_end_ctx_reg);
+      if (u_dut.u_bank.top_end_reg && reading) assert (u_dut.u_bank.top_ctx_reg != pc);
+      if (u_dut.u_bank.bank_end_reg && reading) assert (u_dut.u_bank.bank_end_ctx_reg != pc);
+      if (u_dut.u_bank.group_end_reg && reading) assert (u_dut.u_bank.group_end_ctx_reg != pc);
       if (open_reg && reading) assert (pc == next_ctx_reg);
-      if (open_reg) assert (!u_bank.ctx_done_reg[!next_ctx_reg] && unread[!next_ctx_reg]);
+      if (open_reg) assert (!u_dut.u_bank.ctx_done_reg[!next_ctx_reg] && unread[!next_ctx_reg]);
       if (open_reg && end_at[0]) assert (end_ctx[0] == next_ctx_reg);
       if (open_reg && end_at[1]) assert (end_ctx[1] == next_ctx_reg);
       if (open_reg && end_at[2]) assert (end_ctx[2] == next_ctx_reg);
-      if (open_reg) assert (u_bank.load_ctx_reg == !next_ctx_reg);
-      if (check_fly) assert (u_bank.load_ctx_reg == next_ctx_reg);
+      if (open_reg) assert (u_dut.u_bank.load_ctx_reg == !next_ctx_reg);
+      if (check_fly) assert (u_dut.u_bank.load_ctx_reg == next_ctx_reg);
 
       // Sequencer and candidate queue
-      assert (u_penc.fill_reg == 2'd0 || (pstate == 2'd3 && u_penc.fill_reg == 2'd1) ||
-              (pstate == 2'd2 && u_penc.fill_reg == 2'd2));
+      assert (u_dut.u_penc.fill_reg == 2'd0 || (pstate == 2'd3 && u_dut.u_penc.fill_reg == 2'd1) ||
+              (pstate == 2'd2 && u_dut.u_penc.fill_reg == 2'd2));
       assert (group_load == fill_first);
       if (tail_valid) assert (head_valid);
-      if (head_valid) assert (u_bank.g_bank[0].u_slice.head_bitmap_reg == {4'd0, head_index});
-      if (tail_valid) assert (u_bank.g_bank[0].u_slice.tail_bitmap_reg == {4'd0, tail_index});
+      if (head_valid) assert (u_dut.u_bank.g_bank[0].u_slice.head_bitmap_reg == {4'd0, head_index});
+      if (tail_valid) assert (u_dut.u_bank.g_bank[0].u_slice.tail_bitmap_reg == {4'd0, tail_index});
       if (head_valid && tail_valid) assert (head_index < tail_index);
       if (pstate == 2'd0) begin
         assert (!head_valid && left_set == 16'd0);
-        if (check_fly && u_penc.chk_release_reg == 2'b00) assert (done_set == 16'd0 && !done_any);
+        if (check_fly && u_dut.u_penc.chk_release_reg == 2'b00)
+          assert (done_set == 16'd0 && !done_any);
       end else if (pstate == 2'd1 || fill_first) begin
         assert (!head_valid && left_set == 16'd0 && done_set == 16'd0 && !done_any);
       end else begin
@@ -590,13 +555,13 @@ module tak_bank_fv #(
         if (done_any) assert ((done_set & above_last) == 16'd0);
         if (pstate == 2'd3) assert (!head_valid && done_set == 16'd0 && !done_any);
       end
-      if (pstate != 2'd2) assert (u_penc.count_reg == 13'd0);
+      if (pstate != 2'd2) assert (u_dut.u_penc.count_reg == 13'd0);
       if (pstate == 2'd2 && head_valid) assert (done_set == (read_set & below_head));
       if (pstate == 2'd2 && !head_valid) assert (done_set == read_set);
       if (pstate == 2'd2 && head_valid && !check_fly)
-        assert (u_penc.count_reg == {8'd0, pc ? rank1[head_index] : rank0[head_index]});
+        assert (u_dut.u_penc.count_reg == {8'd0, pc ? rank1[head_index] : rank0[head_index]});
       if (pstate == 2'd2 && !head_valid && !check_fly)
-        assert (u_penc.count_reg == {8'd0, pc ? rank1[BANK_PATTERNS] : rank0[BANK_PATTERNS]});
+        assert (u_dut.u_penc.count_reg == {8'd0, pc ? rank1[BANK_PATTERNS] : rank0[BANK_PATTERNS]});
 
     end
   end

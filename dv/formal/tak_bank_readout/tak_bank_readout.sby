@@ -41,8 +41,8 @@ swap: timeout 600
 smtbmc yices
 
 [script]
-~swap: read_slang -D FORMAL -D ABSTRACT_GROUPS +incdir+. --blackboxed-module tak_bank_group tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
-swap: read_slang -D FORMAL -D QUIET_SCENES -D ABSTRACT_GROUPS +incdir+. --blackboxed-module tak_bank_group tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
+~swap: read_slang -D FORMAL -D ABSTRACT_GROUPS +incdir+. --blackboxed-module tak_bank_group tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_penc_fv.sv tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
+swap: read_slang -D FORMAL -D QUIET_SCENES -D ABSTRACT_GROUPS +incdir+. --blackboxed-module tak_bank_group tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_penc_fv.sv tak_bank_road_chk.sv tak_bank_fv.sv --top tak_bank_fv
 cutpoint -blackbox
 prep -top tak_bank_fv
 memory_map
@@ -58,5 +58,6 @@ tak_bank_slice.v ../../../rtl/tak_bank_slice.v
 tak_bank_stage.v ../../../rtl/tak_bank_stage.v
 tak_bank.v ../../../rtl/tak_bank.v
 tak_penc.v ../../../rtl/tak_penc.v
+tak_bank_penc_fv.sv ../lib/tak_bank_penc_fv.sv
 tak_bank_road_chk.sv ../../check/tak_bank_road_chk.sv
 tak_bank_fv.sv ../tak_bank/tak_bank_fv.sv
