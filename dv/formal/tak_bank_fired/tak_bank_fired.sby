@@ -44,7 +44,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL +incdir+. tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_fired_ref_chk.sv tak_bank_fired_fv.sv --top tak_bank_fired_fv
+read_slang -D FORMAL +incdir+. tak_fifo.v tak_bank_pattern.v tak_bank_leaf.v tak_bank_group.v tak_bank_slice.v tak_bank_stage.v tak_bank.v tak_penc.v tak_bank_penc_fv.sv tak_bank_fired_ref_chk.sv tak_bank_fired_fv.sv --top tak_bank_fired_fv
 prep -top tak_bank_fired_fv
 memory_map
 opt -fast
@@ -59,5 +59,6 @@ tak_bank_slice.v ../../../rtl/tak_bank_slice.v
 tak_bank_stage.v ../../../rtl/tak_bank_stage.v
 tak_bank.v ../../../rtl/tak_bank.v
 tak_penc.v ../../../rtl/tak_penc.v
+tak_bank_penc_fv.sv ../lib/tak_bank_penc_fv.sv
 tak_bank_fired_ref_chk.sv ../../check/tak_bank_fired_ref_chk.sv
 tak_bank_fired_fv.sv tak_bank_fired_fv.sv

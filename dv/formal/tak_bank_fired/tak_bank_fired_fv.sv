@@ -30,7 +30,6 @@ module tak_bank_fired_fv #(
     input wire        pe_ready
 );
 
-  localparam NUM_BANKS = 1;
   localparam CAND_W = $clog2(BANK_PATTERNS);
 
   // Widen the narrow inputs
@@ -179,28 +178,19 @@ module tak_bank_fired_fv #(
   wire                        pe_valid;
   wire [     `TAK_KIND_W-1:0] pe_kind;
   wire [`TAK_ROAD_ITEM_W-1:0] pe_data;
-  wire [                 1:0] ctx_done;
-  wire                        fire_valid;
-  wire [   2*`TAK_DESC_W-1:0] ctx_desc;
-  wire [    2*`TAK_TRL_W-1:0] ctx_trl;
   wire                        rd_ctx;
   wire [                 1:0] ctx_read;
-  wire                        cand_valid;
-  wire [          CAND_W-1:0] cand_index;
-  wire [   `TAK_BITMAP_W-1:0] cand_bitmap;
-  wire                        leaf_load;
-  wire                        leaf_take;
   wire                        chk_valid;
   wire [     `TAK_ROAD_W-1:0] chk_road;
 
-  tak_bank #(
-      .NUM_BANKS    (NUM_BANKS),
+  tak_bank_penc_fv #(
       .BANK_PATTERNS(BANK_PATTERNS)
-  ) u_bank (
+  ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .dp_flush     (dp_flush),
-      .idle         (bank_idle),
+      .bank_idle    (bank_idle),
+      .penc_idle    (penc_idle),
       .sm_valid     (sm_valid),
       .sm_kind      (sm_kind),
       .sm_lane_valid(sm_lane_valid),
@@ -208,62 +198,32 @@ module tak_bank_fired_fv #(
       .pat_wr_en    (pat_wr_en),
       .pat_wr_addr  (pat_wr_addr),
       .pat_wr_data  (pat_wr_data),
-      .ctx_done     (ctx_done),
-      .fire_valid   (fire_valid),
-      .ctx_desc     (ctx_desc),
-      .ctx_trl      (ctx_trl),
+      .ctx_done     (),
       .rd_ctx       (rd_ctx),
       .ctx_read     (ctx_read),
-      .ctx_release  (ctx_release | chk_release),
-      .cand_valid   (cand_valid),
-      .cand_index   (cand_index),
-      .cand_bitmap  (cand_bitmap),
-      .leaf_load    (leaf_load),
-      .leaf_take    (leaf_take)
-  );
-
-  tak_penc #(
-      .NUM_BANKS    (NUM_BANKS),
-      .BANK_PATTERNS(BANK_PATTERNS)
-  ) u_penc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .dp_flush   (dp_flush),
-      .idle       (penc_idle),
-      .ctx_done   (ctx_done),
-      .fire_valid (fire_valid),
-      .ctx_desc   (ctx_desc),
-      .ctx_trl    (ctx_trl),
-      .rd_ctx     (rd_ctx),
-      .ctx_read   (ctx_read),
-      .cand_valid (cand_valid),
-      .cand_index (cand_index),
-      .cand_bitmap(cand_bitmap),
-      .leaf_load  (leaf_load),
-      .leaf_take  (leaf_take),
-      .pe_valid   (pe_valid),
-      .pe_ready   (pe_ready),
-      .pe_kind    (pe_kind),
-      .pe_data    (pe_data),
-      .ctx_release(ctx_release),
-      .chk_valid  (chk_valid),
-      .chk_road   (chk_road),
-      .chk_done   (chk_done),
-      .chk_release(chk_release)
+      .pe_valid     (pe_valid),
+      .pe_ready     (pe_ready),
+      .pe_kind      (pe_kind),
+      .pe_data      (pe_data),
+      .ctx_release  (ctx_release),
+      .chk_valid    (chk_valid),
+      .chk_road     (chk_road),
+      .chk_done     (chk_done),
+      .chk_release  (chk_release)
   );
 
   // Group pins and pattern flops
-  wire group_load = u_bank.g_bank[0].u_slice.load_reg;
-  wire group_take = u_bank.g_bank[0].u_slice.group_take[0];
-  wire [BANK_PATTERNS-1:0] group_onehot = u_bank.g_bank[0].u_slice.g_group[0].u_group.cand_onehot;
-  wire [BANK_PATTERNS-1:0] group_avail = u_bank.g_bank[0].u_slice.g_group[0].u_group.avail;
-  wire [BANK_PATTERNS*`TAK_BITMAP_W-1:0] group_bitmaps = u_bank.g_bank[0].u_slice.g_group[0].u_group.bitmaps;
+  wire group_load = u_dut.u_bank.g_bank[0].u_slice.load_reg;
+  wire group_take = u_dut.u_bank.g_bank[0].u_slice.group_take[0];
+  wire [BANK_PATTERNS-1:0] group_onehot = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.cand_onehot;
+  wire [BANK_PATTERNS-1:0] group_avail = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.avail;
+  wire [BANK_PATTERNS*`TAK_BITMAP_W-1:0] group_bitmaps = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.bitmaps;
   wire [BANK_PATTERNS-1:0] group_fired;
 
   genvar gp;
   generate
     for (gp = 0; gp < BANK_PATTERNS; gp = gp + 1) begin : g_fired
-      assign group_fired[gp] = u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.fired_reg;
+      assign group_fired[gp] = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.fired_reg;
     end
   endgenerate
 
@@ -341,51 +301,53 @@ module tak_bank_fired_fv #(
   wire [P-1:0] dut_kill1;
   generate
     for (gp = 0; gp < P; gp = gp + 1) begin : g_flops
-      assign dut_word[gp*`TAK_PATTERN_W+:`TAK_PATTERN_W] = u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.word_reg;
-      assign dut_enable[gp] = u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.enable_reg;
-      assign dut_match0[gp*8+:8] = u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.match0_reg;
-      assign dut_match1[gp*8+:8] = u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.match1_reg;
-      assign dut_kill0[gp] = u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.kill0_reg;
-      assign dut_kill1[gp] = u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.kill1_reg;
+      assign dut_word[gp*`TAK_PATTERN_W+:`TAK_PATTERN_W] = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.word_reg;
+      assign dut_enable[gp] = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.enable_reg;
+      assign dut_match0[gp*8+:8] = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.match0_reg;
+      assign dut_match1[gp*8+:8] = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.match1_reg;
+      assign dut_kill0[gp] = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.kill0_reg;
+      assign dut_kill1[gp] = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.g_pattern[gp].u_pattern.kill1_reg;
     end
   endgenerate
 
   // Tree stages in the order they reach the patterns: group, bank, top
   wire [3*8-1:0] stage_hit = {
-    u_bank.top_hit_reg,
-    u_bank.g_bank[0].u_slice.u_stage.hit_reg,
-    u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.hit_reg
+    u_dut.u_bank.top_hit_reg,
+    u_dut.u_bank.g_bank[0].u_slice.u_stage.hit_reg,
+    u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.hit_reg
   };
   wire [2:0] stage_init = {
-    u_bank.top_init_reg,
-    u_bank.g_bank[0].u_slice.u_stage.init_reg,
-    u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.init_reg
+    u_dut.u_bank.top_init_reg,
+    u_dut.u_bank.g_bank[0].u_slice.u_stage.init_reg,
+    u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.init_reg
   };
   wire [2:0] stage_ctx = {
-    u_bank.top_ctx_reg,
-    u_bank.g_bank[0].u_slice.u_stage.ctx_reg,
-    u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.ctx_reg
+    u_dut.u_bank.top_ctx_reg,
+    u_dut.u_bank.g_bank[0].u_slice.u_stage.ctx_reg,
+    u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.ctx_reg
   };
   wire [2:0] stage_wr = {
-    u_bank.top_wr_reg && (u_bank.top_bank_reg == 3'd0),
-    u_bank.g_bank[0].u_slice.u_stage.wr_reg,
-    u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.wr_reg
+    u_dut.u_bank.top_wr_reg && (u_dut.u_bank.top_bank_reg == 3'd0),
+    u_dut.u_bank.g_bank[0].u_slice.u_stage.wr_reg,
+    u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.wr_reg
   };
   wire [3*CAND_W-1:0] stage_addr = {
-    u_bank.top_addr_reg,
-    u_bank.g_bank[0].u_slice.u_stage.addr_reg,
-    u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.addr_reg
+    u_dut.u_bank.top_addr_reg,
+    u_dut.u_bank.g_bank[0].u_slice.u_stage.addr_reg,
+    u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.addr_reg
   };
   wire [3*`TAK_PATTERN_W-1:0] stage_payload = {
-    u_bank.top_payload_reg,
-    u_bank.g_bank[0].u_slice.u_stage.payload_reg,
-    u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.payload_reg
+    u_dut.u_bank.top_payload_reg,
+    u_dut.u_bank.g_bank[0].u_slice.u_stage.payload_reg,
+    u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.payload_reg
   };
-  wire [2:0] stage_end = {u_bank.top_end_reg, u_bank.bank_end_reg, u_bank.group_end_reg};
+  wire [2:0] stage_end = {
+    u_dut.u_bank.top_end_reg, u_dut.u_bank.bank_end_reg, u_dut.u_bank.group_end_reg
+  };
   wire [2:0] stage_end_ctx = {
-    u_bank.top_ctx_reg, u_bank.bank_end_ctx_reg, u_bank.group_end_ctx_reg
+    u_dut.u_bank.top_ctx_reg, u_dut.u_bank.bank_end_ctx_reg, u_dut.u_bank.group_end_ctx_reg
   };
-  wire any_write = u_bank.top_wr_reg || stage_wr[1] || stage_wr[0];
+  wire any_write = u_dut.u_bank.top_wr_reg || stage_wr[1] || stage_wr[0];
 
   function automatic [7:0] lane_match(input [7:0] hit, input [`TAK_PATTERN_W-1:0] payload,
                                       input [`TAK_PATTERN_W-1:0] word);
@@ -457,49 +419,52 @@ module tak_bank_fired_fv #(
 
   // Firing rule copies
   wire [63:0] desc_of[0:1];
-  assign desc_of[0] = u_bank.desc0_reg;
-  assign desc_of[1] = u_bank.desc1_reg;
-  wire [63:0] rule_desc = desc_of[u_bank.rd_ctx_reg];
+  assign desc_of[0] = u_dut.u_bank.desc0_reg;
+  assign desc_of[1] = u_dut.u_bank.desc1_reg;
+  wire [63:0] rule_desc = desc_of[u_dut.u_bank.rd_ctx_reg];
   wire [3:0] rule_threshold = (rule_desc[`TAK_D_THRESHOLD] == 4'd0) ? 4'd1 : rule_desc[`TAK_D_THRESHOLD];
   wire [7:0] rule_active = rule_desc[`TAK_D_EIGHT] ? 8'hFF : 8'h3F;
   wire [7:0] rule_required = rule_desc[`TAK_D_REQUIRED] & rule_active;
   wire [20:0] rule_top = {
-    u_bank.rd_ctx_reg, u_bank.rd_threshold_reg, u_bank.rd_required_reg, u_bank.rd_active_reg
+    u_dut.u_bank.rd_ctx_reg,
+    u_dut.u_bank.rd_threshold_reg,
+    u_dut.u_bank.rd_required_reg,
+    u_dut.u_bank.rd_active_reg
   };
   wire [20:0] rule_bank = {
-    u_bank.g_bank[0].u_slice.u_stage.rd_ctx_reg,
-    u_bank.g_bank[0].u_slice.u_stage.threshold_reg,
-    u_bank.g_bank[0].u_slice.u_stage.required_reg,
-    u_bank.g_bank[0].u_slice.u_stage.active_reg
+    u_dut.u_bank.g_bank[0].u_slice.u_stage.rd_ctx_reg,
+    u_dut.u_bank.g_bank[0].u_slice.u_stage.threshold_reg,
+    u_dut.u_bank.g_bank[0].u_slice.u_stage.required_reg,
+    u_dut.u_bank.g_bank[0].u_slice.u_stage.active_reg
   };
   wire [20:0] rule_group = {
-    u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.rd_ctx_reg,
-    u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.threshold_reg,
-    u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.required_reg,
-    u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.active_reg
+    u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.rd_ctx_reg,
+    u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.threshold_reg,
+    u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.required_reg,
+    u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_stage.active_reg
   };
-  wire [1:0] settle = u_bank.settle_reg;
+  wire [1:0] settle = u_dut.u_bank.settle_reg;
 
   // Readout state
-  wire [1:0] pstate = u_penc.state_reg;
-  wire [1:0] fill = u_penc.fill_reg;
-  wire pc = u_penc.rd_ctx_reg;
+  wire [1:0] pstate = u_dut.u_penc.state_reg;
+  wire [1:0] fill = u_dut.u_penc.fill_reg;
+  wire pc = u_dut.u_penc.rd_ctx_reg;
   wire fill_first = (pstate == S_FILL) && (fill == 2'd0);
   wire in_readout = (pstate == S_ROADS) || ((pstate == S_FILL) && (fill == 2'd1));
-  wire leaf_valid = u_bank.g_bank[0].u_slice.g_group[0].u_group.u_leaf.valid_reg;
-  wire head_valid = u_bank.g_bank[0].u_slice.head_valid_reg;
-  wire tail_valid = u_bank.g_bank[0].u_slice.tail_valid_reg;
+  wire leaf_valid = u_dut.u_bank.g_bank[0].u_slice.g_group[0].u_group.u_leaf.valid_reg;
+  wire head_valid = u_dut.u_bank.g_bank[0].u_slice.head_valid_reg;
+  wire tail_valid = u_dut.u_bank.g_bank[0].u_slice.tail_valid_reg;
   wire [P-1:0] lowest_avail = group_avail & (~group_avail + 1'b1);
   wire [P-1:0] read_kill = pc ? dut_kill1 : dut_kill0;
 
   // Trailers in the PE FIFO
   wire [ITEM_W-1:0] fifo_mem[0:2];
-  assign fifo_mem[0] = u_penc.u_out.mem_reg[0];
-  assign fifo_mem[1] = u_penc.u_out.mem_reg[1];
-  assign fifo_mem[2] = u_penc.u_out.mem_reg[2];
-  wire [1:0] fifo_rd = u_penc.u_out.rd_ptr_reg;
-  wire [1:0] fifo_wr = u_penc.u_out.wr_ptr_reg;
-  wire [1:0] fifo_count = u_penc.u_out.count_reg;
+  assign fifo_mem[0] = u_dut.u_penc.u_out.mem_reg[0];
+  assign fifo_mem[1] = u_dut.u_penc.u_out.mem_reg[1];
+  assign fifo_mem[2] = u_dut.u_penc.u_out.mem_reg[2];
+  wire [1:0] fifo_rd = u_dut.u_penc.u_out.rd_ptr_reg;
+  wire [1:0] fifo_wr = u_dut.u_penc.u_out.wr_ptr_reg;
+  wire [1:0] fifo_count = u_dut.u_penc.u_out.count_reg;
   reg [1:0] fifo_trailers[0:1];
   reg [1:0] slot;
   always @* begin
@@ -520,33 +485,33 @@ module tak_bank_fired_fv #(
         if (busy_reg[c]) assert (live_reg[c]);
         if (live_reg[c]) assert (busy_reg[c] || (check_busy && next_ctx_reg == c));
         if (live_reg[c]) assert (u_chk.known_reg[c]);
-        assert (u_bank.ctx_busy_reg[c] == (busy_reg[c] || (check_busy && next_ctx_reg == c)));
+        assert (u_dut.u_bank.ctx_busy_reg[c] == (busy_reg[c] || (check_busy && next_ctx_reg == c)));
         if (loaded_reg[c]) assert (live_reg[c] && u_chk.ended_reg[c]);
         if (read_reg[c]) assert (loaded_reg[c]);
         if (live_reg[c]) assert (desc_of[c][`TAK_D_CHECK] == (check_busy && next_ctx_reg == c));
-        if (u_penc.chk_release_reg[c]) assert (check_state_reg == C_WAIT && next_ctx_reg == c);
-        if (u_penc.release_reg[c] || fifo_trailers[c] != 2'd0) assert (busy_reg[c]);
+        if (u_dut.u_penc.chk_release_reg[c]) assert (check_state_reg == C_WAIT && next_ctx_reg == c);
+        if (u_dut.u_penc.release_reg[c] || fifo_trailers[c] != 2'd0) assert (busy_reg[c]);
       end
       if (check_busy)
         assert (busy_reg == 2'b00 && !open_reg && live_reg[next_ctx_reg] &&
-                u_bank.load_ctx_reg == next_ctx_reg);
+                u_dut.u_bank.load_ctx_reg == next_ctx_reg);
       if (check_busy) assert (u_chk.ended_reg[next_ctx_reg] == (check_state_reg == C_WAIT));
       if (open_reg)
         assert (live_reg[!next_ctx_reg] && !u_chk.ended_reg[!next_ctx_reg] &&
-                u_bank.load_ctx_reg == !next_ctx_reg);
+                u_dut.u_bank.load_ctx_reg == !next_ctx_reg);
       for (int c = 0; c < 2; c = c + 1) begin
         if (live_reg[c] && !u_chk.ended_reg[c])
           assert ((open_reg && c != next_ctx_reg) ||
                   (check_busy && check_state_reg != C_WAIT && c == next_ctx_reg));
       end
       if (load_ok_reg) assert (live_reg == 2'b00);
-      assert (u_bank.load_ctx_reg == u_chk.load_ctx_reg);
+      assert (u_dut.u_bank.load_ctx_reg == u_chk.load_ctx_reg);
 
       // End markers and items of each context in the tree
       for (int c = 0; c < 2; c = c + 1) begin
         if (live_reg[c] && u_chk.ended_reg[c] && !read_reg[c])
-          assert ({1'b0, marker_count[c]} + {2'd0, u_bank.ctx_done_reg[c]} == 3'd1);
-        else assert (marker_count[c] == 2'd0 && !u_bank.ctx_done_reg[c]);
+          assert ({1'b0, marker_count[c]} + {2'd0, u_dut.u_bank.ctx_done_reg[c]} == 3'd1);
+        else assert (marker_count[c] == 2'd0 && !u_dut.u_bank.ctx_done_reg[c]);
         if (item_at[c] != 3'b000) assert (live_reg[c]);
         if (item_at[c][2]) assert (!u_chk.ended_reg[c]);
         if (item_at[c][1] && u_chk.ended_reg[c]) assert (stage_end[2] && stage_end_ctx[2] == c);
@@ -556,10 +521,10 @@ module tak_bank_fired_fv #(
       end
 
       // Pattern writes pass ahead of every marker, so none is in flight once a context is done
-      if (u_bank.top_wr_reg) assert (stage_end == 3'b000);
+      if (u_dut.u_bank.top_wr_reg) assert (stage_end == 3'b000);
       if (stage_wr[1]) assert (stage_end[1:0] == 2'b00);
       if (stage_wr[0]) assert (!stage_end[0]);
-      if (any_write) assert (u_bank.ctx_done_reg == 2'b00 && loaded_reg == 2'b00);
+      if (any_write) assert (u_dut.u_bank.ctx_done_reg == 2'b00 && loaded_reg == 2'b00);
 
       // Narrow words and payloads
       for (int p = 0; p < P; p = p + 1) assert ((u_chk.word_reg[p] & ~word_bits) == 144'd0);
@@ -595,7 +560,7 @@ module tak_bank_fired_fv #(
 
       // Firing rule copies settle behind the readout context
       if (settle != 2'd0)
-        assert (rule_top == {u_bank.rd_ctx_reg, rule_threshold, rule_required, rule_active});
+        assert (rule_top == {u_dut.u_bank.rd_ctx_reg, rule_threshold, rule_required, rule_active});
       if (settle[1]) assert (rule_bank == rule_top);
       if (settle == 2'd3) assert (rule_group == rule_top);
 
@@ -603,12 +568,12 @@ module tak_bank_fired_fv #(
       assert (fill == 2'd0 || (pstate == S_FILL && fill == 2'd1) ||
               (pstate == S_ROADS && fill == 2'd2));
       assert (group_load == fill_first);
-      if (pstate == S_PREP || fill_first) assert (u_bank.ctx_done_reg[pc] && !loaded_reg[pc]);
-      if (in_readout) assert (u_bank.ctx_done_reg[pc] && loaded_reg[pc] && !read_reg[pc]);
+      if (pstate == S_PREP || fill_first) assert (u_dut.u_bank.ctx_done_reg[pc] && !loaded_reg[pc]);
+      if (in_readout) assert (u_dut.u_bank.ctx_done_reg[pc] && loaded_reg[pc] && !read_reg[pc]);
       for (int c = 0; c < 2; c = c + 1) begin
         if (loaded_reg[c] && !read_reg[c]) assert (pc == c && in_readout);
       end
-      if (pstate == S_FILL || pstate == S_ROADS) assert (settle == 2'd3 && u_bank.rd_ctx_reg == pc);
+      if (pstate == S_FILL || pstate == S_ROADS) assert (settle == 2'd3 && u_dut.u_bank.rd_ctx_reg == pc);
       assert (u_chk.reading_reg == in_readout);
       if (u_chk.reading_reg) assert (u_chk.read_ctx_reg == pc);
       if (pstate == S_FILL || pstate == S_ROADS) assert (group_fired == u_chk.expected[pc]);
@@ -625,8 +590,8 @@ module tak_bank_fired_fv #(
       assert (fifo_rd != 2'd3 && fifo_wr != 2'd3);
       assert ({1'b0, fifo_wr} == (({1'b0, fifo_rd} + {1'b0, fifo_count}) % 3'd3));
       for (int c = 0; c < 2; c = c + 1) begin
-        assert ({1'b0, fifo_trailers[c]} + {2'd0, u_penc.release_reg[c]} +
-                {2'd0, u_penc.chk_release_reg[c]} == {2'd0, live_reg[c] && read_reg[c]});
+        assert ({1'b0, fifo_trailers[c]} + {2'd0, u_dut.u_penc.release_reg[c]} +
+                {2'd0, u_dut.u_penc.chk_release_reg[c]} == {2'd0, live_reg[c] && read_reg[c]});
       end
     end
   end
