@@ -2,8 +2,7 @@
 `include "tak_defs.vh"
 
 module tak_bank_penc_fv #(
-    parameter BANK_PATTERNS = 16,
-    parameter ADDR_W        = $clog2(BANK_PATTERNS)
+    parameter BANK_PATTERNS = 16
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -37,6 +36,7 @@ module tak_bank_penc_fv #(
 );
 
   localparam NUM_BANKS = 1;
+  localparam ADDR_W = $clog2(BANK_PATTERNS);
 
   wire                     fire_valid;
   wire [2*`TAK_DESC_W-1:0] ctx_desc;
