@@ -32,17 +32,21 @@ Sign-off items not done
 * Not every unit has a routed layout yet. Layout runs one partition at a time (memory), and each
   took 4 to 26 minutes on 6 cores here, with up to 17.5 GB for rw and 23.2 GB for the rest of the
   hit buffer, whose die is sized for its 2,817 port bits, which leaves no room for a second job. The
-  partitions routed with no unrouted net, no router DRC violation and no negative setup or hold
-  slack at WC and BC, at 2,778 ps with the one syn/config.mk and syn/constraint.sdc, are listed in
-  the layout table of the README with their figures. The others were not run for lack of time,
-  except the ingress (below). Of tak_top, this leaves tak_ssmap, tak_spy, tak_dedup, tak_csr with
-  tak_load, the rest of tak_comb, the back half of the fitter slot (fitback), the other slot and the
-  product front end without a layout. The product front end (tak_fit_prod, 476,038 cells) cannot be
-  cut by hit slot today, because its multipliers sit in one generate over the eight hits of a beat
-  that share the stage registers and the product store, and it would need a netlist split like the
-  slot's. The wires between partitions are in no layout, and the reduced partitions (slice at two
-  groups, rw at a window of 4 roads) do not stand for the timing of the full-size units. The group
-  tile is from an earlier run under the SDC of that time.
+  layout table of the README lists every partition laid out so far. Eight of them (pencmon,
+  fitfront, hitlayer, fetch, slice, trkfifo, rw and hitrest) routed with no unrouted net, no router
+  DRC violation and no negative setup or hold slack at WC and BC, at 2,778 ps with the one
+  syn/config.mk and syn/constraint.sdc. pencmon, fitfront and hitlayer were laid out before the SDC
+  gave run, flush_busy and dp_flush 20% of the period, so they hold those inputs to 40%. The others
+  were not run for lack of time, except the ingress (below). Of tak_top, this leaves tak_ssmap,
+  tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_comb, the back half of the fitter slot
+  (fitback), the other slot and the product front end without a layout. The product front end
+  (tak_fit_prod, 476,038 cells) cannot be cut by hit slot today, because its multipliers sit in one
+  generate over the eight hits of a beat that share the stage registers and the product store, and
+  it would need a netlist split like the slot's. The wires between partitions are in no layout, and
+  the reduced partitions (slice at two groups, rw at a window of 4 roads) do not stand for the
+  timing of the full-size units. The group tile is from an earlier run under the SDC of that time,
+  which put the port delays on the ideal clock edge, and was timed for setup at WC and hold at BC
+  only.
 * The port delays of a partition refer to the clock pin of one of its registers
   (``-reference_pin``), so that after clock tree synthesis a port launches and captures like a
   register on the same tree. The first layout of fitfront, with the delays on the ideal clock
@@ -80,9 +84,12 @@ Sign-off items not done
   a fitter half compares the netlist with the half cut from the RTL by syn/pnr_split.tcl, so the
   cut itself is not checked.
 * The whole design is timed only before placement, with ideal clocks and without wires
-  (``make synth``). The linked parts enter the top's run as timing models written from their own
-  netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy
-  taps are still synthesized one by one inside the spy's part, because they use three entry widths.
+  (``make synth``). Its last run predates the fitter's row copies and register-file track FIFO and
+  was not repeated, so no whole-design figure is from this tree. The fitter's netlist of today is
+  timed at the chip clock by ``make synth-fit-chip`` alone. The linked parts enter the top's run as
+  timing models written from their own netlists, so a path that crosses a part's boundary is timed
+  on the model's arcs. The ten spy taps are still synthesized one by one inside the spy's part,
+  because they use three entry widths.
 * The proof of bank and penc at 16 patterns is made of four proofs whose assumptions meet. The
   readout proof (dv/formal/tak_bank_readout) replaces the pattern group by what the pattern and leaf
   proofs guarantee, with each event's fired set free and fixed at its header. It is proved unbounded
@@ -153,7 +160,7 @@ Sign-off items not done
   cells) took 1.5 GB, about 17 kB for every cell that Verilator inlines, which puts the whole
   netlist, whose modules hold 1.09 million cells when each repeated part is counted once, near 18
   GB. Icarus needs about 9.7 kB per cell instance to compile (857 MB for tak_rw), some 15 GB here. A
-  layout takes up to 11 GB beside these runs, so neither tb_tak_top nor the reset testbench has run
+  layout takes up to 23 GB beside these runs, so neither tb_tak_top nor the reset testbench has run
   on the whole netlist. The formal build would not help, because the fitter (762,564 cells in
   that run, 638,817 since the track FIFO moved to register files) is the same in every build. On
   the netlist, tb_tak_top leaves out the bound checkers and the coverage sampling inside the
@@ -184,22 +191,25 @@ Targets not met
 
 * dv/mutants/table.tsv has 171 rows over every RTL and library file. The two wrappers of the
   register-file models, which only connect ports, take no operator, and tak_top.v has five such
-  lines where one per 80 lines would give eight. In the closing run of ``make ci`` (which ran every
-  row, see below), 140 rows were killed by their named runs. Since then, in ``make mutants`` with
-  MUTANT_IDS set to them, m82 and m150 are killed by tak_fit/flush and the new tak_fit/ties, m67
-  (tak_csr) by top/tak_top diag_spy_reset, whose SPY_DATA read gets no response and is failed by the
-  testbench's limit of 2,000 cycles on every register access, and m113 and m167 (tak_penc) by the
-  new run unit/tak_bank flush_readout, which flushes in the cycle in which a trailer is taken or a
-  check road leaves. m177, drawn on the row copies of the hit coordinate in tak_fit_prod, and
-  m178 to m185, drawn on the track FIFO in register-file banks, are killed by tak_fit/reset. m64, m65 and m90 are proved equivalent by Yosys equiv scripts in the mutant
-  step (``make mutants-eqy``), which takes m64 out of the waivers, and m49, m50 and m80 by
-  SymbiYosys miters in the same step. That gives 154 killed rows, nine proved equivalent
-  (dv/mutants/equivalent, m106, m141 and m142 by eqy, m64, m65 and m90 by Yosys, m49, m50 and m80
-  by miters) and eight waived as equivalent on an argument alone (dv/mutants/waived), within the
-  limit of 5%, and no row survives. m87, one more iteration of the multiplier loop in tak_fit_prod
-  whose reads and writes fall above the ends of its registers, is waived on that argument, because
-  a Yosys equiv proof of tak_fit_prod had not closed after 6 minutes of CPU and an ABC miter was
-  stopped at 5.7 GB of memory. Row m77 left the table because it does not build.
+  lines where one per 80 lines would give eight. In an earlier run of ``make ci`` that ran every
+  row, 140 rows were killed by their named runs. Since then, in ``make mutants`` with MUTANT_IDS set
+  to them, m82 and m150 are killed by tak_fit/flush and the new tak_fit/ties, m67 (tak_csr) by
+  top/tak_top diag_spy_reset, whose SPY_DATA read gets no response and is failed by the testbench's
+  limit of 2,000 cycles on every register access, and m113 and m167 (tak_penc) by the new run
+  unit/tak_bank flush_readout, which flushes in the cycle in which a trailer is taken or a check
+  road leaves. m177, drawn on the row copies of the hit coordinate in tak_fit_prod, and m178 to
+  m185, drawn on the track FIFO in register-file banks, are killed by tak_fit/reset. m64, m65 and
+  m90 are proved equivalent by Yosys equiv scripts in the mutant step (``make mutants-eqy``), which
+  takes m64 out of the waivers, and m49, m50 and m80 by SymbiYosys miters in the same step. That
+  gives 154 killed rows, nine proved equivalent (dv/mutants/equivalent, m106, m141 and m142 by eqy,
+  m64, m65 and m90 by Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an
+  argument alone (dv/mutants/waived), and no row survives. The Tacking-AM requirements (Verification
+  and sign-off) allow at most two waived rows among 30, and we have eight among 171. The closing run
+  of ``make ci`` ran the 132 rows of its share (below), with 115 killed, nine proved equivalent and
+  eight waived. m87, one more iteration of the multiplier loop in tak_fit_prod whose reads and
+  writes fall above the ends of its registers, is waived on that argument, because a Yosys equiv
+  proof of tak_fit_prod had not closed after 6 minutes of CPU and an ABC miter was stopped at 5.7 GB
+  of memory. Row m77 left the table because it does not build.
 
   The three miters put the product and a copy with the row applied side by side on the same inputs
   and close by k-induction (smtbmc with yices). They hold at the sizes they are built at, which are
@@ -224,16 +234,17 @@ Targets not met
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
   the other unit testbenches, where ccache leaves only the two or three changed files to compile.
-* The fitter's stages meet 1.5 ns only before placement. The first run of ``make synth-fit``
-  (tak_fit alone at 1,500 ps, slow corner, before placement) gave -64 ps in a combination slot and
-  -37 ps on the 19 x 9 partial products of t. After the slot was changed, the second run gave
-  +152 ps and +183 ps for the two slots, and the latest run +6 ps and +178 ps. Placement,
-  buffering and wires are not in these figures.
-  Note that ABC pads every path of a module up to its slowest one, so most stages of a slot sit
-  close to the worst figure whatever their logic depth.
-* In the fitter's own run the write enable of the constant store reaches the RAM address through
-  one mux and misses by 12 to 14 ps, because the port budget of the unit run takes 40% of the period.
-  Inside tak_top the enable comes from a flop, and ``make synth`` gives that port +1,764 ps.
+* The fitter's combination slots meet 1.5 ns only before placement, and its partial-product stage
+  misses it (below). The first run of ``make synth-fit`` (tak_fit alone at 1,500 ps, slow corner,
+  before placement) gave -64 ps in a combination slot and -37 ps on the 19 x 9 partial products of
+  t. After the slot was changed, the second run gave +152 ps and +183 ps for the two slots, and the
+  latest run +6 ps and +178 ps. Placement, buffering and wires are not in these figures. Note that
+  ABC pads every path of a module up to its slowest one, so most stages of a slot sit close to the
+  worst figure whatever their logic depth.
+* In the fitter's own run the write enable of the constant store reaches the RAM address through one
+  mux and misses by 12 to 14 ps, because the port budget of the unit run takes 40% of the period.
+  Inside tak_top the enable comes from a flop, and the last ``make synth``, from before the row
+  copies, gave that port +1,764 ps.
 * In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses by 32 ps, from the
   hb_hit_rd_data port to the hb_hit_rd_page port. That figure charges 40% of the period to each
   port, but inside tak_top the data come from the registered read of the hit RAMs through the page
@@ -273,11 +284,12 @@ Targets not met
   otherwise have to buffer.
 * In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
   dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
-  235, 207 and 122 ps, because the port budget takes 40% of the period. Inside tak_top, run is the
-  run register of tak_csr, and flush_busy and dp_flush are compares of its 2-bit flush state
-  register. Register to register the ingress has +687 ps, from OpenSTA run by hand on the netlist
-  of the same run with its paths limited to flops. An earlier run of the same target on nearly the
-  same RTL missed by 127 ps on these paths, so the figure moves by about 100 ps from run to run.
+  235, 207 and 122 ps, because the SDC of that run gave them 40% of the period. It gives them 20%
+  now, and the unit run was not repeated. Inside tak_top, run is the run register of tak_csr, and
+  flush_busy and dp_flush are compares of its 2-bit flush state register. Register to register the
+  ingress has +687 ps, from OpenSTA run by hand on the netlist of the same run with its paths
+  limited to flops. An earlier run of the same target on nearly the same RTL missed by 127 ps on
+  these paths, so the figure moves by about 100 ps from run to run.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
   (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.
@@ -295,7 +307,7 @@ Design weaknesses
   longer through every leaf encoder. tak_penc picks the lowest of the eight registered bank heads,
   and its take moves that bank's candidate queue, while the loops through the leaf encoders stay
   inside one bank. Composed from the unit runs (head register, penc, queue registers), the loop has
-  about +2,176 ps of slack before placement, and tak_penc alone has +289 ps in
+  about +2,176 ps of slack before placement, and tak_penc alone has +277 ps in
   ``make synth SYNTH_TOP=tak_penc``, where the 40% input and output budgets stand in for the
   registers. Timed in place, with the netlist of that run linked by hand in OpenSTA to eight
   copies of the timing model of tak_bank_slice (written from the slice run of the README), the
@@ -340,20 +352,20 @@ Verification weaknesses
 
 * The closing ``.ci/run`` took 44.7 core-minutes of CPU (user plus system) and 8 min 33 s of wall
   time on a machine of 8 cores (50.3 core-minutes in the run before it, with a layout beside it),
-  against 129.1 core-minutes in the closing run of the previous release candidate. The difference was not analysed. It was not run on a machine of two cores,
-  where the same CPU time spread over two slots gives under half an hour, within CI's limit of 120
-  minutes. The largest jobs are the coverage build of the one-bank top-level testbench and the
-  mutant builds.
+  against 129.1 core-minutes in the closing run of the previous release candidate. The difference
+  was not analysed. It was not run on a machine of two cores, where the same CPU time spread over
+  two slots gives under half an hour, within CI's limit of 120 minutes. The largest jobs are the
+  coverage build of the one-bank top-level testbench and the mutant builds.
 
 * CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in
-  ``make test`` and ``make test-full``, which took 34.6 core-minutes of CPU in its last run, 1,917 s
-  of it for the build, on a machine loaded to several times its cores (22.6 core-minutes before).
-  So in CI the readout of eight banks of 512 is covered only by the bank unit test's run with eight
-  banks of 32. Two of the three full-size random runs draw without +all_shapes, so there an event
-  that may run with six layers keeps layers 6 and 7 short. random_full_all_shapes draws every shape
-  over 120 events, and its seed gives five timeout cuts, one of them on layer 6 and one whose late
-  words come in the same cycles as the next event's first words. It passed in its one run, with
-  10.7 s of CPU.
+  ``make test`` and ``make test-full``, which took 13.1 core-minutes of CPU on three slots in its
+  last run (34.6 core-minutes in the run before, 1,917 s of it for the build, on a machine loaded to
+  several times its cores). So in CI the readout of eight banks of 512 is covered only by the bank
+  unit test's run with eight banks of 32. Two of the three full-size random runs draw without
+  +all_shapes, so there an event that may run with six layers keeps layers 6 and 7 short.
+  random_full_all_shapes draws every shape over 120 events, and its seed gives five timeout cuts,
+  one of them on layer 6 and one whose late words come in the same cycles as the next event's first
+  words. It passed in its one run, with 10.7 s of CPU.
 * The bank unit test (dv/unit/tak_bank) measures the readout rate on one bank of 512, two banks of
   512 and eight banks of 32. Eight banks of 512 run only in the full-build top-level runs, which
   check the road order but do not measure the rate.
@@ -456,9 +468,9 @@ Verification weaknesses
   reach the cycle of the rule and the cycles on either side of it. The model takes register writes
   at the handshake, so these runs check the outcome themselves and clear STICKY and the counters
   at idle after each round to bring the model back in step.
-* The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes
-  it), although Port reset asks for one sampled edge only. A one-cycle reset was run on the RTL of
-  the formal build. Its traffic is small: one pattern at address
-  3, eight events, one commit and one interrupt. It never flushes, loads with run set or starts a
-  check, and it checks the words on m_track and m_mon for type, tag and count only. It has been run
-  on the RTL only, not yet on a synthesized netlist from the synthesis flow.
+* The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes it),
+  although Port reset asks for one sampled edge only. A one-cycle reset was run on the RTL of the
+  formal build. Its traffic is small: one pattern at address 3, eight events, one commit and one
+  interrupt. It never flushes, loads with run set or starts a check, and it checks the words on
+  m_track and m_mon for type, tag and count only. Of the synthesized netlists it has run only on the
+  mixed one-bank netlist, where it fails (Failing tests).
