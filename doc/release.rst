@@ -1,0 +1,225 @@
+Tacking-AM release candidate
+============================
+
+Tacking-AM matches the silicon hits of each event against 4,096 patterns of an 8-layer
+associative memory and fits every hit combination of the matched roads with a linearized
+fixed-point fitter, event after event, on one 360 MHz clock in ASAP7. This tree is a release
+candidate, and its ID register reads 0x5441_4B10. It contains every unit and run-time mode that the
+Tacking-AM requirements list, with two event contexts, check-pattern, the spy buffers and the
+counters, along with the C reference model, the testbenches, the proofs and the mutant table. Every
+run of ``make test`` and ``make ci`` passes, and no data corruption or hang is known. It is not a
+release yet because sign-off is open: the layout of the whole block, the gate-level runs on the
+whole netlist, the fitter's stage rule and a whole-design synthesis of this tree.
+
+Targets and figures
+-------------------
+
+Every target below is a figure of the Tacking-AM requirements (the block description, Use cases
+and Verification and sign-off). The figure beside it is the latest measured on this tree, by the
+make target given. Where the last measurement came before a change to what it measures, the figure
+is given as not measured on this tree, and the older figure follows only for reference. The rate
+case sends 400 kHz Poisson events with 64 hits per layer, 128 roads and 4 combinations per road.
+
+Use cases
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 20 10
+
+   * - Target
+     - Figure
+     - Make target
+     - Met
+   * - At least 99.9% of unsaturated parameters within 1 LSB of the double-precision NumPy fit
+       with the same constants, over 100,000 combinations or more
+     - 100.000% of 1,069,272 parameters from 214,019 combinations
+     - ``make test-unit UNIT=tak_fit`` (post)
+     - yes
+   * - No unsaturated parameter beyond 4 LSB
+     - largest error 0.937 LSB
+     - ``make test-unit UNIT=tak_fit`` (post)
+     - yes
+   * - Restored coordinates within 1 LSB on 99% of majority fits
+     - 99.59% of 102,071 majority fits
+     - ``make test-unit UNIT=tak_fit`` (post)
+     - yes
+   * - 99th-percentile latency from the last input word to the end-event word under 6 us, full
+       build, extra hits on one layer (1,000 events)
+     - not measured on this tree (881 cycles, 2.45 us, before the last two ingress changes, the
+       register-file track FIFO and the reset of tlast)
+     - ``make rate-full``
+     - not measured
+   * - The same with the extra hits on two layers (1,000 events)
+     - not measured on this tree (902 cycles, 2.51 us, before the same changes)
+     - ``make rate-full``
+     - not measured
+   * - The same on the full build, 60 events per case
+     - largest of 60 is 786 cycles, 2.18 us (one layer) and 1,070 cycles, 2.97 us (two layers)
+     - ``make test-full`` (rate_one_layer_full, rate_two_layers_full)
+     - yes
+   * - The same on one bank, 300 events per case
+     - 808 cycles, 2.24 us (one layer) and 760 cycles, 2.11 us (two layers)
+     - ``make ci`` (rate_one_layer, rate_two_layers)
+     - yes
+   * - No input backpressure in the rate case
+     - s_hit tready never low in the rate runs of ``make ci`` and ``make test-full``
+     - ``make ci``, ``make test-full``
+     - yes
+   * - The random test, with modes changed between events, matches the model bit for bit
+     - 2,000 events on one bank over four seeds, 200 on the full build over three seeds
+     - ``make ci`` (random, random_seed2, random_seed3, random_long), ``make test-full``
+     - yes
+   * - Check-pattern finds every loaded pattern and none in the address holes
+     - every pattern over all 4,096 addresses of the full build, 51 checks
+     - ``make test-full`` (diag_check_full)
+     - yes
+   * - The spy buffers hold the failing event
+     - the frozen buffers hold the flagged event, read back and compared with the words sent
+     - ``make ci`` (diag_spy_parity, diag_spy_timeout, diag_spy_fitsat, diag_spy_hitcap,
+       diag_spy_tagfault)
+     - yes
+
+Clock, throughput and sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 20 10
+
+   * - Target
+     - Figure
+     - Make target
+     - Met
+   * - The whole design at one 360 MHz clock (2,778 ps), no negative setup slack
+     - not measured on this tree (+253 ps before placement in the last run, which came before the
+       fitter's row copies and register-file track FIFO), and today's fitter netlist alone has
+       +363 ps at 2,778 ps
+     - ``make synth``, ``make synth-fit-chip``
+     - not measured
+   * - Every fitter stage under 1.5 ns
+     - -77 ps in the partial-product stage at 1,500 ps, slow corner before placement (-6 ps in
+       the attempt before)
+     - ``make synth-fit``
+     - no
+   * - 8 hits per cycle into the block
+     - 8.000 hits per cycle within an event, 7.642 overall on 64-hit events
+     - ``make test-unit UNIT=tak_ingress`` (throughput)
+     - yes
+   * - One fitted candidate per cycle at 400 kHz
+     - 1.999 combinations per cycle within an event on the two slots, 1.878 overall
+     - ``make test-unit UNIT=tak_fit`` (rate)
+     - yes
+   * - Road readout at one road per cycle
+     - 1.000 roads per cycle on one bank of 512, two of 512 and eight of 32
+     - ``make test-unit UNIT=tak_bank``
+     - yes
+   * - 4,096 patterns in 8 banks of 512, two event contexts
+     - check-pattern reaches all 4,096 addresses of the full build
+     - ``make test-full`` (diag_check_full)
+     - yes
+   * - 8 layers, 256 sectors, 256 hits per layer per event
+     - SIZES reads 0x1001_0008 on the one-bank and full builds
+     - ``make ci`` (diag_version), ``make test-full`` (diag_version_full)
+     - yes
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 20 10
+
+   * - Target
+     - Figure
+     - Make target
+     - Met
+   * - Verilator -Wall and slang clean on each shipped build, every waiver with a reason
+     - clean in the closing run
+     - ``make ci`` (lint)
+     - yes
+   * - No unintended latch, combinational loop, undriven or multiply driven net
+     - none in the closing run
+     - ``make ci`` (elab)
+     - yes
+   * - Self-checking tests pass
+     - 190 runs passed in the closing run, and the nine full-build runs in ``make test-full``
+     - ``make ci``, ``make test-full``
+     - yes
+   * - CI within half an hour
+     - 8 min 33 s on 8 slots, not run on a machine of two cores
+     - ``make ci`` (``.ci/run``)
+     - yes
+   * - 150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores
+     - 44.7 core-minutes
+     - ``make ci`` (``.ci/run``)
+     - yes
+   * - 90% of lines and branches per unit, every exclusion with a reason, and the test plan's cover
+       points
+     - passed its 90% check in the closing run, whose figures were not written down (100% and
+       100%, 23 points waived, 127 of 127 bins before the last RTL changes)
+     - ``make coverage``, ``make ci``
+     - yes
+   * - Context swap and kill proved at 16 patterns, a bounded proof with its depth
+     - proved unbounded by k-induction at 16 patterns (fired set at every leaf load and readout of
+       both contexts), whole bank bounded at depth 18
+     - ``make formal``, ``make ci``
+     - yes
+   * - Every mutant row killed or proved equivalent, at most two waived
+     - 171 rows, 154 killed, 9 proved equivalent, 8 waived, none surviving
+     - ``make mutants``, ``make mutants-eqy``, ``make ci``
+     - no
+
+The requirements set no CPU budget for CI. The 150 core-minutes are ours, drawn from CI's limit
+of 120 minutes on a machine of two cores.
+
+Sign-off
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 20 10
+
+   * - Target
+     - Figure
+     - Make target
+     - Met
+   * - Every net routed, no router DRC violation, no negative setup or hold slack at the slow and
+       fast corners, for the whole block or its partitions
+     - eight partitions clean at both corners, the group tile timed for setup at WC and hold at BC
+       only, the ingress at -245 ps of setup at WC, and ssmap, spy, dedup, csrload, combrest,
+       fitback and the fitter's product front end not laid out
+     - ``make pnr PART=<name>``
+     - no
+   * - The synthesized netlist passes one top-level test
+     - passed only on a one-bank netlist with tak_fit, tak_bank_slice and tak_bank_group kept as
+       RTL, and the whole netlist was not run
+     - ``make gls``
+     - no
+   * - The netlist, started from X in Icarus, leaves reset with every control output known
+     - fails at cycle 44 on s_load_tready on the same mixed netlist, through X pessimism in the
+       netlist of tak_load
+     - ``make gls``
+     - no
+   * - The full-size design synthesized and timed
+     - not measured on this tree (see the first row of Clock, throughput and sizes)
+     - ``make synth``
+     - not measured
+
+What is not met
+---------------
+
+Each item below is described in the known issues (Known issues), under the section given.
+
+* The rate runs of 1,000 events on the full build were not repeated on this tree (Verification
+  weaknesses).
+* The whole design was last synthesized and timed before the fitter changed (Sign-off items not
+  done).
+* The fitter's partial-product stage misses 1.5 ns by 77 ps before placement (Targets not met).
+* Eight mutant rows are waived as equivalent on an argument alone, against two in the
+  requirements (Targets not met).
+* Six partitions and the fitter's product front end have no layout, the ingress layout has
+  negative setup slack, and the group tile was not timed at every corner (Sign-off items not done).
+* The synthesized netlist was run only with the fitter and the bank slices as RTL, and the reset
+  run from X fails on it (Failing tests, Sign-off items not done).
+* CI was not run on a machine of two cores (Verification weaknesses).
