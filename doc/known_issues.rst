@@ -344,12 +344,6 @@ Design weaknesses
 Verification weaknesses
 -----------------------
 
-* The figures of ``make rate-full`` were measured before the last two ingress changes (the timeout
-  expiry and the start gate of a layer closed by the timeout), the register-file track FIFO and
-  the reset of tlast, and were not run again after them. ``make test-full`` was run again on
-  today's tree, and its nine runs passed with the same rate figures as before (786 and 1,070
-  cycles), as did the one-bank rate runs of the closing ``make ci`` (808 and 760 cycles).
-
 * The closing ``.ci/run`` took 44.7 core-minutes of CPU (user plus system) and 8 min 33 s of wall
   time on a machine of 8 cores (50.3 core-minutes in the run before it, with a layout beside it),
   against 129.1 core-minutes in the closing run of the previous release candidate. The difference

@@ -46,14 +46,13 @@ Use cases
      - yes
    * - 99th-percentile latency from the last input word to the end-event word under 6 us, full
        build, extra hits on one layer (1,000 events)
-     - not measured on this tree (881 cycles, 2.45 us, before the last two ingress changes, the
-       register-file track FIFO and the reset of tlast)
+     - 881 cycles, 2.45 us (largest 1,313 cycles)
      - ``make rate-full``
-     - not measured
+     - yes
    * - The same with the extra hits on two layers (1,000 events)
-     - not measured on this tree (902 cycles, 2.51 us, before the same changes)
+     - 902 cycles, 2.51 us (largest 1,243 cycles)
      - ``make rate-full``
-     - not measured
+     - yes
    * - The same on the full build, 60 events per case
      - largest of 60 is 786 cycles, 2.18 us (one layer) and 1,070 cycles, 2.97 us (two layers)
      - ``make test-full`` (rate_one_layer_full, rate_two_layers_full)
@@ -63,8 +62,8 @@ Use cases
      - ``make ci`` (rate_one_layer, rate_two_layers)
      - yes
    * - No input backpressure in the rate case
-     - s_hit tready never low in the rate runs of ``make ci`` and ``make test-full``
-     - ``make ci``, ``make test-full``
+     - s_hit tready never low in the rate runs above
+     - ``make ci``, ``make test-full``, ``make rate-full``
      - yes
    * - The random test, with modes changed between events, matches the model bit for bit
      - 2,000 events on one bank over four seeds, 200 on the full build over three seeds
@@ -79,6 +78,10 @@ Use cases
      - ``make ci`` (diag_spy_parity, diag_spy_timeout, diag_spy_fitsat, diag_spy_hitcap,
        diag_spy_tagfault)
      - yes
+
+``make rate-full`` ran on this tree with two slots in 11 min 38 s of wall time and 14.4
+core-minutes of CPU, most of it for the full-build compile. Each case took about 190 s for its
+1,000 events (about 860,000 cycles).
 
 Clock, throughput and sizes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -211,8 +214,6 @@ What is not met
 
 Each item below is described in the known issues (Known issues), under the section given.
 
-* The rate runs of 1,000 events on the full build were not repeated on this tree (Verification
-  weaknesses).
 * The whole design was last synthesized and timed before the fitter changed (Sign-off items not
   done).
 * The fitter's partial-product stage misses 1.5 ns by 77 ps before placement (Targets not met).
