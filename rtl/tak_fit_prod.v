@@ -1,12 +1,13 @@
 // Product front end of the fitter
 //
 // Each road's hits arrive on CH, eight per beat, and the road's sector constants are read
-// from the constant store as one 1,536-bit word. Every hit of a beat takes its layer's
-// column of eight constants into eight 18x16 multipliers, so the 64 products of a beat are
-// formed in one cycle and written, exact, into one half of a double-buffered product store
-// of 16 hits. The back end reads any hit's products for two combinations per cycle from the
-// other half. A buffer is handed over with the road's context when its last beat is written
-// and is given back after the road's last combination beat has been taken.
+// from the constant store as one 1,536-bit word. Each hit place of a beat has its own unit
+// (tak_fit_prod_hit), which takes the layer's column of eight constants into eight 18x16
+// multipliers, so the 64 products of a beat are formed in one cycle and written, exact, into
+// one half of a double-buffered product store of 16 hits. The back end reads any hit's
+// products for two combinations per cycle from the other half. A buffer is handed over with
+// the road's context when its last beat is written and is given back after the road's last
+// combination beat has been taken.
 `include "tak_defs.vh"
 
 module tak_fit_prod (
@@ -56,8 +57,6 @@ module tak_fit_prod (
   localparam CW = `TAK_CONST_W;
   localparam XW = `TAK_COORD_W;
   localparam PW = CW + XW;  // exact product, 34
-  localparam HALF_W = 9;
-  localparam PART_W = HALF_W + XW;  // 9 x 16 partial product, 25
   localparam ENTRY_W = ROWS * PW;  // products of one hit
   localparam SLOTS = `TAK_ROAD_HITS;  // hits per buffer
   localparam HIT_W = `TAK_CH_HIT_W;
@@ -100,40 +99,36 @@ module tak_fit_prod (
   genvar p;
 
   // Buffer state
-  reg  [                   1:0] full_reg;
-  reg                           fill_buffer_reg;
-  reg                           read_buffer_reg;
+  reg  [             1:0] full_reg;
+  reg                     fill_buffer_reg;
+  reg                     read_buffer_reg;
 
   // Stage registers, f1 to f4
-  reg                           f1_valid_reg;
-  reg                           f1_first_reg;
-  reg                           f1_last_reg;
-  reg                           f1_beat_reg;
-  reg  [          ROAD_F_W-1:0] f1_road_reg;
-  reg  [      LAYERS*HIT_W-1:0] f1_hit_reg;
-  reg                           f2_valid_reg;
-  reg                           f2_last_reg;
-  reg                           f2_beat_reg;
-  reg  [          ROAD_F_W-1:0] f2_road_reg;
-  reg  [      LAYERS*HIT_W-1:0] f2_hit_reg;
-  reg  [       `TAK_CSET_W-1:0] cst_reg;
-  reg                           f3_valid_reg;
-  reg                           f3_last_reg;
-  reg                           f3_beat_reg;
-  reg  [             CTX_W-1:0] f3_ctx_reg;
-  reg  [    LAYERS*ROWS*CW-1:0] f3_column_reg;
-  reg  [    LAYERS*ROWS*XW-1:0] f3_coord_reg;
-  reg                           f4_valid_reg;
-  reg                           f4_last_reg;
-  reg                           f4_beat_reg;
-  reg  [             CTX_W-1:0] f4_ctx_reg;
-  reg  [LAYERS*ROWS*PART_W-1:0] f4_low_reg;
-  reg  [LAYERS*ROWS*PART_W-1:0] f4_high_reg;
-  reg                           next_beat_reg;
+  reg                     f1_valid_reg;
+  reg                     f1_first_reg;
+  reg                     f1_last_reg;
+  reg                     f1_beat_reg;
+  reg  [    ROAD_F_W-1:0] f1_road_reg;
+  reg  [LAYERS*HIT_W-1:0] f1_hit_reg;
+  reg                     f2_valid_reg;
+  reg                     f2_last_reg;
+  reg                     f2_beat_reg;
+  reg  [    ROAD_F_W-1:0] f2_road_reg;
+  reg  [LAYERS*HIT_W-1:0] f2_hit_reg;
+  reg  [ `TAK_CSET_W-1:0] cst_reg;
+  reg                     f3_valid_reg;
+  reg                     f3_last_reg;
+  reg                     f3_beat_reg;
+  reg  [       CTX_W-1:0] f3_ctx_reg;
+  reg                     f4_valid_reg;
+  reg                     f4_last_reg;
+  reg                     f4_beat_reg;
+  reg  [       CTX_W-1:0] f4_ctx_reg;
+  reg                     next_beat_reg;
 
   // The whole front end stalls while its last stage waits for a free buffer.
-  wire                          advance = !(f4_valid_reg && full_reg[fill_buffer_reg]);
-  wire                          store_write = f4_valid_reg && advance;
+  wire                    advance = !(f4_valid_reg && full_reg[fill_buffer_reg]);
+  wire                    store_write = f4_valid_reg && advance;
 
   // A constant write holds off CH so that no RAM is read and written in one cycle.
   assign ch_ready = advance && !cst_wr_en;
@@ -227,7 +222,7 @@ module tak_fit_prod (
     end
   end
 
-  // f3: column of each hit's layer, road context
+  // f3: road context
   wire [`TAK_LAYER_W-1:0] missing = f2_road_reg[ROAD_F_MISSING+:`TAK_LAYER_W];
   wire [31:0] missing_index = {{(32 - `TAK_LAYER_W) {1'b0}}, missing};
   wire road_majority = f2_road_reg[ROAD_F_MAJORITY];
@@ -260,25 +255,18 @@ module tak_fit_prod (
     end
   endgenerate
 
-  generate
-    for (k = 0; k < LAYERS; k = k + 1) begin : g_column
-      wire [31:0] layer = {{(32 - `TAK_LAYER_W) {1'b0}}, f2_hit_reg[HIT_W*k+XW+:`TAK_LAYER_W]};
-      for (r = 0; r < ROWS; r = r + 1) begin : g_row
-        always @(posedge clk) begin
-          if (advance) begin
-            f3_column_reg[(ROWS*k+r)*CW+:CW] <= cst_reg[CW*(8*r+layer)+:CW];
-          end
-        end
+  // f3 and f4 of every hit place: column select, row copies and exact products
+  wire [LAYERS*ENTRY_W-1:0] beat_products;
 
-        // Row copy of the coordinate. A single register per hit drove sixteen multipliers through
-        // a long buffer chain, and keep stops Yosys from merging the copies back.
-        (* keep *)
-        always @(posedge clk) begin
-          if (advance) begin
-            f3_coord_reg[(ROWS*k+r)*XW+:XW] <= f2_hit_reg[HIT_W*k+:XW];
-          end
-        end
-      end
+  generate
+    for (k = 0; k < LAYERS; k = k + 1) begin : g_hit
+      tak_fit_prod_hit u_hit (
+          .clk         (clk),
+          .advance     (advance),
+          .coefficients(cst_reg[`TAK_CS_C_LSB+:ROWS*LAYERS*CW]),
+          .hit         (f2_hit_reg[k*HIT_W+:HIT_W]),
+          .products    (beat_products[k*ENTRY_W+:ENTRY_W])
+      );
     end
   endgenerate
 
@@ -290,29 +278,6 @@ module tak_fit_prod (
     end
   end
 
-  // f4: partial products, constant split into a signed high and an unsigned low half
-  generate
-    for (k = 0; k < LAYERS; k = k + 1) begin : g_mult
-      for (r = 0; r < ROWS; r = r + 1) begin : g_row
-        wire [XW-1:0] coord = f3_coord_reg[(ROWS*k+r)*XW+:XW];
-        wire signed [PART_W-1:0] coord_ext = {{(PART_W - XW) {coord[XW-1]}}, coord};
-        wire [CW-1:0] coefficient = f3_column_reg[(ROWS*k+r)*CW+:CW];
-        wire signed [PART_W-1:0] low_ext = {{(PART_W - HALF_W) {1'b0}}, coefficient[HALF_W-1:0]};
-        wire signed [PART_W-1:0] high_ext = {
-          {(PART_W - CW + HALF_W) {coefficient[CW-1]}}, coefficient[CW-1:HALF_W]
-        };
-        wire signed [PART_W-1:0] low_part = low_ext * coord_ext;
-        wire signed [PART_W-1:0] high_part = high_ext * coord_ext;
-        always @(posedge clk) begin
-          if (advance) begin
-            f4_low_reg[(ROWS*k+r)*PART_W+:PART_W]  <= low_part;
-            f4_high_reg[(ROWS*k+r)*PART_W+:PART_W] <= high_part;
-          end
-        end
-      end
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (advance) begin
       f4_last_reg <= f3_last_reg;
@@ -320,20 +285,6 @@ module tak_fit_prod (
       f4_ctx_reg  <= f3_ctx_reg;
     end
   end
-
-  // Products of the f4 beat, hit k at [k*ENTRY_W +: ENTRY_W]
-  wire [LAYERS*ENTRY_W-1:0] beat_products;
-
-  generate
-    for (k = 0; k < LAYERS; k = k + 1) begin : g_sum
-      for (r = 0; r < ROWS; r = r + 1) begin : g_row
-        wire [PART_W-1:0] low_part = f4_low_reg[(ROWS*k+r)*PART_W+:PART_W];
-        wire [PART_W-1:0] high_part = f4_high_reg[(ROWS*k+r)*PART_W+:PART_W];
-        assign beat_products[k*ENTRY_W+r*PW+:PW] = {high_part, {HALF_W{1'b0}}}
-                                                 + {{HALF_W{low_part[PART_W-1]}}, low_part};
-      end
-    end
-  endgenerate
 
   // Product store, buffer b position p at [(16b+p)*ENTRY_W +: ENTRY_W]
   wire [2*SLOTS*ENTRY_W-1:0] store_flat;

@@ -27,6 +27,7 @@ rtl/tak_dedup.v
 rtl/tak_fit.v
 rtl/tak_fit_delay.v
 rtl/tak_fit_prod.v
+rtl/tak_fit_prod_hit.v
 rtl/tak_fit_slot.v
 rtl/tak_fit_trkfifo.v
 rtl/tak_hitbuf.v

@@ -9,6 +9,7 @@ dv/check/tak_csr_chk.sv
 dv/check/tak_dedup_chk.sv
 dv/check/tak_fit_chk.sv
 dv/check/tak_fit_prod_chk.sv
+dv/check/tak_fit_prod_hit_chk.sv
 dv/check/tak_fit_trkfifo_chk.sv
 dv/check/tak_hitbuf_chk.sv
 dv/check/tak_hitbuf_layer_chk.sv

@@ -11,9 +11,11 @@ rtl/tak_fit_delay.v
 rtl/tak_fit_trkfifo.v
 rtl/tak_fit_slot.v
 rtl/tak_fit_prod.v
+rtl/tak_fit_prod_hit.v
 rtl/tak_fit.v
 dv/check/tak_fit_chk.sv
 dv/check/tak_fit_prod_chk.sv
+dv/check/tak_fit_prod_hit_chk.sv
 dv/check/tak_fit_trkfifo_chk.sv
 dv/unit/tak_fit/tb_tak_fit.sv
 dv/unit/tak_fit/tb_tak_fit.c
