@@ -10,7 +10,9 @@
 // combination beat has been taken.
 `include "tak_defs.vh"
 
-module tak_fit_prod (
+module tak_fit_prod #(
+    parameter SLOTS = `TAK_ROAD_HITS
+) (
     input  wire                                                           clk,
     input  wire                                                           rst_n,
     input  wire                                                           dp_flush,
@@ -58,7 +60,7 @@ module tak_fit_prod (
   localparam XW = `TAK_COORD_W;
   localparam PW = CW + XW;  // exact product, 34
   localparam ENTRY_W = ROWS * PW;  // products of one hit
-  localparam SLOTS = `TAK_ROAD_HITS;  // hits per buffer
+  localparam SLOT_W = $clog2(SLOTS);
   localparam HIT_W = `TAK_CH_HIT_W;
   localparam EW = `TAK_EXP_W;
   localparam SH_W = EW + 1;
@@ -286,7 +288,9 @@ module tak_fit_prod (
     end
   end
 
-  // Product store, buffer b position p at [(16b+p)*ENTRY_W +: ENTRY_W]
+  // Product store, buffer b position p at [(SLOTS*b+p)*ENTRY_W +: ENTRY_W]. SLOTS is 16 in the
+  // product. A layout may set a smaller power of two, which keeps only the first SLOTS hits of
+  // a road.
   wire [2*SLOTS*ENTRY_W-1:0] store_flat;
   reg [CTX_W-1:0] ctx_reg[0:1];
 
@@ -341,7 +345,7 @@ module tak_fit_prod (
     for (i = 0; i < 2 * LAYERS; i = i + 1) begin : g_read
       wire present = rd_select_s1[5*i];
       wire [3:0] position = rd_select_s1[5*i+1+:4];
-      wire [4:0] entry_index = {rd_buffer_s1, position};
+      wire [SLOT_W:0] entry_index = {rd_buffer_s1, position[SLOT_W-1:0]};
       always @(posedge clk) begin
         prod_s2_reg[i*ENTRY_W+:ENTRY_W] <= present ? store_flat[entry_index*ENTRY_W+:ENTRY_W]
                                                    : {ENTRY_W{1'b0}};
