@@ -10,7 +10,7 @@ timeout 300
 smtbmc boolector
 
 [script]
-read_slang -D FORMAL +incdir+. --blackboxed-module tak_fit_prod --blackboxed-module tak_fit_slot --blackboxed-module tak_fit_delay tak_fit.v tak_fit_prod.v tak_fit_slot.v tak_fit_delay.v tak_fit_trkfifo.v tak_ram_1p.v tak_ram_1p_model.v tak_ram_1r1w.v tak_ram_1r1w_model.v fakeram7_2048x39.v fakeram_256x64.v fakeregfile_128x64.v fakeregfile_32x46.v tak_macro_model.v tak_fit_credit_chk.sv tak_fit_credit_fv.sv --top tak_fit_credit_fv
+read_slang -D FORMAL +incdir+. --blackboxed-module tak_fit_prod --blackboxed-module tak_fit_slot --blackboxed-module tak_fit_delay tak_fit.v tak_fit_prod.v tak_fit_prod_hit.v tak_fit_slot.v tak_fit_delay.v tak_fit_trkfifo.v tak_ram_1p.v tak_ram_1p_model.v tak_ram_1r1w.v tak_ram_1r1w_model.v fakeram7_2048x39.v fakeram_256x64.v fakeregfile_128x64.v fakeregfile_32x46.v tak_macro_model.v tak_fit_credit_chk.sv tak_fit_credit_fv.sv --top tak_fit_credit_fv
 cutpoint -blackbox
 prep -top tak_fit_credit_fv
 
@@ -18,6 +18,7 @@ prep -top tak_fit_credit_fv
 tak_defs.vh ../../../rtl/tak_defs.vh
 tak_fit.v ../../../rtl/tak_fit.v
 tak_fit_prod.v ../../../rtl/tak_fit_prod.v
+tak_fit_prod_hit.v ../../../rtl/tak_fit_prod_hit.v
 tak_fit_slot.v ../../../rtl/tak_fit_slot.v
 tak_fit_delay.v ../../../rtl/tak_fit_delay.v
 tak_fit_trkfifo.v ../../../rtl/tak_fit_trkfifo.v
