@@ -289,8 +289,8 @@ module tak_fit_prod #(
   end
 
   // Product store, buffer b position p at [(SLOTS*b+p)*ENTRY_W +: ENTRY_W]. SLOTS is 16 in the
-  // product. A layout may set a smaller power of two, which keeps only the first SLOTS hits of
-  // a road.
+  // product. A layout may set a smaller power of two, at least 2, which keeps only the first SLOTS
+  // hits of a road.
   wire [2*SLOTS*ENTRY_W-1:0] store_flat;
   reg [CTX_W-1:0] ctx_reg[0:1];
 
