@@ -259,6 +259,7 @@ PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) -f $(FLOW_HOME)/Makefi
 PNR_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(PNR_WORK)/split/tak_fit_slot_split.v)
 PNR_CUT = $(addprefix $(PNR_WORK)/cut/,$(if $(filter hitrest,$(PART)),tak_hitbuf_rest.v) \
   $(if $(filter combrest,$(PART)),tak_comb_rest.v))
+PNR_CUT += $(if $(filter fitprodrest,$(PART)),$(PNR_WORK)/cut/tak_fit_prod_rest.v)
 PNR_SOURCES = $(PNR_SPLIT) $(PNR_CUT)
 PNR_PRINT = $(PNR_ORFS) --no-print-directory print-$(1) | sed -n 's/^$(1): //p'
 
@@ -279,9 +280,15 @@ $(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell c
 # The rest of the hit buffer and of the comb, with their layer and fetch units cut out by Yosys
 CUT_BOXES_tak_hitbuf = tak_hitbuf_layer
 CUT_BOXES_tak_comb = tak_comb_fetch
+CUT_BOXES_tak_fit_prod = tak_fit_prod_hit
+# The product store is cut at 2 hits per buffer instead of 16. The rest is 292,270 cells after
+# synthesis at 16, 90,753 at 4 and 60,648 at 2, nearly all of it the store and its 16 read ports.
+# Below 8 hits only the first SLOTS hit places feed the store, so the others drop out of the rest.
+CUT_PARAMS_tak_fit_prod = SLOTS=2
 $(PNR_WORK)/cut/%_rest.v: syn/pnr_cut.tcl $(filter %.v,$(shell cat rtl/tak_full.f))
 	mkdir -p $(@D)
 	grep -v '^-G' rtl/tak_full.f >$(@D)/rtl.f
+	$(if $(CUT_PARAMS_$*),printf -- '-G%s\n' $(CUT_PARAMS_$*) >>$(@D)/rtl.f)
 	CUT_TOP=$* CUT_BOXES="$(CUT_BOXES_$*)" CUT_OUT=$(@D) CUT_FILES=$(@D)/rtl.f TMPDIR=/tmp \
 	  yosys -q -l $(@D)/$*.log -c syn/pnr_cut.tcl
 

@@ -29,6 +29,11 @@ PART_TOP_group = tak_bank_group
 # the number of hits, so one hit slot can only be laid out after a netlist split like the slot's.
 PART_TOP_fitprod = tak_fit_prod
 PART_TOP_trkfifo = tak_fit_trkfifo
+# The product front end is laid out as one hit place (tak_fit_prod_hit, 20,678 cells) and the
+# rest, cut out by syn/pnr_cut.tcl at a reduced store depth (CUT_PARAMS_tak_fit_prod in the
+# Makefile).
+PART_TOP_fitprodhit = tak_fit_prod_hit
+PART_TOP_fitprodrest = tak_fit_prod_rest
 
 # The bank slice at its fewest groups, two of two patterns each. The bank stage, candidate queue
 # and group pick are all there, but the pick chooses between two groups instead of sixteen.
@@ -41,6 +46,9 @@ PART_PARAMS_rw = WINDOW 4
 
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
 PART_CUT = $(if $(filter hitrest combrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
+ifeq ($(PART),fitprodrest)
+PART_CUT = $(WORK_HOME)/cut/tak_fit_prod_rest.v
+endif
 ifneq ($(PART),)
 override SYNTH_TOP := $(PART_TOP_$(PART))
 ifeq ($(SYNTH_TOP),)
@@ -124,4 +132,10 @@ ifneq ($(PART_CUT),)
 export CORE_UTILIZATION =
 export DIE_AREA = $(if $(filter hitrest,$(PART)),0 0 200 200,0 0 280 280)
 export CORE_AREA = $(if $(filter hitrest,$(PART)),2 2 198 198,2 2 278 278)
+endif
+# The rest of the product front end has 8,007 port bits at its reduced store, about 3.6 per micron
+# of core edge on this die, as in hitrest.
+ifeq ($(PART),fitprodrest)
+export DIE_AREA = 0 0 560 560
+export CORE_AREA = 2 2 558 558
 endif
