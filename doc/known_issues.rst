@@ -206,7 +206,8 @@ Targets not met
   waived rows have since been proved (below), which leaves 154 killed, 14 proved equivalent
   (dv/mutants/equivalent) and three waived (dv/mutants/waived: m87, m139 and m140), and no row
   survives. The Tacking-AM requirements (Verification and sign-off) allow at most two waived rows,
-  so one row too many is waived. The closing run
+  so one row too many is waived. ``make mutants`` and ``make ci`` fail the mutant step when more
+  than two enabled rows are waived, so both fail on it until one more row is proved. The closing run
   of ``make ci`` ran the 132 rows of its share (below), with 115 killed, nine proved equivalent and
   eight waived. m87, one more iteration of the multiplier loop in tak_fit_prod whose reads and
   writes fall above the ends of its registers, is waived on that argument, because a Yosys equiv

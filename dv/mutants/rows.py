@@ -8,7 +8,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
-WAIVED_SHARE = 0.05
+# The requirements allow at most two waived rows
+WAIVED_LIMIT = 2
 # The pool's time-out of a proof comes 30 s after eqy.py's own, which also stops eqy's solvers
 EQY_TIMEOUT = 900.0
 
@@ -219,15 +220,14 @@ class Mutants:
         self.work.mkdir(parents=True, exist_ok=True)
         (self.work / "summary.txt").write_text("\n".join(lines) + "\n")
         (self.work / "killers.tsv").write_text("".join(line + "\n" for line in killers))
-        limit = int(WAIVED_SHARE * len(read_table(HERE / "table.tsv")))
         print()
         print("\n".join(lines))
         print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} waived, "
               f"{survived} surviving and listed in dv/mutants/survivors, {neither} neither, "
               f"of {len(self.rows)} enabled")
-        if waived > limit:
-            print(f"mutants: more than {limit} rows waived")
-        return neither == 0 and waived <= limit
+        if waived > WAIVED_LIMIT:
+            print(f"mutants: more than {WAIVED_LIMIT} rows waived")
+        return neither == 0 and waived <= WAIVED_LIMIT
 
 
 # Lines that show a failed check: the testbench's verdict, a failed $error or assertion, a check
