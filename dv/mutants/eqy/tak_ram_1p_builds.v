@@ -6,7 +6,7 @@ module tak_ram_1p_builds (
     input  wire [               4:0] en,
     input  wire [               4:0] wr,
     input  wire [`TAK_ROAD_W-1:0]    addr,
-    input  wire [`TAK_PATTERN_W-1:0] wr_data,
+    input  wire [`TAK_TRACK_W:0]     wr_data,
     output wire [`TAK_PATTERN_W-1:0] rd_rw,
     output wire [               63:0] rd_fit,
     output wire [               40:0] rd_spy_hit,
@@ -16,7 +16,7 @@ module tak_ram_1p_builds (
 
   // rw patterns
   tak_ram_1p #(.WIDTH(`TAK_PATTERN_W), .DEPTH(1 << `TAK_ROAD_W), .ADDR_W(`TAK_ROAD_W)) u_rw (
-      clk, en[0], wr[0], addr, wr_data, rd_rw);
+      clk, en[0], wr[0], addr, wr_data[`TAK_PATTERN_W-1:0], rd_rw);
 
   // fitter constants
   tak_ram_1p #(.WIDTH(64), .DEPTH(`TAK_SECTORS), .ADDR_W(`TAK_SECTOR_W)) u_fit (
