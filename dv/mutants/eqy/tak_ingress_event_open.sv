@@ -77,6 +77,7 @@ module tak_ingress_event_open #(
   );
 
   // Lemma for the induction, matched by name in both copies
-  assign finished_open = (u_event.ev_open_reg || u_event.timer_on_reg) ? u_event.finished_reg : {`TAK_LAYERS{1'b0}};
+  assign finished_open = (u_event.ev_open_reg || u_event.timer_on_reg) ?
+      u_event.finished_reg : {`TAK_LAYERS{1'b0}};
 
 endmodule
