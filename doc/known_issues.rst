@@ -202,19 +202,17 @@ Targets not met
   m90 are proved equivalent by Yosys equiv scripts in the mutant step (``make mutants-eqy``), which
   takes m64 out of the waivers, and m49, m50 and m80 by SymbiYosys miters in the same step. That
   gave 154 killed rows, nine proved equivalent (m106, m141 and m142 by eqy, m64, m65 and m90 by
-  Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an argument alone. Five of the
-  waived rows have since been proved (below), which leaves 154 killed, 14 proved equivalent
-  (dv/mutants/equivalent) and three waived (dv/mutants/waived: m87, m139 and m140), and no row
-  survives. The Tacking-AM requirements (Verification and sign-off) allow at most two waived rows,
-  so one row too many is waived. ``make mutants`` and ``make ci`` fail the mutant step when more
-  than two enabled rows are waived, so both fail on it until one more row is proved. The closing run
-  of ``make ci`` ran the 132 rows of its share (below), with 115 killed, nine proved equivalent and
-  eight waived. m87, one more iteration of the multiplier loop in tak_fit_prod whose reads and
-  writes fall above the ends of its registers, is waived on that argument, because a Yosys equiv
-  proof of tak_fit_prod had not closed after 6 minutes of CPU and an ABC miter was stopped at 5.7 GB
-  of memory. Row m77 left the table because it does not build.
+  Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an argument alone. Seven of the
+  waived rows have since been proved (below), which leaves 154 killed, 16 proved equivalent
+  (dv/mutants/equivalent) and one waived (m87 in dv/mutants/waived), and no row survives. The
+  Tacking-AM requirements (Verification and sign-off) allow at most two waived rows, and ``make
+  mutants`` and ``make ci`` now fail the mutant step when more than two enabled rows are waived. The
+  requirements name eqy or mcy for the proofs, but only seven rows are proved by eqy. m59, m64, m65
+  and m90 are proved by Yosys equiv scripts and m49, m50, m80, m139 and m140 by SymbiYosys miters.
+  The closing run of ``make ci`` ran the 132 rows of its share (below), with 115 killed, nine proved
+  equivalent and eight waived. Row m77 left the table because it does not build.
 
-  m22, m28, m58 and m100 are proved by eqy at the shipped sizes and m59 by a Yosys equiv induction
+  m22, m28, m58 and m100 are proved by eqy at the shipped sizes, and m59 by a Yosys equiv induction
   at the shipped sizes (dv/mutants/eqy/tak_comb_fetch.ys). The eqy configs of m22, m28 and m58 start
   both copies from one power-up state with every flop at zero, because the sby strategy of eqy
   leaves the product's power-up state as x and its induction cannot pair an x state with the
@@ -222,21 +220,33 @@ Targets not met
   hold the input to headers until the first header is taken, which is the framing rule of the
   design document (Framed streams). m59 holds the hit store to the order in which the hitbuf links a
   bucket, where chain b never has a next hit that chain a lacks and the second head pointer is valid
-  only with the first. Each of the four sequential proofs compares the changed flop only in the
-  cycles where it is read, through a wire of the wrapper in dv/mutants/eqy that both copies share by
-  name. m100 keeps the layer ports, the event logic and the tag tracker as black boxes, and the ninth
-  port of the mutant, which drives nothing, is removed before the comparison. ``make mutants-eqy``
-  now proves 14 rows in 167 s of CPU (87 s on two jobs), against 78 s for the nine rows before.
+  only with the first. eqy could not close m59, because the x states of its induction give
+  counterexamples that no reset reaches. Each of the four sequential proofs compares the changed flop
+  only in the cycles where it is read, through a wire of the wrapper in dv/mutants/eqy that both
+  copies share by name. m100 keeps the layer ports, the event logic and the tag tracker as black
+  boxes, and the ninth port of the mutant, which drives nothing, is removed before the comparison.
 
-  m87, m139 and m140 stay waived. For m87, eqy at the shipped sizes with the constant RAM as a black
-  box was stopped by the CPU limit of 120 s while sby prepared the multipliers, and a Yosys
-  equiv_struct left 28,013 of its 28,089 signals unproved. m139 and m140 only change how tak_ram_1p
-  fills its macros (which macro, and the unused pad bits of the last column). A proof needs the
-  macro memories related word by word, which eqy cannot state, and mapping them to flops at the
-  shipped sizes (about 640 kbit for the pattern RAM) is out of reach.
+  m139 and m140 change only how tak_ram_1p fills its macros. m139 tiles the fitter constants and the
+  three spy buffers from the 2048 x 39 macro instead of the 256 x 64 one, and m140 writes ones into
+  the unused pad bits of the last macro column. eqy cannot relate two memories word by word, and
+  mapping them to flops at the shipped sizes (about 640 kbit for the pattern RAM) is out of reach.
+  So dv/mutants/eqy/m139.sby and m140.sby track one free macro line (an anyconst) in both copies and
+  prove by k-induction at depth 2, at the shipped sizes of every build the row changes, that the
+  data bits of that line, the read registers whose last read was that line and rd_data after such a
+  read stay equal. The first cycle assumes the two copies equal on the tracked line and the read
+  registers. Copies of the mutant trees with a data bit flipped on write or on read fail both
+  miters. ``make mutants-eqy`` now proves 16 rows in 127 s of CPU (79 s on two jobs), against
+  78 s for the nine rows before.
 
-  The three miters put the product and a copy with the row applied side by side on the same inputs
-  and close by k-induction (smtbmc with yices). They hold at the sizes they are built at, which are
+  m87 stays waived. An earlier Yosys equiv proof had not closed after 6 minutes of CPU and an ABC
+  miter was stopped at 5.7 GB of memory. eqy at the shipped sizes with the constant RAM as a black
+  box was stopped by the CPU limit of 120 s while sby prepared the multipliers, a Yosys equiv_struct
+  left 28,013 of its 28,089 signals unproved, and eqy with a partition per signal spent 6 minutes on
+  partitioning alone. The per-hit logic of tak_fit_prod is being moved into a module of its own,
+  which will also move the row.
+
+  The miters of m80, m49 and m50 put the product and a copy with the row applied side by side on the
+  same inputs and close by k-induction (smtbmc with yices). They hold at the sizes they are built at, which are
   smaller than the shipped ones. m80 resets the pointer of tak_fit_delay to all ones, which moves
   every word one slot down. We pair each mutant state with the product state whose pointer is one
   higher and whose words sit one slot up. Every power-up state of either copy has exactly one
