@@ -202,8 +202,8 @@ Targets not met
   m90 are proved equivalent by Yosys equiv scripts in the mutant step (``make mutants-eqy``), which
   takes m64 out of the waivers, and m49, m50 and m80 by SymbiYosys miters in the same step. That
   gave 154 killed rows, nine proved equivalent (m106, m141 and m142 by eqy, m64, m65 and m90 by
-  Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an argument alone. Seven of the
-  waived rows have since been proved (below), which leaves 154 killed, 16 proved equivalent
+  Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an argument alone. Seven of
+  the waived rows have since been proved (below), which leaves 154 killed, 16 proved equivalent
   (dv/mutants/equivalent) and one waived (m87 in dv/mutants/waived), and no row survives. The
   Tacking-AM requirements (Verification and sign-off) allow at most two waived rows, and ``make
   mutants`` and ``make ci`` now fail the mutant step when more than two enabled rows are waived. The
@@ -246,8 +246,8 @@ Targets not met
   which will also move the row.
 
   The miters of m80, m49 and m50 put the product and a copy with the row applied side by side on the
-  same inputs and close by k-induction (smtbmc with yices). They hold at the sizes they are built at, which are
-  smaller than the shipped ones. m80 resets the pointer of tak_fit_delay to all ones, which moves
+  same inputs and close by k-induction (smtbmc with yices). They hold at the sizes they are built
+  at, which are smaller than the shipped ones. m80 resets the pointer of tak_fit_delay to all ones, which moves
   every word one slot down. We pair each mutant state with the product state whose pointer is one
   higher and whose words sit one slot up. Every power-up state of either copy has exactly one
   partner, and dv/mutants/eqy/m80.sby proves at depth 2 that the pairing lasts and keeps the outputs
