@@ -247,8 +247,8 @@ Targets not met
 
   The miters of m80, m49 and m50 put the product and a copy with the row applied side by side on the
   same inputs and close by k-induction (smtbmc with yices). They hold at the sizes they are built
-  at, which are smaller than the shipped ones. m80 resets the pointer of tak_fit_delay to all ones, which moves
-  every word one slot down. We pair each mutant state with the product state whose pointer is one
+  at, which are smaller than the shipped ones. m80 resets the pointer of tak_fit_delay to all ones,
+  which moves every word one slot down. We pair each mutant state with the product state whose pointer is one
   higher and whose words sit one slot up. Every power-up state of either copy has exactly one
   partner, and dv/mutants/eqy/m80.sby proves at depth 2 that the pairing lasts and keeps the outputs
   equal, for the four delay lines of the fitter at their own depths and delays with a 2-bit word in
