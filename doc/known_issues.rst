@@ -248,22 +248,23 @@ Targets not met
   The miters of m80, m49 and m50 put the product and a copy with the row applied side by side on the
   same inputs and close by k-induction (smtbmc with yices). They hold at the sizes they are built
   at, which are smaller than the shipped ones. m80 resets the pointer of tak_fit_delay to all ones,
-  which moves every word one slot down. We pair each mutant state with the product state whose pointer is one
-  higher and whose words sit one slot up. Every power-up state of either copy has exactly one
-  partner, and dv/mutants/eqy/m80.sby proves at depth 2 that the pairing lasts and keeps the outputs
-  equal, for the four delay lines of the fitter at their own depths and delays with a 2-bit word in
-  the flop RAM (1 s of CPU). m49 and m50 (tak_bank_stage) let the hits and inits in flight through a
-  flush or reset, or send hits on every layer during it. They only change the match and kill flops
-  of a context that no init has cleared since the flush, and a context is read only after the init
-  of a header sent after the flush, which follows the same stages. dv/mutants/eqy/tak_bank_stage.sby
-  proves that tak_bank and tak_penc (one bank of two patterns) give the same outputs from the same
-  power-up state, at depth 4 with lemmas over the contexts cleared since the flush, the end markers
-  in the tree and the readout sequence (about 40 s of CPU each). It assumes that after the port
-  reset and after a flush every item on the SM stream other than a header follows a header, the rule
-  that a_item_open of dv/check/tak_bank_chk.sv asserts in the unit and top-level testbenches.
-  Without that assumption the miter of m49 fails at step 12, where the mutant sends a road and the
-  product the trailer, because a trailer right after the reset marks context 0 done before any init
-  has cleared its match flops. So no run that keeps the framing rule can kill these two rows.
+  which moves every word one slot down. We pair each mutant state with the product state whose
+  pointer is one higher and whose words sit one slot up. Every power-up state of either copy has
+  exactly one partner, and dv/mutants/eqy/m80.sby proves at depth 2 that the pairing lasts and keeps
+  the outputs equal, for the four delay lines of the fitter at their own depths and delays with a
+  2-bit word in the flop RAM (1 s of CPU). m49 and m50 (tak_bank_stage) let the hits and inits in
+  flight through a flush or reset, or send hits on every layer during it. They only change the match
+  and kill flops of a context that no init has cleared since the flush, and a context is read only
+  after the init of a header sent after the flush, which follows the same stages.
+  dv/mutants/eqy/tak_bank_stage.sby proves that tak_bank and tak_penc (one bank of two patterns)
+  give the same outputs from the same power-up state, at depth 4 with lemmas over the contexts
+  cleared since the flush, the end markers in the tree and the readout sequence (about 40 s of CPU
+  each). It assumes that after the port reset and after a flush every item on the SM stream other
+  than a header follows a header, the rule that a_item_open of dv/check/tak_bank_chk.sv asserts in
+  the unit and top-level testbenches. Without that assumption the miter of m49 fails at step 12,
+  where the mutant sends a road and the product the trailer, because a trailer right after the reset
+  marks context 0 done before any init has cleared its match flops. So no run that keeps the framing
+  rule can kill these two rows.
 * CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
