@@ -201,35 +201,70 @@ Targets not met
   m185, drawn on the track FIFO in register-file banks, are killed by tak_fit/reset. m64, m65 and
   m90 are proved equivalent by Yosys equiv scripts in the mutant step (``make mutants-eqy``), which
   takes m64 out of the waivers, and m49, m50 and m80 by SymbiYosys miters in the same step. That
-  gives 154 killed rows, nine proved equivalent (dv/mutants/equivalent, m106, m141 and m142 by eqy,
-  m64, m65 and m90 by Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an
-  argument alone (dv/mutants/waived), and no row survives. The Tacking-AM requirements (Verification
-  and sign-off) allow at most two waived rows among 30, and we have eight among 171. The closing run
-  of ``make ci`` ran the 132 rows of its share (below), with 115 killed, nine proved equivalent and
-  eight waived. m87, one more iteration of the multiplier loop in tak_fit_prod whose reads and
-  writes fall above the ends of its registers, is waived on that argument, because a Yosys equiv
-  proof of tak_fit_prod had not closed after 6 minutes of CPU and an ABC miter was stopped at 5.7 GB
-  of memory. Row m77 left the table because it does not build.
+  gave 154 killed rows, nine proved equivalent (m106, m141 and m142 by eqy, m64, m65 and m90 by
+  Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an argument alone. Seven of
+  the waived rows have since been proved (below), which leaves 154 killed, 16 proved equivalent
+  (dv/mutants/equivalent) and one waived (m87 in dv/mutants/waived), and no row survives. The
+  Tacking-AM requirements (Verification and sign-off) allow at most two waived rows, and ``make
+  mutants`` and ``make ci`` now fail the mutant step when more than two enabled rows are waived. The
+  requirements name eqy or mcy for the proofs, but only seven rows are proved by eqy. m59, m64, m65
+  and m90 are proved by Yosys equiv scripts and m49, m50, m80, m139 and m140 by SymbiYosys miters.
+  The closing run of ``make ci`` ran the 132 rows of its share (below), with 115 killed, nine proved
+  equivalent and eight waived. Row m77 left the table because it does not build.
 
-  The three miters put the product and a copy with the row applied side by side on the same inputs
-  and close by k-induction (smtbmc with yices). They hold at the sizes they are built at, which are
-  smaller than the shipped ones. m80 resets the pointer of tak_fit_delay to all ones, which moves
-  every word one slot down. We pair each mutant state with the product state whose pointer is one
-  higher and whose words sit one slot up. Every power-up state of either copy has exactly one
-  partner, and dv/mutants/eqy/m80.sby proves at depth 2 that the pairing lasts and keeps the outputs
-  equal, for the four delay lines of the fitter at their own depths and delays with a 2-bit word in
-  the flop RAM (1 s of CPU). m49 and m50 (tak_bank_stage) let the hits and inits in flight through a
-  flush or reset, or send hits on every layer during it. They only change the match and kill flops
-  of a context that no init has cleared since the flush, and a context is read only after the init
-  of a header sent after the flush, which follows the same stages. dv/mutants/eqy/tak_bank_stage.sby
-  proves that tak_bank and tak_penc (one bank of two patterns) give the same outputs from the same
-  power-up state, at depth 4 with lemmas over the contexts cleared since the flush, the end markers
-  in the tree and the readout sequence (about 40 s of CPU each). It assumes that after the port
-  reset and after a flush every item on the SM stream other than a header follows a header, the rule
-  that a_item_open of dv/check/tak_bank_chk.sv asserts in the unit and top-level testbenches.
-  Without that assumption the miter of m49 fails at step 12, where the mutant sends a road and the
-  product the trailer, because a trailer right after the reset marks context 0 done before any init
-  has cleared its match flops. So no run that keeps the framing rule can kill these two rows.
+  m22, m28, m58 and m100 are proved by eqy at the shipped sizes, and m59 by a Yosys equiv induction
+  at the shipped sizes (dv/mutants/eqy/tak_comb_fetch.ys). The eqy configs of m22, m28 and m58 start
+  both copies from one power-up state with every flop at zero, because the sby strategy of eqy
+  leaves the product's power-up state as x and its induction cannot pair an x state with the
+  mutant's. A reset may come in any cycle, but other power-up states are not covered. m22 and m58
+  hold the input to headers until the first header is taken, which is the framing rule of the
+  design document (Framed streams). m59 holds the hit store to the order in which the hitbuf links a
+  bucket, where chain b never has a next hit that chain a lacks and the second head pointer is valid
+  only with the first. eqy could not close m59, because the x states of its induction give
+  counterexamples that no reset reaches. Each of the four sequential proofs compares the changed flop
+  only in the cycles where it is read, through a wire of the wrapper in dv/mutants/eqy that both
+  copies share by name. m100 keeps the layer ports, the event logic and the tag tracker as black
+  boxes, and the ninth port of the mutant, which drives nothing, is removed before the comparison.
+
+  m139 and m140 change only how tak_ram_1p fills its macros. m139 tiles the fitter constants and the
+  three spy buffers from the 2048 x 39 macro instead of the 256 x 64 one, and m140 writes ones into
+  the unused pad bits of the last macro column. eqy cannot relate two memories word by word, and
+  mapping them to flops at the shipped sizes (about 640 kbit for the pattern RAM) is out of reach.
+  So dv/mutants/eqy/m139.sby and m140.sby track one free macro line (an anyconst) in both copies and
+  prove by k-induction at depth 2, at the shipped sizes of every build the row changes, that the
+  data bits of that line, the read registers whose last read was that line and rd_data after such a
+  read stay equal. The first cycle assumes the two copies equal on the tracked line and the read
+  registers. Copies of the mutant trees with a data bit flipped on write or on read fail both
+  miters. ``make mutants-eqy`` now proves 16 rows in 127 s of CPU (79 s on two jobs), against
+  78 s for the nine rows before.
+
+  m87 stays waived. An earlier Yosys equiv proof had not closed after 6 minutes of CPU and an ABC
+  miter was stopped at 5.7 GB of memory. eqy at the shipped sizes with the constant RAM as a black
+  box was stopped by the CPU limit of 120 s while sby prepared the multipliers, a Yosys equiv_struct
+  left 28,013 of its 28,089 signals unproved, and eqy with a partition per signal spent 6 minutes on
+  partitioning alone. The per-hit logic of tak_fit_prod is being moved into a module of its own,
+  which will also move the row.
+
+  The miters of m80, m49 and m50 put the product and a copy with the row applied side by side on the
+  same inputs and close by k-induction (smtbmc with yices). They hold at the sizes they are built
+  at, which are smaller than the shipped ones. m80 resets the pointer of tak_fit_delay to all ones,
+  which moves every word one slot down. We pair each mutant state with the product state whose
+  pointer is one higher and whose words sit one slot up. Every power-up state of either copy has
+  exactly one partner, and dv/mutants/eqy/m80.sby proves at depth 2 that the pairing lasts and keeps
+  the outputs equal, for the four delay lines of the fitter at their own depths and delays with a
+  2-bit word in the flop RAM (1 s of CPU). m49 and m50 (tak_bank_stage) let the hits and inits in
+  flight through a flush or reset, or send hits on every layer during it. They only change the match
+  and kill flops of a context that no init has cleared since the flush, and a context is read only
+  after the init of a header sent after the flush, which follows the same stages.
+  dv/mutants/eqy/tak_bank_stage.sby proves that tak_bank and tak_penc (one bank of two patterns)
+  give the same outputs from the same power-up state, at depth 4 with lemmas over the contexts
+  cleared since the flush, the end markers in the tree and the readout sequence (about 40 s of CPU
+  each). It assumes that after the port reset and after a flush every item on the SM stream other
+  than a header follows a header, the rule that a_item_open of dv/check/tak_bank_chk.sv asserts in
+  the unit and top-level testbenches. Without that assumption the miter of m49 fails at step 12,
+  where the mutant sends a road and the product the trailer, because a trailer right after the reset
+  marks context 0 done before any init has cleared its match flops. So no run that keeps the framing
+  rule can kill these two rows.
 * CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
