@@ -203,8 +203,10 @@ Targets not met
   takes m64 out of the waivers, and m49, m50 and m80 by SymbiYosys miters in the same step. That
   gave 154 killed rows, nine proved equivalent (m106, m141 and m142 by eqy, m64, m65 and m90 by
   Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an argument alone. Seven of
-  the waived rows have since been proved (below), which leaves 154 killed, 16 proved equivalent
-  (dv/mutants/equivalent) and one waived (m87 in dv/mutants/waived), and no row survives. The
+  the waived rows have since been proved (below), and m87 left the table because its line is gone
+  (the multipliers of the eight hit places are now instances of tak_fit_prod_hit). That leaves 170
+  rows, 154 killed, 16 proved equivalent (dv/mutants/equivalent) and none waived, and no row
+  survives. The
   Tacking-AM requirements (Verification and sign-off) allow at most two waived rows, and ``make
   mutants`` and ``make ci`` now fail the mutant step when more than two enabled rows are waived. The
   requirements name eqy or mcy for the proofs, but only seven rows are proved by eqy. m59, m64, m65
@@ -237,13 +239,6 @@ Targets not met
   registers. Copies of the mutant trees with a data bit flipped on write or on read fail both
   miters. ``make mutants-eqy`` now proves 16 rows in 127 s of CPU (79 s on two jobs), against
   78 s for the nine rows before.
-
-  m87 stays waived. An earlier Yosys equiv proof had not closed after 6 minutes of CPU and an ABC
-  miter was stopped at 5.7 GB of memory. eqy at the shipped sizes with the constant RAM as a black
-  box was stopped by the CPU limit of 120 s while sby prepared the multipliers, a Yosys equiv_struct
-  left 28,013 of its 28,089 signals unproved, and eqy with a partition per signal spent 6 minutes on
-  partitioning alone. The per-hit logic of tak_fit_prod is being moved into a module of its own,
-  which will also move the row.
 
   The miters of m80, m49 and m50 put the product and a copy with the row applied side by side on the
   same inputs and close by k-induction (smtbmc with yices). They hold at the sizes they are built
