@@ -348,7 +348,7 @@ module tak_dedup (
     end
   end
 
-  // Event being sent
+  // Event being sent, TRACKS saturating at its top
   reg [`TAK_TAG_W-1:0] head_tag_reg;
   reg [`TAK_GEN_W-1:0] head_gen_reg;
   reg [   COUNT_W-1:0] track_count_reg;
@@ -365,7 +365,7 @@ module tak_dedup (
       track_count_reg <= {COUNT_W{1'b0}};
     end else if (mark_pop) begin
       track_count_reg <= {COUNT_W{1'b0}};
-    end else if (head_read) begin
+    end else if (head_read && track_count_reg != {COUNT_W{1'b1}}) begin
       track_count_reg <= track_count_reg + 1'b1;
     end
   end
