@@ -87,6 +87,11 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
+# Every synchronous reset or set is kept as the last gate ahead of its flop, so that a netlist
+# leaves reset from X in simulation too. The map replaces the platform's latch map, which is the
+# flow's one techmap ahead of dfflibmap, and maps the two latches as well.
+export LATCH_MAP_FILE = $(SYN_ROOT)/syn/tak_reset_last.v
+
 # Every RAM goes through the wrappers, which keep at most 4,096 bits in flops. The limit is raised
 # for the road window of rw (64 x 144), a register array whose words are all compared at once, so
 # it cannot be a macro.
