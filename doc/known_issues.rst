@@ -7,11 +7,10 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-One run fails, the reset testbench on the synthesized netlist (gls/netlist_reset_x in
-dv/known_failures, run by ``make gls`` outside CI). It fails at cycle 44 after reset on
-s_load_tready, which is X because one flop of tak_load never leaves X in the simulation of the
-netlist (see the gate-level items under Sign-off items not done). Every run of ``make test`` and
-``make ci`` passes.
+No run fails today. Every run of ``make test`` and ``make ci`` passes. The reset testbench on the
+mixed netlist of ``make gls`` (outside CI) failed at cycle 44 after reset on s_load_tready until
+synthesis kept each synchronous reset as the last gate ahead of its flop, and it passes now (see
+the gate-level items under Sign-off items not done).
 
 The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
 m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
@@ -167,17 +166,23 @@ Sign-off items not done
   netlists came from ``make synth SYNTH_BUILD=one``, 1,154 s on two jobs with the fitter's netlist
   copied from ``make synth-fit``.
 
-* The reset testbench ran on the same mixed netlist (192 s, 3.7 GB) and fails at cycle 44 on
-  s_load_tready, which is X because beat_reg[3] of tak_load never leaves X in simulation.
-  Synthesis built its next state under reset as the AND of an AO21 that passes beat_reg[3] and an
-  AO221 that passes its inverse. That is 0 in silicon for either value, but a simulator gives X for
-  X AND NOT X, so the flop keeps its start value through the reset and the X spreads into the load
-  state, pat_wr_en and dp_idle. This is pessimism of the X simulation, not a missing reset, and
-  other flops may show the same once this one is past. A reset check on a netlist needs the reset
-  kept as the last gate ahead of each flop, a start state of random 0s and 1s, or a simulator that
-  resolves reconvergent X, before it can tell a real X from this one. None of these was tried. An
-  earlier run of the same netlist, before the tlast registers of the output stages were reset,
-  failed at cycle 0 on m_track_tlast, as the RTL did then.
+* The reset testbench failed on the same mixed netlist at cycle 44 on s_load_tready, which was X
+  because beat_reg[3] of tak_load never left X in simulation. Synthesis had built its next state
+  under reset as the AND of an AO21 that passes beat_reg[3] and an AO221 that passes its inverse.
+  That is 0 in silicon for either value, but a simulator gives X for X AND NOT X, so the flop kept
+  its start value through the reset. Synthesis now keeps every synchronous reset or set as the last
+  gate ahead of its flop (Synthesis and layout in the design document). With the part netlists
+  synthesized again that way, the run passes: no control output is X in the 1,000 cycles after a
+  16-cycle reset, and the 8 events come out (``make gls
+  GLS_RTL="tak_fit tak_bank_slice tak_bank_group" GLS_STEPS=reset_x``, 242 s and 3.8 GB in Icarus,
+  407,722 cells at gate level). A small testbench on the tak_load module of the one-bank top's
+  netlist also showed beat_reg[3] at X after a 16-cycle reset before the change and every bit known
+  after it. The fitter, the bank slice and the bank group have not run through the reset testbench
+  at gate level, so the same pessimism could still show there. tak_fit was not synthesized for this
+  run. The gls target builds a netlist for every part, including those in GLS_RTL, so an empty
+  stand-in for the fitter's netlist was brought in with SYNTH_FROM instead of its 30-minute
+  synthesis. An earlier run of the same netlist, before the tlast registers of the output stages
+  were reset, failed at cycle 0 on m_track_tlast, as the RTL did then.
 
 Targets not met
 ---------------
@@ -460,5 +465,5 @@ Verification weaknesses
   it), although Port reset asks for one sampled edge only. A one-cycle reset was run on the RTL of
   the formal build. Its traffic is small: one pattern at address
   3, eight events, one commit and one interrupt. It never flushes, loads with run set or starts a
-  check, and it checks the words on m_track and m_mon for type, tag and count only. It has been run
-  on the RTL only, not yet on a synthesized netlist from the synthesis flow.
+  check, and it checks the words on m_track and m_mon for type, tag and count only. On a netlist it
+  has run only on the mixed netlist of ``make gls``, with a 16-cycle reset.
