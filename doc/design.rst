@@ -835,6 +835,12 @@ of all 40 cell types it takes (8 ``$_SDFF_``, 16 ``$_SDFFE_`` and 16 ``$_SDFFCE_
 Yosys models of those cells. It failed as it should on two copies of the map with a planted error,
 one with the reset value inverted and one with the hold mux inputs swapped.
 
+The synthesized netlist of the csrload partition, with 1,403 of these gates, was also proved
+equivalent to its RTL from the zero state by syn/netlist_check.tcl and ABC's dprove (239 s),
+pointed at the synthesized netlist instead of the routed one. So was tak_load, synthesized alone
+with -nofsm. The partitions routed so far were laid out before this change, and none has been laid
+out or checked with the gates yet.
+
 syn/report.py prints, per unit of the top, the cells, the area, the worst slack in the top's run,
 the worst slack inside the parts the unit contains and the worse of the two. It then gives the
 worst slack per stage with generate indices folded (so the bank stage, the group stage, the

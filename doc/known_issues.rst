@@ -159,12 +159,15 @@ Sign-off items not done
   design (``TAK_GLS``).
 
 * tb_tak_top ran diag_version on a mixed netlist instead, with tak_fit, tak_bank_slice and
-  tak_bank_group as RTL and the other 401,519 cells at gate level, and passed on today's tree:
-  12 events checked against the C model, ID read as 0x5441_4B10 and SIZES as 0x1001_0008
-  (``make gls GLS_RTL="tak_fit tak_bank_slice tak_bank_group"``). Verilator took 1,116 s with 6.6
-  GB in its largest process and 12.5 GB over all its processes, and the run took 4 s. The part
-  netlists came from ``make synth SYNTH_BUILD=one``, 1,154 s on two jobs with the fitter's netlist
-  copied from ``make synth-fit``.
+  tak_bank_group as RTL and the other 401,519 cells at gate level, and passed on today's tree: 12
+  events checked against the C model, ID read as 0x5441_4B10 and SIZES as 0x1001_0008 (``make gls
+  GLS_RTL="tak_fit tak_bank_slice tak_bank_group"``). Verilator took 1,116 s with 6.6 GB in its
+  largest process and 12.5 GB over all its processes, and the run took 4 s. The part netlists came
+  from ``make synth SYNTH_BUILD=one``, 1,154 s on two jobs with the fitter's netlist copied from
+  ``make synth-fit``. Those netlists were made before synthesis kept each reset as the last gate
+  ahead of its flop. On the netlists made since, tb_tak_top has not run. Its Verilator build was
+  started three times on the new mixed netlist and stopped each time by the memory guard of
+  dv/gls/run.sh, still verilating, when other jobs left the machine with under 3 GB.
 
 * The reset testbench failed on the same mixed netlist at cycle 44 on s_load_tready, which was X
   because beat_reg[3] of tak_load never left X in simulation. Synthesis had built its next state
