@@ -10,8 +10,14 @@ Failing tests
 One run fails, the reset testbench on the synthesized netlist (gls/netlist_reset_x in
 dv/known_failures, run by ``make gls`` outside CI). It fails at cycle 44 after reset on
 s_load_tready, which is X because one flop of tak_load never leaves X in the simulation of the
-netlist (see the gate-level items under Sign-off items not done). Every run of ``make test`` and
-``make ci`` passes.
+netlist (see the gate-level items under Sign-off items not done).
+
+tak_top/stress_tracks fails in ``make test`` and ``make ci``, and is listed in dv/known_failures.
+Its first event fires all 512 patterns of the bank with 256 combinations each and sends 131,072
+tracks. The trailer count TRACKS should saturate at 0xFFFF, but the block sends 0, the count modulo
+2^16, and COUNTER8 adds that value. COMBS of the same event saturates as specified. Any event with
+more than 65,535 tracks sent has a wrong TRACKS count, which takes at least 257 roads of 256
+combinations in the one-bank build. Every other run of ``make test`` and ``make ci`` passes.
 
 The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
 m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
