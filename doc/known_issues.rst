@@ -468,3 +468,11 @@ Verification weaknesses
   3, eight events, one commit and one interrupt. It never flushes, loads with run set or starts a
   check, and it checks the words on m_track and m_mon for type, tag and count only. It has been run
   on the RTL only, not yet on a synthesized netlist from the synthesis flow.
+* The stress runs (stress_big to stress_repeat in dv/top/tak_top/runs) keep eight active layers
+  and never cut a layer by the timeout, flush or reset. Their skewed layers run with the timeout
+  off (stress_skew) or at 4,000 cycles (stress_skew_seed2), which no layer reached, so no expiry
+  under skew is drawn. Their watchdog fails a run after 20,000 cycles in which words are owed and
+  no port transfers (400,000 in stress_combs, where duplicate removal keeps m_track quiet while
+  131,072 combinations are fitted). A sink holding a valid beat counts as progress, so a stall of
+  the testbench's own making never trips it. The s_hit readiness check of the track runs is on in
+  these runs, with its bound taken from the end-event words that have left.

@@ -112,6 +112,7 @@
     end
 
   task automatic stress_start(int pattern);
+    void'($value$plusargs("progress_limit=%d", progress_limit));
     ready_pattern = '{pattern, pattern};
     draw_ready(0);
     draw_ready(1);
@@ -150,7 +151,12 @@
   endfunction
 
   function automatic void quiet_noise(tak_event ev, int layer);
-    strip_hit(ev, layer, 16'(urange(12288, 16383)), urange(0, 15));
+    strip_hit(ev, layer, 16'(urange(12288, 14335)), urange(0, 15));
+  endfunction
+
+  // Module 7, which stress_big takes out of the sector
+  function automatic void outside_noise(tak_event ev, int layer);
+    strip_hit(ev, layer, 16'(urange(14336, 16383)), urange(0, 15));
   endfunction
 
   function automatic void unique_tables();
@@ -183,7 +189,8 @@
   // Largest events. On the grid bank pattern a takes strip a % 256 on the
   // even layers and a / 2 on the odd ones, so 256 hits per layer fire all
   // 512 patterns of a bank, and no two patterns share more than four
-  // layer words.
+  // layer words. Module 7 is out of the sector, so its hits count toward
+  // the hit cap but are not stored, and the stored hits close up.
   // ------------------------------------------------------------------
   function automatic bit [15:0] grid_ss(int index);
     return 16'(4096 + 8 * index);
@@ -191,6 +198,7 @@
 
   function automatic void grid_tables();
     tables.regular_modules(8);
+    for (int l = 0; l < 8; l++) tables.module_entry[l * 256 + 7][`TAK_MT_IN_SECTOR] = 1'b0;
     for (int a = 0; a < PATTERNS; a++)
       for (int l = 0; l < 8; l++)
         tables.pattern[a][18 * l +: 16] = grid_ss(l % 2 == 0 ? a % 256 : (a % 512) / 2);
@@ -203,15 +211,18 @@
     return ev;
   endfunction
 
-  // Every grid strip once per layer in random order, after some noise
-  function automatic tak_event grid_event(bit [7:0] tag, int noise_first);
+  // Every grid strip once per layer in random order, after some noise,
+  // and with hits outside the sector spread among them
+  function automatic tak_event grid_event(bit [7:0] tag, int noise_first, int outside = 0);
     tak_event ev = new(tag);
     for (int l = 0; l < 8; l++) begin
       int order[$];
-      for (int i = 0; i < 256; i++) order.push_back(i);
+      for (int i = 0; i < 256 + outside; i++) order.push_back(i);
       order.shuffle();
       repeat (noise_first) quiet_noise(ev, l);
-      foreach (order[i]) strip_hit(ev, l, grid_ss(order[i]), urange(0, 15));
+      foreach (order[i])
+        if (order[i] < 256) strip_hit(ev, l, grid_ss(order[i]), urange(0, 15));
+        else outside_noise(ev, l);
     end
     return ev;
   endfunction
@@ -294,6 +305,10 @@
     commit(mode0(7, 8'h0, 1, 0, 0, 1, 1, 0), mode1(16'h0, 255), 1, next_tag);
     send_next(capped_event(next_tag, 120));
     send_next(grid_event(next_tag, 3));
+
+    // Hits outside the sector among the grid hits, within the cap and beyond it
+    send_next(grid_event(next_tag, 0, 40));
+    send_next(grid_event(next_tag, 10, 200));
 
     // Hit cap register above 256, monitor off, then both contexts full again
     commit(mode0(7, 8'h0, 1, 0, 1, 0, 0, 0), mode1(16'h0, 400), 1, next_tag);
@@ -447,7 +462,8 @@
   // Long bursts of back-to-back events, both sinks mixed: events without
   // hits, noise alone, roads that fire but give no track, heavy events,
   // and repeats of the last heavy event so that both contexts fire the
-  // same patterns. The mode changes by tag every 30 events.
+  // same patterns. Now and then 20 to 60 events without hits follow each
+  // other. The mode changes by tag every 30 events.
   // ------------------------------------------------------------------
   function automatic bit [31:0] burst_mode0();
     bit [7:0] required = 0;
@@ -524,6 +540,7 @@
         end
       endcase
       send_next(ev);
+      if (chance(3)) repeat (urange(20, 60)) send_next(blank_event(next_tag));
       while (queued_words() > 600) @(posedge clk);
     end
     stress_summary("stress_burst");
@@ -547,6 +564,7 @@
     max_cycles = 300000 + 6000 * events;
     random_tables(1);
     gen.noise_max = 20;
+    gen.parity_error_permille = 3;
     ready_end_min = 50;
     ready_end_max = 600;
     ready_long_percent = 10;
@@ -579,8 +597,9 @@
   // Pattern loads between events. The packets are queued while run is
   // set and must wait, then go in once run is clear: patterns that fired
   // get new words or are cleared, some land in address holes, and
-  // sectors and a constant set change. The next events plant both the old
-  // and the new words.
+  // sectors and a constant set change. In every second round run is set
+  // again in the middle of the packets, which must wait for the next stop.
+  // The next events plant both the old and the new words.
   // ------------------------------------------------------------------
   task automatic test_stress_reload();
     bit [143:0] old_words[$];
@@ -643,6 +662,25 @@
                            beats.size() - load_queue.size() - int'(load_valid)));
       wait_drained(50);
       set_run_quiet(0);
+
+      // In odd rounds run is set again with the packet half taken, and
+      // events run on the tables as far as they are loaded
+      if (round % 2 == 1) begin
+        bit [31:0] status;
+        while (load_queue.size() > beats.size() / 2) @(posedge clk);
+        set_run_quiet(1);
+        reg_read(`TAK_R_STATUS, status);
+        $display("round %0d: run set with %0d of %0d load beats left, load packet %0s", round,
+                 load_queue.size() + int'(load_valid), beats.size(), status[3] ? "open" : "closed");
+        for (int i = 0; i < 3; i++) begin
+          tak_event ev = new(next_tag);
+          plant_words(ev, fired);
+          ev.shuffle_hits();
+          send_next(ev);
+        end
+        wait_drained(50);
+        set_run_quiet(0);
+      end
       while (load_queue.size() > 0 || load_valid) @(posedge clk);
       $display("round %0d: %0d load beats, queued at cycle %0d and taken by cycle %0d", round, beats.size(),
                queued_at, cycle);
