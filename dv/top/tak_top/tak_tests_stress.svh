@@ -1,4 +1,4 @@
-  // Data-path stress: the largest events, full windows, hostile sinks and skewed layers
+  // Data-path stress runs on the largest events, full windows, hostile sinks and skewed layers
 
   // ------------------------------------------------------------------
   // Both sinks. Each port follows its own ready pattern, decided at the
