@@ -12,6 +12,11 @@ mixed netlist of ``make gls`` (outside CI) failed at cycle 44 after reset on s_l
 synthesis kept each synchronous reset as the last gate ahead of its flop, and it passes now (see
 the gate-level items under Sign-off items not done).
 
+tak_top/stress_tracks, written against the specification, found that the trailer count TRACKS
+wrapped modulo 2^16 instead of saturating at 0xFFFF. Its first event fires all 512 patterns of the
+bank with 256 combinations each and sends 131,072 tracks, and the block sent 0 and added 0 to
+COUNTER8. tak_dedup now holds the count at 0xFFFF, and the run passes.
+
 The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
 m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
 with tvalid low, on the RTL. Both tlast registers are now reset with tvalid, and the testbench
@@ -500,9 +505,26 @@ Verification weaknesses
   reach the cycle of the rule and the cycles on either side of it. The model takes register writes
   at the handshake, so these runs check the outcome themselves and clear STICKY and the counters
   at idle after each round to bring the model back in step.
+<<<<<<< HEAD
 * The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes it),
   although Port reset asks for one sampled edge only. A one-cycle reset was run on the RTL of the
   formal build. Its traffic is small: one pattern at address 3, eight events, one commit and one
   interrupt. It never flushes, loads with run set or starts a check, and it checks the words on
   m_track and m_mon for type, tag and count only. On a netlist it has run only on the mixed netlist
   of ``make gls``, with a 16-cycle reset.
+=======
+* The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes
+  it), although Port reset asks for one sampled edge only. A one-cycle reset was run on the RTL of
+  the formal build. Its traffic is small: one pattern at address
+  3, eight events, one commit and one interrupt. It never flushes, loads with run set or starts a
+  check, and it checks the words on m_track and m_mon for type, tag and count only. It has been run
+  on the RTL only, not yet on a synthesized netlist from the synthesis flow.
+* The stress runs (stress_big to stress_repeat in dv/top/tak_top/runs) keep eight active layers
+  and never cut a layer by the timeout, flush or reset. Their skewed layers run with the timeout
+  off (stress_skew) or at 4,000 cycles (stress_skew_seed2), which no layer reached, so no expiry
+  under skew is drawn. Their watchdog fails a run after 20,000 cycles in which words are owed and
+  no port transfers (400,000 in stress_combs, where duplicate removal keeps m_track quiet while
+  131,072 combinations are fitted). A sink holding a valid beat counts as progress, so a stall of
+  the testbench's own making never trips it. The s_hit readiness check of the track runs is on in
+  these runs, with its bound taken from the end-event words that have left.
+>>>>>>> s22/ver2
