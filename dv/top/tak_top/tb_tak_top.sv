@@ -1025,6 +1025,7 @@ module tb_tak_top;
 `include "tak_tests_cov.svh"
 `include "tak_tests_cut.svh"
 `include "tak_tests_track.svh"
+`include "tak_tests_reset.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1052,6 +1053,7 @@ module tb_tak_top;
     else if (test_name.substr(0, 4) == "diag_") run_diag_test(test_name);
     else if (test_name == "cut_order") test_cut_order();
     else if (track_test(test_name)) run_track_test(test_name);
+    else if (reset_test(test_name)) run_reset_test(test_name);
     else run_test(test_name);
     end_checks();
     finish_test();
