@@ -10,8 +10,21 @@ Failing tests
 One run fails, the reset testbench on the synthesized netlist (gls/netlist_reset_x in
 dv/known_failures, run by ``make gls`` outside CI). It fails at cycle 44 after reset on
 s_load_tready, which is X because one flop of tak_load never leaves X in the simulation of the
-netlist (see the gate-level items under Sign-off items not done). Every run of ``make test`` and
+netlist (see the gate-level items under Sign-off items not done). Two more runs fail in the
+one-bank top-level testbench, described below, and every other run of ``make test`` and
 ``make ci`` passes.
+
+reset_first_flush and reset_first_flush_clear fail on IDLE_DROPS (COUNTER9). In both, a CTRL
+write is taken in the first cycle after the port reset, while every layer sends words with run
+clear, so that each word is dropped and must be counted there. In reset_first_flush the write
+starts a flush, and the words taken in the cycle after the write, the last cycle before the flush
+takes effect, are never counted (seed 208, round 0: IDLE_DROPS reads 15 where the model counts
+20). A flush keeps the counters, so this is a lost count. In reset_first_flush_clear the write
+also clears the counters, and the 8 words taken in the first cycle, one per layer, are still
+counted after the clear (seed 209, round 0: 18 where the model gives 10). The clear takes effect
+two cycles after those words, and Joining, run and the expected tag says that IDLE_DROPS is
+updated as words are dropped, so the counter appears to lag the port by two cycles or more. If
+that lag is intended, the specification must give it.
 
 The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
 m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
@@ -404,6 +417,20 @@ Verification weaknesses
   end-event word.
 * The testbench allows 8 cycles between a COMMIT write and an event start before it requires the
   event to take the commit.
+* The port reset and flush runs at chosen moments (reset_at_* and flush_at_*) stop the traffic in
+  one state each (idle, inside an event, m_mon or m_track held inside a frame, inside a pattern
+  packet, an AXI4-Lite transfer in a set phase, a check busy). They require a transfer on every
+  port at the first edge with rst_n high, and after a flush a word on every waiting lane in the
+  first cycle with s_hit_tready high again. Flush does not say whether s_load_tready may rise
+  later than s_hit_tready when the flush meets a pattern write in the bank tree or a check, so
+  flush_at_load and flush_at_check only print that distance (0 cycles in every round run), while
+  flush_at_idle requires the same cycle. The words after a flush are checked for framing only up
+  to the first hit word taken, as in the other flush runs.
+* mode_at_start takes the COMMIT write from 9 cycles before to 9 cycles after the first words of
+  an event on an idle block, and the model gets the hit words 12 cycles late in that run, so that
+  it waits for the generation of the block's end-event word at every offset. In the runs made, the
+  event took the commit up to a write taken 2 cycles after its first words, and the next event from
+  3 cycles on, in both directions of the change. The event start itself is shown by no port.
 * The specification gives no delay from a word accepted at a hit port to the event start that it
   causes. After a flush with the hit inputs running, fast layers can start the next event while
   slow layers still drop the rest of the cut event while joining, and those drops are counted in
@@ -446,10 +473,11 @@ Verification weaknesses
   cycle right after the packet's tlast reads idle with the packet closed, before the bank tree
   turns busy. A start judged there is accepted, and in every such round the check found the
   pattern just written.
-* Every row of Requests that meet in the interface specification has a top-level run except two.
-  A COMMIT in the cycle the ingress applies the pending set is not placed, because no port shows
-  the cycle an event starts, and no run reads STATUS in a cycle the block updates it (STICKY is
-  read so in diag_meet_read and CHECK_STATUS in diag_check_ovf_read). The runs that meet an
+* Every row of Requests that meet in the interface specification has a top-level run except one.
+  No run reads STATUS in a cycle the block updates it (STICKY is read so in diag_meet_read and
+  CHECK_STATUS in diag_check_ovf_read). A COMMIT in the cycle the ingress applies the pending set
+  is placed only by the offset sweep of mode_at_start, because no port shows the cycle an event
+  starts. The runs that meet an
   end-event word (diag_meet_read, diag_meet_clear, diag_meet_sticky and diag_meet_release) hold
   m_track and let the word go in one chosen cycle, and judge each round by the cycles measured, a
   read by the cycle it was accepted and a write by the cycle of its response. Each of them must

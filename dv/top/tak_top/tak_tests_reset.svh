@@ -23,6 +23,49 @@
   // Pattern addresses whose write was under way at a reset in a load
   int unloaded[$];
 
+  // Hits reach the model a set number of cycles after the port takes them,
+  // where a run asks for it, so that a commit written just after the first
+  // words of an event still finds that event unstarted in the model. The
+  // model then waits for the generation of the event's end-event word.
+  typedef struct {
+    int        layer;
+    bit [31:0] data;
+    bit [7:0]  tag;
+    bit        last;
+    longint    due;
+  } delayed_hit_t;
+
+  int           model_hit_delay = 0;
+  delayed_hit_t delayed_hits[$];
+
+  function automatic void model_hit(int layer, bit [31:0] data, bit [7:0] tag, bit last);
+    delayed_hit_t hit;
+    if (model_hit_delay == 0) begin
+      tak_model_hit(layer, data, int'(tag), int'(last));
+      return;
+    end
+    hit.layer = layer;
+    hit.data = data;
+    hit.tag = tag;
+    hit.last = last;
+    hit.due = cycle + model_hit_delay;
+    delayed_hits.push_back(hit);
+  endfunction
+
+  task automatic wait_model_drained();
+    wait_sent();
+    while (delayed_hits.size() > 0) @(posedge clk);
+    wait_drained(50);
+  endtask
+
+  always @(posedge clk)
+    if (!rst_n) delayed_hits.delete();
+    else
+      while (delayed_hits.size() > 0 && delayed_hits[0].due <= cycle) begin
+        tak_model_hit(delayed_hits[0].layer, delayed_hits[0].data, int'(delayed_hits[0].tag), int'(delayed_hits[0].last));
+        void'(delayed_hits.pop_front());
+      end
+
   // Output words seen between the end of a reset and the next run
   bit     outputs_quiet_check = 0;
   longint outputs_quiet_track = 0;
@@ -194,7 +237,14 @@
 
   // Withdraws whatever the sources still present, once rst_n is low, and
   // queues one transfer per port: a new event on every lane, a whole table
-  // load, and a register access chosen by the round
+  // load, and a register access chosen by the round, or a CTRL write of the
+  // value given by +first_ctrl in every round
+  int first_ctrl = -1;
+
+  function automatic int first_access(int round);
+    return first_ctrl >= 0 ? 3 : round % 3;
+  endfunction
+
   task automatic offer_first_transfers(int round, ref int axi_id);
     load_beat_t beats[$];
     tak_event ev;
@@ -227,10 +277,11 @@
     send_next(ev);
     tables.pack_all(beats, PATTERNS);
     foreach (beats[i]) load_queue.push_back(beats[i]);
-    case (round % 3)
+    case (first_access(round))
       0: axi_id = axi_submit(1, `TAK_R_IRQ_MASK, 32'h0000_1F00 | round);
       1: axi_id = axi_submit(0, `TAK_R_TIMEOUT, 0);
-      default: axi_id = axi_submit_pair(`TAK_R_FREEZE_MASK, freeze_value(round), `TAK_R_FREEZE_MASK);
+      2: axi_id = axi_submit_pair(`TAK_R_FREEZE_MASK, freeze_value(round), `TAK_R_FREEZE_MASK);
+      default: axi_id = axi_submit(1, `TAK_R_CTRL, first_ctrl);
     endcase
   endtask
 
@@ -252,8 +303,8 @@
     axi_wait(axi_id);
     if (axi_accept_cycle[axi_id] != first)
       sb.error($sformatf("%s round %0d: AXI4-Lite %0s taken at cycle %0d, first cycle %0d", source, round,
-                         round % 3 == 1 ? "read" : "write", axi_accept_cycle[axi_id], first));
-    case (round % 3)
+                         first_access(round) == 1 ? "read" : "write", axi_accept_cycle[axi_id], first));
+    case (first_access(round))
       1:
       if (axi_result[axi_id] != `TAK_TIMEOUT_RESET)
         sb.error($sformatf("%s round %0d: TIMEOUT read in the first cycle gives %08x", source, round,
@@ -333,6 +384,7 @@
     bit [31:0] m1 = mode1(16'h0, 256);
     void'($value$plusargs("moment=%s", name));
     void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("first_ctrl=%d", first_ctrl));
     moment = moment_code(name);
     max_cycles = 200000 + 60000 * rounds;
     check_reset_ports = 1;
@@ -711,9 +763,95 @@
     end
   endtask
 
+  // ------------------------------------------------------------------
+  // A commit placed around the start of an event. The block is idle, the
+  // event's first words are presented on every lane in one cycle, and the
+  // COMMIT write is taken from some cycles before that cycle to some cycles
+  // after it, one offset per round, so that one offset meets the start
+  // itself. Either that event or the next takes the commit. Every word
+  // must match the set of the generation it carries, and the offset at
+  // which the taker moves to the next event must be the same in every
+  // round, because the start does not move.
+  // ------------------------------------------------------------------
+  task automatic test_mode_start();
+    bit [31:0] sets0[2] = '{mode0(6, 8'h00, 1, 0, 0, 1, 16, 0), mode0(7, 8'h81, 1, 1, 1, 1, 2, 3)};
+    bit [31:0] sets1[2] = '{mode1(16'h0, 256), mode1(16'hAAAA, 40)};
+    int first_offset = -8;
+    int last_offset = 10;
+    int switch_offset[2] = '{1000, 1000};
+    max_cycles = 400000;
+    void'($value$plusargs("last_offset=%d", last_offset));
+    random_tables();
+    track_ready_percent = 90;
+    mon_ready_percent = 90;
+    bring_up(PATTERNS, sets0[0], sets1[0], 8000);
+    random_events(2, 5, 0, 20);
+    wait_drained(50);
+    model_hit_delay = last_offset + 2;
+    void'($value$plusargs("model_delay=%d", model_hit_delay));
+    for (int round = 0; round < 2 * (last_offset - first_offset + 1); round++) begin
+      int offset = first_offset + round / 2;
+      int next = (round + 1) % 2;
+      bit [7:0] current = next_tag;
+      bit [7:0] old_generation;
+      bit [7:0] new_generation;
+      bit [7:0] taker;
+      bit [31:0] status;
+      bit [31:0] value;
+      longint presented;
+      int mark;
+      int id;
+      tak_event ev;
+      wait_model_drained();
+      reg_write(`TAK_R_MODE0, sets0[next]);
+      reg_write(`TAK_R_MODE1, sets1[next]);
+      reg_read(`TAK_R_STATUS, status);
+      old_generation = status[15:8];
+      new_generation = status[23:16] + 8'd1;
+      mark = end_log.size();
+
+      // The first words go out at the edge of cycle presented and are taken
+      // at the next one. A write submitted at a falling edge is taken two
+      // edges later when the slave is ready.
+      presented = cycle + 40;
+      ev = mode_event(current, 1, 1);
+      ev.pause_index = -1;
+      send_next(ev, presented);
+      while (cycle < presented + offset - 1) @(negedge clk);
+      id = axi_submit(1, `TAK_R_COMMIT, 32'h0);
+      axi_wait(id);
+      for (int e = 0; e < 2; e++) send_next(mode_event(next_tag, 1, 1));
+      wait_model_drained();
+
+      reg_read(`TAK_R_COMMIT, value);
+      taker = value[31:24];
+      if (!value[10] || (taker != current && taker != current + 8'd1)) begin
+        sb.error($sformatf("offset %0d: COMMIT %08x, expected the commit taken by event %0d or %0d", offset, value,
+                           current, current + 8'd1));
+        continue;
+      end
+      check_generation(mark, current, taker == current ? new_generation : old_generation, $sformatf("offset %0d", offset));
+      for (int e = 1; e <= 2; e++) check_generation(mark, current + 8'(e), new_generation, $sformatf("offset %0d", offset));
+      expect_reg(`TAK_R_ACT_MODE0, sets0[next], 32'hFFFF_FFFF, "ACT_MODE0 after the commit");
+      expect_reg(`TAK_R_ACT_MODE1, sets1[next], 32'hFFFF_FFFF, "ACT_MODE1 after the commit");
+      $display("offset %0d: first words taken at cycle %0d, COMMIT taken at cycle %0d, event %0d took it", offset,
+               presented + 1, axi_accept_cycle[id], taker);
+
+      if (taker != current && offset < switch_offset[round % 2]) switch_offset[round % 2] = offset;
+      if (taker == current && offset > switch_offset[round % 2])
+        sb.error($sformatf("offset %0d: event %0d took the commit, while at offset %0d the next event did", offset,
+                           current, switch_offset[round % 2]));
+    end
+    if (switch_offset[0] != switch_offset[1])
+      sb.error($sformatf("the next event takes the commit from offset %0d in one direction and %0d in the other",
+                         switch_offset[0], switch_offset[1]));
+    wait_model_drained();
+    model_hit_delay = 0;
+  endtask
+
   function automatic bit reset_test(string name);
     case (name)
-      "reset_at", "flush_at", "mode_mid": return 1;
+      "reset_at", "flush_at", "mode_mid", "mode_start": return 1;
       default: return 0;
     endcase
   endfunction
@@ -723,6 +861,7 @@
       "reset_at": test_reset_at();
       "flush_at": test_flush_at();
       "mode_mid": test_mode_mid();
+      "mode_start": test_mode_start();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask

@@ -387,7 +387,7 @@ module tb_tak_top;
       // Hits
       for (int l = 0; l < 8; l++) begin
         if (hit_valid[l] && s_hit_tready[l] && rst_n) begin
-          tak_model_hit(l, hit_data[l], int'(hit_tag[l]), int'(hit_last[l]));
+          model_hit(l, hit_data[l], hit_tag[l], hit_last[l]);
           if (sb.first_in[hit_tag[l]] < 0) sb.first_in[hit_tag[l]] = cycle;
           // A word up to four events ahead can start an event that has no word in yet
           for (int k = 1; k <= 4; k++) if (sb.first_in[8'(hit_tag[l] - k)] < 0) sb.first_in[8'(hit_tag[l] - k)] = cycle;
