@@ -25,9 +25,11 @@ module \$_DLATCH_N_ (
   );
 endmodule
 
-// We map every synchronous reset or set to its own AND2 or OR2 cell right at the flop's D pin,
-// out of reach of ABC. When ABC folds the reset into the next-state logic, a gate-level
-// simulation from X can keep a flop at X through reset (X AND NOT X), although silicon resets it.
+// We map every synchronous reset or set to its own AND or OR right at the flop's D pin, with the
+// next-state logic ahead of it kept apart as a net of its own. When ABC folds the reset into the
+// next-state logic, a gate-level simulation from X can keep a flop at X through reset (X AND NOT
+// X), although silicon resets it. ABC still maps the gate and its reset side, so it buffers a reset
+// or clear that reaches hundreds of flops.
 (* techmap_celltype = "$__TAK_RESET_LAST" *)
 module tak_reset_last_gate #(
     parameter RESET_POSITIVE = 1,
@@ -37,7 +39,11 @@ module tak_reset_last_gate #(
     input  R,
     output Y
 );
+  (* keep *)
+  wire next_state;
   wire reset_term;
+
+  assign next_state = D;
 
   generate
     if (RESET_POSITIVE == (RESET_VALUE == 1)) begin : g_direct
@@ -50,16 +56,14 @@ module tak_reset_last_gate #(
     end
 
     if (RESET_VALUE == 1) begin : g_set
-      (* keep *)
-      OR2x2_ASAP7_75t_R _TECHMAP_REPLACE_ (
-          .A(D),
+      \$_OR_ _TECHMAP_REPLACE_ (
+          .A(next_state),
           .B(reset_term),
           .Y(Y)
       );
     end else begin : g_reset
-      (* keep *)
-      AND2x2_ASAP7_75t_R _TECHMAP_REPLACE_ (
-          .A(D),
+      \$_AND_ _TECHMAP_REPLACE_ (
+          .A(next_state),
           .B(reset_term),
           .Y(Y)
       );

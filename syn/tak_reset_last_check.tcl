@@ -30,21 +30,14 @@ set file [open $work/types.v w]
 puts $file [join $lines "\n"]
 close $file
 
-# the two gates as plain logic
-set file [open $work/gates.v w]
-puts $file "module AND2x2_ASAP7_75t_R (input A, input B, output Y); assign Y = A & B; endmodule"
-puts $file "module OR2x2_ASAP7_75t_R (input A, input B, output Y); assign Y = A | B; endmodule"
-close $file
-
 read_verilog -icells $work/types.v
 yosys rename reset_last_types gold
 read_verilog -icells $work/types.v
 yosys rename reset_last_types gate
 techmap -map $map gate
 select -assert-none gate/t:\$_SDFF*
-select -assert-count $index gate/t:AND2x2_ASAP7_75t_R gate/t:OR2x2_ASAP7_75t_R %u
-read_verilog $work/gates.v
-flatten gate
+select -assert-count $index gate/t:\$_AND_ gate/t:\$_OR_ %u gate/n:*reset_last %i
+select -assert-count $index gate/w:* gate/a:keep %i
 yosys proc
 dffunmap
 equiv_make gold gate check
