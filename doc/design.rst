@@ -764,82 +764,34 @@ next state of beat_reg[3] in tak_load under reset was the AND of an AO21 that pa
 and an AO221 that passes its inverse, which is 0 for either value but X AND NOT X in the simulator.
 We therefore give the flow syn/tak_reset_last.v as its latch map (LATCH_MAP_FILE), the one techmap
 that runs after the generic synthesis and ahead of dfflibmap and ABC. It maps each of these cells
-to a plain flop behind an AND2x2 cell (reset to 0) or an OR2x2 cell (set to 1) that carries the
-keep attribute, and ABC never sees it. The gate takes the reset net, inverted first where the
-polarity needs it, and the hold mux of an enable sits ahead of the gate, so reset also wins over
-the hold path as in the RTL. For ``$_SDFFCE_``, whose enable gates the reset, the gate takes the
-enable and reset together. The file maps the two latch types of the platform map that it replaces
-as well. Every synthesis reads syn/config.mk, so ``make synth``, ``make synth-fit``, ``make pnr``
-and ``make gls`` all build their netlists this way.
+to a plain flop behind an AND (reset to 0) or an OR (set to 1) whose data input, the next state,
+is kept as a net of its own (keep attribute). ABC maps the next-state logic apart and cannot fold
+the reset into it, but it still maps the gate together with the reset side, so a reset or clear
+that reaches hundreds of flops is buffered like any other net. The hold mux of an enable sits ahead
+of the gate, so reset also wins over the hold path as in the RTL. For ``$_SDFFCE_``, whose enable
+gates the reset, the gate takes the enable and reset together. The file maps the two latch types
+of the platform map that it replaces as well. Every synthesis reads syn/config.mk, so ``make
+synth``, ``make synth-fit``, ``make pnr`` and ``make gls`` all build their netlists this way.
+
+A first version instantiated an AND2x2 or OR2x2 cell at each flop, out of ABC's reach. Its reset
+nets were left unbuffered before placement, and the counter clear of tak_csr, one AOI21 driving
+736 gates, gave -396 ps in the whole-design run of ``make synth``. The fitprodhit partition was
+laid out with that version.
 
 Yosys also infers a synchronous reset on a register that loads a constant under some condition
-without a reset in the RTL, and those registers get the gate too. That is most of the cost where
-there is one. In tak_dedup, 209 of the 300 gates sit on the output word tdata_reg, because the
-end-event word that closes a flushed frame (close_word) is zero in most of its bits. Keeping the
-gates out of ABC costs:
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells before
-     - cells after
-     - area before (um2)
-     - area after (um2)
-     - worst slack before (ps)
-     - worst slack after (ps)
-   * - tak_load (one-bank parameters)
-     - 1,178
-     - 1,159
-     - 214
-     - 216
-     - 508
-     - 505
-   * - tak_dedup
-     - 47,847
-     - 52,982
-     - 7,583
-     - 7,971
-     - 394
-     - 442
-   * - tak_bank_group
-     - 28,112
-     - 28,070
-     - 4,315
-     - 4,311
-     - 1,219
-     - 1,171
-   * - tak_rw
-     - 87,866
-     - 87,936
-     - 38,794
-     - 38,803
-     - 1,187
-     - 1,187
-   * - tak_top of the one-bank build, parts as black boxes
-     - 75,713
-     - 76,609
-     - 14,849
-     - 14,818
-     - not run
-     - not run
-
-The slack is that of the flow's OpenSTA step at 2,778 ps. The worst path of the bank group now
-ends at a gated flop (leaf_load into cand_index[4] of the leaf encoder), and the worst paths of
-both tak_dedup runs go from m_track_tready to ee_valid, port to port. With the same map but generic
-gates that ABC may restructure, tak_dedup came to 47,392 cells and 7,497 um2, so its 5,135 extra
-cells come from keeping the gates fixed, not from the map itself.
+without a reset in the RTL, and those registers get the gate too. In tak_dedup, most of the gates
+sit on the output word tdata_reg, because the end-event word that closes a flushed frame
+(close_word) is zero in most of its bits.
 
 ``yosys -c syn/tak_reset_last_check.tcl`` proves with equiv_induct that the map keeps the function
 of all 40 cell types it takes (8 ``$_SDFF_``, 16 ``$_SDFFE_`` and 16 ``$_SDFFCE_``), against the
-Yosys models of those cells. It failed as it should on two copies of the map with a planted error,
+Yosys models of those cells. With the first version of the map it failed as it should on two copies with a planted error,
 one with the reset value inverted and one with the hold mux inputs swapped.
 
-The synthesized netlist of the csrload partition, with 1,403 of these gates, was also proved
-equivalent to its RTL from the zero state by syn/netlist_check.tcl and ABC's dprove (239 s),
-pointed at the synthesized netlist instead of the routed one. So was tak_load, synthesized alone
-with -nofsm. The partitions routed so far were laid out before this change, and none has been laid
-out or checked with the gates yet.
+The synthesized netlist of the csrload partition was proved equivalent to its RTL from the zero
+state by syn/netlist_check.tcl and ABC's dprove (239 s) with the first version of the map, pointed
+at the synthesized netlist instead of the routed one. The partitions routed before the map came in
+are listed in the README's layout table.
 
 syn/report.py prints, per unit of the top, the cells, the area, the worst slack in the top's run,
 the worst slack inside the parts the unit contains and the worse of the two. It then gives the
