@@ -785,8 +785,8 @@ sit on the output word tdata_reg, because the end-event word that closes a flush
 
 ``yosys -c syn/tak_reset_last_check.tcl`` proves with equiv_induct that the map keeps the function
 of all 40 cell types it takes (8 ``$_SDFF_``, 16 ``$_SDFFE_`` and 16 ``$_SDFFCE_``), against the
-Yosys models of those cells. With the first version of the map it failed as it should on two copies with a planted error,
-one with the reset value inverted and one with the hold mux inputs swapped.
+Yosys models of those cells. With the first version of the map it failed as it should on two copies
+with a planted error, one with the reset value inverted and one with the hold mux inputs swapped.
 
 The synthesized netlist of the csrload partition was proved equivalent to its RTL from the zero
 state by syn/netlist_check.tcl and ABC's dprove (239 s) with the first version of the map, pointed
