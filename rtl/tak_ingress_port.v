@@ -46,6 +46,7 @@ module tak_ingress_port #(
 
   // Input register
   reg                   in_valid_reg;
+  reg                   in_run_reg;
   reg  [          31:0] in_data_reg;
   reg  [`TAK_TAG_W-1:0] in_tag_reg;
   reg                   in_last_reg;
@@ -74,8 +75,10 @@ module tak_ingress_port #(
   always @(posedge clk) begin
     if (!rst_n) begin
       in_valid_reg <= 1'b0;
+      in_run_reg   <= 1'b0;
     end else begin
       in_valid_reg <= accept;
+      in_run_reg   <= run;
     end
   end
 
@@ -87,11 +90,16 @@ module tak_ingress_port #(
     end
   end
 
+  // The flush write can change run in the cycle the flush takes effect. The
+  // word still in the register was taken before that, so it is judged with
+  // run as it was when the port took it.
+  wire word_run = dp_flush ? in_run_reg : run;
+
   // Stop at the common boundary
   wire [`TAK_TAG_W-1:0] stop_distance = in_tag_reg - stop_tag;
   wire at_or_before_stop = (stop_distance == {`TAK_TAG_W{1'b0}}) || stop_distance[`TAK_TAG_W-1];
   wire stop_tlast = in_last_reg && (in_tag_reg == stop_tag);
-  wire stopped_at_boundary = !run && !in_event_reg &&
+  wire stopped_at_boundary = !word_run && !in_event_reg &&
       (!stop_valid || (last_valid_reg && (last_tag_reg == stop_tag)));
   wire live_push_mode = push_mode_reg && !stopped_at_boundary;
 
@@ -99,9 +107,9 @@ module tak_ingress_port #(
     push_word      = 1'b0;
     drop_word      = 1'b0;
     push_mode_next = live_push_mode;
-    if (in_valid_reg && !dp_flush) begin
+    if (in_valid_reg) begin
       if (live_push_mode) begin
-        if (run) begin
+        if (word_run) begin
           push_word = 1'b1;
         end else if (at_or_before_stop) begin
           push_word = 1'b1;
@@ -114,22 +122,25 @@ module tak_ingress_port #(
             push_mode_next = 1'b0;
           end
         end
-      end else if (run && !flush_busy && !in_event_reg) begin
+      end else if (word_run && !flush_busy && !in_event_reg) begin
         push_word      = 1'b1;
         push_mode_next = 1'b1;
       end else begin
         drop_word = 1'b1;
       end
     end
+    // A word in the register at the flush goes with the FIFO, but a drop
+    // decided on it stands, so that IDLE_DROPS still counts it
     if (dp_flush) begin
+      push_word      = 1'b0;
       push_mode_next = 1'b0;
     end
   end
 
   assign push      = push_word;
   assign push_tag  = in_tag_reg;
-  assign join_drop = drop_word && run;
-  assign idle_drop = drop_word && !run;
+  assign join_drop = drop_word && word_run && !dp_flush;
+  assign idle_drop = drop_word && !word_run;
 
   always @(posedge clk) begin
     if (!rst_n) begin
