@@ -1105,7 +1105,10 @@ Counters
 
 The counters are 32 bits and wrap. CTRL[2] clears them. Counters 0 to 8 and 10 to 22 are updated
 when an end-event word is sent on m_track, including one that closes a flushed frame. Counters 1 to
-8 add the trailer count of that word. IDLE_DROPS is updated as words are dropped.
+8 add the trailer count of that word. IDLE_DROPS counts a dropped word as of the cycle in which its
+port accepted it. A clear therefore removes the words accepted before the cycle in which it takes
+effect (see `Registers`_) and keeps those accepted in that cycle or later. A read accepted three or
+more cycles after a word was accepted sees it.
 
 .. list-table::
    :header-rows: 1

@@ -454,6 +454,19 @@ module tak_csr #(
   reg [31:0] counter_add[0:COUNTERS-1];
   wire counter_clear = write_ctrl && w_data_reg[`TAK_CTRL_CLEAR];
 
+  // Idle drops reach us two cycles after the port took the words. The counts
+  // still on their way when a clear takes effect belong to words taken before
+  // it, so they are discarded for the two cycles after the clear.
+  reg [1:0] drops_clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drops_clear_reg <= 2'b00;
+    end else begin
+      drops_clear_reg <= {drops_clear_reg[0], counter_clear};
+    end
+  end
+
   always @(*) begin
     for (i = 0; i < COUNTERS; i = i + 1) begin
       counter_add[i] = 32'd0;
@@ -472,7 +485,9 @@ module tak_csr #(
         counter_add[C_FLAG0+i] = {31'd0, ee_trl[i]};
       end
     end
-    counter_add[C_IDLE_DROPS] = {28'd0, idle_drops};
+    if (drops_clear_reg == 2'b00) begin
+      counter_add[C_IDLE_DROPS] = {28'd0, idle_drops};
+    end
   end
 
   always @(posedge clk) begin

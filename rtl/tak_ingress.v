@@ -129,7 +129,9 @@ module tak_ingress #(
       .newest_valid(stop_valid)
   );
 
-  // Drop bits for the counters
+  // Drop bits for the counters. tak_csr discards two cycles of idle drops at
+  // a counter clear to cover this register and the port's, so a stage added
+  // on this path must be added there too.
   integer l;
   reg [3:0] idle_count;
   always @(*) begin
