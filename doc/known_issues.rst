@@ -7,27 +7,22 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No run fails today except the two below. The reset testbench on the mixed netlist of ``make gls``
-(outside CI) failed at cycle 44 after reset on s_load_tready until synthesis kept each synchronous
-reset as the last gate ahead of its flop, and it passes now (see the gate-level items under
-Sign-off items not done).
+No run fails today. The reset testbench on the mixed netlist of ``make gls`` (outside CI) failed at
+cycle 44 after reset on s_load_tready until synthesis kept each synchronous reset as the last gate
+ahead of its flop, and it passes now (see the gate-level items under Sign-off items not done).
 
 tak_top/stress_tracks, written against the specification, found that the trailer count TRACKS
 wrapped modulo 2^16 instead of saturating at 0xFFFF. Its first event fires all 512 patterns of the
 bank with 256 combinations each and sends 131,072 tracks, and the block sent 0 and added 0 to
 COUNTER8. tak_dedup now holds the count at 0xFFFF, and the run passes.
 
-reset_first_flush and reset_first_flush_clear fail on IDLE_DROPS (COUNTER9). In both, a CTRL
-write is taken in the first cycle after the port reset, while every layer sends words with run
-clear, so that each word is dropped and must be counted there. In reset_first_flush the write
-starts a flush, and the words taken in the cycle after the write, the last cycle before the flush
-takes effect, are never counted (seed 208, round 0: IDLE_DROPS reads 15 where the model counts
-20). A flush keeps the counters, so this is a lost count. In reset_first_flush_clear the write
-also clears the counters, and the 8 words taken in the first cycle, one per layer, are still
-counted after the clear (seed 209, round 0: 18 where the model gives 10). The clear takes effect
-two cycles after those words, and Joining, run and the expected tag says that IDLE_DROPS is
-updated as words are dropped, so the counter appears to lag the port by two cycles or more. If
-that lag is intended, the specification must give it.
+reset_first_flush and reset_first_flush_clear, written against the specification, found two
+faults in IDLE_DROPS (COUNTER9) when a CTRL write is taken in the first cycle after the port reset
+while every layer drops words with run clear. The word still in a port's input register when a
+flush took effect was emptied without being counted, and a counter clear missed the drop counts
+still on their two-cycle way to the counter, so words taken just before the clear survived it. The
+port now counts that word, judged with run as it was when the word was taken, and tak_csr discards
+the idle drops that arrive in the two cycles after a clear, so both runs pass.
 
 The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
 m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
@@ -395,10 +390,22 @@ Design weaknesses
   behaviour is assumed, not taken from the macros.
 * The toy detector's sector constants come from an SVD. Generating them again with another LAPACK
   can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
+* The port judges a word one cycle after taking it, with run as it is then. A CTRL write that
+  changes run therefore applies the new run to the words taken in the cycle before the write takes
+  effect, where Joining, run and the expected tag would judge them with the old one. The words
+  still in the port registers when a flush takes effect are the exception and keep the old run.
+  This was found by reading the RTL and no run shows it, because the testbench gives a write
+  without the flush bit to the model when its address and data are taken, so the model makes the
+  same choice.
 
 Verification weaknesses
 -----------------------
 
+* A counter clear without a flush is given to the model when the address and data of the write
+  are taken, two cycles before the clear takes effect, while the RTL also clears the idle drops of
+  words taken in the cycle between. No run clears the counters under traffic without a flush, so
+  this difference is never seen. reset_first_flush_clear clears with a flush, which the testbench
+  gives to the model at the write response.
 * The closing ``.ci/run`` took 44.7 core-minutes of CPU (user plus system) and 8 min 33 s of wall
   time on a machine of 8 cores (50.3 core-minutes in the run before it, with a layout beside it),
   against 129.1 core-minutes in the closing run of the previous release candidate. The difference
