@@ -13,8 +13,13 @@ jobs=${GLS_JOBS:-3}
 steps=${GLS_STEPS:-test reset_x}
 rtl_parts=${GLS_RTL:-}
 reserve=${GLS_RESERVE_GB:-2}
+process_gb=${GLS_PROCESS_GB:-6}
+testbench_gb=${GLS_TB_GB:-8}
+assign=${GLS_ASSIGN:-1}
+split=${GLS_SPLIT-tak_fit.u_prod}
 cd "$root" || exit 1
 mkdir -p "$out"
+netlist=$out/netlist
 
 # Register values of the one-bank build, from the register map
 expect_id=54414b10
@@ -24,23 +29,27 @@ expect_sizes=10010008
 combinational=("$cells"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_RVT_TT_201020.v "$cells/empty.v")
 macros=(rtl/lib/fake*.v rtl/lib/tak_macro_model.v)
 
-# Parts left to their RTL are found by module name (GLS_RTL). A cell has no file there, so a cell
-# without a model still fails.
-search=()
+# Part netlists, then parts left to their RTL (GLS_RTL), are found by module name. A cell has no
+# file there, so a cell without a model still fails.
+search=(-y "$netlist")
 library=()
 if [ -n "$rtl_parts" ]; then
-  search=(-y rtl -y rtl/lib)
+  search+=(-y rtl -y rtl/lib)
   library=(+libdir+rtl +libdir+rtl/lib +libext+.v)
 fi
 
+design=${parts[${#parts[@]} - 1]}
+
 # Each step runs in its own process group, which is stopped when the machine runs short of
-# memory. The netlist builds take many GB and a layout may be running beside them.
+# memory, and no process of it may take more than GLS_PROCESS_GB of address space. The netlist
+# builds take many GB and a layout may be running beside them.
 step() {
   local name=$1 log=$2
   shift 2
   local start pid rc peak available used group_peak
   start=$(date +%s)
-  setsid /usr/bin/time -v -o "$log.time" "$@" >"$log" 2>&1 &
+  setsid /usr/bin/time -v -o "$log.time" prlimit --as=$((${cap_gb:-$process_gb} << 30)) "$@" \
+    >"$log" 2>&1 &
   pid=$!
   group_peak=0
   while kill -0 $pid 2>/dev/null; do
@@ -81,23 +90,75 @@ check() {
   fi
 }
 
+verilator_options=(--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style
+  -Wno-SPECIFYIGN --timescale 1ns/1ps --verilate-jobs 1 --output-split 20000
+  --output-split-cfuncs 20000 "${combinational[@]}" dv/gls/tak_gls_dff.v "${macros[@]}")
+optimize=(-f "$root/dv/gls/opt.mk" OPT_FAST=-O1 OPT_SLOW=-O0)
+
+verilator_failed() {
+  local name=$1 log=$2 rc=$3 missing
+  missing=$(unknown_modules "$log")
+  check "$name" "$missing" || return 0
+  [ "$rc" = 0 ] || { check "$name" "exit $rc, $(grep -m 3 '%Error' "$log")"; return 0; }
+  return 1
+}
+
+# Each block is verilated alone into a library and a wrapper module that stands in for the part
+# above it, so that no process holds more than one part and a repeated part is compiled once.
+# Inner parts come first. A block is built again when its command changes or one of its files is
+# newer than its library.
+wrappers=()
+libraries=()
+build_blocks() {
+  local part dir library command rc
+  for part in "${blocks[@]}"; do
+    if [ ! -f "$netlist/$part.v" ] || [ "$part" = "$design" ]; then
+      check "block $part" "not a linked part with a netlist"
+      return 1
+    fi
+    dir=$out/blocks/$part
+    library=$dir/lib$part.a
+    command=(verilator --cc --lib-create "$part" --prefix "V$part" --top-module "$part" -Mdir "$dir"
+      "${verilator_options[@]}" "${wrappers[@]}" "$netlist/$part.v" "${search[@]}")
+    if [ -f "$library" ] && [ "$(cat "$dir/command" 2>/dev/null)" = "${command[*]}" ] &&
+      [ -z "$(find "${wrappers[@]}" "$netlist/$part.v" dv/gls/opt.mk -newer "$library")" ]; then
+      echo "gls block $part: up to date"
+    else
+      rm -rf "$dir"
+      mkdir -p "$dir"
+      step "verilator $part" "$out/verilator_$part.log" "${command[@]}"
+      rc=$?
+      verilator_failed "verilator $part" "$out/verilator_$part.log" $rc && return 1
+
+      # The shared library of a block is not used, and linking it would cost minutes for the fitter
+      step "compile $part" "$out/compile_$part.log" \
+        make -C "$dir" -f "V$part.mk" "${optimize[@]}" -j "$jobs" "lib$part.a"
+      rc=$?
+      [ $rc = 0 ] || { check "compile $part" "exit $rc"; return 1; }
+      echo "${command[*]}" >"$dir/command"
+    fi
+    wrappers+=("$dir/$part.sv")
+    libraries=("$library" "${libraries[@]}")
+  done
+}
+
 # Top-level test in Verilator
 top_test() {
-  local rc missing register expect values
-  step "verilator build" "$out/verilator.log" \
-    verilator --binary --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
-    -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -DTAK_GLS +incdir+rtl +incdir+dv/model \
-    +incdir+dv/top/tak_top "${combinational[@]}" dv/gls/tak_gls_dff.v "${macros[@]}" \
-    "$out/netlist.v" "${search[@]}" dv/top/tak_top/tak_tb_pkg.sv dv/top/tak_top/tb_tak_top.sv \
-    dv/gls/tak_gls_reads.sv dv/model/tak_fit_ref.c dv/model/tak_model.c dv/model/tak_dpi.c \
-    dv/model/tak_check_ref.c -CFLAGS "-I$root/dv/model" --top-module tb_tak_top \
-    -Mdir "$out/verilator" -o sim --verilate-jobs 1 --build-jobs "$jobs" \
-    --output-split 20000 --output-split-cfuncs 20000 \
-    -MAKEFLAGS "-f $root/dv/gls/opt.mk OPT_FAST=-O1 OPT_SLOW=-O0"
+  local rc register expect values
+  build_blocks || return
+
+  # The initial block of the testbench, with every task inlined, is one C++ function that takes
+  # gcc near 7 GB even at -O0, so this step has a cap of its own (GLS_TB_GB). The RTL builds of
+  # tb_tak_top compile the same function.
+  cap_gb=$testbench_gb step "verilator build" "$out/verilator.log" \
+    verilator --binary --timing "${verilator_options[@]}" -DTAK_GLS +incdir+rtl +incdir+dv/model \
+    +incdir+dv/top/tak_top "${wrappers[@]}" "$netlist/$design.v" "${search[@]}" \
+    dv/top/tak_top/tak_tb_pkg.sv dv/top/tak_top/tb_tak_top.sv dv/gls/tak_gls_reads.sv \
+    dv/model/tak_fit_ref.c dv/model/tak_model.c dv/model/tak_dpi.c dv/model/tak_check_ref.c \
+    "${libraries[@]}" -CFLAGS "-I$root/dv/model" --top-module tb_tak_top -Mdir "$out/verilator" \
+    -o sim --build-jobs "$jobs" -MAKEFLAGS "${optimize[*]}"
   rc=$?
-  missing=$(unknown_modules "$out/verilator.log")
-  check "verilator build" "$missing" || return
-  [ $rc = 0 ] || { check "verilator build" "exit $rc, $(grep -m 3 '%Error' "$out/verilator.log")"; return; }
+  verilator_failed "verilator build" "$out/verilator.log" $rc && return
 
   step "test $test seed $seed" "$out/$test.log" \
     "$out/verilator/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" "+seed=$seed" "+test=$test"
@@ -121,7 +182,7 @@ reset_x() {
   local rc missing
   [ -x dv/gls/reset_x.sh ] || { check "reset from X" "dv/gls/reset_x.sh is missing"; return; }
   printf '%s\n' "${combinational[@]}" "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" "${macros[@]}" \
-    "$out/netlist.v" +incdir+rtl "${library[@]}" >"$out/netlist.f"
+    "$netlist"/*.v +incdir+rtl "${library[@]}" >"$out/netlist.f"
   step "reset from X" "$out/reset_x.log" env BUILD_DIR="$out" dv/gls/reset_x.sh --netlist \
     -GNUM_BANKS=1 -GBANK_PATTERNS=512 "$out/netlist.f"
   rc=$?
@@ -131,11 +192,34 @@ reset_x() {
   [ $rc = 0 ] || check "reset from X" "exit $rc"
 }
 
+# Combinational cells become assigns of their library function (GLS_ASSIGN), which takes Verilator
+# less than half the memory of an inlined cell module
+functions=()
+[ "$assign" = 1 ] && functions=(--assign "${combinational[@]}")
+
+# The multiplier array of the fitter holds three quarters of its cells in one module. It gets a
+# file and block of its own (GLS_SPLIT), which keeps the largest Verilator process near 3.5 GB.
 # shellcheck disable=SC2086
-python3 dv/gls/link.py "$work" "$out/netlist.v" "${parts[@]}" --rtl $rtl_parts | tee "$out/link.log"
+python3 dv/gls/link.py "$work" "$netlist" "${parts[@]}" --rtl $rtl_parts --split $split \
+  "${functions[@]}" | tee "$out/link.log"
 if [ "${PIPESTATUS[0]}" != 0 ]; then
   echo "gls failed: the netlist of $work is not complete"
   exit 1
+fi
+
+# Linked parts built on their own (GLS_BLOCKS), by default every part with a netlist below the
+# top, each after the modules split from it
+if [ -n "${GLS_BLOCKS+set}" ]; then
+  read -ra blocks <<<"$GLS_BLOCKS"
+else
+  blocks=()
+  for part in "${parts[@]}"; do
+    [ "$part" = "$design" ] || [[ " $rtl_parts " == *" $part "* ]] && continue
+    while read -r name; do
+      blocks+=("$name")
+    done < <(sed -n "s/^gls: \(.*\): split from $part\$/\1/p" "$out/link.log")
+    blocks+=("$part")
+  done
 fi
 
 for name in $steps; do
