@@ -223,10 +223,13 @@ synth-fit-chip:
 
 # Gate-level simulation of the one-bank build (outside CI). The netlists of make synth
 # SYNTH_BUILD=one are brought up to date, linked as make synth links them and run through one
-# top-level test in Verilator and the reset testbench in Icarus (dv/gls/run.sh). With SYNTH_FROM,
-# every linked part whose netlist there is newer than ours is copied instead of synthesized, which
-# is how a new fitter netlist from make synth-fit comes in. The top is never copied, because its
-# netlist differs per build.
+# top-level test in Verilator and the reset testbench in Icarus (dv/gls/run.sh). Combinational
+# cells become assigns of their library function. In Verilator each linked part, and the fitter's
+# multiplier array, is verilated and compiled alone into a library, so that no process of a part
+# needs more than GLS_PROCESS_GB (6) of memory. A part whose netlist and command are unchanged is
+# not built again. With SYNTH_FROM, every linked part whose netlist there is newer than ours is
+# copied instead of synthesized, which is how a new fitter netlist from make synth-fit comes in.
+# The top is never copied, because its netlist differs per build.
 GLS_WORK = $(BUILD_DIR)/synth_one
 GLS_PARTS = $(call SYNTH_TREE,tak_top)
 GLS_LINKED = $(sort $(filter-out tak_top,$(GLS_PARTS)))

@@ -70,6 +70,9 @@ step() {
     "largest process ${peak:-?} GB, all processes up to $(awk "BEGIN {printf \"%.1f\", $group_peak / 1024}") GB," \
     "log $log"
   grep -h "^gls $name: stopped" "$log"
+  if [ $rc != 0 ] && grep -q -E "bad_alloc|out of memory|memory exhausted" "$log"; then
+    echo "gls $name: out of memory under the cap of ${cap_gb:-$process_gb} GB per process"
+  fi
   return $rc
 }
 
@@ -147,9 +150,9 @@ top_test() {
   local rc register expect values
   build_blocks || return
 
-  # The initial block of the testbench, with every task inlined, is one C++ function that takes
-  # gcc near 7 GB even at -O0, so this step has a cap of its own (GLS_TB_GB). The RTL builds of
-  # tb_tak_top compile the same function.
+  # The initial block of the testbench, with every task inlined, is one C++ function for which
+  # gcc holds 6 GB even at -O0 and runs out of address space under a 6 GB cap, so this step has a
+  # cap of its own (GLS_TB_GB).
   cap_gb=$testbench_gb step "verilator build" "$out/verilator.log" \
     verilator --binary --timing "${verilator_options[@]}" -DTAK_GLS +incdir+rtl +incdir+dv/model \
     +incdir+dv/top/tak_top "${wrappers[@]}" "$netlist/$design.v" "${search[@]}" \

@@ -159,20 +159,43 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 
 `make gls` simulates the synthesized netlist of the one-bank build. It first brings the netlists of
 `make synth SYNTH_BUILD=one` up to date in `build/synth_one`, where only the top differs from the
-full build, and joins the part netlists as `make synth` links them (`dv/gls/link.py` drops the
-parameters that the top keeps on a linked instance). Then `dv/gls/run.sh` runs two steps:
+full build, and `dv/gls/link.py` writes each part netlist to a file of its own under
+`build/gls/netlist`, dropping the parameters that the top keeps on a linked instance. Every
+combinational cell becomes an assign of the function in its ASAP7 Verilog model, so an AO21x1 on
+nets a, b and c driving y becomes `assign y = ((a & b) | c);`. Flops and macros stay instances.
+On tak_rw this cut Verilator from 1.5 to 0.7 GB and the Icarus compile from 857 to 588 MB. Then
+`dv/gls/run.sh` runs two steps:
 
 - tb_tak_top, built with `-DTAK_GLS` in Verilator, runs diag_version. Its events are checked
   against the C model as in the RTL run, and the ID and SIZES reads must give 0x5441_4B10 and
-  0x1001_0008. The combinational cells come from the ASAP7 Verilog models. Verilator cannot read
-  the UDP tables of the library's flop, so `dv/gls/tak_gls_dff.v` stands in for it.
+  0x1001_0008. Verilator cannot read the UDP tables of the library's flop, so
+  `dv/gls/tak_gls_dff.v` stands in for it. Each linked part is verilated alone with
+  `--lib-create` into a library and a wrapper module, inner parts first, and the top is built on
+  the wrappers. A repeated part is then compiled once, and no Verilator process holds more than
+  one part. The fitter's multiplier array (tak_fit.u_prod, 476,014 of the fitter's 638,763 cells)
+  is split into a part of its own for the same reason. A part is built again only when its
+  netlist or its command changes. Verilator's own `--hierarchical` does not help here, because
+  its first process parses every netlist.
 - The reset testbench `dv/gls/tb_reset_x.v` runs in Icarus with the library's own flop model, so
-  every flop and RAM word starts at X.
+  every flop and RAM word starts at X. Icarus has no separate compilation and reads the whole
+  netlist at once.
 
-A cell or macro without a model fails the step, and so does a netlist without flops. Each step
-is stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the machine.
-`GLS_STEPS` picks the steps (`test`, `reset_x`), and `GLS_RTL` names parts that run as RTL
-instead, for a machine without the memory for the whole netlist.
+A cell or macro without a model fails the step, and so does a netlist without flops. Each step is
+stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the machine, and no
+process may take more than `GLS_PROCESS_GB` (6) of address space. The top-level build has a cap of
+its own, `GLS_TB_GB` (8), because gcc holds 6 GB for the initial block of tb_tak_top and needs more
+address space than that. On the whole netlist the largest part build took 3.2 GB (tak_fit_prod) and
+Icarus needed 9.3 GB, so the reset step does not fit under the default cap. The other settings are
+these:
+
+| Variable | Default | Use |
+|---|---|---|
+| `GLS_STEPS` | `test reset_x` | steps to run |
+| `GLS_RTL` | none | parts that run as RTL instead of their netlist |
+| `GLS_BLOCKS` | every linked part with a netlist | parts verilated alone, inner parts first (empty for one Verilator model) |
+| `GLS_SPLIT` | `tak_fit.u_prod` | instances given a file and part of their own |
+| `GLS_ASSIGN` | 1 | 0 keeps the library's cell modules |
+| `GLS_JOBS` | 3 | compile jobs |
 
 A new fitter netlist comes in without synthesizing the rest again. After `make synth-fit` (or
 `make synth`) has written it to `build/synth`, `make gls SYNTH_FROM=build/synth` copies every
