@@ -201,7 +201,7 @@ functions=()
 [ "$assign" = 1 ] && functions=(--assign "${combinational[@]}")
 
 # The multiplier array of the fitter holds three quarters of its cells in one module. It gets a
-# file and block of its own (GLS_SPLIT), which keeps the largest Verilator process near 3.5 GB.
+# file and block of its own (GLS_SPLIT), which keeps the largest Verilator process near 3.2 GB.
 # shellcheck disable=SC2086
 python3 dv/gls/link.py "$work" "$netlist" "${parts[@]}" --rtl $rtl_parts --split $split \
   "${functions[@]}" | tee "$out/link.log"
