@@ -2,7 +2,7 @@
 # Gate-level runs of a synthesized tak_top: run.sh WORK OUT PART...
 set -uo pipefail
 work=$1
-out=$2
+out=$(mkdir -p "$2" && cd "$2" && pwd)
 shift 2
 parts=("$@")
 root=$(cd "$(dirname "$0")/../.." && pwd)
