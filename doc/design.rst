@@ -861,6 +861,12 @@ sub-unit and the rest, or at reduced parameters:
    * - fitprod
      - tak_fit_prod
      - the product front end, defined whole
+   * - fitprodhit
+     - tak_fit_prod_hit
+     - one hit place of the product front end, eight of them in the product
+   * - fitprodrest
+     - tak_fit_prod_rest
+     - tak_fit_prod with its hit places cut out, the product store at 2 of its 16 hits per buffer
    * - trkfifo
      - tak_fit_trkfifo
      - the track FIFO of the fitter, two banks of 32 x 258 in 12 register-file macros

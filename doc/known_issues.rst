@@ -95,73 +95,17 @@ Sign-off items not done
   a fitter half compares the netlist with the half cut from the RTL by syn/pnr_split.tcl, so the
   cut itself is not checked.
 * The whole design is timed only before placement, with ideal clocks and without wires
-  (``make synth``). Its last run predates the fitter's row copies and register-file track FIFO and
-  was not repeated, so no whole-design figure is from this tree. The fitter's netlist of today is
-  timed at the chip clock by ``make synth-fit-chip`` alone. The linked parts enter the top's run as
-  timing models written from their own netlists, so a path that crosses a part's boundary is timed
-  on the model's arcs. The ten spy taps are still synthesized one by one inside the spy's part,
-  because they use three entry widths.
-* The proof of bank and penc at 16 patterns is made of four proofs whose assumptions meet. The
-  readout proof (dv/formal/tak_bank_readout) replaces the pattern group by what the pattern and leaf
-  proofs guarantee, with each event's fired set free and fixed at its header. It is proved unbounded
-  by k-induction (smtbmc yices, depth 2) in ``make formal``, where it took 136 s of CPU and 141 s on
-  a machine loaded to about 13 on 8 cores. Loads and readouts of both contexts interleave freely,
-  with check-pattern events, a flush and a port reset at any cycle and PE backpressure. Every road
-  is one of its context's fired patterns with its bitmap, reported once and in ascending order
-  inside its header and trailer. Every trailer follows the last road and carries the fired count,
-  every header carries its context's descriptor, a context is released only after its trailer is
-  taken, and a check reports its roads to the csr and releases its own context. The induction needs
-  lemmas over the PE FIFO, the candidate queue, the context records, the end markers in the tree and
-  the reference's state. They are written in the harness for the readout build only, so the formal
-  simulation in Verilator runs the properties of the reference but not the lemmas.
-
-  Its cover tasks, also in ``make formal``, show that the assumptions leave these scenes reachable.
-  The roads of a check are reached at step 16 and context 1 read out while context 0 loads again at
-  step 24. Without resets, flushes, checks, pattern writes or PE stalls, context 0 is read out a
-  second time at step 33 (events n and n+2 in context 0, n+1 in context 1, one road each). An
-  unconstrained search reached the same scene at step 33 as well, but took 17 minutes. Readouts
-  of 16 roads are covered only by the whole harness's cover task in ``make formal-deep``. A search
-  for two of them in the readout build, without resets, flushes, checks or stalls, got to step 56
-  in 12 minutes without reaching the second (it needs about step 55, the third about step 77). The
-  readout proof assumes that the group's fired flops hold the matching rule's set when the leaf is
-  loaded, which the fired-set proof below shows. The harness has one bank of one group, so the
-  pick of the lowest group in tak_bank_slice and of the lowest bank in tak_penc are covered only by
-  the unit tests.
-
-  The whole harness with its patterns (dv/formal/tak_bank) is still bounded at depth 18 (steps 0
-  to 17, abc bmc3) in CI. That checks every road of context 0 after a reset or a flush, every
-  header and every event without roads through its release, but not the trailer and release after
-  roads (first reached at step 18), the roads of a check (step 19) or the readout of context 1 (not
-  reached by step 25). BMC costs seconds per step up to step 16, two minutes for step 17 and more
-  than half an hour for step 18, and two full swaps at the largest event of the harness (two hit
-  beats, 16 roads) take about 100 cycles. BMC of the readout model is no cheaper, because its cost
-  also doubles per step from about step 15 (abc bmc3 took 33 s for step 19 and 82 s for step 20).
-
-  The fired-set proof (dv/formal/tak_bank_fired) keeps the real pattern group of 16 patterns beside
-  the bank and penc, with both contexts, check-pattern events, pattern writes between events, any
-  number of hit beats per event, a flush and a port reset at any cycle and PE backpressure. A
-  reference in the harness keeps the written words and, per context, the match bits and modes of its
-  event, built from the items at the bank's input. At every leaf load the readout context has had
-  its init and its trailer since the last reset or flush, and its fired flops and avail bits equal
-  the matching rule's set, with the matched active layers as bitmaps. From the load until penc ends
-  the readout, the fired flops and bitmaps hold and the avail bits lose exactly the candidates
-  taken. With a take only of a valid candidate and never with a load, also asserted, that is the
-  environment the leaf proof assumes. It is proved unbounded by k-induction (smtbmc bitwuzla, depth
-  2) in ``make formal`` in 30 to 41 s of CPU, and its cover task (smtbmc yices, 15 to 17 s of CPU)
-  reaches a leaf load with fired patterns in each context, of a check, after a flush that dropped an
-  event and while the next event's items are in the tree. The lemmas replay the items in flight on
-  the pattern flops and follow each context through the end markers, penc, the leaf, the candidate
-  queue and the PE FIFO. They are immediate assertions of the harness, so the formal simulation in
-  Verilator runs them with the reference.
-
-  Together, the pattern, leaf, fired-set and readout proofs state that at 16 patterns every
-  event's roads are exactly the patterns that fire under the matching rule for its hits and modes,
-  each reported once and in ascending order with its bitmap, in both contexts and for checks,
-  under the ingress, check and load-port behaviour that the harnesses assume. The composition is
-  an argument over the four proofs and is not checked by a tool. It does not reach the 512-pattern
-  bank of 16 groups or the eight banks, and the fired-set and readout harnesses narrow the
-  superstrips to two bits, so the full-width compare is proved only in the pattern proof.
-
+  (``make synth``). The linked parts enter the top's run as timing models written from their own
+  netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy taps
+  are still synthesized one by one inside the spy's part, because they use three entry widths.
+* The fitter meets its 1.5 ns stage rule only before placement. In the last ``make synth`` its part
+  at 1,500 ps has +183 ps (a combination slot) and +781 ps in the partial-product stage, after each
+  hit place of the product front end became a module of its own (tak_fit_prod_hit). With the eight
+  hit places in one module the stage missed by 77 ps in ``make synth-fit``, and by 6 ps in the run
+  before the row copies of the coordinate, which were the two attempts at it. We have not shown
+  which part of the change gave the 858 ps, and ABC's mapping of a large module varied by tens of
+  picoseconds between runs before. Only fitfront and fitprodhit of the fitter have a routed
+  layout, and their longest register-to-register paths after routing are 1,361 and 1,356 ps at WC.
 * The gate-level simulation of the one-bank netlist (``make gls``) has not run to its end. The
   netlist of ``make synth SYNTH_BUILD=one`` has 1,615,804 cells, 203,938 flops and 224 macros, and
   its synthesis took 32 min 27 s on three jobs (the fitter 30 min 29 s at 3.7 GB, every other part
@@ -284,17 +228,6 @@ Targets not met
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
   the other unit testbenches, where ccache leaves only the two or three changed files to compile.
-* The fitter's combination slots meet 1.5 ns only before placement, and its partial-product stage
-  misses it (below). The first run of ``make synth-fit`` (tak_fit alone at 1,500 ps, slow corner,
-  before placement) gave -64 ps in a combination slot and -37 ps on the 19 x 9 partial products of
-  t. After the slot was changed, the second run gave +152 ps and +183 ps for the two slots, and the
-  latest run +6 ps and +178 ps. Placement, buffering and wires are not in these figures. Note that
-  ABC pads every path of a module up to its slowest one, so most stages of a slot sit close to the
-  worst figure whatever their logic depth.
-* In the fitter's own run the write enable of the constant store reaches the RAM address through one
-  mux and misses by 12 to 14 ps, because the port budget of the unit run takes 40% of the period.
-  Inside tak_top the enable comes from a flop, and the last ``make synth``, from before the row
-  copies, gave that port +1,764 ps.
 * In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses by 32 ps, from the
   hb_hit_rd_data port to the hb_hit_rd_page port. That figure charges 40% of the period to each
   port, but inside tak_top the data come from the registered read of the hit RAMs through the page
@@ -302,36 +235,6 @@ Targets not met
   netlists of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top, the walk has
   +1,751 ps before placement and no path through their ports has less than +1,434 ps, so the RTL
   was left unchanged.
-* In the fitter's own run at 1,500 ps one register-to-register path of tak_fit_prod missed by
-  6 ps before placement, from a constant register of the partial-product stage to the top bit of
-  the 9 x 16 low partial product (``g_mult[2].g_row[2]``). Splitting each constant into three
-  6-bit parts gained 8 ps there and cost 131 ps in the following sum stage, so that change was
-  dropped. tak_fit_prod alone through the same flow
-  (``make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500``) missed by 94 ps at 171
-  register-to-register endpoints, and 163 of them started at a hit coordinate register of that
-  stage. Each of those registers fed the sixteen multipliers of its hit, 188 to 318 gate inputs
-  behind ABC's buffer chains of up to 13 levels, and the chain alone took about 300 ps. We now
-  register the coordinate once per row, so a copy feeds the two multipliers of its row (24 to 59
-  inputs, at most 5 buffer levels), and the copies carry ``keep`` because Yosys would merge them
-  otherwise. The netlist holds all 1,024 copies.
-
-  In the same run after the change the stage misses by 1 ps at one endpoint, from
-  ``g_mult[1].g_row[4].coefficient[6]`` to the top bit of its low partial product, and the next
-  endpoint has +9 ps. That path is 28 gates of multiplier logic and two buffers, with no load above
-  nine inputs, so no register on it has a load worth splitting. Of the registers ahead of the
-  multipliers, only the constant word of the road (``cst_reg``) feeds more than one hit, with at
-  most nine select inputs per bit, and its stage has +960 ps, so it was not copied.
-  ``make synth-fit`` after the change, with the track FIFO in register files as well, misses the
-  stage rule by 77 ps at 1,500 ps, at 206 endpoints of the same stage, from a coefficient register
-  (``g_mult[7].g_row[2].coefficient[14]`` and ``g_mult[2].g_row[2].coefficient[3]``) through 32 or
-  33 levels to a high or low partial product. The run before the change gave 6 ps on the same
-  stage, so that is the best figure of the two attempts. The path has no load worth splitting, and
-  the spread between runs of the same stage (from -1 ps alone to -77 ps in the fitter) comes from
-  ABC's mapping of the whole module. The stage rule is the design's own margin. At the chip clock
-  of 2,778 ps the same netlist has +1,201 ps on this path, and the fitter's worst path there is
-  +363 ps, a port-to-port path under the 40% budgets of the unit run. The change was kept, because
-  it cuts the load of the coordinate registers by a factor of seven, which placement would
-  otherwise have to buffer.
 * In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
   dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
   235, 207 and 122 ps, because the SDC of that run gave them 40% of the period. It gives them 20%

@@ -24,9 +24,7 @@ PART_TOP_combrest = tak_comb_rest
 PART_TOP_rw = tak_rw
 PART_TOP_slice = tak_bank_slice
 PART_TOP_group = tak_bank_group
-# The product front end is defined whole. Its multipliers sit in one generate over the eight hits
-# of a beat, which share the stage registers and the product store, and there is no parameter for
-# the number of hits, so one hit slot can only be laid out after a netlist split like the slot's.
+# The product front end whole, 476,038 cells, too large to lay out here
 PART_TOP_fitprod = tak_fit_prod
 PART_TOP_trkfifo = tak_fit_trkfifo
 # The product front end is laid out as one hit place (tak_fit_prod_hit, 20,678 cells) and the

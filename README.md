@@ -103,6 +103,16 @@ changed for 1.0:
   three mutant rows that survived, at reduced sizes.
 - Layout of partitions with port delays on the clock of a register of the partition, a netlist
   check with a simulation fallback, `make gls` and the reset testbench from unknown state.
+- The trailer count TRACKS saturates at 0xFFFF instead of wrapping, IDLE_DROPS counts a word
+  dropped in the cycle a flush takes effect, and a counter clear also clears the drops still on
+  their way to the counter. Stress, reset, flush and mode-change runs written from the
+  specification found all three.
+- Synthesis keeps every synchronous reset as the last gate ahead of its flop, so the netlist
+  leaves reset from X in simulation as it does in silicon.
+- Each hit place of the fitter's product front end is a module of its own (tak_fit_prod_hit),
+  which can be laid out alone and meets the 1.5 ns stage rule before placement.
+- Seven of the eight waived mutant rows are proved equivalent by eqy, Yosys and SymbiYosys, and
+  the eighth left the table with its line.
 
 ## Build and test
 
@@ -226,10 +236,10 @@ synthesize them again, which took under 5 minutes each here.
 | random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded; the fired set at every leaf load of either context equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction); readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give; whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | `make formal`, `make ci` |
-| deliberate test bugs (171 rows) | every row killed or proved equivalent, at most 5% waived | 154 killed, 9 proved equivalent (3 by eqy, 3 by Yosys equiv scripts, 3 by SymbiYosys miters at reduced sizes), 8 waived (4.7%), none survive; the rows killed or proved since the closing run of `make ci` (m49, m50, m64, m65, m67, m80, m82, m90, m113, m150, m167, m177 to m185) were run by `make mutants` with MUTANT_IDS | `make mutants`, `make mutants-eqy`, `make ci` |
-| tak_fit at the chip clock of 2,778 ps, its netlist from `make synth-fit`, worst setup slack at the slow corner before placement | no negative slack | +363 ps (a port-to-port path under the 40% budgets of the unit run), +1,201 ps in the partial-product stage, +1,284 ps in the combination slots | `make synth-fit-chip` |
-| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | -77 ps in the partial-product stage (206 endpoints, coefficient register to partial product), best of two attempts -6 ps; +6 ps (slot 0) and +178 ps (slot 1); -12 to -14 ps from the input cst_wr_en under the unit run's 40% port budget; 638,817 cells, 54 macros, 92,740 um2 (762,606 cells, 42 macros, 106,944 um2 with the track FIFO in flops) | `make synth-fit` |
-| tak_fit_prod alone at 1,500 ps, worst register-to-register setup slack at the slow corner before placement | every stage under 1.5 ns | -1 ps at one endpoint of the partial-product stage (coefficient to low_part), next endpoint +9 ps; -14 ps from the cst_wr_en port under the 40% port budget; 479,575 cells and 24 macros, 67,952 um2 | `make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500` |
+| deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters, see `doc/known_issues.rst`), none waived, none survive | `make mutants`, `make mutants-eqy`, `make ci` |
+| tak_fit at the chip clock of 2,778 ps, its netlist from `make synth` (the fitter part, as `make synth-fit` makes it), worst setup slack at the slow corner before placement | no negative slack | +296 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the partial-product stage, +1,461 ps in the combination slots | `make synth-fit-chip` |
+| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | +183 ps (slot 0, stage 16 to 17), +203 ps (slot 1), +781 ps in the partial-product stage and +226 ps in the product sums, now that each hit place is a module of its own (it missed by 77 ps with the hit places in one module, see `doc/known_issues.rst`); 614,187 cells, 54 macros, 92,042 um2 | `make synth` (its tak_fit part, the run of `make synth-fit`) |
+| tak_fit_prod alone at 1,500 ps, worst register-to-register setup slack at the slow corner before placement, before the hit places became modules | every stage under 1.5 ns | -1 ps at one endpoint of the partial-product stage (coefficient to low_part), next endpoint +9 ps; -14 ps from the cst_wr_en port under the 40% port budget; 479,575 cells and 24 macros, 67,952 um2; not run since | `make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500` |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register; 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout); 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
 | tak_penc in place, its netlist linked in OpenSTA to the timing model of tak_bank_slice on each of the eight bank inputs, 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +2,221 ps from a bank head register through the pick to head_take, +2,457 ps from the readout context register of tak_bank through fire_valid and leaf_load to the load registers of the banks, with the top of tak_bank linked as well | the netlists of `make synth SYNTH_TOP=tak_penc` and of the tak_bank_slice row, linked by hand (see `doc/known_issues.rst`) |
@@ -244,9 +254,9 @@ synthesize them again, which took under 5 minutes each here.
 | tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register; 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
 | tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register; 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
 | tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget that the SDC gave run then (41 levels to the newest-tag register, see `doc/known_issues.rst`; the SDC now gives run, flush_busy and dp_flush 20%), +687 ps register to register (OpenSTA on the same netlist, flops to flops only); 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
-| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +253 ps in the top's run (u_csr flush state to the newest tag of u_ingress), from the run before the row copies and the track FIFO changed the fitter; the fitter's own netlist of today has +363 ps at 2,778 ps (row above); 4,770,776 cells, 224 macros, 792,787 um2 with the fitter of that run | `make synth`, `make synth-fit-chip` |
-| the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,478 ps in tak_bank (top's run), +1,994 ps in the slice, +1,736 ps in the group, +2,232 ps on the readout loop into head_take | `make synth` |
-| the same, run time and memory on 8 shared cores at a load of 30 to 40 | none in the requirements, 3 hours and 20 GB on our build machines | 28:35 wall and 28 core-minutes with the fitter's netlist copied by `SYNTH_FROM` and the bank and front-end parts up to date from a run 55 minutes earlier (group 9:00, the others under 4 minutes); largest process 2.7 GB (the fitter's OpenSTA), 3.7 GB when the fitter is synthesized (69 minutes) | `make synth` |
+| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +177 ps in the top's run (u_csr flush state to the newest tag of u_ingress), no failing endpoint; 4,626,662 cells, 236 macros, 779,264 um2 | `make synth` |
+| the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,462 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | `make synth` |
+| the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB on our build machines | 16:19 wall on three jobs for every part (the fitter 15:24 at 2.5 GB), then 1:31 for the top and the ingress port after the last RTL change, with the other parts copied by `SYNTH_FROM` | `make synth` |
 | one-bank synthesis for the netlist runs, three jobs | none in the requirements | 32:27 wall, the fitter 30:29 at 3.7 GB and every other part under 4:10; 1,615,804 cells, 203,938 flops, 224 macros | `make synth SYNTH_BUILD=one SYNTH_JOBS=3` |
 | reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
 | one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run on the whole netlist, whose Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`); with tak_fit, tak_bank_slice and tak_bank_group as RTL (401,519 cells at gate level), passed: 12 end-event words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 1,116 s, 12.5 GB over all processes | `make gls GLS_RTL="tak_fit tak_bank_slice tak_bank_group"` |
@@ -258,20 +268,20 @@ own runs of the parts inside the unit:
 
 | unit | cells | macros | area um2 | worst setup slack |
 |---|---|---|---|---|
-| tak_bank (8 slices of 16 groups) | 3,606,127 | 0 | 553,697 | +1,478 ps |
-| tak_comb | 87,538 | 4 | 12,624 | +1,027 ps |
-| tak_csr | 26,321 | 0 | 3,648 | +858 ps |
-| tak_dedup | 49,049 | 12 | 7,687 | +858 ps |
-| tak_fit (from `make synth-fit`, at 2,778 ps) | 638,817 | 54 | 92,740 | +363 ps |
-| tak_hitbuf | 71,303 | 96 | 35,398 | +589 ps |
-| tak_ingress | 19,726 | 32 | 11,377 | +253 ps |
-| tak_load | 1,156 | 0 | 212 | +1,187 ps |
-| tak_mon | 295 | 0 | 44 | +1,339 ps |
-| tak_penc | 3,624 | 0 | 486 | +1,601 ps |
-| tak_rw | 87,866 | 8 | 38,794 | +1,211 ps |
-| tak_spy | 20,103 | 14 | 12,789 | +1,538 ps |
-| tak_ssmap | 34,462 | 16 | 9,032 | +1,568 ps |
-| glue and ports of tak_top | 600 | 0 | 56 | +905 ps |
+| tak_bank (8 slices of 16 groups) | 3,609,372 | 0 | 555,183 | +1,462 ps |
+| tak_comb | 88,375 | 4 | 12,652 | +998 ps |
+| tak_csr | 26,859 | 0 | 3,692 | +875 ps |
+| tak_dedup | 47,261 | 12 | 7,516 | +875 ps |
+| tak_fit (its own run at 1,500 ps) | 614,187 | 54 | 92,042 | +183 ps |
+| tak_hitbuf | 69,831 | 96 | 35,280 | +586 ps |
+| tak_ingress | 19,556 | 32 | 11,340 | +177 ps |
+| tak_load | 1,270 | 0 | 222 | +1,205 ps |
+| tak_mon | 324 | 0 | 46 | +1,307 ps |
+| tak_penc | 3,656 | 0 | 482 | +1,568 ps |
+| tak_rw | 88,282 | 8 | 38,841 | +1,224 ps |
+| tak_spy | 20,697 | 14 | 12,824 | +1,528 ps |
+| tak_ssmap | 36,392 | 16 | 9,089 | +1,456 ps |
+| glue and ports of tak_top | 600 | 0 | 56 | +921 ps |
 
 ## Layouts
 
@@ -293,6 +303,9 @@ which for the fitter half is read against the 1.5 ns stage rule.
 | trkfifo | tak_fit_trkfifo, the fitter's track FIFO, 64 entries of 258 bits in two register-file banks | 10,084 | 12 | 42.2% | +688/0 | +1,189/0 | +94/0 | +20/0 | 1,079 ps | 0 | 7.1 GB | equivalent (dprove) |
 | rw | tak_rw at a window of 4 roads (64 in the product) | 22,379 | 8 | 40.4% | +723/0 | +1,236/0 | +88/0 | +21/0 | 1,253 ps | 0 | 17.5 GB | equivalent (dprove) |
 | hitrest | tak_hitbuf with its eight layers cut out as ports, a die sized for its 2,817 port bits | 6,358 | 0 | 1.3% | +233/0 | +393/0 | +69/0 | +32/0 | 362 ps | 0 | 23.2 GB | equivalent (dprove) |
+| csrload | tak_csr with check-pattern and tak_load | 29,174 | 0 | 41.4% | +296/0 | +436/0 | +69/0 | +33/0 | 1,386 ps | 0 | 10.2 GB | equivalent (dprove, 198 s) |
+| ssmap | tak_ssmap | 36,870 | 16 | 41.1% | +596/0 | +1,136/0 | +59/0 | +28/0 | 992 ps | 0 | 14.9 GB | equivalent (dprove, 68 s) |
+| fitprodhit | one hit place of the fitter's product front end (tak_fit_prod_hit): column select, row copies of the coordinate, 16 partial products and the eight row sums | 22,181 | 0 | 41.8% | +430/0 | +1,079/0 | +101/0 | +50/0 | 1,356 ps | 0 | 7.3 GB | dprove undecided after 838 s; netlist-sim 0 mismatches |
 | group | tak_bank_group, 32 patterns (the tile of the bank, 128 per build) | 29,871 | 0 | 42% | +964 | not timed | not timed | +51 | not timed | 0 | 11.1 GB | equivalent (dprove, 27 s) |
 | ingress | tak_ingress | 26,204 | 32 | 42.0% | -245/-1,591 | +275/0 | +99/0 | +31/0 | 2,154 ps | 0 | 13.8 GB | dprove undecided after 254 s; netlist-sim 0 mismatches |
 
