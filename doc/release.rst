@@ -95,16 +95,14 @@ Clock, throughput and sizes
      - Make target
      - Met
    * - The whole design at one 360 MHz clock (2,778 ps), no negative setup slack
-     - not measured on this tree (+253 ps before placement in the last run, which came before the
-       fitter's row copies and register-file track FIFO), and today's fitter netlist alone has
-       +363 ps at 2,778 ps
+     - +177 ps before placement, no failing endpoint, and the fitter's netlist alone has +296 ps
+       at 2,778 ps
      - ``make synth``, ``make synth-fit-chip``
-     - not measured
+     - yes, before placement
    * - Every fitter stage under 1.5 ns
-     - -77 ps in the partial-product stage at 1,500 ps, slow corner before placement (-6 ps in
-       the attempt before)
-     - ``make synth-fit``
-     - no
+     - +183 ps at 1,500 ps, slow corner before placement, +781 ps in the partial-product stage
+     - ``make synth`` (its tak_fit part, as ``make synth-fit`` runs it)
+     - yes, before placement
    * - 8 hits per cycle into the block
      - 8.000 hits per cycle within an event, 7.642 overall on 64-hit events
      - ``make test-unit UNIT=tak_ingress`` (throughput)
@@ -169,9 +167,10 @@ Continuous integration
      - ``make formal``, ``make ci``
      - yes
    * - Every mutant row killed or proved equivalent, at most two waived
-     - 171 rows, 154 killed, 9 proved equivalent, 8 waived, none surviving
+     - 170 rows, 154 killed, 16 proved equivalent, none waived, none surviving, but 9 of the 16
+       proofs are Yosys equiv scripts or SymbiYosys miters rather than eqy or mcy
      - ``make mutants``, ``make mutants-eqy``, ``make ci``
-     - no
+     - in part
 
 The requirements set no CPU budget for CI. The 150 core-minutes are ours, drawn from CI's limit
 of 120 minutes on a machine of two cores.
@@ -205,20 +204,19 @@ Sign-off
      - ``make gls``
      - no
    * - The full-size design synthesized and timed
-     - not measured on this tree (see the first row of Clock, throughput and sizes)
+     - 4,626,662 cells, 236 macros, 779,264 um2, +177 ps at 2,778 ps before placement
      - ``make synth``
-     - not measured
+     - yes
 
 What is not met
 ---------------
 
 Each item below is described in the known issues (Known issues), under the section given.
 
-* The whole design was last synthesized and timed before the fitter changed (Sign-off items not
-  done).
-* The fitter's partial-product stage misses 1.5 ns by 77 ps before placement (Targets not met).
-* Eight mutant rows are waived as equivalent on an argument alone, against two in the
-  requirements (Targets not met).
+* The whole design and the fitter's 1.5 ns stage rule are met before placement only (Sign-off
+  items not done).
+* Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
+  miters, where the requirements name eqy or mcy (Targets not met).
 * Six partitions and the fitter's product front end have no layout, the ingress layout has
   negative setup slack, and the group tile was not timed at every corner (Sign-off items not done).
 * The synthesized netlist was run only with the fitter and the bank slices as RTL, and the reset
