@@ -153,7 +153,7 @@ Sign-off items not done
 Targets not met
 ---------------
 
-* dv/mutants/table.tsv has 171 rows over every RTL and library file. The two wrappers of the
+* dv/mutants/table.tsv has 170 rows over every RTL and library file. The two wrappers of the
   register-file models, which only connect ports, take no operator, and tak_top.v has five such
   lines where one per 80 lines would give eight. In an earlier run of ``make ci`` that ran every
   row, 140 rows were killed by their named runs. Since then, in ``make mutants`` with MUTANT_IDS set

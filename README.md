@@ -90,7 +90,7 @@ changed for 1.0:
   and only late words of the cut and 6-layer leftovers are kept from starting one.
 - The SIZES register and the release number in ID.
 - Proofs of the FIFOs, the fitter's credits, the pattern, the leaf encoder and the readout of bank
-  and penc, and code and functional coverage, in CI, and 171 mutant rows over every RTL file, most
+  and penc, and code and functional coverage, in CI, and 170 mutant rows over every RTL file, most
   of them in CI.
 - `make synth` synthesizes and times the whole design, with repeated modules linked as parts (28
   minutes with the fitter's netlist reused, whose own synthesis took 69 minutes with the track FIFO
