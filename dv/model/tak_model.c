@@ -1093,7 +1093,7 @@ void tak_model_reg_write(uint32_t addr, uint32_t data)
     }
     m.run = run;
     if (data & 4)
-      memset(m.counter, 0, sizeof m.counter);
+      tak_model_counter_clear();
     break;
   }
   case 0x010:
@@ -1143,6 +1143,11 @@ void tak_model_reg_write(uint32_t addr, uint32_t data)
     break;
   }
   advance();
+}
+
+void tak_model_counter_clear(void)
+{
+  memset(m.counter, 0, sizeof m.counter);
 }
 
 void tak_model_hit(int layer, uint32_t data, int tag, int last)

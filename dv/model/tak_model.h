@@ -27,6 +27,9 @@ void tak_model_init(int num_banks, int bank_patterns);
 void tak_model_load_beat(uint64_t data, int last);
 /* CTRL[1] is not acted on here, so call tak_model_flush at the flush write */
 void tak_model_reg_write(uint32_t addr, uint32_t data);
+/* CTRL[2] alone. A driver that hands CTRL writes over at the handshake can strip the bit there
+   and call this in the cycle the write takes effect, ahead of the words taken in that cycle. */
+void tak_model_counter_clear(void);
 /* Every word accepted on s_hit, with run set or clear. The model applies the joining rules. */
 void tak_model_hit(int layer, uint32_t data, int tag, int last);
 void tak_model_timeout_layer(int layer);

@@ -7,6 +7,7 @@ package tak_tb_pkg;
   import "DPI-C" function void tak_model_init(input int num_banks, input int bank_patterns);
   import "DPI-C" function void tak_model_load_beat(input longint unsigned data, input int last);
   import "DPI-C" function void tak_model_reg_write(input int unsigned addr, input int unsigned data);
+  import "DPI-C" function void tak_model_counter_clear();
   import "DPI-C" function void tak_model_hit(input int layer, input int unsigned data, input int tag,
                                              input int last);
   import "DPI-C" function void tak_model_timeout_layer(input int layer);

@@ -285,6 +285,7 @@ module tb_tak_top;
   bit        flush_exact = 0;
   bit        flush_prefix = 0;
   bit        write_deferred = 0;
+  bit        clear_deferred = 0;
   bit [11:0] deferred_address;
   bit [31:0] deferred_data;
 
@@ -315,7 +316,6 @@ module tb_tak_top;
       `TAK_R_CTRL: begin
         if (data[0] && !tb_run) run_set_cycle = cycle;
         tb_run = data[0];
-        if (data[2]) sb.counters_valid = 1;
         if (data[1] && flush_exact) tak_model_flush_held(int'(m_track_tvalid), int'(m_mon_tvalid));
         else if (data[1] && flush_prefix) sb.flush_window = 1;
         else if (data[1]) begin
@@ -333,8 +333,15 @@ module tb_tak_top;
 
   // A flush takes effect in the cycle its write response is raised, and words
   // accepted up to then are pushed and emptied by it, so the model must not
-  // see the flush at the handshake. Other writes still reach it there.
+  // see the flush at the handshake. A counter clear waits for that cycle as
+  // well, because the idle drops and end-event words of the cycles between
+  // are cleared with it. Other writes, and run, still reach the model at the
+  // handshake.
   function automatic void accept_write(bit [11:0] address, bit [31:0] data);
+    if ((address & 12'hFFC) == `TAK_R_CTRL && data[2]) begin
+      clear_deferred = 1;
+      data[2] = 1'b0;
+    end
     if ((address & 12'hFFC) == `TAK_R_CTRL && data[1]) begin
       write_deferred = 1;
       deferred_address = address;
@@ -374,6 +381,14 @@ module tb_tak_top;
         reset_request = 0;
       end
     end else begin
+
+      // Counter clear of the cycle, ahead of the words it keeps
+      if (!rst_n) clear_deferred = 0;
+      if (rst_n && clear_deferred && s_axil_bvalid) begin
+        clear_deferred = 0;
+        tak_model_counter_clear();
+        sb.counters_valid = 1;
+      end
 
       // Ports in reset: quiet from the second cycle with rst_n low, because
       // the reset is synchronous; reported per port when the reset ends
