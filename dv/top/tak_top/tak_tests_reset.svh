@@ -849,9 +849,203 @@
     model_hit_delay = 0;
   endtask
 
+  // ------------------------------------------------------------------
+  // Counter clears under traffic. The CTRL write is taken at a swept offset
+  // from a burst of idle drops (run clear) or from a run of end-event words
+  // let go by a held m_track (run set). Each round is judged by the cycles
+  // measured: a word accepted in or after the cycle the clear takes effect
+  // stays counted, and an end-event word stays counted when it was taken in
+  // or after that cycle.
+  // ------------------------------------------------------------------
+  bit     clear_logging = 0;
+  bit     clear_waiting = 0;
+  longint clear_response = -1;
+  longint clear_drop_cycles[$];
+  longint clear_end_cycles[$];
+
+  always @(posedge clk)
+    if (rst_n && clear_logging) begin
+      for (int l = 0; l < 8; l++) if (hit_valid[l] && s_hit_tready[l]) clear_drop_cycles.push_back(cycle);
+      if (m_track_tvalid && track_ready && m_track_tlast && m_track_tdata[255]) clear_end_cycles.push_back(cycle);
+      if (clear_waiting && s_axil_bvalid) begin
+        clear_response = cycle;
+        clear_waiting = 0;
+      end
+    end
+
+  function automatic int clear_kept(ref longint cycles[$], input longint response);
+    int kept = 0;
+    foreach (cycles[i]) if (cycles[i] >= response) kept++;
+    return kept;
+  endfunction
+
+  // Every counter against the model
+  task automatic check_counters(string what);
+    for (int k = 0; k < COUNTERS; k++)
+      check_reg(12'(`TAK_R_COUNTER0 + 4 * k), 32'hFFFF_FFFF, $sformatf("%s: COUNTER%0d", what, k));
+  endtask
+
+  function automatic void clear_log_start();
+    clear_drop_cycles.delete();
+    clear_end_cycles.delete();
+    clear_response = -1;
+    clear_logging = 1;
+  endfunction
+
+  task automatic clear_start(bit [31:0] data, output int id);
+    clear_waiting = 1;
+    id = axi_submit(1, `TAK_R_CTRL, data);
+  endtask
+
+  task automatic clear_finish(string what, int id);
+    axi_wait(id);
+    while (clear_response < 0) @(posedge clk);
+    if (clear_response != axi_accept_cycle[id] + 2)
+      sb.error($sformatf("%s: CTRL write taken at cycle %0d, response raised at %0d", what, axi_accept_cycle[id],
+                         clear_response));
+  endtask
+
+  // Idle drops on every lane, the clear swept from before the burst to
+  // after it
+  task automatic clear_at_drops(int rounds);
+    int straddled = 0;
+    wait_drained(50);
+    set_run_quiet(0);
+    wait_drained(50);
+    for (int round = 0; round < rounds; round++) begin
+      int offset = round - 6;
+      int id;
+      int kept;
+      bit [31:0] value;
+      longint presented;
+      tak_event ev = new(next_tag);
+      string what = $sformatf("drops round %0d", round);
+      for (int l = 0; l < 8; l++) repeat (urange(14, 22)) gen.add_noise(ev, l);
+      if (round % 2 == 1) begin
+        ev.word_gap_percent = 20;
+        ev.word_gap_max = 2;
+      end
+      ev.pause_index = -1;
+
+      presented = cycle + 20;
+      clear_log_start();
+      send_next(ev, presented);
+      while (cycle < presented + offset - 1) @(negedge clk);
+      clear_start(32'h4, id);
+      clear_finish(what, id);
+      wait_sent();
+      clocks(8);
+      clear_logging = 0;
+
+      kept = clear_kept(clear_drop_cycles, clear_response);
+      if (kept > 0 && kept < clear_drop_cycles.size()) straddled++;
+      if (clear_drop_cycles.size() == 0) begin
+        sb.error($sformatf("%s: no word was taken", what));
+        continue;
+      end
+      reg_read(12'(`TAK_R_COUNTER0 + 4 * 9), value);
+      if (value != 32'(kept))
+        sb.error($sformatf("%s: clear took effect at cycle %0d, %0d of %0d words taken from cycle %0d to %0d were taken in or after it, IDLE_DROPS %0d",
+                           what, clear_response, kept, clear_drop_cycles.size(), clear_drop_cycles[0],
+                           clear_drop_cycles[$], value));
+      check_counters(what);
+      $display("%s: clear at cycle %0d, burst from %0d to %0d, %0d of %0d drops kept", what, clear_response,
+               clear_drop_cycles[0], clear_drop_cycles[$], kept, clear_drop_cycles.size());
+    end
+    if (straddled < 4)
+      sb.error($sformatf("only %0d clears fell inside a burst of drops, so the boundary was not exercised", straddled));
+    set_run_quiet(1);
+  endtask
+
+  // Small events with UPSTREAM and a few noise hits wait behind a held
+  // m_track, which lets them go in one stretch. The clear is swept across
+  // it, and the rounds must include a word taken in the cycle before the
+  // clear (lost) and one taken in its cycle (kept).
+  task automatic clear_at_ends(int rounds);
+    int events = 6;
+    int met = 0;
+    int level = 0;
+    bit [11:0] upstream_counter = 12'(`TAK_R_COUNTER0 + 4 * (10 + `TAK_F_UPSTREAM));
+    track_ready_percent = 100;
+    mon_ready_percent = 100;
+    wait_drained(50);
+    for (int round = 0; round < rounds; round++) begin
+      int offset = round - 5;
+      int id;
+      int kept;
+      bit [31:0] value;
+      bit [31:0] flagged;
+      string what = $sformatf("ends round %0d", round);
+
+      track_hold = 1;
+      for (int e = 0; e < events; e++) begin
+        tak_event ev = new(next_tag);
+        ev.upstream[urange(0, 7)] = 8'(urange(1, 255));
+        for (int l = 0; l < 8; l++) repeat (urange(0, 3)) gen.add_noise(ev, l);
+        send_next(ev);
+      end
+      wait_sent();
+      while (!(m_track_tvalid && m_track_tdata[255])) @(posedge clk);
+      clocks(300);
+
+      wait_axi_idle();
+      @(negedge clk);
+      clear_log_start();
+      if (offset < 0) begin
+        clear_start(32'h5, id);
+        repeat (-offset) @(negedge clk);
+        track_hold = 0;
+      end else begin
+        track_hold = 0;
+        repeat (offset) @(negedge clk);
+        clear_start(32'h5, id);
+      end
+      clear_finish(what, id);
+      wait_drained(50);
+      clear_logging = 0;
+
+      kept = clear_kept(clear_end_cycles, clear_response);
+      foreach (clear_end_cycles[i]) begin
+        if (clear_end_cycles[i] == clear_response - 1) met++;
+        if (clear_end_cycles[i] == clear_response) level++;
+      end
+      if (clear_end_cycles.size() != events) begin
+        sb.error($sformatf("%s: %0d end-event words taken, expected %0d", what, clear_end_cycles.size(), events));
+        continue;
+      end
+      reg_read(`TAK_R_COUNTER0, value);
+      reg_read(upstream_counter, flagged);
+      if (value != 32'(kept) || flagged != 32'(kept))
+        sb.error($sformatf("%s: clear took effect at cycle %0d, %0d of %0d end-event words taken from cycle %0d to %0d were taken in or after it, EVENTS %0d and FLAG_UPSTREAM %0d",
+                           what, clear_response, kept, clear_end_cycles.size(), clear_end_cycles[0],
+                           clear_end_cycles[$], value, flagged));
+      check_counters(what);
+      $display("%s: clear at cycle %0d, end-event words from %0d to %0d, %0d of %0d kept", what, clear_response,
+               clear_end_cycles[0], clear_end_cycles[$], kept, clear_end_cycles.size());
+    end
+    $display("end-event words taken in the cycle before a clear in %0d rounds, in its cycle in %0d", met, level);
+    if (met == 0 || level == 0)
+      sb.error("no end-event word was taken in the cycle before a clear or in its cycle, so the rule was not exercised");
+  endtask
+
+  task automatic test_clear_at();
+    string part = "both";
+    int rounds = 0;
+    void'($value$plusargs("part=%s", part));
+    void'($value$plusargs("rounds=%d", rounds));
+    max_cycles = 400000;
+    random_tables();
+    bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
+    random_events(4, 4, 0, 20);
+    wait_drained(50);
+    if (part != "ends") clear_at_drops(rounds > 0 ? rounds : 36);
+    if (part != "drops") clear_at_ends(rounds > 0 ? rounds : 14);
+    random_events(4, 4, 0, 20);
+  endtask
+
   function automatic bit reset_test(string name);
     case (name)
-      "reset_at", "flush_at", "mode_mid", "mode_start": return 1;
+      "reset_at", "flush_at", "mode_mid", "mode_start", "clear_at": return 1;
       default: return 0;
     endcase
   endfunction
@@ -862,6 +1056,7 @@
       "flush_at": test_flush_at();
       "mode_mid": test_mode_mid();
       "mode_start": test_mode_start();
+      "clear_at": test_clear_at();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask
