@@ -394,18 +394,25 @@ Design weaknesses
   changes run therefore applies the new run to the words taken in the cycle before the write takes
   effect, where Joining, run and the expected tag would judge them with the old one. The words
   still in the port registers when a flush takes effect are the exception and keep the old run.
-  This was found by reading the RTL and no run shows it, because the testbench gives a write
-  without the flush bit to the model when its address and data are taken, so the model makes the
-  same choice.
+  This was found by reading the RTL and no run shows it, because the testbench gives run to the
+  model when the address and data of a write without the flush bit are taken, so the model makes
+  the same choice.
 
 Verification weaknesses
 -----------------------
 
-* A counter clear without a flush is given to the model when the address and data of the write
-  are taken, two cycles before the clear takes effect, while the RTL also clears the idle drops of
-  words taken in the cycle between. No run clears the counters under traffic without a flush, so
-  this difference is never seen. reset_first_flush_clear clears with a flush, which the testbench
-  gives to the model at the write response.
+* The testbench gives a counter clear to the model in the cycle in which the write response is
+  raised, ahead of the hit words and m_track words of that cycle, and gives it run and the rest of
+  the CTRL write at the handshake as before. clear_at_drops sweeps the clear across a burst of idle
+  drops on all eight lanes (36 offsets, every second burst with gaps), and clear_at_ends across six
+  end-event words that a held m_track lets go in consecutive cycles (14 offsets). After every round
+  both read all 23 counters against the model, and check IDLE_DROPS, or EVENTS and FLAG_UPSTREAM,
+  against a count of the words taken in or after the measured cycle of the clear. Both pass. The
+  clear never changes run in these runs, so run and clear in one write under traffic are not
+  tried. The events around the clear hold only noise hits, so the road and track counters stay
+  near 0 there. A clear with a flush under traffic is run only by reset_first_flush_clear, in the
+  first cycle after the port reset. No planted bug was run against clear_at_drops or
+  clear_at_ends.
 * The closing ``.ci/run`` took 44.7 core-minutes of CPU (user plus system) and 8 min 33 s of wall
   time on a machine of 8 cores (50.3 core-minutes in the run before it, with a layout beside it),
   against 129.1 core-minutes in the closing run of the previous release candidate. The difference
@@ -537,8 +544,9 @@ Verification weaknesses
   m_track and let the word go in one chosen cycle, and judge each round by the cycles measured, a
   read by the cycle it was accepted and a write by the cycle of its response. Each of them must
   reach the cycle of the rule and the cycles on either side of it. The model takes register writes
-  at the handshake, so these runs check the outcome themselves and clear STICKY and the counters
-  at idle after each round to bring the model back in step.
+  other than a flush or a counter clear at the handshake, so these runs check the outcome
+  themselves and clear STICKY and the counters at idle after each round to bring the model back in
+  step.
 * The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes it),
   although Port reset asks for one sampled edge only. A one-cycle reset was run on the RTL of the
   formal build. Its traffic is small: one pattern at address 3, eight events, one commit and one
