@@ -41,23 +41,24 @@ Sign-off items not done
 -----------------------
 
 * Not every unit has a routed layout yet. Layout runs one partition at a time (memory), and each
-  took 4 to 26 minutes on 6 cores here, with up to 17.5 GB for rw and 23.2 GB for the rest of the
-  hit buffer, whose die is sized for its 2,817 port bits, which leaves no room for a second job. The
-  layout table of the README lists every partition laid out so far. Eight of them (pencmon,
-  fitfront, hitlayer, fetch, slice, trkfifo, rw and hitrest) routed with no unrouted net, no router
-  DRC violation and no negative setup or hold slack at WC and BC, at 2,778 ps with the one
-  syn/config.mk and syn/constraint.sdc. pencmon, fitfront and hitlayer were laid out before the SDC
-  gave run, flush_busy and dp_flush 20% of the period, so they hold those inputs to 40%. The others
-  were not run for lack of time, except the ingress (below). Of tak_top, this leaves tak_ssmap,
-  tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_comb, the back half of the fitter slot
-  (fitback), the other slot and the product front end without a layout. The product front end
-  (tak_fit_prod, 476,038 cells) cannot be cut by hit slot today, because its multipliers sit in one
-  generate over the eight hits of a beat that share the stage registers and the product store, and
-  it would need a netlist split like the slot's. The wires between partitions are in no layout, and
-  the reduced partitions (slice at two groups, rw at a window of 4 roads) do not stand for the
-  timing of the full-size units. The group tile is from an earlier run under the SDC of that time,
-  which put the port delays on the ideal clock edge, and was timed for setup at WC and hold at BC
-  only.
+  took 4 to 36 minutes on 6 cores here, with up to 17.5 GB for rw and 23.2 GB for the rest of the
+  hit buffer, whose die is sized for its 2,817 port bits, which leaves no room for a second job.
+  Two starts of the spy were killed by the kernel for lack of memory while other builds ran beside
+  them, which we do not count as attempts. The layout table of the README lists every partition
+  laid out so far. DEDUP_COUNT of them routed with no unrouted net, no router DRC violation and no
+  negative setup or hold slack at WC and BC, at 2,778 ps with the one syn/config.mk and
+  syn/constraint.sdc. pencmon, fitfront and hitlayer were laid out before the SDC gave run,
+  flush_busy and dp_flush 20% of the period, so they hold those inputs to 40%. Only spy and later
+  partitions were synthesized with the final reset map, and the layouts of csrload and the ingress
+  predate the IDLE_DROPS fixes. Of tak_top, this leaves the rest of tak_comb (combrest), the back
+  half of the fitter slot (fitback), the other slot and the rest of the product front end
+  (fitprodrest) without a layout. fitprodrest can only be laid out at a reduced store of 2 hits
+  per buffer (60,648 cells after synthesis, against 292,270 at the product's 16), which leaves out
+  most of the fan-out of the constant block to the eight hit places. The wires between partitions
+  are in no layout, and the reduced partitions (slice at two groups, rw at a window of 4 roads) do
+  not stand for the timing of the full-size units. The group tile is from an earlier run under the
+  SDC of that time, which put the port delays on the ideal clock edge, and was timed for setup at
+  WC and hold at BC only.
 * The port delays of a partition refer to the clock pin of one of its registers
   (``-reference_pin``), so that after clock tree synthesis a port launches and captures like a
   register on the same tree. The first layout of fitfront, with the delays on the ideal clock
@@ -85,15 +86,15 @@ Sign-off items not done
   equivalence in 2 minutes, and a copy of that netlist with one AND3 cell changed to an OR3 was
   found different in the fourth cycle. The routed group netlist is proved equivalent to the RTL
   (``make netlist-check PART=group``, 27 s).
-* The netlist check does not decide every routed partition. ``dprove`` proved the routed netlists
-  of pencmon, hitlayer, hitrest, fetch, slice, trkfifo, rw and the bank group tile equivalent to
-  their RTL, but left fitfront undecided
-  after 400 s and the ingress after 254 s. For those, ``make netlist-sim`` ran the routed netlist
-  in Icarus beside its RTL from unknown state on 20,000 cycles of random inputs and compared every
-  output bit that the RTL gives as 0 or 1, with no mismatch (6,371,936 bits for fitfront). That is a
-  simulation, not a proof, and random inputs reach little of the ingress's event logic. The check of
-  a fitter half compares the netlist with the half cut from the RTL by syn/pnr_split.tcl, so the
-  cut itself is not checked.
+* The netlist check does not decide every routed partition. ``dprove`` proved the routed netlists of
+  pencmon, hitlayer, hitrest, fetch, slice, trkfifo, rw, csrload, ssmap, spy and the bank group tile
+  equivalent to their RTL, but left fitfront undecided after 400 s, the ingress after 254 s and
+  fitprodhit after 838 s. For those, ``make netlist-sim`` ran the routed netlist in Icarus beside
+  its RTL from unknown state on 20,000 cycles of random inputs and compared every output bit that
+  the RTL gives as 0 or 1, with no mismatch (6,371,936 bits for fitfront and 5,439,184 for
+  fitprodhit). That is a simulation, not a proof, and random inputs reach little of the ingress's
+  event logic. The check of a fitter half compares the netlist with the half cut from the RTL by
+  syn/pnr_split.tcl, so the cut itself is not checked.
 * The whole design is timed only before placement, with ideal clocks and without wires
   (``make synth``). The linked parts enter the top's run as timing models written from their own
   netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy taps

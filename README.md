@@ -306,6 +306,7 @@ which for the fitter half is read against the 1.5 ns stage rule.
 | csrload | tak_csr with check-pattern and tak_load | 29,174 | 0 | 41.4% | +296/0 | +436/0 | +69/0 | +33/0 | 1,386 ps | 0 | 10.2 GB | equivalent (dprove, 198 s) |
 | ssmap | tak_ssmap | 36,870 | 16 | 41.1% | +596/0 | +1,136/0 | +59/0 | +28/0 | 992 ps | 0 | 14.9 GB | equivalent (dprove, 68 s) |
 | fitprodhit | one hit place of the fitter's product front end (tak_fit_prod_hit): column select, row copies of the coordinate, 16 partial products and the eight row sums | 22,181 | 0 | 41.8% | +430/0 | +1,079/0 | +101/0 | +50/0 | 1,356 ps | 0 | 7.3 GB | dprove undecided after 838 s; netlist-sim 0 mismatches |
+| spy | tak_spy | 25,330 | 14 | 41.2% | +948/0 | +1,312/0 | +83/0 | +7/0 | 1,114 ps | 0 | 14.5 GB | equivalent (dprove, 94 s) |
 | group | tak_bank_group, 32 patterns (the tile of the bank, 128 per build) | 29,871 | 0 | 42% | +964 | not timed | not timed | +51 | not timed | 0 | 11.1 GB | equivalent (dprove, 27 s) |
 | ingress | tak_ingress | 26,204 | 32 | 42.0% | -245/-1,591 | +275/0 | +99/0 | +31/0 | 2,154 ps | 0 | 13.8 GB | dprove undecided after 254 s; netlist-sim 0 mismatches |
 
@@ -318,11 +319,17 @@ attempt, with 20%, stopped in global routing, where detailed placement could not
 repeaters. Both attempts are in `doc/known_issues.rst`. The slice and rw run at reduced sizes,
 whose compare and pick networks are much smaller than in the product.
 
-The other units have no layout yet, because one layout runs at a time and the time ran out:
-tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_comb and the back half of the
-fitter slot (partitions ssmap, spy, dedup, csrload, combrest and fitback). The fitter's product
-front end (476,038 cells) is defined whole as fitprod, but cannot be cut by hit slot today (see
-`doc/known_issues.rst`).
+Synthesis keeps each synchronous reset as the last gate ahead of its flop since csrload and ssmap
+were laid out. fitprodhit was laid out with the first version of that map, whose gates ABC did not
+see, and spy with the final one (see Synthesis and layout in `doc/design.rst`). The TRACKS and
+IDLE_DROPS fixes in tak_dedup, tak_ingress and tak_csr came after the layouts of csrload and of
+the ingress.
+
+DEDUP_LINE
+Three pieces of RTL are in no routed layout, because one layout runs at a time and the time ran
+out: the rest of tak_comb (combrest), the back half of a fitter combination slot (fitback) and the
+rest of the product front end with its hit places cut out (fitprodrest, defined at 2 of its 16
+hits per buffer, 60,648 cells after synthesis). The wires between partitions are in no layout.
 
 ## Known issues
 
