@@ -267,7 +267,7 @@ Design weaknesses
   copies of the timing model of tak_bank_slice (written from the slice run of the README), the
   loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load reaches
   the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. In the
-  whole design (``make synth``) the loop into the banks' head_take has +2,232 ps. The wire delay
+  whole design (``make synth``) the loop into the banks' head_take has +2,179 ps. The wire delay
   across the array is not in these figures.
 * A layer tap of the spy treats words popped with no event current and the next current event as
   two events, even when they carry the same tag. That happens only when the expected tag was

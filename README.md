@@ -67,18 +67,17 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 ## Release 1.0
 
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
-not released yet, because two sign-off items are open. Nine partitions of the block are routed
-at the chip clock with no negative slack and no DRC (see Layouts below), and the other units have
-no layout yet. On the synthesized netlist, the top-level test passes only with the fitter and the
-bank slice kept as RTL, because the whole netlist needs more memory than this machine has beside a
-layout, and the reset run from unknown state fails on X pessimism in the netlist of tak_load. The
-whole design has no negative slack at 2,778 ps before placement, and the fitter misses its own
-1.5 ns stage rule in one stage. The four proofs of bank and penc now close the step between
-matching and readout. No run of `make test` fails, and no data corruption or hang is known. What
-changed for 1.0:
+not released yet, because sign-off is open: three pieces of RTL have no routed layout (the rest of
+tak_comb, the back half of a fitter slot and the rest of the product front end), the ingress
+layout has negative setup slack, and GLS_SUMMARY The whole design has +177 ps at 2,778 ps before
+placement, and the fitter meets its own 1.5 ns stage rule before placement with +183 ps. The four
+proofs of bank and penc close the step between matching and readout. No run of `make test` fails,
+and no data corruption or hang is known. The targets of the requirements beside the measured
+figures, with what is not met, are in `doc/release.rst`. What changed for 1.0:
 
-- The road readout no longer closes a loop across the pattern array. Each bank keeps its two
-  lowest unread roads in registers, and tak_penc picks among the eight bank heads.
+- The road readout no longer closes a loop through every leaf encoder. Each bank keeps its two
+  lowest unread roads in registers, and tak_penc picks among the eight bank heads, which is the
+  one loop left across the array.
 - The layer taps of the spy name every word by the event that was current when it was popped, so
   the failing event is found on every tap after a bad-tag word or a lost tlast.
 - A late word dropped in the cycle an event starts is counted in that event, and layers 6 and 7
