@@ -317,18 +317,18 @@ Verification weaknesses
   near 0 there. A clear with a flush under traffic is run only by reset_first_flush_clear, in the
   first cycle after the port reset. No planted bug was run against clear_at_drops or
   clear_at_ends.
-* The closing ``.ci/run`` took 44.7 core-minutes of CPU (user plus system) and 8 min 33 s of wall
-  time on a machine of 8 cores (50.3 core-minutes in the run before it, with a layout beside it),
-  against 129.1 core-minutes in the closing run of the previous release candidate. The difference
-  was not analysed. It was not run on a machine of two cores, where the same CPU time spread over
-  two slots gives under half an hour, within CI's limit of 120 minutes. The largest jobs are the
-  coverage build of the one-bank top-level testbench and the mutant builds.
+* The closing ``.ci/run`` took 58.5 core-minutes of CPU (user plus system) and 12 min 7 s of wall
+  time on a machine of 8 cores, beside a layout and a gate-level build (44.7 core-minutes in the
+  closing run before this one, which had 42 fewer runs). It was not run on a machine of two cores,
+  where the same CPU time spread over two slots gives about half an hour, within CI's limit of 120
+  minutes. The largest jobs are the coverage build of the one-bank top-level testbench and the
+  mutant builds.
 
-* CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in
-  ``make test`` and ``make test-full``, which took 13.1 core-minutes of CPU on three slots in its
-  last run (34.6 core-minutes in the run before, 1,917 s of it for the build, on a machine loaded to
-  several times its cores). So in CI the readout of eight banks of 512 is covered only by the bank
-  unit test's run with eight banks of 32. Two of the three full-size random runs draw without
+* CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in ``make
+  test`` and ``make test-full``, which took 14.4 core-minutes of CPU on two slots in its last run
+  (34.6 core-minutes in the run before, 1,917 s of it for the build, on a machine loaded to several
+  times its cores). So in CI the readout of eight banks of 512 is covered only by the bank unit
+  test's run with eight banks of 32. Two of the three full-size random runs draw without
   +all_shapes, so there an event that may run with six layers keeps layers 6 and 7 short.
   random_full_all_shapes draws every shape over 120 events, and its seed gives five timeout cuts,
   one of them on layer 6 and one whose late words come in the same cycles as the next event's first

@@ -144,21 +144,21 @@ Continuous integration
      - ``make ci`` (elab)
      - yes
    * - Self-checking tests pass
-     - 190 runs passed in the closing run, and the nine full-build runs in ``make test-full``
+     - 232 runs passed in the closing run, and the nine full-build runs in ``make test-full``
      - ``make ci``, ``make test-full``
      - yes
    * - CI within half an hour
-     - 8 min 33 s on 8 slots, not run on a machine of two cores
+     - 12 min 7 s on 8 slots beside a layout, not run on a machine of two cores
      - ``make ci`` (``.ci/run``)
      - yes
    * - 150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores
-     - 44.7 core-minutes
+     - 58.5 core-minutes
      - ``make ci`` (``.ci/run``)
      - yes
    * - 90% of lines and branches per unit, every exclusion with a reason, and the test plan's cover
        points
-     - passed its 90% check in the closing run, whose figures were not written down (100% and
-       100%, 23 points waived, 127 of 127 bins before the last RTL changes)
+     - 100% of 2,196 lines and 1,001 branches, 23 points waived, 127 of 127 functional bins, in
+       the closing run
      - ``make coverage``, ``make ci``
      - yes
    * - Context swap and kill proved at 16 patterns, a bounded proof with its depth

@@ -149,13 +149,14 @@ by side on `nproc` slots (`JOBS` overrides the count), printing the CPU time of 
 total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test runs with
 `make test-unit UNIT=<name>`.
 
-CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took
-44.7 core-minutes of CPU and 8 min 33 s on 8 slots. To stay within 150 core-minutes, so that CI
-finishes within its two hours on a machine of two cores, three things are left to targets outside
-CI, each with its last result below: the full-build runs (`make test-full`, 34.6 core-minutes on a
-heavily loaded machine, 13.1 core-minutes on three slots in its last run), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`,
-minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank readout is
-covered in CI by the bank unit test's run with eight banks of 32 patterns.
+CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took 58.5
+core-minutes of CPU and 12 min 7 s on 8 slots, beside a layout. To stay within 150 core-minutes, so
+that CI finishes within its two hours on a machine of two cores, three things are left to targets
+outside CI, each with its last result below: the full-build runs (`make test-full`, 34.6
+core-minutes on a heavily loaded machine, 14.4 core-minutes on two slots in its last run, nine runs
+passed on the RTL of this tree), the mutant rows on the tak_bank and tak_top testbenches (`make
+mutants`, minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank readout
+is covered in CI by the bank unit test's run with eight banks of 32 patterns.
 
 `make synth` synthesizes hierarchically. Repeated modules (the bank slice with its 16 bank groups,
 the ingress port, the hit-buffer layer and the fetch unit, eight of each), the fitter, comb, dedup,
@@ -233,7 +234,7 @@ synthesize them again, which took under 5 minutes each here.
 | fitter combinations per cycle on rate-case roads | 2 | 1.999 within an event, 1.878 overall | `make ci` (dv/unit/tak_fit rate) |
 | dedup tracks in per cycle | 2 | 1.963 | `make ci` (dv/unit/tak_dedup rate_long) |
 | random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
-| line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
+| line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (2,196 lines and 1,001 branches, 23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded; the fired set at every leaf load of either context equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction); readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give; whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | `make formal`, `make ci` |
 | deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters, see `doc/known_issues.rst`), none waived, none survive | `make mutants`, `make mutants-eqy`, `make ci` |
 | tak_fit at the chip clock of 2,778 ps, its netlist from `make synth` (the fitter part, as `make synth-fit` makes it), worst setup slack at the slow corner before placement | no negative slack | +296 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the partial-product stage, +1,461 ps in the combination slots | `make synth-fit-chip` |
@@ -260,7 +261,7 @@ synthesize them again, which took under 5 minutes each here.
 | reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
 | one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run on the whole netlist, whose Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`); with tak_fit, tak_bank_slice and tak_bank_group as RTL (401,519 cells at gate level), passed: 12 end-event words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 1,116 s, 12.5 GB over all processes | `make gls GLS_RTL="tak_fit tak_bank_slice tak_bank_group"` |
 | reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | not run on the whole netlist (about 15 GB); on the mixed netlist above, fails at cycle 44 on s_load_tready, X from X pessimism in the netlist of tak_load (see `doc/known_issues.rst`) | `make gls` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 44.7 core-minutes (2,682 s), 8 min 33 s of wall time on 8 slots (50.3 core-minutes in the run before, with a layout beside it); 190 runs passed, 115 mutant rows killed, 9 proved equivalent, 8 waived, none surviving, of the 132 rows in CI's share | `make ci` (`.ci/run`) |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 58.5 core-minutes (3,508 s), 12 min 7 s of wall time on 8 slots beside a layout and a gate-level build; 232 runs passed, 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
 own runs of the parts inside the unit:
