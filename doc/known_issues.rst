@@ -7,9 +7,10 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No run fails today. The reset testbench on the mixed netlist of ``make gls`` (outside CI) failed at
+No run fails today. The reset testbench on a mixed netlist of ``make gls`` (outside CI) failed at
 cycle 44 after reset on s_load_tready until synthesis kept each synchronous reset as the last gate
-ahead of its flop, and it passes now (see the gate-level items under Sign-off items not done).
+ahead of its flop, and it passes now on the whole netlist (see the gate-level items under Sign-off
+items not done).
 
 tak_top/stress_tracks, written against the specification, found that the trailer count TRACKS
 wrapped modulo 2^16 instead of saturating at 0xFFFF. Its first event fires all 512 patterns of the
@@ -107,49 +108,23 @@ Sign-off items not done
   which part of the change gave the 858 ps, and ABC's mapping of a large module varied by tens of
   picoseconds between runs before. Only fitfront and fitprodhit of the fitter have a routed
   layout, and their longest register-to-register paths after routing are 1,361 and 1,356 ps at WC.
-* The gate-level simulation of the one-bank netlist (``make gls``) has not run to its end. The
-  netlist of ``make synth SYNTH_BUILD=one`` has 1,615,804 cells, 203,938 flops and 224 macros, and
-  its synthesis took 32 min 27 s on three jobs (the fitter 30 min 29 s at 3.7 GB, every other part
-  under 4 min 10 s). Verilator held 10.8 GB for its first build, which was stopped after 11 minutes
-  when other jobs left the machine short of memory. The second held 11.3 GB for 24 minutes without
-  reaching the C++ compile and was stopped to free the machine. A build of tak_rw alone (87,858
-  cells) took 1.5 GB, about 17 kB for every cell that Verilator inlines, which puts the whole
-  netlist, whose modules hold 1.09 million cells when each repeated part is counted once, near 18
-  GB. Icarus needs about 9.7 kB per cell instance to compile (857 MB for tak_rw), some 15 GB here. A
-  layout takes up to 23 GB beside these runs, so neither tb_tak_top nor the reset testbench has run
-  on the whole netlist. The formal build would not help, because the fitter (762,564 cells in
-  that run, 638,817 since the track FIFO moved to register files) is the same in every build. On
-  the netlist, tb_tak_top leaves out the bound checkers and the coverage sampling inside the
-  design (``TAK_GLS``).
-
-* tb_tak_top ran diag_version on a mixed netlist instead, with tak_fit, tak_bank_slice and
-  tak_bank_group as RTL and the other 401,519 cells at gate level, and passed on today's tree: 12
-  events checked against the C model, ID read as 0x5441_4B10 and SIZES as 0x1001_0008 (``make gls
-  GLS_RTL="tak_fit tak_bank_slice tak_bank_group"``). Verilator took 1,116 s with 6.6 GB in its
-  largest process and 12.5 GB over all its processes, and the run took 4 s. The part netlists came
-  from ``make synth SYNTH_BUILD=one``, 1,154 s on two jobs with the fitter's netlist copied from
-  ``make synth-fit``. Those netlists were made before synthesis kept each reset as the last gate
-  ahead of its flop. On the netlists made since, tb_tak_top has not run. Its Verilator build was
-  started three times on the new mixed netlist and stopped each time by the memory guard of
-  dv/gls/run.sh, still verilating, when other jobs left the machine with under 3 GB.
-
-* The reset testbench failed on the same mixed netlist at cycle 44 on s_load_tready, which was X
-  because beat_reg[3] of tak_load never left X in simulation. Synthesis had built its next state
-  under reset as the AND of an AO21 that passes beat_reg[3] and an AO221 that passes its inverse.
-  That is 0 in silicon for either value, but a simulator gives X for X AND NOT X, so the flop kept
-  its start value through the reset. Synthesis now keeps every synchronous reset or set as the last
-  gate ahead of its flop (Synthesis and layout in the design document). With the part netlists
-  synthesized again that way, the run passes: no control output is X in the 1,000 cycles after a
-  16-cycle reset, and the 8 events come out (``make gls
-  GLS_RTL="tak_fit tak_bank_slice tak_bank_group" GLS_STEPS=reset_x``, 242 s and 3.8 GB in Icarus,
-  407,722 cells at gate level). A small testbench on the tak_load module of the one-bank top's
-  netlist also showed beat_reg[3] at X after a 16-cycle reset before the change and every bit known
-  after it. The fitter, the bank slice and the bank group have not run through the reset testbench
-  at gate level, so the same pessimism could still show there. tak_fit was not synthesized for this
-  run. The gls target builds a netlist for every part, including those in GLS_RTL, so an empty
-  stand-in for the fitter's netlist was brought in with SYNTH_FROM instead of its 30-minute
-  synthesis. An earlier run of the same netlist, before the tlast registers of the output stages
-  were reset, failed at cycle 0 on m_track_tlast, as the RTL did then.
+* ``make gls`` runs one top-level test and the reset testbench on the synthesized one-bank netlist
+  (1,469,595 cells, 189,366 flops, 236 macros), and both pass. tb_tak_top runs diag_version only,
+  which sends 12 events with roads and tracks and reads ID and SIZES. On the netlist, tb_tak_top
+  leaves out the bound checkers and the coverage sampling inside the design (``TAK_GLS``), and
+  Verilator runs it with two values, so X is seen only in the Icarus reset run. The reset step
+  needs 9.4 GB in Icarus and runs only with ``GLS_PROCESS_GB=12``, above the default cap of 6 GB,
+  so beside a large layout it stops on memory and fails. Both steps simulate the combinational
+  cells as assigns of their library functions, which were checked against the library models with
+  two values only. The reset testbench holds rst_n for 16 cycles on the netlist. The part netlists
+  of this run came from ``make synth`` with the tak_ingress_port part and the top synthesized
+  again after the last RTL change.
+* The reset testbench failed on an earlier mixed netlist (tak_fit, tak_bank_slice and
+  tak_bank_group as RTL) at cycle 44 on s_load_tready, which was X because beat_reg[3] of tak_load
+  never left X in simulation. Synthesis had built its next state under reset as the AND of an AO21
+  that passes beat_reg[3] and an AO221 that passes its inverse, which is 0 in silicon for either
+  value but X in a simulator. Synthesis now keeps every synchronous reset or set as the last gate
+  ahead of its flop (Synthesis and layout in the design document), and the whole netlist passes.
 
 Targets not met
 ---------------

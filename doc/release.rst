@@ -194,15 +194,15 @@ Sign-off
      - ``make pnr PART=<name>``
      - no
    * - The synthesized netlist passes one top-level test
-     - passed only on a one-bank netlist with tak_fit, tak_bank_slice and tak_bank_group kept as
-       RTL, and the whole netlist was not run
+     - passed on the whole one-bank netlist: 12 events against the C model, ID 0x5441_4B10,
+       SIZES 0x1001_0008
      - ``make gls``
-     - no
+     - yes
    * - The netlist, started from X in Icarus, leaves reset with every control output known
-     - fails at cycle 44 on s_load_tready on the same mixed netlist, through X pessimism in the
-       netlist of tak_load
-     - ``make gls``
-     - no
+     - no X in 1,000 cycles after a 16-cycle reset on the whole one-bank netlist, an AXI4-Lite
+       read accepted in the first cycle after reset
+     - ``make gls GLS_PROCESS_GB=12``
+     - yes
    * - The full-size design synthesized and timed
      - 4,626,662 cells, 236 macros, 779,264 um2, +177 ps at 2,778 ps before placement
      - ``make synth``
@@ -219,6 +219,4 @@ Each item below is described in the known issues (Known issues), under the secti
   miters, where the requirements name eqy or mcy (Targets not met).
 * Six partitions and the fitter's product front end have no layout, the ingress layout has
   negative setup slack, and the group tile was not timed at every corner (Sign-off items not done).
-* The synthesized netlist was run only with the fitter and the bank slices as RTL, and the reset
-  run from X fails on it (Failing tests, Sign-off items not done).
 * CI was not run on a machine of two cores (Verification weaknesses).

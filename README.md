@@ -69,7 +69,9 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
 not released yet, because sign-off is open: three pieces of RTL have no routed layout (the rest of
 tak_comb, the back half of a fitter slot and the rest of the product front end), the ingress
-layout has negative setup slack, and GLS_SUMMARY The whole design has +177 ps at 2,778 ps before
+layout has negative setup slack, and the group tile was laid out under an older SDC. The
+synthesized one-bank netlist passes the top-level test and leaves reset from X with every control
+output known (`make gls`). The whole design has +177 ps at 2,778 ps before
 placement, and the fitter meets its own 1.5 ns stage rule before placement with +183 ps. The four
 proofs of bank and penc close the step between matching and readout. No run of `make test` fails,
 and no data corruption or hang is known. The targets of the requirements beside the measured
@@ -172,8 +174,9 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 full build, and `dv/gls/link.py` writes each part netlist to a file of its own under
 `build/gls/netlist`, dropping the parameters that the top keeps on a linked instance. Every
 combinational cell becomes an assign of the function in its ASAP7 Verilog model, so an AO21x1 on
-nets a, b and c driving y becomes `assign y = ((a & b) | c);`. Flops and macros stay instances.
-On tak_rw this cut Verilator from 1.5 to 0.7 GB and the Icarus compile from 857 to 588 MB. Then
+nets a, b and c driving y becomes `assign y = ((a & b) | c);`. Flops and macros stay instances. The
+library writes these cells with gate primitives, whose X values the operators give too. On tak_rw
+this cut Verilator from 1.5 to 0.7 GB and the Icarus compile from 857 to 588 MB. Then
 `dv/gls/run.sh` runs two steps:
 
 - tb_tak_top, built with `-DTAK_GLS` in Verilator, runs diag_version. Its events are checked
@@ -195,8 +198,7 @@ stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the
 process may take more than `GLS_PROCESS_GB` (6) of address space. The top-level build has a cap of
 its own, `GLS_TB_GB` (8), because gcc holds 6 GB for the initial block of tb_tak_top and needs more
 address space than that. On the whole netlist the largest part build took 3.2 GB (tak_fit_prod) and
-Icarus needed 9.3 GB, so the reset step does not fit under the default cap. The other settings are
-these:
+Icarus needed 9.4 GB, so the reset step needs `GLS_PROCESS_GB=12`. The other settings are these:
 
 | Variable | Default | Use |
 |---|---|---|
@@ -257,10 +259,10 @@ synthesize them again, which took under 5 minutes each here.
 | full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +177 ps in the top's run (u_csr flush state to the newest tag of u_ingress), no failing endpoint; 4,626,662 cells, 236 macros, 779,264 um2 | `make synth` |
 | the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,462 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | `make synth` |
 | the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB on our build machines | 16:19 wall on three jobs for every part (the fitter 15:24 at 2.5 GB), then 1:31 for the top and the ingress port after the last RTL change, with the other parts copied by `SYNTH_FROM` | `make synth` |
-| one-bank synthesis for the netlist runs, three jobs | none in the requirements | 32:27 wall, the fitter 30:29 at 3.7 GB and every other part under 4:10; 1,615,804 cells, 203,938 flops, 224 macros | `make synth SYNTH_BUILD=one SYNTH_JOBS=3` |
+| one-bank netlist for the gate-level runs | none in the requirements | 1,469,595 cells, 189,366 flops, 236 macros; the parts copied from the `make synth` run and the ingress port and top synthesized again | `make gls SYNTH_FROM=...` |
 | reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
-| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run on the whole netlist, whose Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`); with tak_fit, tak_bank_slice and tak_bank_group as RTL (401,519 cells at gate level), passed: 12 end-event words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 1,116 s, 12.5 GB over all processes | `make gls GLS_RTL="tak_fit tak_bank_slice tak_bank_group"` |
-| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | not run on the whole netlist (about 15 GB); on the mixed netlist above, fails at cycle 44 on s_load_tready, X from X pessimism in the netlist of tak_load (see `doc/known_issues.rst`) | `make gls` |
+| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | passed on the whole netlist, no part as RTL: 12 end-event words and 131 m_track words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 487 s for the top (7.3 GB, gcc on the testbench) after the parts (3.1 GB at most), run 9 s | `make gls` |
+| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a 16-cycle reset, ID read accepted in the first cycle after reset, 8 events out; 286 s, 9.4 GB | `make gls GLS_PROCESS_GB=12` |
 | CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 58.5 core-minutes (3,508 s), 12 min 7 s of wall time on 8 slots beside a layout and a gate-level build; 232 runs passed, 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
