@@ -8,8 +8,8 @@ candidate, and its ID register reads 0x5441_4B10. It contains every unit and run
 Tacking-AM requirements list, with two event contexts, check-pattern, the spy buffers and the
 counters, along with the C reference model, the testbenches, the proofs and the mutant table. Every
 run of ``make test`` and ``make ci`` passes, and no data corruption or hang is known. It is not a
-release yet because sign-off is open: the layout of the whole block, the gate-level runs on the
-whole netlist, the fitter's stage rule and a whole-design synthesis of this tree.
+release yet because sign-off is open: three pieces of RTL have no routed layout, the ingress layout
+has negative setup slack, and the group tile was laid out under an older SDC.
 
 Targets and figures
 -------------------
