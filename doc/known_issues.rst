@@ -43,23 +43,24 @@ Sign-off items not done
 
 * Not every unit has a routed layout yet. Layout runs one partition at a time (memory), and each
   took 4 to 36 minutes on 6 cores here, with up to 17.5 GB for rw and 23.2 GB for the rest of the
-  hit buffer, whose die is sized for its 2,817 port bits, which leaves no room for a second job.
-  Two starts of the spy were killed by the kernel for lack of memory while other builds ran beside
-  them, which we do not count as attempts. The layout table of the README lists every partition
-  laid out so far. DEDUP_COUNT of them routed with no unrouted net, no router DRC violation and no
-  negative setup or hold slack at WC and BC, at 2,778 ps with the one syn/config.mk and
-  syn/constraint.sdc. pencmon, fitfront and hitlayer were laid out before the SDC gave run,
-  flush_busy and dp_flush 20% of the period, so they hold those inputs to 40%. Only spy and later
-  partitions were synthesized with the final reset map, and the layouts of csrload and the ingress
-  predate the IDLE_DROPS fixes. Of tak_top, this leaves the rest of tak_comb (combrest), the back
-  half of the fitter slot (fitback), the other slot and the rest of the product front end
-  (fitprodrest) without a layout. fitprodrest can only be laid out at a reduced store of 2 hits
-  per buffer (60,648 cells after synthesis, against 292,270 at the product's 16), which leaves out
-  most of the fan-out of the constant block to the eight hit places. The wires between partitions
-  are in no layout, and the reduced partitions (slice at two groups, rw at a window of 4 roads) do
-  not stand for the timing of the full-size units. The group tile is from an earlier run under the
-  SDC of that time, which put the port delays on the ideal clock edge, and was timed for setup at
-  WC and hold at BC only.
+  hit buffer, whose die is sized for its 2,817 port bits, which leaves no room for a second job. Two
+  starts of the spy were killed by the kernel for lack of memory while other builds ran beside them,
+  which we do not count as attempts. The layout table of the README lists every partition laid out
+  so far. Twelve of them routed with no unrouted net, no router DRC violation and no negative setup
+  or hold slack at WC and BC, at 2,778 ps with the one syn/config.mk and syn/constraint.sdc.
+  pencmon, fitfront and hitlayer were laid out before the SDC gave run, flush_busy and dp_flush 20%
+  of the period, so they hold those inputs to 40%. Only spy and later partitions were synthesized
+  with the final reset map, and the layouts of csrload and the ingress predate the IDLE_DROPS fixes.
+  The dedup layout was stopped in detail routing when the time ran out, in its second iteration with
+  4,987 violations left and 16.5 GB in use, which is not counted as an attempt. Of tak_top, this
+  leaves tak_dedup, the rest of tak_comb (combrest), the back half of the fitter slot (fitback), the
+  other slot and the rest of the product front end (fitprodrest) without a layout. fitprodrest can
+  only be laid out at a reduced store of 2 hits per buffer (60,648 cells after synthesis, against
+  292,270 at the product's 16), which leaves out most of the fan-out of the constant block to the
+  eight hit places. The wires between partitions are in no layout, and the reduced partitions (slice
+  at two groups, rw at a window of 4 roads) do not stand for the timing of the full-size units. The
+  group tile is from an earlier run under the SDC of that time, which put the port delays on the
+  ideal clock edge, and was timed for setup at WC and hold at BC only.
 * The port delays of a partition refer to the clock pin of one of its registers
   (``-reference_pin``), so that after clock tree synthesis a port launches and captures like a
   register on the same tree. The first layout of fitfront, with the delays on the ideal clock

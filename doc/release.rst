@@ -8,7 +8,7 @@ candidate, and its ID register reads 0x5441_4B10. It contains every unit and run
 Tacking-AM requirements list, with two event contexts, check-pattern, the spy buffers and the
 counters, along with the C reference model, the testbenches, the proofs and the mutant table. Every
 run of ``make test`` and ``make ci`` passes, and no data corruption or hang is known. It is not a
-release yet because sign-off is open: three pieces of RTL have no routed layout, the ingress layout
+release yet because sign-off is open: four pieces of RTL have no routed layout, the ingress layout
 has negative setup slack, and the group tile was laid out under an older SDC.
 
 Targets and figures
@@ -188,9 +188,9 @@ Sign-off
      - Met
    * - Every net routed, no router DRC violation, no negative setup or hold slack at the slow and
        fast corners, for the whole block or its partitions
-     - eight partitions clean at both corners, the group tile timed for setup at WC and hold at BC
-       only, the ingress at -245 ps of setup at WC, and ssmap, spy, dedup, csrload, combrest,
-       fitback and the fitter's product front end not laid out
+     - twelve partitions clean at both corners, the group tile timed for setup at WC and hold at BC
+       only under an older SDC, the ingress at -245 ps of setup at WC, and tak_dedup, the rest of
+       tak_comb, the back half of a fitter slot and the rest of the product front end not laid out
      - ``make pnr PART=<name>``
      - no
    * - The synthesized netlist passes one top-level test
@@ -217,6 +217,7 @@ Each item below is described in the known issues (Known issues), under the secti
   items not done).
 * Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
   miters, where the requirements name eqy or mcy (Targets not met).
-* Six partitions and the fitter's product front end have no layout, the ingress layout has
-  negative setup slack, and the group tile was not timed at every corner (Sign-off items not done).
+* tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of the product front
+  end have no layout, the ingress layout has negative setup slack, and the group tile was laid out
+  under an older SDC and not timed at every corner (Sign-off items not done).
 * CI was not run on a machine of two cores (Verification weaknesses).

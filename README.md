@@ -66,16 +66,16 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 
 ## Release 1.0
 
-The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
-not released yet, because sign-off is open: three pieces of RTL have no routed layout (the rest of
-tak_comb, the back half of a fitter slot and the rest of the product front end), the ingress
-layout has negative setup slack, and the group tile was laid out under an older SDC. The
-synthesized one-bank netlist passes the top-level test and leaves reset from X with every control
-output known (`make gls`). The whole design has +177 ps at 2,778 ps before
-placement, and the fitter meets its own 1.5 ns stage rule before placement with +183 ps. The four
-proofs of bank and penc close the step between matching and readout. No run of `make test` fails,
-and no data corruption or hang is known. The targets of the requirements beside the measured
-figures, with what is not met, are in `doc/release.rst`. What changed for 1.0:
+The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is not
+released yet, because sign-off is open: four pieces of RTL have no routed layout (tak_dedup, the
+rest of tak_comb, the back half of a fitter slot and the rest of the product front end), the ingress
+layout has negative setup slack, and the group tile was laid out under an older SDC. The synthesized
+one-bank netlist passes the top-level test and leaves reset from X with every control output known
+(`make gls`). The whole design has +177 ps at 2,778 ps before placement, and the fitter meets its
+own 1.5 ns stage rule before placement with +183 ps. The four proofs of bank and penc close the step
+between matching and readout. No run of `make test` fails, and no data corruption or hang is known.
+The targets of the requirements beside the measured figures, with what is not met, are in
+`doc/release.rst`. What changed for 1.0:
 
 - The road readout no longer closes a loop through every leaf encoder. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads, which is the
@@ -327,11 +327,13 @@ see, and spy with the final one (see Synthesis and layout in `doc/design.rst`). 
 IDLE_DROPS fixes in tak_dedup, tak_ingress and tak_csr came after the layouts of csrload and of
 the ingress.
 
-DEDUP_LINE
-Three pieces of RTL are in no routed layout, because one layout runs at a time and the time ran
-out: the rest of tak_comb (combrest), the back half of a fitter combination slot (fitback) and the
-rest of the product front end with its hit places cut out (fitprodrest, defined at 2 of its 16
-hits per buffer, 60,648 cells after synthesis). The wires between partitions are in no layout.
+The dedup layout (46,347 cells after synthesis, 12 macros, 40% utilization) was stopped in detail
+routing when the time ran out, in its second iteration with 4,987 violations left and 16.5 GB in
+use, so tak_dedup has no routed layout yet. Three more pieces of RTL are in no routed layout,
+because one layout runs at a time: the rest of tak_comb (combrest), the back half of a fitter
+combination slot (fitback) and the rest of the product front end with its hit places cut out
+(fitprodrest, defined at 2 of its 16 hits per buffer, 60,648 cells after synthesis). The wires
+between partitions are in no layout.
 
 ## Known issues
 
