@@ -261,8 +261,8 @@ PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) -f $(FLOW_HOME)/Makefi
 
 PNR_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(PNR_WORK)/split/tak_fit_slot_split.v)
 PNR_CUT = $(addprefix $(PNR_WORK)/cut/,$(if $(filter hitrest,$(PART)),tak_hitbuf_rest.v) \
-  $(if $(filter combrest,$(PART)),tak_comb_rest.v))
-PNR_CUT += $(if $(filter fitprodrest,$(PART)),$(PNR_WORK)/cut/tak_fit_prod_rest.v)
+  $(if $(filter combrest,$(PART)),tak_comb_rest.v) \
+  $(if $(filter fitprodrest,$(PART)),tak_fit_prod_rest.v))
 PNR_SOURCES = $(PNR_SPLIT) $(PNR_CUT)
 PNR_PRINT = $(PNR_ORFS) --no-print-directory print-$(1) | sed -n 's/^$(1): //p'
 

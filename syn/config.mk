@@ -43,10 +43,7 @@ PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
 PART_PARAMS_rw = WINDOW 4
 
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
-PART_CUT = $(if $(filter hitrest combrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
-ifeq ($(PART),fitprodrest)
-PART_CUT = $(WORK_HOME)/cut/tak_fit_prod_rest.v
-endif
+PART_CUT = $(if $(filter hitrest combrest fitprodrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
 ifneq ($(PART),)
 override SYNTH_TOP := $(PART_TOP_$(PART))
 ifeq ($(SYNTH_TOP),)
