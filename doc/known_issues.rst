@@ -293,12 +293,12 @@ Verification weaknesses
   near 0 there. A clear with a flush under traffic is run only by reset_first_flush_clear, in the
   first cycle after the port reset. No planted bug was run against clear_at_drops or
   clear_at_ends.
-* The closing ``.ci/run`` took 58.5 core-minutes of CPU (user plus system) and 12 min 7 s of wall
-  time on a machine of 8 cores, beside a layout and a gate-level build (44.7 core-minutes in the
-  closing run before this one, which had 42 fewer runs). It was not run on a machine of two cores,
-  where the same CPU time spread over two slots gives about half an hour, within CI's limit of 120
-  minutes. The largest jobs are the coverage build of the one-bank top-level testbench and the
-  mutant builds.
+* The closing ``.ci/run`` took 48.2 core-minutes of CPU (user plus system) and 9 min 15 s of wall
+  time on a machine of 8 cores (58.5 core-minutes in the run before it, beside a layout, and 44.7 in
+  the closing run before this work, which had 42 fewer runs). It was not run on a machine of two
+  cores, where the same CPU time spread over two slots gives about half an hour, within CI's limit
+  of 120 minutes. The largest jobs are the coverage build of the one-bank top-level testbench and
+  the mutant builds.
 
 * CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in ``make
   test`` and ``make test-full``, which took 14.4 core-minutes of CPU on two slots in its last run

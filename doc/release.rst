@@ -148,11 +148,11 @@ Continuous integration
      - ``make ci``, ``make test-full``
      - yes
    * - CI within half an hour
-     - 12 min 7 s on 8 slots beside a layout, not run on a machine of two cores
+     - 9 min 15 s on 8 slots, not run on a machine of two cores
      - ``make ci`` (``.ci/run``)
      - yes
    * - 150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores
-     - 58.5 core-minutes
+     - 48.2 core-minutes
      - ``make ci`` (``.ci/run``)
      - yes
    * - 90% of lines and branches per unit, every exclusion with a reason, and the test plan's cover

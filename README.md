@@ -151,14 +151,14 @@ by side on `nproc` slots (`JOBS` overrides the count), printing the CPU time of 
 total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test runs with
 `make test-unit UNIT=<name>`.
 
-CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took 58.5
-core-minutes of CPU and 12 min 7 s on 8 slots, beside a layout. To stay within 150 core-minutes, so
-that CI finishes within its two hours on a machine of two cores, three things are left to targets
-outside CI, each with its last result below: the full-build runs (`make test-full`, 34.6
-core-minutes on a heavily loaded machine, 14.4 core-minutes on two slots in its last run, nine runs
-passed on the RTL of this tree), the mutant rows on the tak_bank and tak_top testbenches (`make
-mutants`, minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank readout
-is covered in CI by the bank unit test's run with eight banks of 32 patterns.
+CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took 48.2
+core-minutes of CPU and 9 min 15 s on 8 slots. To stay within 150 core-minutes, so that CI finishes
+within its two hours on a machine of two cores, three things are left to targets outside CI, each
+with its last result below: the full-build runs (`make test-full`, 34.6 core-minutes on a heavily
+loaded machine, 14.4 core-minutes on two slots in its last run, nine runs passed on the RTL of this
+tree), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`, minutes of CPU per
+row), and the deep proofs (`make formal-deep`). The eight-bank readout is covered in CI by the bank
+unit test's run with eight banks of 32 patterns.
 
 `make synth` synthesizes hierarchically. Repeated modules (the bank slice with its 16 bank groups,
 the ingress port, the hit-buffer layer and the fetch unit, eight of each), the fitter, comb, dedup,
@@ -263,7 +263,7 @@ synthesize them again, which took under 5 minutes each here.
 | reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
 | one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | passed on the whole netlist, no part as RTL: 12 end-event words and 131 m_track words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 487 s for the top (7.3 GB, gcc on the testbench) after the parts (3.1 GB at most), run 9 s | `make gls` |
 | reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a 16-cycle reset, ID read accepted in the first cycle after reset, 8 events out; 286 s, 9.4 GB | `make gls GLS_PROCESS_GB=12` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 58.5 core-minutes (3,508 s), 12 min 7 s of wall time on 8 slots beside a layout and a gate-level build; 232 runs passed, 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout); 232 runs passed, 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
 own runs of the parts inside the unit:
