@@ -52,15 +52,15 @@ ASAP7.
 - ID and SIZES registers that give the block code, the release number and the build's sizes.
 
 The ports, registers and formats are specified in `doc/interface.rst`, the microarchitecture in
-`doc/design.rst`, and the review of the plan in `doc/design_review.rst`.
+`doc/design.rst`, and the design review in `doc/design_review.rst`.
 
 ## Repository layout
 
 | Folder | Content |
 |---|---|
 | `rtl/` | Verilog-2005 RTL, one module per file, `rtl/lib/` RAM and FIFO wrappers, `.f` file lists per build |
-| `dv/` | testbenches (`top/`, `unit/`), bound assertion checkers (`check/`), C reference model (`model/`), toy detector (`toy/`), test inputs (`tests/`), mutant tooling (`mutants/`) |
-| `doc/` | specification, design, design review and known issues (reStructuredText) |
+| `dv/` | testbenches (`top/`, `unit/`), bound assertion checkers (`check/`), proofs (`formal/`), gate-level scripts and testbenches (`gls/`), C reference model (`model/`), toy detector (`toy/`), test inputs (`tests/`), mutant tooling (`mutants/`) |
+| `doc/` | specification, design, design review, release notes and known issues (reStructuredText) |
 | `sw/` | `tak_regs.h`, register and word formats for software |
 | `syn/` | synthesis and layout configuration |
 
@@ -91,11 +91,11 @@ The targets of the requirements beside the measured figures, with what is not me
   and only late words of the cut and 6-layer leftovers are kept from starting one.
 - The SIZES register and the release number in ID.
 - Proofs of the FIFOs, the fitter's credits, the pattern, the leaf encoder and the readout of bank
-  and penc, and code and functional coverage, in CI, and 170 mutant rows over every RTL file, most
-  of them in CI.
-- `make synth` synthesizes and times the whole design, with repeated modules linked as parts (28
-  minutes with the fitter's netlist reused, whose own synthesis took 69 minutes with the track FIFO
-  in flops and takes 19 with it in register files).
+  and penc, and code and functional coverage, in CI, and 170 mutant rows over every RTL file but
+  the two register-file wrappers, most of them in CI.
+- `make synth` synthesizes and times the whole design, with repeated modules linked as parts (16
+  minutes for the parts on three jobs in the last run, 15 of them for the fitter, whose own
+  synthesis took 69 minutes with the track FIFO in flops).
 - The track FIFO of the fitter sits in two banks of register files with prefetch registers
   (12 macros and 8,418 cells instead of 114,846 cells of flops), and each multiplier row of the
   fitter takes its own copy of the hit coordinate.
@@ -125,8 +125,8 @@ platform and OpenSTA.
 make lint          # Verilator -Wall and slang on every shipped build
 make elab          # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test          # model self-test, unit tests and top-level tests on the one-bank and full builds
-make coverage      # the one-bank tests with line and functional coverage, 90% per unit or fail
-make formal        # unbounded proofs of the FIFOs, credits, pattern, leaf and readout, bank BMC at depth 18
+make coverage      # the one-bank tests with line, branch and functional coverage, 90% per unit or fail
+make formal        # unbounded proofs of the FIFOs, credits, pattern, leaf, fired set and readout, bank BMC at depth 18
 make mutants       # the deliberate test bugs of dv/mutants/table.tsv, each on a copy of the tree
 make mutants-eqy   # eqy, Yosys and SymbiYosys proofs of the rows of dv/mutants/equivalent (also run by mutants and ci)
 make ci            # lint, elab, model self-test, formal, one-bank tests with coverage and the
@@ -157,8 +157,8 @@ within its two hours on a machine of two cores, three things are left to targets
 with its last result below: the full-build runs (`make test-full`, 34.6 core-minutes on a heavily
 loaded machine, 14.4 core-minutes on two slots in its last run, nine runs passed on the RTL of this
 tree), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`, minutes of CPU per
-row), and the deep proofs (`make formal-deep`). The eight-bank readout is covered in CI by the bank
-unit test's run with eight banks of 32 patterns.
+row), and the deep proofs (`make formal-deep`). In CI the readout of eight banks runs only in the
+bank unit test, with 32 patterns per bank.
 
 `make synth` synthesizes hierarchically. Repeated modules (the bank slice with its 16 bank groups,
 the ingress port, the hit-buffer layer and the fetch unit, eight of each), the fitter, comb, dedup,
@@ -166,7 +166,7 @@ rw and spy are synthesized once each as parts of their own, side by side, and bl
 design above them (syn/parts.mk). OpenSTA times each part alone and then the top with a timing model of each
 part (see Synthesis and layout in `doc/design.rst`). The fitter runs at 1,500 ps, the rest at
 2,778 ps. RAMs over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros. The whole block
-is several million cells (4,096 patterns and a fitter of 638,817 cells), which cannot be placed
+is several million cells (4,096 patterns and a fitter of 614,187 cells), which cannot be placed
 and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 
 `make gls` simulates the synthesized netlist of the one-bank build. It first brings the netlists of
@@ -185,10 +185,10 @@ this cut Verilator from 1.5 to 0.7 GB and the Icarus compile from 857 to 588 MB.
   `dv/gls/tak_gls_dff.v` stands in for it. Each linked part is verilated alone with
   `--lib-create` into a library and a wrapper module, inner parts first, and the top is built on
   the wrappers. A repeated part is then compiled once, and no Verilator process holds more than
-  one part. The fitter's multiplier array (tak_fit.u_prod, 476,014 of the fitter's 638,763 cells)
-  is split into a part of its own for the same reason. A part is built again only when its
-  netlist or its command changes. Verilator's own `--hierarchical` does not help here, because
-  its first process parses every netlist.
+  one part. The fitter's multiplier array (tak_fit.u_prod, 476,014 of the fitter's 638,763 cells
+  before the hit places became modules) is split into a part of its own for the same reason. A
+  part is built again only when its netlist or its command changes. Verilator's own
+  `--hierarchical` does not help here, because its first process parses every netlist.
 - The reset testbench `dv/gls/tb_reset_x.v` runs in Icarus with the library's own flop model, so
   every flop and RAM word starts at X. Icarus has no separate compilation and reads the whole
   netlist at once.
@@ -197,12 +197,14 @@ A cell or macro without a model fails the step, and so does a netlist without fl
 stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the machine, and no
 process may take more than `GLS_PROCESS_GB` (6) of address space. The top-level build has a cap of
 its own, `GLS_TB_GB` (8), because gcc holds 6 GB for the initial block of tb_tak_top and needs more
-address space than that. On the whole netlist the largest part build took 3.2 GB (tak_fit_prod) and
+address space than that. On the whole netlist the part builds took 3.1 GB at most and
 Icarus needed 9.4 GB, so the reset step needs `GLS_PROCESS_GB=12`. The other settings are these:
 
 | Variable | Default | Use |
 |---|---|---|
 | `GLS_STEPS` | `test reset_x` | steps to run |
+| `GLS_TEST` | `diag_version` | test of tb_tak_top in the test step |
+| `GLS_SEED` | 98 | seed of that test |
 | `GLS_RTL` | none | parts that run as RTL instead of their netlist |
 | `GLS_BLOCKS` | every linked part with a netlist | parts verilated alone, inner parts first (empty for one Verilator model) |
 | `GLS_SPLIT` | `tak_fit.u_prod` | instances given a file and part of their own |
@@ -221,8 +223,8 @@ synthesize them again, which took under 5 minutes each here.
 |---|---|---|---|
 | 99th-percentile latency, last input word to end-event word, rate case with the extra hits on one layer, one bank (300 events) | under 6 us | 808 cycles, 2.24 us | `make test`, `make ci` (dv/top/tak_top rate_one_layer) |
 | the same with the extra hits on two layers, one bank (300 events) | under 6 us | 760 cycles, 2.11 us | `make test`, `make ci` (rate_two_layers) |
-| the same on the full build, roads over all eight banks, one layer (1,000 events) | under 6 us | 881 cycles, 2.45 us (largest 1,313 cycles) | `make rate-full` |
-| the same on the full build, two layers (1,000 events) | under 6 us | 902 cycles, 2.51 us (largest 1,243 cycles) | `make rate-full` |
+| the same on the full build, roads over all eight banks, one layer (1,000 events) | under 6 us | 881 cycles, 2.45 us (largest 1,313 cycles), on the tree before the TRACKS, IDLE_DROPS and fitter hit-place changes | `make rate-full` |
+| the same on the full build, two layers (1,000 events) | under 6 us | 902 cycles, 2.51 us (largest 1,243 cycles), on the same tree | `make rate-full` |
 | the same on the full build, 60 events each, largest of 60 | under 6 us | 786 cycles, 2.18 us (one layer); 1,070 cycles, 2.97 us (two layers) | `make test-full` (rate_one_layer_full, rate_two_layers_full) |
 | s_hit backpressure in the rate runs | none | none | `make test`, `make test-full`, `make rate-full` |
 | check-pattern finds every loaded pattern and none in the holes, all 4,096 addresses of the full build | every pattern | every pattern, 51 checks | `make test-full` (tak_top.full diag_check_full) |
@@ -263,7 +265,7 @@ synthesize them again, which took under 5 minutes each here.
 | reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
 | one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | passed on the whole netlist, no part as RTL: 12 end-event words and 131 m_track words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 487 s for the top (7.3 GB, gcc on the testbench) after the parts (3.1 GB at most), run 9 s | `make gls` |
 | reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a 16-cycle reset, ID read accepted in the first cycle after reset, 8 events out; 286 s, 9.4 GB | `make gls GLS_PROCESS_GB=12` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout); 232 runs passed, 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout); 232 jobs passed (225 runs, the fitter's post check, lint, elab, model self-test, formal, coverage and the mutant step), 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
 own runs of the parts inside the unit:
