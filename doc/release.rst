@@ -14,11 +14,12 @@ has negative setup slack, and the group tile was laid out under an older SDC.
 Targets and figures
 -------------------
 
-Every target below is a figure of the Tacking-AM requirements (the block description, Use cases
-and Verification and sign-off). The figure beside it is the latest measured on this tree, by the
-make target given. Where the last measurement came before a change to what it measures, the figure
-is given as not measured on this tree, and the older figure follows only for reference. The rate
-case sends 400 kHz Poisson events with 64 hits per layer, 128 roads and 4 combinations per road.
+Every target below is a figure of the Tacking-AM requirements (the block description, Use cases and
+Verification and sign-off), except the CPU budget of CI, which is ours. The figure beside it is the
+latest measured on this tree, by the make target given. Where the last measurement came before a
+change to what it measures, the figure is given as not measured on this tree, and the older figure
+follows only for reference. The rate case sends 400 kHz Poisson events with 64 hits per layer, 128
+roads and 4 combinations per road.
 
 Use cases
 ~~~~~~~~~
@@ -144,7 +145,8 @@ Continuous integration
      - ``make ci`` (elab)
      - yes
    * - Self-checking tests pass
-     - 232 runs passed in the closing run, and the nine full-build runs in ``make test-full``
+     - 232 jobs passed in the closing run (225 runs, the fitter's post check and six steps), and
+       the nine full-build runs in ``make test-full``
      - ``make ci``, ``make test-full``
      - yes
    * - CI within half an hour
@@ -194,8 +196,8 @@ Sign-off
      - ``make pnr PART=<name>``
      - no
    * - The synthesized netlist passes one top-level test
-     - passed on the whole one-bank netlist: 12 events against the C model, ID 0x5441_4B10,
-       SIZES 0x1001_0008
+     - passed on the whole one-bank netlist, with 12 events against the C model, ID 0x5441_4B10
+       and SIZES 0x1001_0008
      - ``make gls``
      - yes
    * - The netlist, started from X in Icarus, leaves reset with every control output known
