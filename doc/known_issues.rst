@@ -83,8 +83,7 @@ Sign-off items not done
   files have no function. Each macro's outputs become free inputs shared by the RTL and the
   netlist, and its inputs become outputs that must match, so the check covers the logic around the
   macros and every connection to a macro pin, but not the macros' behaviour, which rests on the
-  models in rtl/lib. The check of a fitter half compares the netlist with the half cut from the
-  RTL, not with tak_fit_slot itself. On the group's synthesized netlist the check proved
+  models in rtl/lib. On the group's synthesized netlist the check proved
   equivalence in 2 minutes, and a copy of that netlist with one AND3 cell changed to an OR3 was
   found different in the fourth cycle. The routed group netlist is proved equivalent to the RTL
   (``make netlist-check PART=group``, 27 s).
@@ -95,8 +94,8 @@ Sign-off items not done
   its RTL from unknown state on 20,000 cycles of random inputs and compared every output bit that
   the RTL gives as 0 or 1, with no mismatch (6,371,936 bits for fitfront and 5,439,184 for
   fitprodhit). That is a simulation, not a proof, and random inputs reach little of the ingress's
-  event logic. The check of a fitter half compares the netlist with the half cut from the RTL by
-  syn/pnr_split.tcl, so the cut itself is not checked.
+  event logic. The check of a fitter half or of hitrest compares the netlist with what
+  syn/pnr_split.tcl or syn/pnr_cut.tcl cut from the RTL, so the cut itself is not checked.
 * The whole design is timed only before placement, with ideal clocks and without wires
   (``make synth``). The linked parts enter the top's run as timing models written from their own
   netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy taps
@@ -107,8 +106,9 @@ Sign-off items not done
   hit places in one module the stage missed by 77 ps in ``make synth-fit``, and by 6 ps in the run
   before the row copies of the coordinate, which were the two attempts at it. We have not shown
   which part of the change gave the 858 ps, and ABC's mapping of a large module varied by tens of
-  picoseconds between runs before. Only fitfront and fitprodhit of the fitter have a routed
-  layout, and their longest register-to-register paths after routing are 1,361 and 1,356 ps at WC.
+  picoseconds between runs before. Only fitfront, fitprodhit and trkfifo of the fitter have a
+  routed layout, and their longest register-to-register paths after routing are 1,361, 1,356 and
+  1,079 ps at WC.
 * ``make gls`` runs one top-level test and the reset testbench on the synthesized one-bank netlist
   (1,469,595 cells, 189,366 flops, 236 macros), and both pass. tb_tak_top runs diag_version only,
   which sends 12 events with roads and tracks and reads ID and SIZES. On the netlist, tb_tak_top
@@ -130,15 +130,16 @@ Sign-off items not done
 Targets not met
 ---------------
 
-* dv/mutants/table.tsv has 170 rows over every RTL and library file. The two wrappers of the
-  register-file models, which only connect ports, take no operator, and tak_top.v has five such
-  lines where one per 80 lines would give eight. In an earlier run of ``make ci`` that ran every
-  row, 140 rows were killed by their named runs. Since then, in ``make mutants`` with MUTANT_IDS set
-  to them, m82 and m150 are killed by tak_fit/flush and the new tak_fit/ties, m67 (tak_csr) by
-  top/tak_top diag_spy_reset, whose SPY_DATA read gets no response and is failed by the testbench's
-  limit of 2,000 cycles on every register access, and m113 and m167 (tak_penc) by the new run
+* dv/mutants/table.tsv has 170 rows over every RTL and library file except the two wrappers of the
+  register-file models, which only connect ports and take no operator. tak_top.v has only five
+  lines that take an operator, where one row per 80 lines would give eight. In an earlier run of
+  ``make ci`` that ran every row, 140 rows were killed by their named runs. Since then, in
+  ``make mutants`` with MUTANT_IDS set to them, m82 and m150 are killed by tak_fit/flush and the
+  new tak_fit/ties, m67 (tak_csr) by top/tak_top diag_spy_reset, whose SPY_DATA read gets no
+  response and is failed by the testbench's limit of 2,000 cycles on every register access, and
+  m113 and m167 (tak_penc) by the new run
   unit/tak_bank flush_readout, which flushes in the cycle in which a trailer is taken or a check
-  road leaves. m177, drawn on the row copies of the hit coordinate in tak_fit_prod, and m178 to
+  road leaves. m177, drawn on the row copies of the hit coordinate in tak_fit_prod_hit, and m178 to
   m185, drawn on the track FIFO in register-file banks, are killed by tak_fit/reset. m64, m65 and
   m90 are proved equivalent by Yosys equiv scripts in the mutant step (``make mutants-eqy``), which
   takes m64 out of the waivers, and m49, m50 and m80 by SymbiYosys miters in the same step. That
@@ -152,8 +153,8 @@ Targets not met
   mutants`` and ``make ci`` now fail the mutant step when more than two enabled rows are waived. The
   requirements name eqy or mcy for the proofs, but only seven rows are proved by eqy. m59, m64, m65
   and m90 are proved by Yosys equiv scripts and m49, m50, m80, m139 and m140 by SymbiYosys miters.
-  The closing run of ``make ci`` ran the 132 rows of its share (below), with 115 killed, nine proved
-  equivalent and eight waived. Row m77 left the table because it does not build.
+  The closing run of ``make ci`` ran the 131 rows of its share (below), with 115 killed, 16 proved
+  equivalent and none waived. Row m77 left the table because it does not build.
 
   m22, m28, m58 and m100 are proved by eqy at the shipped sizes, and m59 by a Yosys equiv induction
   at the shipped sizes (dv/mutants/eqy/tak_comb_fetch.ys). The eqy configs of m22, m28 and m58 start
@@ -254,14 +255,15 @@ Design weaknesses
   from the FIFO's read pointer to the read data register, has +1,961 ps before placement, and the
   pop from the s_axil_araddr port into the FIFO's pointers has +1,096 ps under the 40% input
   budget, so we left the FIFO as it is. The 3,072 flops of the FIFO and the wires of its mux are
-  not in these figures. In the whole design (``make synth``)
-  every endpoint of tak_csr has at least +858 ps and the FIFO's own endpoints +1,115 ps.
+  not in these figures. In an earlier whole-design run (``make synth``) every endpoint of tak_csr
+  had at least +858 ps and the FIFO's own endpoints +1,115 ps, and in the last one tak_csr has
+  +875 ps.
 * After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
   expected tag is never forgotten, so traffic that resumes at an unrelated tag is dropped for up to
-  about 250 events. The specification asks software to flush before such a restart (review row
-  23). diag_stop_lost_tlast shows both sides. Without a flush, traffic resumed 127 tags on is
-  dropped and counted in one event until the tags come round. After a flush, only the first event
-  loses that layer's words, which the port drops while the layer joins (JOIN_DROP).
+  about 250 events. The specification asks software to flush before such a restart (Tacking-AM
+  design review). diag_stop_lost_tlast shows both sides. Without a flush, traffic resumed 127
+  tags on is dropped and counted in one event until the tags come round. After a flush, only the
+  first event loses that layer's words, which the port drops while the layer joins (JOIN_DROP).
 * After a flush, a layer whose upstream is more than four events ahead of the others has its
   words dropped as bad tags, and the following events time out on that layer. This follows from
   the ahead limit of 4 and is the specified behaviour.
@@ -295,7 +297,7 @@ Verification weaknesses
   clear_at_ends.
 * The closing ``.ci/run`` took 48.2 core-minutes of CPU (user plus system) and 9 min 15 s of wall
   time on a machine of 8 cores (58.5 core-minutes in the run before it, beside a layout, and 44.7 in
-  the closing run before this work, which had 42 fewer runs). It was not run on a machine of two
+  an earlier closing run with 42 fewer runs). It was not run on a machine of two
   cores, where the same CPU time spread over two slots gives about half an hour, within CI's limit
   of 120 minutes. The largest jobs are the coverage build of the one-bank top-level testbench and
   the mutant builds.
@@ -380,7 +382,7 @@ Verification weaknesses
   predicted. cov_flush_streaming therefore sends the next events only after every lane has sent
   the rest of the cut event and 30 more cycles. The model takes a flush in the cycle of its write
   response, as Registers gives it, and other register writes at the write handshake.
-* flush_stalled predicts a flush with both outputs held exactly: after the held beat, each port
+* flush_stalled predicts a flush with both outputs held exactly. After the held beat, each port
   must send its closing word at once. The interface specification (Flush) also lets a port go on
   with further words of the events in flight before its closing word, so a design that does so
   fails that run while meeting the specification. track_flush_full checks the rule as written,
@@ -431,8 +433,8 @@ Verification weaknesses
   although Port reset asks for one sampled edge only. A one-cycle reset was run on the RTL of the
   formal build. Its traffic is small: one pattern at address 3, eight events, one commit and one
   interrupt. It never flushes, loads with run set or starts a check, and it checks the words on
-  m_track and m_mon for type, tag and count only. On a netlist it has run only on the mixed netlist
-  of ``make gls``, with a 16-cycle reset.
+  m_track and m_mon for type, tag and count only. On a netlist it has run only in ``make gls``,
+  with a 16-cycle reset, and it passes there on the whole one-bank netlist.
 * The stress runs (stress_big to stress_repeat in dv/top/tak_top/runs) keep eight active layers
   and never cut a layer by the timeout, flush or reset. Their skewed layers run with the timeout
   off (stress_skew) or at 4,000 cycles (stress_skew_seed2), which no layer reached, so no expiry
