@@ -9,8 +9,8 @@ Failing tests
 
 No run fails today. The reset testbench on a mixed netlist of ``make gls`` (outside CI) failed at
 cycle 44 after reset on s_load_tready until synthesis kept each synchronous reset as the last gate
-ahead of its flop, and it passes now on the whole netlist (see the gate-level items under Sign-off
-items not done).
+ahead of its flop, and it passes now on the whole netlist (Synthesis and layout in the design
+document).
 
 tak_top/stress_tracks, written against the specification, found that the trailer count TRACKS
 wrapped modulo 2^16 instead of saturating at 0xFFFF. Its first event fires all 512 patterns of the
@@ -120,12 +120,6 @@ Sign-off items not done
   two values only. The reset testbench holds rst_n for 16 cycles on the netlist. The part netlists
   of this run came from ``make synth`` with the tak_ingress_port part and the top synthesized
   again after the last RTL change.
-* The reset testbench failed on an earlier mixed netlist (tak_fit, tak_bank_slice and
-  tak_bank_group as RTL) at cycle 44 on s_load_tready, which was X because beat_reg[3] of tak_load
-  never left X in simulation. Synthesis had built its next state under reset as the AND of an AO21
-  that passes beat_reg[3] and an AO221 that passes its inverse, which is 0 in silicon for either
-  value but X in a simulator. Synthesis now keeps every synchronous reset or set as the last gate
-  ahead of its flop (Synthesis and layout in the design document), and the whole netlist passes.
 
 Targets not met
 ---------------
