@@ -280,7 +280,8 @@ $(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell c
 	grep -v '^-G' rtl/tak_full.f >$(@D)/rtl.f
 	SPLIT_OUT=$(@D) SPLIT_FILES=$(@D)/rtl.f TMPDIR=/tmp yosys -q -l $(@D)/split.log -c syn/pnr_split.tcl
 
-# The rest of the hit buffer and of the comb, with their layer and fetch units cut out by Yosys
+# The rest of the hit buffer, the comb and the product front end, with their layer, fetch and hit
+# place units cut out by Yosys
 CUT_BOXES_tak_hitbuf = tak_hitbuf_layer
 CUT_BOXES_tak_comb = tak_comb_fetch
 CUT_BOXES_tak_fit_prod = tak_fit_prod_hit

@@ -185,7 +185,7 @@ FIFO is the only reason for the ingress to lower tready in normal running.
 tak_ssmap
 ~~~~~~~~~
 
-A module table per layer (256 entries of 54 bits in RAM, valid bits in reset flops) turns each hit
+A module table per layer (256 entries of 52 bits in RAM, valid bits in reset flops) turns each hit
 into a superstrip with one subtract, one shift, one range compare and one add, pipelined at a fixed
 latency. Out-of-sector hits and hits that fail the range check are removed from the lane here,
 so the bank and the hitbuf see exactly the same stored hits on the same beat.
@@ -207,7 +207,7 @@ the next one apart from the write decode. The bank stage drives the 16 group sta
 the group stage drives the 32 patterns and the leaf encoder of its group. These stages cross a
 bank or a group, so they need margin for wire delay that a figure before placement does not show.
 With OpenSTA on the netlist of ``make synth SYNTH_TOP=tak_bank_group``, the worst
-register-to-register path of a group has +1,734 ps before placement, from the group stage's
+register-to-register path of a group has +1,480 ps before placement, from the group stage's
 readout context to the bitmap of the leaf encoder. Every instance of tak_bank_group has the same
 parameters and no base address, which the bank applies in its write decode and in its candidate
 queue, so the group can be synthesized once and linked.
@@ -742,7 +742,7 @@ are not a part and are synthesized one by one inside tak_spy, because the monito
 have other entry widths than the eight layer taps. The parts are synthesized side by side
 (``SYNTH_JOBS``, four by default). ``SYNTH_FROM`` lets a run copy a
 finished part from another work folder instead of synthesizing it again, which is meant for the
-fitter's 70-minute run when its sources have not changed.
+fitter, the longest part at about a quarter of an hour, when its sources have not changed.
 
 OpenSTA then runs at the slow corner before placement, on data pins only, once per part, inner
 parts first, and once for the top. A part's run first writes a timing model (a liberty cell with
@@ -881,9 +881,12 @@ keeps every stage of the slice, but its group pick chooses between two groups in
 The road warrior runs at ``WINDOW=4``, the fewest roads at which a new road meets three older ones
 and the pointers and tags keep more than one bit. Its compare network and the OR and mux trees
 behind it are much shallower than at 64, so its timing does not stand for the product's.
-The product front end cannot be cut by hit slot. Its multipliers are one generate over the eight
-hits of a beat that shares the stage registers and the product store, and the number of hits is
-not a parameter.
+The product front end is cut by hit place. Each of its eight hit places (column select, row
+copies of the coordinate, 16 partial products and the row sums) is an instance of
+tak_fit_prod_hit, laid out once as fitprodhit. syn/pnr_cut.tcl cuts the hit places out of
+tak_fit_prod as it does for the hit buffer and the comb, and the rest (fitprodrest) is laid out at
+a product store of 2 hits per buffer (``SLOTS=2``, 16 in the product), because at full depth the
+store alone is 292,270 cells.
 
 A partition's ports are flops of its neighbours on the same clock tree, so syn/constraint.sdc
 refers every input and output delay to the clock pin of one register of the partition
@@ -909,8 +912,9 @@ syn/pnr_report.py prints cells, area, utilization, worst and total negative setu
 at both corners, the worst register-to-register path at WC, DRC count, run time and peak memory.
 It fails on a missing or unparsed figure, an unrouted net, a router DRC violation or negative
 slack. The register-to-register figure gives the data delay and the clock period that path needs
-(period less slack). The 1.5 ns stage rule of the fitter is read off the period of fitfront and
-fitback, and ``make synth-fit`` checks it before placement.
+(period less slack). The 1.5 ns stage rule of the fitter is read off the period of the fitter
+partitions (fitfront, fitback, fitprodhit, fitprodrest and trkfifo), and ``make synth-fit``
+checks it before placement.
 
 A whole combination slot (62,453 cells and 7 register-file macros in ``make synth-fit``) needs
 more memory than a layout here has, so the layout cuts it in two at its stage 15 registers.

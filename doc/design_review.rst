@@ -43,7 +43,7 @@ dv/top/tak_top.
      - data corruption
      - COMMIT copies the shadow set atomically into a pending set that applies at a named tag or
        at the next event. STATUS shows it pending, and the end-event word carries the generation.
-     - mode_tag, random (three seeds)
+     - mode_tag, random (four seeds)
    * - 4
      - Only combinations needed a track FIFO credit. With the FIFO full under m_track
        backpressure, comb still sent a trailer and the next header, the FIFO overflowed, and an
@@ -196,8 +196,9 @@ bank holds roads, an event with no road, a context swap, a check-pattern context
 port reset during the fill cycles and during readout. No fault was found. The queue never shows
 an empty head while its leaf encoders still hold a road, because it refills whenever its second
 entry is free and without looking at the take. That property is asserted in
-dv/check/tak_bank_slice_chk.sv, and dv/unit/tak_bank (including a run with eight banks of 32
-patterns) and readout_order_full cover the order and the rate.
+dv/check/tak_bank_slice_chk.sv. dv/unit/tak_bank (including a run with eight banks of 32
+patterns) checks the order and measures the rate, and readout_order_full checks the order at full
+size.
 
 The other runs exercise normal operation and limits rather than a review case: smoke, random,
 backpressure, hit_cap, holes, saturate and repeated_ss in dv/top/tak_top, and the unit tests in
