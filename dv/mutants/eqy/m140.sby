@@ -20,5 +20,6 @@ rename tak_ram_1p_pad_side gate_side
 design -stash gate
 design -copy-from gold -as gold_side gold_side
 design -copy-from gate -as gate_side gate_side
-read_verilog -formal -sv @GOLD@/dv/mutants/eqy/tak_ram_1p_pad_miter.sv
-prep -top tak_ram_1p_pad_miter
+read_verilog -formal -sv @GOLD@/dv/mutants/eqy/tak_ram_1p_miter.sv
+chparam -set PAD 1 tak_ram_1p_miter
+prep -top tak_ram_1p_miter

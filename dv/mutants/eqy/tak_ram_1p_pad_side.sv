@@ -1,4 +1,5 @@
-// The tak_ram_1p builds with pad bits, each macro's word at one tracked line and its read register
+// The tak_ram_1p builds with pad bits, each macro's word at one tracked line and its read register.
+// The pattern RAM is the main build.
 `include "tak_defs.vh"
 
 module tak_ram_1p_pad_side (
@@ -8,10 +9,10 @@ module tak_ram_1p_pad_side (
     input  wire [          11:0] addr,
     input  wire [`TAK_TRACK_W:0] wr_data,
     input  wire [          10:0] line,
-    output wire [         143:0] rw_rd_data,
-    output wire                  rw_rd_row,
-    output wire [      8*39-1:0] rw_words,
-    output wire [      8*39-1:0] rw_reads,
+    output wire [         143:0] main_rd_data,
+    output wire                  main_rd_row,
+    output wire [      8*39-1:0] main_words,
+    output wire [      8*39-1:0] main_reads,
     output wire [          40:0] hit_rd_data,
     output wire [          63:0] hit_words,
     output wire [          63:0] hit_reads,
@@ -33,7 +34,7 @@ module tak_ram_1p_pad_side (
       .wr     (wr[0]),
       .addr   (addr),
       .wr_data(wr_data[143:0]),
-      .rd_data(rw_rd_data)
+      .rd_data(main_rd_data)
   );
 
   tak_ram_1p #(
@@ -75,16 +76,16 @@ module tak_ram_1p_pad_side (
       .rd_data(trk_rd_data)
   );
 
-  assign rw_rd_row = u_rw.g_macros.rd_row_reg;
+  assign main_rd_row = u_rw.g_macros.rd_row_reg;
 
   genvar row;
   genvar col;
   generate
     for (row = 0; row < 2; row = row + 1) begin : g_rw_row
       for (col = 0; col < 4; col = col + 1) begin : g_rw_col
-        assign rw_words[(4*row+col)*39+:39] =
+        assign main_words[(4*row+col)*39+:39] =
             u_rw.g_macros.g_row[row].g_col[col].g_ram_2048x39.u_macro.u_core.mem_reg[line];
-        assign rw_reads[(4*row+col)*39+:39] =
+        assign main_reads[(4*row+col)*39+:39] =
             u_rw.g_macros.g_row[row].g_col[col].g_ram_2048x39.u_macro.u_core.rd_data_reg;
       end
     end

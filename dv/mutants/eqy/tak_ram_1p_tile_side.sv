@@ -1,4 +1,5 @@
-// The 256-word tak_ram_1p builds, each with its data word at one tracked line and its read register
+// The 256-word tak_ram_1p builds, each with its data word at one tracked line and its read register.
+// The fitter constants are the main build.
 `include "tak_defs.vh"
 
 module tak_ram_1p_tile_view #(
@@ -66,22 +67,26 @@ module tak_ram_1p_tile_side #(
     input  wire                  clk,
     input  wire [           3:0] en,
     input  wire [           3:0] wr,
-    input  wire [           7:0] addr,
+    input  wire [          11:0] addr,
     input  wire [`TAK_TRACK_W:0] wr_data,
-    input  wire [           7:0] line,
-    output wire [          63:0] fit_rd_data,
-    output wire [          63:0] fit_word,
-    output wire [          63:0] fit_read,
+    input  wire [          10:0] line,
+    output wire [          63:0] main_rd_data,
+    output wire                  main_rd_row,
+    output wire [          63:0] main_words,
+    output wire [          63:0] main_reads,
     output wire [          40:0] hit_rd_data,
-    output wire [          40:0] hit_word,
-    output wire [          40:0] hit_read,
+    output wire [          40:0] hit_words,
+    output wire [          40:0] hit_reads,
     output wire [          32:0] mon_rd_data,
-    output wire [          32:0] mon_word,
-    output wire [          32:0] mon_read,
+    output wire [          32:0] mon_words,
+    output wire [          32:0] mon_reads,
     output wire [`TAK_TRACK_W:0] trk_rd_data,
-    output wire [`TAK_TRACK_W:0] trk_word,
-    output wire [`TAK_TRACK_W:0] trk_read
+    output wire [`TAK_TRACK_W:0] trk_words,
+    output wire [`TAK_TRACK_W:0] trk_reads
 );
+
+  // One row of macros, so no row register
+  assign main_rd_row = 1'b0;
 
   tak_ram_1p_tile_view #(
       .WIDTH(64),
@@ -90,12 +95,12 @@ module tak_ram_1p_tile_side #(
       .clk    (clk),
       .en     (en[0]),
       .wr     (wr[0]),
-      .addr   (addr),
+      .addr   (addr[7:0]),
       .wr_data(wr_data[63:0]),
-      .line   (line),
-      .rd_data(fit_rd_data),
-      .word   (fit_word),
-      .read   (fit_read)
+      .line   (line[7:0]),
+      .rd_data(main_rd_data),
+      .word   (main_words),
+      .read   (main_reads)
   );
 
   tak_ram_1p_tile_view #(
@@ -105,12 +110,12 @@ module tak_ram_1p_tile_side #(
       .clk    (clk),
       .en     (en[1]),
       .wr     (wr[1]),
-      .addr   (addr),
+      .addr   (addr[7:0]),
       .wr_data(wr_data[40:0]),
-      .line   (line),
+      .line   (line[7:0]),
       .rd_data(hit_rd_data),
-      .word   (hit_word),
-      .read   (hit_read)
+      .word   (hit_words),
+      .read   (hit_reads)
   );
 
   tak_ram_1p_tile_view #(
@@ -120,12 +125,12 @@ module tak_ram_1p_tile_side #(
       .clk    (clk),
       .en     (en[2]),
       .wr     (wr[2]),
-      .addr   (addr),
+      .addr   (addr[7:0]),
       .wr_data(wr_data[32:0]),
-      .line   (line),
+      .line   (line[7:0]),
       .rd_data(mon_rd_data),
-      .word   (mon_word),
-      .read   (mon_read)
+      .word   (mon_words),
+      .read   (mon_reads)
   );
 
   tak_ram_1p_tile_view #(
@@ -135,12 +140,12 @@ module tak_ram_1p_tile_side #(
       .clk    (clk),
       .en     (en[3]),
       .wr     (wr[3]),
-      .addr   (addr),
+      .addr   (addr[7:0]),
       .wr_data(wr_data),
-      .line   (line),
+      .line   (line[7:0]),
       .rd_data(trk_rd_data),
-      .word   (trk_word),
-      .read   (trk_read)
+      .word   (trk_words),
+      .read   (trk_reads)
   );
 
 endmodule

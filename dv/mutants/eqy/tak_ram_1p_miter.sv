@@ -1,5 +1,5 @@
-// Miter of the tak_ram_1p builds with pad bits against a copy with the pad row applied
-module tak_ram_1p_pad_pair #(
+// Miter of tak_ram_1p builds against a copy with a tiling row applied
+module tak_ram_1p_pair #(
     parameter WIDTH    = 41,
     parameter MACRO_W  = 64,
     parameter MACRO_AW = 8,
@@ -89,13 +89,32 @@ module tak_ram_1p_pad_pair #(
 
 endmodule
 
-module tak_ram_1p_pad_miter (
+// PAD picks the builds with pad bits, whose sides show whole macro words, including the 4096-word
+// pattern RAM as main. Otherwise the sides show the data word of the four 256-word builds, the
+// fitter constants as main, and the checker treats that word as one macro of WIDTH bits.
+module tak_ram_1p_miter #(
+    parameter PAD = 0
+) (
     input wire         clk,
     input wire [  3:0] en,
     input wire [  3:0] wr,
     input wire [ 11:0] addr,
     input wire [256:0] wr_data
 );
+
+  // Geometry of the checked words
+  localparam MAIN_W = PAD ? 144 : 64;
+  localparam MAIN_MACRO_W = PAD ? 39 : 64;
+  localparam MAIN_ROWS = PAD ? 2 : 1;
+  localparam MAIN_COLS = PAD ? 4 : 1;
+  localparam MAIN_ADDR_W = PAD ? 12 : 8;
+  localparam MAIN_LINE_W = PAD ? 11 : 8;
+  localparam HIT_MACRO_W = PAD ? 64 : 41;
+  localparam MON_MACRO_W = PAD ? 64 : 33;
+  localparam TRK_MACRO_W = PAD ? 64 : 257;
+  localparam TRK_COLS = PAD ? 5 : 1;
+  localparam MAIN_WORDS_W = MAIN_ROWS * MAIN_COLS * MAIN_MACRO_W;
+  localparam TRK_WORDS_W = TRK_COLS * TRK_MACRO_W;
 
   (* anyconst *) reg [10:0] line;
 
@@ -104,86 +123,87 @@ module tak_ram_1p_pad_miter (
     first_reg <= 1'b0;
   end
 
-  wire [143:0] gold_rw_rd_data, gate_rw_rd_data;
-  wire gold_rw_rd_row, gate_rw_rd_row;
-  wire [8*39-1:0] gold_rw_words, gate_rw_words, gold_rw_reads, gate_rw_reads;
+  wire [MAIN_W-1:0] gold_main_rd_data, gate_main_rd_data;
+  wire gold_main_rd_row, gate_main_rd_row;
+  wire [MAIN_WORDS_W-1:0] gold_main_words, gate_main_words, gold_main_reads, gate_main_reads;
   wire [40:0] gold_hit_rd_data, gate_hit_rd_data;
-  wire [63:0] gold_hit_words, gate_hit_words, gold_hit_reads, gate_hit_reads;
+  wire [HIT_MACRO_W-1:0] gold_hit_words, gate_hit_words, gold_hit_reads, gate_hit_reads;
   wire [32:0] gold_mon_rd_data, gate_mon_rd_data;
-  wire [63:0] gold_mon_words, gate_mon_words, gold_mon_reads, gate_mon_reads;
+  wire [MON_MACRO_W-1:0] gold_mon_words, gate_mon_words, gold_mon_reads, gate_mon_reads;
   wire [256:0] gold_trk_rd_data, gate_trk_rd_data;
-  wire [319:0] gold_trk_words, gate_trk_words, gold_trk_reads, gate_trk_reads;
+  wire [TRK_WORDS_W-1:0] gold_trk_words, gate_trk_words, gold_trk_reads, gate_trk_reads;
 
   gold_side u_gold (
-      .clk        (clk),
-      .en         (en),
-      .wr         (wr),
-      .addr       (addr),
-      .wr_data    (wr_data),
-      .line       (line),
-      .rw_rd_data (gold_rw_rd_data),
-      .rw_rd_row  (gold_rw_rd_row),
-      .rw_words   (gold_rw_words),
-      .rw_reads   (gold_rw_reads),
-      .hit_rd_data(gold_hit_rd_data),
-      .hit_words  (gold_hit_words),
-      .hit_reads  (gold_hit_reads),
-      .mon_rd_data(gold_mon_rd_data),
-      .mon_words  (gold_mon_words),
-      .mon_reads  (gold_mon_reads),
-      .trk_rd_data(gold_trk_rd_data),
-      .trk_words  (gold_trk_words),
-      .trk_reads  (gold_trk_reads)
+      .clk         (clk),
+      .en          (en),
+      .wr          (wr),
+      .addr        (addr),
+      .wr_data     (wr_data),
+      .line        (line),
+      .main_rd_data(gold_main_rd_data),
+      .main_rd_row (gold_main_rd_row),
+      .main_words  (gold_main_words),
+      .main_reads  (gold_main_reads),
+      .hit_rd_data (gold_hit_rd_data),
+      .hit_words   (gold_hit_words),
+      .hit_reads   (gold_hit_reads),
+      .mon_rd_data (gold_mon_rd_data),
+      .mon_words   (gold_mon_words),
+      .mon_reads   (gold_mon_reads),
+      .trk_rd_data (gold_trk_rd_data),
+      .trk_words   (gold_trk_words),
+      .trk_reads   (gold_trk_reads)
   );
 
   gate_side u_gate (
-      .clk        (clk),
-      .en         (en),
-      .wr         (wr),
-      .addr       (addr),
-      .wr_data    (wr_data),
-      .line       (line),
-      .rw_rd_data (gate_rw_rd_data),
-      .rw_rd_row  (gate_rw_rd_row),
-      .rw_words   (gate_rw_words),
-      .rw_reads   (gate_rw_reads),
-      .hit_rd_data(gate_hit_rd_data),
-      .hit_words  (gate_hit_words),
-      .hit_reads  (gate_hit_reads),
-      .mon_rd_data(gate_mon_rd_data),
-      .mon_words  (gate_mon_words),
-      .mon_reads  (gate_mon_reads),
-      .trk_rd_data(gate_trk_rd_data),
-      .trk_words  (gate_trk_words),
-      .trk_reads  (gate_trk_reads)
+      .clk         (clk),
+      .en          (en),
+      .wr          (wr),
+      .addr        (addr),
+      .wr_data     (wr_data),
+      .line        (line),
+      .main_rd_data(gate_main_rd_data),
+      .main_rd_row (gate_main_rd_row),
+      .main_words  (gate_main_words),
+      .main_reads  (gate_main_reads),
+      .hit_rd_data (gate_hit_rd_data),
+      .hit_words   (gate_hit_words),
+      .hit_reads   (gate_hit_reads),
+      .mon_rd_data (gate_mon_rd_data),
+      .mon_words   (gate_mon_words),
+      .mon_reads   (gate_mon_reads),
+      .trk_rd_data (gate_trk_rd_data),
+      .trk_words   (gate_trk_words),
+      .trk_reads   (gate_trk_reads)
   );
 
-  tak_ram_1p_pad_pair #(
-      .WIDTH   (144),
-      .MACRO_W (39),
-      .MACRO_AW(11),
-      .ROWS    (2),
-      .COLS    (4),
-      .ADDR_W  (12)
-  ) u_rw (
+  tak_ram_1p_pair #(
+      .WIDTH   (MAIN_W),
+      .MACRO_W (MAIN_MACRO_W),
+      .MACRO_AW(MAIN_LINE_W),
+      .ROWS    (MAIN_ROWS),
+      .COLS    (MAIN_COLS),
+      .ADDR_W  (MAIN_ADDR_W)
+  ) u_main (
       .clk         (clk),
       .first       (first_reg),
       .en          (en[0]),
       .wr          (wr[0]),
-      .addr        (addr),
-      .line        (line),
-      .gold_words  (gold_rw_words),
-      .gate_words  (gate_rw_words),
-      .gold_reads  (gold_rw_reads),
-      .gate_reads  (gate_rw_reads),
-      .gold_row    (gold_rw_rd_row),
-      .gate_row    (gate_rw_rd_row),
-      .gold_rd_data(gold_rw_rd_data),
-      .gate_rd_data(gate_rw_rd_data)
+      .addr        (addr[MAIN_ADDR_W-1:0]),
+      .line        (line[MAIN_LINE_W-1:0]),
+      .gold_words  (gold_main_words),
+      .gate_words  (gate_main_words),
+      .gold_reads  (gold_main_reads),
+      .gate_reads  (gate_main_reads),
+      .gold_row    (gold_main_rd_row),
+      .gate_row    (gate_main_rd_row),
+      .gold_rd_data(gold_main_rd_data),
+      .gate_rd_data(gate_main_rd_data)
   );
 
-  tak_ram_1p_pad_pair #(
-      .WIDTH(41)
+  tak_ram_1p_pair #(
+      .WIDTH  (41),
+      .MACRO_W(HIT_MACRO_W)
   ) u_hit (
       .clk         (clk),
       .first       (first_reg),
@@ -201,8 +221,9 @@ module tak_ram_1p_pad_miter (
       .gate_rd_data(gate_hit_rd_data)
   );
 
-  tak_ram_1p_pad_pair #(
-      .WIDTH(33)
+  tak_ram_1p_pair #(
+      .WIDTH  (33),
+      .MACRO_W(MON_MACRO_W)
   ) u_mon (
       .clk         (clk),
       .first       (first_reg),
@@ -220,9 +241,10 @@ module tak_ram_1p_pad_miter (
       .gate_rd_data(gate_mon_rd_data)
   );
 
-  tak_ram_1p_pad_pair #(
-      .WIDTH(257),
-      .COLS (5)
+  tak_ram_1p_pair #(
+      .WIDTH  (257),
+      .MACRO_W(TRK_MACRO_W),
+      .COLS   (TRK_COLS)
   ) u_trk (
       .clk         (clk),
       .first       (first_reg),
