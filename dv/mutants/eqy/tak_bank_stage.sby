@@ -4,7 +4,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang +incdir+@GOLD@/rtl @GOLD@/rtl/lib/tak_fifo.v @GOLD@/rtl/tak_bank_pattern.v @GOLD@/rtl/tak_bank_leaf.v @GOLD@/rtl/tak_bank_group.v @GOLD@/rtl/tak_bank_slice.v @GOLD@/rtl/tak_bank_stage.v @GOLD@/rtl/tak_bank.v @GOLD@/rtl/tak_penc.v @GOLD@/dv/formal/lib/tak_bank_penc_fv.sv @GOLD@/dv/mutants/eqy/tak_bank_side.sv --top tak_bank_side
