@@ -144,8 +144,8 @@ formal-deep: | $(BUILD_DIR)
 mutants: | $(BUILD_DIR)
 	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh
 
-# The eqy, Yosys and SymbiYosys proofs of the rows in dv/mutants/equivalent, on their own. make mutants and
-# make ci run them as jobs of the pool.
+# The eqy, Yosys and SymbiYosys proofs of the rows in dv/mutants/equivalent, on their own, JOBS of them
+# side by side (every CPU by default). make mutants and make ci run them as jobs of the pool.
 mutants-eqy: | $(BUILD_DIR)
 	python3 dv/mutants/eqy.py --build $(BUILD_DIR)
 

@@ -178,29 +178,50 @@ Targets not met
   data bits of that line, the read registers whose last read was that line and rd_data after such a
   read stay equal. The first cycle assumes the two copies equal on the tracked line and the read
   registers. Copies of the mutant trees with a data bit flipped on write or on read fail both
-  miters. ``make mutants-eqy`` now proves 16 rows in 127 s of CPU (79 s on two jobs), against
-  78 s for the nine rows before.
+  miters.
 
   The miters of m80, m49 and m50 put the product and a copy with the row applied side by side on the
-  same inputs and close by k-induction (smtbmc with yices). They hold at the sizes they are built
-  at, which are smaller than the shipped ones. m80 resets the pointer of tak_fit_delay to all ones,
-  which moves every word one slot down. We pair each mutant state with the product state whose
-  pointer is one higher and whose words sit one slot up. Every power-up state of either copy has
-  exactly one partner, and dv/mutants/eqy/m80.sby proves at depth 2 that the pairing lasts and keeps
-  the outputs equal, for the four delay lines of the fitter at their own depths and delays with a
-  2-bit word in the flop RAM (1 s of CPU). m49 and m50 (tak_bank_stage) let the hits and inits in
-  flight through a flush or reset, or send hits on every layer during it. They only change the match
-  and kill flops of a context that no init has cleared since the flush, and a context is read only
-  after the init of a header sent after the flush, which follows the same stages.
-  dv/mutants/eqy/tak_bank_stage.sby proves that tak_bank and tak_penc (one bank of two patterns)
-  give the same outputs from the same power-up state, at depth 4 with lemmas over the contexts
-  cleared since the flush, the end markers in the tree and the readout sequence (about 40 s of CPU
-  each). It assumes that after the port reset and after a flush every item on the SM stream other
-  than a header follows a header, the rule that a_item_open of dv/check/tak_bank_chk.sv asserts in
-  the unit and top-level testbenches. Without that assumption the miter of m49 fails at step 12,
-  where the mutant sends a road and the product the trailer, because a trailer right after the reset
-  marks context 0 done before any init has cleared its match flops. So no run that keeps the framing
-  rule can kill these two rows.
+  same inputs and close by k-induction (smtbmc, with yices for m80 and bitwuzla for m49 and m50).
+  They hold at the sizes they are built at, which are smaller than the shipped ones. m80 resets the
+  pointer of tak_fit_delay to all ones, which moves every word one slot down. We pair each mutant
+  state with the product state whose pointer is one higher and whose words sit one slot up. Every
+  power-up state of either copy has exactly one partner, and dv/mutants/eqy/m80.sby proves at depth
+  2 that the pairing lasts and keeps the outputs equal, for the four delay lines of the fitter at
+  their own depths and delays with a 2-bit word in the flop RAM (4 s of CPU). m49 and m50
+  (tak_bank_stage) let the hits and inits in flight through a flush or reset, or send hits on every
+  layer during it. They only change the match and kill flops of a context that no init has cleared
+  since the flush, and a context is read only after the init of a header sent after the flush, which
+  follows the same stages. dv/mutants/eqy/tak_bank_stage.sby proves that tak_bank and tak_penc (one
+  bank of two patterns) give the same outputs from the same power-up state, at depth 4 with lemmas
+  over the contexts cleared since the flush, the end markers in the tree and the readout sequence
+  (about 15 s of CPU each with bitwuzla, against 110 s with yices). It assumes that after the port
+  reset and after a flush every item on the SM stream other than a header follows a header, the rule
+  that a_item_open of dv/check/tak_bank_chk.sv asserts in the unit and top-level testbenches.
+  Without that assumption the miter of m49 fails at step 12, where the mutant sends a road and the
+  product the trailer, because a trailer right after the reset marks context 0 done before any init
+  has cleared its match flops. So no run that keeps the framing rule can kill these two rows.
+
+  Each kind of proof was run once on a copy of the tree where the row had a change that is not
+  equivalent instead of its own, and each failed. For eqy, m106.eqy (sat strategy) failed on a
+  lead_max that takes the smaller lead, where its induction did not close within depth 5, and
+  m22.eqy (sby strategy) failed on a mon_en_reg loaded with the inverted header bit, where it found
+  the partitions not equivalent. The Yosys equiv scripts left unproven $equiv cells, so that
+  equiv_status -assert failed, for tak_comb_gather.ys with taken[l] taking the larger of its two
+  arms or with the suffix sums joined by an OR, for tak_fit_slot.ys with the rounded residual
+  inverted or with the last residual left out of g_res, and for tak_comb_fetch.ys with
+  walk_pend_a_reg loaded from the inverse of next_a. The miters failed in their base case, m80.sby
+  with the read address of tak_fit_delay one higher, tak_bank_stage.sby with hit_reg loaded from
+  the inverted hits and m140.sby with the write data of tak_ram_1p inverted. m139.sby shares its
+  miter with m140.sby, and the other rows' proofs were not run on a changed copy.
+
+  eqy configs for m59, m64, m65 and m90 were tried and were not kept, so these rows stay on their
+  Yosys equiv scripts. tak_comb_gather as one partition with the sby strategy (bitwuzla, depth 2)
+  had not closed after 150 s, and its default partitioning gives 2,915 partitions of about a second
+  each. The partitioning of tak_fit_slot alone took about three minutes. m59 with the sby strategy
+  at depth 3 ended with the head_data partition unknown after 72 s of CPU, as before.
+
+  ``make mutants-eqy JOBS=2`` proves the 16 rows in 277 s of CPU and 243 s on two jobs, on a machine
+  shared with other runs. The longest proof is m59 (67 s, 44 s of CPU) and the largest m58 (280 MB).
 * CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on

@@ -114,7 +114,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="rows to prove (all listed rows by default)")
     parser.add_argument("--build", default=os.environ.get("BUILD_DIR", str(ROOT / "build")))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count()),
+                        help="proofs side by side (JOBS, else every CPU)")
     parser.add_argument("--timeout", type=float, default=900.0, help="wall seconds per proof")
     parser.add_argument("--cpu-limit", type=float, default=120.0,
                         help="CPU seconds per process of a proof")
