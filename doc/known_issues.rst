@@ -74,11 +74,12 @@ Sign-off items not done
   (total -1,591 ps) from the inputs run, flush_busy and dp_flush, which reach the newest-tag
   register through about 40 levels and had 40% of the period as input delay. They come from the
   run and flush state registers of tak_csr through at most one compare, so syn/constraint.sdc now
-  gives these three inputs 20% of the period in every unit, with that reason. Register to register
-  the first layout needed 2,170 ps, and every other figure of it was met. The second attempt, with
-  20%, stopped in global routing, where detailed placement after the repair could not place four
-  repeaters (DPL-0036), probably between the 32 register-file macros at 42% utilization. A lower
-  utilization or a wider macro halo for this partition was not tried.
+  gives these three inputs 20% of the period in every unit, with that reason. Its longest
+  register-to-register data path was 2,154 ps at WC (``make pnr PART=ingress``, the layout table of
+  the README), and every other figure of it was met. The second attempt, with 20%, stopped in
+  global routing, where detailed placement after the repair could not place four repeaters
+  (DPL-0036), probably between the 32 register-file macros at 42% utilization. A lower utilization
+  or a wider macro halo for this partition was not tried.
 * ``make netlist-check`` cuts the RAM macros out of both sides of its miter, because their liberty
   files have no function. Each macro's outputs become free inputs shared by the RTL and the
   netlist, and its inputs become outputs that must match, so the check covers the logic around the
