@@ -238,8 +238,13 @@ Targets not met
   limited to flops. An earlier run of the same target on nearly the same RTL missed by 127 ps on
   these paths, so the figure moves by about 100 ps from run to run.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
-  (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
-  (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.
+  (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events sent
+  back to back (``make test-unit UNIT=tak_ingress``, run throughput). The 8 hits per cycle of the
+  requirements are therefore met within an event only. The rate case is not affected, because its
+  events are 900 cycles apart on average and the input FIFOs take up the difference. s_hit tready
+  never went low in rate_one_layer and rate_two_layers (``make ci``). The throughput run fails
+  only below 7.5 hits per cycle overall (``+throughput_min=7500``), so it guards the measured
+  figure and not the target.
 * Comb takes 2.017 cycles per rate-case road against a budget of 2, and 1.036 against 1 for
   single-combination roads, because headers and trailers take their own beats on the combination
   stream (``make test``, dv/unit/tak_comb rate runs).

@@ -105,9 +105,9 @@ Clock, throughput and sizes
      - ``make synth`` (its tak_fit part, as ``make synth-fit`` runs it)
      - yes, before placement
    * - 8 hits per cycle into the block
-     - 8.000 hits per cycle within an event, 7.642 overall on 64-hit events
+     - 8.000 hits per cycle within an event, 7.642 overall on 64-hit events sent back to back
      - ``make test-unit UNIT=tak_ingress`` (throughput)
-     - yes
+     - in part
    * - One fitted candidate per cycle at 400 kHz
      - 1.999 combinations per cycle within an event on the two slots, 1.878 overall
      - ``make test-unit UNIT=tak_fit`` (rate)
@@ -217,6 +217,9 @@ Each item below is described in the known issues (Known issues), under the secti
 
 * The whole design and the fitter's 1.5 ns stage rule are met before placement only (Sign-off
   items not done).
+* The ingress takes 8 hits per cycle within an event only. Each event costs it three more cycles,
+  so 64-hit events sent back to back pass at 7.64 hits per cycle. The rate case is not affected
+  (Targets not met).
 * Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
   miters, where the requirements name eqy or mcy (Targets not met).
 * tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of the product front
