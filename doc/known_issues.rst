@@ -108,8 +108,9 @@ Sign-off items not done
   before the row copies of the coordinate, which were the two attempts at it. We have not shown
   which part of the change gave the 858 ps, and ABC's mapping of a large module varied by tens of
   picoseconds between runs before. Only fitfront, fitprodhit and trkfifo of the fitter have a
-  routed layout, and their longest register-to-register paths after routing are 1,361, 1,356 and
-  1,079 ps at WC.
+  routed layout, and their longest register-to-register data paths after routing are 1,361, 1,356
+  and 1,079 ps at WC (``make pnr``), without the setup time and clock skew that the stage rule
+  counts.
 * ``make gls`` runs one top-level test and the reset testbench on the synthesized one-bank netlist
   (1,469,595 cells, 189,366 flops, 236 macros), and both pass. tb_tak_top runs diag_version only,
   which sends 12 events with roads and tracks and reads ID and SIZES. On the netlist, tb_tak_top

@@ -294,8 +294,10 @@ Each partition is laid out by `make pnr PART=<name>` at the chip clock of 2,778 
 parasitics, and then checked against its RTL by `make netlist-check PART=<name>` (ABC dprove) or,
 where dprove does not decide, by `make netlist-sim PART=<name>` (the routed netlist beside the RTL
 in Icarus from unknown state, 20,000 random cycles). Slack is worst and total negative slack in ps.
-Hold repair aims at a margin of 20 ps. Register to register gives the longest data path at WC,
-which for the fitter half is read against the 1.5 ns stage rule.
+Hold repair aims at a margin of 20 ps. Register to register gives the data delay of the longest
+path at WC, from the launching clock pin to the capturing data pin, so it leaves out setup time and
+clock skew. The fitter's stage rule is read off the period that path needs (period less slack),
+which `make pnr` prints beside it and this table leaves out.
 
 | PART | contents | cells | macros | util | setup WC | setup BC | hold WC | hold BC | reg to reg | DRC | peak | netlist check |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
