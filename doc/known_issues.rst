@@ -49,8 +49,9 @@ Sign-off items not done
   so far. Twelve of them routed with no unrouted net, no router DRC violation and no negative setup
   or hold slack at WC and BC, at 2,778 ps with the one syn/config.mk and syn/constraint.sdc.
   pencmon, fitfront and hitlayer were laid out before the SDC gave run, flush_busy and dp_flush 20%
-  of the period, so they hold those inputs to 40%. Only spy and later partitions were synthesized
-  with the final reset map, and the layouts of csrload and the ingress predate the IDLE_DROPS fixes.
+  of the period, so they hold those inputs to 40%. Only spy was synthesized with the final reset
+  map, and csrload, the ingress and possibly pencmon are older than a change to their own RTL, as
+  the README gives under Layouts.
   The dedup layout was stopped in detail routing when the time ran out, in its second iteration with
   4,987 violations left and 16.5 GB in use, which is not counted as an attempt. Of tak_top, this
   leaves tak_dedup, the rest of tak_comb (combrest), the back half of the fitter slot (fitback), the

@@ -325,11 +325,19 @@ attempt, with 20%, stopped in global routing, where detailed placement could not
 repeaters. Both attempts are in `doc/known_issues.rst`. The slice and rw run at reduced sizes,
 whose compare and pick networks are much smaller than in the product.
 
-Synthesis keeps each synchronous reset as the last gate ahead of its flop since csrload and ssmap
-were laid out. fitprodhit was laid out with the first version of that map, whose gates ABC did not
-see, and spy with the final one (see Synthesis and layout in `doc/design.rst`). The TRACKS and
-IDLE_DROPS fixes in tak_dedup, tak_ingress and tak_csr came after the layouts of csrload and of
-the ingress.
+Every layout but fitprodhit and spy was synthesized before synthesis kept each synchronous reset
+as the last gate ahead of its flop. fitprodhit was laid out with the first version of that map,
+whose gates ABC did not see, and spy with the final one (see Synthesis and layout in
+`doc/design.rst`). Some layouts are also older than a change to their own RTL:
+
+| PART | RTL changes after the layout |
+|---|---|
+| pencmon | possibly the reset of tlast in tak_mon, because pencmon was first laid out before that change and the sources of the run in the table were not recorded |
+| csrload | the IDLE_DROPS fix of tak_csr, which discards the idle drops still on their way for two cycles after a counter clear, so the netlist check compared the RTL before it |
+| ingress | the IDLE_DROPS fixes of tak_ingress_port (a word in the input register when a flush takes effect) and tak_ingress, so the netlist simulation ran against the RTL before them |
+| rw | none, it was laid out at `WINDOW=4` with the road-window parameter |
+| fitprodhit | none, it is the hit place that the cut of the product front end made a module |
+| the others | none |
 
 The dedup layout (46,347 cells after synthesis, 12 macros, 40% utilization) was stopped in detail
 routing when the time ran out, in its second iteration with 4,987 violations left and 16.5 GB in
