@@ -55,13 +55,15 @@ Sign-off items not done
   The dedup layout was stopped in detail routing when the time ran out, in its second iteration with
   4,987 violations left and 16.5 GB in use, which is not counted as an attempt. Of tak_top, this
   leaves tak_dedup, the rest of tak_comb (combrest), the back half of the fitter slot (fitback), the
-  other slot and the rest of the product front end (fitprodrest) without a layout. fitprodrest can
-  only be laid out at a reduced store of 2 hits per buffer (60,648 cells after synthesis, against
-  292,270 at the product's 16), which leaves out most of the fan-out of the constant block to the
-  eight hit places. The wires between partitions are in no layout, and the reduced partitions (slice
-  at two groups, rw at a window of 4 roads) do not stand for the timing of the full-size units. The
-  group tile is from an earlier run under the SDC of that time, which put the port delays on the
-  ideal clock edge, and was timed for setup at WC and hold at BC only.
+  other slot and the rest of the product front end (fitprodrest) without a layout. The top of
+  tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are in no partition,
+  so they have no layout either. fitprodrest can only be laid out at a reduced store of 2 hits per
+  buffer (60,648 cells after synthesis, against 292,270 at the product's 16), which leaves out most
+  of the fan-out of the constant block to the eight hit places. The wires between partitions are in
+  no layout, and the reduced partitions (slice at two groups, rw at a window of 4 roads) do not
+  stand for the timing of the full-size units. The group tile is from an earlier run under the SDC
+  of that time, which put the port delays on the ideal clock edge, and was timed for setup at WC
+  and hold at BC only.
 * The port delays of a partition refer to the clock pin of one of its registers
   (``-reference_pin``), so that after clock tree synthesis a port launches and captures like a
   register on the same tree. The first layout of fitfront, with the delays on the ideal clock

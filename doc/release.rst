@@ -8,8 +8,9 @@ candidate, and its ID register reads 0x5441_4B10. It contains every unit and run
 Tacking-AM requirements list, with two event contexts, check-pattern, the spy buffers and the
 counters, along with the C reference model, the testbenches, the proofs and the mutant table. Every
 run of ``make test`` and ``make ci`` passes, and no data corruption or hang is known. It is not a
-release yet because sign-off is open: four pieces of RTL have no routed layout, the ingress layout
-has negative setup slack, and the group tile was laid out under an older SDC.
+release yet because sign-off is open: four pieces of RTL have no routed layout and three are in no
+partition, the ingress layout has negative setup slack, and the group tile was laid out under an
+older SDC.
 
 Targets and figures
 -------------------
@@ -192,7 +193,9 @@ Sign-off
        fast corners, for the whole block or its partitions
      - twelve partitions clean at both corners, the group tile timed for setup at WC and hold at BC
        only under an older SDC, the ingress at -245 ps of setup at WC, and tak_dedup, the rest of
-       tak_comb, the back half of a fitter slot and the rest of the product front end not laid out
+       tak_comb, the back half of a fitter slot and the rest of the product front end not laid out.
+       The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are in
+       no partition
      - ``make pnr PART=<name>``
      - no
    * - The synthesized netlist passes one top-level test
@@ -223,6 +226,7 @@ Each item below is described in the known issues (Known issues), under the secti
 * Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
   miters, where the requirements name eqy or mcy (Targets not met).
 * tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of the product front
-  end have no layout, the ingress layout has negative setup slack, and the group tile was laid out
-  under an older SDC and not timed at every corner (Sign-off items not done).
+  end have no layout, the top of tak_bank, the logic of tak_fit around its sub-units and the glue of
+  tak_top are in no partition, the ingress layout has negative setup slack, and the group tile was
+  laid out under an older SDC and not timed at every corner (Sign-off items not done).
 * CI was not run on a machine of two cores (Verification weaknesses).

@@ -68,8 +68,10 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 
 The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is not
 released yet, because sign-off is open: four pieces of RTL have no routed layout (tak_dedup, the
-rest of tak_comb, the back half of a fitter slot and the rest of the product front end), the ingress
-layout has negative setup slack, and the group tile was laid out under an older SDC. The synthesized
+rest of tak_comb, the back half of a fitter slot and the rest of the product front end), three are
+in no partition (the top of tak_bank, the logic of tak_fit around its sub-units and the glue of
+tak_top), the ingress layout has negative setup slack, and the group tile was laid out under an
+older SDC. The synthesized
 one-bank netlist passes the top-level test and leaves reset from X with every control output known
 (`make gls`). The whole design has +177 ps at 2,778 ps before placement, and the fitter meets its
 own 1.5 ns stage rule before placement with +183 ps. The four proofs of bank and penc close the step
@@ -344,8 +346,11 @@ routing when the time ran out, in its second iteration with 4,987 violations lef
 use, so tak_dedup has no routed layout yet. Three more pieces of RTL are in no routed layout,
 because one layout runs at a time: the rest of tak_comb (combrest), the back half of a fitter
 combination slot (fitback) and the rest of the product front end with its hit places cut out
-(fitprodrest, defined at 2 of its 16 hits per buffer, 60,648 cells after synthesis). The wires
-between partitions are in no layout.
+(fitprodrest, defined at 2 of its 16 hits per buffer, 60,648 cells after synthesis). No partition
+holds the top of tak_bank (context records, the top stage of the fan-out tree and the end marker),
+the logic of tak_fit around its product front end, slots and track FIFO (credits, stage registers
+and three delay lines) or the glue of tak_top, so these are in no layout either, and neither are
+the wires between partitions.
 
 ## Known issues
 
