@@ -71,8 +71,9 @@ Sign-off items not done
   second attempt with a virtual port clock whose latency was set to the mean insertion delay after
   clock tree synthesis (251 ps) routed with -12 ps of hold at BC on 17 outputs, because the routed
   tree was 108 to 149 ps at BC and 177 to 242 ps at WC. The reference pin keeps the spread of the
-  tree between registers, about half of it at most for a port. fitfront routed with +16 ps of hold
-  at BC, which is under the 20 ps margin that repair aims at but not negative.
+  tree between registers, about half of it at most for a port. fitfront and hitlayer routed with
+  +16 ps of hold at BC and spy with +7 ps, which is under the 20 ps margin that repair aims at but
+  not negative (layout table of the README).
 * The ingress has no clean layout after two attempts. The first had -245 ps of setup at WC
   (total -1,591 ps) from the inputs run, flush_busy and dp_flush, which reach the newest-tag
   register through about 40 levels and had 40% of the period as input delay. They come from the
