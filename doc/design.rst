@@ -790,8 +790,8 @@ with a planted error, one with the reset value inverted and one with the hold mu
 
 The synthesized netlist of the csrload partition was proved equivalent to its RTL from the zero
 state by syn/netlist_check.tcl and ABC's dprove (239 s) with the first version of the map, pointed
-at the synthesized netlist instead of the routed one. The partitions routed before the map came in
-are listed in the README's layout table.
+at the synthesized netlist instead of the routed one. The README (Layouts) gives which partitions
+were routed before the map came in.
 
 syn/report.py prints, per unit of the top, the cells, the area, the worst slack in the top's run,
 the worst slack inside the parts the unit contains and the worse of the two. It then gives the
@@ -886,7 +886,7 @@ copies of the coordinate, 16 partial products and the row sums) is an instance o
 tak_fit_prod_hit, laid out once as fitprodhit. syn/pnr_cut.tcl cuts the hit places out of
 tak_fit_prod as it does for the hit buffer and the comb, and the rest (fitprodrest) is laid out at
 a product store of 2 hits per buffer (``SLOTS=2``, 16 in the product), because at full depth the
-store alone is 292,270 cells.
+rest is 292,270 cells after synthesis, nearly all of it the store and its read ports.
 
 A partition's ports are flops of its neighbours on the same clock tree, so syn/constraint.sdc
 refers every input and output delay to the clock pin of one register of the partition
