@@ -81,9 +81,10 @@ Use cases
        diag_spy_tagfault)
      - yes
 
-``make rate-full`` ran on the tree before the TRACKS, IDLE_DROPS and fitter hit-place changes, with
-two slots in 11 min 38 s of wall time and 14.4 core-minutes of CPU, most of it for the full-build
-compile. Each case took about 190 s for its 1,000 events (about 860,000 cycles).
+``make rate-full`` ran on this tree with two slots in 27 min 4 s of wall time and 37.3
+core-minutes of CPU on a machine shared with other builds, most of it for the full-build compile.
+Each case took about 365 s for its 1,000 events (about 860,000 cycles). The run before, on the tree
+before the TRACKS, IDLE_DROPS and fitter hit-place changes, gave the same latencies.
 
 Clock, throughput and sizes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

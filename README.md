@@ -225,8 +225,8 @@ synthesize them again, which took under 5 minutes each here.
 |---|---|---|---|
 | 99th-percentile latency, last input word to end-event word, rate case with the extra hits on one layer, one bank (300 events) | under 6 us | 808 cycles, 2.24 us | `make test`, `make ci` (dv/top/tak_top rate_one_layer) |
 | the same with the extra hits on two layers, one bank (300 events) | under 6 us | 760 cycles, 2.11 us | `make test`, `make ci` (rate_two_layers) |
-| the same on the full build, roads over all eight banks, one layer (1,000 events) | under 6 us | 881 cycles, 2.45 us (largest 1,313 cycles), on the tree before the TRACKS, IDLE_DROPS and fitter hit-place changes | `make rate-full` |
-| the same on the full build, two layers (1,000 events) | under 6 us | 902 cycles, 2.51 us (largest 1,243 cycles), on the same tree | `make rate-full` |
+| the same on the full build, roads over all eight banks, one layer (1,000 events) | under 6 us | 881 cycles, 2.45 us (largest 1,313 cycles) | `make rate-full` |
+| the same on the full build, two layers (1,000 events) | under 6 us | 902 cycles, 2.51 us (largest 1,243 cycles) | `make rate-full` |
 | the same on the full build, 60 events each, largest of 60 | under 6 us | 786 cycles, 2.18 us (one layer), and 1,070 cycles, 2.97 us (two layers) | `make test-full` (rate_one_layer_full, rate_two_layers_full) |
 | s_hit backpressure in the rate runs | none | none | `make test`, `make test-full`, `make rate-full` |
 | check-pattern finds every loaded pattern and none in the holes, all 4,096 addresses of the full build | every pattern | every pattern, 51 checks | `make test-full` (tak_top.full diag_check_full) |
