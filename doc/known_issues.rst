@@ -253,6 +253,10 @@ Targets not met
 * Comb takes 2.017 cycles per rate-case road against a budget of 2, and 1.036 against 1 for
   single-combination roads, because headers and trailers take their own beats on the combination
   stream (``make test``, dv/unit/tak_comb rate runs).
+* Dedup takes 1.979 tracks per cycle against a budget of 2 on 40 events of about 485 tracks each,
+  sent back to back (``make test-unit UNIT=tak_dedup``, run rate_long), which is about 2.5 cycles
+  lost per event. The run fails only below 1.9 (``+min_rate=1900``). The rate case is not
+  affected, and its latency target is met (``make ci``, rate_one_layer and rate_two_layers).
 * The fitter's row accumulators are 37 bits wide instead of the 42 bits of the specification.
   Every sum of eight 34-bit products fits 37 bits exactly, and the corrected sums B are 42 bits, so
   the results are the same bit for bit.

@@ -238,7 +238,7 @@ synthesize them again, which took under 5 minutes each here.
 | comb cycles per rate-case road | 2 | 2.017 | `make ci` (dv/unit/tak_comb rate_one_layer) |
 | ingress hits per cycle on 64-hit events | 8 | 8.00 within an event, 7.64 overall | `make ci` (dv/unit/tak_ingress throughput) |
 | fitter combinations per cycle on rate-case roads | 2 | 1.999 within an event, 1.878 overall | `make ci` (dv/unit/tak_fit rate) |
-| dedup tracks in per cycle | 2 | 1.963 | `make ci` (dv/unit/tak_dedup rate_long) |
+| dedup tracks in per cycle | 2 | 1.979 on 40 events sent back to back | `make test-unit UNIT=tak_dedup` (rate_long) |
 | random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (2,196 lines and 1,001 branches, 23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded. The fired set at every leaf load of either context is proved equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction). Readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give. Whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | `make formal`, `make ci` |
