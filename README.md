@@ -108,8 +108,8 @@ The targets of the requirements beside the measured figures, with what is not me
   check with a simulation fallback, `make gls` and the reset testbench from unknown state.
 - The trailer count TRACKS saturates at 0xFFFF instead of wrapping, IDLE_DROPS counts a word
   dropped in the cycle a flush takes effect, and a counter clear also clears the drops still on
-  their way to the counter. Stress, reset, flush and mode-change runs written from the
-  specification found all three.
+  their way to the counter. stress_tracks, reset_first_flush and reset_first_flush_clear,
+  written from the specification, found all three.
 - Synthesis keeps every synchronous reset as the last gate ahead of its flop, so the netlist
   leaves reset from X in simulation as it does in silicon.
 - Each hit place of the fitter's product front end is a module of its own (tak_fit_prod_hit),
