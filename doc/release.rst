@@ -224,6 +224,8 @@ Each item below is described in the known issues (Known issues), under the secti
 * The ingress takes 8 hits per cycle within an event only. Each event costs it three more cycles,
   so 64-hit events sent back to back pass at 7.64 hits per cycle. The rate case is not affected
   (Targets not met).
+* The fitter's row accumulators are 37 bits wide where the requirements give 42. Every sum fits
+  37 bits, and the fitter matches the C model bit for bit (Targets not met).
 * Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
   miters, where the requirements name eqy or mcy (Targets not met).
 * tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of the product front
