@@ -137,18 +137,18 @@ module tak_ingress_event #(
   wire fire = in_event && timer_on_reg && (timeout != 16'd0) && (timer_reg >= timeout);
 
   always @(*) begin
-    pop         = {LAYERS{1'b0}};
-    keep        = {LAYERS{1'b0}};
-    drop        = {LAYERS{1'b0}};
-    finish      = {LAYERS{1'b0}};
-    tlast_pop   = {LAYERS{1'b0}};
-    cut_clear   = {LAYERS{1'b0}};
-    six_clear   = {LAYERS{1'b0}};
-    late_head   = {LAYERS{1'b0}};
+    pop           = {LAYERS{1'b0}};
+    keep          = {LAYERS{1'b0}};
+    drop          = {LAYERS{1'b0}};
+    finish        = {LAYERS{1'b0}};
+    tlast_pop     = {LAYERS{1'b0}};
+    cut_clear     = {LAYERS{1'b0}};
+    six_clear     = {LAYERS{1'b0}};
+    late_head     = {LAYERS{1'b0}};
     leftover_head = {LAYERS{1'b0}};
-    six_advance = {LAYERS{1'b0}};
-    new_flags   = 8'd0;
-    lane_data   = {DATA_W{1'b0}};
+    six_advance   = {LAYERS{1'b0}};
+    new_flags     = 8'd0;
+    lane_data     = {DATA_W{1'b0}};
     for (l = 0; l < LAYERS; l = l + 1) begin
       head_last = head_word[l*WORD_W+W_LAST];
       head_perr = head_word[l*WORD_W+W_PERR];
@@ -248,7 +248,7 @@ module tak_ingress_event #(
   always @(*) begin
     for (l = 0; l < LAYERS; l = l + 1) begin
       six_extend[l] = six_valid_reg[l] && !six_clear[l] && (tag_reg == six_last_reg[l] + 1'b1);
-      six_full[l] = !six_advance[l] && (six_last_reg[l] - six_first_reg[l] >= SIX_SPAN_MAX);
+      six_full[l]   = !six_advance[l] && (six_last_reg[l] - six_first_reg[l] >= SIX_SPAN_MAX);
     end
   end
 

@@ -93,7 +93,7 @@ module tak_rw #(
   assign in_ready = s2_ready;
 
   // One port is enough, because patterns are written only while no road is in flight.
-  wire                      pat_rd_en = in_pop && (in_kind == `TAK_K_DATA);
+  wire pat_rd_en = in_pop && (in_kind == `TAK_K_DATA);
 
   tak_ram_1p #(
       .WIDTH (`TAK_PATTERN_W),

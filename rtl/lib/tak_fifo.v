@@ -9,10 +9,10 @@ module tak_fifo #(
     input  wire               clear,
     input  wire               s_valid,
     output wire               s_ready,
-    input  wire [WIDTH-1:0]   s_data,
+    input  wire [  WIDTH-1:0] s_data,
     output wire               m_valid,
     input  wire               m_ready,
-    output wire [WIDTH-1:0]   m_data,
+    output wire [  WIDTH-1:0] m_data,
     output wire [COUNT_W-1:0] count
 );
 
@@ -70,7 +70,9 @@ module tak_fifo #(
       if (pop) begin
         rd_ptr_reg <= next_ptr(rd_ptr_reg);
       end
-      case ({push, pop})
+      case ({
+        push, pop
+      })
         2'b10:   count_reg <= count_reg + 1'b1;
         2'b01:   count_reg <= count_reg - 1'b1;
         default: count_reg <= count_reg;

@@ -8,8 +8,8 @@ module tak_ram_1p_model #(
     input  wire              en,
     input  wire              wr,
     input  wire [ADDR_W-1:0] addr,
-    input  wire [WIDTH-1:0]  wr_data,
-    output wire [WIDTH-1:0]  rd_data
+    input  wire [ WIDTH-1:0] wr_data,
+    output wire [ WIDTH-1:0] rd_data
 );
 
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];

@@ -7,10 +7,10 @@ module tak_ram_1r1w_model #(
     input  wire              clk,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [WIDTH-1:0]  wr_data,
+    input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output wire [WIDTH-1:0]  rd_data
+    output wire [ WIDTH-1:0] rd_data
 );
 
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
