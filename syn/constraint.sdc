@@ -41,7 +41,8 @@ foreach port [get_ports -quiet {run flush_busy dp_flush}] {
 }
 
 # The synchronous reset reaches every flop unbuffered until the reset tree is built in
-# placement, so its paths are excluded here and timed after placement. The back half of a
+# placement, so its paths are excluded in synthesis and in the flow's repair steps. Sign-off of a
+# routed partition (syn/pnr_sta.tcl) removes the exception and times them. The back half of a
 # fitter slot has no reset.
 set reset [get_ports -quiet rst_n]
 if {[llength $reset]} {
