@@ -140,6 +140,18 @@ formal: | $(BUILD_DIR)
 formal-deep: | $(BUILD_DIR)
 	$(call run_proofs,$(FORMAL_DEEP))
 
+# eqy proof that tak_fit_prod is unchanged by moving its hit places into tak_fit_prod_hit, against
+# the tree before that commit, which the script takes from git (outside CI, as a shallow clone has
+# no such tree). An undecided partition, a time-out or more than 4 GB fails it. The planted target
+# runs the same proof against a copy carrying dv/formal/tak_fit_prod_split/planted.tsv and passes
+# only when eqy finds a partition that differs.
+.PHONY: formal-fitsplit formal-fitsplit-planted
+formal-fitsplit: | $(BUILD_DIR)
+	python3 dv/formal/tak_fit_prod_split/run.py --build $(BUILD_DIR) --jobs $(FORMAL_JOBS)
+
+formal-fitsplit-planted: | $(BUILD_DIR)
+	python3 dv/formal/tak_fit_prod_split/run.py --build $(BUILD_DIR) --jobs $(FORMAL_JOBS) --planted
+
 # Deliberate test bugs, each applied to a copy; see dv/mutants/table.tsv
 mutants: | $(BUILD_DIR)
 	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh

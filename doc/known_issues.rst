@@ -318,6 +318,11 @@ Verification weaknesses
   (dv/check/tak_bank_road_chk.sv) is bound only at 64 patterns or fewer, so flush_eight (eight
   banks of 32) and the runs at 512 patterns are checked against the testbench's own list of
   expected items alone.
+* ``make formal-fitsplit`` compares tak_fit_prod with the front end before its hit places became
+  modules at 16 hits per buffer only, because the old front end has no other size, so the 2-hit
+  store of the fitprodrest layout is compared with nothing. The constant store's macros are black
+  boxes on both sides, whose inputs are compared and whose contents are not. The proof runs
+  outside CI, because it needs the old tree from git.
 * The FIFO, credit, pattern and leaf proofs close by k-induction or PDR at small sizes. The
   ingress FIFO is proved at 8 and 16 words, where the RAM wrapper is a flop model, and the 512-word
   FIFO of the build tiles register-file macros that the proof does not see. The lemmas of these

@@ -111,7 +111,8 @@ The targets of the requirements beside the measured figures, with what is not me
 - Synthesis keeps every synchronous reset as the last gate ahead of its flop, so the netlist
   leaves reset from X in simulation as it does in silicon.
 - Each hit place of the fitter's product front end is a module of its own (tak_fit_prod_hit),
-  which can be laid out alone and meets the 1.5 ns stage rule before placement.
+  which can be laid out alone and meets the 1.5 ns stage rule before placement. eqy proves the
+  front end equivalent to the one before the change (`make formal-fitsplit`, outside CI).
 - Seven of the eight waived mutant rows are proved equivalent by eqy, Yosys and SymbiYosys, and
   the eighth left the table with its line.
 
@@ -134,6 +135,8 @@ make ci            # lint, elab, model self-test, formal, one-bank tests with co
 make test-full     # the full-build top-level runs (outside CI)
 make rate-full     # both rate cases on the full build, 1,000 events each (outside CI)
 make formal-deep   # deeper bank BMC and its covers (outside CI, hours)
+make formal-fitsplit  # eqy: tak_fit_prod against the tree before its hit places became modules (outside CI)
+make formal-fitsplit-planted  # the same proof against a copy with a planted bug, which it must reject (outside CI)
 make synth         # full-size synthesis for ASAP7 and OpenSTA at the slow corner (outside CI)
 make synth-fit     # tak_fit alone with a 1,500 ps clock (outside CI)
 make synth-fit-chip  # the netlist of synth-fit timed at the chip clock (outside CI)
@@ -159,6 +162,16 @@ loaded machine, 14.4 core-minutes on two slots in its last run, nine runs passed
 tree), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`, minutes of CPU per
 row), and the deep proofs (`make formal-deep`). The eight-bank readout is covered in CI by the bank
 unit test's run with eight banks of 32 patterns.
+
+The proof that moving the hit places of the fitter's product front end into tak_fit_prod_hit left
+tak_fit_prod unchanged (`make formal-fitsplit`) stays outside CI as well, because it takes the front
+end from before that change out of git, which a shallow clone does not hold. eqy compares the two at
+the product's 16 hits per buffer as one design, cut at every net that both sides name, and in its
+last run it proved all 203 partitions (200 by Yosys sat, the multipliers and the store's read ports
+by yices) in 423 s on two jobs with a sampled peak of 1.53 GB, so it was not split further by hit
+place. `make formal-fitsplit-planted` runs the same proof on a copy whose tak_fit_prod_hit
+sign-extends the low half of the constant (dv/formal/tak_fit_prod_split/planted.tsv). It was
+rejected in 673 s with a counterexample in f4_low_reg.
 
 `make synth` synthesizes hierarchically. Repeated modules (the bank slice with its 16 bank groups,
 the ingress port, the hit-buffer layer and the fetch unit, eight of each), the fitter, comb, dedup,
