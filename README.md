@@ -64,20 +64,32 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 | `sw/` | `tak_regs.h`, register and word formats for software |
 | `syn/` | synthesis and layout configuration |
 
-## Release 1.0
+## Release candidate
 
-The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is not
-released yet, because sign-off is open: four pieces of RTL have no routed layout (tak_dedup, the
-rest of tak_comb, the back half of a fitter slot and the rest of the product front end), three are
-in no partition (the top of tak_bank, the logic of tak_fit around its sub-units and the glue of
-tak_top), the ingress layout has negative setup slack, and the group tile was laid out under an
-older SDC. The synthesized
-one-bank netlist passes the top-level test and leaves reset from X with every control output known
-(`make gls`). The whole design has +177 ps at 2,778 ps before placement, and the fitter meets its
-own 1.5 ns stage rule before placement with +183 ps. The four proofs of bank and penc close the step
-between matching and readout. No run of `make test` fails, and no data corruption or hang is known.
-The targets of the requirements beside the measured figures, with what is not met, are in
-`doc/release.rst`. What changed for 1.0:
+This tree is the candidate for release 1.0. It is not released yet, because sign-off is open and
+some targets are missed. The ID register already reads release 1.0 (0x5441_4B10), ahead of the
+release. Most of what is open concerns the layouts:
+
+- Four pieces of RTL have no routed layout (tak_dedup, the rest of tak_comb, the back half of a
+  fitter slot and the rest of the product front end), and three are in no partition (the top of
+  tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top).
+- The ingress layout has negative setup slack, and the group tile was laid out under an older SDC.
+- spy, fitfront and hitlayer end under the 20 ps hold margin at BC, though not negative.
+- The csrload and ingress layouts, and their netlist checks, are older than the last changes to
+  their RTL.
+- No partition holds 512 patterns, where the requirements ask that `make pnr` use 512.
+- No layout so far times the reset paths.
+
+Beside these, the fitter's row accumulators are 37 bits wide against the 42 bits of the
+requirements, and the mutant rows of tak_bank and tak_top run outside CI. `doc/release.rst` lists
+every miss.
+
+The synthesized one-bank netlist passes the top-level test and leaves reset from X with every
+control output known (`make gls`). The whole design has +177 ps at 2,778 ps before placement, and
+the fitter meets its own 1.5 ns stage rule before placement with +183 ps. The four proofs of bank
+and penc close the step between matching and readout. No run of `make test` fails, and no data
+corruption or hang is known. The targets of the requirements stand beside the measured figures in
+`doc/release.rst`. The candidate brings these changes:
 
 - The road readout no longer closes a loop through every leaf encoder. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads, which is the
