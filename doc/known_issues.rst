@@ -54,8 +54,9 @@ Sign-off items not done
   the README gives under Layouts.
   The dedup layout was stopped in detail routing when the time ran out, in its second iteration with
   4,987 violations left and 16.5 GB in use, which is not counted as an attempt. Of tak_top, this
-  leaves tak_dedup, the rest of tak_comb (combrest), the back half of the fitter slot (fitback), the
-  other slot and the rest of the product front end (fitprodrest) without a layout. The top of
+  leaves four pieces of RTL without a layout: tak_dedup, the rest of tak_comb (combrest), the back
+  half of a fitter combination slot (fitback, the same RTL in both slots) and the rest of the
+  product front end (fitprodrest). The top of
   tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are in no partition,
   so they have no layout either. fitprodrest can only be laid out at a reduced store of 2 hits per
   buffer (60,648 cells after synthesis, against 292,270 at the product's 16), which leaves out most
@@ -71,9 +72,21 @@ Sign-off items not done
   second attempt with a virtual port clock whose latency was set to the mean insertion delay after
   clock tree synthesis (251 ps) routed with -12 ps of hold at BC on 17 outputs, because the routed
   tree was 108 to 149 ps at BC and 177 to 242 ps at WC. The reference pin keeps the spread of the
-  tree between registers, about half of it at most for a port. fitfront and hitlayer routed with
-  +16 ps of hold at BC and spy with +7 ps, which is under the 20 ps margin that repair aims at but
-  not negative (layout table of the README).
+  tree between registers, about half of it at most for a port.
+* Three layouts end under the hold margin of 20 ps at BC that repair aims at (``HOLD_SLACK_MARGIN``
+  in syn/config.mk): spy with +7 ps and fitfront and hitlayer with +16 ps (``make pnr``, layout
+  table of the README). Their hold slack is not negative, which the requirements ask, but it falls
+  short of the margin, and none of the three has been laid out again.
+* No partition holds 512 patterns, where the Tacking-AM requirements (Build order) ask that
+  ``make pnr`` use 512. The bank slice is laid out at two groups of two patterns (4 patterns) and
+  the group tile at 32 patterns, because a slice of 512 patterns (16 groups of 32) is about 450,000
+  cells after synthesis, far beyond the 60,000 cells that one layout can take here. The pick among
+  16 groups and the bank stage that feeds 16 groups are therefore in no layout at their product
+  size.
+* No layout so far times the reset paths. syn/constraint.sdc sets a false path from rst_n, because
+  the reset reaches every flop unbuffered until placement builds its tree, and every layout of the
+  README's table was timed with that exception still in place. So the routed slack of every
+  partition leaves out the synchronous reset network.
 * The ingress has no clean layout after two attempts. The first had -245 ps of setup at WC
   (total -1,591 ps) from the inputs run, flush_busy and dp_flush, which reach the newest-tag
   register through about 40 levels and had 40% of the period as input delay. They come from the

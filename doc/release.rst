@@ -8,9 +8,10 @@ candidate, and its ID register reads 0x5441_4B10. It contains every unit and run
 Tacking-AM requirements list, with two event contexts, check-pattern, the spy buffers and the
 counters, along with the C reference model, the testbenches, the proofs and the mutant table. Every
 run of ``make test`` and ``make ci`` passes, and no data corruption or hang is known. It is not a
-release yet because sign-off is open: four pieces of RTL have no routed layout and three are in no
-partition, the ingress layout has negative setup slack, and the group tile was laid out under an
-older SDC.
+release yet, because sign-off is open and some targets are missed. Four pieces of RTL have no
+routed layout and three are in no partition, the ingress layout has negative setup slack, three
+layouts end under the hold margin, two are older than their RTL, no layout holds 512 patterns and
+none times the reset paths. What is not met, below, lists every miss.
 
 Targets and figures
 -------------------
@@ -192,12 +193,19 @@ Sign-off
      - Met
    * - Every net routed, no router DRC violation, no negative setup or hold slack at the slow and
        fast corners, for the whole block or its partitions
-     - twelve partitions clean at both corners, the group tile timed for setup at WC and hold at BC
-       only under an older SDC, the ingress at -245 ps of setup at WC, and tak_dedup, the rest of
-       tak_comb, the back half of a fitter slot and the rest of the product front end not laid out.
-       The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are in
-       no partition
-     - ``make pnr PART=<name>``
+     - 14 partitions routed with no DRC violation. Twelve have no negative slack at WC and BC, but
+       spy (+7 ps), fitfront (+16 ps) and hitlayer (+16 ps) end under the 20 ps hold margin at BC,
+       and csrload was laid out and checked against the RTL before the last change of tak_csr. The
+       ingress has -245 ps of setup at WC and predates the last changes of its RTL, and the group
+       tile was timed for setup at WC and hold at BC only, under an older SDC. No layout times the
+       reset paths. tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of
+       the product front end are not laid out, and the top of tak_bank, the logic of tak_fit around
+       its sub-units and the glue of tak_top are in no partition
+     - ``make pnr PART=<name>``, ``make netlist-check PART=<name>``
+     - no
+   * - ``make pnr`` uses 512 patterns
+     - no partition holds 512 patterns. The slice is laid out at 4 and the group tile at 32
+     - ``make pnr PART=slice``, ``make pnr PART=group``
      - no
    * - The synthesized netlist passes one top-level test
      - passed on the whole one-bank netlist, with 12 events against the C model, ID 0x5441_4B10
@@ -221,6 +229,17 @@ Each item below is described in the known issues (Known issues), under the secti
 
 * The whole design and the fitter's 1.5 ns stage rule are met before placement only (Sign-off
   items not done).
+* tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of the product front
+  end have no layout, and the top of tak_bank, the logic of tak_fit around its sub-units and the
+  glue of tak_top are in no partition. The ingress layout has negative setup slack, and the group
+  tile was laid out under an older SDC and not timed at every corner (Sign-off items not done).
+* spy (+7 ps), fitfront (+16 ps) and hitlayer (+16 ps) end under the 20 ps hold margin at BC
+  (Sign-off items not done).
+* The csrload and ingress layouts, and their netlist checks, were made from the RTL before the
+  last changes of tak_csr, tak_ingress and tak_ingress_port (Sign-off items not done).
+* No layout times the reset paths (Sign-off items not done).
+* ``make pnr`` uses 512 patterns in no partition. The slice is laid out at 4 patterns and the group
+  tile at 32 (Sign-off items not done).
 * The ingress takes 8 hits per cycle within an event only. Each event costs it three more cycles,
   so 64-hit events sent back to back pass at 7.64 hits per cycle. The rate case is not affected
   (Targets not met).
@@ -228,8 +247,11 @@ Each item below is described in the known issues (Known issues), under the secti
   37 bits, and the fitter matches the C model bit for bit (Targets not met).
 * Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
   miters, where the requirements name eqy or mcy (Targets not met).
-* tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of the product front
-  end have no layout, the top of tak_bank, the logic of tak_fit around its sub-units and the glue of
-  tak_top are in no partition, the ingress layout has negative setup slack, and the group tile was
-  laid out under an older SDC and not timed at every corner (Sign-off items not done).
+* The mutant rows of tak_bank and tak_top run in ``make mutants`` only and not in CI, although the
+  requirements put each unit's share in CI (Targets not met).
+* The unit runs of tak_comb and tak_ingress have negative setup slack before placement, -32 ps and
+  -235 ps under the port budgets of their own runs (Targets not met).
+* Comb takes 2.017 cycles per rate-case road against its budget of 2, and dedup 1.979 tracks per
+  cycle against its budget of 2. Both budgets are the design's own, and the rate case meets its
+  latency target (Targets not met).
 * CI was not run on a machine of two cores (Verification weaknesses).
