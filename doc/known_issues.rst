@@ -145,29 +145,22 @@ Targets not met
 
 * dv/mutants/table.tsv has 170 rows over every RTL and library file except the two wrappers of the
   register-file models, which only connect ports and take no operator. tak_top.v has only five
-  lines that take an operator, where one row per 80 lines would give eight. In an earlier run of
-  ``make ci`` that ran every row, 140 rows were killed by their named runs. Since then, in
-  ``make mutants`` with MUTANT_IDS set to them, m82 and m150 are killed by tak_fit/flush and the
-  new tak_fit/ties, m67 (tak_csr) by top/tak_top diag_spy_reset, whose SPY_DATA read gets no
-  response and is failed by the testbench's limit of 2,000 cycles on every register access, and
-  m113 and m167 (tak_penc) by the new run
-  unit/tak_bank flush_readout, which flushes in the cycle in which a trailer is taken or a check
-  road leaves. m177, drawn on the row copies of the hit coordinate in tak_fit_prod_hit, and m178 to
-  m185, drawn on the track FIFO in register-file banks, are killed by tak_fit/reset. m64, m65 and
-  m90 are proved equivalent by Yosys equiv scripts in the mutant step (``make mutants-eqy``), which
-  takes m64 out of the waivers, and m49, m50 and m80 by SymbiYosys miters in the same step. That
-  gave 154 killed rows, nine proved equivalent (m106, m141 and m142 by eqy, m64, m65 and m90 by
-  Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an argument alone. Seven of
-  the waived rows have since been proved (below), and m87 left the table because its line is gone
-  (the multipliers of the eight hit places are now instances of tak_fit_prod_hit). That leaves 170
-  rows, 154 killed, 16 proved equivalent (dv/mutants/equivalent) and none waived, and no row
-  survives. The
-  Tacking-AM requirements (Verification and sign-off) allow at most two waived rows, and ``make
-  mutants`` and ``make ci`` now fail the mutant step when more than two enabled rows are waived. The
-  requirements name eqy or mcy for the proofs, but only seven rows are proved by eqy. m59, m64, m65
-  and m90 are proved by Yosys equiv scripts and m49, m50, m80, m139 and m140 by SymbiYosys miters.
-  The closing run of ``make ci`` ran the 131 rows of its share (below), with 115 killed, 16 proved
-  equivalent and none waived. Row m77 left the table because it does not build.
+  lines that take an operator, where one row per 80 lines would give eight. Each row names the run
+  that kills it. Of the 170 rows, 154 are killed by their named runs and 16 are proved equivalent
+  (dv/mutants/equivalent) in ``make mutants-eqy``. None is waived and none survives, and ``make
+  mutants`` and ``make ci`` fail the mutant step when more than two enabled rows are waived, the
+  limit of the Tacking-AM requirements (Verification and sign-off). One run of ``make ci`` over
+  every row killed 140 rows. The other 14 (m67, m82, m113, m150, m167 and m177 to m185) survived
+  that run or were drawn after it, and were killed in ``make mutants`` runs of those rows alone
+  (``MUTANT_IDS``). The closing run of ``make ci`` ran the 131 rows of its share (below), with 115
+  killed, 16 proved equivalent and none waived. m67 (tak_csr) is killed by the testbench's limit of
+  2,000 cycles on a register access, because the SPY_DATA read of diag_spy_reset gets no response.
+  m87 left the table because its line is gone (the multipliers of the eight hit places are now
+  instances of tak_fit_prod_hit), and m77 because it does not build.
+
+  The requirements name eqy or mcy for the proofs, but only seven of the 16 rows are proved by eqy
+  (m22, m28, m58, m100, m106, m141 and m142). m59, m64, m65 and m90 are proved by Yosys equiv
+  scripts and m49, m50, m80, m139 and m140 by SymbiYosys miters, all in the same step.
 
   m22, m28, m58 and m100 are proved by eqy at the shipped sizes, and m59 by a Yosys equiv induction
   at the shipped sizes (dv/mutants/eqy/tak_comb_fetch.ys). The eqy configs of m22, m28 and m58 start
@@ -228,11 +221,11 @@ Targets not met
   the inverted hits and m140.sby with the write data of tak_ram_1p inverted. m139.sby shares its
   miter with m140.sby, and the other rows' proofs were not run on a changed copy.
 
-  eqy configs for m59, m64, m65 and m90 were tried and were not kept, so these rows stay on their
-  Yosys equiv scripts. tak_comb_gather as one partition with the sby strategy (bitwuzla, depth 2)
-  had not closed after 150 s, and its default partitioning gives 2,915 partitions of about a second
-  each. The partitioning of tak_fit_slot alone took about three minutes. m59 with the sby strategy
-  at depth 3 ended with the head_data partition unknown after 72 s of CPU, as before.
+  m59, m64, m65 and m90 stay on their Yosys equiv scripts, because eqy does not decide them within
+  a CI budget. tak_comb_gather as one partition with the sby strategy (bitwuzla, depth 2) had not
+  closed after 150 s, and its default partitioning gives 2,915 partitions of about a second each.
+  The partitioning of tak_fit_slot alone took about three minutes. m59 with the sby strategy at
+  depth 3 ended with the head_data partition unknown after 72 s of CPU.
 
   ``make mutants-eqy JOBS=2`` proves the 16 rows in 277 s of CPU and 243 s on two jobs, on a machine
   shared with other runs. The longest proof is m59 (67 s, 44 s of CPU) and the largest m58 (280 MB).
