@@ -696,6 +696,57 @@ returns the old word. The liberty files give only timing, so these are our assum
 fake macros, and the wrappers need nothing else from them. Synthesis reads
 the wrappers with the macros as black boxes from their liberty and LEF files (``make synth``).
 
+Functional coverage
+-------------------
+
+Beside line and branch coverage, the top-level testbench samples the cover points below
+(dv/top/tak_top/tak_cov.svh). Most of them watch the block's ports. The event mode is taken from
+the event start in the ingress, the commit from the COMMIT write in the csr, and the busy units
+from their idle bits. ``make coverage`` runs them on the one-bank build and fails when a bin is
+neither hit nor waived with a reason in dv/coverage_waivers.txt. No bin is waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 45 10
+
+   * - Cover point
+     - Sampled at
+     - Bins
+     - Count
+   * - Event mode
+     - every event start
+     - 6 or 8 layers, the widest don't-care width (0, 1 or 2), bitmap on or off, recovery on or
+       off, and the cross of these four (24 bins). Threshold 4 to 8, no, one or several required
+       layers, hit-sharing threshold 0 to 8
+     - 50
+   * - End-event flags
+     - every end-event word on m_track
+     - each of the 16 flags set (parity to check overflow)
+     - 16
+   * - Combination cap
+     - every end-event word of an event with fitted combinations
+     - cap reached or not
+     - 2
+   * - Track
+     - every track word on m_track
+     - the missing layer of a 7-of-8 fit (0 to 7), and each saturation flag (five parameters,
+       chi-square and the restored coordinate)
+     - 15
+   * - Commit
+     - every COMMIT write
+     - untagged or by tag, between events or while an event arrives, and their cross
+     - 8
+   * - Flush and port reset
+     - the first cycle of each, once per unit busy then
+     - the ten datapath units, flush or port reset, and their cross
+     - 32
+   * - Output stall
+     - every cycle a valid beat waits for ready
+     - on m_track a track word or an end-event word, on m_mon a road word or the last word
+     - 4
+
+That makes 127 bins.
+
 Synthesis and layout
 --------------------
 

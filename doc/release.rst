@@ -160,8 +160,8 @@ Continuous integration
      - 48.2 core-minutes
      - ``make ci`` (``.ci/run``)
      - yes
-   * - 90% of lines and branches per unit, every exclusion with a reason, and the test plan's cover
-       points
+   * - 90% of lines and branches per unit, every exclusion with a reason, and the cover points of
+       the design document (Functional coverage)
      - 100% of 2,196 lines and 1,001 branches, 23 points waived, 127 of 127 functional bins, in
        the closing run
      - ``make coverage``, ``make ci``
