@@ -122,7 +122,12 @@ Sign-off items not done
   at 1,500 ps has +183 ps (a combination slot) and +781 ps in the partial-product stage, after each
   hit place of the product front end became a module of its own (tak_fit_prod_hit). With the eight
   hit places in one module the stage missed by 77 ps in ``make synth-fit``, and by 6 ps in the run
-  before the row copies of the coordinate, which were the two attempts at it. We have not shown
+  before the row copies of the coordinate, which were the two attempts at it. On that RTL,
+  tak_fit_prod alone at 1,500 ps (``make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500``) missed
+  by 1 ps register to register at one endpoint of the partial-product stage (coefficient to
+  low_part, the next endpoint +9 ps) and by 14 ps from the cst_wr_en port under the 40% port
+  budget, with 479,575 cells, 24 macros and 67,952 um2. That run has not been repeated on this
+  tree. We have not shown
   which part of the change gave the 858 ps, and ABC's mapping of a large module varied by tens of
   picoseconds between runs before. Only fitfront, fitprodhit and trkfifo of the fitter have a
   routed layout, and their longest register-to-register data paths after routing are 1,361, 1,356

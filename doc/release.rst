@@ -249,8 +249,9 @@ Each item below is described in the known issues (Known issues), under the secti
   miters, where the requirements name eqy or mcy (Targets not met).
 * The mutant rows of tak_bank and tak_top run in ``make mutants`` only and not in CI, although the
   requirements put each unit's share in CI (Targets not met).
-* The unit runs of tak_comb and tak_ingress have negative setup slack before placement, -32 ps and
-  -235 ps under the port budgets of their own runs (Targets not met).
+* The unit runs of tak_comb and tak_ingress have negative setup slack before placement under the
+  port budgets of their own runs, -32 ps for tak_comb and -235 ps for tak_ingress, whose run was
+  on older RTL with 40% of the period as input delay on run (Targets not met).
 * Comb takes 2.017 cycles per rate-case road against its budget of 2, and dedup 1.979 tracks per
   cycle against its budget of 2. Both budgets are the design's own, and the rate case meets its
   latency target (Targets not met).

@@ -233,53 +233,69 @@ synthesize them again, which took under 5 minutes each here.
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| 99th-percentile latency, last input word to end-event word, rate case with the extra hits on one layer, one bank (300 events) | under 6 us | 808 cycles, 2.24 us | `make test`, `make ci` (dv/top/tak_top rate_one_layer) |
-| the same with the extra hits on two layers, one bank (300 events) | under 6 us | 760 cycles, 2.11 us | `make test`, `make ci` (rate_two_layers) |
-| the same on the full build, roads over all eight banks, one layer (1,000 events) | under 6 us | 881 cycles, 2.45 us (largest 1,313 cycles) | `make rate-full` |
-| the same on the full build, two layers (1,000 events) | under 6 us | 902 cycles, 2.51 us (largest 1,243 cycles) | `make rate-full` |
-| the same on the full build, 60 events each, largest of 60 | under 6 us | 786 cycles, 2.18 us (one layer), and 1,070 cycles, 2.97 us (two layers) | `make test-full` (rate_one_layer_full, rate_two_layers_full) |
-| s_hit backpressure in the rate runs | none | none | `make test`, `make test-full`, `make rate-full` |
-| check-pattern finds every loaded pattern and none in the holes, all 4,096 addresses of the full build | every pattern | every pattern, 51 checks | `make test-full` (tak_top.full diag_check_full) |
-| unsaturated fit parameters within 1 LSB of the NumPy fit (1,069,272 parameters) | 99.9%, none beyond 4 LSB | 100.000%, largest error 0.937 LSB | `make ci` (dv/unit/tak_fit post) |
-| restored coordinates within 1 LSB (102,071 majority fits) | 99% | 99.59% | `make ci` (dv/unit/tak_fit post) |
-| fitter output against the C model, bit for bit | every bit | every bit | `make ci` (dv/unit/tak_fit) |
-| road readout rate of the bank and penc (one bank of 512, two of 512, eight of 32) | 1 road per cycle | 1.000 | `make ci` (dv/unit/tak_bank) |
-| road warrior rate | 1 road per cycle | 1.000 items per cycle | `make ci` (dv/unit/tak_rw) |
-| comb cycles per rate-case road | 2 | 2.017 | `make ci` (dv/unit/tak_comb rate_one_layer) |
-| ingress hits per cycle on 64-hit events | 8 | 8.00 within an event, 7.64 overall | `make ci` (dv/unit/tak_ingress throughput) |
-| fitter combinations per cycle on rate-case roads | 2 | 1.999 within an event, 1.878 overall | `make ci` (dv/unit/tak_fit rate) |
-| dedup tracks in per cycle | 2 | 1.979 on 40 events sent back to back | `make test-unit UNIT=tak_dedup` (rate_long) |
-| random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
-| line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (2,196 lines and 1,001 branches, 23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
-| proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded. The fired set at every leaf load of either context is proved equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction). Readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give. Whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | `make formal`, `make ci` |
-| deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters, see `doc/known_issues.rst`), none waived, none survive | `make mutants`, `make mutants-eqy`, `make ci` |
-| tak_fit at the chip clock of 2,778 ps, its netlist from `make synth` (the fitter part, as `make synth-fit` makes it), worst setup slack at the slow corner before placement | no negative slack | +296 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the partial-product stage, +1,461 ps in the combination slots | `make synth-fit-chip` |
-| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | +183 ps (slot 0, stage 16 to 17), +203 ps (slot 1), +781 ps in the partial-product stage and +226 ps in the product sums, now that each hit place is a module of its own (it missed by 77 ps with the hit places in one module, see `doc/known_issues.rst`). 614,187 cells, 54 macros, 92,042 um2 | `make synth` (its tak_fit part, the run of `make synth-fit`) |
-| tak_fit_prod alone at 1,500 ps, worst register-to-register setup slack at the slow corner before placement, before the hit places became modules | every stage under 1.5 ns | -1 ps at one endpoint of the partial-product stage (coefficient to low_part), next endpoint +9 ps. -14 ps from the cst_wr_en port under the 40% port budget. 479,575 cells and 24 macros, 67,952 um2. Not run since | `make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500` |
-| tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register. 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
-| tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout). 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
-| tak_penc in place, its netlist linked in OpenSTA to the timing model of tak_bank_slice on each of the eight bank inputs, 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +2,221 ps from a bank head register through the pick to head_take, +2,457 ps from the readout context register of tak_bank through fire_valid and leaf_load to the load registers of the banks, with the top of tak_bank linked as well | the netlists of `make synth SYNTH_TOP=tak_penc` and of the tak_bank_slice row, linked by hand (see `doc/known_issues.rst`) |
-| tak_bank_slice alone at 2,778 ps with its 16 groups linked as black boxes, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,443 ps from the head_take port to the head registers, +1,994 ps register to register (group candidates through the pick of 16 groups to leaf_take), +2,642 ps from the bank stage to the group inputs. 450,499 cells with the groups, 69,166 um2 | `make synth SYNTH_TOP=tak_bank_slice SYNTH_PARTS="tak_bank_group tak_bank_slice" SYNTH_BLACKBOXES=tak_bank_group SYNTH_MINIMUM_KEEP_SIZE=` |
-| tak_ssmap alone at 2,778 ps, slow corner before placement | no negative slack | +953 ps from the mt_wr_addr port to the module-table valid flops, +1,792 ps register to register. 34,462 cells and 16 macros, 9,029 um2 | `make synth SYNTH_TOP=tak_ssmap` |
-| tak_hitbuf alone at 2,778 ps, slow corner before placement | no negative slack | +590 ps register to register, from the bucket register of a layer to the write mask of its head RAM through an unbuffered fan-out of 77 loads. 67,569 cells and 96 macros, 35,181 um2 | `make synth SYNTH_TOP=tak_hitbuf` |
-| tak_rw alone at 2,778 ps, slow corner before placement | no negative slack | +1,187 ps from the pat_wr_en port to the pattern RAM address, +1,771 ps register to register. 87,866 cells and 8 macros, 38,794 um2 | `make synth SYNTH_TOP=tak_rw` |
-| tak_mon alone at 2,778 ps, slow corner before placement | no negative slack | +287 ps from the dp_flush port to the rm_ready port, through both port budgets, +2,385 ps register to register. 272 cells, 41 um2 | `make synth SYNTH_TOP=tak_mon` |
-| tak_comb alone at 2,778 ps, slow corner before placement | no negative slack | -32 ps from the hb_hit_rd_data port to the hb_hit_rd_page port (the chain walk of a fetch unit), through both port budgets, +1,087 ps register to register. In place, with the netlist of `make synth SYNTH_TOP=tak_hitbuf` linked in OpenSTA, the walk from the hit RAM of the hit buffer back to its read enable has +1,751 ps and no path through the hit-buffer ports has less than +1,434 ps. 87,707 cells and 4 macros, 12,579 um2 | `make synth SYNTH_TOP=tak_comb` |
-| tak_dedup alone at 2,778 ps, slow corner before placement | no negative slack | +222 ps from the dp_flush port to the fd_ready port, through both port budgets, +1,507 ps register to register. 49,049 cells and 12 macros, 7,687 um2 | `make synth SYNTH_TOP=tak_dedup` |
-| tak_csr alone at 2,778 ps, with check-pattern, slow corner before placement | no negative slack | +451 ps from the dp_idle port to the load_allow port, through both port budgets, +1,961 ps register to register (CHECK_RESULT, from the result FIFO read pointer through its 256 to 1 mux to the read data register). 26,586 cells, 3,660 um2 | `make synth SYNTH_TOP=tak_csr` |
-| tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register. 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
-| tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register. 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
-| tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget that the SDC gave run then (41 levels to the newest-tag register, see `doc/known_issues.rst`, and the SDC now gives run, flush_busy and dp_flush 20%), +687 ps register to register (OpenSTA on the same netlist, flops to flops only). 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
-| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +177 ps in the top's run (u_csr flush state to the newest tag of u_ingress), no failing endpoint. 4,626,662 cells, 236 macros, 779,264 um2 | `make synth` |
-| the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,462 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | `make synth` |
-| the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB on our build machines | 16:19 wall on three jobs for every part (the fitter 15:24 at 2.5 GB), then 1:31 for the top and the ingress port after the last RTL change, with the other parts copied by `SYNTH_FROM` | `make synth` |
-| one-bank netlist for the gate-level runs | none in the requirements | 1,469,595 cells, 189,366 flops, 236 macros. The parts copied from the `make synth` run and the ingress port and top synthesized again | `make gls SYNTH_FROM=...` |
-| reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
-| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | passed on the whole netlist, no part as RTL, with 12 end-event words and 131 m_track words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008. Build 487 s for the top (7.3 GB, gcc on the testbench) after the parts (3.1 GB at most), run 9 s | `make gls` |
-| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a 16-cycle reset, ID read accepted in the first cycle after reset, 8 events out. 286 s, 9.4 GB | `make gls GLS_PROCESS_GB=12` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout). 232 jobs passed (225 runs, the fitter's post check, lint, elab, model self-test, formal, coverage and the mutant step), 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
+The Target column gives the figure of the Tacking-AM requirements. A target marked (design budget)
+is the design's own, from Rate budget in `doc/design.rst` or set for a test, and one marked (our
+budget) is a limit we set for our tools. Met says whether the target holds on this tree. A figure
+whose run came before a later change of the RTL it measures is marked "not measured on this tree"
+and follows only for reference.
+
+| Figure | Target | Measured | Met | Make target |
+|---|---|---|---|---|
+| 99th-percentile latency, last input word to end-event word, rate case with the extra hits on one layer, one bank (300 events) | under 6 us | 808 cycles, 2.24 us | yes | `make test`, `make ci` (dv/top/tak_top rate_one_layer) |
+| the same with the extra hits on two layers, one bank (300 events) | under 6 us | 760 cycles, 2.11 us | yes | `make test`, `make ci` (rate_two_layers) |
+| the same on the full build, roads over all eight banks, one layer (1,000 events) | under 6 us | 881 cycles, 2.45 us (largest 1,313 cycles) | yes | `make rate-full` |
+| the same on the full build, two layers (1,000 events) | under 6 us | 902 cycles, 2.51 us (largest 1,243 cycles) | yes | `make rate-full` |
+| the same on the full build, 60 events each, largest of 60 | under 6 us | 786 cycles, 2.18 us (one layer), and 1,070 cycles, 2.97 us (two layers) | yes | `make test-full` (rate_one_layer_full, rate_two_layers_full) |
+| s_hit backpressure in the rate runs | none | none | yes | `make test`, `make test-full`, `make rate-full` |
+| check-pattern finds every loaded pattern and none in the holes, all 4,096 addresses of the full build | every pattern | every pattern, 51 checks | yes | `make test-full` (tak_top.full diag_check_full) |
+| unsaturated fit parameters within 1 LSB of the NumPy fit (1,069,272 parameters) | 99.9%, none beyond 4 LSB | 100.000%, largest error 0.937 LSB | yes | `make ci` (dv/unit/tak_fit post) |
+| restored coordinates within 1 LSB (102,071 majority fits) | 99% | 99.59% | yes | `make ci` (dv/unit/tak_fit post) |
+| fitter output against the C model, bit for bit | every bit (design budget) | every bit | yes | `make ci` (dv/unit/tak_fit) |
+| road readout rate of the bank and penc (one bank of 512, two of 512, eight of 32) | 1 road per cycle | 1.000 | yes | `make ci` (dv/unit/tak_bank) |
+| road warrior rate | 1 road per cycle (design budget) | 1.000 items per cycle | yes | `make ci` (dv/unit/tak_rw) |
+| comb cycles per rate-case road | 2 (design budget) | 2.017 | no | `make ci` (dv/unit/tak_comb rate_one_layer) |
+| ingress hits per cycle on 64-hit events | 8 | 8.00 within an event, 7.64 overall | no | `make ci` (dv/unit/tak_ingress throughput) |
+| fitter combinations per cycle on rate-case roads | 1 fitted candidate per cycle, and 2 within an event (design budget) | 1.999 within an event, 1.878 overall | yes | `make ci` (dv/unit/tak_fit rate) |
+| dedup tracks in per cycle | 2 (design budget) | 1.979 on 40 events sent back to back | no | `make test-unit UNIT=tak_dedup` (rate_long) |
+| random test events on one bank, against the model bit for bit | bit for bit, over 2,000 events (design budget) | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | yes | `make ci` (random, random_seed2, random_seed3, random_long) |
+| line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (2,196 lines and 1,001 branches, 23 points waived), 127 of 127 functional bins | yes | `make coverage`, `make ci` |
+| proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded. The fired set at every leaf load of either context is proved equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction). Readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give. Whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | yes | `make formal`, `make ci` |
+| deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters, see `doc/known_issues.rst`), none waived, none survive | no | `make mutants`, `make mutants-eqy`, `make ci` |
+| tak_fit at the chip clock of 2,778 ps, its netlist from `make synth` (the fitter part, as `make synth-fit` makes it), worst setup slack at the slow corner before placement | no negative slack | +296 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the partial-product stage, +1,461 ps in the combination slots | yes | `make synth-fit-chip` |
+| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | +183 ps (slot 0, stage 16 to 17), +203 ps (slot 1), +781 ps in the partial-product stage and +226 ps in the product sums, now that each hit place is a module of its own (it missed by 77 ps with the hit places in one module, see `doc/known_issues.rst`). 614,187 cells, 54 macros, 92,042 um2 | yes | `make synth` (its tak_fit part, the run of `make synth-fit`) |
+| tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, and 700 ps on paths across the array (design budget) | +1,219 ps (from the leaf_load port), +1,480 ps register to register. 28,112 cells, 4,315 um2 | yes | `make synth SYNTH_TOP=tak_bank_group` |
+| tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout). 3,438 cells, 466 um2 | yes | `make synth SYNTH_TOP=tak_penc` |
+| tak_penc in place, its netlist linked in OpenSTA to the timing model of tak_bank_slice on each of the eight bank inputs, 2,778 ps, slow corner before placement | no negative slack, and 700 ps on paths across the array (design budget) | +2,221 ps from a bank head register through the pick to head_take, +2,457 ps from the readout context register of tak_bank through fire_valid and leaf_load to the load registers of the banks, with the top of tak_bank linked as well | yes | the netlists of `make synth SYNTH_TOP=tak_penc` and of the tak_bank_slice row, linked by hand (see `doc/known_issues.rst`) |
+| tak_bank_slice alone at 2,778 ps with its 16 groups linked as black boxes, slow corner before placement | no negative slack, and 700 ps on paths across the array (design budget) | +1,443 ps from the head_take port to the head registers, +1,994 ps register to register (group candidates through the pick of 16 groups to leaf_take), +2,642 ps from the bank stage to the group inputs. 450,499 cells with the groups, 69,166 um2 | yes | `make synth SYNTH_TOP=tak_bank_slice SYNTH_PARTS="tak_bank_group tak_bank_slice" SYNTH_BLACKBOXES=tak_bank_group SYNTH_MINIMUM_KEEP_SIZE=` |
+| tak_ssmap alone at 2,778 ps, slow corner before placement | no negative slack | +953 ps from the mt_wr_addr port to the module-table valid flops, +1,792 ps register to register. 34,462 cells and 16 macros, 9,029 um2 | yes | `make synth SYNTH_TOP=tak_ssmap` |
+| tak_hitbuf alone at 2,778 ps, slow corner before placement | no negative slack | +590 ps register to register, from the bucket register of a layer to the write mask of its head RAM through an unbuffered fan-out of 77 loads. 67,569 cells and 96 macros, 35,181 um2 | yes | `make synth SYNTH_TOP=tak_hitbuf` |
+| tak_rw alone at 2,778 ps, slow corner before placement | no negative slack | +1,187 ps from the pat_wr_en port to the pattern RAM address, +1,771 ps register to register. 87,866 cells and 8 macros, 38,794 um2 | not measured on this tree | `make synth SYNTH_TOP=tak_rw` |
+| tak_mon alone at 2,778 ps, slow corner before placement | no negative slack | +287 ps from the dp_flush port to the rm_ready port, through both port budgets, +2,385 ps register to register. 272 cells, 41 um2 | not measured on this tree | `make synth SYNTH_TOP=tak_mon` |
+| tak_comb alone at 2,778 ps, slow corner before placement | no negative slack | -32 ps from the hb_hit_rd_data port to the hb_hit_rd_page port (the chain walk of a fetch unit), through both port budgets, +1,087 ps register to register. In place, with the netlist of `make synth SYNTH_TOP=tak_hitbuf` linked in OpenSTA, the walk from the hit RAM of the hit buffer back to its read enable has +1,751 ps and no path through the hit-buffer ports has less than +1,434 ps. 87,707 cells and 4 macros, 12,579 um2 | no | `make synth SYNTH_TOP=tak_comb` |
+| tak_dedup alone at 2,778 ps, slow corner before placement | no negative slack | +222 ps from the dp_flush port to the fd_ready port, through both port budgets, +1,507 ps register to register. 49,049 cells and 12 macros, 7,687 um2 | not measured on this tree | `make synth SYNTH_TOP=tak_dedup` |
+| tak_csr alone at 2,778 ps, with check-pattern, slow corner before placement | no negative slack | +451 ps from the dp_idle port to the load_allow port, through both port budgets, +1,961 ps register to register (CHECK_RESULT, from the result FIFO read pointer through its 256 to 1 mux to the read data register). 26,586 cells, 3,660 um2 | not measured on this tree | `make synth SYNTH_TOP=tak_csr` |
+| tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register. 1,164 cells, 211 um2 | yes | `make synth SYNTH_TOP=tak_load` |
+| tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register. 20,103 cells and 14 macros, 12,789 um2 | yes | `make synth SYNTH_TOP=tak_spy` |
+| tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget that the SDC gave run then (41 levels to the newest-tag register, see `doc/known_issues.rst`, and the SDC now gives run, flush_busy and dp_flush 20%), +687 ps register to register (OpenSTA on the same netlist, flops to flops only). 18,364 cells and 32 register-file macros, 11,214 um2 | not measured on this tree | `make synth SYNTH_TOP=tak_ingress` |
+| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +177 ps in the top's run (u_csr flush state to the newest tag of u_ingress), no failing endpoint. 4,626,662 cells, 236 macros, 779,264 um2 | yes | `make synth` |
+| the same, paths across the pattern array | no negative slack, and 700 ps on paths across the array (design budget) | none under 700 ps: +1,462 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | yes | `make synth` |
+| the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB (our budget) | 16:19 wall on three jobs for every part (the fitter 15:24 at 2.5 GB), then 1:31 for the top and the ingress port after the last RTL change, with the other parts copied by `SYNTH_FROM` | yes | `make synth` |
+| one-bank netlist for the gate-level runs | none in the requirements | 1,469,595 cells, 189,366 flops, 236 macros. The parts copied from the `make synth` run and the ingress port and top synthesized again | no target | `make gls SYNTH_FROM=...` |
+| reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | not measured on this tree | `dv/gls/reset_x.sh rtl/tak_one.f` |
+| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | passed on the whole netlist, no part as RTL, with 12 end-event words and 131 m_track words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008. Build 487 s for the top (7.3 GB, gcc on the testbench) after the parts (3.1 GB at most), run 9 s | yes | `make gls` |
+| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a 16-cycle reset, ID read accepted in the first cycle after reset, 8 events out. 286 s, 9.4 GB | yes | `make gls GLS_PROCESS_GB=12` |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes (our budget) | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout). 232 jobs passed (225 runs, the fitter's post check, lint, elab, model self-test, formal, coverage and the mutant step), 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | yes | `make ci` (`.ci/run`) |
+
+The runs marked "not measured on this tree" came before these changes of their RTL:
+
+| Run | RTL changes since |
+|---|---|
+| `make synth SYNTH_TOP=tak_rw` | the road window as parameter `WINDOW` |
+| `make synth SYNTH_TOP=tak_mon` | tlast of m_mon reset with tvalid |
+| `make synth SYNTH_TOP=tak_dedup` | tlast of m_track reset with tvalid, TRACKS saturating at 0xFFFF |
+| `make synth SYNTH_TOP=tak_csr` | the idle drops discarded for two cycles after a counter clear |
+| `make synth SYNTH_TOP=tak_ingress` | a word behind the cut tag starting an event on a layer closed by the timeout, the idle drop of a word in the port's input register at a flush, and 20% of the period as input delay for run, flush_busy and dp_flush in the SDC |
+| `dv/gls/reset_x.sh rtl/tak_one.f` | the fitter's hit places as modules, TRACKS saturating at 0xFFFF, and the IDLE_DROPS fixes of tak_csr, tak_ingress and tak_ingress_port |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
 own runs of the parts inside the unit:
