@@ -110,7 +110,7 @@ Clock, throughput and sizes
    * - 8 hits per cycle into the block
      - 8.000 hits per cycle within an event, 7.642 overall on 64-hit events sent back to back
      - ``make test-unit UNIT=tak_ingress`` (throughput)
-     - in part
+     - no
    * - One fitted candidate per cycle at 400 kHz
      - 1.999 combinations per cycle within an event on the two slots, 1.878 overall
      - ``make test-unit UNIT=tak_fit`` (rate)
@@ -175,7 +175,7 @@ Continuous integration
      - 170 rows, 154 killed, 16 proved equivalent, none waived, none surviving, but 9 of the 16
        proofs are Yosys equiv scripts or SymbiYosys miters rather than eqy or mcy
      - ``make mutants``, ``make mutants-eqy``, ``make ci``
-     - in part
+     - no
 
 The requirements set no CPU budget for CI. The 150 core-minutes are ours, drawn from CI's limit
 of 120 minutes on a machine of two cores.
