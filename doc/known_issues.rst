@@ -264,6 +264,11 @@ Targets not met
 * Comb takes 2.017 cycles per rate-case road against a budget of 2, and 1.036 against 1 for
   single-combination roads, because headers and trailers take their own beats on the combination
   stream (``make test``, dv/unit/tak_comb rate runs).
+* The fitter takes 1.999 combinations per cycle within an event against a budget of 2, on rate-case
+  roads whose combinations all come two to a beat (``make test-unit UNIT=tak_fit``, run rate). So
+  it holds cc_ready low in about one cycle in 2,000 while comb offers a beat, and the cause was not
+  looked into. The requirements' one fitted candidate per cycle is met (1.878 overall), and so is
+  the latency target of the rate case.
 * Dedup takes 1.979 tracks per cycle against a budget of 2 on 40 events of about 485 tracks each,
   sent back to back (``make test-unit UNIT=tak_dedup``, run rate_long), which is about 2.5 cycles
   lost per event. The run fails only below 1.9 (``+min_rate=1900``). The rate case is not

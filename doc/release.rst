@@ -252,7 +252,8 @@ Each item below is described in the known issues (Known issues), under the secti
 * The unit runs of tak_comb and tak_ingress have negative setup slack before placement under the
   port budgets of their own runs, -32 ps for tak_comb and -235 ps for tak_ingress, whose run was
   on older RTL with 40% of the period as input delay on run (Targets not met).
-* Comb takes 2.017 cycles per rate-case road against its budget of 2, and dedup 1.979 tracks per
-  cycle against its budget of 2. Both budgets are the design's own, and the rate case meets its
-  latency target (Targets not met).
+* Comb takes 2.017 cycles per rate-case road against its budget of 2, the fitter 1.999
+  combinations per cycle within an event against 2, and dedup 1.979 tracks per cycle against 2.
+  These budgets are the design's own, and the rate case meets its latency target (Targets not
+  met).
 * CI was not run on a machine of two cores (Verification weaknesses).

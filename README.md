@@ -255,7 +255,8 @@ and follows only for reference.
 | road warrior rate | 1 road per cycle (design budget) | 1.000 items per cycle | yes | `make ci` (dv/unit/tak_rw) |
 | comb cycles per rate-case road | 2 (design budget) | 2.017 | no | `make ci` (dv/unit/tak_comb rate_one_layer) |
 | ingress hits per cycle on 64-hit events | 8 | 8.00 within an event, 7.64 overall | no | `make ci` (dv/unit/tak_ingress throughput) |
-| fitter combinations per cycle on rate-case roads | 1 fitted candidate per cycle, and 2 within an event (design budget) | 1.999 within an event, 1.878 overall | yes | `make ci` (dv/unit/tak_fit rate) |
+| fitted candidates per cycle on rate-case roads | 1 per cycle | 1.878 overall | yes | `make ci` (dv/unit/tak_fit rate) |
+| fitter combinations per cycle within an event, on rate-case roads | 2 (design budget) | 1.999 | no | `make ci` (dv/unit/tak_fit rate) |
 | dedup tracks in per cycle | 2 (design budget) | 1.979 on 40 events sent back to back | no | `make test-unit UNIT=tak_dedup` (rate_long) |
 | random test events on one bank, against the model bit for bit | bit for bit, over 2,000 events (design budget) | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | yes | `make ci` (random, random_seed2, random_seed3, random_long) |
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (2,196 lines and 1,001 branches, 23 points waived), 127 of 127 functional bins | yes | `make coverage`, `make ci` |
