@@ -54,8 +54,9 @@ Sign-off items not done
   the README gives under Layouts.
   The dedup layout was stopped in detail routing when the time ran out, in its second iteration with
   4,987 violations left and 16.5 GB in use, which is not counted as an attempt. Of tak_top, this
-  leaves tak_dedup, the rest of tak_comb (combrest), the back half of the fitter slot (fitback), the
-  other slot and the rest of the product front end (fitprodrest) without a layout. The top of
+  leaves four pieces of RTL without a layout: tak_dedup, the rest of tak_comb (combrest), the back
+  half of a fitter combination slot (fitback, the same RTL in both slots) and the rest of the
+  product front end (fitprodrest). The top of
   tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are in no partition,
   so they have no layout either. fitprodrest can only be laid out at a reduced store of 2 hits per
   buffer (60,648 cells after synthesis, against 292,270 at the product's 16), which leaves out most
@@ -71,9 +72,21 @@ Sign-off items not done
   second attempt with a virtual port clock whose latency was set to the mean insertion delay after
   clock tree synthesis (251 ps) routed with -12 ps of hold at BC on 17 outputs, because the routed
   tree was 108 to 149 ps at BC and 177 to 242 ps at WC. The reference pin keeps the spread of the
-  tree between registers, about half of it at most for a port. fitfront and hitlayer routed with
-  +16 ps of hold at BC and spy with +7 ps, which is under the 20 ps margin that repair aims at but
-  not negative (layout table of the README).
+  tree between registers, about half of it at most for a port.
+* Three layouts end under the hold margin of 20 ps at BC that repair aims at (``HOLD_SLACK_MARGIN``
+  in syn/config.mk): spy with +7 ps and fitfront and hitlayer with +16 ps (``make pnr``, layout
+  table of the README). Their hold slack is not negative, which the requirements ask, but it falls
+  short of the margin, and none of the three has been laid out again.
+* No partition holds 512 patterns, where the Tacking-AM requirements (Build order) ask that
+  ``make pnr`` use 512. The bank slice is laid out at two groups of two patterns (4 patterns) and
+  the group tile at 32 patterns, because a slice of 512 patterns (16 groups of 32) is about 450,000
+  cells after synthesis, far beyond the 60,000 cells that one layout can take here. The pick among
+  16 groups and the bank stage that feeds 16 groups are therefore in no layout at their product
+  size.
+* No layout so far times the reset paths. syn/constraint.sdc sets a false path from rst_n, because
+  the reset reaches every flop unbuffered until placement builds its tree, and every layout of the
+  README's table was timed with that exception still in place. So the routed slack of every
+  partition leaves out the synchronous reset network.
 * The ingress has no clean layout after two attempts. The first had -245 ps of setup at WC
   (total -1,591 ps) from the inputs run, flush_busy and dp_flush, which reach the newest-tag
   register through about 40 levels and had 40% of the period as input delay. They come from the
@@ -109,7 +122,12 @@ Sign-off items not done
   at 1,500 ps has +183 ps (a combination slot) and +781 ps in the partial-product stage, after each
   hit place of the product front end became a module of its own (tak_fit_prod_hit). With the eight
   hit places in one module the stage missed by 77 ps in ``make synth-fit``, and by 6 ps in the run
-  before the row copies of the coordinate, which were the two attempts at it. We have not shown
+  before the row copies of the coordinate, which were the two attempts at it. On that RTL,
+  tak_fit_prod alone at 1,500 ps (``make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500``) missed
+  by 1 ps register to register at one endpoint of the partial-product stage (coefficient to
+  low_part, the next endpoint +9 ps) and by 14 ps from the cst_wr_en port under the 40% port
+  budget, with 479,575 cells, 24 macros and 67,952 um2. That run has not been repeated on this
+  tree. We have not shown
   which part of the change gave the 858 ps, and ABC's mapping of a large module varied by tens of
   picoseconds between runs before. Only fitfront, fitprodhit and trkfifo of the fitter have a
   routed layout, and their longest register-to-register data paths after routing are 1,361, 1,356
@@ -132,29 +150,22 @@ Targets not met
 
 * dv/mutants/table.tsv has 170 rows over every RTL and library file except the two wrappers of the
   register-file models, which only connect ports and take no operator. tak_top.v has only five
-  lines that take an operator, where one row per 80 lines would give eight. In an earlier run of
-  ``make ci`` that ran every row, 140 rows were killed by their named runs. Since then, in
-  ``make mutants`` with MUTANT_IDS set to them, m82 and m150 are killed by tak_fit/flush and the
-  new tak_fit/ties, m67 (tak_csr) by top/tak_top diag_spy_reset, whose SPY_DATA read gets no
-  response and is failed by the testbench's limit of 2,000 cycles on every register access, and
-  m113 and m167 (tak_penc) by the new run
-  unit/tak_bank flush_readout, which flushes in the cycle in which a trailer is taken or a check
-  road leaves. m177, drawn on the row copies of the hit coordinate in tak_fit_prod_hit, and m178 to
-  m185, drawn on the track FIFO in register-file banks, are killed by tak_fit/reset. m64, m65 and
-  m90 are proved equivalent by Yosys equiv scripts in the mutant step (``make mutants-eqy``), which
-  takes m64 out of the waivers, and m49, m50 and m80 by SymbiYosys miters in the same step. That
-  gave 154 killed rows, nine proved equivalent (m106, m141 and m142 by eqy, m64, m65 and m90 by
-  Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an argument alone. Seven of
-  the waived rows have since been proved (below), and m87 left the table because its line is gone
-  (the multipliers of the eight hit places are now instances of tak_fit_prod_hit). That leaves 170
-  rows, 154 killed, 16 proved equivalent (dv/mutants/equivalent) and none waived, and no row
-  survives. The
-  Tacking-AM requirements (Verification and sign-off) allow at most two waived rows, and ``make
-  mutants`` and ``make ci`` now fail the mutant step when more than two enabled rows are waived. The
-  requirements name eqy or mcy for the proofs, but only seven rows are proved by eqy. m59, m64, m65
-  and m90 are proved by Yosys equiv scripts and m49, m50, m80, m139 and m140 by SymbiYosys miters.
-  The closing run of ``make ci`` ran the 131 rows of its share (below), with 115 killed, 16 proved
-  equivalent and none waived. Row m77 left the table because it does not build.
+  lines that take an operator, where one row per 80 lines would give eight. Each row names the run
+  that kills it. Of the 170 rows, 154 are killed by their named runs and 16 are proved equivalent
+  (dv/mutants/equivalent) in ``make mutants-eqy``. None is waived and none survives, and ``make
+  mutants`` and ``make ci`` fail the mutant step when more than two enabled rows are waived, the
+  limit of the Tacking-AM requirements (Verification and sign-off). One run of ``make ci`` over
+  every row killed 140 rows. The other 14 (m67, m82, m113, m150, m167 and m177 to m185) survived
+  that run or were drawn after it, and were killed in ``make mutants`` runs of those rows alone
+  (``MUTANT_IDS``). The closing run of ``make ci`` ran the 131 rows of its share (below), with 115
+  killed, 16 proved equivalent and none waived. m67 (tak_csr) is killed by the testbench's limit of
+  2,000 cycles on a register access, because the SPY_DATA read of diag_spy_reset gets no response.
+  m87 left the table because its line is gone (the multipliers of the eight hit places are now
+  instances of tak_fit_prod_hit), and m77 because it does not build.
+
+  The requirements name eqy or mcy for the proofs, but only seven of the 16 rows are proved by eqy
+  (m22, m28, m58, m100, m106, m141 and m142). m59, m64, m65 and m90 are proved by Yosys equiv
+  scripts and m49, m50, m80, m139 and m140 by SymbiYosys miters, all in the same step.
 
   m22, m28, m58 and m100 are proved by eqy at the shipped sizes, and m59 by a Yosys equiv induction
   at the shipped sizes (dv/mutants/eqy/tak_comb_fetch.ys). The eqy configs of m22, m28 and m58 start
@@ -215,11 +226,11 @@ Targets not met
   the inverted hits and m140.sby with the write data of tak_ram_1p inverted. m139.sby shares its
   miter with m140.sby, and the other rows' proofs were not run on a changed copy.
 
-  eqy configs for m59, m64, m65 and m90 were tried and were not kept, so these rows stay on their
-  Yosys equiv scripts. tak_comb_gather as one partition with the sby strategy (bitwuzla, depth 2)
-  had not closed after 150 s, and its default partitioning gives 2,915 partitions of about a second
-  each. The partitioning of tak_fit_slot alone took about three minutes. m59 with the sby strategy
-  at depth 3 ended with the head_data partition unknown after 72 s of CPU, as before.
+  m59, m64, m65 and m90 stay on their Yosys equiv scripts, because eqy does not decide them within
+  a CI budget. tak_comb_gather as one partition with the sby strategy (bitwuzla, depth 2) had not
+  closed after 150 s, and its default partitioning gives 2,915 partitions of about a second each.
+  The partitioning of tak_fit_slot alone took about three minutes. m59 with the sby strategy at
+  depth 3 ended with the head_data partition unknown after 72 s of CPU.
 
   ``make mutants-eqy JOBS=2`` proves the 16 rows in 277 s of CPU and 243 s on two jobs, on a machine
   shared with other runs. The longest proof is m59 (67 s, 44 s of CPU) and the largest m58 (280 MB).
@@ -253,6 +264,11 @@ Targets not met
 * Comb takes 2.017 cycles per rate-case road against a budget of 2, and 1.036 against 1 for
   single-combination roads, because headers and trailers take their own beats on the combination
   stream (``make test``, dv/unit/tak_comb rate runs).
+* The fitter takes 1.999 combinations per cycle within an event against a budget of 2, on rate-case
+  roads whose combinations all come two to a beat (``make test-unit UNIT=tak_fit``, run rate). So
+  it holds cc_ready low in about one cycle in 2,000 while comb offers a beat, and the cause was not
+  looked into. The requirements' one fitted candidate per cycle is met (1.878 overall), and so is
+  the latency target of the rate case.
 * Dedup takes 1.979 tracks per cycle against a budget of 2 on 40 events of about 485 tracks each,
   sent back to back (``make test-unit UNIT=tak_dedup``, run rate_long), which is about 2.5 cycles
   lost per event. The run fails only below 1.9 (``+min_rate=1900``). The rate case is not
