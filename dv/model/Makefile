@@ -9,11 +9,11 @@ CASES := ../tests/cases
 MODEL_SRC := tak_fit_ref.c tak_model.c
 HEADERS := tak_model.h
 
-.PHONY: test fit-test block-test dpi-check
+.PHONY: test fit-test block-test dpi-check regs-check
 
-test: fit-test block-test dpi-check
+test: fit-test block-test dpi-check regs-check
 	@$(PYTHON) tests/summary.py $(BUILD_DIR)/fit_vectors.log $(BUILD_DIR)/fit_check.log \
-	  $(BUILD_DIR)/block.log $(BUILD_DIR)/dpi.log
+	  $(BUILD_DIR)/block.log $(BUILD_DIR)/dpi.log $(BUILD_DIR)/regs.log
 
 $(BUILD_DIR):
 	mkdir -p $@
@@ -43,3 +43,7 @@ dpi-check: | $(BUILD_DIR)
 	      -c $$f -o $(BUILD_DIR)/cxx_$${f%.c}.o || exit 1; done; } >$(BUILD_DIR)/dpi.log 2>&1 \
 	  && echo "dpi wrappers: 1 passed, 0 failed" >>$(BUILD_DIR)/dpi.log \
 	  || echo "dpi wrappers: 0 passed, 1 failed" >>$(BUILD_DIR)/dpi.log
+
+# The software header compiled and compared with the RTL's offsets and fields
+regs-check: | $(BUILD_DIR)
+	@-$(PYTHON) tests/regs_check.py --build $(BUILD_DIR)/regs --cc $(CC) >$(BUILD_DIR)/regs.log 2>&1
