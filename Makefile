@@ -13,8 +13,15 @@ TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
 all: lint elab test
 
-# Verilator waivers are in rtl/lint.vlt, each with its reason. The builds are linted side by side.
+# The Verilator waivers are inline in the RTL, each after a comment that gives its reason, and
+# rtl/lint.vlt holds none. slang has no waivers. The builds are linted side by side. Every file
+# of rtl/ and rtl/lib/ must also be exactly as verible-verilog-format writes it.
+RTL_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v)
 lint: | $(BUILD_DIR)
+	@command -v verible-verilog-format >/dev/null || { echo "lint failed: verible-verilog-format not found"; exit 1; }
+	@differ=$$(for f in $(RTL_SOURCES); do verible-verilog-format --verify $$f >/dev/null 2>&1 || echo $$f; done); \
+	if [ -n "$$differ" ]; then echo "lint failed, not formatted by verible-verilog-format:" $$differ; exit 1; fi; \
+	echo "lint: $(words $(RTL_SOURCES)) files formatted as verible-verilog-format writes them"
 	@for b in $(BUILDS); do \
 	  ( { echo "lint $$b: verilator"; \
 	      verilator --lint-only -Wall rtl/lint.vlt -f rtl/tak_$$b.f --top-module $(TOP) && \
