@@ -119,8 +119,9 @@ The targets of the requirements beside the measured figures, with what is not me
 
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, eqy, Python 3 with NumPy,
-gcc and ccache. Synthesis and layout use the OpenROAD flow scripts (`$FLOW_HOME`) with the ASAP7
+The tools are Verilator 5.052 or later, slang, Yosys with `read_slang`, SymbiYosys with the yices,
+bitwuzla and boolector solvers, eqy, Verible, Icarus Verilog, Python 3 with NumPy, gcc and ccache.
+Synthesis and layout use the OpenROAD flow scripts (`$FLOW_HOME`) with the ASAP7
 platform and OpenSTA.
 
 ```
@@ -153,8 +154,15 @@ by side on `nproc` slots (`JOBS` overrides the count), printing the CPU time of 
 total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test runs with
 `make test-unit UNIT=<name>`.
 
-CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took 48.2
-core-minutes of CPU and 9 min 15 s on 8 slots. To stay within 150 core-minutes, so that CI finishes
+CI runs `.ci/run`, which calls `make ci`. Before that it installs make, gcc, g++, ccache, Icarus
+Verilog and NumPy (python3-numpy) from Debian where they are missing. The other tools are not
+installed, because Debian has no package of them that works here (its Verilator 5.032 rejects the
+cycle delay ranges of the assertion checkers and its Yosys has no `read_slang`). `.ci/run` checks
+that they are on the machine, and that Verilator is 5.052 or later, and fails naming the first
+one that is not.
+
+The closing run took 48.2 core-minutes of CPU and 9 min 15 s on 8 slots. To stay within 150
+core-minutes, so that CI finishes
 within its two hours on a machine of two cores, three things are left to targets outside CI, each
 with its last result below: the full-build runs (`make test-full`, 34.6 core-minutes on a heavily
 loaded machine, 14.4 core-minutes on two slots in its last run, nine runs passed on the RTL of this
