@@ -58,7 +58,8 @@ $(BUILD_DIR):
 elab: | $(BUILD_DIR)
 
 test: model-test
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS))
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --make reset-x:1 $(addprefix dv/unit/,$(UNIT_TESTS)) \
+	  $(addprefix dv/top/,$(TOP_TESTS))
 
 test-unit:
 	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh dv/unit/$(UNIT)
@@ -73,17 +74,33 @@ coverage:
 model-test:
 	$(MAKE) -C dv/model test BUILD_DIR=$(BUILD_DIR)/model
 
+# Reset from X on the RTL in Icarus, by the reset testbench of the netlist runs, on the one-bank
+# and formal builds after a reset of each length in RESET_X_CYCLES. make test and make ci run it
+# as one job of their pool.
+RESET_X_BUILDS ?= one formal
+RESET_X_CYCLES ?= 1 16
+.PHONY: reset-x
+reset-x: | $(BUILD_DIR)
+	@rc=0; \
+	for build in $(RESET_X_BUILDS); do for cycles in $(RESET_X_CYCLES); do \
+	  out=$(BUILD_DIR)/reset_x_$$cycles; mkdir -p $$out; start=$$(date +%s); \
+	  if BUILD_DIR=$$out dv/gls/reset_x.sh rtl/tak_$$build.f +reset_cycles=$$cycles >$$out/$$build.log 2>&1; \
+	  then result=passed; else result=failed; rc=1; fi; \
+	  echo "reset-x $$build build, $$cycles-cycle reset: $$result in $$(( $$(date +%s) - start )) s"; \
+	  grep -E '^(PASS|FAIL)' $$out/$$build.log | head -n 5; \
+	done; done; exit $$rc
+
 clean:
 	rm -rf $(BUILD_DIR)
 
-# The test command that CI runs. Lint, elaboration, the model self-test, the proofs, the one-bank
-# testbenches and the mutants share one pool of JOBS slots (all CPUs by default), each step taking
-# the slots it uses. The one-bank testbenches are coverage builds, so the same runs are checked by
+# The test command that CI runs. Lint, elaboration, the model self-test, the proofs, reset from X,
+# the one-bank testbenches and the mutants share one pool of JOBS slots (all CPUs by default),
+# each step taking the slots it uses. The one-bank testbenches are coverage builds, so the same runs are checked by
 # dv/coverage.py. The full-build runs are left to test-full, because their build and simulation
 # alone would take most of CI's CPU budget, and the mutant rows on the tak_bank and tak_top
 # testbenches to make mutants (dv/mutants/ci lists the folders whose rows run in CI). CI_STEPS
 # lists the make targets that join the pool.
-CI_STEPS ?= lint:3 elab:3 model-test:1 formal:2
+CI_STEPS ?= lint:3 elab:3 model-test:1 formal:2 reset-x:1
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
 	BUILD_DIR=$(BUILD_DIR) MUTANT_FOLDERS=dv/mutants/ci \

@@ -28,7 +28,7 @@ the idle drops that arrive in the two cycles after a clear, so both runs pass.
 The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
 m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
 with tvalid low, on the RTL. Both tlast registers are now reset with tvalid, and the testbench
-passes on the RTL of the formal and one-bank builds.
+passes on the RTL of the formal and one-bank builds (``make reset-x``).
 
 Two runs written against the specification failed until the ingress was changed, and both
 pass now. diag_cut_six found that a 6-layer event ending on
@@ -233,15 +233,16 @@ Targets not met
   mux of the hit buffer, and the page and address go through two gates to the RAM pins. With the
   netlists of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top, the walk has
   +1,751 ps before placement and no path through their ports has less than +1,434 ps, so the RTL
-  was left unchanged.
+  was left unchanged. That link was made by hand, and no make target repeats it.
 * In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
   dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
   235, 207 and 122 ps, because the SDC of that run gave them 40% of the period. It gives them 20%
   now, and the unit run was not repeated. Inside tak_top, run is the run register of tak_csr, and
   flush_busy and dp_flush are compares of its 2-bit flush state register. Register to register the
   ingress has +687 ps, from OpenSTA run by hand on the netlist of the same run with its paths
-  limited to flops. An earlier run of the same target on nearly the same RTL missed by 127 ps on
-  these paths, so the figure moves by about 100 ps from run to run.
+  limited to flops. No make target repeats that run. An earlier run of the same target on nearly
+  the same RTL missed by 127 ps on these paths, so the figure moves by about 100 ps from run to
+  run.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events sent
   back to back (``make test-unit UNIT=tak_ingress``, run throughput). The 8 hits per cycle of the
@@ -270,10 +271,11 @@ Design weaknesses
   inside one bank. Composed from the unit runs (head register, penc, queue registers), the loop has
   about +2,176 ps of slack before placement, and tak_penc alone has +277 ps in
   ``make synth SYNTH_TOP=tak_penc``, where the 40% input and output budgets stand in for the
-  registers. Timed in place, with the netlist of that run linked by hand in OpenSTA to eight
-  copies of the timing model of tak_bank_slice (written from the slice run of the README), the
-  loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load reaches
-  the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. In the
+  registers. Timed in place by hand, with no make target, the netlist of that run linked in
+  OpenSTA to eight copies of the timing model of tak_bank_slice (written from the slice run of
+  the README), the loop from a bank head register through penc to head_take has +2,221 ps, and
+  leaf_load reaches the load registers of the banks with +2,457 ps when the top of tak_bank is
+  linked too. In the
   whole design (``make synth``) the loop into the banks' head_take has +2,179 ps. The wire delay
   across the array is not in these figures.
 * A layer tap of the spy treats words popped with no event current and the next current event as

@@ -127,12 +127,13 @@ platform and OpenSTA.
 ```
 make lint          # Verilator -Wall and slang on every shipped build
 make elab          # Yosys: no latch, combinational loop, undriven or multiply driven net
-make test          # model self-test, unit tests and top-level tests on the one-bank and full builds
+make test          # model self-test, reset from X, unit tests and top-level tests on the one-bank and full builds
+make reset-x       # reset from X on the RTL of the one-bank and formal builds in Icarus
 make coverage      # the one-bank tests with line, branch and functional coverage, 90% per unit or fail
 make formal        # unbounded proofs of the FIFOs, credits, pattern, leaf, fired set and readout, bank BMC at depth 18
 make mutants       # the deliberate test bugs of dv/mutants/table.tsv, each on a copy of the tree
 make mutants-eqy   # eqy, Yosys and SymbiYosys proofs of the rows of dv/mutants/equivalent (also run by mutants and ci)
-make ci            # lint, elab, model self-test, formal, one-bank tests with coverage and the
+make ci            # lint, elab, model self-test, formal, reset from X, one-bank tests with coverage and the
                    # CI share of the mutants in one pool of jobs, the command that CI runs
 make test-full     # the full-build top-level runs (outside CI)
 make rate-full     # both rate cases on the full build, 1,000 events each (outside CI)
@@ -256,23 +257,22 @@ synthesize them again, which took under 5 minutes each here.
 | tak_fit_prod alone at 1,500 ps, worst register-to-register setup slack at the slow corner before placement, before the hit places became modules | every stage under 1.5 ns | -1 ps at one endpoint of the partial-product stage (coefficient to low_part), next endpoint +9 ps. -14 ps from the cst_wr_en port under the 40% port budget. 479,575 cells and 24 macros, 67,952 um2. Not run since | `make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500` |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register. 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout). 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
-| tak_penc in place, its netlist linked in OpenSTA to the timing model of tak_bank_slice on each of the eight bank inputs, 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +2,221 ps from a bank head register through the pick to head_take, +2,457 ps from the readout context register of tak_bank through fire_valid and leaf_load to the load registers of the banks, with the top of tak_bank linked as well | the netlists of `make synth SYNTH_TOP=tak_penc` and of the tak_bank_slice row, linked by hand (see `doc/known_issues.rst`) |
 | tak_bank_slice alone at 2,778 ps with its 16 groups linked as black boxes, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,443 ps from the head_take port to the head registers, +1,994 ps register to register (group candidates through the pick of 16 groups to leaf_take), +2,642 ps from the bank stage to the group inputs. 450,499 cells with the groups, 69,166 um2 | `make synth SYNTH_TOP=tak_bank_slice SYNTH_PARTS="tak_bank_group tak_bank_slice" SYNTH_BLACKBOXES=tak_bank_group SYNTH_MINIMUM_KEEP_SIZE=` |
 | tak_ssmap alone at 2,778 ps, slow corner before placement | no negative slack | +953 ps from the mt_wr_addr port to the module-table valid flops, +1,792 ps register to register. 34,462 cells and 16 macros, 9,029 um2 | `make synth SYNTH_TOP=tak_ssmap` |
 | tak_hitbuf alone at 2,778 ps, slow corner before placement | no negative slack | +590 ps register to register, from the bucket register of a layer to the write mask of its head RAM through an unbuffered fan-out of 77 loads. 67,569 cells and 96 macros, 35,181 um2 | `make synth SYNTH_TOP=tak_hitbuf` |
 | tak_rw alone at 2,778 ps, slow corner before placement | no negative slack | +1,187 ps from the pat_wr_en port to the pattern RAM address, +1,771 ps register to register. 87,866 cells and 8 macros, 38,794 um2 | `make synth SYNTH_TOP=tak_rw` |
 | tak_mon alone at 2,778 ps, slow corner before placement | no negative slack | +287 ps from the dp_flush port to the rm_ready port, through both port budgets, +2,385 ps register to register. 272 cells, 41 um2 | `make synth SYNTH_TOP=tak_mon` |
-| tak_comb alone at 2,778 ps, slow corner before placement | no negative slack | -32 ps from the hb_hit_rd_data port to the hb_hit_rd_page port (the chain walk of a fetch unit), through both port budgets, +1,087 ps register to register. In place, with the netlist of `make synth SYNTH_TOP=tak_hitbuf` linked in OpenSTA, the walk from the hit RAM of the hit buffer back to its read enable has +1,751 ps and no path through the hit-buffer ports has less than +1,434 ps. 87,707 cells and 4 macros, 12,579 um2 | `make synth SYNTH_TOP=tak_comb` |
+| tak_comb alone at 2,778 ps, slow corner before placement | no negative slack | -32 ps from the hb_hit_rd_data port to the hb_hit_rd_page port (the chain walk of a fetch unit), through both port budgets, +1,087 ps register to register. Timed in place only by hand (see `doc/known_issues.rst`). 87,707 cells and 4 macros, 12,579 um2 | `make synth SYNTH_TOP=tak_comb` |
 | tak_dedup alone at 2,778 ps, slow corner before placement | no negative slack | +222 ps from the dp_flush port to the fd_ready port, through both port budgets, +1,507 ps register to register. 49,049 cells and 12 macros, 7,687 um2 | `make synth SYNTH_TOP=tak_dedup` |
 | tak_csr alone at 2,778 ps, with check-pattern, slow corner before placement | no negative slack | +451 ps from the dp_idle port to the load_allow port, through both port budgets, +1,961 ps register to register (CHECK_RESULT, from the result FIFO read pointer through its 256 to 1 mux to the read data register). 26,586 cells, 3,660 um2 | `make synth SYNTH_TOP=tak_csr` |
 | tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register. 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
 | tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register. 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
-| tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget that the SDC gave run then (41 levels to the newest-tag register, see `doc/known_issues.rst`, and the SDC now gives run, flush_busy and dp_flush 20%), +687 ps register to register (OpenSTA on the same netlist, flops to flops only). 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
+| tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget that the SDC gave run then (41 levels to the newest-tag register, see `doc/known_issues.rst`, and the SDC now gives run, flush_busy and dp_flush 20%). Register to register it was timed only by hand (see `doc/known_issues.rst`). 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
 | full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +177 ps in the top's run (u_csr flush state to the newest tag of u_ingress), no failing endpoint. 4,626,662 cells, 236 macros, 779,264 um2 | `make synth` |
 | the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,462 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | `make synth` |
 | the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB on our build machines | 16:19 wall on three jobs for every part (the fitter 15:24 at 2.5 GB), then 1:31 for the top and the ingress port after the last RTL change, with the other parts copied by `SYNTH_FROM` | `make synth` |
 | one-bank netlist for the gate-level runs | none in the requirements | 1,469,595 cells, 189,366 flops, 236 macros. The parts copied from the `make synth` run and the ingress port and top synthesized again | `make gls SYNTH_FROM=...` |
-| reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
+| reset from X on the RTL in Icarus, the one-bank and formal builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 1 cycle and after one of 16 cycles | no X | no X in the four runs, 8 events with their end-event words in each, ID and SIZES as specified. 55 s, 35 s of CPU | `make reset-x` (also in `make test` and `make ci`) |
 | one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | passed on the whole netlist, no part as RTL, with 12 end-event words and 131 m_track words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008. Build 487 s for the top (7.3 GB, gcc on the testbench) after the parts (3.1 GB at most), run 9 s | `make gls` |
 | reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a 16-cycle reset, ID read accepted in the first cycle after reset, 8 events out. 286 s, 9.4 GB | `make gls GLS_PROCESS_GB=12` |
 | CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout). 232 jobs passed (225 runs, the fitter's post check, lint, elab, model self-test, formal, coverage and the mutant step), 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
