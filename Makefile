@@ -139,8 +139,11 @@ define run_proofs
 	done; exit $$rc
 endef
 
-# The harnesses and the concurrent form of their checkers also run in Verilator
-FORMAL_SIM_FILES := rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r1w.v \
+# The harnesses and the concurrent form of their checkers also run in Verilator, from random
+# initial state with a fixed seed as the testbenches do. The width waiver of three harnesses is in
+# tb_formal_sim.vlt with its reason.
+FORMAL_SIM_SEED ?= 1
+FORMAL_SIM_FILES := dv/formal/sim/tb_formal_sim.vlt rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r1w.v \
   rtl/lib/tak_ram_1r1w_model.v rtl/lib/tak_macro_model.v rtl/lib/fakeregfile_128x64.v rtl/lib/fakeregfile_32x46.v \
   rtl/tak_bank_pattern.v rtl/tak_bank_leaf.v rtl/tak_bank_group.v rtl/tak_bank_slice.v \
   rtl/tak_bank_stage.v rtl/tak_bank.v rtl/tak_penc.v dv/check/tak_fifo_chk.sv \
@@ -155,10 +158,12 @@ FORMAL_SIM_FILES := rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r
 formal: | $(BUILD_DIR)
 	$(call run_proofs,$(FORMAL_PROOFS))
 	@start=$$(date +%s); \
-	verilator --binary --timing --assert -Wno-WIDTH +incdir+rtl $(FORMAL_SIM_FILES) \
-	  --top-module tb_formal_sim -Mdir $(BUILD_DIR)/formal/sim -o tb_formal_sim -j $(FORMAL_JOBS) \
-	  >$(BUILD_DIR)/formal/sim.log 2>&1 && $(BUILD_DIR)/formal/sim/tb_formal_sim >>$(BUILD_DIR)/formal/sim.log 2>&1; \
-	r=$$?; echo "formal sim $$( [ $$r = 0 ] && echo passed || echo failed ) in $$(( $$(date +%s) - start )) s"; \
+	verilator --binary --timing --assert --x-assign unique --x-initial unique +incdir+rtl \
+	  $(FORMAL_SIM_FILES) --top-module tb_formal_sim -Mdir $(BUILD_DIR)/formal/sim -o tb_formal_sim \
+	  -j $(FORMAL_JOBS) >$(BUILD_DIR)/formal/sim.log 2>&1 && \
+	$(BUILD_DIR)/formal/sim/tb_formal_sim +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SIM_SEED) \
+	  >>$(BUILD_DIR)/formal/sim.log 2>&1; \
+	r=$$?; echo "formal sim (seed $(FORMAL_SIM_SEED)) $$( [ $$r = 0 ] && echo passed || echo failed ) in $$(( $$(date +%s) - start )) s"; \
 	[ $$r = 0 ] || { tail -n 20 $(BUILD_DIR)/formal/sim.log; exit 1; }
 
 formal-deep: | $(BUILD_DIR)

@@ -28,7 +28,9 @@ module tak_bank_fired_ref_chk #(
 );
 
   // Patterns and the match bits of both contexts
-  logic [`TAK_PATTERN_W-1:0] word_reg     [WIDTH];
+  // The words start at zero, in the proof and from a random start in simulation, because the
+  // harness's narrow-word lemma reads every word, written or not
+  logic [`TAK_PATTERN_W-1:0] word_reg     [WIDTH] = '{default: '0};
   logic [         WIDTH-1:0] enable_reg;
   logic [   `TAK_LAYERS-1:0] match_reg    [    2] [WIDTH];
   logic                      load_ctx_reg;

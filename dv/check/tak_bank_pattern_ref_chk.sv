@@ -22,7 +22,8 @@ module tak_bank_pattern_ref_chk (
 
   logic [`TAK_PATTERN_W-1:0] word_reg;
   logic                      enable_reg;
-  logic                      word_known_reg;
+  // Nothing is known before the first write, in the proof and from a random start in simulation
+  logic                      word_known_reg = 1'b0;
   logic [   `TAK_LAYERS-1:0] match_reg   [2];
   logic [               1:0] kill_reg;
   logic [               1:0] known_reg;
@@ -90,7 +91,6 @@ module tak_bank_pattern_ref_chk (
   // verilog_format: off
 `ifdef FORMAL
   initial begin
-    word_known_reg  = 1'b0;
     known_reg       = 2'b00;
     fired_known_reg = 1'b0;
   end

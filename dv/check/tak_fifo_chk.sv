@@ -84,8 +84,9 @@ module tak_fifo_chk #(
   a_valid : assert property (valid_right);
   a_order : assert property (order_right);
   a_tracked_held : assert property (tracked_held);
+  // Without cleared_reg, which starts random in simulation
   a_cleared : assert property (@(posedge clk) disable iff (1'b0)
-      cleared_reg |-> !m_valid && count == '0);
+      !rst_n || clear |=> !m_valid && count == '0);
 `endif
 // verilog_format: on
 

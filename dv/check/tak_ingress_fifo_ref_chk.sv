@@ -90,8 +90,9 @@ module tak_ingress_fifo_ref_chk #(
   a_order : assert property (order_right);
   a_tracked_held : assert property (tracked_held);
   a_head_prompt : assert property (head_prompt);
+  // Without cleared_reg, which starts random in simulation
   a_cleared : assert property (@(posedge clk) disable iff (1'b0)
-      cleared_reg |-> empty && !head_valid);
+      !rst_n || clear |=> empty && !head_valid);
 `endif
 // verilog_format: on
 

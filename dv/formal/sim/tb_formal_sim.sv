@@ -111,7 +111,7 @@ module tb_formal_sim;
 
       // Two-bit superstrips, so that hits match often
       wr_en = ($urandom % 30) == 0;
-      payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+      payload = 144'({$urandom, $urandom, $urandom, $urandom, $urandom});
       for (int l = 0; l < 8; l++) payload[16*l+2+:14] = '0;
       hit_valid = 8'($urandom);
       init = ($urandom % 10) == 0;
@@ -180,10 +180,11 @@ module tb_formal_sim;
     sm_valid_in = 1'b0;
   endtask
 
+  // Counted out of reset only, because the outputs are random until the first edge
   int roads;
   always @(posedge clk) begin
-    if (u_bank.pe_valid && u_bank.pe_kind == `TAK_K_DATA) roads <= roads + 1;
-    if (u_bank.chk_valid) roads <= roads + 1;
+    if (bank_rst_n && u_bank.pe_valid && u_bank.pe_kind == `TAK_K_DATA) roads <= roads + 1;
+    if (bank_rst_n && u_bank.chk_valid) roads <= roads + 1;
   end
 
   initial begin
@@ -299,6 +300,13 @@ module tb_formal_sim;
           fired_wr_en = 1'b1;
       end
     end
+
+    // Idle inputs for the last cycles, so that a held header or write breaks no assumption
+    @(posedge clk);
+    #1;
+    fired_sm_valid = 1'b0;
+    fired_check_go = 1'b0;
+    fired_wr_en = 1'b0;
     if (fired_loads[0] == 0 || fired_loads[1] == 0)
       $fatal(1, "tb_formal_sim: fired-set harness loaded %0d and %0d contexts with fired patterns",
              fired_loads[0], fired_loads[1]);

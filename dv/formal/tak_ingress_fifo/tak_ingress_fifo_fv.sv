@@ -91,7 +91,7 @@ module tak_ingress_fifo_fv #(
   always @(posedge clk) begin
     if (first_reg) assume (!rst_n);
     if (pop) assume (head_valid);
-    assume (u_chk.held_reg + push - pop <= FIFO_DEPTH);
+    if (rst_n) assume (u_chk.held_reg + push - pop <= FIFO_DEPTH);
   end
 
 endmodule
