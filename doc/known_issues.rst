@@ -362,6 +362,17 @@ Verification weaknesses
   sequence and the load port's idle rule itself. The leaf proof assumes that the candidate queue
   takes only a valid candidate and never in a load cycle, which the bank harness asserts only
   within its bound.
+* The model self-test (``make model-test``) compiles sw/tak_regs.h and compares it with
+  rtl/tak_defs.vh only where tak_defs.vh defines the field. The fields of BUILD and STATUS, the
+  read-back bits of COMMIT, CHECK_STATUS, the valid bit of CHECK_RESULT, the control and status
+  fields of the spy, the field shifts of ID and the counter indices have no define there, so the
+  check lists them as not compared.
+* The formal harnesses also run in Verilator (``make formal``, tb_formal_sim) from random initial
+  state with one fixed seed. That run first failed in the harnesses and checkers, never in the RTL:
+  two reference registers held their proof's initial value only in the proof, two cleared checks
+  read a register that starts random, one depth assumption applied during reset, the road count of
+  the testbench included the cycle before reset, and on some seeds a header held after the last
+  stimulus cycle broke an assumption. Each was fixed, and the run passes on seeds 1 to 40.
 * Code coverage (``make coverage``) is measured on the one-bank build only. The full build is not
   instrumented, because coverage of its 4,096 pattern instances would multiply its build and run
   time. The bank count changes only loop bounds and generate counts, but whether the full build
