@@ -13,8 +13,15 @@ TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
 all: lint elab test
 
-# Verilator waivers are in rtl/lint.vlt, each with its reason. The builds are linted side by side.
+# The Verilator waivers are inline in the RTL, each after a comment that gives its reason, and
+# rtl/lint.vlt holds none. slang has no waivers. The builds are linted side by side. Every file
+# of rtl/ and rtl/lib/ must also be exactly as verible-verilog-format writes it.
+RTL_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v)
 lint: | $(BUILD_DIR)
+	@command -v verible-verilog-format >/dev/null || { echo "lint failed: verible-verilog-format not found"; exit 1; }
+	@differ=$$(for f in $(RTL_SOURCES); do verible-verilog-format --verify $$f >/dev/null 2>&1 || echo $$f; done); \
+	if [ -n "$$differ" ]; then echo "lint failed, not formatted by verible-verilog-format:" $$differ; exit 1; fi; \
+	echo "lint: $(words $(RTL_SOURCES)) files formatted as verible-verilog-format writes them"
 	@for b in $(BUILDS); do \
 	  ( { echo "lint $$b: verilator"; \
 	      verilator --lint-only -Wall rtl/lint.vlt -f rtl/tak_$$b.f --top-module $(TOP) && \
@@ -51,7 +58,8 @@ $(BUILD_DIR):
 elab: | $(BUILD_DIR)
 
 test: model-test
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh $(addprefix dv/unit/,$(UNIT_TESTS)) $(addprefix dv/top/,$(TOP_TESTS))
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --make reset-x:1 $(addprefix dv/unit/,$(UNIT_TESTS)) \
+	  $(addprefix dv/top/,$(TOP_TESTS))
 
 test-unit:
 	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh dv/unit/$(UNIT)
@@ -66,17 +74,33 @@ coverage:
 model-test:
 	$(MAKE) -C dv/model test BUILD_DIR=$(BUILD_DIR)/model
 
+# Reset from X on the RTL in Icarus, by the reset testbench of the netlist runs, on the one-bank
+# and formal builds after a reset of each length in RESET_X_CYCLES. make test and make ci run it
+# as one job of their pool.
+RESET_X_BUILDS ?= one formal
+RESET_X_CYCLES ?= 1 16
+.PHONY: reset-x
+reset-x: | $(BUILD_DIR)
+	@rc=0; \
+	for build in $(RESET_X_BUILDS); do for cycles in $(RESET_X_CYCLES); do \
+	  out=$(BUILD_DIR)/reset_x_$$cycles; mkdir -p $$out; start=$$(date +%s); \
+	  if BUILD_DIR=$$out dv/gls/reset_x.sh rtl/tak_$$build.f +reset_cycles=$$cycles >$$out/$$build.log 2>&1; \
+	  then result=passed; else result=failed; rc=1; fi; \
+	  echo "reset-x $$build build, $$cycles-cycle reset: $$result in $$(( $$(date +%s) - start )) s"; \
+	  grep -E '^(PASS|FAIL)' $$out/$$build.log | head -n 5; \
+	done; done; exit $$rc
+
 clean:
 	rm -rf $(BUILD_DIR)
 
-# The test command that CI runs. Lint, elaboration, the model self-test, the proofs, the one-bank
-# testbenches and the mutants share one pool of JOBS slots (all CPUs by default), each step taking
-# the slots it uses. The one-bank testbenches are coverage builds, so the same runs are checked by
+# The test command that CI runs. Lint, elaboration, the model self-test, the proofs, reset from X,
+# the one-bank testbenches and the mutants share one pool of JOBS slots (all CPUs by default),
+# each step taking the slots it uses. The one-bank testbenches are coverage builds, so the same runs are checked by
 # dv/coverage.py. The full-build runs are left to test-full, because their build and simulation
 # alone would take most of CI's CPU budget, and the mutant rows on the tak_bank and tak_top
 # testbenches to make mutants (dv/mutants/ci lists the folders whose rows run in CI). CI_STEPS
 # lists the make targets that join the pool.
-CI_STEPS ?= lint:3 elab:3 model-test:1 formal:2
+CI_STEPS ?= lint:3 elab:3 model-test:1 formal:2 reset-x:1
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
 	BUILD_DIR=$(BUILD_DIR) MUTANT_FOLDERS=dv/mutants/ci \
@@ -115,8 +139,11 @@ define run_proofs
 	done; exit $$rc
 endef
 
-# The harnesses and the concurrent form of their checkers also run in Verilator
-FORMAL_SIM_FILES := rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r1w.v \
+# The harnesses and the concurrent form of their checkers also run in Verilator, from random
+# initial state with a fixed seed as the testbenches do. The width waiver of three harnesses is in
+# tb_formal_sim.vlt with its reason.
+FORMAL_SIM_SEED ?= 1
+FORMAL_SIM_FILES := dv/formal/sim/tb_formal_sim.vlt rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r1w.v \
   rtl/lib/tak_ram_1r1w_model.v rtl/lib/tak_macro_model.v rtl/lib/fakeregfile_128x64.v rtl/lib/fakeregfile_32x46.v \
   rtl/tak_bank_pattern.v rtl/tak_bank_leaf.v rtl/tak_bank_group.v rtl/tak_bank_slice.v \
   rtl/tak_bank_stage.v rtl/tak_bank.v rtl/tak_penc.v dv/check/tak_fifo_chk.sv \
@@ -131,10 +158,12 @@ FORMAL_SIM_FILES := rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r
 formal: | $(BUILD_DIR)
 	$(call run_proofs,$(FORMAL_PROOFS))
 	@start=$$(date +%s); \
-	verilator --binary --timing --assert -Wno-WIDTH +incdir+rtl $(FORMAL_SIM_FILES) \
-	  --top-module tb_formal_sim -Mdir $(BUILD_DIR)/formal/sim -o tb_formal_sim -j $(FORMAL_JOBS) \
-	  >$(BUILD_DIR)/formal/sim.log 2>&1 && $(BUILD_DIR)/formal/sim/tb_formal_sim >>$(BUILD_DIR)/formal/sim.log 2>&1; \
-	r=$$?; echo "formal sim $$( [ $$r = 0 ] && echo passed || echo failed ) in $$(( $$(date +%s) - start )) s"; \
+	verilator --binary --timing --assert --x-assign unique --x-initial unique +incdir+rtl \
+	  $(FORMAL_SIM_FILES) --top-module tb_formal_sim -Mdir $(BUILD_DIR)/formal/sim -o tb_formal_sim \
+	  -j $(FORMAL_JOBS) >$(BUILD_DIR)/formal/sim.log 2>&1 && \
+	$(BUILD_DIR)/formal/sim/tb_formal_sim +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SIM_SEED) \
+	  >>$(BUILD_DIR)/formal/sim.log 2>&1; \
+	r=$$?; echo "formal sim (seed $(FORMAL_SIM_SEED)) $$( [ $$r = 0 ] && echo passed || echo failed ) in $$(( $$(date +%s) - start )) s"; \
 	[ $$r = 0 ] || { tail -n 20 $(BUILD_DIR)/formal/sim.log; exit 1; }
 
 formal-deep: | $(BUILD_DIR)

@@ -28,7 +28,7 @@ the idle drops that arrive in the two cycles after a clear, so both runs pass.
 The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
 m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
 with tvalid low, on the RTL. Both tlast registers are now reset with tvalid, and the testbench
-passes on the RTL of the formal and one-bank builds.
+passes on the RTL of the formal and one-bank builds (``make reset-x``).
 
 Two runs written against the specification failed until the ingress was changed, and both
 pass now. diag_cut_six found that a 6-layer event ending on
@@ -244,15 +244,16 @@ Targets not met
   mux of the hit buffer, and the page and address go through two gates to the RAM pins. With the
   netlists of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top, the walk has
   +1,751 ps before placement and no path through their ports has less than +1,434 ps, so the RTL
-  was left unchanged.
+  was left unchanged. That link was made by hand, and no make target repeats it.
 * In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
   dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
   235, 207 and 122 ps, because the SDC of that run gave them 40% of the period. It gives them 20%
   now, and the unit run was not repeated. Inside tak_top, run is the run register of tak_csr, and
   flush_busy and dp_flush are compares of its 2-bit flush state register. Register to register the
   ingress has +687 ps, from OpenSTA run by hand on the netlist of the same run with its paths
-  limited to flops. An earlier run of the same target on nearly the same RTL missed by 127 ps on
-  these paths, so the figure moves by about 100 ps from run to run.
+  limited to flops. No make target repeats that run. An earlier run of the same target on nearly
+  the same RTL missed by 127 ps on these paths, so the figure moves by about 100 ps from run to
+  run.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events sent
   back to back (``make test-unit UNIT=tak_ingress``, run throughput). The 8 hits per cycle of the
@@ -286,10 +287,11 @@ Design weaknesses
   inside one bank. Composed from the unit runs (head register, penc, queue registers), the loop has
   about +2,176 ps of slack before placement, and tak_penc alone has +277 ps in
   ``make synth SYNTH_TOP=tak_penc``, where the 40% input and output budgets stand in for the
-  registers. Timed in place, with the netlist of that run linked by hand in OpenSTA to eight
-  copies of the timing model of tak_bank_slice (written from the slice run of the README), the
-  loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load reaches
-  the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. In the
+  registers. Timed in place by hand, with no make target, the netlist of that run linked in
+  OpenSTA to eight copies of the timing model of tak_bank_slice (written from the slice run of
+  the README), the loop from a bank head register through penc to head_take has +2,221 ps, and
+  leaf_load reaches the load registers of the banks with +2,457 ps when the top of tak_bank is
+  linked too. In the
   whole design (``make synth``) the loop into the banks' head_take has +2,179 ps. The wire delay
   across the array is not in these figures.
 * A layer tap of the spy treats words popped with no event current and the next current event as
@@ -381,6 +383,17 @@ Verification weaknesses
   sequence and the load port's idle rule itself. The leaf proof assumes that the candidate queue
   takes only a valid candidate and never in a load cycle, which the bank harness asserts only
   within its bound.
+* The model self-test (``make model-test``) compiles sw/tak_regs.h and compares it with
+  rtl/tak_defs.vh only where tak_defs.vh defines the field. The fields of BUILD and STATUS, the
+  read-back bits of COMMIT, CHECK_STATUS, the valid bit of CHECK_RESULT, the control and status
+  fields of the spy, the field shifts of ID and the counter indices have no define there, so the
+  check lists them as not compared.
+* The formal harnesses also run in Verilator (``make formal``, tb_formal_sim) from random initial
+  state with one fixed seed. That run first failed in the harnesses and checkers, never in the RTL:
+  two reference registers held their proof's initial value only in the proof, two cleared checks
+  read a register that starts random, one depth assumption applied during reset, the road count of
+  the testbench included the cycle before reset, and on some seeds a header held after the last
+  stimulus cycle broke an assumption. Each was fixed, and the run passes on seeds 1 to 40.
 * Code coverage (``make coverage``) is measured on the one-bank build only. The full build is not
   instrumented, because coverage of its 4,096 pattern instances would multiply its build and run
   time. The bank count changes only loop bounds and generate counts, but whether the full build
