@@ -152,8 +152,20 @@ module tak_ingress #(
   end
 
   // Once run is clear, every layer has stopped and everything pushed is gone, the
-  // next traffic may start at any tag
-  wire tag_forget = !run && (push_mode == {LAYERS{1'b0}}) && (&port_empty);
+  // next traffic may start at any tag. The ports see run a cycle late, and so
+  // must this, or a clear followed two cycles later by a set would never meet
+  // the stopped layers and the tag would be kept.
+  reg port_run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_run_reg <= 1'b0;
+    end else begin
+      port_run_reg <= run;
+    end
+  end
+
+  wire tag_forget = !port_run_reg && (push_mode == {LAYERS{1'b0}}) && (&port_empty);
 
   tak_ingress_event #(
       .WORD_W(WORD_W)

@@ -90,10 +90,11 @@ module tak_ingress_port #(
     end
   end
 
-  // The flush write can change run in the cycle the flush takes effect. The
-  // word still in the register was taken before that, so it is judged with
-  // run as it was when the port took it.
-  wire word_run = dp_flush ? in_run_reg : run;
+  // A word is judged in the cycle after it is taken, and a CTRL write may
+  // change run in between. We judge it with run as it was when it was taken,
+  // and the stop at a boundary too, so the write side sees run a cycle late
+  // throughout. This also keeps run off the path to the newest-tag register.
+  wire word_run = in_run_reg;
 
   // Stop at the common boundary
   wire [`TAK_TAG_W-1:0] stop_distance = in_tag_reg - stop_tag;

@@ -1253,6 +1253,125 @@ module tb_tak_ingress;
     wait_idle(20000);
   endtask
 
+  // Run changed next to a chosen word of lock-step traffic. A word taken in the cycle before the
+  // change is judged with the old run, a word taken in the cycle of the change with the new one.
+  int taken_at[LAYERS][$];
+
+  always @(posedge clk) begin
+    for (int l = 0; l < LAYERS; l++)
+    if (rst_n && s_hit_tvalid[l] && s_hit_tready[l]) taken_at[l].push_back(now());
+  end
+
+  // Events of hits + 1 words on every layer, queued so that every layer takes them in lock-step.
+  // Only the events in keep are expected.
+  task automatic edge_events(int first, int n, int hits, bit keep[$]);
+    @(posedge clk);
+    #0.2;
+    for (int l = 0; l < LAYERS; l++) taken_at[l].delete();
+    for (int i = first; i < first + n; i++) begin
+      Event ev;
+      ev = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, hits);
+      compute(ev);
+      enqueue(ev, keep[i-first]);
+    end
+  endtask
+
+  // Set run to value once word k is on its way: taken in the cycle before the change (early
+  // set) or in the cycle of the change
+  task automatic edge_run(int k, bit value, bit early);
+    int change;
+    do @(negedge clk); while (taken_at[0].size() < (early ? k + 1 : k));
+    run = value;
+    change = now();
+    while (taken_at[0].size() <= k) @(posedge clk);
+    for (int l = 0; l < LAYERS; l++)
+    if (taken_at[l][k] != change - (early ? 1 : 0))
+      fail($sformatf(
+           "layer %0d took word %0d in cycle %0d, run changed in cycle %0d",
+           l,
+           k,
+           taken_at[l][k],
+           change
+           ));
+  endtask
+
+  task automatic edge_idle_drops(string name, int expected_drops);
+    wait_idle(5000);
+    repeat (10) @(posedge clk);
+    if (idle_drop_total != expected_drops)
+      fail($sformatf("%s: idle drops %0d, expected %0d", name, idle_drop_total, expected_drops));
+    else $display("%s: %0d idle drops", name, idle_drop_total);
+    idle_drop_total = 0;
+  endtask
+
+  // Next events at a tag far from the last, which only works once the expected tag is forgotten
+  task automatic edge_jump(int first);
+    base_tag = tag_of(first) + 8'd40;
+    base_tag_idx = first;
+    next_idx = first;
+  endtask
+
+  task automatic scenario_run_edge();
+    int hits = 5;
+    int words = hits + 1;
+    for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    @(negedge clk);
+    run = 1'b0;
+    repeat (4) @(negedge clk);
+    idle_drop_total = 0;
+
+    // 0 to 1, first word taken before: it is an idle drop, the layers stay out and the rest of
+    // the event is dropped while they join, which flags the next event
+    next_idx = 1;
+    edge_events(0, 2, hits, '{0, 1});
+    expected[1].flags[F_JOIN] = 1'b1;
+    expected[1].dropped += LAYERS * (words - 1);
+    edge_run(0, 1'b1, 1);
+    edge_idle_drops("set, word before", LAYERS);
+
+    // The same with the first word taken in the cycle of the set: both events are pushed
+    @(negedge clk);
+    run = 1'b0;
+    repeat (10) @(negedge clk);
+    edge_jump(2);
+    edge_events(2, 2, hits, '{1, 1});
+    edge_run(0, 1'b1, 0);
+    edge_idle_drops("set, word in the cycle", 0);
+
+    // 1 to 0, the first word of the second event taken before: it is pushed, so the stop tag is
+    // that event's and every layer pushes it up to its tlast
+    edge_events(4, 3, hits, '{1, 1, 0});
+    edge_run(words, 1'b0, 1);
+    edge_idle_drops("clear, word before", LAYERS * words);
+
+    // The same with that word taken in the cycle of the clear: the stop tag is the first event's
+    @(negedge clk);
+    run = 1'b1;
+    repeat (4) @(negedge clk);
+    edge_jump(7);
+    edge_events(7, 3, hits, '{1, 0, 0});
+    edge_run(words, 1'b0, 0);
+    edge_idle_drops("clear, word in the cycle", 2 * LAYERS * words);
+
+    // Clear and set again two cycles later with every layer stopped and empty: the expected tag
+    // is forgotten in between, so traffic resumes at any tag
+    @(negedge clk);
+    run = 1'b1;
+    edge_jump(10);
+    plain_events(10, 3, hits);
+    wait_idle(5000);
+    repeat (10) @(negedge clk);
+    run = 1'b0;
+    repeat (2) @(negedge clk);
+    run = 1'b1;
+    repeat (4) @(negedge clk);
+    edge_jump(13);
+    plain_events(13, 3, hits);
+    edge_idle_drops("clear and set two cycles apart", 0);
+  endtask
+
   // Traffic cut by a port reset, resumed at an event boundary with another tag
   task automatic scenario_reset(int count);
     int first;
@@ -1456,6 +1575,7 @@ module tb_tak_ingress;
       "six_to_eight": scenario_six_to_eight();
       "run_clear": scenario_run_clear(0);
       "run_clear_lag": scenario_run_clear(1);
+      "run_edge": scenario_run_edge();
       "reset": scenario_reset(4);
       "flush": scenario_flush(6);
       // Every hit word with bad parity, 8,200 per layer, so DROPPED saturates
