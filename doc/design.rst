@@ -147,6 +147,10 @@ tak_ingress
 Each layer has a 512-word FIFO (tag, tlast, 32 data bits and the parity result) in a 1R1W RAM.
 The write side decides whether an accepted word is pushed. It keeps the in-event bit, push mode
 and, after run is cleared, the stop tag, so that the layers all stop at the same event boundary.
+A word is judged in the cycle after the port takes it, with run as it was in the cycle it was taken,
+which the port registers beside the word. A CTRL write that changes run therefore applies to the
+words taken from the cycle in which it takes effect, and the stop at a boundary and the forgetting
+of the expected tag see run a cycle late as well.
 The read side pops all active layers of the current event in parallel, one word per layer per
 cycle, classifies each head tag, checks parity, applies the hit cap and runs the timeout counter.
 It emits the header, then at most one hit per lane per cycle, then the trailer once every active

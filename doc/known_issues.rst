@@ -25,6 +25,13 @@ still on their two-cycle way to the counter, so words taken just before the clea
 port now counts that word, judged with run as it was when the word was taken, and tak_csr discards
 the idle drops that arrive in the two cycles after a clear, so both runs pass.
 
+Reading the RTL showed that the port judged a word in the cycle after taking it with run as it was
+then, so a CTRL write that changed run applied the new run to the words taken in the cycle before
+it took effect, except at a flush. The port now judges every word, and the stop at a boundary, with
+the run it registers beside the word, and the expected tag is forgotten with run a cycle late to
+match. The unit run run_edge, written against the specification, failed on the old port for a set
+and a clear of run with the word taken in the cycle before, and passes now.
+
 The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
 m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
 with tvalid low, on the RTL. Both tlast registers are now reset with tvalid, and the testbench
@@ -212,14 +219,20 @@ Targets not met
   netlists of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top, the walk has
   +1,751 ps before placement and no path through their ports has less than +1,434 ps, so the RTL
   was left unchanged.
-* In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
-  dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
-  235, 207 and 122 ps, because the SDC of that run gave them 40% of the period. It gives them 20%
-  now, and the unit run was not repeated. Inside tak_top, run is the run register of tak_csr, and
-  flush_busy and dp_flush are compares of its 2-bit flush state register. Register to register the
-  ingress has +687 ps, from OpenSTA run by hand on the netlist of the same run with its paths
-  limited to flops. An earlier run of the same target on nearly the same RTL missed by 127 ps on
-  these paths, so the figure moves by about 100 ps from run to run.
+* In the ingress's own synthesis (``make synth SYNTH_TOP=tak_ingress``) the inputs flush_busy and
+  dp_flush reach the newest-tag register of tak_ingress_newest through about 38 levels. Under the
+  40% input budget that the SDC once gave them they missed by 207 and 122 ps, and run by 235 ps.
+  Under today's 20%, and before the port judged words with the run registered beside them, the
+  worst path had +102 ps (dp_flush, 39 levels) and run had +184 ps. Since that change run reaches
+  only its register in each port, flush_busy and dp_flush have +271 and +269 ps, and the worst
+  path is pend_tag[3] to pend_taken at -70 ps (12 levels). Paths from pend_tag to pend_taken go
+  through the event start logic, which the change did not touch, had +138 ps at worst before, and
+  are charged 40% of the period at each end, while inside tak_top they run from the pending-tag
+  register of tak_csr back to tak_csr.
+  Inside tak_top, run is the run register of tak_csr, and flush_busy and dp_flush are compares of
+  its 2-bit flush state register. Register to register the ingress had +687 ps in an earlier
+  synthesis, from OpenSTA run by hand on its netlist with the paths limited to flops. These
+  figures move by about 100 ps from one synthesis to the next on nearly the same RTL.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events
   (``make test``, dv/unit/tak_ingress throughput). The rate case is not affected.
@@ -270,13 +283,6 @@ Design weaknesses
   behaviour is assumed, not taken from the macros.
 * The toy detector's sector constants come from an SVD. Generating them again with another LAPACK
   can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
-* The port judges a word one cycle after taking it, with run as it is then. A CTRL write that
-  changes run therefore applies the new run to the words taken in the cycle before the write takes
-  effect, where Joining, run and the expected tag would judge them with the old one. The words
-  still in the port registers when a flush takes effect are the exception and keep the old run.
-  This was found by reading the RTL and no run shows it, because the testbench gives run to the
-  model when the address and data of a write without the flush bit are taken, so the model makes
-  the same choice.
 
 Verification weaknesses
 -----------------------
