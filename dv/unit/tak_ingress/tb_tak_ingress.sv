@@ -1263,14 +1263,16 @@ module tb_tak_ingress;
   end
 
   // Events of hits + 1 words on every layer, queued so that every layer takes them in lock-step.
-  // Only the events in keep are expected.
-  task automatic edge_events(int first, int n, int hits, bit keep[$]);
+  // Only the events in keep are expected. A lag holds the last layer back by that many cycles
+  // ahead of the second event.
+  task automatic edge_events(int first, int n, int hits, bit keep[$], int lag = 0);
     @(posedge clk);
     #0.2;
     for (int l = 0; l < LAYERS; l++) taken_at[l].delete();
     for (int i = first; i < first + n; i++) begin
       Event ev;
       ev = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, hits);
+      if (i == first + 1) ev.words[LAYERS-1][0].pause = lag;
       compute(ev);
       enqueue(ev, keep[i-first]);
     end
@@ -1278,13 +1280,13 @@ module tb_tak_ingress;
 
   // Set run to value once word k is on its way: taken in the cycle before the change (early
   // set) or in the cycle of the change
-  task automatic edge_run(int k, bit value, bit early);
+  task automatic edge_run(int k, bit value, bit early, int layers = LAYERS);
     int change;
     do @(negedge clk); while (taken_at[0].size() < (early ? k + 1 : k));
     run = value;
     change = now();
     while (taken_at[0].size() <= k) @(posedge clk);
-    for (int l = 0; l < LAYERS; l++)
+    for (int l = 0; l < layers; l++)
     if (taken_at[l][k] != change - (early ? 1 : 0))
       fail($sformatf(
            "layer %0d took word %0d in cycle %0d, run changed in cycle %0d",
@@ -1355,20 +1357,30 @@ module tb_tak_ingress;
     edge_run(words, 1'b0, 0);
     edge_idle_drops("clear, word in the cycle", 2 * LAYERS * words);
 
+    // The first clear again with the last layer idle when it takes effect. The others push the
+    // next event's first word, so that layer must push the event too.
+    @(negedge clk);
+    run = 1'b1;
+    repeat (4) @(negedge clk);
+    edge_jump(10);
+    edge_events(10, 3, hits, '{1, 1, 0}, 4);
+    edge_run(words, 1'b0, 1, LAYERS - 1);
+    edge_idle_drops("clear, word before, one layer behind", LAYERS * words);
+
     // Clear and set again two cycles later with every layer stopped and empty: the expected tag
     // is forgotten in between, so traffic resumes at any tag
     @(negedge clk);
     run = 1'b1;
-    edge_jump(10);
-    plain_events(10, 3, hits);
+    edge_jump(13);
+    plain_events(13, 3, hits);
     wait_idle(5000);
     repeat (10) @(negedge clk);
     run = 1'b0;
     repeat (2) @(negedge clk);
     run = 1'b1;
     repeat (4) @(negedge clk);
-    edge_jump(13);
-    plain_events(13, 3, hits);
+    edge_jump(16);
+    plain_events(16, 3, hits);
     edge_idle_drops("clear and set two cycles apart", 0);
   endtask
 
