@@ -1278,8 +1278,8 @@ module tb_tak_ingress;
     end
   endtask
 
-  // Set run to value once word k is on its way: taken in the cycle before the change (early
-  // set) or in the cycle of the change
+  // Change run next to word k, which is taken in the cycle before the change when early is set
+  // and in the cycle of the change otherwise
   task automatic edge_run(int k, bit value, bit early, int layers = LAYERS);
     int change;
     do @(negedge clk); while (taken_at[0].size() < (early ? k + 1 : k));
@@ -1287,14 +1287,14 @@ module tb_tak_ingress;
     change = now();
     while (taken_at[0].size() <= k) @(posedge clk);
     for (int l = 0; l < layers; l++)
-    if (taken_at[l][k] != change - (early ? 1 : 0))
-      fail($sformatf(
-           "layer %0d took word %0d in cycle %0d, run changed in cycle %0d",
-           l,
-           k,
-           taken_at[l][k],
-           change
-           ));
+      if (taken_at[l][k] != change - (early ? 1 : 0))
+        fail($sformatf(
+             "layer %0d took word %0d in cycle %0d, run changed in cycle %0d",
+             l,
+             k,
+             taken_at[l][k],
+             change
+             ));
   endtask
 
   task automatic edge_idle_drops(string name, int expected_drops);
