@@ -286,6 +286,8 @@ module tb_tak_top;
   bit        flush_prefix = 0;
   bit        write_deferred = 0;
   bit        clear_deferred = 0;
+  bit        run_deferred = 0;
+  bit [31:0] run_data;
   bit [11:0] deferred_address;
   bit [31:0] deferred_data;
 
@@ -331,12 +333,11 @@ module tb_tak_top;
     endcase
   endfunction
 
-  // A flush takes effect in the cycle its write response is raised, and words
-  // accepted up to then are pushed and emptied by it, so the model must not
-  // see the flush at the handshake. A counter clear waits for that cycle as
-  // well, because the idle drops and end-event words of the cycles between
-  // are cleared with it. Other writes, and run, still reach the model at the
-  // handshake.
+  // A CTRL write takes effect in the cycle its write response is raised, so
+  // the model gets every field then. Words accepted before it are judged with
+  // the old run, and a flush empties them. The clear and run go ahead of the
+  // words of that cycle, the flush after them. Other writes still reach the
+  // model at the handshake.
   function automatic void accept_write(bit [11:0] address, bit [31:0] data);
     if ((address & 12'hFFC) == `TAK_R_CTRL && data[2]) begin
       clear_deferred = 1;
@@ -346,6 +347,9 @@ module tb_tak_top;
       write_deferred = 1;
       deferred_address = address;
       deferred_data = data;
+    end else if ((address & 12'hFFC) == `TAK_R_CTRL) begin
+      run_deferred = 1;
+      run_data = data;
     end else begin
       note_write(address, data);
     end
@@ -382,12 +386,17 @@ module tb_tak_top;
       end
     end else begin
 
-      // Counter clear of the cycle, ahead of the words it keeps
+      // Counter clear and run of the cycle, ahead of the words they judge
       if (!rst_n) clear_deferred = 0;
       if (rst_n && clear_deferred && s_axil_bvalid) begin
         clear_deferred = 0;
         tak_model_counter_clear();
         sb.counters_valid = 1;
+      end
+      if (!rst_n) run_deferred = 0;
+      if (rst_n && run_deferred && s_axil_bvalid) begin
+        run_deferred = 0;
+        note_write(`TAK_R_CTRL, run_data);
       end
 
       // Ports in reset: quiet from the second cycle with rst_n low, because
