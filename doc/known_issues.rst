@@ -7,7 +7,25 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No run fails today. The reset testbench on a mixed netlist of ``make gls`` (outside CI) failed at
+Five runs of tak_top fail today, all on one fault: the port judges a word with the run of the
+cycle after it was taken (the last item of Design weaknesses). Each sweeps a CTRL write that
+changes run across the words on the hit ports. The rounds in which a word taken in the cycle
+before the write response must be judged with the old run, and would be judged otherwise with the
+new one, fail, and the other rounds pass.
+
+* run_start_at and run_start_clear_at (run 0 to 1, the second with the counter clear). The words
+  taken in the cycle before the response are counted as join drops in the next event (DROPPED and
+  JOIN_DROP) instead of in IDLE_DROPS.
+* run_stop_at and run_stop_clear_at (run 1 to 0). When a layer takes the first word of the next
+  event in the cycle before the response, the stop tag is that event, so every layer must push it
+  up to its tlast. The block drops the word and stops one event early, so that event never
+  leaves.
+* run_resume_at (run cleared, then set again before the late layer reached the tlast of the stop
+  tag). The first words of the next event taken in the cycle before the second response are
+  pushed, so that event runs on every layer, where they must be idle drops and the rest of the
+  event join drops.
+
+The reset testbench on a mixed netlist of ``make gls`` (outside CI) failed at
 cycle 44 after reset on s_load_tready until synthesis kept each synchronous reset as the last gate
 ahead of its flop, and it passes now on the whole netlist (see the gate-level items under Sign-off
 items not done).
@@ -274,25 +292,38 @@ Design weaknesses
   changes run therefore applies the new run to the words taken in the cycle before the write takes
   effect, where Joining, run and the expected tag would judge them with the old one. The words
   still in the port registers when a flush takes effect are the exception and keep the old run.
-  This was found by reading the RTL and no run shows it, because the testbench gives run to the
-  model when the address and data of a write without the flush bit are taken, so the model makes
-  the same choice.
+  This was found by reading the RTL. The testbench gave run to the model when the address and
+  data of the write were taken, so the model made the same choice and no run showed it. The model
+  now takes run in the cycle of the write response, and the run_*_at runs under Failing tests show
+  the fault.
 
 Verification weaknesses
 -----------------------
 
-* The testbench gives a counter clear to the model in the cycle in which the write response is
-  raised, ahead of the hit words and m_track words of that cycle, and gives it run and the rest of
-  the CTRL write at the handshake as before. clear_at_drops sweeps the clear across a burst of idle
+* The testbench gives a counter clear and run to the model in the cycle in which the write
+  response is raised, ahead of the hit words and m_track words of that cycle, and the flush of the
+  same write after them. clear_at_drops sweeps the clear across a burst of idle
   drops on all eight lanes (36 offsets, every second burst with gaps), and clear_at_ends across six
   end-event words that a held m_track lets go in consecutive cycles (14 offsets). After every round
   both read all 23 counters against the model, and check IDLE_DROPS, or EVENTS and FLAG_UPSTREAM,
   against a count of the words taken in or after the measured cycle of the clear. Both pass. The
-  clear never changes run in these runs, so run and clear in one write under traffic are not
-  tried. The events around the clear hold only noise hits, so the road and track counters stay
+  clear never changes run in these runs. run_stop_clear_at and run_start_clear_at change run and
+  clear the counters in one write under traffic. The events around the clear hold only noise hits, so the road and track counters stay
   near 0 there. A clear with a flush under traffic is run only by reset_first_flush_clear, in the
   first cycle after the port reset. No planted bug was run against clear_at_drops or
   clear_at_ends.
+* The run_*_at runs log every word taken on the hit ports and the cycle of each CTRL response,
+  and after each round check IDLE_DROPS against the joining rules applied to that log, besides all
+  23 counters and every output word against the model. The traffic is built so that the event
+  that takes the join drops never depends on when the block starts an event: run_start_at begins
+  the next event in one cycle on every layer after all layers ended the one before, run_resume_at
+  keeps the late layer's next event until the early layers' join drops are done, and
+  run_flush_at flushes only while the first event is still open at the ingress, so nothing is on
+  the outputs and the flush is predicted exactly. Restarts under running traffic with layers at
+  different places in their events are therefore not run. random_run clears run (half of the
+  writes with the counter clear) at random cycles under random traffic with output stalls, but
+  sets it again only once the block is idle and the lanes are quiet. No planted bug was run
+  against these runs.
 * The closing ``.ci/run`` took 48.2 core-minutes of CPU (user plus system) and 9 min 15 s of wall
   time on a machine of 8 cores (58.5 core-minutes in the run before it, beside a layout, and 44.7 in
   the closing run before this work, which had 42 fewer runs). It was not run on a machine of two
@@ -378,8 +409,8 @@ Verification weaknesses
   slow layers still drop the rest of the cut event while joining, and those drops are counted in
   the next event started, so their split between the first two events after the flush cannot be
   predicted. cov_flush_streaming therefore sends the next events only after every lane has sent
-  the rest of the cut event and 30 more cycles. The model takes a flush in the cycle of its write
-  response, as Registers gives it, and other register writes at the write handshake.
+  the rest of the cut event and 30 more cycles. The model takes every CTRL write in the cycle of
+  its write response, as Registers gives it, and other register writes at the write handshake.
 * flush_stalled predicts a flush with both outputs held exactly: after the held beat, each port
   must send its closing word at once. The interface specification (Flush) also lets a port go on
   with further words of the events in flight before its closing word, so a design that does so
@@ -424,7 +455,7 @@ Verification weaknesses
   m_track and let the word go in one chosen cycle, and judge each round by the cycles measured, a
   read by the cycle it was accepted and a write by the cycle of its response. Each of them must
   reach the cycle of the rule and the cycles on either side of it. The model takes register writes
-  other than a flush or a counter clear at the handshake, so these runs check the outcome
+  other than CTRL at the handshake, so these runs check the outcome
   themselves and clear STICKY and the counters at idle after each round to bring the model back in
   step.
 * The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes it),

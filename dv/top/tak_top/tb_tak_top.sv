@@ -1051,6 +1051,7 @@ module tb_tak_top;
 `include "tak_tests_track.svh"
 `include "tak_tests_stress.svh"
 `include "tak_tests_reset.svh"
+`include "tak_tests_run.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1080,6 +1081,7 @@ module tb_tak_top;
     else if (track_test(test_name)) run_track_test(test_name);
     else if (stress_test(test_name)) run_stress_test(test_name);
     else if (reset_test(test_name)) run_reset_test(test_name);
+    else if (run_test_name(test_name)) run_run_test(test_name);
     else run_test(test_name);
     end_checks();
     finish_test();
