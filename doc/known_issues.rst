@@ -7,7 +7,25 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No run fails today. The reset testbench on a mixed netlist of ``make gls`` (outside CI) failed at
+Five runs of tak_top fail today, all on one fault: the port judges a word with the run of the
+cycle after it was taken (the last item of Design weaknesses). Each sweeps a CTRL write that
+changes run across the words on the hit ports. The rounds in which a word taken in the cycle
+before the write response must be judged with the old run, and would be judged otherwise with the
+new one, fail, and the other rounds pass.
+
+* run_start_at and run_start_clear_at (run 0 to 1, the second with the counter clear). The words
+  taken in the cycle before the response are counted as join drops in the next event (DROPPED and
+  JOIN_DROP) instead of in IDLE_DROPS.
+* run_stop_at and run_stop_clear_at (run 1 to 0). When a layer takes the first word of the next
+  event in the cycle before the response, the stop tag is that event, so every layer must push it
+  up to its tlast. The block drops the word and stops one event early, so that event never
+  leaves.
+* run_resume_at (run cleared, then set again before the late layer reached the tlast of the stop
+  tag). The first words of the next event taken in the cycle before the second response are
+  pushed, so that event runs on every layer, where they must be idle drops and the rest of the
+  event join drops.
+
+The reset testbench on a mixed netlist of ``make gls`` (outside CI) failed at
 cycle 44 after reset on s_load_tready until synthesis kept each synchronous reset as the last gate
 ahead of its flop, and it passes now on the whole netlist (Synthesis and layout in the design
 document).
@@ -24,6 +42,13 @@ flush took effect was emptied without being counted, and a counter clear missed 
 still on their two-cycle way to the counter, so words taken just before the clear survived it. The
 port now counts that word, judged with run as it was when the word was taken, and tak_csr discards
 the idle drops that arrive in the two cycles after a clear, so both runs pass.
+
+Reading the RTL showed that the port judged a word in the cycle after taking it with run as it was
+then, so a CTRL write that changed run applied the new run to the words taken in the cycle before
+it took effect, except at a flush. The port now judges every word, and the stop at a boundary, with
+the run it registers beside the word, and the expected tag is forgotten with run a cycle late to
+match. The unit run run_edge, written against the specification, failed on the old port for a set
+and a clear of run with the word taken in the cycle before, and passes now.
 
 The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
 m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
@@ -234,14 +259,20 @@ Targets not met
   netlists of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top, the walk has
   +1,751 ps before placement and no path through their ports has less than +1,434 ps, so the RTL
   was left unchanged.
-* In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
-  dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
-  235, 207 and 122 ps, because the SDC of that run gave them 40% of the period. It gives them 20%
-  now, and the unit run was not repeated. Inside tak_top, run is the run register of tak_csr, and
-  flush_busy and dp_flush are compares of its 2-bit flush state register. Register to register the
-  ingress has +687 ps, from OpenSTA run by hand on the netlist of the same run with its paths
-  limited to flops. An earlier run of the same target on nearly the same RTL missed by 127 ps on
-  these paths, so the figure moves by about 100 ps from run to run.
+* In the ingress's own synthesis (``make synth SYNTH_TOP=tak_ingress``) the inputs flush_busy and
+  dp_flush reach the newest-tag register of tak_ingress_newest through about 38 levels. Under the
+  40% input budget that the SDC once gave them they missed by 207 and 122 ps, and run by 235 ps.
+  Under today's 20%, and before the port judged words with the run registered beside them, the
+  worst path had +102 ps (dp_flush, 39 levels) and run had +184 ps. Since that change run reaches
+  only its register in each port, flush_busy and dp_flush have +271 and +269 ps, and the worst
+  path is pend_tag[3] to pend_taken at -70 ps (12 levels). Paths from pend_tag to pend_taken go
+  through the event start logic, which the change did not touch, had +138 ps at worst before, and
+  are charged 40% of the period at each end, while inside tak_top they run from the pending-tag
+  register of tak_csr back to tak_csr.
+  Inside tak_top, run is the run register of tak_csr, and flush_busy and dp_flush are compares of
+  its 2-bit flush state register. Register to register the ingress had +687 ps in an earlier
+  synthesis, from OpenSTA run by hand on its netlist with the paths limited to flops. These
+  figures move by about 100 ps from one synthesis to the next on nearly the same RTL.
 * The ingress sends 8.00 hits per cycle within an event but spends three more cycles per event
   (the tlast pop, the trailer and the header), 7.64 hits per cycle overall on 64-hit events sent
   back to back (``make test-unit UNIT=tak_ingress``, run throughput). The 8 hits per cycle of the
@@ -302,29 +333,34 @@ Design weaknesses
   behaviour is assumed, not taken from the macros.
 * The toy detector's sector constants come from an SVD. Generating them again with another LAPACK
   can change the committed file dv/tests/cases/toy_constants.txt, which is the reference.
-* The port judges a word one cycle after taking it, with run as it is then. A CTRL write that
-  changes run therefore applies the new run to the words taken in the cycle before the write takes
-  effect, where Joining, run and the expected tag would judge them with the old one. The words
-  still in the port registers when a flush takes effect are the exception and keep the old run.
-  This was found by reading the RTL and no run shows it, because the testbench gives run to the
-  model when the address and data of a write without the flush bit are taken, so the model makes
-  the same choice.
 
 Verification weaknesses
 -----------------------
 
-* The testbench gives a counter clear to the model in the cycle in which the write response is
-  raised, ahead of the hit words and m_track words of that cycle, and gives it run and the rest of
-  the CTRL write at the handshake as before. clear_at_drops sweeps the clear across a burst of idle
+* The testbench gives a counter clear and run to the model in the cycle in which the write
+  response is raised, ahead of the hit words and m_track words of that cycle, and the flush of the
+  same write after them. clear_at_drops sweeps the clear across a burst of idle
   drops on all eight lanes (36 offsets, every second burst with gaps), and clear_at_ends across six
   end-event words that a held m_track lets go in consecutive cycles (14 offsets). After every round
   both read all 23 counters against the model, and check IDLE_DROPS, or EVENTS and FLAG_UPSTREAM,
   against a count of the words taken in or after the measured cycle of the clear. Both pass. The
-  clear never changes run in these runs, so run and clear in one write under traffic are not
-  tried. The events around the clear hold only noise hits, so the road and track counters stay
+  clear never changes run in these runs. run_stop_clear_at and run_start_clear_at change run and
+  clear the counters in one write under traffic. The events around the clear hold only noise hits, so the road and track counters stay
   near 0 there. A clear with a flush under traffic is run only by reset_first_flush_clear, in the
   first cycle after the port reset. No planted bug was run against clear_at_drops or
   clear_at_ends.
+* The run_*_at runs log every word taken on the hit ports and the cycle of each CTRL response,
+  and after each round check IDLE_DROPS against the joining rules applied to that log, besides all
+  23 counters and every output word against the model. The traffic is built so that the event
+  that takes the join drops never depends on when the block starts an event: run_start_at begins
+  the next event in one cycle on every layer after all layers ended the one before, run_resume_at
+  keeps the late layer's next event until the early layers' join drops are done, and
+  run_flush_at flushes only while the first event is still open at the ingress, so nothing is on
+  the outputs and the flush is predicted exactly. Restarts under running traffic with layers at
+  different places in their events are therefore not run. random_run clears run (half of the
+  writes with the counter clear) at random cycles under random traffic with output stalls, but
+  sets it again only once the block is idle and the lanes are quiet. No planted bug was run
+  against these runs.
 * The closing ``.ci/run`` took 48.2 core-minutes of CPU (user plus system) and 9 min 15 s of wall
   time on a machine of 8 cores (58.5 core-minutes in the run before it, beside a layout, and 44.7 in
   an earlier closing run with 42 fewer runs). It was not run on a machine of two
@@ -410,8 +446,8 @@ Verification weaknesses
   slow layers still drop the rest of the cut event while joining, and those drops are counted in
   the next event started, so their split between the first two events after the flush cannot be
   predicted. cov_flush_streaming therefore sends the next events only after every lane has sent
-  the rest of the cut event and 30 more cycles. The model takes a flush in the cycle of its write
-  response, as Registers gives it, and other register writes at the write handshake.
+  the rest of the cut event and 30 more cycles. The model takes every CTRL write in the cycle of
+  its write response, as Registers gives it, and other register writes at the write handshake.
 * flush_stalled predicts a flush with both outputs held exactly. After the held beat, each port
   must send its closing word at once. The interface specification (Flush) also lets a port go on
   with further words of the events in flight before its closing word, so a design that does so
@@ -456,7 +492,7 @@ Verification weaknesses
   m_track and let the word go in one chosen cycle, and judge each round by the cycles measured, a
   read by the cycle it was accepted and a write by the cycle of its response. Each of them must
   reach the cycle of the rule and the cycles on either side of it. The model takes register writes
-  other than a flush or a counter clear at the handshake, so these runs check the outcome
+  other than CTRL at the handshake, so these runs check the outcome
   themselves and clear STICKY and the counters at idle after each round to bring the model back in
   step.
 * The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes it),
