@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs)))
 TOP_TESTS := $(sort $(patsubst dv/top/%/runs,%,$(wildcard dv/top/*/runs)))
 
-.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal formal-deep clean coverage test-full mutants-eqy
+.PHONY: all ci lint elab test test-unit test-top lint-unit model-test mutants formal formal-deep clean coverage test-full mutants-eqy mutants-check
 
 all: lint elab test
 
@@ -76,7 +76,7 @@ clean:
 # alone would take most of CI's CPU budget, and the mutant rows on the tak_bank and tak_top
 # testbenches to make mutants (dv/mutants/ci lists the folders whose rows run in CI). CI_STEPS
 # lists the make targets that join the pool.
-CI_STEPS ?= lint:3 elab:3 model-test:1 formal:2
+CI_STEPS ?= mutants-check:1 lint:3 elab:3 model-test:1 formal:2
 ci: | $(BUILD_DIR)
 	@start=$$(date +%s); \
 	BUILD_DIR=$(BUILD_DIR) MUTANT_FOLDERS=dv/mutants/ci \
@@ -141,8 +141,12 @@ formal-deep: | $(BUILD_DIR)
 	$(call run_proofs,$(FORMAL_DEEP))
 
 # Deliberate test bugs, each applied to a copy; see dv/mutants/table.tsv
-mutants: | $(BUILD_DIR)
+mutants: mutants-check | $(BUILD_DIR)
 	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh
+
+# Every row of the mutant table reads its old text at its line, in a second
+mutants-check:
+	python3 dv/mutants/check.py
 
 # The eqy, Yosys and SymbiYosys proofs of the rows in dv/mutants/equivalent, on their own, JOBS of them
 # side by side (every CPU by default). make mutants and make ci run them as jobs of the pool.

@@ -1,26 +1,25 @@
 #!/usr/bin/env python3
-"""Apply one mutant row to a copy of the tree: replace the drawn line, checking its old text.
-
-The recorded line number is only a hint, because edits above the line move it. The line taken is
-the one that reads the old text (whitespace aside) nearest to the hint. The row fails, and is not
-skipped, when no line reads the old text or when two such lines are equally near."""
+"""Apply one mutant row to a copy of the tree: replace the drawn line, checking its old text."""
 import sys
 
 
-def locate(lines, hint, old):
-    matches = [number for number, text in enumerate(lines, 1) if text.strip() == old]
-    if not matches:
-        return None, "no line reads"
-    distances = sorted((abs(number - hint), number) for number in matches)
-    if len(distances) > 1 and distances[0][0] == distances[1][0]:
-        return None, f"lines {distances[0][1]} and {distances[1][1]} are equally near and read"
-    return distances[0][1], None
+# The row's line must read its old text (indentation aside). We never search for the text
+# elsewhere, because the same text often stands on several lines of a file (resets, pushes) and
+# the nearest one need not be the line the row was drawn on.
+def locate(lines, number, old):
+    if not 1 <= number <= len(lines):
+        return None, f"line {number} is past the end of the file ({len(lines)} lines)"
+    if lines[number - 1].strip() != old:
+        others = [number for number, text in enumerate(lines, 1) if text.strip() == old]
+        where = f"lines {', '.join(map(str, others))} read it" if others else "no line reads it"
+        return None, f"line {number} does not read the old text ({where})"
+    return number, None
 
 
 def main():
-    path, hint, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3].strip(), sys.argv[4].strip()
+    path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3].strip(), sys.argv[4].strip()
     lines = open(path).read().split("\n")
-    line, problem = locate(lines, hint, old)
+    line, problem = locate(lines, number, old)
     if line is None:
         sys.exit(f"{path}: {problem}: {old}")
     if new == old:
@@ -28,8 +27,7 @@ def main():
     current = lines[line - 1]
     lines[line - 1] = current[:len(current) - len(current.lstrip())] + new
     open(path, "w").write("\n".join(lines))
-    moved = f", moved {line - hint:+d} from {hint}" if line != hint else ""
-    print(f"{path}:{line}{moved}")
+    print(f"{path}:{line}")
 
 
 if __name__ == "__main__":

@@ -170,7 +170,9 @@ def add_rows(count):
                                        str(TABLE.relative_to(ROOT))).split()[-1]
     head = git("rev-parse", "HEAD").strip()
     added = added_lines(base)
-    rows = pick(shuffled(candidate_lines(added)), (count + 1) // 2, count)[:count]
+    taken = taken_lines()
+    candidates = [location for location in candidate_lines(added) if location not in taken]
+    rows = pick(shuffled(candidates), (count + 1) // 2, count)[:count]
     if not rows:
         sys.exit(f"no line added since {base[:12]} takes an operator")
     ids = [int(fields[0][1:]) for fields in (line.split("\t") for line in text.splitlines())
@@ -205,16 +207,18 @@ def rows_per_file():
 
 
 def taken_lines():
-    """Lines that a row already mutates, where they are now."""
+    """Lines that a row already mutates. A row that no longer reads its old text at its line
+    stops the draw, because the line it stands on is then unknown and could be drawn again."""
     from apply import locate
     taken = set()
     for line in TABLE.read_text().splitlines():
         fields = line.split("\t")
         if re.match(r"m\d+$", fields[0]) and len(fields) == 7:
             text = (ROOT / fields[1]).read_text().split("\n")
-            number, _ = locate(text, int(fields[2]), fields[4].strip())
-            if number is not None:
-                taken.add(f"{fields[1]}:{number}")
+            number, problem = locate(text, int(fields[2]), fields[4].strip())
+            if number is None:
+                sys.exit(f"{fields[0]}: {fields[1]}: {problem}; set its line before drawing")
+            taken.add(f"{fields[1]}:{number}")
     return taken
 
 

@@ -66,7 +66,7 @@ class Row:
         if self.prepare.state != "done":
             return "NOT-RUN", where
         if not self.prepare.ok:
-            return "LINE-GONE", where
+            return "NOT-LOCATED", f"{where}, see {self.work / 'apply.log'}"
         if self.proof is not None:
             if self.proof.ok:
                 return "EQUIVALENT", f"{where}, proved by dv/mutants/{self.config}"
