@@ -171,9 +171,11 @@ Targets not met
   gave 154 killed rows, nine proved equivalent (m106, m141 and m142 by eqy, m64, m65 and m90 by
   Yosys, m49, m50 and m80 by miters) and eight waived as equivalent on an argument alone. Seven of
   the waived rows have since been proved (below), and m87 left the table because its line is gone
-  (the multipliers of the eight hit places are now instances of tak_fit_prod_hit). That leaves 170
-  rows, 154 killed, 16 proved equivalent (dv/mutants/equivalent) and none waived, and no row
-  survives. The
+  (the multipliers of the eight hit places are now instances of tak_fit_prod_hit). That left 170
+  rows, 154 killed, 16 proved equivalent (dv/mutants/equivalent) and none waived. Five of those
+  rows had been run on lines other than the ones they were drawn on (next item). Run again on
+  their own lines, one of them survives, which leaves 153 killed, 16 proved equivalent, none
+  waived and m102 surviving (dv/mutants/survivors). The
   Tacking-AM requirements (Verification and sign-off) allow at most two waived rows, and ``make
   mutants`` and ``make ci`` now fail the mutant step when more than two enabled rows are waived. The
   requirements name eqy or mcy for the proofs, but only seven rows are proved by eqy. m59, m64, m65
@@ -248,6 +250,65 @@ Targets not met
 
   ``make mutants-eqy JOBS=2`` proves the 16 rows in 277 s of CPU and 243 s on two jobs, on a machine
   shared with other runs. The longest proof is m59 (67 s, 44 s of CPU) and the largest m58 (280 MB).
+* apply.py used to take the line nearest to a row's number that read the row's old text, and 66 of
+  the 170 numbers had gone stale as the RTL was edited. Five rows were therefore run on other lines
+  than they were drawn on, all with the same text as the drawn line:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Row
+       - Drawn on
+       - Run on before
+       - Result on the drawn line
+     * - m33
+       - tak_penc.v:144, road push in S_ROADS
+       - :158, trailer push
+       - killed by tak_bank/small_bank, cycle watchdog
+     * - m38
+       - tak_spy.v:409, rd_valid_reg reset
+       - :369, read_frozen_reg reset
+       - killed by tak_spy/random
+     * - m102
+       - tak_ingress_event.v:492, expected tag update
+       - :481, mode set update
+       - survives every run of tak_ingress
+     * - m109
+       - tak_ingress_port.v:116, push up to the stop tag
+       - :114, push while run is set
+       - killed by tak_ingress/run_clear_lag
+     * - m113
+       - tak_penc.v:210, release_reg reset
+       - :219, chk_release_reg reset
+       - killed by tak_bank/flush_readout
+
+  Each number is now the line drawn at the row's drawing commit, followed to today's tree with
+  git blame --reverse and, separately, a walk over the diffs of every commit in between. Both gave
+  the same line for the 166 rows whose line was never edited. m99 and m107 follow lines whose text
+  was edited after the draw (the diff walk pairs the edited line), m86 a line that moved into
+  tak_fit_prod_hit.v (git blame -C traces it) and m177 the guard of the coordinate copy, whose
+  always block moved whole into the same file (followed by reading both versions). No drawn line
+  is gone. apply.py now applies a row only at its number and fails when that line does not read
+  the old text, and ``make mutants-check`` (part of ``make mutants`` and ``make ci``) checks every
+  row that way in under a second.
+
+  m38, m102 and m109 were run with ``make mutants``, MUTANT_IDS set to them and their test fields
+  set to the folder, so that every run of the folder was tried until one killed the row. m113 was
+  run on flush_readout, the run that kills m167. m33 stops the readout, so only the tak_bank
+  watchdog of 400,000 cycles stops its runs. In the folder chain its first run, small_bank, hit the
+  wall-clock limit of 283 s (ten times the run's recorded time) at -O0 on a loaded machine. Run by
+  hand, the same binary reached the
+  watchdog after 441 s of CPU in small_bank and after 542 s in flush_readout and reset_mid, and
+  named alone, small_bank hit the 600 s limit of a named run. A named run now gets 1,200 s
+  (MUTANT_TIMEOUT), and with that ``make mutants`` (MUTANT_IDS=m33) saw the watchdog kill m33 in
+  small_bank after 485 s of CPU. m102 is the only new survivor. It shows
+  in STATUS[31:24] the tag that the next event would start with, one above the open event's tag,
+  and no testbench checks STATUS[31:24] while an event is open (Verification weaknesses).
+
+  m167, drawn later by the quota draw, is the same fault on the same line as m113, because the
+  stale number of m113 hid its line from the draw. Rows are only added, so both stay, and the table
+  marks m167 as a duplicate. The 170 rows hold 169 distinct faults. draw.py now skips every line
+  that a row stands on, and stops when a row does not read its old text at its number.
 * CI runs the mutant rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
@@ -337,6 +398,16 @@ Design weaknesses
 Verification weaknesses
 -----------------------
 
+* No testbench checks STATUS[31:24] while an event is open. tb_tak_ingress leaves the expected
+  tag of the ingress unread, and tb_tak_top compares STATUS with the model only in its end checks,
+  when no event is open. Mutant row m102, which shows the next event's tag there instead of the
+  open event's tag, therefore survives every run of tak_ingress. Its effect was read from the RTL,
+  and it was not run against tak_top.
+* ``make mutants-check`` shows that each row reads its old text at its number, not that the number
+  is still the drawn line. An edit that moves another line with the same text (a reset, a push)
+  onto the number passes the check. dv/mutants/follow.py follows every number across committed
+  edits with git blame --reverse and lists the rows whose line was edited or removed, but it is
+  run by hand and not in CI.
 * The testbench gives a counter clear and run to the model in the cycle in which the write
   response is raised, ahead of the hit words and m_track words of that cycle, and the flush of the
   same write after them. clear_at_drops sweeps the clear across a burst of idle

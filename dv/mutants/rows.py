@@ -109,7 +109,9 @@ class Mutants:
         self.equivalent = listed(HERE / "equivalent")
         only = os.environ.get("MUTANT_IDS", "").replace(",", " ").split()
         seen = {}
-        timeout = float(os.environ.get("MUTANT_TIMEOUT", 600))
+        # A row that stops the bank readout (m33) is stopped only by the tak_bank watchdog of
+        # 400,000 cycles, which took 441 to over 600 s of CPU at -O0 on a loaded machine
+        timeout = float(os.environ.get("MUTANT_TIMEOUT", 1200))
         for fields in read_table(HERE / "table.tsv"):
             row = Row(fields, work)
             # The eqy proofs take seconds, so they run whatever folders are enabled

@@ -131,8 +131,9 @@ make coverage      # the one-bank tests with line, branch and functional coverag
 make formal        # unbounded proofs of the FIFOs, credits, pattern, leaf, fired set and readout, bank BMC at depth 18
 make mutants       # the deliberate test bugs of dv/mutants/table.tsv, each on a copy of the tree
 make mutants-eqy   # eqy, Yosys and SymbiYosys proofs of the rows of dv/mutants/equivalent (also run by mutants and ci)
-make ci            # lint, elab, model self-test, formal, one-bank tests with coverage and the
-                   # CI share of the mutants in one pool of jobs, the command that CI runs
+make mutants-check # every mutant row reads its old text at its line (also run by mutants and ci)
+make ci            # lint, elab, model self-test, formal, the mutant table check, one-bank tests with
+                   # coverage and the CI share of the mutants in one pool of jobs, the command that CI runs
 make test-full     # the full-build top-level runs (outside CI)
 make rate-full     # both rate cases on the full build, 1,000 events each (outside CI)
 make formal-deep   # deeper bank BMC and its covers (outside CI, hours)
@@ -242,7 +243,7 @@ synthesize them again, which took under 5 minutes each here.
 | random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (2,196 lines and 1,001 branches, 23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded. The fired set at every leaf load of either context is proved equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction). Readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give. Whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | `make formal`, `make ci` |
-| deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters, see `doc/known_issues.rst`), none waived, none survive | `make mutants`, `make mutants-eqy`, `make ci` |
+| deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 153 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters), none waived, and m102 survives (see `doc/known_issues.rst`). m167 is the same fault as m113. Five rows were run again on their drawn lines, the rest keep their earlier results | `make mutants`, `make mutants-eqy`, `make ci` |
 | tak_fit at the chip clock of 2,778 ps, its netlist from `make synth` (the fitter part, as `make synth-fit` makes it), worst setup slack at the slow corner before placement | no negative slack | +296 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the partial-product stage, +1,461 ps in the combination slots | `make synth-fit-chip` |
 | tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | +183 ps (slot 0, stage 16 to 17), +203 ps (slot 1), +781 ps in the partial-product stage and +226 ps in the product sums, now that each hit place is a module of its own (it missed by 77 ps with the hit places in one module, see `doc/known_issues.rst`). 614,187 cells, 54 macros, 92,042 um2 | `make synth` (its tak_fit part, the run of `make synth-fit`) |
 | tak_fit_prod alone at 1,500 ps, worst register-to-register setup slack at the slow corner before placement, before the hit places became modules | every stage under 1.5 ns | -1 ps at one endpoint of the partial-product stage (coefficient to low_part), next endpoint +9 ps. -14 ps from the cst_wr_en port under the 40% port budget. 479,575 cells and 24 macros, 67,952 um2. Not run since | `make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500` |
@@ -267,7 +268,7 @@ synthesize them again, which took under 5 minutes each here.
 | reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
 | one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | passed on the whole netlist, no part as RTL, with 12 end-event words and 131 m_track words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008. Build 487 s for the top (7.3 GB, gcc on the testbench) after the parts (3.1 GB at most), run 9 s | `make gls` |
 | reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a 16-cycle reset, ID read accepted in the first cycle after reset, 8 events out. 286 s, 9.4 GB | `make gls GLS_PROCESS_GB=12` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout). 232 jobs passed (225 runs, the fitter's post check, lint, elab, model self-test, formal, coverage and the mutant step), 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout). 232 jobs passed (225 runs, the fitter's post check, lint, elab, model self-test, formal, coverage and the mutant step), 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving, with m38, m102 and m109 still on the wrong lines (m102 survives on its own line, see `doc/known_issues.rst`) | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
 own runs of the parts inside the unit:
