@@ -401,8 +401,10 @@ Verification weaknesses
 * No testbench checks STATUS[31:24] while an event is open. tb_tak_ingress leaves the expected
   tag of the ingress unread, and tb_tak_top compares STATUS with the model only in its end checks,
   when no event is open. Mutant row m102, which shows the next event's tag there instead of the
-  open event's tag, therefore survives every run of tak_ingress. Its effect was read from the RTL,
-  and it was not run against tak_top.
+  open event's tag, therefore survives every run of tak_ingress. With a display of the expected
+  tag added to copies of tb_tak_ingress, the random run showed the mutant one above the product in
+  12,662 of 13,295 cycles after reset, and different in one more, the cycle of the first start.
+  m102 was not run against tak_top.
 * ``make mutants-check`` shows that each row reads its old text at its number, not that the number
   is still the drawn line. An edit that moves another line with the same text (a reset, a push)
   onto the number passes the check. dv/mutants/follow.py follows every number across committed
