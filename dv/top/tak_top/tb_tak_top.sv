@@ -1052,6 +1052,7 @@ module tb_tak_top;
 `include "tak_tests_stress.svh"
 `include "tak_tests_reset.svh"
 `include "tak_tests_run.svh"
+`include "tak_tests_stress2.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1078,6 +1079,7 @@ module tb_tak_top;
     if (test_name.substr(0, 3) == "cov_") run_cov_test(test_name);
     else if (test_name.substr(0, 4) == "diag_") run_diag_test(test_name);
     else if (test_name == "cut_order") test_cut_order();
+    else if (stress2_test(test_name)) run_stress2_test(test_name);
     else if (track_test(test_name)) run_track_test(test_name);
     else if (stress_test(test_name)) run_stress_test(test_name);
     else if (reset_test(test_name)) run_reset_test(test_name);
