@@ -305,18 +305,18 @@ Design weaknesses
 Verification weaknesses
 -----------------------
 
-* The testbench gives a counter clear and run to the model in the cycle in which the write
-  response is raised, ahead of the hit words and m_track words of that cycle, and the flush of the
-  same write after them. clear_at_drops sweeps the clear across a burst of idle
-  drops on all eight lanes (36 offsets, every second burst with gaps), and clear_at_ends across six
-  end-event words that a held m_track lets go in consecutive cycles (14 offsets). After every round
-  both read all 23 counters against the model, and check IDLE_DROPS, or EVENTS and FLAG_UPSTREAM,
-  against a count of the words taken in or after the measured cycle of the clear. Both pass. The
-  clear never changes run in these runs. run_stop_clear_at and run_start_clear_at change run and
-  clear the counters in one write under traffic. The events around the clear hold only noise hits, so the road and track counters stay
-  near 0 there. A clear with a flush under traffic is run only by reset_first_flush_clear, in the
-  first cycle after the port reset. No planted bug was run against clear_at_drops or
-  clear_at_ends.
+* The testbench gives a counter clear and run to the model in the cycle in which the write response
+  is raised, ahead of the hit words and m_track words of that cycle, and the flush of the same write
+  after them. clear_at_drops sweeps the clear across a burst of idle drops on all eight lanes (36
+  offsets, every second burst with gaps), and clear_at_ends across six end-event words that a held
+  m_track lets go in consecutive cycles (14 offsets). After every round both read all 23 counters
+  against the model, and check IDLE_DROPS, or EVENTS and FLAG_UPSTREAM, against a count of the words
+  taken in or after the measured cycle of the clear. Both pass. The clear never changes run in these
+  runs. run_stop_clear_at and run_start_clear_at change run and clear the counters in one write
+  under traffic. The events around the clear hold only noise hits, so the road and track counters
+  stay near 0 there. A clear with a flush under traffic is run by reset_first_flush_clear, in the
+  first cycle after the port reset, and by half of the flushes of stress_cut_flush. No planted bug
+  was run against clear_at_drops or clear_at_ends.
 * The run_*_at runs log every word taken on the hit ports and the cycle of each CTRL response,
   and after each round check IDLE_DROPS against the joining rules applied to that log, besides all
   23 counters and every output word against the model. The traffic is built so that the event
@@ -383,16 +383,17 @@ Verification weaknesses
   late words is drawn on layers 0 to 5 only. On layer 6 or 7 ahead of a 6-layer event it would
   hold the late words back until that event starts, and they would then be dropped while it ends,
   so their count could fall in either event. A second cut of a layer before the late words of the
-  first is never drawn, because cuts are at least two events apart. cut_order sends both orders.
+  first is never drawn, because cuts are at least two events apart. cut_order sends both orders,
+  and stress_skew_cut draws cuts of queued events and second cuts (see below).
   Note that a model that forgot the cut on the older word would give the same counts and flags
   when the late words meet an 8-layer event, because the older word is counted and flagged
   TAG_BEHIND there too, so only the rounds of cut_order that pass a 6-layer event tell them apart.
 * The random test stops the lanes between words before a flush and drops the events still queued
-  after it, so that every layer resumes at one tag. A flush is never drawn within two events of a
-  cut, and the case of late words waiting for the next event at a flush is tested only by the last
-  step of timeout_cut. After a flush in traffic, m_mon words of an event discarded before it sent
-  anything on m_track are checked for framing only, because their mode set is known only from an
-  end-event word.
+  after it, so that every layer resumes at one tag. It never draws a flush within two events of a
+  cut. stress_cut_flush and the last step of timeout_cut do, and both flush while the late words of
+  a cut wait for the next event. After a flush in traffic, m_mon words of an event discarded before
+  it sent anything on m_track are checked for framing only, because their mode set is known only
+  from an end-event word.
 * The testbench allows 8 cycles between a COMMIT write and an event start before it requires the
   event to take the commit.
 * The port reset and flush runs at chosen moments (reset_at_* and flush_at_*) stop the traffic in
@@ -451,16 +452,18 @@ Verification weaknesses
   cycle right after the packet's tlast reads idle with the packet closed, before the bank tree
   turns busy. A start judged there is accepted, and in every such round the check found the
   pattern just written.
-* Every row of Requests that meet in the interface specification has a top-level run except one.
-  No run reads STATUS in a cycle the block updates it (STICKY is read so in diag_meet_read and
-  CHECK_STATUS in diag_check_ovf_read). A COMMIT in the cycle the ingress applies the pending set
+* Every row of Requests that meet in the interface specification has a top-level run. STATUS is read
+  in a cycle the block updates it only by meet_status_load, and only for STATUS[3]. Most other
+  fields change at an event start, a commit taken, the end of a flush or a change of the datapath's
+  idle state, which no port shows to the cycle. STATUS[5] is set in a given cycle after the freezing
+  end-event word (Spy), but no run reads it there. STICKY is read at its update in diag_meet_read
+  and CHECK_STATUS in diag_check_ovf_read. A COMMIT in the cycle the ingress applies the pending set
   is placed only by the offset sweep of mode_at_start, because no port shows the cycle an event
-  starts. The runs that meet an
-  end-event word (diag_meet_read, diag_meet_clear, diag_meet_sticky and diag_meet_release) hold
-  m_track and let the word go in one chosen cycle, and judge each round by the cycles measured, a
-  read by the cycle it was accepted and a write by the cycle of its response. Each of them must
-  reach the cycle of the rule and the cycles on either side of it. The model takes register writes
-  other than CTRL at the handshake, so these runs check the outcome
+  starts. The runs that meet an end-event word (diag_meet_read, diag_meet_clear, diag_meet_sticky
+  and diag_meet_release) hold m_track and let the word go in one chosen cycle, and judge each round
+  by the cycles measured, a read by the cycle it was accepted and a write by the cycle of its
+  response. Each of them must reach the cycle of the rule and the cycles on either side of it. The
+  model takes register writes other than CTRL at the handshake, so these runs check the outcome
   themselves and clear STICKY and the counters at idle after each round to bring the model back in
   step.
 * The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes it),
@@ -469,11 +472,88 @@ Verification weaknesses
   interrupt. It never flushes, loads with run set or starts a check, and it checks the words on
   m_track and m_mon for type, tag and count only. On a netlist it has run only on the mixed netlist
   of ``make gls``, with a 16-cycle reset.
-* The stress runs (stress_big to stress_repeat in dv/top/tak_top/runs) keep eight active layers
-  and never cut a layer by the timeout, flush or reset. Their skewed layers run with the timeout
-  off (stress_skew) or at 4,000 cycles (stress_skew_seed2), which no layer reached, so no expiry
-  under skew is drawn. Their watchdog fails a run after 20,000 cycles in which words are owed and
-  no port transfers (400,000 in stress_combs, where duplicate removal keeps m_track quiet while
-  131,072 combinations are fitted). A sink holding a valid beat counts as progress, so a stall of
-  the testbench's own making never trips it. The s_hit readiness check of the track runs is on in
-  these runs, with its bound taken from the end-event words that have left.
+* The stress runs (stress_big to stress_repeat in dv/top/tak_top/runs) keep eight active layers and
+  never cut a layer by the timeout, flush or reset. Their skewed layers run with the timeout off
+  (stress_skew) or at 4,000 cycles (stress_skew_seed2), which no layer reached. Expiry under skew is
+  drawn by stress_skew_cut (below). Their watchdog fails a run after 20,000 cycles in which words
+  are owed and no port transfers (400,000 in stress_combs, where duplicate removal keeps m_track
+  quiet while 131,072 combinations are fitted). A sink holding a valid beat counts as progress, so a
+  stall of the testbench's own making never trips it. The s_hit readiness check of the track runs is
+  on in these runs, with its bound taken from the end-event words that have left.
+* stress_skew_cut (seeds 251 and 252) sends the skewed events of stress_skew with the timeout at
+  4,000 cycles. It holds one layer of every seventh event after 0 to all of its hits, so that only
+  the timeout can end the event, and lets the held words go once STATUS[31:24] shows that the event
+  has ended. About a third of these holds go on into the next event from its first word, which
+  cuts the layer again before the late words of the first cut arrive, and every second hold slows
+  both sinks to one beat in 20 cycles, so that the cut event waits behind older events still in
+  flight. The run script's run of both seeds drew 23 held events each, 9 and 10 second cuts, and
+  18 and 20 cuts behind older events. The point of each cut is exact, but the cycle of expiry is
+  not checked, because the model has no cycles, so a timeout that expires some cycles late passes.
+  With eight active layers the rule that a layer keeps the tag of its newest cut only cannot be
+  seen at the ports. The late words of both cuts are dropped in the same event, those of one cut
+  flagged TAG_BEHIND and those of the other not, which gives the same flags and counts whichever
+  cut the layer remembers. It would show on layer 6 or 7 of a 6-layer event, where behind words go
+  uncounted, and stress_skew_cut keeps eight layers.
+* stress_cut_flush (seed 253) flushes 32 times within two events of a cut, with both sinks
+  stalling at random: while the late words of the cut are held, right after they went into the
+  next event, right after they went with no event behind the cut (so that their count waits for
+  the next event started and the flush must discard it), and just before an event that is cut.
+  Half of the flushes clear the counters in the same CTRL write, and every kind of flush meets
+  both. Each round compares the outputs with the model, as a prefix around the flush, and reads all
+  23 counters against the model. Whether the late words of the third kind had already left the
+  input FIFO when the flush took effect is not seen at the ports, and both outcomes meet the
+  specification.
+* meet_status_load (seed 254) places a STATUS read, by forcing the master's arvalid, from 3 cycles
+  before to 3 cycles after the header or the tlast of a load packet of 1 to 6 sectors is taken, and
+  judges STATUS[3] by the cycles measured. It must reach the cycle of each change and the cycle
+  after it.
+
+The last three runs were tried against the deliberate test bugs below, each applied to a copy of
+the tree and never to the product. The runs are written from the specification without reading
+the RTL, so only the first bug changes the RTL, on the line that mutant row m158 quotes. The
+others change the reference model or the testbench in the copy, so that it expects or sees what a
+block with that fault would do. Such a bug shows that the stimulus reaches the case and that the
+run compares its outcome, but it names no RTL line. The RTL and testbench bugs were built with
+``dv/run_tests.sh --builds one dv/top/tak_top`` on the copy, its runs file cut down to the runs
+named, and the model bugs were linked against the product's compiled testbench.
+
+.. list-table:: Deliberate test bugs for the timeout, flush and STATUS runs
+   :header-rows: 1
+   :widths: 30 34 16 20
+
+   * - Bug
+     - Change in the copy
+     - Run
+     - Result
+   * - the timeout expires at an eighth of TIMEOUT
+     - RTL, tak_ingress_event, ``timer_reg >= timeout`` becomes ``timer_reg >= (timeout >> 3)``
+     - stress_skew_cut, both seeds
+     - fails in event 0, a skewed layer cut with TIMEOUT
+   * - the layer keeps the tag of its oldest cut
+     - model, close_layer leaves late_tag alone while late words are owed
+     - stress_skew_cut, both seeds
+     - passes, see the rule of the newest cut above
+   * - no second cut while late words are owed
+     - model, a layer that owes late words is not closed again
+     - stress_skew_cut, both seeds
+     - fails at the first second cut (DROPPED)
+   * - the cut reaches the event queued behind the cut event
+     - model, closing a layer also cuts it after 0 words in the next event
+     - stress_skew_cut, both seeds
+     - fails at the first event queued behind a cut event
+   * - late words dropped while an event is current count in the next event
+     - model, consume_active adds them to the pending late count
+     - stress_skew_cut, both seeds, and stress_cut_flush
+     - fails in all three (DROPPED)
+   * - a flush keeps the pending late count
+     - model, the flush leaves late_drops
+     - stress_cut_flush
+     - fails in round 2, the first flush with late words and no event behind
+   * - a clear written with a flush is lost
+     - model, a clear followed by a flush in the same cycle is taken back
+     - stress_cut_flush
+     - fails in round 1, the first flush with the clear (COUNTER0)
+   * - a STATUS read returns STATUS[3] after the update of its own cycle
+     - testbench, the read data of STATUS carries the packet state after that cycle's handshake
+     - meet_status_load
+     - fails in the 10 rounds read in the cycle of a header or a tlast
