@@ -151,6 +151,10 @@ A word is judged in the cycle after the port takes it, with run as it was in the
 which the port registers beside the word. A CTRL write that changes run therefore applies to the
 words taken from the cycle in which it takes effect, and the stop at a boundary and the forgetting
 of the expected tag see run a cycle late as well.
+The expected tag is forgotten only when no port is in push mode, every input register and FIFO is
+empty and no event is open, so the last words of a stop must first pass the FIFO and close their
+event. For example, in run_resume_at the tag was still kept when run was set again 8 cycles after
+the last word of the stop tag was taken, and forgotten from 9 cycles on.
 The read side pops all active layers of the current event in parallel, one word per layer per
 cycle, classifies each head tag, checks parity, applies the hit cap and runs the timeout counter.
 It emits the header, then at most one hit per lane per cycle, then the trailer once every active

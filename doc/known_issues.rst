@@ -7,23 +7,27 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-Five runs of tak_top fail today, all on one fault: the port judges a word with the run of the
-cycle after it was taken (the last item of Design weaknesses). Each sweeps a CTRL write that
-changes run across the words on the hit ports. The rounds in which a word taken in the cycle
-before the write response must be judged with the old run, and would be judged otherwise with the
-new one, fail, and the other rounds pass.
+Two runs of tak_top fail today, both on the reference model rather than on the block.
 
-* run_start_at and run_start_clear_at (run 0 to 1, the second with the counter clear). The words
-  taken in the cycle before the response are counted as join drops in the next event (DROPPED and
-  JOIN_DROP) instead of in IDLE_DROPS.
-* run_stop_at and run_stop_clear_at (run 1 to 0). When a layer takes the first word of the next
-  event in the cycle before the response, the stop tag is that event, so every layer must push it
-  up to its tlast. The block drops the word and stops one event early, so that event never
-  leaves.
-* run_resume_at (run cleared, then set again before the late layer reached the tlast of the stop
-  tag). The first words of the next event taken in the cycle before the second response are
-  pushed, so that event runs on every layer, where they must be idle drops and the rest of the
-  event join drops.
+run_resume_at clears run while one layer is late and sets it again at a swept cycle. The model
+forgets the expected tag at the set as soon as every word of the stop tag has been taken, but the
+block forgets it only once those words have left its FIFOs and the event has closed. Joining, run
+and the expected tag in the interface specification ties the forget to that state and gives no
+delay from an accepted word to it, so either outcome meets the specification when run is set
+again in between. With seed 245 the block forgot the tag when run was set again 9 or more cycles
+after the late layer's tlast of the stop tag was taken, and kept it from 2 to 8 cycles (rounds 31
+to 37). In those rounds it started an empty event with the old tag plus one, flagged TAG_AHEAD,
+which took the join drops. In round 31 the block sent an end-event word of tag 98 with DROPPED 6
+and the flags TAG_AHEAD and JOIN_DROP, where the model expected no event 98 and the six drops in
+event 99. Rounds 0 to 30 pass, and the errors of rounds 38 to 43 are only the seven extra events
+carried in EVENTS and the TAG_AHEAD counter. The model would have to accept both outcomes in that
+window, or the sweep leave it out.
+
+random_run (seed 247) ends with STATUS[31:24] at 0 on the block and 0xD5 from the model. Its last
+stop drained every layer, so the set that followed forgot the expected tag in both, and no event
+came after it. The same section of the interface specification gives 0 in STATUS[31:24] while
+the expected tag is not known, but the model returns its last expected tag whether it is known or
+not. Every output word and counter of the run matched the model.
 
 The reset testbench on a mixed netlist of ``make gls`` (outside CI) failed at
 cycle 44 after reset on s_load_tready until synthesis kept each synchronous reset as the last gate
@@ -42,13 +46,6 @@ flush took effect was emptied without being counted, and a counter clear missed 
 still on their two-cycle way to the counter, so words taken just before the clear survived it. The
 port now counts that word, judged with run as it was when the word was taken, and tak_csr discards
 the idle drops that arrive in the two cycles after a clear, so both runs pass.
-
-Reading the RTL showed that the port judged a word in the cycle after taking it with run as it was
-then, so a CTRL write that changed run applied the new run to the words taken in the cycle before
-it took effect, except at a flush. The port now judges every word, and the stop at a boundary, with
-the run it registers beside the word, and the expected tag is forgotten with run a cycle late to
-match. The unit run run_edge, written against the specification, failed on the old port for a set
-and a clear of run with the word taken in the cycle before, and passes now.
 
 The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
 m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
@@ -325,7 +322,9 @@ Verification weaknesses
   keeps the late layer's next event until the early layers' join drops are done, and
   run_flush_at flushes only while the first event is still open at the ingress, so nothing is on
   the outputs and the flush is predicted exactly. Restarts under running traffic with layers at
-  different places in their events are therefore not run. random_run clears run (half of the
+  different places in their events are therefore not run. The event that takes the join drops in
+  run_resume_at still depends on when the block forgets the expected tag, which is why that run
+  fails (Failing tests). random_run clears run (half of the
   writes with the counter clear) at random cycles under random traffic with output stalls, but
   sets it again only once the block is idle and the lanes are quiet. No planted bug was run
   against these runs.
