@@ -174,22 +174,22 @@ Targets not met
 ---------------
 
 * dv/mutants/table.tsv has 170 rows over every RTL and library file except the two wrappers of the
-  register-file models, which only connect ports and take no operator. tak_top.v has only five
-  lines that take an operator, where one row per 80 lines would give eight. Each row names the run
-  that kills it. Of the 170 rows, 153 are killed by their named runs, 16 are proved equivalent
-  (dv/mutants/equivalent) in ``make mutants-eqy``, none is waived and m102 survives
-  (dv/mutants/survivors, below). m167 is the same fault on the same line as m113. ``make mutants``
-  and ``make ci`` fail the mutant step when more than two enabled rows are waived, the limit of the
-  Tacking-AM requirements (Verification and sign-off). One run of ``make ci`` over every row killed
-  140 rows. The other rows (m67, m82, m113, m150, m167 and m177 to m185) survived that run or were
-  drawn after it, and were killed in ``make mutants`` runs of those rows alone (``MUTANT_IDS``).
-  Five rows (m33, m38, m102, m109 and m113) had been applied to lines other than the ones they were
-  drawn on, and were run again on their own lines, where m102 survives. The closing run of ``make
-  ci`` ran the 131 rows of its share (below), with 115 killed, 16 proved equivalent and none
-  waived. m67 (tak_csr) is killed by the testbench's limit of 2,000 cycles on a register access,
-  because the SPY_DATA read of diag_spy_reset gets no response. m87 left the table because its line
-  is gone (the multipliers of the eight hit places are now instances of tak_fit_prod_hit), and m77
-  because it does not build.
+  register-file models, which only connect ports and take no operator. tak_top.v has only five lines
+  that take an operator, where one row per 80 lines would give eight. Each row names the run that
+  kills it. Of the 170 rows, 154 are killed by their named runs, 16 are proved equivalent
+  (dv/mutants/equivalent) in ``make mutants-eqy``, and none is waived or survives. m167 is the same
+  fault on the same line as m113. ``make mutants`` and ``make ci`` fail the mutant step when more
+  than two enabled rows are waived, the limit of the Tacking-AM requirements (Verification and
+  sign-off). One run of ``make ci`` over every row killed 140 rows. The other rows (m67, m82, m113,
+  m150, m167 and m177 to m185) survived that run or were drawn after it, and were killed in ``make
+  mutants`` runs of those rows alone (``MUTANT_IDS``). Five rows (m33, m38, m102, m109 and m113) had
+  been applied to lines other than the ones they were drawn on, and were run again on their own
+  lines, where m102 survived until tb_tak_ingress compared the expected tag with its model (below).
+  The closing run of ``make ci`` ran the 131 rows of its share (below), with 115 killed, 16 proved
+  equivalent and none waived. m67 (tak_csr) is killed by the testbench's limit of 2,000 cycles on a
+  register access, because the SPY_DATA read of diag_spy_reset gets no response. m87 left the table
+  because its line is gone (the multipliers of the eight hit places are now instances of
+  tak_fit_prod_hit), and m77 because it does not build.
 
   The requirements name eqy or mcy for the proofs, but only seven of the 16 rows are proved by eqy
   (m22, m28, m58, m100, m106, m141 and m142). m59, m64, m65 and m90 are proved by Yosys equiv
@@ -284,7 +284,7 @@ Targets not met
      * - m102
        - tak_ingress_event.v:492, expected tag update
        - :481, mode set update
-       - survives every run of tak_ingress
+       - killed by tak_ingress/tags, once the testbench compared the expected tag
      * - m109
        - tak_ingress_port.v:116, push up to the stop tag
        - :114, push while run is set
@@ -313,9 +313,17 @@ Targets not met
   watchdog after 441 s of CPU in small_bank and after 542 s in flush_readout and reset_mid, and
   named alone, small_bank hit the 600 s limit of a named run. A named run now gets 1,200 s
   (MUTANT_TIMEOUT), and with that ``make mutants`` (MUTANT_IDS=m33) saw the watchdog kill m33 in
-  small_bank after 485 s of CPU. m102 is the only new survivor. It shows
-  in STATUS[31:24] the tag that the next event would start with, one above the open event's tag,
-  and no testbench checks STATUS[31:24] while an event is open (Verification weaknesses).
+  small_bank after 485 s of CPU. m102 survived every run of tak_ingress, because it shows in
+  STATUS[31:24] the tag that the next event would start with, one above the open event's tag, and no
+  testbench read the expected tag while an event was open. tb_tak_ingress now compares the expected
+  tag of the ingress with its model's tag of the open event in every cycle from the one after the
+  header to the one before the trailer, and checks that it reads 0 once run clear has made the
+  ingress forget it, also while a busy check-pattern holds back the start of waiting words. ``make
+  mutants`` (MUTANT_IDS=m102) saw tak_ingress/tags kill m102, and each of the 22 runs of the folder
+  fails on the mutant when run by hand. A copy of the testbench that printed every comparison with 0
+  showed the mutant reading the waiting words' tag (182 in run_clear) instead of 0 in 37 of the 40
+  held cycles of run_clear and 38 of run_clear_lag, while it read 0 at the points without waiting
+  words. m102 no longer survives and dv/mutants/survivors lists no row.
 
   m167, drawn later by the quota draw, is the same fault on the same line as m113, because the
   stale number of m113 hid its line from the draw. Rows are only added, so both stay, and the table
@@ -417,13 +425,17 @@ Design weaknesses
 Verification weaknesses
 -----------------------
 
-* No testbench checks STATUS[31:24] while an event is open. tb_tak_ingress leaves the expected
-  tag of the ingress unread, and tb_tak_top compares STATUS with the model only in its end checks,
-  when no event is open. Mutant row m102, which shows the next event's tag there instead of the
-  open event's tag, therefore survives every run of tak_ingress. With a display of the expected
-  tag added to copies of tb_tak_ingress, the random run showed the mutant one above the product in
-  12,662 of 13,295 cycles after reset, and different in one more, the cycle of the first start.
-  m102 was not run against tak_top.
+* The expected tag (STATUS[31:24]) is checked in tb_tak_ingress only, on the ingress output that
+  drives it, and tb_tak_top still compares STATUS with the model only in its end checks, when no
+  event is open. No run reads STATUS in the middle of an event, so the path through tak_csr is not
+  checked then, and m102 was not run against tak_top. tb_tak_ingress compares the tag from the cycle
+  after the header to the cycle before the trailer only. The next event often starts in the trailer
+  cycle, and the output already shows its tag in that cycle, which is allowed, since the ingress has
+  no open event then. Whether a STATUS read accepted in the cycle of a start returns the value
+  before the update (Requests that meet) is not checked. Between events and while words wait after a
+  port reset or a flush, the tag is not compared. It is compared with 0 at one point after run clear
+  in run_clear, run_clear_lag and run_edge, and in the 40 cycles in which check-pattern holds back a
+  start in run_clear and run_clear_lag.
 * ``make mutants-check`` shows that each row reads its old text at its number, not that the number
   is still the drawn line. An edit that moves another line with the same text (a reset, a push)
   onto the number passes the check. dv/mutants/follow.py follows every number across committed

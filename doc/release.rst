@@ -172,8 +172,8 @@ Continuous integration
      - ``make formal``, ``make ci``
      - yes
    * - Every mutant row killed or proved equivalent, at most two waived
-     - 170 rows, 153 killed, 16 proved equivalent, none waived, and m102 surviving. 9 of the 16
-       proofs are Yosys equiv scripts or SymbiYosys miters rather than eqy or mcy
+     - 170 rows, 154 killed, 16 proved equivalent, none waived or surviving. 9 of the 16 proofs
+       are Yosys equiv scripts or SymbiYosys miters rather than eqy or mcy
      - ``make mutants``, ``make mutants-eqy``, ``make ci``
      - no
 
@@ -245,8 +245,6 @@ Each item below is described in the known issues (Known issues), under the secti
   (Targets not met).
 * The fitter's row accumulators are 37 bits wide where the requirements give 42. Every sum fits
   37 bits, and the fitter matches the C model bit for bit (Targets not met).
-* Mutant row m102 survives, because no testbench checks STATUS[31:24] while an event is open
-  (Verification weaknesses).
 * Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
   miters, where the requirements name eqy or mcy (Targets not met).
 * The mutant rows of tak_bank and tak_top run in ``make mutants`` only and not in CI, although the

@@ -41,6 +41,7 @@ module tb_tak_ingress;
   logic [31:0] act_mode1;
   logic [7:0] act_gen;
   logic [7:0] expected_tag;
+  logic check_busy = 1'b0;
   logic [1:0] ctx_release = '0;
   logic [1:0] page_release = '0;
   logic [3:0] idle_drops;
@@ -76,7 +77,7 @@ module tb_tak_ingress;
       .ctx_release  (ctx_release),
       .page_release (page_release),
       .idle_drops   (idle_drops),
-      .check_busy   (1'b0),
+      .check_busy   (check_busy),
       .ig_valid     (ig_valid),
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),
@@ -532,7 +533,28 @@ module tb_tak_ingress;
     events_checked++;
   endfunction
 
+  // Expected tag against the model's tag of the open event, from the cycle after the header to
+  // the cycle before the trailer. The next event can start in the trailer cycle, and its tag
+  // then shows at once.
+  int open_tag = -1;
+  int tag_checks = 0;
+
+  function automatic int model_tag(bit [7:0] header_tag);
+    if (!resync) return expected.exists(next_idx) ? int'(expected[next_idx].tag) : -1;
+    for (int i = next_idx; i <= resync_limit; i++)
+      if (expected.exists(i) && expected[i].tag == header_tag) return int'(expected[i].tag);
+    return -1;
+  endfunction
+
+  function automatic void check_tag(int want, string when);
+    tag_checks++;
+    if (expected_tag !== 8'(want))
+      fail($sformatf("expected tag %0d %s, model %0d ", expected_tag, when, want));
+  endfunction
+
   always @(posedge clk) begin
+    if (rst_n && !dp_flush && mon_open && open_tag >= 0 && !(ig_valid && ig_kind == `TAK_K_TRL))
+      check_tag(open_tag, "in an open event");
     if (!rst_n || dp_flush) begin
       mon_open = 0;
     end else if (ig_valid) begin
@@ -542,6 +564,7 @@ module tb_tak_ingress;
           mon_open = 1;
           obs_desc = ig_data[63:0];
           check_header(obs_desc);
+          open_tag = model_tag(obs_desc[`TAK_D_TAG]);
           for (int l = 0; l < LAYERS; l++) obs_hits[l].delete();
           if (first_hdr_cycle < 0) first_hdr_cycle = now();
         end
@@ -1243,13 +1266,31 @@ module tb_tak_ingress;
     else $display("idle drops after run clear: %0d", idle_drop_total);
     if (!tag_seen.exists(n)) fail("event cut by run clear did not complete");
     if (tag_seen.exists(n + 1)) fail("event after the stop tag was processed");
-    // Run again: layers join at the next boundary and the tag is learned again
+    check_tag(0, "once forgotten after run clear");
+
+    // Run again: layers join at the next boundary and the tag is learned again. A busy
+    // check-pattern holds the start, so the words wait while the tag is still forgotten.
     @(negedge clk);
+    check_busy = 1'b1;
     run = 1'b1;
     next_idx = n + 3;
     base_tag_idx = n + 3;
     base_tag = tag_of(n + 3) + 8'd40;
-    plain_events(n + 3, 3);
+    begin
+      longint taken = accepted[0];
+      int held = 0;
+      plain_events(n + 3, 3);
+      for (int cycle = 0; cycle < 1000 && held < 40; cycle++) begin
+        @(posedge clk);
+        if (accepted[0] != taken) begin
+          check_tag(0, "with words waiting and the tag forgotten");
+          held++;
+        end
+      end
+      if (held == 0) fail("no word taken while check-pattern held the start");
+    end
+    @(negedge clk);
+    check_busy = 1'b0;
     wait_idle(20000);
   endtask
 
@@ -1379,6 +1420,7 @@ module tb_tak_ingress;
     repeat (2) @(negedge clk);
     run = 1'b1;
     repeat (4) @(negedge clk);
+    check_tag(0, "once forgotten, before traffic resumes");
     edge_jump(16);
     plain_events(16, 3, hits);
     edge_idle_drops("clear and set two cycles apart", 0);
@@ -1633,6 +1675,8 @@ module tb_tak_ingress;
                last_trl_cycle - first_hdr_cycle, real'(hits_seen) / real'(hit_cycles));
       if (rate * 1000 < throughput_min) fail("throughput below its target");
     end
+    $display("expected tag compared with the model in %0d cycles", tag_checks);
+    if (tag_checks == 0) fail("expected tag never compared");
     if (errors == 0 && events_checked > 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;

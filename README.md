@@ -284,7 +284,7 @@ and follows only for reference.
 | random test events on one bank, against the model bit for bit | bit for bit, over 2,000 events (design budget) | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | yes | `make ci` (random, random_seed2, random_seed3, random_long) |
 | line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (2,196 lines and 1,001 branches, 23 points waived), 127 of 127 functional bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded. The fired set at every leaf load of either context is proved equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction). Readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give. Whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | yes | `make formal`, `make ci` |
-| deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 153 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters), none waived, and m102 survives (see `doc/known_issues.rst`). m167 is the same fault as m113. Five rows were run again on their drawn lines, the rest keep their earlier results | no | `make mutants`, `make mutants-eqy`, `make ci` |
+| deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters), none waived and none surviving. m102 is killed by tak_ingress/tags, which compares the expected tag with its model while an event is open. m167 is the same fault as m113. Five rows were run again on their drawn lines, the rest keep their earlier results | no | `make mutants`, `make mutants-eqy`, `make ci` |
 | tak_fit at the chip clock of 2,778 ps, its netlist from `make synth` (the fitter part, as `make synth-fit` makes it), worst setup slack at the slow corner before placement | no negative slack | +296 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the partial-product stage, +1,461 ps in the combination slots | yes | `make synth-fit-chip` |
 | tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | +183 ps (slot 0, stage 16 to 17), +203 ps (slot 1), +781 ps in the partial-product stage and +226 ps in the product sums, now that each hit place is a module of its own (it missed by 77 ps with the hit places in one module, see `doc/known_issues.rst`). 614,187 cells, 54 macros, 92,042 um2 | yes | `make synth` (its tak_fit part, the run of `make synth-fit`) |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, and 700 ps on paths across the array (design budget) | +1,219 ps (from the leaf_load port), +1,480 ps register to register. 28,112 cells, 4,315 um2 | yes | `make synth SYNTH_TOP=tak_bank_group` |
