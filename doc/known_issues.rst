@@ -323,7 +323,9 @@ Targets not met
   fails on the mutant when run by hand. A copy of the testbench that printed every comparison with 0
   showed the mutant reading the waiting words' tag (182 in run_clear) instead of 0 in 37 of the 40
   held cycles of run_clear and 38 of run_clear_lag, while it read 0 at the points without waiting
-  words. m102 no longer survives and dv/mutants/survivors lists no row.
+  words. m102 no longer survives and dv/mutants/survivors lists no row. The other 14 killed rows on
+  tak_ingress were run again with the new checks in ``make mutants``, and each is still killed by
+  its named run.
 
   m167, drawn later by the quota draw, is the same fault on the same line as m113, because the
   stale number of m113 hid its line from the draw. Rows are only added, so both stay, and the table
