@@ -336,14 +336,13 @@ Verification weaknesses
   the mutant builds.
 
 * CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in ``make
-  test`` and ``make test-full``, which took 14.4 core-minutes of CPU on two slots in its last run
-  (34.6 core-minutes in the run before, 1,917 s of it for the build, on a machine loaded to several
-  times its cores). So in CI the readout of eight banks of 512 is covered only by the bank unit
-  test's run with eight banks of 32. Two of the three full-size random runs draw without
-  +all_shapes, so there an event that may run with six layers keeps layers 6 and 7 short.
-  random_full_all_shapes draws every shape over 120 events, and its seed gives five timeout cuts,
-  one of them on layer 6 and one whose late words come in the same cycles as the next event's first
-  words. It passed in its one run, with 10.7 s of CPU.
+  test`` and ``make test-full``, which took 31.4 core-minutes of CPU on two slots in its last run,
+  1,780 s of it for the build, and passed all nine runs. So in CI the readout of eight banks of 512
+  is covered only by the bank unit test's run with eight banks of 32. Two of the three full-size
+  random runs draw without +all_shapes, so there an event that may run with six layers keeps layers
+  6 and 7 short. random_full_all_shapes draws every shape over 120 events, and its seed gives five
+  timeout cuts, one of them on layer 6 and one whose late words come in the same cycles as the next
+  event's first words. It passed in its last run, with 12.0 s of CPU.
 * The bank unit test (dv/unit/tak_bank) measures the readout rate on one bank of 512, two banks of
   512 and eight banks of 32. Eight banks of 512 run only in the full-build top-level runs, which
   check the road order but do not measure the rate.

@@ -154,9 +154,9 @@ total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test run
 CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took 48.2
 core-minutes of CPU and 9 min 15 s on 8 slots. To stay within 150 core-minutes, so that CI finishes
 within its two hours on a machine of two cores, three things are left to targets outside CI, each
-with its last result below: the full-build runs (`make test-full`, 34.6 core-minutes on a heavily
-loaded machine, 14.4 core-minutes on two slots in its last run, nine runs passed on the RTL of this
-tree), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`, minutes of CPU per
+with its last result below: the full-build runs (`make test-full`, 31.4 core-minutes and 24 min
+39 s on two slots in its last run, most of it the full-build compile, nine runs passed on the RTL of
+this tree), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`, minutes of CPU per
 row), and the deep proofs (`make formal-deep`). The eight-bank readout is covered in CI by the bank
 unit test's run with eight banks of 32 patterns.
 
