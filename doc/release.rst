@@ -79,9 +79,10 @@ Use cases
        diag_spy_tagfault)
      - yes
 
-``make rate-full`` ran on the tree before the TRACKS, IDLE_DROPS and fitter hit-place changes, with
-two slots in 11 min 38 s of wall time and 14.4 core-minutes of CPU, most of it for the full-build
-compile. Each case took about 190 s for its 1,000 events (about 860,000 cycles).
+``make rate-full`` last ran on the tree with the ingress that judges each word with run as it was
+when taken, on two slots in 27 min 10 s of wall time and 44.6 core-minutes of CPU, most of it for
+the full-build compile, with the machine loaded to about its eight cores. The figures are the same
+as in the run before. Each case took 431 to 457 s for its 1,000 events (about 860,000 cycles).
 
 Clock, throughput and sizes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
