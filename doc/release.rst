@@ -82,10 +82,10 @@ Use cases
        diag_spy_tagfault)
      - yes
 
-``make rate-full`` ran on this tree with two slots in 27 min 4 s of wall time and 37.3
-core-minutes of CPU on a machine shared with other builds, most of it for the full-build compile.
-Each case took about 365 s for its 1,000 events (about 860,000 cycles). The run before, on the tree
-before the TRACKS, IDLE_DROPS and fitter hit-place changes, gave the same latencies.
+``make rate-full`` last ran on the tree with the ingress that judges each word with run as it was
+when taken, on two slots in 27 min 10 s of wall time and 44.6 core-minutes of CPU, most of it for
+the full-build compile, with the machine loaded to about its eight cores. The figures are the same
+as in the run before. Each case took 431 to 457 s for its 1,000 events (about 860,000 cycles).
 
 Clock, throughput and sizes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
