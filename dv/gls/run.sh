@@ -17,6 +17,7 @@ process_gb=${GLS_PROCESS_GB:-6}
 testbench_gb=${GLS_TB_GB:-8}
 assign=${GLS_ASSIGN:-1}
 split=${GLS_SPLIT-tak_fit.u_prod}
+reset_lengths=${GLS_RESET_CYCLES:-1}
 cd "$root" || exit 1
 mkdir -p "$out"
 netlist=$out/netlist
@@ -180,19 +181,24 @@ top_test() {
   done
 }
 
-# Reset from an unknown state in Icarus, with the UDP flops of the library, which start at X
+# Reset from an unknown state in Icarus, with the UDP flops of the library, which start at X.
+# Each reset length in GLS_RESET_CYCLES is a run of its own, and the first is the one sampled
+# edge that Port reset asks for.
 reset_x() {
-  local rc missing
+  local rc missing cycles name
   [ -x dv/gls/reset_x.sh ] || { check "reset from X" "dv/gls/reset_x.sh is missing"; return; }
   printf '%s\n' "${combinational[@]}" "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" "${macros[@]}" \
     "$netlist"/*.v +incdir+rtl "${library[@]}" >"$out/netlist.f"
-  step "reset from X" "$out/reset_x.log" env BUILD_DIR="$out" dv/gls/reset_x.sh --netlist \
-    -GNUM_BANKS=1 -GBANK_PATTERNS=512 "$out/netlist.f"
-  rc=$?
-  missing=$(unknown_modules "$out/reset_x.log")
-  check "reset from X" "$missing" || return
-  grep -E "^(PASS|FAIL)" "$out/reset_x.log" | head -n 5
-  [ $rc = 0 ] || check "reset from X" "exit $rc"
+  for cycles in $reset_lengths; do
+    name="reset from X, $cycles cycles"
+    step "$name" "$out/reset_x_$cycles.log" env BUILD_DIR="$out" dv/gls/reset_x.sh --netlist \
+      -GNUM_BANKS=1 -GBANK_PATTERNS=512 "$out/netlist.f" "+reset_cycles=$cycles"
+    rc=$?
+    missing=$(unknown_modules "$out/reset_x_$cycles.log")
+    check "$name" "$missing" || continue
+    grep -E "^(PASS|FAIL)" "$out/reset_x_$cycles.log" | head -n 5
+    [ $rc = 0 ] || check "$name" "exit $rc"
+  done
 }
 
 # Combinational cells become assigns of their library function (GLS_ASSIGN), which takes Verilator
