@@ -47,9 +47,19 @@ done
 cd "$root"
 iverilog "${args[@]}" -f "$build_dir/$name.f" dv/gls/tb_reset_x.v
 
+# Traffic and expected words from the reference model, for the build's pattern memory
+command -v gcc >/dev/null || { echo "FAIL reset_x: gcc not found" >&2; exit 1; }
+vltstd=$(verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+[[ -f $vltstd/svdpi.h ]] || { echo "FAIL reset_x: svdpi.h not found under Verilator" >&2; exit 1; }
+traffic=$build_dir/traffic_$name
+mkdir -p "$traffic"
+gcc -std=c99 -O2 -Wall -Wextra -Werror -Idv/model -I"$vltstd" dv/model/tak_model.c \
+  dv/model/tak_fit_ref.c dv/model/tak_check_ref.c dv/gls/reset_x_traffic.c -o "$traffic/generate"
+"$traffic/generate" "${params[NUM_BANKS]:-1}" "${params[BANK_PATTERNS]:-512}" "$traffic"
+
 log=$build_dir/$name.log
 set +e
-vvp -n "$build_dir/$name.vvp" "$@" | tee "$log"
+vvp -n "$build_dir/$name.vvp" "+traffic=$traffic" "$@" | tee "$log"
 status=${PIPESTATUS[0]}
 set -e
 

@@ -7,12 +7,19 @@ module tb_reset_x #(
 );
 
   localparam LAYERS = 8;
-  localparam MAX_WORDS = 64;
+  localparam BURSTS = 5;
+  localparam MAX_WORDS = 128;
+  localparam MAX_TRACK = 1024;
+  localparam MAX_MON = 512;
+  localparam MAX_LOAD = 256;
   localparam CHECK_CYCLES = 1000;
-  localparam WATCHDOG_CYCLES = 20000;
+  localparam WATCHDOG_CYCLES = 40000;
   localparam RESPONSE_CYCLES = 64;
   localparam IRQ_CYCLES = 8;
-  localparam TEXT_BITS = 8 * 160;
+  localparam STALL_CYCLES = 64;
+  localparam RUN_SETTLE_CYCLES = 8;
+  localparam TEXT_BITS = 8 * 200;
+  localparam PATH_BITS = 8 * 1024;
 
   // register offsets
   localparam [11:0] ID_OFFSET = 12'h000;
@@ -24,33 +31,52 @@ module tb_reset_x #(
   localparam [11:0] MODE0_OFFSET = 12'h020;
   localparam [11:0] COMMIT_OFFSET = 12'h028;
   localparam [11:0] SIZES_OFFSET = 12'h02C;
-  localparam [11:0] EVENTS_OFFSET = 12'h100;
+  localparam [11:0] ACT_MODE0_OFFSET = 12'h038;
+  localparam [11:0] CHECK_WORD_OFFSET = 12'h080;
+  localparam [11:0] CHECK_CTRL_OFFSET = 12'h0A0;
+  localparam [11:0] CHECK_STATUS_OFFSET = 12'h0A4;
+  localparam [11:0] CHECK_RESULT_OFFSET = 12'h0A8;
+  localparam [11:0] COUNTER_OFFSET = 12'h100;
+  localparam COUNTERS = 23;
 
   // expected register values
   localparam [31:0] ID_VALUE = 32'h5441_4B10;
   localparam [31:0] BUILD_VALUE = (BANK_PATTERNS << 8) | NUM_BANKS;
   localparam [31:0] SIZES_VALUE = (256 << 20) | (256 << 8) | 8;
-  localparam [31:0] MODE0_BITMAP = 32'h0010_B008;
   localparam [31:0] UPSTREAM_FLAG = 32'h0000_0040;
+  localparam [31:0] STICKY_ALL = 32'h0007_1FFF;
+  localparam [31:0] FLUSHED_FLAG = 32'h0000_1000;
+  localparam [31:0] CHECK_REFUSED = 32'h0004_0000;
+  localparam [31:0] CHECK_DONE = 32'h0002_0000;
+  localparam [31:0] CHECK_BUSY = 32'h0001_0000;
+  localparam [31:0] RESULT_VALID = 32'h8000_0000;
 
-  // loaded tables
-  localparam [7:0] TARGET_PATTERN = 8'd0;
-  localparam [7:0] TARGET_MODULE = 8'd1;
-  localparam [7:0] TARGET_SECTOR = 8'd2;
-  localparam [7:0] TARGET_CONSTANTS = 8'd3;
-  localparam [11:0] ROAD_ADDRESS = 12'd3;
-  localparam [15:0] SUPERSTRIP_BASE = 16'h0100;
-  localparam [15:0] MATCH_COORDINATE = 16'd5;
-  localparam [15:0] OTHER_COORDINATE = 16'd40;
-  localparam [7:0] BAD_MODULE = 8'd7;
+  // modes of the later bursts, as in the traffic generator
+  localparam [31:0] MODE0_SHARE = 32'h0710_F007;
+  localparam [31:0] MODE0_WIDE = 32'h0010_F007;
 
-  // events
-  localparam EVENTS = 8;
-  localparam FIRST_BURST = 5;
-  localparam EMPTY_EVENT = 2;
-  localparam ERROR_EVENT = 3;
-  localparam UPSTREAM_EVENT = 4;
-  localparam [7:0] FIRST_TAG = 8'hFC;
+  // check-pattern run
+  localparam [7:0] CHECK_MASK = 8'h0F;
+  localparam [17:0] CHECK_WORD = 18'h00105;
+
+  // marks file layout, shared with dv/gls/reset_x_traffic.c
+  localparam MARK_MAGIC = 0;
+  localparam MARK_HITS = 8;
+  localparam MARK_TRACK = 48;
+  localparam MARK_MON = 56;
+  localparam MARK_LOAD = 64;
+  localparam MARK_CHECK = 72;
+  localparam MARK_SNAPSHOT = 96;
+  localparam SNAPSHOT_WORDS = 32;
+  localparam MARKS = MARK_SNAPSHOT + 3 * SNAPSHOT_WORDS;
+  localparam [31:0] MAGIC = 32'h5441_4B58;
+
+  // bursts
+  localparam FIRST_BURST = 0;
+  localparam SHARE_BURST = 1;
+  localparam FLUSH_BURST = 2;
+  localparam RESTART_BURST = 3;
+  localparam LAST_BURST = 4;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -179,8 +205,8 @@ module tb_reset_x #(
   // Data outputs, left out because they may be X while their valid is low:
   //   m_track_tdata, m_mon_tdata, s_axil_rdata, s_axil_bresp, s_axil_rresp
   // We still check the data where a handshake qualifies it. Every response must be OKAY, the
-  // register reads are compared with their expected values, and the monitors below check the
-  // type and tag of every word on m_track and m_mon.
+  // register reads are compared with their expected values, and every word on m_track and m_mon
+  // is compared in full with the word the reference model gives for it.
   always @(posedge clk) begin
     if (rst_n) begin
       check_known("s_hit_tready", s_hit_tready);
@@ -323,117 +349,59 @@ module tb_reset_x #(
     end
   endtask
 
-  // Load packets
-  task load_beat(input [63:0] data, input last);
-    integer waited;
-    reg [TEXT_BITS-1:0] text;
+  // Traffic and expected words, written by dv/gls/reset_x_traffic.c from the reference model
+  reg [43:0] hit_words[0:LAYERS*MAX_WORDS-1];
+  reg [259:0] track_words[0:MAX_TRACK-1];
+  reg [35:0] mon_words[0:MAX_MON-1];
+  reg [67:0] load_words[0:MAX_LOAD-1];
+  reg [31:0] marks[0:MARKS-1];
+  reg [PATH_BITS-1:0] traffic;
+  reg [PATH_BITS-1:0] path;
+
+  task read_traffic;
     begin
-      s_load_tdata  <= data;
-      s_load_tlast  <= last;
+      if (!$value$plusargs("traffic=%s", traffic)) fail("no +traffic=DIR given");
+      marks[MARK_MAGIC] = 0;
+      $sformat(path, "%0s/marks.hex", traffic);
+      $readmemh(path, marks);
+      if (marks[MARK_MAGIC] !== MAGIC) fail("marks.hex missing or not of this testbench");
+      $sformat(path, "%0s/hits.hex", traffic);
+      $readmemh(path, hit_words);
+      $sformat(path, "%0s/track.hex", traffic);
+      $readmemh(path, track_words, 0, marks[MARK_TRACK+BURSTS-1] - 1);
+      $sformat(path, "%0s/mon.hex", traffic);
+      $readmemh(path, mon_words, 0, marks[MARK_MON+BURSTS-1] - 1);
+      $sformat(path, "%0s/load.hex", traffic);
+      $readmemh(path, load_words, 0, marks[MARK_LOAD+1] - 1);
+    end
+  endtask
+
+  // Load driver, one beat per handshake up to load_limit
+  integer load_position = 0;
+  integer load_limit = 0;
+
+  always @(posedge clk) begin
+    if (s_load_tvalid && s_load_tready === 1'b1) load_position = load_position + 1;
+    if (load_position < load_limit) begin
       s_load_tvalid <= 1'b1;
-      waited = 0;
-      @(posedge clk);
-      while (s_load_tready !== 1'b1) begin
-        waited = waited + 1;
-        if (waited > RESPONSE_CYCLES) begin
-          $sformat(text, "load beat not accepted by cycle %0d", cycle);
-          fail(text);
-        end
-        @(posedge clk);
-      end
+      s_load_tdata  <= load_words[load_position][63:0];
+      s_load_tlast  <= load_words[load_position][64];
+    end else begin
       s_load_tvalid <= 1'b0;
       s_load_tlast  <= 1'b0;
     end
-  endtask
+  end
 
-  task load_header(input [7:0] target, input [15:0] address, input [15:0] count);
-    begin
-      load_beat({16'd0, count, address, 8'd0, target}, count == 0);
-    end
-  endtask
+  // Run as the testbench last wrote it, and the load port, which must stay closed while run is
+  // set. The check starts a few cycles after the CTRL write, because the spec leaves tready's
+  // delay after a write open.
+  reg tb_run = 1'b0;
+  integer run_set_cycle = 0;
 
-  // Every module 0 maps coordinate x to superstrip SUPERSTRIP_BASE + x, for x from 0 to 1023.
-  task load_tables;
-    integer layer;
-    integer beat;
-    reg [143:0] pattern;
-    begin
-      for (layer = 0; layer < LAYERS; layer = layer + 1) begin
-        load_header(TARGET_MODULE, layer * 256, 1);
-        load_beat({10'd0, 1'b1, 1'b1, 16'd1024, SUPERSTRIP_BASE, 4'd0, 16'd0}, 1'b1);
-      end
-
-      load_header(TARGET_SECTOR, ROAD_ADDRESS, 1);
-      load_beat(64'd0, 1'b1);
-
-      // sector 0 gets an all-zero constant set
-      load_header(TARGET_CONSTANTS, 0, 1);
-      for (beat = 0; beat < 24; beat = beat + 1) load_beat(64'd0, beat == 23);
-
-      pattern = {LAYERS{2'b00, SUPERSTRIP_BASE + MATCH_COORDINATE}};
-      load_header(TARGET_PATTERN, ROAD_ADDRESS, 1);
-      load_beat(pattern[63:0], 1'b0);
-      load_beat(pattern[127:64], 1'b0);
-      load_beat({48'd0, pattern[143:128]}, 1'b1);
-    end
-  endtask
-
-  // Hit words per layer
-  reg [31:0] word_data[0:LAYERS*MAX_WORDS-1];
-  reg [7:0] word_tag[0:LAYERS*MAX_WORDS-1];
-  reg word_last[0:LAYERS*MAX_WORDS-1];
-  integer word_count[0:LAYERS-1];
-  integer burst_words[0:LAYERS-1];
-  integer expected_roads[0:EVENTS-1];
-  integer expected_tracks[0:EVENTS-1];
-
-  function [31:0] hit_word(input [7:0] module_id, input [15:0] coordinate);
-    hit_word = {^{module_id, coordinate}, 7'd0, module_id, coordinate};
-  endfunction
-
-  function [31:0] end_word(input [7:0] flags);
-    end_word = {^flags, 23'd0, flags};
-  endfunction
-
-  task add_word(input integer layer, input [31:0] data, input last, input [7:0] tag);
-    begin
-      word_data[layer*MAX_WORDS+word_count[layer]] = data;
-      word_last[layer*MAX_WORDS+word_count[layer]] = last;
-      word_tag[layer*MAX_WORDS+word_count[layer]] = tag;
-      word_count[layer] = word_count[layer] + 1;
-    end
-  endtask
-
-  // Every event but the empty one fires the road on every layer, and the layer with the
-  // event's number gets a second matching hit, so the road gives two tracks.
-  task build_events;
-    integer event_index;
-    integer layer;
-    reg [7:0] tag;
-    begin
-      for (layer = 0; layer < LAYERS; layer = layer + 1) word_count[layer] = 0;
-      for (event_index = 0; event_index < EVENTS; event_index = event_index + 1) begin
-        tag = FIRST_TAG + event_index;
-        expected_roads[event_index] = event_index == EMPTY_EVENT ? 0 : 1;
-        expected_tracks[event_index] = event_index == EMPTY_EVENT ? 0 : 2;
-        for (layer = 0; layer < LAYERS; layer = layer + 1) begin
-          if (event_index != EMPTY_EVENT) begin
-            add_word(layer, hit_word(0, MATCH_COORDINATE), 1'b0, tag);
-            if (layer == event_index) add_word(layer, hit_word(0, MATCH_COORDINATE), 1'b0, tag);
-            if (layer == 1) add_word(layer, hit_word(0, OTHER_COORDINATE), 1'b0, tag);
-            if (event_index == ERROR_EVENT && layer == 4)
-              add_word(layer, hit_word(BAD_MODULE, MATCH_COORDINATE), 1'b0, tag);
-            if (event_index == ERROR_EVENT && layer == 5)
-              add_word(layer, hit_word(0, MATCH_COORDINATE) ^ 32'h8000_0000, 1'b0, tag);
-          end
-          if (event_index == UPSTREAM_EVENT && layer == 2)
-            add_word(layer, end_word(8'h01), 1'b1, tag);
-          else add_word(layer, end_word(8'h00), 1'b1, tag);
-          if (event_index == FIRST_BURST - 1) burst_words[layer] = word_count[layer];
-        end
-      end
-    end
-  endtask
+  always @(posedge clk) begin
+    if (rst_n && tb_run && cycle > run_set_cycle + RUN_SETTLE_CYCLES && s_load_tready === 1'b1)
+      fail("s_load_tready high with run set");
+  end
 
   // Layer drivers, with a gap now and then between words
   integer send_position[0:LAYERS-1];
@@ -458,127 +426,179 @@ module tb_reset_x #(
       end else if (send_position[layer_index] < send_limit[layer_index] &&
                    (cycle * 3 + layer_index) % 7 != 0) begin
         s_hit_tvalid[layer_index] <= 1'b1;
-        s_hit_tdata[layer_index*32+:32] <= word_data[entry];
-        s_hit_tuser[layer_index*8+:8] <= word_tag[entry];
-        s_hit_tlast[layer_index] <= word_last[entry];
+        s_hit_tdata[layer_index*32+:32] <= hit_words[entry][31:0];
+        s_hit_tuser[layer_index*8+:8] <= hit_words[entry][39:32];
+        s_hit_tlast[layer_index] <= hit_words[entry][40];
       end else begin
         s_hit_tvalid[layer_index] <= 1'b0;
       end
     end
   end
 
-  // Output monitors
-  integer track_events = 0;
-  integer mon_events = 0;
-  integer event_tracks = 0;
-  integer event_roads = 0;
-  integer expected_generation;
-  reg [7:0] track_tag;
-  reg [7:0] mon_tag;
+  // Both output ports stall now and then
+  always @(posedge clk) begin
+    m_track_tready <= cycle % 3 != 0;
+    m_mon_tready   <= cycle % 4 != 1;
+  end
+
+  // Output monitors. Words up to the limit of the running burst must match the model's words in
+  // order. Inside the flush window a port may instead close its open frame with a word that the
+  // Flush section fixes, after which the rest of the window is skipped.
+  integer track_index = 0;
+  integer track_limit = 0;
+  integer mon_index = 0;
+  integer mon_limit = 0;
+  integer window_track_end = 0;
+  integer window_mon_end = 0;
+  reg flush_sent = 1'b0;
+  reg flush_done = 1'b0;
+  reg track_open = 1'b0;
+  reg mon_open = 1'b0;
+  reg [7:0] track_open_tag;
+  reg [7:0] mon_open_tag;
+  integer mon_open_roads = 0;
+  reg [31:0] window_sticky = 0;
+  integer track_closed = 0;
+  integer mon_closed = 0;
+  integer track_cut = 0;
+  integer mon_cut = 0;
+  reg [255:0] closing_track;
+  reg [31:0] closing_mon;
   reg [TEXT_BITS-1:0] monitor_text;
+  integer scan;
+
+  function [7:0] frame_generation(input integer from);
+    integer index;
+    begin
+      frame_generation = 8'd0;
+      for (index = window_track_end - 1; index >= from; index = index - 1) begin
+        if (track_words[index][256]) frame_generation = track_words[index][15:8];
+      end
+    end
+  endfunction
 
   always @(posedge clk) begin
-    track_tag = FIRST_TAG + track_events;
+    if (flush_done && track_index < window_track_end) begin
+      if (track_open) fail("m_track frame left open by the flush");
+      track_cut   = track_index;
+      track_index = window_track_end;
+    end
     if (rst_n && m_track_tvalid === 1'b1 && m_track_tready) begin
-      if (track_events >= EVENTS) begin
-        $sformat(monitor_text, "m_track word after the last event at cycle %0d", cycle);
+      closing_track = 256'd0;
+      closing_track[255] = 1'b1;
+      closing_track[7:0] = track_open_tag;
+      closing_track[15:8] = frame_generation(track_index);
+      closing_track[47:16] = FLUSHED_FLAG;
+      closing_track[79:48] = window_sticky | FLUSHED_FLAG;
+      if (track_index >= track_limit) begin
+        $sformat(monitor_text, "m_track word %h beyond the %0d expected, cycle %0d", m_track_tdata,
+                 track_limit, cycle);
         fail(monitor_text);
-      end
-      expected_generation = track_events < FIRST_BURST ? 0 : 1;
-      if (m_track_tlast) begin
-        if (m_track_tdata[255] !== 1'b1 || m_track_tdata[7:0] !== track_tag ||
-            m_track_tdata[15:8] !== expected_generation) begin
-          $sformat(monitor_text,
-                   "m_track end word type %b tag %h gen %0d, expected tag %h gen %0d, cycle %0d",
-                   m_track_tdata[255], m_track_tdata[7:0], m_track_tdata[15:8], track_tag,
-                   expected_generation, cycle);
-          fail(monitor_text);
+      end else if ({m_track_tlast, m_track_tdata} === track_words[track_index][256:0]) begin
+        if (m_track_tlast) begin
+          if (track_index < window_track_end) window_sticky = m_track_tdata[79:48];
+        end else if (!track_open) begin
+          track_open_tag = m_track_tdata[233:226];
         end
-        if (event_tracks != expected_tracks[track_events]) begin
-          $sformat(monitor_text, "event 0x%02h sent %0d tracks, expected %0d, at cycle %0d",
-                   track_tag, event_tracks, expected_tracks[track_events], cycle);
-          fail(monitor_text);
-        end
-        event_tracks = 0;
-        track_events = track_events + 1;
+        track_open  = !m_track_tlast;
+        track_index = track_index + 1;
+      end else if (flush_sent && track_open && track_index < window_track_end &&
+                   m_track_tlast === 1'b1 && m_track_tdata === closing_track) begin
+        track_open   = 1'b0;
+        track_closed = track_closed + 1;
+        track_cut    = track_index;
+        track_index  = window_track_end;
       end else begin
-        if (m_track_tdata[255] !== 1'b0 || m_track_tdata[233:226] !== track_tag ||
-            m_track_tdata[11:0] !== ROAD_ADDRESS) begin
-          $sformat(
-              monitor_text,
-              "m_track track word type %b tag %h road %0d, expected tag %h road %0d, cycle %0d",
-              m_track_tdata[255], m_track_tdata[233:226], m_track_tdata[11:0], track_tag,
-              ROAD_ADDRESS, cycle);
-          fail(monitor_text);
-        end
-        event_tracks = event_tracks + 1;
-      end
-    end
-  end
-
-  // With the bitmap enable of the second burst a bitmap word follows every road word.
-  always @(posedge clk) begin
-    mon_tag = FIRST_TAG + mon_events;
-    if (rst_n && m_mon_tvalid === 1'b1 && m_mon_tready) begin
-      if (mon_events >= EVENTS) begin
-        $sformat(monitor_text, "m_mon word after the last event at cycle %0d", cycle);
+        $sformat(monitor_text, "m_track word %0d tlast %b data %h, expected tlast %b data %h",
+                 track_index, m_track_tlast, m_track_tdata, track_words[track_index][256],
+                 track_words[track_index][255:0]);
         fail(monitor_text);
       end
-      case (m_mon_tdata[31:30])
-        2'd0: begin
-          if (m_mon_tlast !== 1'b0 || m_mon_tdata[11:0] !== ROAD_ADDRESS ||
-              m_mon_tdata[20:13] !== mon_tag || m_mon_tdata[12] !== 1'b0) begin
-            $sformat(monitor_text,
-                     "m_mon road word 0x%08h tlast %b, expected tag 0x%02h road %0d, at cycle %0d",
-                     m_mon_tdata, m_mon_tlast, mon_tag, ROAD_ADDRESS, cycle);
-            fail(monitor_text);
-          end
-          event_roads = event_roads + 1;
-        end
-        2'd1: begin
-          if (m_mon_tlast !== 1'b0 || m_mon_tdata[7:0] !== 8'hFF || mon_events < FIRST_BURST) begin
-            $sformat(monitor_text, "m_mon bitmap word 0x%08h tlast %b in event 0x%02h at cycle %0d",
-                     m_mon_tdata, m_mon_tlast, mon_tag, cycle);
-            fail(monitor_text);
-          end
-        end
-        2'd2: begin
-          if (m_mon_tlast !== 1'b1 || m_mon_tdata[7:0] !== mon_tag ||
-              m_mon_tdata[20:8] !== event_roads || event_roads != expected_roads[mon_events]) begin
-            $sformat(
-                monitor_text,
-                "m_mon end word %h tlast %b after %0d roads, expected tag %h, %0d roads, cycle %0d",
-                m_mon_tdata, m_mon_tlast, event_roads, mon_tag, expected_roads[mon_events], cycle);
-            fail(monitor_text);
-          end
-          event_roads = 0;
-          mon_events  = mon_events + 1;
-        end
-        default: begin
-          $sformat(monitor_text, "m_mon word 0x%08h of unknown type at cycle %0d", m_mon_tdata,
-                   cycle);
-          fail(monitor_text);
-        end
-      endcase
     end
   end
 
-  // irq may only rise once the end-event word of the upstream event has been sent.
   always @(posedge clk) begin
-    if (rst_n && irq === 1'b1 && track_events <= UPSTREAM_EVENT) begin
-      $sformat(monitor_text, "irq high before the upstream event ended, at cycle %0d", cycle);
+    if (flush_done && mon_index < window_mon_end) begin
+      if (mon_open) fail("m_mon frame left open by the flush");
+      mon_cut   = mon_index;
+      mon_index = window_mon_end;
+    end
+    if (rst_n && m_mon_tvalid === 1'b1 && m_mon_tready) begin
+      closing_mon = {2'd2, 8'd0, 1'b1, mon_open_roads[12:0], mon_open_tag};
+      if (mon_index >= mon_limit) begin
+        $sformat(monitor_text, "m_mon word %h beyond the %0d expected, cycle %0d", m_mon_tdata,
+                 mon_limit, cycle);
+        fail(monitor_text);
+      end else if ({m_mon_tlast, m_mon_tdata} === mon_words[mon_index][32:0]) begin
+        if (!mon_open) begin
+          mon_open_tag   = m_mon_tdata[20:13];
+          mon_open_roads = 0;
+        end
+        if (m_mon_tdata[31:30] == 2'd0) mon_open_roads = mon_open_roads + 1;
+        mon_open  = !m_mon_tlast;
+        mon_index = mon_index + 1;
+      end else if (flush_sent && mon_open && mon_index < window_mon_end &&
+                   m_mon_tlast === 1'b1 && m_mon_tdata === closing_mon) begin
+        mon_open   = 1'b0;
+        mon_closed = mon_closed + 1;
+        mon_cut    = mon_index;
+        mon_index  = window_mon_end;
+      end else begin
+        $sformat(monitor_text, "m_mon word %0d tlast %b data %h, expected tlast %b data %h",
+                 mon_index, m_mon_tlast, m_mon_tdata, mon_words[mon_index][32],
+                 mon_words[mon_index][31:0]);
+        fail(monitor_text);
+      end
+    end
+  end
+
+  // Only the first burst carries upstream flags, so irq may only rise once that burst's words
+  // have all been sent, and never after its flag is cleared.
+  reg irq_window = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && irq === 1'b1 && !(irq_window && track_index >= marks[MARK_TRACK+FIRST_BURST]))
+    begin
+      $sformat(monitor_text, "irq high at cycle %0d, m_track word %0d", cycle, track_index);
       fail(monitor_text);
     end
   end
 
-  task wait_events(input integer count);
+  task start_burst(input integer burst);
+    integer layer;
+    begin
+      track_limit = marks[MARK_TRACK+burst];
+      mon_limit   = marks[MARK_MON+burst];
+      for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+        send_limit[layer] = marks[MARK_HITS+burst*LAYERS+layer];
+      end
+    end
+  endtask
+
+  task wait_burst;
     reg [TEXT_BITS-1:0] text;
     begin
-      while (track_events < count || mon_events < count) begin
+      while (track_index < track_limit || mon_index < mon_limit) begin
         if (cycle > WATCHDOG_CYCLES) begin
-          $sformat(text, "%0d of %0d end-event words on m_track, %0d on m_mon by cycle %0d",
-                   track_events, count, mon_events, cycle);
+          $sformat(text, "%0d of %0d words on m_track, %0d of %0d on m_mon by cycle %0d",
+                   track_index, track_limit, mon_index, mon_limit, cycle);
           fail(text);
+        end
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task wait_sent;
+    integer layer;
+    integer sent;
+    begin
+      sent = 0;
+      while (!sent) begin
+        if (cycle > WATCHDOG_CYCLES) fail("hit words not taken");
+        sent = 1;
+        for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+          if (send_position[layer] < send_limit[layer]) sent = 0;
         end
         @(posedge clk);
       end
@@ -601,14 +621,57 @@ module tb_reset_x #(
     end
   endtask
 
+  task write_ctrl(input [31:0] value);
+    begin
+      if (!value[0]) tb_run = 1'b0;
+      axil_write(CTRL_OFFSET, value, 4'b0001);
+      if (value[0] && !tb_run) run_set_cycle = cycle;
+      tb_run = value[0];
+    end
+  endtask
+
+  // Counters, STICKY, COMMIT and ACT_MODE0 against the model at a quiet point
+  task check_snapshot(input integer index);
+    integer base;
+    integer k;
+    reg [8*16-1:0] name;
+    begin
+      base = MARK_SNAPSHOT + index * SNAPSHOT_WORDS;
+      for (k = 0; k < COUNTERS; k = k + 1) begin
+        $sformat(name, "COUNTER%0d", k);
+        expect_read(COUNTER_OFFSET + 4 * k, marks[base+k], name);
+      end
+      expect_read(STICKY_OFFSET, marks[base+COUNTERS], "STICKY");
+      expect_read(COMMIT_OFFSET, marks[base+COUNTERS+1], "COMMIT");
+      expect_read(ACT_MODE0_OFFSET, marks[base+COUNTERS+2], "ACT_MODE0");
+    end
+  endtask
+
+  task wait_idle;
+    reg [31:0] status;
+    integer waited;
+    begin
+      waited = 0;
+      status = 0;
+      while (status[0] !== 1'b1) begin
+        axil_read(STATUS_OFFSET, status);
+        waited = waited + 1;
+        if (waited > RESPONSE_CYCLES) fail("datapath not idle");
+      end
+    end
+  endtask
+
   // Main sequence
-  reg [31:0] status;
-  integer idle_wait;
+  reg [31:0] value;
+  reg [TEXT_BITS-1:0] text;
   integer layer;
+  integer waited;
+  integer index;
+  integer stall_start;
 
   initial begin
-    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 16;
-    build_events;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
+    read_traffic;
 
     // reset, released together with the first read
     repeat (reset_cycles) @(posedge clk);
@@ -618,35 +681,126 @@ module tb_reset_x #(
     expect_read(SIZES_OFFSET, SIZES_VALUE, "SIZES");
     expect_read(BUILD_OFFSET, BUILD_VALUE, "BUILD");
 
-    load_tables;
-    idle_wait = 0;
-    status = 0;
-    while (status[0] !== 1'b1) begin
-      axil_read(STATUS_OFFSET, status);
-      idle_wait = idle_wait + 1;
-      if (idle_wait > RESPONSE_CYCLES) fail("datapath not idle after the load");
+    load_limit = marks[MARK_LOAD];
+    while (load_position < load_limit) begin
+      if (cycle > WATCHDOG_CYCLES) fail("tables not loaded");
+      @(posedge clk);
     end
+    wait_idle;
 
-    // first burst with the reset mode set
+    // first burst in the reset modes, with the upstream interrupt
     axil_write(IRQ_MASK_OFFSET, UPSTREAM_FLAG, 4'b1111);
-    axil_write(CTRL_OFFSET, 32'd1, 4'b0001);
-    for (layer = 0; layer < LAYERS; layer = layer + 1) send_limit[layer] <= burst_words[layer];
-    wait_events(FIRST_BURST);
+    write_ctrl(32'd1);
+    irq_window = 1'b1;
+    start_burst(FIRST_BURST);
+    wait_burst;
     wait_irq(1'b1);
     axil_write(STICKY_OFFSET, UPSTREAM_FLAG, 4'b0001);
     wait_irq(1'b0);
+    irq_window = 1'b0;
 
-    // second burst after an untagged commit with the bitmap enabled
-    axil_write(MODE0_OFFSET, MODE0_BITMAP, 4'b1111);
+    // second burst after an untagged commit: recovery, bitmap words and track sharing
+    axil_write(MODE0_OFFSET, MODE0_SHARE, 4'b1111);
     axil_write(COMMIT_OFFSET, 32'd0, 4'b0011);
-    for (layer = 0; layer < LAYERS; layer = layer + 1) send_limit[layer] <= word_count[layer];
-    wait_events(EVENTS);
-    expect_read(EVENTS_OFFSET, EVENTS, "EVENTS");
+    start_burst(SHARE_BURST);
+    wait_burst;
+    check_snapshot(0);
+
+    // Flush under traffic. The flush is written once every word of the burst has been taken and
+    // the first of its words has left on m_track, so the events in flight are cut somewhere in
+    // their output, and each port sends a prefix of the model's words and may close its frame.
+    axil_write(STICKY_OFFSET, STICKY_ALL, 4'b1111);
+    axil_write(MODE0_OFFSET, MODE0_WIDE, 4'b1111);
+    axil_write(COMMIT_OFFSET, 32'd0, 4'b0011);
+    window_track_end = marks[MARK_TRACK+FLUSH_BURST];
+    window_mon_end = marks[MARK_MON+FLUSH_BURST];
+    window_sticky = 0;
+    start_burst(FLUSH_BURST);
+    wait_sent;
+    waited = 0;
+    while (track_index == marks[MARK_TRACK+SHARE_BURST]) begin
+      waited = waited + 1;
+      if (waited > WATCHDOG_CYCLES) fail("no m_track word of the flushed burst");
+      @(posedge clk);
+    end
+    flush_sent = 1'b1;
+    write_ctrl(32'd3);
+    value  = 32'h2;
+    waited = 0;
+    while (value[1] !== 1'b0) begin
+      axil_read(CTRL_OFFSET, value);
+      waited = waited + 1;
+      if (waited > RESPONSE_CYCLES * 4) fail("flush still busy");
+    end
+    repeat (16) @(posedge clk);
+    flush_done = 1'b1;
+    repeat (2) @(posedge clk);
+    $display(
+        "tb_reset_x: flush cut m_track after %0d of %0d words and m_mon after %0d of %0d%0s%0s",
+        track_cut - marks[MARK_TRACK+SHARE_BURST], window_track_end - marks[MARK_TRACK+SHARE_BURST],
+        mon_cut - marks[MARK_MON+SHARE_BURST], window_mon_end - marks[MARK_MON+SHARE_BURST],
+        track_closed ? ", m_track frame closed" : "", mon_closed ? ", m_mon frame closed" : "");
+    if (track_index != window_track_end || mon_index != window_mon_end)
+      fail("flush window not left");
+    axil_write(STICKY_OFFSET, STICKY_ALL, 4'b1111);
+    write_ctrl(32'd5);
+
+    // after the flush, at an unrelated tag
+    start_burst(RESTART_BURST);
+    wait_burst;
+    check_snapshot(1);
+
+    // a check start while running is refused and leaves even the mask as it was
+    axil_write(CHECK_CTRL_OFFSET, {23'd0, 1'b1, CHECK_MASK}, 4'b0011);
+    expect_read(CHECK_STATUS_OFFSET, CHECK_REFUSED, "CHECK_STATUS");
+    expect_read(CHECK_CTRL_OFFSET, 32'd0, "CHECK_CTRL");
+
+    // a load packet offered with run set must wait until run is cleared
+    wait_idle;
+    load_limit  = marks[MARK_LOAD+1];
+    stall_start = cycle;
+    while (cycle < stall_start + STALL_CYCLES) begin
+      @(posedge clk);
+      if (s_load_tready !== 1'b0 || load_position != marks[MARK_LOAD]) begin
+        $sformat(text, "load taken with run set, tready %b, cycle %0d", s_load_tready, cycle);
+        fail(text);
+      end
+    end
+    write_ctrl(32'd0);
+    while (load_position < load_limit) begin
+      if (cycle > WATCHDOG_CYCLES) fail("pattern not loaded after run was cleared");
+      @(posedge clk);
+    end
+    wait_idle;
+
+    // check-pattern over the loaded patterns
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+      axil_write(CHECK_WORD_OFFSET + 4 * layer, {14'd0, CHECK_WORD}, 4'b1111);
+    end
+    axil_write(CHECK_CTRL_OFFSET, {23'd0, 1'b1, CHECK_MASK}, 4'b0011);
+    value  = CHECK_BUSY;
+    waited = 0;
+    while (value[16] !== 1'b0) begin
+      axil_read(CHECK_STATUS_OFFSET, value);
+      waited = waited + 1;
+      if (waited > RESPONSE_CYCLES * 4) fail("check still busy");
+    end
+    expect_read(CHECK_STATUS_OFFSET, CHECK_DONE | marks[MARK_CHECK], "CHECK_STATUS");
+    for (index = 0; index < marks[MARK_CHECK]; index = index + 1) begin
+      expect_read(CHECK_RESULT_OFFSET, RESULT_VALID | marks[MARK_CHECK+1+index], "CHECK_RESULT");
+    end
+    expect_read(CHECK_RESULT_OFFSET, 32'd0, "CHECK_RESULT");
+
+    // one more event, on the pattern that waited for run to clear
+    write_ctrl(32'd1);
+    start_burst(LAST_BURST);
+    wait_burst;
+    check_snapshot(2);
 
     while (cycle < CHECK_CYCLES) @(posedge clk);
     $display(
-        "PASS tb_reset_x: %0d x %0d patterns, reset %0d cycles, %0d cycles checked, %0d events",
-        NUM_BANKS, BANK_PATTERNS, reset_cycles, cycle, track_events);
+        "PASS tb_reset_x: %0d x %0d patterns, reset %0d cycles, %0d cycles checked, %0d m_track and %0d m_mon words",
+        NUM_BANKS, BANK_PATTERNS, reset_cycles, cycle, track_index, mon_index);
     $finish;
   end
 
