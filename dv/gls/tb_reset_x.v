@@ -393,8 +393,8 @@ module tb_reset_x #(
   end
 
   // Run as the testbench last wrote it, and the load port, which must stay closed while run is
-  // set. The check starts a few cycles after the CTRL write, because the spec leaves tready's
-  // delay after a write open.
+  // set. The check starts a few cycles after the CTRL write, because no delay from run to
+  // s_load_tready is fixed.
   reg tb_run = 1'b0;
   integer run_set_cycle = 0;
 
