@@ -123,7 +123,7 @@ Sign-off items not done
   netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy taps
   are still synthesized one by one inside the spy's part, because they use three entry widths.
 * The fitter meets its 1.5 ns stage rule only before placement. In the last ``make synth`` its part
-  at 1,500 ps has +183 ps (a combination slot) and +781 ps in the partial-product stage, after each
+  at 1,500 ps has +183 ps (a combination slot) and +782 ps in the partial-product stage, after each
   hit place of the product front end became a module of its own (tak_fit_prod_hit). With the eight
   hit places in one module the stage missed by 77 ps in ``make synth-fit``, and by 6 ps in the run
   before the row copies of the coordinate, which were the two attempts at it. We have not shown
@@ -132,16 +132,23 @@ Sign-off items not done
   routed layout, and their longest register-to-register paths after routing are 1,361, 1,356 and
   1,079 ps at WC.
 * ``make gls`` runs one top-level test and the reset testbench on the synthesized one-bank netlist
-  (1,469,595 cells, 189,366 flops, 236 macros), and both pass. tb_tak_top runs diag_version only,
-  which sends 12 events with roads and tracks and reads ID and SIZES. On the netlist, tb_tak_top
-  leaves out the bound checkers and the coverage sampling inside the design (``TAK_GLS``), and
-  Verilator runs it with two values, so X is seen only in the Icarus reset run. The reset step
-  needs 9.4 GB in Icarus and runs only with ``GLS_PROCESS_GB=12``, above the default cap of 6 GB,
-  so beside a large layout it stops on memory and fails. Both steps simulate the combinational
-  cells as assigns of their library functions, which were checked against the library models with
-  two values only. The reset testbench holds rst_n for 16 cycles on the netlist. The part netlists
-  of this run came from ``make synth`` with the tak_ingress_port part and the top synthesized
-  again after the last RTL change.
+  (1,468,854 cells, 189,367 flops, 236 macros). The reset step passes there. The top-level test did
+  not pass on this netlist, because the build of tb_tak_top stopped out of memory under
+  ``GLS_TB_GB=8`` after 1,081 s, with gcc at 7.5 GB on the initial block, which has grown with the
+  CTRL-write runs. A second build with ``GLS_TB_GB=12`` was stopped unfinished after 16 minutes,
+  when the working time ran out. tb_tak_top runs diag_version only, which sends 12 events with roads
+  and tracks and reads ID and SIZES. On the netlist, tb_tak_top leaves out the bound checkers and
+  the coverage sampling inside the design (``TAK_GLS``), and Verilator runs it with two values, so X
+  is seen only in the Icarus reset run. The reset step needs 9.4 GB in Icarus and runs only with
+  ``GLS_PROCESS_GB=12``, above the default cap of 6 GB, so beside a large layout it stops on memory
+  and fails. Both steps simulate the combinational cells as assigns of their library functions,
+  which were checked against the library models with two values only. The reset step held rst_n low
+  for one cycle, as Port reset allows, and took 701 s at 9.4 GB. A 16-cycle reset passed on the RTL
+  but was not run on this netlist for lack of time. The part netlists came from ``make synth`` with
+  the top synthesized again for the one-bank build. The netlist without flops, the unknown cell and
+  the single X on m_track_tvalid were each planted on a copy (``dv/gls/plant.py``), once, and
+  ``dv/gls/run.sh`` failed on each. The unknown cell was shown to stop the Verilator build only,
+  because the reset step was not run on that copy.
 
 Targets not met
 ---------------
@@ -458,12 +465,19 @@ Verification weaknesses
   other than CTRL at the handshake, so these runs check the outcome
   themselves and clear STICKY and the counters at idle after each round to bring the model back in
   step.
-* The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes it),
-  although Port reset asks for one sampled edge only. A one-cycle reset was run on the RTL of the
-  formal build. Its traffic is small: one pattern at address 3, eight events, one commit and one
-  interrupt. It never flushes, loads with run set or starts a check, and it checks the words on
-  m_track and m_mon for type, tag and count only. On a netlist it has run only in ``make gls``,
-  with a 16-cycle reset, and it passes there on the whole one-bank netlist.
+* The reset testbench holds rst_n low for one cycle by default, as Port reset allows
+  (``+reset_cycles=N`` changes it, and ``make gls`` takes the lengths from ``GLS_RESET_CYCLES``).
+  Its traffic is still modest: 17 events in five bursts on three patterns, two untagged commits,
+  one interrupt, one flush, one load offered with run set and one check-pattern run that fires two
+  patterns. It never cuts a layer by the timeout, runs a 6-layer event, commits by tag or uses the
+  spy. Its flush is written at one point, once the first m_track word of the cut burst has been
+  taken, and on the RTL and the netlist it cut m_track inside a frame and m_mon between frames, so
+  a closing word on m_mon has not been seen. Inside the flush window any prefix of the model's
+  words is accepted, as Flush allows, so a port that stops early is not caught there. The counters,
+  STICKY, COMMIT and ACT_MODE0 are compared with the model at three quiet points only. The check
+  that s_load_tready stays low with run set allows 8 cycles after each CTRL write, and it has been
+  seen to fail only with s_load_tready forced high from outside the design, not on a planted fault
+  in the RTL.
 * The stress runs (stress_big to stress_repeat in dv/top/tak_top/runs) keep eight active layers
   and never cut a layer by the timeout, flush or reset. Their skewed layers run with the timeout
   off (stress_skew) or at 4,000 cycles (stress_skew_seed2), which no layer reached, so no expiry

@@ -96,12 +96,12 @@ Clock, throughput and sizes
      - Make target
      - Met
    * - The whole design at one 360 MHz clock (2,778 ps), no negative setup slack
-     - +177 ps before placement, no failing endpoint, and the fitter's netlist alone has +296 ps
+     - +429 ps before placement, no failing endpoint, and the fitter's netlist alone has +296 ps
        at 2,778 ps
      - ``make synth``, ``make synth-fit-chip``
      - yes, before placement
    * - Every fitter stage under 1.5 ns
-     - +183 ps at 1,500 ps, slow corner before placement, +781 ps in the partial-product stage
+     - +183 ps at 1,500 ps, slow corner before placement, +782 ps in the partial-product stage
      - ``make synth`` (its tak_fit part, as ``make synth-fit`` runs it)
      - yes, before placement
    * - 8 hits per cycle into the block
@@ -196,17 +196,19 @@ Sign-off
      - ``make pnr PART=<name>``
      - no
    * - The synthesized netlist passes one top-level test
-     - passed on the whole one-bank netlist, with 12 events against the C model, ID 0x5441_4B10
-       and SIZES 0x1001_0008
-     - ``make gls``
-     - yes
+     - not run to the end on the current netlist, because the build of tb_tak_top ran out of
+       memory under ``GLS_TB_GB=8``, and a second build with a 12 GB cap was stopped unfinished
+     - ``make gls GLS_STEPS=test``
+     - no
    * - The netlist, started from X in Icarus, leaves reset with every control output known
-     - no X in 1,000 cycles after a 16-cycle reset on the whole one-bank netlist, an AXI4-Lite
-       read accepted in the first cycle after reset
-     - ``make gls GLS_PROCESS_GB=12``
+     - no X in 1,000 cycles after a one-cycle reset on the whole one-bank netlist, an AXI4-Lite
+       read accepted in the first cycle after reset, and every m_track and m_mon word as the C
+       model gives it
+     - ``make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12``
      - yes
    * - The full-size design synthesized and timed
-     - 4,626,662 cells, 236 macros, 779,264 um2, +177 ps at 2,778 ps before placement
+     - 4,625,985 cells, 236 macros, 779,197 um2, +429 ps at 2,778 ps before placement, 59:40 of
+       wall time on two jobs
      - ``make synth``
      - yes
 
@@ -217,6 +219,8 @@ Each item below is described in the known issues (Known issues), under the secti
 
 * The whole design and the fitter's 1.5 ns stage rule are met before placement only (Sign-off
   items not done).
+* The top-level test has not passed on the current one-bank netlist, because its build ran out of
+  memory under ``GLS_TB_GB=8`` (Sign-off items not done).
 * Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
   miters, where the requirements name eqy or mcy (Targets not met).
 * tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of the product front

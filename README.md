@@ -70,12 +70,12 @@ The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release ca
 released yet, because sign-off is open: four pieces of RTL have no routed layout (tak_dedup, the
 rest of tak_comb, the back half of a fitter slot and the rest of the product front end), the ingress
 layout has negative setup slack, and the group tile was laid out under an older SDC. The synthesized
-one-bank netlist passes the top-level test and leaves reset from X with every control output known
-(`make gls`). The whole design has +177 ps at 2,778 ps before placement, and the fitter meets its
-own 1.5 ns stage rule before placement with +183 ps. The four proofs of bank and penc close the step
-between matching and readout. No run of `make test` fails, and no data corruption or hang is known.
-The targets of the requirements beside the measured figures, with what is not met, are in
-`doc/release.rst`. What changed for 1.0:
+one-bank netlist leaves reset from X with every control output known (`make gls`), but its top-level
+test did not build within the memory cap in the last run. The whole design has +429 ps at 2,778 ps
+before placement, and the fitter meets its own 1.5 ns stage rule before placement with +183 ps
+(`make synth`). The four proofs of bank and penc close the step between matching and readout. No run
+of `make test` fails, and no data corruption or hang is known. The targets of the requirements
+beside the measured figures, with what is not met, are in `doc/release.rst`. What changed for 1.0:
 
 - The road readout no longer closes a loop through every leaf encoder. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads, which is the
@@ -191,14 +191,32 @@ this cut Verilator from 1.5 to 0.7 GB and the Icarus compile from 857 to 588 MB.
   `--hierarchical` does not help here, because its first process parses every netlist.
 - The reset testbench `dv/gls/tb_reset_x.v` runs in Icarus with the library's own flop model, so
   every flop and RAM word starts at X. Icarus has no separate compilation and reads the whole
-  netlist at once.
+  netlist at once. Icarus has no DPI, so `dv/gls/reset_x_traffic.c` drives the C model with the
+  testbench's loads, hits and register writes ahead of the run and writes the stimulus and the
+  expected words to files. After the reset the testbench loads two patterns and their tables, sends
+  17 events in five bursts under two commits, flushes while a burst is on its way out, offers a
+  third pattern while run is set (s_load_tready must stay low until run clears) and runs
+  check-pattern over it. Every control output must be 0 or 1 on every cycle, and every word on
+  m_track and m_mon must equal the model's, except that inside the flush window a port may stop
+  after any prefix and close its open frame with the word that Flush in the interface specification
+  gives. The counters, STICKY, COMMIT and ACT_MODE0 are compared with the model after three of the
+  bursts. Each reset length in `GLS_RESET_CYCLES` is a run of its own.
 
-A cell or macro without a model fails the step, and so does a netlist without flops. Each step is
-stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the machine, and no
-process may take more than `GLS_PROCESS_GB` (6) of address space. The top-level build has a cap of
-its own, `GLS_TB_GB` (8), because gcc holds 6 GB for the initial block of tb_tak_top and needs more
-address space than that. On the whole netlist the part builds took 3.1 GB at most and
-Icarus needed 9.4 GB, so the reset step needs `GLS_PROCESS_GB=12`. The other settings are these:
+A cell or macro without a model fails the step, and so does a netlist without flops. To show that
+the run fails where it should, `dv/gls/plant.py` copies the part netlists with one deliberate test
+fault, and `dv/gls/run.sh` was run on three such copies of the one-bank netlists. With every flop
+removed, link.py stopped with "the netlist has no flops". With one cell of the bank group renamed to
+NAND2x9_ASAP7_75t_R, which has no model, the Verilator build of that block stopped on the missing
+module. The reset step was not run on that copy, so the same check on the Icarus log was not shown.
+With m_track_tvalid driven X for one period at the 701st rising edge after reset, the reset
+testbench failed there ("m_track_tvalid = 0000000x at cycle 700"), after 657 s.
+
+Each step is stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the
+machine, and no process may take more than `GLS_PROCESS_GB` (6) of address space. The top-level
+build has a cap of its own, `GLS_TB_GB` (8), because gcc holds 6 GB for the initial block of
+tb_tak_top and needs more address space than that. On the whole netlist the part builds took 3.1 GB
+at most and Icarus needed 9.4 GB, so the reset step needs `GLS_PROCESS_GB=12`. The other settings
+are these:
 
 | Variable | Default | Use |
 |---|---|---|
@@ -210,6 +228,7 @@ Icarus needed 9.4 GB, so the reset step needs `GLS_PROCESS_GB=12`. The other set
 | `GLS_SPLIT` | `tak_fit.u_prod` | instances given a file and part of their own |
 | `GLS_ASSIGN` | 1 | 0 keeps the library's cell modules |
 | `GLS_JOBS` | 3 | compile jobs |
+| `GLS_RESET_CYCLES` | 1 | reset lengths of the reset step, in cycles, one run each |
 
 A new fitter netlist comes in without synthesizing the rest again. After `make synth-fit` (or
 `make synth`) has written it to `build/synth`, `make gls SYNTH_FROM=build/synth` copies every
@@ -242,7 +261,7 @@ synthesize them again, which took under 5 minutes each here.
 | proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded. The fired set at every leaf load of either context is proved equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction). Readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give. Whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | `make formal`, `make ci` |
 | deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters, see `doc/known_issues.rst`), none waived, none survive | `make mutants`, `make mutants-eqy`, `make ci` |
 | tak_fit at the chip clock of 2,778 ps, its netlist from `make synth` (the fitter part, as `make synth-fit` makes it), worst setup slack at the slow corner before placement | no negative slack | +296 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the partial-product stage, +1,461 ps in the combination slots | `make synth-fit-chip` |
-| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | +183 ps (slot 0, stage 16 to 17), +203 ps (slot 1), +781 ps in the partial-product stage and +226 ps in the product sums, now that each hit place is a module of its own (it missed by 77 ps with the hit places in one module, see `doc/known_issues.rst`). 614,187 cells, 54 macros, 92,042 um2 | `make synth` (its tak_fit part, the run of `make synth-fit`) |
+| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | +183 ps (slot 0, stage 16 to 17), +203 ps (slot 1), +782 ps in the partial-product stage and +226 ps in the product sums, now that each hit place is a module of its own (it missed by 77 ps with the hit places in one module, see `doc/known_issues.rst`). 614,187 cells, 54 macros, 92,042 um2 | `make synth` (its tak_fit part, the run of `make synth-fit`) |
 | tak_fit_prod alone at 1,500 ps, worst register-to-register setup slack at the slow corner before placement, before the hit places became modules | every stage under 1.5 ns | -1 ps at one endpoint of the partial-product stage (coefficient to low_part), next endpoint +9 ps. -14 ps from the cst_wr_en port under the 40% port budget. 479,575 cells and 24 macros, 67,952 um2. Not run since | `make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500` |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register. 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout). 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
@@ -258,13 +277,14 @@ synthesize them again, which took under 5 minutes each here.
 | tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register. 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
 | tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register. 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
 | tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget that the SDC gave run then (41 levels to the newest-tag register, see `doc/known_issues.rst`, and the SDC now gives run, flush_busy and dp_flush 20%), +687 ps register to register (OpenSTA on the same netlist, flops to flops only). 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
-| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +177 ps in the top's run (u_csr flush state to the newest tag of u_ingress), no failing endpoint. 4,626,662 cells, 236 macros, 779,264 um2 | `make synth` |
-| the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,462 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | `make synth` |
-| the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB on our build machines | 16:19 wall on three jobs for every part (the fitter 15:24 at 2.5 GB), then 1:31 for the top and the ingress port after the last RTL change, with the other parts copied by `SYNTH_FROM` | `make synth` |
-| one-bank netlist for the gate-level runs | none in the requirements | 1,469,595 cells, 189,366 flops, 236 macros. The parts copied from the `make synth` run and the ingress port and top synthesized again | `make gls SYNTH_FROM=...` |
-| reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
-| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | passed on the whole netlist, no part as RTL, with 12 end-event words and 131 m_track words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008. Build 487 s for the top (7.3 GB, gcc on the testbench) after the parts (3.1 GB at most), run 9 s | `make gls` |
-| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a 16-cycle reset, ID read accepted in the first cycle after reset, 8 events out. 286 s, 9.4 GB | `make gls GLS_PROCESS_GB=12` |
+| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +429 ps in the top's run (u_csr flush state to the newest tag of u_ingress, 30 logic levels), no failing endpoint. 4,625,985 cells, 236 macros, 779,197 um2 | `make synth` |
+| the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,505 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | `make synth` |
+| the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB on our build machines | 59:40 wall on two jobs (`SYNTH_JOBS=2`) for every part, of which the fitter's synthesis took 53:45 at 2.5 GB, the largest process, the top's 5:34 and the fitter's timing 3:02 | `make synth` |
+| one-bank netlist for the gate-level runs | none in the requirements | 1,468,854 cells, 189,367 flops, 236 macros. Every linked part copied from the `make synth` run and the top synthesized again in 240 s | `make gls SYNTH_FROM=build/synth` |
+| reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 1 cycle and of 16 cycles | no X | no X in the four runs. Every word on m_track and m_mon, the counters, STICKY, COMMIT and ACT_MODE0 at three points and the two check-pattern addresses as the C model gives them, ID, SIZES, BUILD and the refused check start as specified. The flush cut m_track after 4 of the 54 words of its window, with a closing word, and m_mon after 9 of 18 between frames | `dv/gls/reset_x.sh rtl/tak_one.f` (`+reset_cycles=16` for the second length) |
+| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not met on this netlist: the build of the top stopped after 1,081 s, out of memory under `GLS_TB_GB=8` (gcc at 7.5 GB on the initial block of tb_tak_top, which has grown with the CTRL-write runs). The part builds passed, 3.1 GB at most (Verilator on the multiplier array). A second build with `GLS_TB_GB=12` was stopped unfinished after 16 minutes, when the working time ran out | `make gls GLS_STEPS=test` |
+| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a one-cycle reset, ID read accepted in the first cycle after reset, and the same 82 m_track and 51 m_mon words, registers and flush cut (m_track after 4 of 54 words, m_mon after 9 of 18) as on the RTL. 701 s, 9.4 GB. A 16-cycle reset was not run on this netlist | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
+| the gate-level run on copies of the one-bank netlists, each with one deliberate test fault from `dv/gls/plant.py` | the run fails | fails with every flop removed (link.py) and with one cell that has no model (Verilator block build). Fails on m_track_tvalid driven X for one cycle (reset testbench, cycle 700, 657 s). The unknown cell was not run through Icarus | `dv/gls/run.sh`, the script of `make gls`, on each copy |
 | CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout). 232 jobs passed (225 runs, the fitter's post check, lint, elab, model self-test, formal, coverage and the mutant step), 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
@@ -272,20 +292,20 @@ own runs of the parts inside the unit:
 
 | unit | cells | macros | area um2 | worst setup slack |
 |---|---|---|---|---|
-| tak_bank (8 slices of 16 groups) | 3,609,372 | 0 | 555,183 | +1,462 ps |
+| tak_bank (8 slices of 16 groups) | 3,609,372 | 0 | 555,183 | +1,505 ps |
 | tak_comb | 88,375 | 4 | 12,652 | +998 ps |
 | tak_csr | 26,859 | 0 | 3,692 | +875 ps |
 | tak_dedup | 47,261 | 12 | 7,516 | +875 ps |
 | tak_fit (its own run at 1,500 ps) | 614,187 | 54 | 92,042 | +183 ps |
 | tak_hitbuf | 69,831 | 96 | 35,280 | +586 ps |
-| tak_ingress | 19,556 | 32 | 11,340 | +177 ps |
+| tak_ingress | 18,903 | 32 | 11,278 | +429 ps |
 | tak_load | 1,270 | 0 | 222 | +1,205 ps |
-| tak_mon | 324 | 0 | 46 | +1,307 ps |
-| tak_penc | 3,656 | 0 | 482 | +1,568 ps |
-| tak_rw | 88,282 | 8 | 38,841 | +1,224 ps |
+| tak_mon | 324 | 0 | 46 | +1,354 ps |
+| tak_penc | 3,656 | 0 | 482 | +1,606 ps |
+| tak_rw | 88,282 | 8 | 38,841 | +1,272 ps |
 | tak_spy | 20,697 | 14 | 12,824 | +1,528 ps |
-| tak_ssmap | 36,392 | 16 | 9,089 | +1,456 ps |
-| glue and ports of tak_top | 600 | 0 | 56 | +921 ps |
+| tak_ssmap | 36,368 | 16 | 9,083 | +1,496 ps |
+| glue and ports of tak_top | 600 | 0 | 56 | +880 ps |
 
 ## Layouts
 
