@@ -84,9 +84,10 @@ Beside these, the fitter's row accumulators are 37 bits wide against the 42 bits
 requirements, and the mutant rows of tak_bank and tak_top run outside CI. `doc/release.rst` lists
 every miss.
 
-The synthesized one-bank netlist passes the top-level test and leaves reset from X with every
-control output known (`make gls`). The whole design has +177 ps at 2,778 ps before placement, and
-the fitter meets its own 1.5 ns stage rule before placement with +183 ps. The four proofs of bank
+The synthesized one-bank netlist leaves reset from X with every control output known (`make gls`),
+but its top-level test did not build within the memory cap in the last run. The whole design has
++429 ps at 2,778 ps before placement, and the fitter meets the 1.5 ns stage rule before placement
+with +183 ps (`make synth`). The four proofs of bank
 and penc close the step between matching and readout. No run of `make test` fails, and no data
 corruption or hang is known. The targets of the requirements stand beside the measured figures in
 `doc/release.rst`. The candidate brings these changes:
@@ -228,14 +229,32 @@ this cut Verilator from 1.5 to 0.7 GB and the Icarus compile from 857 to 588 MB.
   `--hierarchical` does not help here, because its first process parses every netlist.
 - The reset testbench `dv/gls/tb_reset_x.v` runs in Icarus with the library's own flop model, so
   every flop and RAM word starts at X. Icarus has no separate compilation and reads the whole
-  netlist at once.
+  netlist at once. Icarus has no DPI, so `dv/gls/reset_x_traffic.c` drives the C model with the
+  testbench's loads, hits and register writes ahead of the run and writes the stimulus and the
+  expected words to files. After the reset the testbench loads two patterns and their tables, sends
+  17 events in five bursts under two commits, flushes while a burst is on its way out, offers a
+  third pattern while run is set (s_load_tready must stay low until run clears) and runs
+  check-pattern over it. Every control output must be 0 or 1 on every cycle, and every word on
+  m_track and m_mon must equal the model's, except that inside the flush window a port may stop
+  after any prefix and close its open frame with the word that Flush in the interface specification
+  gives. The counters, STICKY, COMMIT and ACT_MODE0 are compared with the model after three of the
+  bursts. Each reset length in `GLS_RESET_CYCLES` is a run of its own.
 
-A cell or macro without a model fails the step, and so does a netlist without flops. Each step is
-stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the machine, and no
-process may take more than `GLS_PROCESS_GB` (6) of address space. The top-level build has a cap of
-its own, `GLS_TB_GB` (8), because gcc holds 6 GB for the initial block of tb_tak_top and needs more
-address space than that. On the whole netlist the part builds took 3.1 GB at most and
-Icarus needed 9.4 GB, so the reset step needs `GLS_PROCESS_GB=12`. The other settings are these:
+A cell or macro without a model fails the step, and so does a netlist without flops. To show that
+the run fails where it should, `dv/gls/plant.py` copies the part netlists with one deliberate test
+fault, and `dv/gls/run.sh` was run on three such copies of the one-bank netlists. With every flop
+removed, link.py stopped with "the netlist has no flops". With one cell of the bank group renamed to
+NAND2x9_ASAP7_75t_R, which has no model, the Verilator build of that block stopped on the missing
+module. The reset step was not run on that copy, so the same check on the Icarus log was not shown.
+With m_track_tvalid driven X for one period at the 701st rising edge after reset, the reset
+testbench failed there ("m_track_tvalid = 0000000x at cycle 700"), after 657 s.
+
+Each step is stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the
+machine, and no process may take more than `GLS_PROCESS_GB` (6) of address space. The top-level
+build has a cap of its own, `GLS_TB_GB` (8), because gcc needs more for the initial block of
+tb_tak_top. In the last run it reached 7.5 GB there and ran out of address space under that cap. On
+the whole netlist the part builds took 3.1 GB at most and Icarus needed 9.4 GB, so the reset step
+needs `GLS_PROCESS_GB=12`. The other settings are these:
 
 | Variable | Default | Use |
 |---|---|---|
@@ -247,6 +266,7 @@ Icarus needed 9.4 GB, so the reset step needs `GLS_PROCESS_GB=12`. The other set
 | `GLS_SPLIT` | `tak_fit.u_prod` | instances given a file and part of their own |
 | `GLS_ASSIGN` | 1 | 0 keeps the library's cell modules |
 | `GLS_JOBS` | 3 | compile jobs |
+| `GLS_RESET_CYCLES` | 1 | reset lengths of the reset step, in cycles, one run each |
 
 A new fitter netlist comes in without synthesizing the rest again. After `make synth-fit` (or
 `make synth`) has written it to `build/synth`, `make gls SYNTH_FROM=build/synth` copies every
@@ -300,13 +320,14 @@ and follows only for reference.
 | tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register. 1,164 cells, 211 um2 | yes | `make synth SYNTH_TOP=tak_load` |
 | tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register. 20,103 cells and 14 macros, 12,789 um2 | yes | `make synth SYNTH_TOP=tak_spy` |
 | tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget that the SDC gave run then (41 levels to the newest-tag register, see `doc/known_issues.rst`, and the SDC now gives run, flush_busy and dp_flush 20%). Register to register it was timed only by hand (see `doc/known_issues.rst`). 18,364 cells and 32 register-file macros, 11,214 um2 | not measured on this tree | `make synth SYNTH_TOP=tak_ingress` |
-| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +177 ps in the top's run (u_csr flush state to the newest tag of u_ingress), no failing endpoint. 4,626,662 cells, 236 macros, 779,264 um2 | yes | `make synth` |
-| the same, paths across the pattern array | no negative slack, and 700 ps on paths across the array (design budget) | none under 700 ps: +1,462 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | yes | `make synth` |
-| the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB (our budget) | 16:19 wall on three jobs for every part (the fitter 15:24 at 2.5 GB), then 1:31 for the top and the ingress port after the last RTL change, with the other parts copied by `SYNTH_FROM` | yes | `make synth` |
-| one-bank netlist for the gate-level runs | none in the requirements | 1,469,595 cells, 189,366 flops, 236 macros. The parts copied from the `make synth` run and the ingress port and top synthesized again | no target | `make gls SYNTH_FROM=...` |
+| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +429 ps in the top's run (u_csr flush state to the newest tag of u_ingress, 30 logic levels), no failing endpoint. 4,625,985 cells, 236 macros, 779,197 um2 | yes | `make synth` |
+| the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,505 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | yes | `make synth` |
+| the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB (our budget) | 59:40 wall on two jobs (`SYNTH_JOBS=2`) for every part, of which the fitter's synthesis took 53:45 at 2.5 GB, the largest process, the top's 5:34 and the fitter's timing 3:02 | yes | `make synth` |
+| one-bank netlist for the gate-level runs | none in the requirements | 1,468,854 cells, 189,367 flops, 236 macros. Every linked part copied from the `make synth` run and the top synthesized again in 240 s | no target | `make gls SYNTH_FROM=build/synth` |
 | reset from X on the RTL in Icarus, the one-bank and formal builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 1 cycle and after one of 16 cycles | no X | no X in the four runs, 8 events with their end-event words in each, ID and SIZES as specified. 55 s, 35 s of CPU | yes | `make reset-x` (also in `make test` and `make ci`) |
-| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | passed on the whole netlist, no part as RTL, with 12 end-event words and 131 m_track words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008. Build 487 s for the top (7.3 GB, gcc on the testbench) after the parts (3.1 GB at most), run 9 s | yes | `make gls` |
-| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a 16-cycle reset, ID read accepted in the first cycle after reset, 8 events out. 286 s, 9.4 GB | yes | `make gls GLS_PROCESS_GB=12` |
+| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not met on this netlist: the build of the top stopped after 1,081 s, out of memory under `GLS_TB_GB=8` (gcc at 7.5 GB on the initial block of tb_tak_top, which has grown with the CTRL-write runs). The part builds passed, 3.1 GB at most (Verilator on the multiplier array). A second build with `GLS_TB_GB=12` was stopped unfinished after 16 minutes, when the working time ran out | no | `make gls GLS_STEPS=test` |
+| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a one-cycle reset, ID read accepted in the first cycle after reset, and the same 82 m_track and 51 m_mon words, registers and flush cut (m_track after 4 of 54 words, m_mon after 9 of 18) as on the RTL. 701 s, 9.4 GB. A 16-cycle reset was not run on this netlist | yes | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
+| the gate-level run on copies of the one-bank netlists, each with one deliberate test fault from `dv/gls/plant.py` | the run fails | fails with every flop removed (link.py) and with one cell that has no model (Verilator block build). Fails on m_track_tvalid driven X for one cycle (reset testbench, cycle 700, 657 s). The unknown cell was not run through Icarus | yes | `dv/gls/run.sh`, the script of `make gls`, on each copy |
 | CPU time of the closing `.ci/run`, user plus system | 150 core-minutes (our budget) | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout). 232 jobs passed (225 runs, the fitter's post check, lint, elab, model self-test, formal, coverage and the mutant step), 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | yes | `make ci` (`.ci/run`) |
 
 The runs marked "not measured on this tree" came before these changes of their RTL:
@@ -324,20 +345,20 @@ own runs of the parts inside the unit:
 
 | unit | cells | macros | area um2 | worst setup slack |
 |---|---|---|---|---|
-| tak_bank (8 slices of 16 groups) | 3,609,372 | 0 | 555,183 | +1,462 ps |
+| tak_bank (8 slices of 16 groups) | 3,609,372 | 0 | 555,183 | +1,505 ps |
 | tak_comb | 88,375 | 4 | 12,652 | +998 ps |
 | tak_csr | 26,859 | 0 | 3,692 | +875 ps |
 | tak_dedup | 47,261 | 12 | 7,516 | +875 ps |
 | tak_fit (its own run at 1,500 ps) | 614,187 | 54 | 92,042 | +183 ps |
 | tak_hitbuf | 69,831 | 96 | 35,280 | +586 ps |
-| tak_ingress | 19,556 | 32 | 11,340 | +177 ps |
+| tak_ingress | 18,903 | 32 | 11,278 | +429 ps |
 | tak_load | 1,270 | 0 | 222 | +1,205 ps |
-| tak_mon | 324 | 0 | 46 | +1,307 ps |
-| tak_penc | 3,656 | 0 | 482 | +1,568 ps |
-| tak_rw | 88,282 | 8 | 38,841 | +1,224 ps |
+| tak_mon | 324 | 0 | 46 | +1,354 ps |
+| tak_penc | 3,656 | 0 | 482 | +1,606 ps |
+| tak_rw | 88,282 | 8 | 38,841 | +1,272 ps |
 | tak_spy | 20,697 | 14 | 12,824 | +1,528 ps |
-| tak_ssmap | 36,392 | 16 | 9,089 | +1,456 ps |
-| glue and ports of tak_top | 600 | 0 | 56 | +921 ps |
+| tak_ssmap | 36,368 | 16 | 9,083 | +1,496 ps |
+| glue and ports of tak_top | 600 | 0 | 56 | +880 ps |
 
 ## Layouts
 
