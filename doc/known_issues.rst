@@ -7,7 +7,7 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-Two runs of tak_top fail today, both on the reference model rather than on the block.
+One run of tak_top fails today, on the reference model rather than on the block.
 
 run_resume_at clears run while one layer is late and sets it again at a swept cycle. The model
 forgets the expected tag at the set as soon as every word of the stop tag has been taken, but the
@@ -23,11 +23,11 @@ event 99. Rounds 0 to 30 pass, and the errors of rounds 38 to 43 are only the se
 carried in EVENTS and the TAG_AHEAD counter. The model would have to accept both outcomes in that
 window, or the sweep leave it out.
 
-random_run (seed 247) ends with STATUS[31:24] at 0 on the block and 0xD5 from the model. Its last
-stop drained every layer, so the set that followed forgot the expected tag in both, and no event
-came after it. The same section of the interface specification gives 0 in STATUS[31:24] while
-the expected tag is not known, but the model returns its last expected tag whether it is known or
-not. Every output word and counter of the run matched the model.
+random_run (seed 247), written against the specification, ended with STATUS[31:24] at 0 on the
+block and 0xD5 from the model. Its last stop drained every layer, and the interface specification
+gives 0 in STATUS[31:24] while the expected tag is not known, but the model returned its last
+expected tag whether it was known or not. The model now reads 0 there once a stop has drained
+every layer, and the run passes.
 
 The reset testbench on a mixed netlist of ``make gls`` (outside CI) failed at
 cycle 44 after reset on s_load_tready until synthesis kept each synchronous reset as the last gate

@@ -866,6 +866,18 @@ static void advance(void)
   }
 }
 
+/* Run clear with no layer pushing, every FIFO empty and no event open */
+static int stop_drained(void)
+{
+  int l;
+  if (m.event.started)
+    return 0;
+  for (l = 0; l < LAYERS; l++)
+    if (m.layer[l].push || QUEUE_COUNT(&m.layer[l].fifo) > 0)
+      return 0;
+  return 1;
+}
+
 /* Run clear stops at the newest pushed tag relative to the expected tag */
 static void stop_run(void)
 {
@@ -1082,11 +1094,7 @@ void tak_model_reg_write(uint32_t addr, uint32_t data)
       stop_run();
     if (!m.run && run) {
       /* A stop that drained every layer forgets the expected tag */
-      int drained = !m.event.started;
-      for (l = 0; l < LAYERS; l++)
-        if (m.layer[l].push || QUEUE_COUNT(&m.layer[l].fifo) > 0)
-          drained = 0;
-      if (drained)
+      if (stop_drained())
         m.expected_valid = 0;
       for (l = 0; l < LAYERS; l++)
         m.layer[l].stopping = 0;
@@ -1415,9 +1423,12 @@ uint32_t tak_model_reg_read(uint32_t addr)
     return (uint32_t)m.num_banks | ((uint32_t)m.bank_patterns << 8);
   case 0x008:
     return (uint32_t)m.run;
-  case 0x00C:
+  case 0x00C: {
+    /* E reads 0 while it is not known, and a drained stop has already forgotten it */
+    int known = m.expected_valid && (m.run || !stop_drained());
     return ((uint32_t)m.pending_valid << 1) | ((uint32_t)m.active.gen << 8) |
-           ((uint32_t)m.generation << 16) | ((uint32_t)m.expected_tag << 24);
+           ((uint32_t)m.generation << 16) | ((uint32_t)(known ? m.expected_tag : 0) << 24);
+  }
   case 0x010:
     return m.sticky;
   case 0x014:
