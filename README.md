@@ -87,9 +87,10 @@ every miss.
 The synthesized one-bank netlist leaves reset from X with every control output known (`make gls`),
 but its top-level test did not build within the memory cap in the last run. The whole design has
 +429 ps at 2,778 ps before placement, and the fitter meets the 1.5 ns stage rule before placement
-with +183 ps (`make synth`). The four proofs of bank
-and penc close the step between matching and readout. No run of `make test` fails, and no data
-corruption or hang is known. The targets of the requirements stand beside the measured figures in
+with +183 ps (`make synth`). The four proofs of bank and penc close the step between matching and
+readout. One run of `make test` fails, run_resume_at, where the reference model forgets the
+expected tag earlier than the block, and either outcome meets the specification (see
+`doc/known_issues.rst`). No data corruption or hang is known. The targets of the requirements stand beside the measured figures in
 `doc/release.rst`. The candidate brings these changes:
 
 - The road readout no longer closes a loop through every leaf encoder. Each bank keeps its two
