@@ -39,6 +39,10 @@ PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
 # than one of them. The ring pointers and marker tags keep more than one bit.
 PART_PARAMS_rw = WINDOW 4
 
+# The ingress port holds 32 RAM macros. At 40% utilization detailed placement found no site for
+# four repeaters that global routing inserted between them, so it is floorplanned at 30%.
+PART_UTIL_ingress = 30
+
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
 PART_CUT = $(if $(filter hitrest combrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
 ifneq ($(PART),)
@@ -108,7 +112,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and repair of a partition. The hold margin is kept at the fast corner.
 ifneq ($(PART),)
 export SYNTH_HIERARCHICAL = 0
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= $(or $(PART_UTIL_$(PART)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export HOLD_SLACK_MARGIN = 20
