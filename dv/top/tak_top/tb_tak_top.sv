@@ -387,7 +387,7 @@ module tb_tak_top;
       // Hits
       for (int l = 0; l < 8; l++) begin
         if (hit_valid[l] && s_hit_tready[l] && rst_n) begin
-          tak_model_hit(l, hit_data[l], int'(hit_tag[l]), int'(hit_last[l]));
+          model_hit(l, hit_data[l], hit_tag[l], hit_last[l]);
           if (sb.first_in[hit_tag[l]] < 0) sb.first_in[hit_tag[l]] = cycle;
           // A word up to four events ahead can start an event that has no word in yet
           for (int k = 1; k <= 4; k++) if (sb.first_in[8'(hit_tag[l] - k)] < 0) sb.first_in[8'(hit_tag[l] - k)] = cycle;
@@ -1025,6 +1025,8 @@ module tb_tak_top;
 `include "tak_tests_cov.svh"
 `include "tak_tests_cut.svh"
 `include "tak_tests_track.svh"
+`include "tak_tests_stress.svh"
+`include "tak_tests_reset.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1052,6 +1054,8 @@ module tb_tak_top;
     else if (test_name.substr(0, 4) == "diag_") run_diag_test(test_name);
     else if (test_name == "cut_order") test_cut_order();
     else if (track_test(test_name)) run_track_test(test_name);
+    else if (stress_test(test_name)) run_stress_test(test_name);
+    else if (reset_test(test_name)) run_reset_test(test_name);
     else run_test(test_name);
     end_checks();
     finish_test();
