@@ -7,9 +7,10 @@ its reason. A failing test stays in the suite and is listed in dv/known_failures
 Failing tests
 -------------
 
-No run fails today. The reset testbench on the mixed netlist of ``make gls`` (outside CI) failed at
+No run fails today. The reset testbench on a mixed netlist of ``make gls`` (outside CI) failed at
 cycle 44 after reset on s_load_tready until synthesis kept each synchronous reset as the last gate
-ahead of its flop, and it passes now (see the gate-level items under Sign-off items not done).
+ahead of its flop, and it passes now on the whole netlist (see the gate-level items under Sign-off
+items not done).
 
 tak_top/stress_tracks, written against the specification, found that the trailer count TRACKS
 wrapped modulo 2^16 instead of saturating at 0xFFFF. Its first event fires all 512 patterns of the
@@ -41,23 +42,25 @@ Sign-off items not done
 -----------------------
 
 * Not every unit has a routed layout yet. Layout runs one partition at a time (memory), and each
-  took 4 to 26 minutes on 6 cores here, with up to 17.5 GB for rw and 23.2 GB for the rest of the
-  hit buffer, whose die is sized for its 2,817 port bits, which leaves no room for a second job. The
-  layout table of the README lists every partition laid out so far. Eight of them (pencmon,
-  fitfront, hitlayer, fetch, slice, trkfifo, rw and hitrest) routed with no unrouted net, no router
-  DRC violation and no negative setup or hold slack at WC and BC, at 2,778 ps with the one
-  syn/config.mk and syn/constraint.sdc. pencmon, fitfront and hitlayer were laid out before the SDC
-  gave run, flush_busy and dp_flush 20% of the period, so they hold those inputs to 40%. The others
-  were not run for lack of time, except the ingress (below). Of tak_top, this leaves tak_ssmap,
-  tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_comb, the back half of the fitter slot
-  (fitback), the other slot and the product front end without a layout. The product front end
-  (tak_fit_prod, 476,038 cells) cannot be cut by hit slot today, because its multipliers sit in one
-  generate over the eight hits of a beat that share the stage registers and the product store, and
-  it would need a netlist split like the slot's. The wires between partitions are in no layout, and
-  the reduced partitions (slice at two groups, rw at a window of 4 roads) do not stand for the
-  timing of the full-size units. The group tile is from an earlier run under the SDC of that time,
-  which put the port delays on the ideal clock edge, and was timed for setup at WC and hold at BC
-  only.
+  took 4 to 36 minutes on 6 cores here, with up to 17.5 GB for rw and 23.2 GB for the rest of the
+  hit buffer, whose die is sized for its 2,817 port bits, which leaves no room for a second job. Two
+  starts of the spy were killed by the kernel for lack of memory while other builds ran beside them,
+  which we do not count as attempts. The layout table of the README lists every partition laid out
+  so far. Twelve of them routed with no unrouted net, no router DRC violation and no negative setup
+  or hold slack at WC and BC, at 2,778 ps with the one syn/config.mk and syn/constraint.sdc.
+  pencmon, fitfront and hitlayer were laid out before the SDC gave run, flush_busy and dp_flush 20%
+  of the period, so they hold those inputs to 40%. Only spy and later partitions were synthesized
+  with the final reset map, and the layouts of csrload and the ingress predate the IDLE_DROPS fixes.
+  The dedup layout was stopped in detail routing when the time ran out, in its second iteration with
+  4,987 violations left and 16.5 GB in use, which is not counted as an attempt. Of tak_top, this
+  leaves tak_dedup, the rest of tak_comb (combrest), the back half of the fitter slot (fitback), the
+  other slot and the rest of the product front end (fitprodrest) without a layout. fitprodrest can
+  only be laid out at a reduced store of 2 hits per buffer (60,648 cells after synthesis, against
+  292,270 at the product's 16), which leaves out most of the fan-out of the constant block to the
+  eight hit places. The wires between partitions are in no layout, and the reduced partitions (slice
+  at two groups, rw at a window of 4 roads) do not stand for the timing of the full-size units. The
+  group tile is from an earlier run under the SDC of that time, which put the port delays on the
+  ideal clock edge, and was timed for setup at WC and hold at BC only.
 * The port delays of a partition refer to the clock pin of one of its registers
   (``-reference_pin``), so that after clock tree synthesis a port launches and captures like a
   register on the same tree. The first layout of fitfront, with the delays on the ideal clock
@@ -85,131 +88,49 @@ Sign-off items not done
   equivalence in 2 minutes, and a copy of that netlist with one AND3 cell changed to an OR3 was
   found different in the fourth cycle. The routed group netlist is proved equivalent to the RTL
   (``make netlist-check PART=group``, 27 s).
-* The netlist check does not decide every routed partition. ``dprove`` proved the routed netlists
-  of pencmon, hitlayer, hitrest, fetch, slice, trkfifo, rw and the bank group tile equivalent to
-  their RTL, but left fitfront undecided
-  after 400 s and the ingress after 254 s. For those, ``make netlist-sim`` ran the routed netlist
-  in Icarus beside its RTL from unknown state on 20,000 cycles of random inputs and compared every
-  output bit that the RTL gives as 0 or 1, with no mismatch (6,371,936 bits for fitfront). That is a
-  simulation, not a proof, and random inputs reach little of the ingress's event logic. The check of
-  a fitter half compares the netlist with the half cut from the RTL by syn/pnr_split.tcl, so the
-  cut itself is not checked.
+* The netlist check does not decide every routed partition. ``dprove`` proved the routed netlists of
+  pencmon, hitlayer, hitrest, fetch, slice, trkfifo, rw, csrload, ssmap, spy and the bank group tile
+  equivalent to their RTL, but left fitfront undecided after 400 s, the ingress after 254 s and
+  fitprodhit after 838 s. For those, ``make netlist-sim`` ran the routed netlist in Icarus beside
+  its RTL from unknown state on 20,000 cycles of random inputs and compared every output bit that
+  the RTL gives as 0 or 1, with no mismatch (6,371,936 bits for fitfront and 5,439,184 for
+  fitprodhit). That is a simulation, not a proof, and random inputs reach little of the ingress's
+  event logic. The check of a fitter half compares the netlist with the half cut from the RTL by
+  syn/pnr_split.tcl, so the cut itself is not checked.
 * The whole design is timed only before placement, with ideal clocks and without wires
-  (``make synth``). Its last run predates the fitter's row copies and register-file track FIFO and
-  was not repeated, so no whole-design figure is from this tree. The fitter's netlist of today is
-  timed at the chip clock by ``make synth-fit-chip`` alone. The linked parts enter the top's run as
-  timing models written from their own netlists, so a path that crosses a part's boundary is timed
-  on the model's arcs. The ten spy taps are still synthesized one by one inside the spy's part,
-  because they use three entry widths.
-* The proof of bank and penc at 16 patterns is made of four proofs whose assumptions meet. The
-  readout proof (dv/formal/tak_bank_readout) replaces the pattern group by what the pattern and leaf
-  proofs guarantee, with each event's fired set free and fixed at its header. It is proved unbounded
-  by k-induction (smtbmc yices, depth 2) in ``make formal``, where it took 136 s of CPU and 141 s on
-  a machine loaded to about 13 on 8 cores. Loads and readouts of both contexts interleave freely,
-  with check-pattern events, a flush and a port reset at any cycle and PE backpressure. Every road
-  is one of its context's fired patterns with its bitmap, reported once and in ascending order
-  inside its header and trailer. Every trailer follows the last road and carries the fired count,
-  every header carries its context's descriptor, a context is released only after its trailer is
-  taken, and a check reports its roads to the csr and releases its own context. The induction needs
-  lemmas over the PE FIFO, the candidate queue, the context records, the end markers in the tree and
-  the reference's state. They are written in the harness for the readout build only, so the formal
-  simulation in Verilator runs the properties of the reference but not the lemmas.
-
-  Its cover tasks, also in ``make formal``, show that the assumptions leave these scenes reachable.
-  The roads of a check are reached at step 16 and context 1 read out while context 0 loads again at
-  step 24. Without resets, flushes, checks, pattern writes or PE stalls, context 0 is read out a
-  second time at step 33 (events n and n+2 in context 0, n+1 in context 1, one road each). An
-  unconstrained search reached the same scene at step 33 as well, but took 17 minutes. Readouts
-  of 16 roads are covered only by the whole harness's cover task in ``make formal-deep``. A search
-  for two of them in the readout build, without resets, flushes, checks or stalls, got to step 56
-  in 12 minutes without reaching the second (it needs about step 55, the third about step 77). The
-  readout proof assumes that the group's fired flops hold the matching rule's set when the leaf is
-  loaded, which the fired-set proof below shows. The harness has one bank of one group, so the
-  pick of the lowest group in tak_bank_slice and of the lowest bank in tak_penc are covered only by
-  the unit tests.
-
-  The whole harness with its patterns (dv/formal/tak_bank) is still bounded at depth 18 (steps 0
-  to 17, abc bmc3) in CI. That checks every road of context 0 after a reset or a flush, every
-  header and every event without roads through its release, but not the trailer and release after
-  roads (first reached at step 18), the roads of a check (step 19) or the readout of context 1 (not
-  reached by step 25). BMC costs seconds per step up to step 16, two minutes for step 17 and more
-  than half an hour for step 18, and two full swaps at the largest event of the harness (two hit
-  beats, 16 roads) take about 100 cycles. BMC of the readout model is no cheaper, because its cost
-  also doubles per step from about step 15 (abc bmc3 took 33 s for step 19 and 82 s for step 20).
-
-  The fired-set proof (dv/formal/tak_bank_fired) keeps the real pattern group of 16 patterns beside
-  the bank and penc, with both contexts, check-pattern events, pattern writes between events, any
-  number of hit beats per event, a flush and a port reset at any cycle and PE backpressure. A
-  reference in the harness keeps the written words and, per context, the match bits and modes of its
-  event, built from the items at the bank's input. At every leaf load the readout context has had
-  its init and its trailer since the last reset or flush, and its fired flops and avail bits equal
-  the matching rule's set, with the matched active layers as bitmaps. From the load until penc ends
-  the readout, the fired flops and bitmaps hold and the avail bits lose exactly the candidates
-  taken. With a take only of a valid candidate and never with a load, also asserted, that is the
-  environment the leaf proof assumes. It is proved unbounded by k-induction (smtbmc bitwuzla, depth
-  2) in ``make formal`` in 30 to 41 s of CPU, and its cover task (smtbmc yices, 15 to 17 s of CPU)
-  reaches a leaf load with fired patterns in each context, of a check, after a flush that dropped an
-  event and while the next event's items are in the tree. The lemmas replay the items in flight on
-  the pattern flops and follow each context through the end markers, penc, the leaf, the candidate
-  queue and the PE FIFO. They are immediate assertions of the harness, so the formal simulation in
-  Verilator runs them with the reference.
-
-  Together, the pattern, leaf, fired-set and readout proofs state that at 16 patterns every
-  event's roads are exactly the patterns that fire under the matching rule for its hits and modes,
-  each reported once and in ascending order with its bitmap, in both contexts and for checks,
-  under the ingress, check and load-port behaviour that the harnesses assume. The composition is
-  an argument over the four proofs and is not checked by a tool. It does not reach the 512-pattern
-  bank of 16 groups or the eight banks, and the fired-set and readout harnesses narrow the
-  superstrips to two bits, so the full-width compare is proved only in the pattern proof.
-
-* The gate-level simulation of the one-bank netlist (``make gls``) has not run to its end. The
-  netlist of ``make synth SYNTH_BUILD=one`` has 1,615,804 cells, 203,938 flops and 224 macros, and
-  its synthesis took 32 min 27 s on three jobs (the fitter 30 min 29 s at 3.7 GB, every other part
-  under 4 min 10 s). Verilator held 10.8 GB for its first build, which was stopped after 11 minutes
-  when other jobs left the machine short of memory. The second held 11.3 GB for 24 minutes without
-  reaching the C++ compile and was stopped to free the machine. A build of tak_rw alone (87,858
-  cells) took 1.5 GB, about 17 kB for every cell that Verilator inlines, which puts the whole
-  netlist, whose modules hold 1.09 million cells when each repeated part is counted once, near 18
-  GB. Icarus needs about 9.7 kB per cell instance to compile (857 MB for tak_rw), some 15 GB here. A
-  layout takes up to 23 GB beside these runs, so neither tb_tak_top nor the reset testbench has run
-  on the whole netlist. The formal build would not help, because the fitter (762,564 cells in
-  that run, 638,817 since the track FIFO moved to register files) is the same in every build. On
-  the netlist, tb_tak_top leaves out the bound checkers and the coverage sampling inside the
-  design (``TAK_GLS``).
-
-* tb_tak_top ran diag_version on a mixed netlist instead, with tak_fit, tak_bank_slice and
-  tak_bank_group as RTL and the other 401,519 cells at gate level, and passed on today's tree: 12
-  events checked against the C model, ID read as 0x5441_4B10 and SIZES as 0x1001_0008 (``make gls
-  GLS_RTL="tak_fit tak_bank_slice tak_bank_group"``). Verilator took 1,116 s with 6.6 GB in its
-  largest process and 12.5 GB over all its processes, and the run took 4 s. The part netlists came
-  from ``make synth SYNTH_BUILD=one``, 1,154 s on two jobs with the fitter's netlist copied from
-  ``make synth-fit``. Those netlists were made before synthesis kept each reset as the last gate
-  ahead of its flop. On the netlists made since, tb_tak_top has not run. Its Verilator build was
-  started three times on the new mixed netlist and stopped each time by the memory guard of
-  dv/gls/run.sh, still verilating, when other jobs left the machine with under 3 GB.
-
-* The reset testbench failed on the same mixed netlist at cycle 44 on s_load_tready, which was X
-  because beat_reg[3] of tak_load never left X in simulation. Synthesis had built its next state
-  under reset as the AND of an AO21 that passes beat_reg[3] and an AO221 that passes its inverse.
-  That is 0 in silicon for either value, but a simulator gives X for X AND NOT X, so the flop kept
-  its start value through the reset. Synthesis now keeps every synchronous reset or set as the last
-  gate ahead of its flop (Synthesis and layout in the design document). With the part netlists
-  synthesized again that way, the run passes: no control output is X in the 1,000 cycles after a
-  16-cycle reset, and the 8 events come out (``make gls
-  GLS_RTL="tak_fit tak_bank_slice tak_bank_group" GLS_STEPS=reset_x``, 242 s and 3.8 GB in Icarus,
-  407,722 cells at gate level). A small testbench on the tak_load module of the one-bank top's
-  netlist also showed beat_reg[3] at X after a 16-cycle reset before the change and every bit known
-  after it. The fitter, the bank slice and the bank group have not run through the reset testbench
-  at gate level, so the same pessimism could still show there. tak_fit was not synthesized for this
-  run. The gls target builds a netlist for every part, including those in GLS_RTL, so an empty
-  stand-in for the fitter's netlist was brought in with SYNTH_FROM instead of its 30-minute
-  synthesis. An earlier run of the same netlist, before the tlast registers of the output stages
-  were reset, failed at cycle 0 on m_track_tlast, as the RTL did then.
+  (``make synth``). The linked parts enter the top's run as timing models written from their own
+  netlists, so a path that crosses a part's boundary is timed on the model's arcs. The ten spy taps
+  are still synthesized one by one inside the spy's part, because they use three entry widths.
+* The fitter meets its 1.5 ns stage rule only before placement. In the last ``make synth`` its part
+  at 1,500 ps has +183 ps (a combination slot) and +781 ps in the partial-product stage, after each
+  hit place of the product front end became a module of its own (tak_fit_prod_hit). With the eight
+  hit places in one module the stage missed by 77 ps in ``make synth-fit``, and by 6 ps in the run
+  before the row copies of the coordinate, which were the two attempts at it. We have not shown
+  which part of the change gave the 858 ps, and ABC's mapping of a large module varied by tens of
+  picoseconds between runs before. Only fitfront and fitprodhit of the fitter have a routed
+  layout, and their longest register-to-register paths after routing are 1,361 and 1,356 ps at WC.
+* ``make gls`` runs one top-level test and the reset testbench on the synthesized one-bank netlist
+  (1,469,595 cells, 189,366 flops, 236 macros), and both pass. tb_tak_top runs diag_version only,
+  which sends 12 events with roads and tracks and reads ID and SIZES. On the netlist, tb_tak_top
+  leaves out the bound checkers and the coverage sampling inside the design (``TAK_GLS``), and
+  Verilator runs it with two values, so X is seen only in the Icarus reset run. The reset step
+  needs 9.4 GB in Icarus and runs only with ``GLS_PROCESS_GB=12``, above the default cap of 6 GB,
+  so beside a large layout it stops on memory and fails. Both steps simulate the combinational
+  cells as assigns of their library functions, which were checked against the library models with
+  two values only. The reset testbench holds rst_n for 16 cycles on the netlist. The part netlists
+  of this run came from ``make synth`` with the tak_ingress_port part and the top synthesized
+  again after the last RTL change.
+* The reset testbench failed on an earlier mixed netlist (tak_fit, tak_bank_slice and
+  tak_bank_group as RTL) at cycle 44 on s_load_tready, which was X because beat_reg[3] of tak_load
+  never left X in simulation. Synthesis had built its next state under reset as the AND of an AO21
+  that passes beat_reg[3] and an AO221 that passes its inverse, which is 0 in silicon for either
+  value but X in a simulator. Synthesis now keeps every synchronous reset or set as the last gate
+  ahead of its flop (Synthesis and layout in the design document), and the whole netlist passes.
 
 Targets not met
 ---------------
 
-* dv/mutants/table.tsv has 171 rows over every RTL and library file. The two wrappers of the
+* dv/mutants/table.tsv has 170 rows over every RTL and library file. The two wrappers of the
   register-file models, which only connect ports, take no operator, and tak_top.v has five such
   lines where one per 80 lines would give eight. In an earlier run of ``make ci`` that ran every
   row, 140 rows were killed by their named runs. Since then, in ``make mutants`` with MUTANT_IDS set
@@ -284,17 +205,6 @@ Targets not met
   run in ``make mutants``, because a build of either testbench costs minutes of CPU: the tak_bank
   rows took 301 s of CPU each on average with their killing run, against 25 to 31 s for a row on
   the other unit testbenches, where ccache leaves only the two or three changed files to compile.
-* The fitter's combination slots meet 1.5 ns only before placement, and its partial-product stage
-  misses it (below). The first run of ``make synth-fit`` (tak_fit alone at 1,500 ps, slow corner,
-  before placement) gave -64 ps in a combination slot and -37 ps on the 19 x 9 partial products of
-  t. After the slot was changed, the second run gave +152 ps and +183 ps for the two slots, and the
-  latest run +6 ps and +178 ps. Placement, buffering and wires are not in these figures. Note that
-  ABC pads every path of a module up to its slowest one, so most stages of a slot sit close to the
-  worst figure whatever their logic depth.
-* In the fitter's own run the write enable of the constant store reaches the RAM address through one
-  mux and misses by 12 to 14 ps, because the port budget of the unit run takes 40% of the period.
-  Inside tak_top the enable comes from a flop, and the last ``make synth``, from before the row
-  copies, gave that port +1,764 ps.
 * In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses by 32 ps, from the
   hb_hit_rd_data port to the hb_hit_rd_page port. That figure charges 40% of the period to each
   port, but inside tak_top the data come from the registered read of the hit RAMs through the page
@@ -302,36 +212,6 @@ Targets not met
   netlists of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top, the walk has
   +1,751 ps before placement and no path through their ports has less than +1,434 ps, so the RTL
   was left unchanged.
-* In the fitter's own run at 1,500 ps one register-to-register path of tak_fit_prod missed by
-  6 ps before placement, from a constant register of the partial-product stage to the top bit of
-  the 9 x 16 low partial product (``g_mult[2].g_row[2]``). Splitting each constant into three
-  6-bit parts gained 8 ps there and cost 131 ps in the following sum stage, so that change was
-  dropped. tak_fit_prod alone through the same flow
-  (``make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500``) missed by 94 ps at 171
-  register-to-register endpoints, and 163 of them started at a hit coordinate register of that
-  stage. Each of those registers fed the sixteen multipliers of its hit, 188 to 318 gate inputs
-  behind ABC's buffer chains of up to 13 levels, and the chain alone took about 300 ps. We now
-  register the coordinate once per row, so a copy feeds the two multipliers of its row (24 to 59
-  inputs, at most 5 buffer levels), and the copies carry ``keep`` because Yosys would merge them
-  otherwise. The netlist holds all 1,024 copies.
-
-  In the same run after the change the stage misses by 1 ps at one endpoint, from
-  ``g_mult[1].g_row[4].coefficient[6]`` to the top bit of its low partial product, and the next
-  endpoint has +9 ps. That path is 28 gates of multiplier logic and two buffers, with no load above
-  nine inputs, so no register on it has a load worth splitting. Of the registers ahead of the
-  multipliers, only the constant word of the road (``cst_reg``) feeds more than one hit, with at
-  most nine select inputs per bit, and its stage has +960 ps, so it was not copied.
-  ``make synth-fit`` after the change, with the track FIFO in register files as well, misses the
-  stage rule by 77 ps at 1,500 ps, at 206 endpoints of the same stage, from a coefficient register
-  (``g_mult[7].g_row[2].coefficient[14]`` and ``g_mult[2].g_row[2].coefficient[3]``) through 32 or
-  33 levels to a high or low partial product. The run before the change gave 6 ps on the same
-  stage, so that is the best figure of the two attempts. The path has no load worth splitting, and
-  the spread between runs of the same stage (from -1 ps alone to -77 ps in the fitter) comes from
-  ABC's mapping of the whole module. The stage rule is the design's own margin. At the chip clock
-  of 2,778 ps the same netlist has +1,201 ps on this path, and the fitter's worst path there is
-  +363 ps, a port-to-port path under the 40% budgets of the unit run. The change was kept, because
-  it cuts the load of the coordinate registers by a factor of seven, which placement would
-  otherwise have to buffer.
 * In the ingress's own run (``make synth SYNTH_TOP=tak_ingress``) the inputs run, flush_busy and
   dp_flush reach the newest-tag register of tak_ingress_newest through about 40 levels and miss by
   235, 207 and 122 ps, because the SDC of that run gave them 40% of the period. It gives them 20%
@@ -363,7 +243,7 @@ Design weaknesses
   copies of the timing model of tak_bank_slice (written from the slice run of the README), the
   loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load reaches
   the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. In the
-  whole design (``make synth``) the loop into the banks' head_take has +2,232 ps. The wire delay
+  whole design (``make synth``) the loop into the banks' head_take has +2,179 ps. The wire delay
   across the array is not in these figures.
 * A layer tap of the spy treats words popped with no event current and the next current event as
   two events, even when they carry the same tag. That happens only when the expected tag was
@@ -394,30 +274,37 @@ Design weaknesses
   changes run therefore applies the new run to the words taken in the cycle before the write takes
   effect, where Joining, run and the expected tag would judge them with the old one. The words
   still in the port registers when a flush takes effect are the exception and keep the old run.
-  This was found by reading the RTL and no run shows it, because the testbench gives a write
-  without the flush bit to the model when its address and data are taken, so the model makes the
-  same choice.
+  This was found by reading the RTL and no run shows it, because the testbench gives run to the
+  model when the address and data of a write without the flush bit are taken, so the model makes
+  the same choice.
 
 Verification weaknesses
 -----------------------
 
-* A counter clear without a flush is given to the model when the address and data of the write
-  are taken, two cycles before the clear takes effect, while the RTL also clears the idle drops of
-  words taken in the cycle between. No run clears the counters under traffic without a flush, so
-  this difference is never seen. reset_first_flush_clear clears with a flush, which the testbench
-  gives to the model at the write response.
-* The closing ``.ci/run`` took 44.7 core-minutes of CPU (user plus system) and 8 min 33 s of wall
-  time on a machine of 8 cores (50.3 core-minutes in the run before it, with a layout beside it),
-  against 129.1 core-minutes in the closing run of the previous release candidate. The difference
-  was not analysed. It was not run on a machine of two cores, where the same CPU time spread over
-  two slots gives under half an hour, within CI's limit of 120 minutes. The largest jobs are the
-  coverage build of the one-bank top-level testbench and the mutant builds.
+* The testbench gives a counter clear to the model in the cycle in which the write response is
+  raised, ahead of the hit words and m_track words of that cycle, and gives it run and the rest of
+  the CTRL write at the handshake as before. clear_at_drops sweeps the clear across a burst of idle
+  drops on all eight lanes (36 offsets, every second burst with gaps), and clear_at_ends across six
+  end-event words that a held m_track lets go in consecutive cycles (14 offsets). After every round
+  both read all 23 counters against the model, and check IDLE_DROPS, or EVENTS and FLAG_UPSTREAM,
+  against a count of the words taken in or after the measured cycle of the clear. Both pass. The
+  clear never changes run in these runs, so run and clear in one write under traffic are not
+  tried. The events around the clear hold only noise hits, so the road and track counters stay
+  near 0 there. A clear with a flush under traffic is run only by reset_first_flush_clear, in the
+  first cycle after the port reset. No planted bug was run against clear_at_drops or
+  clear_at_ends.
+* The closing ``.ci/run`` took 48.2 core-minutes of CPU (user plus system) and 9 min 15 s of wall
+  time on a machine of 8 cores (58.5 core-minutes in the run before it, beside a layout, and 44.7 in
+  the closing run before this work, which had 42 fewer runs). It was not run on a machine of two
+  cores, where the same CPU time spread over two slots gives about half an hour, within CI's limit
+  of 120 minutes. The largest jobs are the coverage build of the one-bank top-level testbench and
+  the mutant builds.
 
-* CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in
-  ``make test`` and ``make test-full``, which took 13.1 core-minutes of CPU on three slots in its
-  last run (34.6 core-minutes in the run before, 1,917 s of it for the build, on a machine loaded to
-  several times its cores). So in CI the readout of eight banks of 512 is covered only by the bank
-  unit test's run with eight banks of 32. Two of the three full-size random runs draw without
+* CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in ``make
+  test`` and ``make test-full``, which took 14.4 core-minutes of CPU on two slots in its last run
+  (34.6 core-minutes in the run before, 1,917 s of it for the build, on a machine loaded to several
+  times its cores). So in CI the readout of eight banks of 512 is covered only by the bank unit
+  test's run with eight banks of 32. Two of the three full-size random runs draw without
   +all_shapes, so there an event that may run with six layers keeps layers 6 and 7 short.
   random_full_all_shapes draws every shape over 120 events, and its seed gives five timeout cuts,
   one of them on layer 6 and one whose late words come in the same cycles as the next event's first
@@ -537,8 +424,9 @@ Verification weaknesses
   m_track and let the word go in one chosen cycle, and judge each round by the cycles measured, a
   read by the cycle it was accepted and a write by the cycle of its response. Each of them must
   reach the cycle of the rule and the cycles on either side of it. The model takes register writes
-  at the handshake, so these runs check the outcome themselves and clear STICKY and the counters
-  at idle after each round to bring the model back in step.
+  other than a flush or a counter clear at the handshake, so these runs check the outcome
+  themselves and clear STICKY and the counters at idle after each round to bring the model back in
+  step.
 * The reset testbench holds rst_n low for 16 cycles by default (``+reset_cycles=N`` changes it),
   although Port reset asks for one sampled edge only. A one-cycle reset was run on the RTL of the
   formal build. Its traffic is small: one pattern at address 3, eight events, one commit and one

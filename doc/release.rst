@@ -8,8 +8,8 @@ candidate, and its ID register reads 0x5441_4B10. It contains every unit and run
 Tacking-AM requirements list, with two event contexts, check-pattern, the spy buffers and the
 counters, along with the C reference model, the testbenches, the proofs and the mutant table. Every
 run of ``make test`` and ``make ci`` passes, and no data corruption or hang is known. It is not a
-release yet because sign-off is open: the layout of the whole block, the gate-level runs on the
-whole netlist, the fitter's stage rule and a whole-design synthesis of this tree.
+release yet because sign-off is open: four pieces of RTL have no routed layout, the ingress layout
+has negative setup slack, and the group tile was laid out under an older SDC.
 
 Targets and figures
 -------------------
@@ -79,9 +79,9 @@ Use cases
        diag_spy_tagfault)
      - yes
 
-``make rate-full`` ran on this tree with two slots in 11 min 38 s of wall time and 14.4
-core-minutes of CPU, most of it for the full-build compile. Each case took about 190 s for its
-1,000 events (about 860,000 cycles).
+``make rate-full`` ran on the tree before the TRACKS, IDLE_DROPS and fitter hit-place changes, with
+two slots in 11 min 38 s of wall time and 14.4 core-minutes of CPU, most of it for the full-build
+compile. Each case took about 190 s for its 1,000 events (about 860,000 cycles).
 
 Clock, throughput and sizes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -95,16 +95,14 @@ Clock, throughput and sizes
      - Make target
      - Met
    * - The whole design at one 360 MHz clock (2,778 ps), no negative setup slack
-     - not measured on this tree (+253 ps before placement in the last run, which came before the
-       fitter's row copies and register-file track FIFO), and today's fitter netlist alone has
-       +363 ps at 2,778 ps
+     - +177 ps before placement, no failing endpoint, and the fitter's netlist alone has +296 ps
+       at 2,778 ps
      - ``make synth``, ``make synth-fit-chip``
-     - not measured
+     - yes, before placement
    * - Every fitter stage under 1.5 ns
-     - -77 ps in the partial-product stage at 1,500 ps, slow corner before placement (-6 ps in
-       the attempt before)
-     - ``make synth-fit``
-     - no
+     - +183 ps at 1,500 ps, slow corner before placement, +781 ps in the partial-product stage
+     - ``make synth`` (its tak_fit part, as ``make synth-fit`` runs it)
+     - yes, before placement
    * - 8 hits per cycle into the block
      - 8.000 hits per cycle within an event, 7.642 overall on 64-hit events
      - ``make test-unit UNIT=tak_ingress`` (throughput)
@@ -146,21 +144,21 @@ Continuous integration
      - ``make ci`` (elab)
      - yes
    * - Self-checking tests pass
-     - 190 runs passed in the closing run, and the nine full-build runs in ``make test-full``
+     - 232 runs passed in the closing run, and the nine full-build runs in ``make test-full``
      - ``make ci``, ``make test-full``
      - yes
    * - CI within half an hour
-     - 8 min 33 s on 8 slots, not run on a machine of two cores
+     - 9 min 15 s on 8 slots, not run on a machine of two cores
      - ``make ci`` (``.ci/run``)
      - yes
    * - 150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores
-     - 44.7 core-minutes
+     - 48.2 core-minutes
      - ``make ci`` (``.ci/run``)
      - yes
    * - 90% of lines and branches per unit, every exclusion with a reason, and the test plan's cover
        points
-     - passed its 90% check in the closing run, whose figures were not written down (100% and
-       100%, 23 points waived, 127 of 127 bins before the last RTL changes)
+     - 100% of 2,196 lines and 1,001 branches, 23 points waived, 127 of 127 functional bins, in
+       the closing run
      - ``make coverage``, ``make ci``
      - yes
    * - Context swap and kill proved at 16 patterns, a bounded proof with its depth
@@ -169,9 +167,10 @@ Continuous integration
      - ``make formal``, ``make ci``
      - yes
    * - Every mutant row killed or proved equivalent, at most two waived
-     - 171 rows, 154 killed, 9 proved equivalent, 8 waived, none surviving
+     - 170 rows, 154 killed, 16 proved equivalent, none waived, none surviving, but 9 of the 16
+       proofs are Yosys equiv scripts or SymbiYosys miters rather than eqy or mcy
      - ``make mutants``, ``make mutants-eqy``, ``make ci``
-     - no
+     - in part
 
 The requirements set no CPU budget for CI. The 150 core-minutes are ours, drawn from CI's limit
 of 120 minutes on a machine of two cores.
@@ -189,38 +188,36 @@ Sign-off
      - Met
    * - Every net routed, no router DRC violation, no negative setup or hold slack at the slow and
        fast corners, for the whole block or its partitions
-     - eight partitions clean at both corners, the group tile timed for setup at WC and hold at BC
-       only, the ingress at -245 ps of setup at WC, and ssmap, spy, dedup, csrload, combrest,
-       fitback and the fitter's product front end not laid out
+     - twelve partitions clean at both corners, the group tile timed for setup at WC and hold at BC
+       only under an older SDC, the ingress at -245 ps of setup at WC, and tak_dedup, the rest of
+       tak_comb, the back half of a fitter slot and the rest of the product front end not laid out
      - ``make pnr PART=<name>``
      - no
    * - The synthesized netlist passes one top-level test
-     - passed only on a one-bank netlist with tak_fit, tak_bank_slice and tak_bank_group kept as
-       RTL, and the whole netlist was not run
+     - passed on the whole one-bank netlist: 12 events against the C model, ID 0x5441_4B10,
+       SIZES 0x1001_0008
      - ``make gls``
-     - no
+     - yes
    * - The netlist, started from X in Icarus, leaves reset with every control output known
-     - fails at cycle 44 on s_load_tready on the same mixed netlist, through X pessimism in the
-       netlist of tak_load
-     - ``make gls``
-     - no
+     - no X in 1,000 cycles after a 16-cycle reset on the whole one-bank netlist, an AXI4-Lite
+       read accepted in the first cycle after reset
+     - ``make gls GLS_PROCESS_GB=12``
+     - yes
    * - The full-size design synthesized and timed
-     - not measured on this tree (see the first row of Clock, throughput and sizes)
+     - 4,626,662 cells, 236 macros, 779,264 um2, +177 ps at 2,778 ps before placement
      - ``make synth``
-     - not measured
+     - yes
 
 What is not met
 ---------------
 
 Each item below is described in the known issues (Known issues), under the section given.
 
-* The whole design was last synthesized and timed before the fitter changed (Sign-off items not
-  done).
-* The fitter's partial-product stage misses 1.5 ns by 77 ps before placement (Targets not met).
-* Eight mutant rows are waived as equivalent on an argument alone, against two in the
-  requirements (Targets not met).
-* Six partitions and the fitter's product front end have no layout, the ingress layout has
-  negative setup slack, and the group tile was not timed at every corner (Sign-off items not done).
-* The synthesized netlist was run only with the fitter and the bank slices as RTL, and the reset
-  run from X fails on it (Failing tests, Sign-off items not done).
+* The whole design and the fitter's 1.5 ns stage rule are met before placement only (Sign-off
+  items not done).
+* Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
+  miters, where the requirements name eqy or mcy (Targets not met).
+* tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of the product front
+  end have no layout, the ingress layout has negative setup slack, and the group tile was laid out
+  under an older SDC and not timed at every corner (Sign-off items not done).
 * CI was not run on a machine of two cores (Verification weaknesses).

@@ -66,19 +66,20 @@ The ports, registers and formats are specified in `doc/interface.rst`, the micro
 
 ## Release 1.0
 
-The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is
-not released yet, because two sign-off items are open. Nine partitions of the block are routed
-at the chip clock with no negative slack and no DRC (see Layouts below), and the other units have
-no layout yet. On the synthesized netlist, the top-level test passes only with the fitter and the
-bank slice kept as RTL, because the whole netlist needs more memory than this machine has beside a
-layout, and the reset run from unknown state fails on X pessimism in the netlist of tak_load. The
-whole design has no negative slack at 2,778 ps before placement, and the fitter misses its own
-1.5 ns stage rule in one stage. The four proofs of bank and penc now close the step between
-matching and readout. No run of `make test` fails, and no data corruption or hang is known. What
-changed for 1.0:
+The ID register reads release 1.0 (0x5441_4B10). This tree is the 1.0 release candidate and is not
+released yet, because sign-off is open: four pieces of RTL have no routed layout (tak_dedup, the
+rest of tak_comb, the back half of a fitter slot and the rest of the product front end), the ingress
+layout has negative setup slack, and the group tile was laid out under an older SDC. The synthesized
+one-bank netlist passes the top-level test and leaves reset from X with every control output known
+(`make gls`). The whole design has +177 ps at 2,778 ps before placement, and the fitter meets its
+own 1.5 ns stage rule before placement with +183 ps. The four proofs of bank and penc close the step
+between matching and readout. No run of `make test` fails, and no data corruption or hang is known.
+The targets of the requirements beside the measured figures, with what is not met, are in
+`doc/release.rst`. What changed for 1.0:
 
-- The road readout no longer closes a loop across the pattern array. Each bank keeps its two
-  lowest unread roads in registers, and tak_penc picks among the eight bank heads.
+- The road readout no longer closes a loop through every leaf encoder. Each bank keeps its two
+  lowest unread roads in registers, and tak_penc picks among the eight bank heads, which is the
+  one loop left across the array.
 - The layer taps of the spy name every word by the event that was current when it was popped, so
   the failing event is found on every tap after a bad-tag word or a lost tlast.
 - A late word dropped in the cycle an event starts is counted in that event, and layers 6 and 7
@@ -90,7 +91,7 @@ changed for 1.0:
   and only late words of the cut and 6-layer leftovers are kept from starting one.
 - The SIZES register and the release number in ID.
 - Proofs of the FIFOs, the fitter's credits, the pattern, the leaf encoder and the readout of bank
-  and penc, and code and functional coverage, in CI, and 171 mutant rows over every RTL file, most
+  and penc, and code and functional coverage, in CI, and 170 mutant rows over every RTL file, most
   of them in CI.
 - `make synth` synthesizes and times the whole design, with repeated modules linked as parts (28
   minutes with the fitter's netlist reused, whose own synthesis took 69 minutes with the track FIFO
@@ -103,6 +104,16 @@ changed for 1.0:
   three mutant rows that survived, at reduced sizes.
 - Layout of partitions with port delays on the clock of a register of the partition, a netlist
   check with a simulation fallback, `make gls` and the reset testbench from unknown state.
+- The trailer count TRACKS saturates at 0xFFFF instead of wrapping, IDLE_DROPS counts a word
+  dropped in the cycle a flush takes effect, and a counter clear also clears the drops still on
+  their way to the counter. Stress, reset, flush and mode-change runs written from the
+  specification found all three.
+- Synthesis keeps every synchronous reset as the last gate ahead of its flop, so the netlist
+  leaves reset from X in simulation as it does in silicon.
+- Each hit place of the fitter's product front end is a module of its own (tak_fit_prod_hit),
+  which can be laid out alone and meets the 1.5 ns stage rule before placement.
+- Seven of the eight waived mutant rows are proved equivalent by eqy, Yosys and SymbiYosys, and
+  the eighth left the table with its line.
 
 ## Build and test
 
@@ -140,13 +151,14 @@ by side on `nproc` slots (`JOBS` overrides the count), printing the CPU time of 
 total. Builds go to `build/` unless `BUILD_DIR` is given. A single unit test runs with
 `make test-unit UNIT=<name>`.
 
-CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took
-44.7 core-minutes of CPU and 8 min 33 s on 8 slots. To stay within 150 core-minutes, so that CI
-finishes within its two hours on a machine of two cores, three things are left to targets outside
-CI, each with its last result below: the full-build runs (`make test-full`, 34.6 core-minutes on a
-heavily loaded machine, 13.1 core-minutes on three slots in its last run), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`,
-minutes of CPU per row), and the deep proofs (`make formal-deep`). The eight-bank readout is
-covered in CI by the bank unit test's run with eight banks of 32 patterns.
+CI runs `.ci/run`, which installs what the checks use and calls `make ci`. The closing run took 48.2
+core-minutes of CPU and 9 min 15 s on 8 slots. To stay within 150 core-minutes, so that CI finishes
+within its two hours on a machine of two cores, three things are left to targets outside CI, each
+with its last result below: the full-build runs (`make test-full`, 34.6 core-minutes on a heavily
+loaded machine, 14.4 core-minutes on two slots in its last run, nine runs passed on the RTL of this
+tree), the mutant rows on the tak_bank and tak_top testbenches (`make mutants`, minutes of CPU per
+row), and the deep proofs (`make formal-deep`). The eight-bank readout is covered in CI by the bank
+unit test's run with eight banks of 32 patterns.
 
 `make synth` synthesizes hierarchically. Repeated modules (the bank slice with its 16 bank groups,
 the ingress port, the hit-buffer layer and the fetch unit, eight of each), the fitter, comb, dedup,
@@ -159,20 +171,43 @@ and routed here, so `make pnr` lays out partitions of under about 60,000 cells.
 
 `make gls` simulates the synthesized netlist of the one-bank build. It first brings the netlists of
 `make synth SYNTH_BUILD=one` up to date in `build/synth_one`, where only the top differs from the
-full build, and joins the part netlists as `make synth` links them (`dv/gls/link.py` drops the
-parameters that the top keeps on a linked instance). Then `dv/gls/run.sh` runs two steps:
+full build, and `dv/gls/link.py` writes each part netlist to a file of its own under
+`build/gls/netlist`, dropping the parameters that the top keeps on a linked instance. Every
+combinational cell becomes an assign of the function in its ASAP7 Verilog model, so an AO21x1 on
+nets a, b and c driving y becomes `assign y = ((a & b) | c);`. Flops and macros stay instances. The
+library writes these cells with gate primitives, whose X values the operators give too. On tak_rw
+this cut Verilator from 1.5 to 0.7 GB and the Icarus compile from 857 to 588 MB. Then
+`dv/gls/run.sh` runs two steps:
 
 - tb_tak_top, built with `-DTAK_GLS` in Verilator, runs diag_version. Its events are checked
   against the C model as in the RTL run, and the ID and SIZES reads must give 0x5441_4B10 and
-  0x1001_0008. The combinational cells come from the ASAP7 Verilog models. Verilator cannot read
-  the UDP tables of the library's flop, so `dv/gls/tak_gls_dff.v` stands in for it.
+  0x1001_0008. Verilator cannot read the UDP tables of the library's flop, so
+  `dv/gls/tak_gls_dff.v` stands in for it. Each linked part is verilated alone with
+  `--lib-create` into a library and a wrapper module, inner parts first, and the top is built on
+  the wrappers. A repeated part is then compiled once, and no Verilator process holds more than
+  one part. The fitter's multiplier array (tak_fit.u_prod, 476,014 of the fitter's 638,763 cells)
+  is split into a part of its own for the same reason. A part is built again only when its
+  netlist or its command changes. Verilator's own `--hierarchical` does not help here, because
+  its first process parses every netlist.
 - The reset testbench `dv/gls/tb_reset_x.v` runs in Icarus with the library's own flop model, so
-  every flop and RAM word starts at X.
+  every flop and RAM word starts at X. Icarus has no separate compilation and reads the whole
+  netlist at once.
 
-A cell or macro without a model fails the step, and so does a netlist without flops. Each step
-is stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the machine.
-`GLS_STEPS` picks the steps (`test`, `reset_x`), and `GLS_RTL` names parts that run as RTL
-instead, for a machine without the memory for the whole netlist.
+A cell or macro without a model fails the step, and so does a netlist without flops. Each step is
+stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the machine, and no
+process may take more than `GLS_PROCESS_GB` (6) of address space. The top-level build has a cap of
+its own, `GLS_TB_GB` (8), because gcc holds 6 GB for the initial block of tb_tak_top and needs more
+address space than that. On the whole netlist the largest part build took 3.2 GB (tak_fit_prod) and
+Icarus needed 9.4 GB, so the reset step needs `GLS_PROCESS_GB=12`. The other settings are these:
+
+| Variable | Default | Use |
+|---|---|---|
+| `GLS_STEPS` | `test reset_x` | steps to run |
+| `GLS_RTL` | none | parts that run as RTL instead of their netlist |
+| `GLS_BLOCKS` | every linked part with a netlist | parts verilated alone, inner parts first (empty for one Verilator model) |
+| `GLS_SPLIT` | `tak_fit.u_prod` | instances given a file and part of their own |
+| `GLS_ASSIGN` | 1 | 0 keeps the library's cell modules |
+| `GLS_JOBS` | 3 | compile jobs |
 
 A new fitter netlist comes in without synthesizing the rest again. After `make synth-fit` (or
 `make synth`) has written it to `build/synth`, `make gls SYNTH_FROM=build/synth` copies every
@@ -201,12 +236,12 @@ synthesize them again, which took under 5 minutes each here.
 | fitter combinations per cycle on rate-case roads | 2 | 1.999 within an event, 1.878 overall | `make ci` (dv/unit/tak_fit rate) |
 | dedup tracks in per cycle | 2 | 1.963 | `make ci` (dv/unit/tak_dedup rate_long) |
 | random test events on one bank, against the model bit for bit | 2,000 | 2,000 (four seeds), with timeout cuts, flushes, skipped layers, foreign tags and commits | `make ci` (random, random_seed2, random_seed3, random_long) |
-| line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
+| line and branch coverage per unit and for the design | 90% and 90% | 100% and 100% (2,196 lines and 1,001 branches, 23 points waived), 127 of 127 functional bins | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded; the fired set at every leaf load of either context equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction); readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give; whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | `make formal`, `make ci` |
-| deliberate test bugs (171 rows) | every row killed or proved equivalent, at most 5% waived | 154 killed, 9 proved equivalent (3 by eqy, 3 by Yosys equiv scripts, 3 by SymbiYosys miters at reduced sizes), 8 waived (4.7%), none survive; the rows killed or proved since the closing run of `make ci` (m49, m50, m64, m65, m67, m80, m82, m90, m113, m150, m167, m177 to m185) were run by `make mutants` with MUTANT_IDS | `make mutants`, `make mutants-eqy`, `make ci` |
-| tak_fit at the chip clock of 2,778 ps, its netlist from `make synth-fit`, worst setup slack at the slow corner before placement | no negative slack | +363 ps (a port-to-port path under the 40% budgets of the unit run), +1,201 ps in the partial-product stage, +1,284 ps in the combination slots | `make synth-fit-chip` |
-| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | -77 ps in the partial-product stage (206 endpoints, coefficient register to partial product), best of two attempts -6 ps; +6 ps (slot 0) and +178 ps (slot 1); -12 to -14 ps from the input cst_wr_en under the unit run's 40% port budget; 638,817 cells, 54 macros, 92,740 um2 (762,606 cells, 42 macros, 106,944 um2 with the track FIFO in flops) | `make synth-fit` |
-| tak_fit_prod alone at 1,500 ps, worst register-to-register setup slack at the slow corner before placement | every stage under 1.5 ns | -1 ps at one endpoint of the partial-product stage (coefficient to low_part), next endpoint +9 ps; -14 ps from the cst_wr_en port under the 40% port budget; 479,575 cells and 24 macros, 67,952 um2 | `make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500` |
+| deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters, see `doc/known_issues.rst`), none waived, none survive | `make mutants`, `make mutants-eqy`, `make ci` |
+| tak_fit at the chip clock of 2,778 ps, its netlist from `make synth` (the fitter part, as `make synth-fit` makes it), worst setup slack at the slow corner before placement | no negative slack | +296 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the partial-product stage, +1,461 ps in the combination slots | `make synth-fit-chip` |
+| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | +183 ps (slot 0, stage 16 to 17), +203 ps (slot 1), +781 ps in the partial-product stage and +226 ps in the product sums, now that each hit place is a module of its own (it missed by 77 ps with the hit places in one module, see `doc/known_issues.rst`); 614,187 cells, 54 macros, 92,042 um2 | `make synth` (its tak_fit part, the run of `make synth-fit`) |
+| tak_fit_prod alone at 1,500 ps, worst register-to-register setup slack at the slow corner before placement, before the hit places became modules | every stage under 1.5 ns | -1 ps at one endpoint of the partial-product stage (coefficient to low_part), next endpoint +9 ps; -14 ps from the cst_wr_en port under the 40% port budget; 479,575 cells and 24 macros, 67,952 um2; not run since | `make synth SYNTH_TOP=tak_fit_prod SYNTH_PERIOD=1500` |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +1,219 ps (from the leaf_load port), +1,480 ps register to register; 28,112 cells, 4,315 um2 | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout); 3,438 cells, 466 um2 | `make synth SYNTH_TOP=tak_penc` |
 | tak_penc in place, its netlist linked in OpenSTA to the timing model of tak_bank_slice on each of the eight bank inputs, 2,778 ps, slow corner before placement | no negative slack, 700 ps on paths across the array | +2,221 ps from a bank head register through the pick to head_take, +2,457 ps from the readout context register of tak_bank through fire_valid and leaf_load to the load registers of the banks, with the top of tak_bank linked as well | the netlists of `make synth SYNTH_TOP=tak_penc` and of the tak_bank_slice row, linked by hand (see `doc/known_issues.rst`) |
@@ -221,34 +256,34 @@ synthesize them again, which took under 5 minutes each here.
 | tak_load alone at 2,778 ps, slow corner before placement | no negative slack | +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps register to register; 1,164 cells, 211 um2 | `make synth SYNTH_TOP=tak_load` |
 | tak_spy alone at 2,778 ps, slow corner before placement | no negative slack | +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register to register; 20,103 cells and 14 macros, 12,789 um2 | `make synth SYNTH_TOP=tak_spy` |
 | tak_ingress alone at 2,778 ps, slow corner before placement | no negative slack | -235 ps from the run port under the 40% input budget that the SDC gave run then (41 levels to the newest-tag register, see `doc/known_issues.rst`; the SDC now gives run, flush_busy and dp_flush 20%), +687 ps register to register (OpenSTA on the same netlist, flops to flops only); 18,364 cells and 32 register-file macros, 11,214 um2 | `make synth SYNTH_TOP=tak_ingress` |
-| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +253 ps in the top's run (u_csr flush state to the newest tag of u_ingress), from the run before the row copies and the track FIFO changed the fitter; the fitter's own netlist of today has +363 ps at 2,778 ps (row above); 4,770,776 cells, 224 macros, 792,787 um2 with the fitter of that run | `make synth`, `make synth-fit-chip` |
-| the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,478 ps in tak_bank (top's run), +1,994 ps in the slice, +1,736 ps in the group, +2,232 ps on the readout loop into head_take | `make synth` |
-| the same, run time and memory on 8 shared cores at a load of 30 to 40 | none in the requirements, 3 hours and 20 GB on our build machines | 28:35 wall and 28 core-minutes with the fitter's netlist copied by `SYNTH_FROM` and the bank and front-end parts up to date from a run 55 minutes earlier (group 9:00, the others under 4 minutes); largest process 2.7 GB (the fitter's OpenSTA), 3.7 GB when the fitter is synthesized (69 minutes) | `make synth` |
-| one-bank synthesis for the netlist runs, three jobs | none in the requirements | 32:27 wall, the fitter 30:29 at 3.7 GB and every other part under 4:10; 1,615,804 cells, 203,938 flops, 224 macros | `make synth SYNTH_BUILD=one SYNTH_JOBS=3` |
+| full design at 2,778 ps, worst setup slack at the slow corner before placement, data pins only | no negative slack | +177 ps in the top's run (u_csr flush state to the newest tag of u_ingress), no failing endpoint; 4,626,662 cells, 236 macros, 779,264 um2 | `make synth` |
+| the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,462 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | `make synth` |
+| the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB on our build machines | 16:19 wall on three jobs for every part (the fitter 15:24 at 2.5 GB), then 1:31 for the top and the ingress port after the last RTL change, with the other parts copied by `SYNTH_FROM` | `make synth` |
+| one-bank netlist for the gate-level runs | none in the requirements | 1,469,595 cells, 189,366 flops, 236 macros; the parts copied from the `make synth` run and the ingress port and top synthesized again | `make gls SYNTH_FROM=...` |
 | reset from X on the RTL in Icarus, the formal and one-bank builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 16 cycles (and of 1 cycle on the formal build) | no X | no X, 8 events with their end-event words, ID and SIZES as specified | `dv/gls/reset_x.sh rtl/tak_one.f` |
-| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not run on the whole netlist, whose Verilator build was stopped at 10.8 and 11.3 GB before its C++ compile (see `doc/known_issues.rst`); with tak_fit, tak_bank_slice and tak_bank_group as RTL (401,519 cells at gate level), passed: 12 end-event words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 1,116 s, 12.5 GB over all processes | `make gls GLS_RTL="tak_fit tak_bank_slice tak_bank_group"` |
-| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | not run on the whole netlist (about 15 GB); on the mixed netlist above, fails at cycle 44 on s_load_tready, X from X pessimism in the netlist of tak_load (see `doc/known_issues.rst`) | `make gls` |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 44.7 core-minutes (2,682 s), 8 min 33 s of wall time on 8 slots (50.3 core-minutes in the run before, with a layout beside it); 190 runs passed, 115 mutant rows killed, 9 proved equivalent, 8 waived, none surviving, of the 132 rows in CI's share | `make ci` (`.ci/run`) |
+| one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | passed on the whole netlist, no part as RTL: 12 end-event words and 131 m_track words against the C model, ID 0x5441_4B10, SIZES 0x1001_0008; build 487 s for the top (7.3 GB, gcc on the testbench) after the parts (3.1 GB at most), run 9 s | `make gls` |
+| reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a 16-cycle reset, ID read accepted in the first cycle after reset, 8 events out; 286 s, 9.4 GB | `make gls GLS_PROCESS_GB=12` |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout); 232 runs passed, 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | `make ci` (`.ci/run`) |
 
 Per unit, from the same `make synth` run, the worst slack is the worse of the top's run and the
 own runs of the parts inside the unit:
 
 | unit | cells | macros | area um2 | worst setup slack |
 |---|---|---|---|---|
-| tak_bank (8 slices of 16 groups) | 3,606,127 | 0 | 553,697 | +1,478 ps |
-| tak_comb | 87,538 | 4 | 12,624 | +1,027 ps |
-| tak_csr | 26,321 | 0 | 3,648 | +858 ps |
-| tak_dedup | 49,049 | 12 | 7,687 | +858 ps |
-| tak_fit (from `make synth-fit`, at 2,778 ps) | 638,817 | 54 | 92,740 | +363 ps |
-| tak_hitbuf | 71,303 | 96 | 35,398 | +589 ps |
-| tak_ingress | 19,726 | 32 | 11,377 | +253 ps |
-| tak_load | 1,156 | 0 | 212 | +1,187 ps |
-| tak_mon | 295 | 0 | 44 | +1,339 ps |
-| tak_penc | 3,624 | 0 | 486 | +1,601 ps |
-| tak_rw | 87,866 | 8 | 38,794 | +1,211 ps |
-| tak_spy | 20,103 | 14 | 12,789 | +1,538 ps |
-| tak_ssmap | 34,462 | 16 | 9,032 | +1,568 ps |
-| glue and ports of tak_top | 600 | 0 | 56 | +905 ps |
+| tak_bank (8 slices of 16 groups) | 3,609,372 | 0 | 555,183 | +1,462 ps |
+| tak_comb | 88,375 | 4 | 12,652 | +998 ps |
+| tak_csr | 26,859 | 0 | 3,692 | +875 ps |
+| tak_dedup | 47,261 | 12 | 7,516 | +875 ps |
+| tak_fit (its own run at 1,500 ps) | 614,187 | 54 | 92,042 | +183 ps |
+| tak_hitbuf | 69,831 | 96 | 35,280 | +586 ps |
+| tak_ingress | 19,556 | 32 | 11,340 | +177 ps |
+| tak_load | 1,270 | 0 | 222 | +1,205 ps |
+| tak_mon | 324 | 0 | 46 | +1,307 ps |
+| tak_penc | 3,656 | 0 | 482 | +1,568 ps |
+| tak_rw | 88,282 | 8 | 38,841 | +1,224 ps |
+| tak_spy | 20,697 | 14 | 12,824 | +1,528 ps |
+| tak_ssmap | 36,392 | 16 | 9,089 | +1,456 ps |
+| glue and ports of tak_top | 600 | 0 | 56 | +921 ps |
 
 ## Layouts
 
@@ -270,6 +305,10 @@ which for the fitter half is read against the 1.5 ns stage rule.
 | trkfifo | tak_fit_trkfifo, the fitter's track FIFO, 64 entries of 258 bits in two register-file banks | 10,084 | 12 | 42.2% | +688/0 | +1,189/0 | +94/0 | +20/0 | 1,079 ps | 0 | 7.1 GB | equivalent (dprove) |
 | rw | tak_rw at a window of 4 roads (64 in the product) | 22,379 | 8 | 40.4% | +723/0 | +1,236/0 | +88/0 | +21/0 | 1,253 ps | 0 | 17.5 GB | equivalent (dprove) |
 | hitrest | tak_hitbuf with its eight layers cut out as ports, a die sized for its 2,817 port bits | 6,358 | 0 | 1.3% | +233/0 | +393/0 | +69/0 | +32/0 | 362 ps | 0 | 23.2 GB | equivalent (dprove) |
+| csrload | tak_csr with check-pattern and tak_load | 29,174 | 0 | 41.4% | +296/0 | +436/0 | +69/0 | +33/0 | 1,386 ps | 0 | 10.2 GB | equivalent (dprove, 198 s) |
+| ssmap | tak_ssmap | 36,870 | 16 | 41.1% | +596/0 | +1,136/0 | +59/0 | +28/0 | 992 ps | 0 | 14.9 GB | equivalent (dprove, 68 s) |
+| fitprodhit | one hit place of the fitter's product front end (tak_fit_prod_hit): column select, row copies of the coordinate, 16 partial products and the eight row sums | 22,181 | 0 | 41.8% | +430/0 | +1,079/0 | +101/0 | +50/0 | 1,356 ps | 0 | 7.3 GB | dprove undecided after 838 s; netlist-sim 0 mismatches |
+| spy | tak_spy | 25,330 | 14 | 41.2% | +948/0 | +1,312/0 | +83/0 | +7/0 | 1,114 ps | 0 | 14.5 GB | equivalent (dprove, 94 s) |
 | group | tak_bank_group, 32 patterns (the tile of the bank, 128 per build) | 29,871 | 0 | 42% | +964 | not timed | not timed | +51 | not timed | 0 | 11.1 GB | equivalent (dprove, 27 s) |
 | ingress | tak_ingress | 26,204 | 32 | 42.0% | -245/-1,591 | +275/0 | +99/0 | +31/0 | 2,154 ps | 0 | 13.8 GB | dprove undecided after 254 s; netlist-sim 0 mismatches |
 
@@ -282,11 +321,19 @@ attempt, with 20%, stopped in global routing, where detailed placement could not
 repeaters. Both attempts are in `doc/known_issues.rst`. The slice and rw run at reduced sizes,
 whose compare and pick networks are much smaller than in the product.
 
-The other units have no layout yet, because one layout runs at a time and the time ran out:
-tak_ssmap, tak_spy, tak_dedup, tak_csr with tak_load, the rest of tak_comb and the back half of the
-fitter slot (partitions ssmap, spy, dedup, csrload, combrest and fitback). The fitter's product
-front end (476,038 cells) is defined whole as fitprod, but cannot be cut by hit slot today (see
-`doc/known_issues.rst`).
+Synthesis keeps each synchronous reset as the last gate ahead of its flop since csrload and ssmap
+were laid out. fitprodhit was laid out with the first version of that map, whose gates ABC did not
+see, and spy with the final one (see Synthesis and layout in `doc/design.rst`). The TRACKS and
+IDLE_DROPS fixes in tak_dedup, tak_ingress and tak_csr came after the layouts of csrload and of
+the ingress.
+
+The dedup layout (46,347 cells after synthesis, 12 macros, 40% utilization) was stopped in detail
+routing when the time ran out, in its second iteration with 4,987 violations left and 16.5 GB in
+use, so tak_dedup has no routed layout yet. Three more pieces of RTL are in no routed layout,
+because one layout runs at a time: the rest of tak_comb (combrest), the back half of a fitter
+combination slot (fitback) and the rest of the product front end with its hit places cut out
+(fitprodrest, defined at 2 of its 16 hits per buffer, 60,648 cells after synthesis). The wires
+between partitions are in no layout.
 
 ## Known issues
 
