@@ -137,6 +137,12 @@ export CORE_UTILIZATION =
 export DIE_AREA = $(if $(filter hitrest,$(PART)),0 0 200 200,0 0 280 280)
 export CORE_AREA = $(if $(filter hitrest,$(PART)),2 2 198 198,2 2 278 278)
 endif
+# Detailed routing of the rest of the comb on six threads went past the machine's 24 GB at 60% of
+# its first pass, with most of it held by the workers, so the two rests that are sized for their
+# pins route on two threads.
+ifneq ($(filter combrest fitprodrest,$(PART)),)
+export NUM_CORES = 2
+endif
 # The rest of the product front end has 8,007 port bits at its reduced store, about 3.6 per micron
 # of core edge on this die, as in hitrest.
 ifeq ($(PART),fitprodrest)
