@@ -28,6 +28,8 @@ def metric(data, key, path):
     return data[key]
 
 
+# The hold margin of syn/config.mk, which sign-off asks for at BC
+HOLD_MARGIN = 20
 CHECKS = [(check, corner) for check in ("setup", "hold") for corner in ("WC", "BC")]
 print(f"{'partition':<10} {'cells':>8} {'macros':>6} {'area um2':>10} {'util %':>6} "
       + " ".join(f"{f'{check} {corner} ws/tns':>18}" for check, corner in CHECKS)
@@ -48,7 +50,7 @@ for part in parts:
     drc = metric(json.loads(read(route)), "detailedroute__route__drc_errors", route)
 
     # Slack at both corners and the worst register-to-register path at WC
-    slack, stage, routed = {}, None, None
+    slack, stage, routed, reset = {}, None, None, None
     for line in read(reports / "pnr_slack.txt").splitlines():
         fields = line.split()
         try:
@@ -56,6 +58,11 @@ for part in parts:
                 routed = fields[1] == "1"
             elif fields[0] in ("setup", "hold") and len(fields) == 4:
                 slack[fields[0], fields[1]] = (float(fields[2]), float(fields[3]))
+            elif fields[0] == "reset" and fields[1:] == ["none"]:
+                reset = "none"
+            elif fields[0] == "reset" and len(fields) == 4:
+                reset = (reset if isinstance(reset, dict) else {})
+                reset[fields[1], fields[2]] = float(fields[3])
             elif fields[0] == "reg2reg" and len(fields) == 6:
                 stage = (float(fields[2]), float(fields[3]))
             else:
@@ -67,6 +74,8 @@ for part in parts:
             fail(f"no {check} slack at {corner} for {part}")
     if stage is None or routed is None:
         fail(f"no register-to-register path or routing state for {part}")
+    if reset is None or (reset != "none" and set(reset) != {("setup", "WC"), ("hold", "BC")}):
+        fail(f"no reset timing for {part}")
 
     # Run time and peak memory over the steps of the flow
     seconds, peak = 0.0, 0
@@ -84,6 +93,10 @@ for part in parts:
           + " ".join(f"{f'{slack[key][0]:.0f}/{slack[key][1]:.0f}':>18}" for key in CHECKS)
           + f" {stage[0]:>10.0f} {stage[1]:>9.0f} {drc:>5} {hours:>3}:{rest // 60:02}:{rest % 60:02}"
           f" {peak / 1e6:>7.1f}")
+    if reset == "none":
+        print(f"{part:<10} no rst_n port")
+    else:
+        print(f"{part:<10} rst_n paths: setup WC {reset['setup', 'WC']:.0f}, hold BC {reset['hold', 'BC']:.0f}")
 
     # Sign-off: every net routed, no router DRC, no negative slack
     if not routed:
@@ -93,6 +106,8 @@ for part in parts:
     for check, corner in CHECKS:
         if slack[check, corner][0] < 0:
             failures.append(f"{part} has negative {check} slack at {corner}")
+    if slack["hold", "BC"][0] < HOLD_MARGIN:
+        failures.append(f"{part} has hold slack under the {HOLD_MARGIN} ps margin at BC")
 
 if failures:
     fail("; ".join(failures))

@@ -5,6 +5,22 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set file [open $::env(REPORTS_DIR)/pnr_slack.txt w]
 puts $file "routed [expr {[design_is_routed] ? 1 : 0}]"
+
+# The flow leaves the reset paths out until the reset tree is built. The routed partition has its
+# tree, so sign-off times them with every other path and gives their own worst slack as well.
+set reset [get_ports -quiet rst_n]
+if {[llength $reset]} {
+  unset_path_exceptions -from $reset
+  foreach check {setup hold} flag {max min} corner {WC BC} {
+    set paths [find_timing_paths -from $reset -path_delay $flag -corner $corner -group_path_count 1]
+    if {[llength $paths] != 1} {
+      error "pnr_sta: no $check path from rst_n at $corner"
+    }
+    puts $file "reset $check $corner [get_property [lindex $paths 0] slack]"
+  }
+} else {
+  puts $file "reset none"
+}
 foreach check {setup hold} flag {-max -min} {
   foreach corner {WC BC} {
     puts $file "$check $corner [worst_slack -corner $corner $flag]\
