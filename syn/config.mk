@@ -42,6 +42,10 @@ PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
 # than one of them. The ring pointers and marker tags keep more than one bit.
 PART_PARAMS_rw = WINDOW 4
 
+# The ingress port holds 32 RAM macros. At 40% utilization detailed placement found no site for
+# four repeaters that global routing inserted between them, so it is floorplanned at 30%.
+PART_UTIL_ingress = 30
+
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
 PART_CUT = $(if $(filter hitrest combrest fitprodrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
 ifneq ($(PART),)
@@ -116,7 +120,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and repair of a partition. The hold margin is kept at the fast corner.
 ifneq ($(PART),)
 export SYNTH_HIERARCHICAL = 0
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= $(or $(PART_UTIL_$(PART)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export HOLD_SLACK_MARGIN = 20
@@ -132,6 +136,12 @@ ifneq ($(PART_CUT),)
 export CORE_UTILIZATION =
 export DIE_AREA = $(if $(filter hitrest,$(PART)),0 0 200 200,0 0 280 280)
 export CORE_AREA = $(if $(filter hitrest,$(PART)),2 2 198 198,2 2 278 278)
+endif
+# Detailed routing of the rest of the comb on six threads went past the machine's 24 GB at 60% of
+# its first pass, with most of it held by the workers, so the two rests that are sized for their
+# pins route on two threads.
+ifneq ($(filter combrest fitprodrest,$(PART)),)
+export NUM_CORES = 2
 endif
 # The rest of the product front end has 8,007 port bits at its reduced store, about 3.6 per micron
 # of core edge on this die, as in hitrest.
