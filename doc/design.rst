@@ -182,6 +182,10 @@ be dropped while no event is current, and it then goes into a carry that the nex
 when it starts. A drop in the start cycle itself goes straight into the new event, because the
 carry has already been handed over in that cycle. A flush clears the carry.
 
+A word still in a port's input register when a flush takes effect is not pushed, but a drop
+already decided on it stands, judged with run as it was when the word was taken. So a word that
+run clear drops in that cycle is counted in IDLE_DROPS like any other idle drop.
+
 Every pop also goes to the spy, with the tag of the event that is current at the pop (the word's
 own tag when none is, as for a late word popped between events) and a bit that marks the layer's
 first pop in the current event. The spy needs both, because a layer can pop words of several tags
@@ -284,6 +288,8 @@ tak_mon
 
 The monitor formatter turns RM into m_mon words. It uses the monitor and bitmap enables of the
 descriptor and computes the error bit from the trailer flags as they leave rw (PARITY to SS_RANGE).
+tlast of m_mon is reset together with tvalid, so every control output is known from the first
+cycle after reset. tak_dedup does the same for m_track.
 
 tak_hitbuf
 ~~~~~~~~~~
@@ -409,7 +415,9 @@ its 31 neighbours on either side. As in rw the rule is pairwise, so a track's fa
 later tracks have arrived or the event has ended. Survivors go to an output FIFO and leave one per
 cycle on m_track. After the event's last track it builds the end-event word from the trailer, with
 TRACKS filled and the sticky field taken from the csr, and reports the accepted word to the csr on
-``ee_valid`` and ``ee_trl`` for STICKY and the counters.
+``ee_valid`` and ``ee_trl`` for STICKY and the counters. TRACKS stops at 0xFFFF. An event can send
+far more tracks than that (512 roads of 256 combinations give 131,072), and a count that wrapped
+would report such an event as nearly empty.
 
 tak_csr
 ~~~~~~~
@@ -419,6 +427,11 @@ byte under its strobes, and a command bit only acts when its byte is strobed. It
 s_load packets and drives the write ports of the bank and rw (patterns), ssmap (module tables), comb
 (sector table) and fit (constant sets). Pattern writes are only issued while the datapath is idle,
 and never to an address hole, so the bank needs no hole logic.
+
+The idle drops of the ports reach the counters two cycles after the words were taken. The counts
+still on their way when a counter clear takes effect belong to words taken before the clear, so
+the csr discards the idle drops of the two cycles after a clear. Without that, words taken just
+before the clear would survive it in IDLE_DROPS.
 
 Check-pattern (tak_csr_check) reuses the match path instead of a second comparator. An accepted
 start sends a private event straight into the bank input, three registered beats in a row:
