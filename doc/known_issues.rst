@@ -23,42 +23,38 @@ event 99. Rounds 0 to 30 pass, and the errors of rounds 38 to 43 are only the se
 carried in EVENTS and the TAG_AHEAD counter. The model would have to accept both outcomes in that
 window, or the sweep leave it out.
 
-random_run (seed 247), written against the specification, ended with STATUS[31:24] at 0 on the
-block and 0xD5 from the model. Its last stop drained every layer, and the interface specification
-gives 0 in STATUS[31:24] while the expected tag is not known, but the model returned its last
-expected tag whether it was known or not. The model now reads 0 there once a stop has drained
-every layer, and the run passes.
+These runs, all written against the specification, failed until the fault they found was fixed,
+and pass now. Each fix is described in the design document, under the section given.
 
-The reset testbench on a mixed netlist of ``make gls`` (outside CI) failed at
-cycle 44 after reset on s_load_tready until synthesis kept each synchronous reset as the last gate
-ahead of its flop, and it passes now on the whole netlist (Synthesis and layout in the design
-document).
+.. list-table::
+   :header-rows: 1
+   :widths: 28 48 24
 
-tak_top/stress_tracks, written against the specification, found that the trailer count TRACKS
-wrapped modulo 2^16 instead of saturating at 0xFFFF. Its first event fires all 512 patterns of the
-bank with 256 combinations each and sends 131,072 tracks, and the block sent 0 and added 0 to
-COUNTER8. tak_dedup now holds the count at 0xFFFF, and the run passes.
-
-reset_first_flush and reset_first_flush_clear, written against the specification, found two
-faults in IDLE_DROPS (COUNTER9) when a CTRL write is taken in the first cycle after the port reset
-while every layer drops words with run clear. The word still in a port's input register when a
-flush took effect was emptied without being counted, and a counter clear missed the drop counts
-still on their two-cycle way to the counter, so words taken just before the clear survived it. The
-port now counts that word, judged with run as it was when the word was taken, and tak_csr discards
-the idle drops that arrive in the two cycles after a clear, so both runs pass.
-
-The reset testbench (``dv/gls/reset_x.sh``), written against the specification, also found
-m_track_tlast and m_mon_tlast at X from the end of reset until the first word left on their port,
-with tvalid low, on the RTL. Both tlast registers are now reset with tvalid, and the testbench
-passes on the RTL of the formal and one-bank builds (``make reset-x``).
-
-Two runs written against the specification failed until the ingress was changed, and both
-pass now. diag_cut_six found that a 6-layer event ending on
-layer 6 or 7 replaced the tag of a pending timeout cut, so the late words of the cut were flagged
-TAG_BEHIND or not counted. cut_order found that a layer closed by the timeout could not start an
-event while it held a word behind the cut tag at its head, which Event start and end allows, so the
-event started late and its dropped words were split between two events. Only a late word of a cut
-or a 6-layer leftover at the head now keeps a layer from starting an event.
+   * - Run
+     - Fault found
+     - Fixed in
+   * - tak_top/random_run (seed 247)
+     - the reference model returned its last expected tag in STATUS[31:24] after a stop had
+       drained every layer, where the specification gives 0
+     - the model, which now reads 0 there
+   * - tak_top/stress_tracks
+     - TRACKS wrapped modulo 2^16 on an event of 131,072 tracks
+     - tak_dedup
+   * - tak_top/reset_first_flush and reset_first_flush_clear
+     - IDLE_DROPS missed a word in a port's input register at a flush, and a counter clear missed
+       the drops still on their way to the counter
+     - tak_ingress and tak_csr
+   * - the reset testbench on the RTL (``make reset-x``)
+     - m_track_tlast and m_mon_tlast at X from reset until the first word on their port
+     - tak_mon and tak_dedup
+   * - the reset testbench on a mixed netlist (``make gls``, outside CI)
+     - a failure on s_load_tready at cycle 44 after reset, because synthesis had merged the
+       synchronous resets into the next-state logic
+     - Synthesis and layout
+   * - tak_top/diag_cut_six and cut_order
+     - a 6-layer event ending on layer 6 or 7 replaced the tag of a pending timeout cut, and a
+       layer closed by the timeout could not start an event on a word behind the cut tag
+     - tak_ingress
 
 Sign-off items not done
 -----------------------
