@@ -6,12 +6,13 @@ associative memory and fits every hit combination of the matched roads with a li
 fixed-point fitter, event after event, on one 360 MHz clock in ASAP7. This tree is a release
 candidate, and its ID register reads 0x5441_4B10. It contains every unit and run-time mode that the
 Tacking-AM requirements list, with two event contexts, check-pattern, the spy buffers and the
-counters, along with the C reference model, the testbenches, the proofs and the mutant table. Every
-run of ``make test`` and ``make ci`` passes, and no data corruption or hang is known. It is not a
-release yet, because sign-off is open and some targets are missed. Four pieces of RTL have no
-routed layout and three are in no partition, the ingress layout has negative setup slack, three
-layouts end under the hold margin, two are older than their RTL, no layout holds 512 patterns and
-none times the reset paths. What is not met, below, lists every miss.
+counters, along with the C reference model, the testbenches, the proofs and the mutant table. One
+run of ``make test`` and ``make ci`` fails, run_resume_at, where the reference model forgets the
+expected tag earlier than the block and either outcome meets the specification. No data corruption
+or hang is known. It is not a release yet, because sign-off is open and some targets are missed.
+Four pieces of RTL have no routed layout and three are in no partition, the ingress layout has
+negative setup slack, three layouts end under the hold margin, two are older than their RTL, no
+layout holds 512 patterns and none times the reset paths. What is not met, below, lists every miss.
 
 Targets and figures
 -------------------
@@ -148,10 +149,12 @@ Continuous integration
      - ``make ci`` (elab)
      - yes
    * - Self-checking tests pass
-     - 232 jobs passed in the closing run (225 runs, the fitter's post check and six steps), and
-       the nine full-build runs in ``make test-full``
+     - 232 jobs passed in the closing run of ``make ci`` (225 runs, the fitter's post check and six
+       steps), and the nine full-build runs in ``make test-full``. That run of ``make ci`` came
+       before 12 top-level runs and the reset-x and mutants-check jobs were added. Of the runs
+       added since, only run_resume_at is listed as failing (dv/known_failures)
      - ``make ci``, ``make test-full``
-     - yes
+     - no, run_resume_at fails
    * - CI within half an hour
      - 9 min 15 s on 8 slots, not run on a machine of two cores
      - ``make ci`` (``.ci/run``)
@@ -249,6 +252,8 @@ Each item below is described in the known issues (Known issues), under the secti
   37 bits, and the fitter matches the C model bit for bit (Targets not met).
 * The top-level test has not passed on the current one-bank netlist, because its build ran out of
   memory under ``GLS_TB_GB=8`` (Sign-off items not done).
+* run_resume_at fails on the reference model, which forgets the expected tag earlier than the
+  block, where either outcome meets the specification (Failing tests).
 * Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
   miters, where the requirements name eqy or mcy (Targets not met).
 * The mutant rows of tak_bank and tak_top run in ``make mutants`` only and not in CI, although the
