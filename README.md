@@ -88,10 +88,11 @@ The synthesized one-bank netlist leaves reset from X with every control output k
 but its top-level test did not build within the memory cap in the last run. The whole design has
 +429 ps at 2,778 ps before placement, and the fitter meets the 1.5 ns stage rule before placement
 with +183 ps (`make synth`). The four proofs of bank and penc close the step between matching and
-readout. One run of `make test` fails, run_resume_at, where the reference model forgets the
-expected tag earlier than the block, and either outcome meets the specification (see
-`doc/known_issues.rst`). No data corruption or hang is known. The targets of the requirements stand beside the measured figures in
-`doc/release.rst`. The candidate brings these changes:
+readout (`make formal`). One run of `make test` and `make ci` fails, run_resume_at, where the
+reference model forgets the expected tag earlier than the block, and either outcome meets the
+specification (see `doc/known_issues.rst`). No data corruption or hang is known. The targets of
+the requirements stand beside the measured figures in `doc/release.rst`. The candidate brings
+these changes:
 
 - The road readout no longer closes a loop through every leaf encoder. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads, which is the
@@ -116,8 +117,9 @@ expected tag earlier than the block, and either outcome meets the specification 
   (12 macros and 8,418 cells instead of 114,846 cells of flops), and each multiplier row of the
   fitter takes its own copy of the hit coordinate.
 - tlast of m_track and m_mon is reset, so every control output is known after reset.
-- A proof that the fired flops hold the matching rule's set at every leaf load, and proofs of the
-  three mutant rows that survived, at reduced sizes.
+- A proof that the fired flops hold the matching rule's set at every leaf load, and SymbiYosys
+  miters at reduced sizes for three mutant rows that are equivalent to the product (m49, m50
+  and m80).
 - Layout of partitions with port delays on the clock of a register of the partition, a netlist
   check with a simulation fallback, `make gls` and the reset testbench from unknown state.
 - The trailer count TRACKS saturates at 0xFFFF instead of wrapping, IDLE_DROPS counts a word
@@ -307,7 +309,7 @@ and follows only for reference.
 | proofs | context swap and kill proved | FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded. The fired set at every leaf load of either context is proved equal to the matching rule's set for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction). Readout of bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three proofs give. Whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the qualifying patterns, each reported once, in ascending order | yes | `make formal`, `make ci` |
 | deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters), none waived and none surviving. m102 is killed by tak_ingress/tags, which compares the expected tag with its model while an event is open. m167 is the same fault as m113. Five rows were run again on their drawn lines, the rest keep their earlier results | no | `make mutants`, `make mutants-eqy`, `make ci` |
 | tak_fit at the chip clock of 2,778 ps, its netlist from `make synth` (the fitter part, as `make synth-fit` makes it), worst setup slack at the slow corner before placement | no negative slack | +296 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the partial-product stage, +1,461 ps in the combination slots | yes | `make synth-fit-chip` |
-| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | +183 ps (slot 0, stage 16 to 17), +203 ps (slot 1), +781 ps in the partial-product stage and +226 ps in the product sums, now that each hit place is a module of its own (it missed by 77 ps with the hit places in one module, see `doc/known_issues.rst`). 614,187 cells, 54 macros, 92,042 um2 | yes | `make synth` (its tak_fit part, the run of `make synth-fit`) |
+| tak_fit alone at 1,500 ps, the fitter's stage rule, worst setup slack at the slow corner before placement | every stage under 1.5 ns | +183 ps (slot 0, stage 16 to 17), +203 ps (slot 1), +782 ps in the partial-product stage and +226 ps in the product sums, now that each hit place is a module of its own (it missed by 77 ps with the hit places in one module, see `doc/known_issues.rst`). 614,187 cells, 54 macros, 92,042 um2 | yes | `make synth` (its tak_fit part, the run of `make synth-fit`) |
 | tak_bank_group alone at 2,778 ps, slow corner before placement | no negative slack, and 700 ps on paths across the array (design budget) | +1,219 ps (from the leaf_load port), +1,480 ps register to register. 28,112 cells, 4,315 um2 | yes | `make synth SYNTH_TOP=tak_bank_group` |
 | tak_penc alone at 2,778 ps, slow corner before placement | no negative slack | +277 ps under the 40% port budgets (was -13 ps before the per-bank readout). 3,438 cells, 466 um2 | yes | `make synth SYNTH_TOP=tak_penc` |
 | tak_bank_slice alone at 2,778 ps with its 16 groups linked as black boxes, slow corner before placement | no negative slack, and 700 ps on paths across the array (design budget) | +1,443 ps from the head_take port to the head registers, +1,994 ps register to register (group candidates through the pick of 16 groups to leaf_take), +2,642 ps from the bank stage to the group inputs. 450,499 cells with the groups, 69,166 um2 | yes | `make synth SYNTH_TOP=tak_bank_slice SYNTH_PARTS="tak_bank_group tak_bank_slice" SYNTH_BLACKBOXES=tak_bank_group SYNTH_MINIMUM_KEEP_SIZE=` |
@@ -325,7 +327,7 @@ and follows only for reference.
 | the same, paths across the pattern array | no negative slack, 700 ps on paths across the array | none under 700 ps: +1,505 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into head_take | yes | `make synth` |
 | the same, run time and memory on 8 shared cores beside a layout | none in the requirements, 3 hours and 20 GB (our budget) | 59:40 wall on two jobs (`SYNTH_JOBS=2`) for every part, of which the fitter's synthesis took 53:45 at 2.5 GB, the largest process, the top's 5:34 and the fitter's timing 3:02 | yes | `make synth` |
 | one-bank netlist for the gate-level runs | none in the requirements | 1,468,854 cells, 189,367 flops, 236 macros. Every linked part copied from the `make synth` run and the top synthesized again in 240 s | no target | `make gls SYNTH_FROM=build/synth` |
-| reset from X on the RTL in Icarus, the one-bank and formal builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 1 cycle and after one of 16 cycles | no X | no X in the four runs, 8 events with their end-event words in each, ID and SIZES as specified. 55 s, 35 s of CPU | yes | `make reset-x` (also in `make test` and `make ci`) |
+| reset from X on the RTL in Icarus, the one-bank and formal builds, every control output 0 or 1 on every cycle for 1,000 cycles after a reset of 1 cycle and after one of 16 cycles | no X | no X in the four runs. In each, the same 82 m_track and 51 m_mon words as the C model gives, the flush cut m_track after 4 of its 54 words and m_mon after 9 of 18, the ID read accepted in the first cycle after reset, and SIZES and BUILD as specified. 65 s of wall time for the four | yes | `make reset-x` (also in `make test` and `make ci`) |
 | one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not met on this netlist: the build of the top stopped after 1,081 s, out of memory under `GLS_TB_GB=8` (gcc at 7.5 GB on the initial block of tb_tak_top, which has grown with the CTRL-write runs). The part builds passed, 3.1 GB at most (Verilator on the multiplier array). A second build with `GLS_TB_GB=12` was stopped unfinished after 16 minutes, when the working time ran out | no | `make gls GLS_STEPS=test` |
 | reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a one-cycle reset, ID read accepted in the first cycle after reset, and the same 82 m_track and 51 m_mon words, registers and flush cut (m_track after 4 of 54 words, m_mon after 9 of 18) as on the RTL. 701 s, 9.4 GB. A 16-cycle reset was not run on this netlist | yes | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
 | the gate-level run on copies of the one-bank netlists, each with one deliberate test fault from `dv/gls/plant.py` | the run fails | fails with every flop removed (link.py) and with one cell that has no model (Verilator block build). Fails on m_track_tvalid driven X for one cycle (reset testbench, cycle 700, 657 s). The unknown cell was not run through Icarus | yes | `dv/gls/run.sh`, the script of `make gls`, on each copy |
