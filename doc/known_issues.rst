@@ -146,7 +146,7 @@ Sign-off items not done
   low_part, the next endpoint +9 ps) and by 14 ps from the cst_wr_en port under the 40% port
   budget, with 479,575 cells, 24 macros and 67,952 um2. That run has not been repeated on this
   tree. We have not shown
-  which part of the change gave the 858 ps, and ABC's mapping of a large module varied by tens of
+  which part of the change gave the 859 ps, and ABC's mapping of a large module varied by tens of
   picoseconds between runs before. Only fitfront, fitprodhit and trkfifo of the fitter have a
   routed layout, and their longest register-to-register data paths after routing are 1,361, 1,356
   and 1,079 ps at WC (``make pnr``), without the setup time and clock skew that the stage rule
