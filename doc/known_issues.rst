@@ -64,17 +64,22 @@ Sign-off items not done
   hit buffer, whose die is sized for its 2,817 port bits, which leaves no room for a second job. Two
   starts of the spy were killed by the kernel for lack of memory while other builds ran beside them,
   which we do not count as attempts. The layout table of the README lists every partition laid out
-  so far. Twelve of them routed with no unrouted net, no router DRC violation and no negative setup
+  so far. Thirteen of them routed with no unrouted net, no router DRC violation and no negative setup
   or hold slack at WC and BC, at 2,778 ps with the one syn/config.mk and syn/constraint.sdc.
   pencmon, fitfront and hitlayer were laid out before the SDC gave run, flush_busy and dp_flush 20%
   of the period, so they hold those inputs to 40%. Only spy was synthesized with the final reset
   map, and csrload, the ingress and possibly pencmon are older than a change to their own RTL, as
   the README gives under Layouts.
-  The dedup layout was stopped in detail routing when the time ran out, in its second iteration with
-  4,987 violations left and 16.5 GB in use, which is not counted as an attempt. Of tak_top, this
-  leaves four pieces of RTL without a layout: tak_dedup, the rest of tak_comb (combrest), the back
-  half of a fitter combination slot (fitback, the same RTL in both slots) and the rest of the
-  product front end (fitprodrest). The top of
+  The back half of a fitter combination slot (fitback, the same RTL in both slots) routed clean in
+  1 h 48 min on six threads with 11.9 GB at most. An earlier dedup layout was stopped in detail
+  routing when the time ran out, in its second iteration with 4,987 violations left and 16.5 GB in
+  use, which is not counted as an attempt. The first attempt at the rest of tak_comb (combrest),
+  on a die of 280 um sized for its 4,573 port bits, was killed for lack of memory at 24.3 GB in
+  the first pass of detail routing, 60% through it on six threads, with most of the memory in the
+  router's workers. syn/config.mk now routes combrest and fitprodrest on two threads, and the
+  second attempt at combrest has not run. Of tak_top, this leaves three pieces of RTL without a
+  layout: tak_dedup, combrest and the rest of the product front end (fitprodrest), which has not
+  been started. The top of
   tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are in no partition,
   so they have no layout either. fitprodrest can only be laid out at a reduced store of 2 hits per
   buffer (60,648 cells after synthesis, against 292,270 at the product's 16), which leaves out most
@@ -101,10 +106,13 @@ Sign-off items not done
   cells after synthesis, far beyond the 60,000 cells that one layout can take here. The pick among
   16 groups and the bank stage that feeds 16 groups are therefore in no layout at their product
   size.
-* No layout so far times the reset paths. syn/constraint.sdc sets a false path from rst_n, because
-  the reset reaches every flop unbuffered until placement builds its tree, and every layout of the
-  README's table was timed with that exception still in place. So the routed slack of every
-  partition leaves out the synchronous reset network.
+* No layout with a reset has its reset paths timed yet. syn/constraint.sdc sets a false path from
+  rst_n, because the reset reaches every flop unbuffered until placement builds its tree, and
+  every layout of the README's table but fitback, which has no reset, was timed with that exception
+  still in place. So the routed slack of those partitions leaves out the synchronous reset network.
+  Sign-off in ``make pnr`` (syn/pnr_sta.tcl) now removes the exception and times the reset paths
+  with every other path, and reports their worst setup and hold slack on their own, but no
+  partition with a reset has been laid out since.
 * The ingress has no clean layout after two attempts. The first had -245 ps of setup at WC
   (total -1,591 ps) from the inputs run, flush_busy and dp_flush, which reach the newest-tag
   register through about 40 levels and had 40% of the period as input delay. They come from the
@@ -125,11 +133,11 @@ Sign-off items not done
   (``make netlist-check PART=group``, 27 s).
 * The netlist check does not decide every routed partition. ``dprove`` proved the routed netlists of
   pencmon, hitlayer, hitrest, fetch, slice, trkfifo, rw, csrload, ssmap, spy and the bank group tile
-  equivalent to their RTL, but left fitfront undecided after 400 s, the ingress after 254 s and
-  fitprodhit after 838 s. For those, ``make netlist-sim`` ran the routed netlist in Icarus beside
+  equivalent to their RTL, but left fitfront undecided after 400 s, the ingress after 254 s,
+  fitprodhit after 838 s and fitback at its limit of 1,200 s. For those, ``make netlist-sim`` ran the routed netlist in Icarus beside
   its RTL from unknown state on 20,000 cycles of random inputs and compared every output bit that
-  the RTL gives as 0 or 1, with no mismatch (6,371,936 bits for fitfront and 5,439,184 for
-  fitprodhit). That is a simulation, not a proof, and random inputs reach little of the ingress's
+  the RTL gives as 0 or 1, with no mismatch (6,371,936 bits for fitfront, 5,439,184 for
+  fitprodhit and 2,739,041 for fitback). That is a simulation, not a proof, and random inputs reach little of the ingress's
   event logic. The check of a fitter half or of hitrest compares the netlist with what
   syn/pnr_split.tcl or syn/pnr_cut.tcl cut from the RTL, so the cut itself is not checked.
 * The whole design is timed only before placement, with ideal clocks and without wires
@@ -147,10 +155,10 @@ Sign-off items not done
   budget, with 479,575 cells, 24 macros and 67,952 um2. That run has not been repeated on this
   tree. We have not shown
   which part of the change gave the 859 ps, and ABC's mapping of a large module varied by tens of
-  picoseconds between runs before. Only fitfront, fitprodhit and trkfifo of the fitter have a
-  routed layout, and their longest register-to-register data paths after routing are 1,361, 1,356
-  and 1,079 ps at WC (``make pnr``), without the setup time and clock skew that the stage rule
-  counts.
+  picoseconds between runs before. fitfront, fitback, fitprodhit and trkfifo of the fitter have a
+  routed layout, and their longest register-to-register data paths after routing are 1,361, 1,346,
+  1,356 and 1,079 ps at WC (``make pnr``), without the setup time and clock skew that the stage
+  rule counts. With them, the fitback path needs a period of 1,373 ps.
 * ``make gls`` runs one top-level test and the reset testbench on the synthesized one-bank netlist
   (1,468,854 cells, 189,367 flops, 236 macros). The reset step passes there. The top-level test did
   not pass on this netlist, because the build of tb_tak_top stopped out of memory under

@@ -10,9 +10,9 @@ counters, along with the C reference model, the testbenches, the proofs and the 
 run of ``make test`` and ``make ci`` fails, run_resume_at, where the reference model forgets the
 expected tag earlier than the block and either outcome meets the specification. No data corruption
 or hang is known. It is not a release yet, because sign-off is open and some targets are missed.
-Four pieces of RTL have no routed layout and three are in no partition, the ingress layout has
-negative setup slack, three layouts end under the hold margin, two are older than their RTL, no
-layout holds 512 patterns and none times the reset paths. What is not met, below, lists every miss.
+Three pieces of RTL have no routed layout and three are in no partition, the ingress layout has
+negative setup slack, three layouts end under the hold margin, two or three are older than their
+RTL, no layout holds 512 patterns and none with a reset has its reset paths timed. What is not met, below, lists every miss.
 
 Targets and figures
 -------------------
@@ -196,13 +196,13 @@ Sign-off
      - Met
    * - Every net routed, no router DRC violation, no negative setup or hold slack at the slow and
        fast corners, for the whole block or its partitions
-     - 14 partitions routed with no DRC violation. Twelve have no negative slack at WC and BC, but
+     - 15 partitions routed with no DRC violation. Thirteen have no negative slack at WC and BC, but
        spy (+7 ps), fitfront (+16 ps) and hitlayer (+16 ps) end under the 20 ps hold margin at BC,
        and csrload was laid out and checked against the RTL before the last change of tak_csr. The
        ingress has -245 ps of setup at WC and predates the last changes of its RTL, and the group
-       tile was timed for setup at WC and hold at BC only, under an older SDC. No layout times the
-       reset paths. tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of
-       the product front end are not laid out, and the top of tak_bank, the logic of tak_fit around
+       tile was timed for setup at WC and hold at BC only, under an older SDC. No layout with a
+       reset has its reset paths timed (fitback, the one layout timed with them, has no reset).
+       tak_dedup, the rest of tak_comb and the rest of the product front end are not laid out, and the top of tak_bank, the logic of tak_fit around
        its sub-units and the glue of tak_top are in no partition
      - ``make pnr PART=<name>``, ``make netlist-check PART=<name>``
      - no
@@ -234,15 +234,14 @@ Each item below is described in the known issues (Known issues), under the secti
 
 * The whole design and the fitter's 1.5 ns stage rule are met before placement only (Sign-off
   items not done).
-* tak_dedup, the rest of tak_comb, the back half of a fitter slot and the rest of the product front
-  end have no layout, and the top of tak_bank, the logic of tak_fit around its sub-units and the
+* tak_dedup, the rest of tak_comb and the rest of the product front end have no layout, and the top of tak_bank, the logic of tak_fit around its sub-units and the
   glue of tak_top are in no partition. The ingress layout has negative setup slack, and the group
   tile was laid out under an older SDC and not timed at every corner (Sign-off items not done).
 * spy (+7 ps), fitfront (+16 ps) and hitlayer (+16 ps) end under the 20 ps hold margin at BC
   (Sign-off items not done).
 * The csrload and ingress layouts, and their netlist checks, were made from the RTL before the
   last changes of tak_csr, tak_ingress and tak_ingress_port (Sign-off items not done).
-* No layout times the reset paths (Sign-off items not done).
+* No layout with a reset has its reset paths timed (Sign-off items not done).
 * ``make pnr`` uses 512 patterns in no partition. The slice is laid out at 4 patterns and the group
   tile at 32 (Sign-off items not done).
 * The ingress takes 8 hits per cycle within an event only. Each event costs it three more cycles,

@@ -70,15 +70,16 @@ This tree is the candidate for release 1.0. It is not released yet, because sign
 some targets are missed. The ID register already reads release 1.0 (0x5441_4B10), ahead of the
 release. Most of what is open concerns the layouts:
 
-- Four pieces of RTL have no routed layout (tak_dedup, the rest of tak_comb, the back half of a
-  fitter slot and the rest of the product front end), and three are in no partition (the top of
+- Three pieces of RTL have no routed layout (tak_dedup, the rest of tak_comb and the rest of the
+  product front end), and three are in no partition (the top of
   tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top).
 - The ingress layout has negative setup slack, and the group tile was laid out under an older SDC.
 - spy, fitfront and hitlayer end under the 20 ps hold margin at BC, though not negative.
 - The csrload and ingress layouts, and their netlist checks, are older than the last changes to
   their RTL.
 - No partition holds 512 patterns, where the requirements ask that `make pnr` use 512.
-- No layout so far times the reset paths.
+- `make pnr` times the reset paths at sign-off now, but every layout in the table that has a reset
+  was made before that.
 
 Beside these, the fitter's row accumulators are 37 bits wide against the 42 bits of the
 requirements, and the mutant rows of tak_bank and tak_top run outside CI. `doc/release.rst` lists
@@ -373,11 +374,15 @@ in Icarus from unknown state, 20,000 random cycles). Slack is worst and total ne
 Hold repair aims at a margin of 20 ps. Register to register gives the data delay of the longest
 path at WC, from the launching clock pin to the capturing data pin, so it leaves out setup time and
 clock skew. The fitter's stage rule is read off the period that path needs (period less slack),
-which `make pnr` prints beside it and this table leaves out.
+which `make pnr` prints beside it and this table leaves out (1,373 ps for fitback). Sign-off
+removes the exception that the flow keeps on the reset paths and times them with every other
+path, and it fails on hold under the margin at BC. Both came after every layout of the table but
+fitback, which has no reset.
 
 | PART | contents | cells | macros | util | setup WC | setup BC | hold WC | hold BC | reg to reg | DRC | peak | netlist check |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | pencmon | tak_penc and tak_mon | 4,308 | 0 | 44.6% | +138/0 | +366/0 | +104/0 | +51/0 | 1,141 ps | 0 | 3.0 GB | equivalent (dprove) |
+| fitback | the back half of one combination slot of the fitter, from its stage 15 registers to the slot's outputs | 37,552 | 0 | 41.0% | +171/0 | +906/0 | +61/0 | +29/0 | 1,346 ps | 0 | 11.9 GB | dprove undecided after 1,200 s; netlist-sim 0 mismatches |
 | fitfront | stages 2 to 15 of one combination slot of the fitter | 29,916 | 7 | 43.2% | +377/0 | +1,057/0 | +66/0 | +16/0 | 1,361 ps | 0 | 10.2 GB | dprove undecided after 400 s; netlist-sim 0 mismatches |
 | hitlayer | one layer of tak_hitbuf | 10,056 | 12 | 40.8% | +653/0 | +1,172/0 | +82/0 | +16/0 | 1,637 ps | 0 | 6.4 GB | equivalent (dprove) |
 | fetch | one fetch unit of tak_comb | 4,647 | 0 | 42.4% | +20/0 | +308/0 | +91/0 | +45/0 | 968 ps | 0 | 3.5 GB | equivalent (dprove) |
@@ -410,17 +415,18 @@ whose gates ABC did not see, and spy with the final one (see Synthesis and layou
 |---|---|
 | pencmon | possibly the reset of tlast in tak_mon, because pencmon was first laid out before that change and the sources of the run in the table were not recorded |
 | csrload | the IDLE_DROPS fix of tak_csr, which discards the idle drops still on their way for two cycles after a counter clear, so the netlist check compared the RTL before it |
-| ingress | the IDLE_DROPS fixes of tak_ingress_port (a word in the input register when a flush takes effect) and tak_ingress, so the netlist simulation ran against the RTL before them |
+| ingress | the IDLE_DROPS fixes of tak_ingress_port (a word in the input register when a flush takes effect) and tak_ingress, and the port's judging of each word with run as it was when the port took it, so the netlist simulation ran against the RTL before them |
 | rw | none, it was laid out at `WINDOW=4` with the road-window parameter |
 | fitprodhit | none, it is the hit place that the cut of the product front end made a module |
 | the others | none |
 
-The dedup layout (46,347 cells after synthesis, 12 macros, 40% utilization) was stopped in detail
-routing when the time ran out, in its second iteration with 4,987 violations left and 16.5 GB in
-use, so tak_dedup has no routed layout yet. Three more pieces of RTL are in no routed layout,
-because one layout runs at a time: the rest of tak_comb (combrest), the back half of a fitter
-combination slot (fitback) and the rest of the product front end with its hit places cut out
-(fitprodrest, defined at 2 of its 16 hits per buffer, 60,648 cells after synthesis). No partition
+The dedup layout (46,347 cells after synthesis, 12 macros, 40% utilization) has not routed yet.
+An earlier run was stopped in detail routing when the time ran out, in its second iteration with
+4,987 violations left and 16.5 GB in use. The rest of tak_comb (combrest) and the rest of the
+product front end with its hit places cut out (fitprodrest, defined at 2 of its 16 hits per
+buffer, 60,648 cells after synthesis) are in no routed layout either. The first attempt at
+combrest ran out of the machine's memory in detail routing (see `doc/known_issues.rst`), and
+fitprodrest has not been started, because one layout runs at a time. No partition
 holds the top of tak_bank (context records, the top stage of the fan-out tree and the end marker),
 the logic of tak_fit around its product front end, slots and track FIFO (credits, stage registers
 and three delay lines) or the glue of tak_top, so these are in no layout either, and neither are
