@@ -73,8 +73,8 @@ Sign-off items not done
   The back half of a fitter combination slot (fitback, the same RTL in both slots) routed clean in
   1 h 48 min on six threads with 11.9 GB at most. Two dedup layouts were stopped by hand in
   detail routing when the time ran out, one in its second iteration with 4,987 violations left and
-  16.5 GB in use, the other in its first with 14,765 violations after 1 h 45 min and 15.8 GB, so
-  that CI could run. Neither failed, and neither is counted as an attempt. The first attempt at the rest of tak_comb (combrest),
+  16.5 GB in use, the other at 10% of its second iteration, with 14,765 violations left by the
+  first, after 1 h 45 min and with 15.8 GB in use, so that CI could run. Neither failed, and neither is counted as an attempt. The first attempt at the rest of tak_comb (combrest),
   on a die of 280 um sized for its 4,573 port bits, was killed for lack of memory at 24.3 GB in
   the first pass of detail routing, 60% through it on six threads, with most of the memory in the
   router's workers. syn/config.mk now routes combrest and fitprodrest on two threads, and the

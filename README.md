@@ -421,9 +421,9 @@ whose gates ABC did not see, and spy with the final one (see Synthesis and layou
 | the others | none |
 
 The dedup layout (46,347 cells after synthesis, 12 macros, 40% utilization) has not routed yet.
-Two runs were stopped by hand in detail routing when the time ran out, one in its third pass with
-4,987 violations left and 16.5 GB in use, the other in its second pass with 14,765 violations and
-15.8 GB after 1 h 45 min. The rest of tak_comb (combrest) and the rest of the
+Two runs were stopped by hand in detail routing when the time ran out, both in its second
+iteration, one with 4,987 violations left and 16.5 GB in use, the other at 10% of it, with 14,765
+violations left by the first iteration and 15.8 GB in use, after 1 h 45 min. The rest of tak_comb (combrest) and the rest of the
 product front end with its hit places cut out (fitprodrest, defined at 2 of its 16 hits per
 buffer, 60,648 cells after synthesis) are in no routed layout either. The first attempt at
 combrest ran out of the machine's memory in detail routing (see `doc/known_issues.rst`), and
