@@ -113,7 +113,10 @@ Sign-off items not done
   still in place. So the routed slack of those partitions leaves out the synchronous reset network.
   Sign-off in ``make pnr`` (syn/pnr_sta.tcl) now removes the exception and times the reset paths
   with every other path, and reports their worst setup and hold slack on their own, but no
-  partition with a reset has been laid out since.
+  partition with a reset has been laid out since. Its commands were run by hand on the dedup
+  layout after clock tree synthesis, with placement parasitics and not routed: with the exception
+  no path from rst_n was timed, and without it the reset paths had +362 ps of setup slack at WC
+  and +157 ps of hold slack at BC. That is no sign-off figure, and no make target repeats it.
 * The ingress has no clean layout after two attempts. The first had -245 ps of setup at WC
   (total -1,591 ps) from the inputs run, flush_busy and dp_flush, which reach the newest-tag
   register through about 40 levels and had 40% of the period as input delay. They come from the
