@@ -168,7 +168,9 @@ Sign-off items not done
   not pass on this netlist, because the build of tb_tak_top stopped out of memory under
   ``GLS_TB_GB=8`` after 1,081 s, with gcc at 7.5 GB on the initial block, which has grown with the
   CTRL-write runs. A second build with ``GLS_TB_GB=12`` was stopped unfinished after 16 minutes,
-  when the working time ran out. tb_tak_top runs diag_version only, which sends 12 events with roads
+  when the working time ran out. A third try, with ``GLS_TB_GB=14``, was stopped before the
+  testbench build, because the Verible formatting of the FIFO and the RAM models touched files that
+  every part reads, so every part was being synthesized again, the fitter alone in about an hour. tb_tak_top runs diag_version only, which sends 12 events with roads
   and tracks and reads ID and SIZES. On the netlist, tb_tak_top leaves out the bound checkers and
   the coverage sampling inside the design (``TAK_GLS``), and Verilator runs it with two values, so X
   is seen only in the Icarus reset run. The reset step needs 9.4 GB in Icarus and runs only with
@@ -482,12 +484,17 @@ Verification weaknesses
   writes with the counter clear) at random cycles under random traffic with output stalls, but
   sets it again only once the block is idle and the lanes are quiet. No planted bug was run
   against these runs.
-* The closing ``.ci/run`` took 48.2 core-minutes of CPU (user plus system) and 9 min 15 s of wall
-  time on a machine of 8 cores (58.5 core-minutes in the run before it, beside a layout, and 44.7 in
-  an earlier closing run with 42 fewer runs). It was not run on a machine of two
-  cores, where the same CPU time spread over two slots gives about half an hour, within CI's limit
-  of 120 minutes. The largest jobs are the coverage build of the one-bank top-level testbench and
-  the mutant builds.
+* The closing ``.ci/run``, on a clean clone with an empty HOME, passed in 32 min 10 s of wall
+  time on a machine of 8 cores and took 175.8 core-minutes of CPU (user plus system), over our
+  budget of 150 core-minutes. Compilation took most of it: 3,743 s for the testbenches, of which
+  the coverage build of the one-bank top-level testbench is the largest single compile (its
+  initial block has grown with the CTRL-write and stress runs), and 3,052 s for the mutant builds.
+  The runs took 1,495 s, the mutant runs 191 s, the proofs 800 s and the mutant proofs 292 s. The
+  closing run before these runs and jobs were added took 48.2 core-minutes. CI was not run on a
+  machine of two cores, where the same CPU time over two slots gives about an hour and a half,
+  within CI's limit of 120 minutes but not within our budget. Splitting the top-level testbench's
+  initial block, or moving more mutant folders out of CI's share, would bring it down, and
+  neither was done.
 
 * CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in ``make
   test`` and ``make test-full``, which took 31.4 core-minutes of CPU on two slots in its last run,

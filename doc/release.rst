@@ -156,13 +156,13 @@ Continuous integration
      - ``make ci``, ``make test-full``
      - no, run_resume_at fails
    * - CI within half an hour
-     - 9 min 15 s on 8 slots, not run on a machine of two cores
+     - 32 min 10 s on 8 slots, not run on a machine of two cores
      - ``make ci`` (``.ci/run``)
-     - yes
+     - no
    * - 150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores
-     - 48.2 core-minutes
+     - 175.8 core-minutes
      - ``make ci`` (``.ci/run``)
-     - yes
+     - no
    * - 90% of lines and branches per unit, every exclusion with a reason, and the cover points of
        the design document (Functional coverage)
      - 100% of 2,196 lines and 1,001 branches, 23 points waived, 127 of 127 functional bins, in
@@ -264,4 +264,5 @@ Each item below is described in the known issues (Known issues), under the secti
   combinations per cycle within an event against 2, and dedup 1.979 tracks per cycle against 2.
   These budgets are the design's own, and the rate case meets its latency target (Targets not
   met).
-* CI was not run on a machine of two cores (Verification weaknesses).
+* CI was not run on a machine of two cores, and its closing run took 32 min 10 s on 8 slots and
+  175.8 core-minutes of CPU, over our budget of 150 (Verification weaknesses).

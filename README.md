@@ -82,7 +82,8 @@ release. Most of what is open concerns the layouts:
   was made before that.
 
 Beside these, the fitter's row accumulators are 37 bits wide against the 42 bits of the
-requirements, and the mutant rows of tak_bank and tak_top run outside CI. `doc/release.rst` lists
+requirements, the mutant rows of tak_bank and tak_top run outside CI, and the closing CI run took
+175.8 core-minutes of CPU against our budget of 150. `doc/release.rst` lists
 every miss.
 
 The synthesized one-bank netlist leaves reset from X with every control output known (`make gls`),
@@ -183,8 +184,9 @@ cycle delay ranges of the assertion checkers and its Yosys has no `read_slang`).
 that they are on the machine, and that Verilator is 5.052 or later, and fails naming the first
 one that is not.
 
-The closing run took 48.2 core-minutes of CPU and 9 min 15 s on 8 slots. To stay within 150
-core-minutes, so that CI finishes
+The closing run, on a clean clone with an empty HOME, passed in 32 min 10 s on 8 slots and took
+175.8 core-minutes of CPU, over our budget of 150 core-minutes (see `doc/known_issues.rst`). Most
+of it is compilation: 3,743 s for the testbenches and 3,052 s for the mutant builds. To keep CI
 within its two hours on a machine of two cores, three things are left to targets outside CI, each
 with its last result below: the full-build runs (`make test-full`, 31.4 core-minutes and 24 min
 39 s on two slots in its last run, most of it the full-build compile, nine runs passed on the RTL of
@@ -332,7 +334,7 @@ and follows only for reference.
 | one-bank netlist under tb_tak_top (diag_version) in Verilator, events against the C model, one read of ID and SIZES | the test passes, ID 0x5441_4B10, SIZES 0x1001_0008 | not met on this netlist: the build of the top stopped after 1,081 s, out of memory under `GLS_TB_GB=8` (gcc at 7.5 GB on the initial block of tb_tak_top, which has grown with the CTRL-write runs). The part builds passed, 3.1 GB at most (Verilator on the multiplier array). A second build with `GLS_TB_GB=12` was stopped unfinished after 16 minutes, when the working time ran out | no | `make gls GLS_STEPS=test` |
 | reset from X on the one-bank netlist in Icarus, every control output 0 or 1 on every cycle for 1,000 cycles after reset | no X | no X on the whole netlist after a one-cycle reset, ID read accepted in the first cycle after reset, and the same 82 m_track and 51 m_mon words, registers and flush cut (m_track after 4 of 54 words, m_mon after 9 of 18) as on the RTL. 701 s, 9.4 GB. A 16-cycle reset was not run on this netlist | yes | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
 | the gate-level run on copies of the one-bank netlists, each with one deliberate test fault from `dv/gls/plant.py` | the run fails | fails with every flop removed (link.py) and with one cell that has no model (Verilator block build). Fails on m_track_tvalid driven X for one cycle (reset testbench, cycle 700, 657 s). The unknown cell was not run through Icarus | yes | `dv/gls/run.sh`, the script of `make gls`, on each copy |
-| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes (our budget) | 48.2 core-minutes (2,890 s), 9 min 15 s of wall time on 8 slots (58.5 core-minutes and 12 min 7 s in the run before, beside a layout). 232 jobs passed (225 runs, the fitter's post check, lint, elab, model self-test, formal, coverage and the mutant step), 115 mutant rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | yes | `make ci` (`.ci/run`) |
+| CPU time of the closing `.ci/run`, user plus system | 150 core-minutes (our budget) | 175.8 core-minutes (10,547 s), 32 min 10 s of wall time on 8 slots, on a clean clone with an empty HOME. Every job passed but the listed run_resume_at: lint, elab, model self-test, reset from X, formal, the mutant table check, the unit and one-bank top-level runs with coverage, and the mutant step with 115 rows killed and 16 proved equivalent of the 131 rows in CI's share, none waived or surviving | no | `make ci` (`.ci/run`) |
 
 The runs marked "not measured on this tree" came before these changes of their RTL:
 
