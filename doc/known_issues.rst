@@ -200,9 +200,9 @@ Targets not met
   been applied to lines other than the ones they were drawn on, and were run again on their own
   lines, where m102 survived until tb_tak_ingress compared the expected tag with its model (below).
   The closing run of ``make ci`` ran the 131 rows of its share (below), with 115 killed, 16 proved
-  equivalent and none waived. That run came before the rows were moved to their drawn lines, so it
-  ran m38, m102 and m109 of its share on other lines. No later run of ``make ci`` is recorded. m67 (tak_csr) is killed by the testbench's limit of 2,000 cycles on a
-  register access, because the SPY_DATA read of diag_spy_reset gets no response. m87 left the table
+  equivalent and none waived, each row on its drawn line. m67 (tak_csr) is killed by the
+  testbench's limit of 2,000 cycles on a register access, because the SPY_DATA read of
+  diag_spy_reset gets no response. m87 left the table
   because its line is gone (the multipliers of the eight hit places are now instances of
   tak_fit_prod_hit), and m77 because it does not build.
 

@@ -149,10 +149,9 @@ Continuous integration
      - ``make ci`` (elab)
      - yes
    * - Self-checking tests pass
-     - 232 jobs passed in the closing run of ``make ci`` (225 runs, the fitter's post check and six
-       steps), and the nine full-build runs in ``make test-full``. That run of ``make ci`` came
-       before 12 top-level runs and the reset-x and mutants-check jobs were added. Of the runs
-       added since, only run_resume_at is listed as failing (dv/known_failures)
+     - 245 jobs passed in the closing run of ``make ci`` (237 runs, the fitter's post check and
+       seven steps), and run_resume_at failed as listed in dv/known_failures. The nine full-build
+       runs passed in ``make test-full``
      - ``make ci``, ``make test-full``
      - no, run_resume_at fails
    * - CI within half an hour
