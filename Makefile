@@ -317,7 +317,7 @@ pnr: $(PNR_SOURCES)
 	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v \
 	  $(PNR_RESULTS)/6_final.sdc
 	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
-	python3 syn/pnr_report.py $(PNR_WORK) $(PART)
+	HOLD_SLACK_MARGIN=$$($(call PNR_PRINT,HOLD_SLACK_MARGIN)) python3 syn/pnr_report.py $(PNR_WORK) $(PART)
 
 # The two halves of a fitter slot, cut from the RTL by Yosys
 $(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell cat rtl/tak_full.f))

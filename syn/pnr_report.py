@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Cells, area, utilization, slack, stage delay and DRC count of routed partitions."""
 import json
+import os
 import re
 import sys
 from pathlib import Path
@@ -29,7 +30,10 @@ def metric(data, key, path):
 
 
 # The hold margin of syn/config.mk, which sign-off asks for at BC
-HOLD_MARGIN = 20
+try:
+    HOLD_MARGIN = float(os.environ["HOLD_SLACK_MARGIN"])
+except (KeyError, ValueError):
+    fail("HOLD_SLACK_MARGIN is not given as a number")
 CHECKS = [(check, corner) for check in ("setup", "hold") for corner in ("WC", "BC")]
 print(f"{'partition':<10} {'cells':>8} {'macros':>6} {'area um2':>10} {'util %':>6} "
       + " ".join(f"{f'{check} {corner} ws/tns':>18}" for check, corner in CHECKS)
@@ -59,9 +63,9 @@ for part in parts:
             elif fields[0] in ("setup", "hold") and len(fields) == 4:
                 slack[fields[0], fields[1]] = (float(fields[2]), float(fields[3]))
             elif fields[0] == "reset" and fields[1:] == ["none"]:
-                reset = "none"
+                reset = {}
             elif fields[0] == "reset" and len(fields) == 4:
-                reset = (reset if isinstance(reset, dict) else {})
+                reset = reset or {}
                 reset[fields[1], fields[2]] = float(fields[3])
             elif fields[0] == "reg2reg" and len(fields) == 6:
                 stage = (float(fields[2]), float(fields[3]))
@@ -74,7 +78,8 @@ for part in parts:
             fail(f"no {check} slack at {corner} for {part}")
     if stage is None or routed is None:
         fail(f"no register-to-register path or routing state for {part}")
-    if reset is None or (reset != "none" and set(reset) != {("setup", "WC"), ("hold", "BC")}):
+    # An empty record means the partition has no rst_n port
+    if reset is None or (reset and set(reset) != {("setup", "WC"), ("hold", "BC")}):
         fail(f"no reset timing for {part}")
 
     # Run time and peak memory over the steps of the flow
@@ -93,7 +98,7 @@ for part in parts:
           + " ".join(f"{f'{slack[key][0]:.0f}/{slack[key][1]:.0f}':>18}" for key in CHECKS)
           + f" {stage[0]:>10.0f} {stage[1]:>9.0f} {drc:>5} {hours:>3}:{rest // 60:02}:{rest % 60:02}"
           f" {peak / 1e6:>7.1f}")
-    if reset == "none":
+    if not reset:
         print(f"{part:<10} no rst_n port")
     else:
         print(f"{part:<10} rst_n paths: setup WC {reset['setup', 'WC']:.0f}, hold BC {reset['hold', 'BC']:.0f}")
