@@ -46,6 +46,10 @@ PART_PARAMS_rw = WINDOW 4
 # four repeaters that global routing inserted between them, so it is floorplanned at 30%.
 PART_UTIL_ingress = 30
 
+# Detailed routing of dedup at 40% was still clearing thousands of violations around the window
+# compare in its second iteration, so it is floorplanned at 25%.
+PART_UTIL_dedup = 25
+
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
 PART_CUT = $(if $(filter hitrest combrest fitprodrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
 ifneq ($(PART),)
