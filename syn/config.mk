@@ -42,9 +42,11 @@ PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
 # than one of them. The ring pointers and marker tags keep more than one bit.
 PART_PARAMS_rw = WINDOW 4
 
-# The ingress port holds 32 RAM macros. At 40% utilization detailed placement found no site for
-# four repeaters that global routing inserted between them, so it is floorplanned at 30%.
+# The ingress port holds 32 RAM macros. At 42% utilization detailed placement found no site for
+# four repeaters that global routing inserted between them, so it is floorplanned at 30% with a
+# wider halo around each macro.
 PART_UTIL_ingress = 30
+PART_HALO_ingress = 5 5
 
 # Detailed routing of dedup at 40% was still clearing thousands of violations around the window
 # compare in its second iteration, so it is floorplanned at 25%.
@@ -113,7 +115,7 @@ MACROS = fakeram7_2048x39 fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(PART_HALO_$(PART)),2 2)
 
 # Corners
 export CORNER = WC
