@@ -766,7 +766,9 @@ neither hit nor waived with a reason in dv/coverage_waivers.txt. No bin is waive
      - on m_track a track word or an end-event word, on m_mon a road word or the last word
      - 4
 
-That makes 127 bins.
+That makes 127 bins. A commit counts as mid-event when an event is open on some hit port as the
+testbench drives it. A 7-of-8 fit is a majority track whose bitmap holds seven layers, and
+saturation is taken from the tracks sent, after duplicate removal.
 
 Synthesis and layout
 --------------------
@@ -862,8 +864,8 @@ with a planted error, one with the reset value inverted and one with the hold mu
 
 The synthesized netlist of the csrload partition was proved equivalent to its RTL from the zero
 state by syn/netlist_check.tcl and ABC's dprove (239 s) with the first version of the map, pointed
-at the synthesized netlist instead of the routed one. The README (Layouts) gives which partitions
-were routed before the map came in.
+at the synthesized netlist instead of the routed one. The release notes (Layouts) give which
+partitions were routed before the map came in.
 
 syn/report.py prints, per unit of the top, the cells, the area, the worst slack in the top's run,
 the worst slack inside the parts the unit contains and the worse of the two. It then gives the
@@ -969,12 +971,14 @@ would look like a hold violation against the propagated clock at the capturing f
 example, the reference register of fitfront sees the clock at 130 ps at BC after routing, so an
 input of fitfront launches 130 ps plus its external delay after the edge.
 
-A single source latency on a virtual port clock, measured after clock tree synthesis, does not
-work here. fitfront was laid out that way with the mean of the tree's minimum and maximum
-latency, 251 ps. The routed tree measured 108 to 149 ps at BC and 177 to 242 ps at WC, because
-the placement estimate at that step runs high and the tree at BC is about 60% of the tree at WC.
-The outputs were left with -12 ps of hold at BC after the repair had put up to four hold buffers
-on each of them.
+The first layout of fitfront, with the delays on the ideal clock edge, stopped in clock tree
+synthesis after 5,921 hold buffers with -128 ps of hold left. A single source latency on a virtual
+port clock, measured after clock tree synthesis, does not work either. fitfront was laid out that
+way with the mean of the tree's minimum and maximum latency, 251 ps. The routed tree measured 108
+to 149 ps at BC and 177 to 242 ps at WC, because the placement estimate at that step runs high and
+the tree at BC is about 60% of the tree at WC. The layout routed with -12 ps of hold at BC on 17
+outputs, after the repair had put up to four hold buffers on each of them. The reference pin keeps
+the spread of the tree between registers, about half of it at most for a port.
 
 Inputs and outputs carry 40% of the period as maximum delay, inputs 5% and outputs zero as
 minimum delay. Macros are placed with a 2 um halo, and repair keeps a hold margin of 20 ps.
@@ -1008,7 +1012,9 @@ pin, but not the macros themselves, their read latency or what a read returns af
 which rest on the simulation models in rtl/lib. For a fitter half, hitrest and combrest the
 reference is what syn/pnr_split.tcl or syn/pnr_cut.tcl wrote, so the cut itself is not checked
 against the unit. The zero state is only the same state on both sides when the netlist keeps the
-register encoding of the RTL, which is why state machines are not recoded.
+register encoding of the RTL, which is why state machines are not recoded. On the synthesized
+netlist of the bank group the check proved equivalence in 2 minutes, and a copy of that netlist
+with one AND3 cell changed to an OR3 was found different in the fourth cycle.
 
 Where the proof fails or does not decide, ``make netlist-sim PART=<name>`` is the fallback. It
 simulates the routed netlist (the ASAP7 cell models) beside its RTL in Icarus from an unknown
