@@ -307,11 +307,14 @@ PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) -f $(FLOW_HOME)/Makefi
 PNR_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(PNR_WORK)/split/tak_fit_slot_split.v)
 PNR_CUT = $(addprefix $(PNR_WORK)/cut/,$(if $(filter hitrest,$(PART)),tak_hitbuf_rest.v) \
   $(if $(filter combrest,$(PART)),tak_comb_rest.v) \
-  $(if $(filter fitprodrest,$(PART)),tak_fit_prod_rest.v))
+  $(if $(filter fitprodrest,$(PART)),tak_fit_prod_rest.v) \
+  $(if $(filter bankrest,$(PART)),tak_bank_rest.v) \
+  $(if $(filter fitrest,$(PART)),tak_fit_rest.v) \
+  $(if $(filter toprest,$(PART)),tak_top_rest.v))
 PNR_SOURCES = $(PNR_SPLIT) $(PNR_CUT)
 PNR_PRINT = $(PNR_ORFS) --no-print-directory print-$(1) | sed -n 's/^$(1): //p'
 
-.PHONY: pnr netlist-check netlist-sim lint-syn
+.PHONY: pnr pnr-floorplan netlist-check netlist-sim lint-syn
 pnr: $(PNR_SOURCES)
 	@test -n "$(PART)" || { echo "pnr: give PART=<name>"; exit 1; }
 	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v \
@@ -319,17 +322,32 @@ pnr: $(PNR_SOURCES)
 	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
 	HOLD_SLACK_MARGIN=$$($(call PNR_PRINT,HOLD_SLACK_MARGIN)) python3 syn/pnr_report.py $(PNR_WORK) $(PART)
 
+# Synthesis and floorplan of a partition, and its pins placed on the floorplan, without placing or
+# routing any cell (outside CI). The time and peak memory of each step are at the end of its log.
+pnr-floorplan: $(PNR_SOURCES)
+	@test -n "$(PART)" || { echo "pnr-floorplan: give PART=<name>"; exit 1; }
+	$(PNR_ORFS) $(PNR_RESULTS)/2_floorplan.odb $(PNR_RESULTS)/2_floorplan.sdc
+	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_pins.tcl RUN_LOG_NAME_STEM=pnr_pins >/dev/null
+	cd $(PNR_WORK)/logs/asap7/$(PART)/base && grep -H 'Elapsed time' [12]_*.log && \
+	  grep -h 'PPL-000[12]\|^pnr_pins:' pnr_pins.log && grep -q '^pnr_pins:' pnr_pins.log
+
 # The two halves of a fitter slot, cut from the RTL by Yosys
 $(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell cat rtl/tak_full.f))
 	mkdir -p $(@D)
 	grep -v '^-G' rtl/tak_full.f >$(@D)/rtl.f
 	SPLIT_OUT=$(@D) SPLIT_FILES=$(@D)/rtl.f TMPDIR=/tmp yosys -q -l $(@D)/split.log -c syn/pnr_split.tcl
 
-# The rest of the hit buffer, the comb and the product front end, with their layer, fetch and hit
-# place units cut out by Yosys
+# The rest of a unit with its sub-units cut out by Yosys: the hit buffer without its layers, the
+# comb without its fetch units, the product front end without its hit places, the bank without its
+# slices, the fitter without its product front end, slots and track FIFO, and the top without any
+# of its units
 CUT_BOXES_tak_hitbuf = tak_hitbuf_layer
 CUT_BOXES_tak_comb = tak_comb_fetch
 CUT_BOXES_tak_fit_prod = tak_fit_prod_hit
+CUT_BOXES_tak_bank = tak_bank_slice
+CUT_BOXES_tak_fit = tak_fit_prod tak_fit_slot tak_fit_trkfifo
+CUT_BOXES_tak_top = tak_csr tak_load tak_ingress tak_ssmap tak_hitbuf tak_bank tak_penc tak_rw \
+  tak_mon tak_comb tak_fit tak_dedup tak_spy
 # The product store is cut at 2 hits per buffer instead of 16. The rest is 292,270 cells after
 # synthesis at 16, 90,753 at 4 and 60,648 at 2, nearly all of it the store and its 16 read ports.
 # Below 8 hits only the first SLOTS hit places feed the store, so the others drop out of the rest.

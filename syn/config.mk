@@ -33,6 +33,13 @@ PART_TOP_trkfifo = tak_fit_trkfifo
 PART_TOP_fitprodhit = tak_fit_prod_hit
 PART_TOP_fitprodrest = tak_fit_prod_rest
 
+# The glue around the units, each cut out by syn/pnr_cut.tcl: the top of the bank without its
+# slices, the fitter without its product front end, slots and track FIFO, and the top without
+# its units
+PART_TOP_bankrest = tak_bank_rest
+PART_TOP_fitrest = tak_fit_rest
+PART_TOP_toprest = tak_top_rest
+
 # The bank slice at its fewest groups, two of two patterns each. The bank stage, candidate queue
 # and group pick are all there, but the pick chooses between two groups instead of sixteen.
 PART_PARAMS_slice = BANK_PATTERNS 4 GROUP_PATTERNS 2
@@ -51,7 +58,8 @@ PART_UTIL_ingress = 30
 PART_UTIL_dedup = 25
 
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
-PART_CUT = $(if $(filter hitrest combrest fitprodrest,$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
+PART_RESTS = hitrest combrest fitprodrest bankrest fitrest toprest
+PART_CUT = $(if $(filter $(PART_RESTS),$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
 ifneq ($(PART),)
 override SYNTH_TOP := $(PART_TOP_$(PART))
 ifeq ($(SYNTH_TOP),)
@@ -134,22 +142,48 @@ export HOLD_SLACK_MARGIN = 20
 export SYNTH_ARGS += -nofsm
 endif
 
-# The rest of the hit buffer and of the comb is mostly wiring to the cut sub-units, with 2,817 and
-# 4,573 port bits. The die is sized for the pins instead of the cells.
+# A rest is mostly wiring to its cut sub-units, so its square die is sized for the port bits
+# instead of the cells, at about 3.6 port bits per micron of core edge, with the core 2 um inside
+# the die. hitrest has 2,817 port bits on 200 um and combrest 4,573 on 280 um.
+PART_DIE_hitrest = 200
+PART_DIE_combrest = 280
+
+# The rest of the product front end has 8,007 port bits at its reduced store.
+PART_DIE_fitprodrest = 560
+
+# The top of the bank has 2,661 port bits, 1,512 of them outputs to the eight slices, which mostly
+# take the same top stage and firing rule. It has 3,641 cells after synthesis. 190 um gives it the
+# pin density of hitrest. Synthesis and floorplan took 65 s and 334 MB at most, and every pin found
+# a slot on the floorplan (2,661 of 7,852).
+PART_DIE_bankrest = 190
+
+# The logic of the fitter around its sub-units has 12,775 port bits. 5,296 of its output bits are
+# wired straight from an input, most of them the 4,352 product bits on their way from the front
+# end to the two slots. It has 38,013 cells after synthesis, with 9,373 buffers and 7,035 flops
+# (5,328 of them in the two delay lines small enough to stay in flops), and 4 register-file
+# macros. 900 um gives it the pin density of hitrest. Synthesis and floorplan took 353 s and
+# 691 MB at most, and every pin found a slot (12,775 of 37,436).
+PART_DIE_fitrest = 900
+
+# The glue of the top has 12,242 port bits, and 6,080 of its 6,352 output bits are wired straight
+# from an input. Synthesis puts a buffer on each of those, so only 600 of its 6,680 cells are
+# anything else. 860 um gives it the pin density of hitrest. Synthesis and floorplan took 152 s
+# and 615 MB at most, and every pin found a slot (12,242 of 35,772).
+PART_DIE_toprest = 860
+
+# We do not expect fitrest or toprest to route on this machine. Their dies have 10.3 and 9.4 times
+# the area of combrest, whose detail routing on six threads went past 24 GB with 4,573 port bits.
 ifneq ($(PART_CUT),)
+PART_DIE := $(PART_DIE_$(PART))
+PART_CORE := $(shell expr $(PART_DIE) - 2)
 export CORE_UTILIZATION =
-export DIE_AREA = $(if $(filter hitrest,$(PART)),0 0 200 200,0 0 280 280)
-export CORE_AREA = $(if $(filter hitrest,$(PART)),2 2 198 198,2 2 278 278)
+export DIE_AREA = 0 0 $(PART_DIE) $(PART_DIE)
+export CORE_AREA = 2 2 $(PART_CORE) $(PART_CORE)
 endif
+
 # Detailed routing of the rest of the comb on six threads went past the machine's 24 GB at 60% of
-# its first pass, with most of it held by the workers, so the two rests that are sized for their
-# pins route on two threads.
-ifneq ($(filter combrest fitprodrest,$(PART)),)
+# its first pass, with most of it held by the workers, so the rests that are sized for their
+# pins route on two threads, apart from hitrest, which routed on six.
+ifneq ($(filter-out hitrest,$(filter $(PART_RESTS),$(PART))),)
 export NUM_CORES = 2
-endif
-# The rest of the product front end has 8,007 port bits at its reduced store, about 3.6 per micron
-# of core edge on this die, as in hitrest.
-ifeq ($(PART),fitprodrest)
-export DIE_AREA = 0 0 560 560
-export CORE_AREA = 2 2 558 558
 endif
