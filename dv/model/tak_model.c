@@ -165,14 +165,17 @@ typedef struct {
   int sat;
 } track;
 
+/* Tables are written only by load packets, so every model instance shares them */
 static struct {
-  int num_banks, bank_patterns;
-
   uint32_t pattern[PATTERNS][LAYERS];
   int enabled[PATTERNS];
   uint64_t module_entry[LAYERS][MODULES];
   uint8_t sector_table[PATTERNS];
   uint64_t constants[SECTORS][24];
+} tables;
+
+typedef struct {
+  int num_banks, bank_patterns;
 
   /* registers */
   int run;
@@ -214,7 +217,12 @@ static struct {
   mon_queue mon;
   int track_open, track_open_tag, track_open_gen;
   int mon_open, mon_open_tag, mon_open_roads;
-} m;
+
+  /* run sets at which this instance kept the expected tag where it could have forgotten it */
+  int kept_tags;
+} model_state;
+
+static model_state m;
 
 static int resolve_external;
 
@@ -358,7 +366,7 @@ static void process_event(const event_state *ev)
   for (l = 0; l < LAYERS; l++) {
     stored_count[l] = 0;
     for (i = 0; i < ev->kept_count[l]; i++) {
-      uint64_t entry = m.module_entry[l][ev->kept[l][i].module];
+      uint64_t entry = tables.module_entry[l][ev->kept[l][i].module];
       int32_t origin = (int16_t)(entry & 0xFFFF);
       int shift = (int)((entry >> 16) & 0xF);
       uint32_t base = (uint32_t)((entry >> 20) & 0xFFFF);
@@ -386,13 +394,13 @@ static void process_event(const event_state *ev)
   /* fired patterns in ascending address */
   for (address = 0; address < PATTERNS; address++) {
     unsigned bitmap = 0;
-    if (!m.enabled[address])
+    if (!tables.enabled[address])
       continue;
     for (l = 0; l < LAYERS; l++) {
       if (!(active & BIT(l)))
         continue;
       for (i = 0; i < stored_count[l]; i++)
-        if (layer_matches(m.pattern[address][l], stored[l][i].ss, dcw[l])) {
+        if (layer_matches(tables.pattern[address][l], stored[l][i].ss, dcw[l])) {
           bitmap |= BIT(l);
           break;
         }
@@ -413,7 +421,7 @@ static void process_event(const event_state *ev)
       if (j == i || (bi & ~bj))
         continue;
       for (l = 0; l < LAYERS && subset; l++)
-        if ((bi & BIT(l)) && m.pattern[roads[i].road][l] != m.pattern[roads[j].road][l])
+        if ((bi & BIT(l)) && tables.pattern[roads[i].road][l] != tables.pattern[roads[j].road][l])
           subset = 0;
       if (subset && (bi != bj || j < i)) {
         roads[i].dropped = 1;
@@ -457,7 +465,7 @@ static void process_event(const event_state *ev)
       unfit++;
       continue;
     }
-    sector = m.sector_table[roads[i].road];
+    sector = tables.sector_table[roads[i].road];
 
     /* hit fetch, newest first, with the per-road limits */
     {
@@ -467,7 +475,7 @@ static void process_event(const event_state *ev)
         if (!(bitmap & BIT(l)))
           continue;
         for (k = stored_count[l] - 1; k >= 0; k--)
-          if (layer_matches(m.pattern[roads[i].road][l], stored[l][k].ss, dcw[l])) {
+          if (layer_matches(tables.pattern[roads[i].road][l], stored[l][k].ss, dcw[l])) {
             if (n[l] == ROAD_LAYER_HITS) {
               road_flags |= BIT(F_ROAD_HITS);
               break;
@@ -522,7 +530,7 @@ static void process_event(const event_state *ev)
         rest /= n[l];
         x[l] = stored[l][hit_list[l][digit[l]]].coord;
       }
-      tak_fit_ref(m.constants[sector], x, bitmap, majority, missing, &fit);
+      tak_fit_ref(tables.constants[sector], x, bitmap, majority, missing, &fit);
 
       memset(t, 0, sizeof *t);
       t->bitmap = bitmap;
@@ -931,21 +939,21 @@ static void load_entry(void)
           uint64_t v = bit < 64 ? low >> bit : bit < 128 ? mid >> (bit - 64) : high >> (bit - 128);
           word |= (uint32_t)(v & 1) << b;
         }
-        m.pattern[address][l] = word;
+        tables.pattern[address][l] = word;
       }
-      m.enabled[address] = (low | mid | high) != 0;
+      tables.enabled[address] = (low | mid | high) != 0;
     }
     break;
   case 1:
     hole = address >= 2048;
     if (!hole)
-      m.module_entry[address / MODULES][address % MODULES] =
+      tables.module_entry[address / MODULES][address % MODULES] =
           m.load_buffer[0] & ((UINT64_C(1) << 54) - 1);
     break;
   case 2:
     hole = address >= PATTERNS;
     if (!hole)
-      m.sector_table[address] = (uint8_t)(m.load_buffer[0] & 0xFF);
+      tables.sector_table[address] = (uint8_t)(m.load_buffer[0] & 0xFF);
     break;
   default:
     /* Constant sets are written beat by beat as they arrive */
@@ -957,7 +965,7 @@ static void load_entry(void)
   m.load_address = (m.load_address + 1) & 0xFFFF;
 }
 
-void tak_model_load_beat(uint64_t data, int last)
+static void take_load_beat(uint64_t data, int last)
 {
   static const int beats_per_entry[4] = {3, 1, 1, 24};
 
@@ -988,7 +996,7 @@ void tak_model_load_beat(uint64_t data, int last)
   }
 
   if (m.load_target == 3 && m.load_address < SECTORS)
-    m.constants[m.load_address][m.load_beat] = data;
+    tables.constants[m.load_address][m.load_beat] = data;
   m.load_buffer[m.load_beat++] = data;
   if (m.load_beat == beats_per_entry[m.load_target]) {
     load_entry();
@@ -1010,46 +1018,9 @@ void tak_model_load_beat(uint64_t data, int last)
   }
 }
 
-/* Public entry points */
+/* Calls on the working instance */
 
-static void free_queues(void)
-{
-  int l;
-  for (l = 0; l < LAYERS; l++)
-    free(m.layer[l].fifo.items);
-  free(m.tracks.items);
-  free(m.mon.items);
-}
-
-void tak_model_init(int num_banks, int bank_patterns)
-{
-  static int initialised;
-  if (initialised)
-    free_queues();
-  initialised = 1;
-  memset(&m, 0, sizeof m);
-  m.num_banks = num_banks;
-  m.bank_patterns = bank_patterns;
-  m.timeout = TIMEOUT_RESET;
-  m.shadow0 = MODE0_RESET;
-  m.shadow1 = MODE1_RESET;
-  m.active.mode0 = MODE0_RESET;
-  m.active.mode1 = MODE1_RESET;
-  m.pending = m.active;
-  m.decision = -2;
-}
-
-void tak_model_resolve_external(int mode)
-{
-  resolve_external = mode;
-}
-
-int tak_model_blocked(void)
-{
-  return m.blocked ? m.blocked_tag : -1;
-}
-
-int tak_model_commit_seen(int gen, int tag)
+static int take_seen_commit(int gen, int tag)
 {
   int i;
   for (i = 0; i < m.waiting_count; i++)
@@ -1063,7 +1034,7 @@ int tak_model_commit_seen(int gen, int tag)
   return 0;
 }
 
-int tak_model_resolve(int gen)
+static int resolve_event(int gen)
 {
   int i, result = -1;
 
@@ -1084,7 +1055,12 @@ int tak_model_resolve(int gen)
   return result;
 }
 
-void tak_model_reg_write(uint32_t addr, uint32_t data)
+static void clear_counters(void)
+{
+  memset(m.counter, 0, sizeof m.counter);
+}
+
+static void write_register(uint32_t addr, uint32_t data, int keep_tag)
 {
   switch (addr & 0xFFC) {
   case 0x008: {
@@ -1093,15 +1069,20 @@ void tak_model_reg_write(uint32_t addr, uint32_t data)
     if (m.run && !run)
       stop_run();
     if (!m.run && run) {
-      /* A stop that drained every layer forgets the expected tag */
-      if (stop_drained())
-        m.expected_valid = 0;
+      /* A stop that drained every layer forgets the expected tag, and the copy made for the
+         block that has not yet reached that state keeps it */
+      if (stop_drained()) {
+        if (keep_tag)
+          m.kept_tags++;
+        else
+          m.expected_valid = 0;
+      }
       for (l = 0; l < LAYERS; l++)
         m.layer[l].stopping = 0;
     }
     m.run = run;
     if (data & 4)
-      tak_model_counter_clear();
+      clear_counters();
     break;
   }
   case 0x010:
@@ -1153,12 +1134,7 @@ void tak_model_reg_write(uint32_t addr, uint32_t data)
   advance();
 }
 
-void tak_model_counter_clear(void)
-{
-  memset(m.counter, 0, sizeof m.counter);
-}
-
-void tak_model_hit(int layer, uint32_t data, int tag, int last)
+static void take_hit(int layer, uint32_t data, int tag, int last)
 {
   layer_state *ls = &m.layer[layer & 7];
   int boundary = !ls->in_event;
@@ -1206,7 +1182,7 @@ void tak_model_hit(int layer, uint32_t data, int tag, int last)
   advance();
 }
 
-void tak_model_timeout_layer(int layer)
+static void close_by_timeout(int layer)
 {
   event_state *ev = &m.event;
   layer &= 7;
@@ -1216,7 +1192,7 @@ void tak_model_timeout_layer(int layer)
   advance();
 }
 
-void tak_model_timeout_after(int layer, int tag, int words)
+static void plan_cut(int layer, int tag, int words)
 {
   cut_entry entry;
   int index;
@@ -1234,7 +1210,7 @@ void tak_model_timeout_after(int layer, int tag, int words)
   advance();
 }
 
-int tak_model_timeout_cancel(int tag)
+static int cancel_cuts(int tag)
 {
   int i, removed = 0;
   for (i = m.cut_count - 1; i >= 0; i--)
@@ -1287,7 +1263,7 @@ static void flush_stream_mon(int held)
     emit_mon((2u << 30) | (uint32_t)tag | ((uint32_t)sent << 8) | BIT(21), 1);
 }
 
-void tak_model_flush_held(int track_held, int mon_held)
+static void flush_ingress(int track_held, int mon_held)
 {
   int l;
 
@@ -1312,24 +1288,19 @@ void tak_model_flush_held(int track_held, int mon_held)
   m.decision = -2;
 }
 
-void tak_model_flush(void)
-{
-  tak_model_flush_held(0, 0);
-}
-
-int tak_model_flush_close_track(void)
+static int close_track_frame(void)
 {
   flush_stream_track(0);
   return QUEUE_COUNT(&m.tracks) > 0;
 }
 
-int tak_model_flush_close_mon(void)
+static int close_mon_frame(void)
 {
   flush_stream_mon(0);
   return QUEUE_COUNT(&m.mon) > 0;
 }
 
-int tak_model_flush_sync(int active_gen, uint32_t commit_read)
+static int sync_after_flush(int active_gen, uint32_t commit_read)
 {
   int i, result = -1;
   active_gen &= 0xFF;
@@ -1345,12 +1316,7 @@ int tak_model_flush_sync(int active_gen, uint32_t commit_read)
   return result;
 }
 
-int tak_model_track_avail(void)
-{
-  return (int)QUEUE_COUNT(&m.tracks);
-}
-
-void tak_model_track_pop(uint32_t word[8], int *last)
+static void pop_track(uint32_t word[8], int *last)
 {
   track_entry *e;
   int f;
@@ -1382,12 +1348,7 @@ void tak_model_track_pop(uint32_t word[8], int *last)
   *last = e->last;
 }
 
-int tak_model_mon_avail(void)
-{
-  return (int)QUEUE_COUNT(&m.mon);
-}
-
-void tak_model_mon_pop(uint32_t *word, int *last)
+static void pop_mon(uint32_t *word, int *last)
 {
   mon_entry *e;
   if (QUEUE_COUNT(&m.mon) == 0) {
@@ -1411,7 +1372,7 @@ void tak_model_mon_pop(uint32_t *word, int *last)
   *last = e->last;
 }
 
-uint32_t tak_model_reg_read(uint32_t addr)
+static uint32_t read_register(uint32_t addr)
 {
   addr &= 0xFFC;
   if (addr >= 0x100 && addr < 0x100 + 4 * (10 + EVENT_FLAG_COUNT))
@@ -1458,7 +1419,7 @@ uint32_t tak_model_reg_read(uint32_t addr)
   }
 }
 
-int tak_model_irq(void)
+static int irq_line(void)
 {
   return (m.sticky & m.irq_mask) != 0;
 }
@@ -1471,6 +1432,462 @@ int tak_model_pattern(int address, uint32_t words[8])
   if (address < 0 || address >= PATTERNS)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    words[l] = m.pattern[address][l];
-  return m.enabled[address];
+    words[l] = tables.pattern[address][l];
+  return tables.enabled[address];
+}
+
+/* Model instances
+
+   Where the specification leaves an outcome open, the model runs one instance per outcome. A run
+   set after a stop whose words have all been taken is such a case: the block forgets the expected
+   tag once those words have left its FIFOs and the event has closed, and no delay is given for
+   that. Instance 0 is the working state m and the others wait in spare slots. Every call below acts
+   on every live instance, and a word or register that the block shows drops the instances that
+   predicted something else. */
+
+#define INSTANCES 4
+
+static model_state spare[INSTANCES - 1];
+static model_state swap_space;
+static int instance_count = 1;
+static int fork_at_run;
+static int forks_refused;
+static int merges;
+
+static model_state *instance(int index)
+{
+  return index == 0 ? &m : &spare[index - 1];
+}
+
+/* Exchanges an instance with the working state, so a second call undoes the first */
+static void swap_instance(int index)
+{
+  if (index == 0)
+    return;
+  memcpy(&swap_space, &m, sizeof m);
+  memcpy(&m, &spare[index - 1], sizeof m);
+  memcpy(&spare[index - 1], &swap_space, sizeof m);
+}
+
+/* Runs the statement on every live instance, instance 0 last, so a value that the statement
+   assigns is that of instance 0 */
+#define EVERY_INSTANCE(statement)                                                    \
+  do {                                                                               \
+    int instance_index;                                                              \
+    for (instance_index = instance_count - 1; instance_index >= 0; instance_index--) { \
+      swap_instance(instance_index);                                                 \
+      statement;                                                                     \
+      swap_instance(instance_index);                                                 \
+    }                                                                                \
+    merge_instances();                                                               \
+  } while (0)
+
+#define QUEUE_COPY(to, from, type)                                                   \
+  do {                                                                               \
+    (to)->head = 0;                                                                  \
+    (to)->tail = (to)->size = QUEUE_COUNT(from);                                     \
+    (to)->items = NULL;                                                              \
+    if ((to)->size > 0) {                                                            \
+      (to)->items = (type *)malloc((to)->size * sizeof(type));                       \
+      memcpy((to)->items, (from)->items + (from)->head, (to)->size * sizeof(type));  \
+    }                                                                                \
+  } while (0)
+
+#define QUEUE_SAME(a, b, type)                                                       \
+  (QUEUE_COUNT(a) == QUEUE_COUNT(b) &&                                               \
+   (QUEUE_COUNT(a) == 0 ||                                                           \
+    memcmp((a)->items + (a)->head, (b)->items + (b)->head, QUEUE_COUNT(a) * sizeof(type)) == 0))
+
+static void free_queues(model_state *state)
+{
+  int l;
+  for (l = 0; l < LAYERS; l++)
+    free(state->layer[l].fifo.items);
+  free(state->tracks.items);
+  free(state->mon.items);
+}
+
+/* A copy of the working state with queues of its own */
+static void add_instance(void)
+{
+  model_state *copy;
+  int l;
+
+  if (instance_count == INSTANCES) {
+    forks_refused++;
+    return;
+  }
+  copy = &spare[instance_count - 1];
+  memcpy(copy, &m, sizeof m);
+  for (l = 0; l < LAYERS; l++)
+    QUEUE_COPY(&copy->layer[l].fifo, &m.layer[l].fifo, in_word);
+  QUEUE_COPY(&copy->tracks, &m.tracks, track_entry);
+  QUEUE_COPY(&copy->mon, &m.mon, mon_entry);
+  instance_count++;
+}
+
+/* The last instance takes the freed slot. Instance 0 goes only while another is live. */
+static void drop_instance(int index)
+{
+  if (index == 0) {
+    swap_instance(1);
+    index = 1;
+  }
+  free_queues(&spare[index - 1]);
+  if (index < instance_count - 1)
+    memcpy(&spare[index - 1], &spare[instance_count - 2], sizeof m);
+  instance_count--;
+}
+
+/* Highest first, so a slot refilled by the last instance is never looked at again */
+static void keep_instances(const int keep[INSTANCES])
+{
+  int index;
+  for (index = instance_count - 1; index >= 0; index--)
+    if (!keep[index])
+      drop_instance(index);
+}
+
+static void clear_queue_fields(model_state *state)
+{
+  int l;
+  for (l = 0; l < LAYERS; l++)
+    memset(&state->layer[l].fifo, 0, sizeof state->layer[l].fifo);
+  memset(&state->tracks, 0, sizeof state->tracks);
+  memset(&state->mon, 0, sizeof state->mon);
+  state->kept_tags = 0;
+}
+
+/* Instances whose states are equal give equal outcomes from then on */
+static int same_state(const model_state *a, const model_state *b)
+{
+  static model_state left, right;
+  int l;
+
+  for (l = 0; l < LAYERS; l++)
+    if (!QUEUE_SAME(&a->layer[l].fifo, &b->layer[l].fifo, in_word))
+      return 0;
+  if (!QUEUE_SAME(&a->tracks, &b->tracks, track_entry) || !QUEUE_SAME(&a->mon, &b->mon, mon_entry))
+    return 0;
+  memcpy(&left, a, sizeof left);
+  memcpy(&right, b, sizeof right);
+  clear_queue_fields(&left);
+  clear_queue_fields(&right);
+  return memcmp(&left, &right, sizeof left) == 0;
+}
+
+static void merge_instances(void)
+{
+  int first, second;
+  for (first = 0; first < instance_count; first++)
+    for (second = instance_count - 1; second > first; second--)
+      if (same_state(instance(first), instance(second))) {
+        drop_instance(second);
+        merges++;
+      }
+}
+
+void tak_model_init(int num_banks, int bank_patterns)
+{
+  static int initialised;
+  if (initialised) {
+    while (instance_count > 1)
+      drop_instance(instance_count - 1);
+    free_queues(&m);
+  }
+  initialised = 1;
+  forks_refused = 0;
+  merges = 0;
+  memset(&tables, 0, sizeof tables);
+  memset(&m, 0, sizeof m);
+  m.num_banks = num_banks;
+  m.bank_patterns = bank_patterns;
+  m.timeout = TIMEOUT_RESET;
+  m.shadow0 = MODE0_RESET;
+  m.shadow1 = MODE1_RESET;
+  m.active.mode0 = MODE0_RESET;
+  m.active.mode1 = MODE1_RESET;
+  m.pending = m.active;
+  m.decision = -2;
+}
+
+void tak_model_resolve_external(int mode)
+{
+  resolve_external = mode;
+}
+
+void tak_model_fork_at_run(int enable)
+{
+  fork_at_run = enable;
+}
+
+int tak_model_instances(void)
+{
+  return instance_count;
+}
+
+int tak_model_forks_refused(void)
+{
+  return forks_refused;
+}
+
+int tak_model_kept_tags(void)
+{
+  return m.kept_tags;
+}
+
+int tak_model_merges(void)
+{
+  return merges;
+}
+
+void tak_model_load_beat(uint64_t data, int last)
+{
+  EVERY_INSTANCE(take_load_beat(data, last));
+}
+
+void tak_model_reg_write(uint32_t addr, uint32_t data)
+{
+  int count = instance_count, index;
+
+  if (fork_at_run && (addr & 0xFFC) == 0x008 && (data & 1))
+    for (index = 0; index < count; index++) {
+      swap_instance(index);
+      if (!m.run && m.expected_valid && stop_drained())
+        add_instance();
+      swap_instance(index);
+    }
+  for (index = instance_count - 1; index >= 0; index--) {
+    swap_instance(index);
+    write_register(addr, data, index >= count);
+    swap_instance(index);
+  }
+  merge_instances();
+}
+
+void tak_model_counter_clear(void)
+{
+  EVERY_INSTANCE(clear_counters());
+}
+
+void tak_model_hit(int layer, uint32_t data, int tag, int last)
+{
+  EVERY_INSTANCE(take_hit(layer, data, tag, last));
+}
+
+void tak_model_timeout_layer(int layer)
+{
+  EVERY_INSTANCE(close_by_timeout(layer));
+}
+
+void tak_model_timeout_after(int layer, int tag, int words)
+{
+  EVERY_INSTANCE(plan_cut(layer, tag, words));
+}
+
+int tak_model_timeout_cancel(int tag)
+{
+  int removed = 0;
+  EVERY_INSTANCE(removed = cancel_cuts(tag));
+  return removed;
+}
+
+void tak_model_flush_held(int track_held, int mon_held)
+{
+  EVERY_INSTANCE(flush_ingress(track_held, mon_held));
+}
+
+void tak_model_flush(void)
+{
+  tak_model_flush_held(0, 0);
+}
+
+int tak_model_flush_close_track(void)
+{
+  int queued = 0;
+  EVERY_INSTANCE(queued = close_track_frame());
+  return queued;
+}
+
+int tak_model_flush_close_mon(void)
+{
+  int queued = 0;
+  EVERY_INSTANCE(queued = close_mon_frame());
+  return queued;
+}
+
+int tak_model_flush_sync(int active_gen, uint32_t commit_read)
+{
+  int result = 0;
+  EVERY_INSTANCE(result = sync_after_flush(active_gen, commit_read));
+  return result;
+}
+
+int tak_model_resolve(int gen)
+{
+  int result = 0;
+  EVERY_INSTANCE(result = resolve_event(gen));
+  return result;
+}
+
+int tak_model_commit_seen(int gen, int tag)
+{
+  int taken = 0;
+  EVERY_INSTANCE(taken = take_seen_commit(gen, tag));
+  return taken;
+}
+
+void tak_model_track_pop(uint32_t word[8], int *last)
+{
+  EVERY_INSTANCE(pop_track(word, last));
+}
+
+void tak_model_mon_pop(uint32_t *word, int *last)
+{
+  EVERY_INSTANCE(pop_mon(word, last));
+}
+
+int tak_model_track_avail(void)
+{
+  int index, most = 0;
+  for (index = 0; index < instance_count; index++)
+    if ((int)QUEUE_COUNT(&instance(index)->tracks) > most)
+      most = (int)QUEUE_COUNT(&instance(index)->tracks);
+  return most;
+}
+
+int tak_model_mon_avail(void)
+{
+  int index, most = 0;
+  for (index = 0; index < instance_count; index++)
+    if ((int)QUEUE_COUNT(&instance(index)->mon) > most)
+      most = (int)QUEUE_COUNT(&instance(index)->mon);
+  return most;
+}
+
+int tak_model_blocked(void)
+{
+  int index;
+  for (index = 0; index < instance_count; index++)
+    if (instance(index)->blocked)
+      return instance(index)->blocked_tag;
+  return -1;
+}
+
+int tak_model_idle(void)
+{
+  int index;
+  for (index = 0; index < instance_count; index++) {
+    model_state *state = instance(index);
+    if (!QUEUE_COUNT(&state->tracks) && !QUEUE_COUNT(&state->mon) && !state->blocked)
+      return 1;
+  }
+  return 0;
+}
+
+uint32_t tak_model_reg_read(uint32_t addr)
+{
+  return read_register(addr);
+}
+
+int tak_model_irq(void)
+{
+  return irq_line();
+}
+
+/* Checks against every instance */
+
+static void clear_sticky(uint32_t word[8], uint32_t mask)
+{
+  int bit;
+  for (bit = 0; bit < 32; bit++)
+    if ((mask >> bit) & 1)
+      word[(48 + bit) / 32] &= ~(1u << ((48 + bit) % 32));
+}
+
+int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignore, uint32_t expected[8],
+                          int *expected_last)
+{
+  int keep[INSTANCES];
+  int index, matched = 0, shown = 0;
+
+  memset(expected, 0, 8 * sizeof expected[0]);
+  *expected_last = 0;
+  for (index = 0; index < instance_count; index++) {
+    uint32_t word[8], seen[8], shown_word[8];
+    int word_last;
+    keep[index] = 0;
+    swap_instance(index);
+    if (QUEUE_COUNT(&m.tracks) > 0) {
+      pop_track(word, &word_last);
+      memcpy(seen, got, sizeof seen);
+      memcpy(shown_word, word, sizeof word);
+      if (word[7] >> 31) {
+        clear_sticky(word, sticky_ignore);
+        clear_sticky(seen, sticky_ignore);
+      }
+      keep[index] = memcmp(seen, word, sizeof word) == 0 && (last != 0) == (word_last != 0);
+      if (!shown || (keep[index] && !matched)) {
+        memcpy(expected, shown_word, sizeof shown_word);
+        *expected_last = word_last;
+        shown = 1;
+      }
+    }
+    swap_instance(index);
+    matched += keep[index];
+  }
+  if (matched > 0)
+    keep_instances(keep);
+  merge_instances();
+  return matched;
+}
+
+int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last)
+{
+  int keep[INSTANCES];
+  int index, matched = 0, shown = 0;
+
+  *expected = 0;
+  *expected_last = 0;
+  for (index = 0; index < instance_count; index++) {
+    uint32_t word;
+    int word_last;
+    keep[index] = 0;
+    swap_instance(index);
+    if (QUEUE_COUNT(&m.mon) > 0) {
+      pop_mon(&word, &word_last);
+      keep[index] = word == got && (last != 0) == (word_last != 0);
+      if (!shown || (keep[index] && !matched)) {
+        *expected = word;
+        *expected_last = word_last;
+        shown = 1;
+      }
+    }
+    swap_instance(index);
+    matched += keep[index];
+  }
+  if (matched > 0)
+    keep_instances(keep);
+  merge_instances();
+  return matched;
+}
+
+int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)
+{
+  int keep[INSTANCES];
+  int index, matched = 0;
+
+  for (index = 0; index < instance_count; index++) {
+    uint32_t model_value;
+    swap_instance(index);
+    model_value = read_register(addr);
+    swap_instance(index);
+    if (index == 0)
+      *expected = model_value;
+    keep[index] = ((model_value ^ value) & mask) == 0;
+    matched += keep[index];
+  }
+  if (matched > 0)
+    keep_instances(keep);
+  return matched;
 }

@@ -79,6 +79,32 @@ int tak_model_commit_seen(int gen, int tag);
 uint32_t tak_model_reg_read(uint32_t addr);
 int tak_model_irq(void);
 
+/* Outcomes left open. With tak_model_fork_at_run(1), a CTRL write that sets run while the model
+   has drained a stop (run clear, no layer in push mode, every FIFO empty, no event open) and still
+   knows E forks a second instance that keeps E, for a block that still holds the stop's words.
+   Instance 0 forgets E as before. From then on every call acts on every live instance, and
+   instances whose states become equal merge. Pops return instance 0's word, tak_model_reg_read
+   and tak_model_irq read instance 0, the avail counts are the largest over the instances, and
+   tak_model_idle is 1 when some instance has no word left and no event waiting.
+   The check calls compare what the block showed with every instance, drop the instances that
+   predicted something else (an instance with no word left predicts none) and return how many
+   matched. The expected value returned is that of the first instance that matched, or when none
+   did, that of the first with a value, and every instance then stays. Sticky bits set in
+   sticky_ignore are left out of end-event words. At most four instances live, and a fork beyond
+   that is counted as refused. The mode stays across tak_model_init. */
+void tak_model_fork_at_run(int enable);
+int tak_model_instances(void);
+int tak_model_forks_refused(void);
+/* Run sets at which instance 0 kept E where it could have forgotten it, and merges since the
+   last tak_model_init */
+int tak_model_kept_tags(void);
+int tak_model_merges(void);
+int tak_model_idle(void);
+int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignore, uint32_t expected[8],
+                          int *expected_last);
+int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last);
+int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected);
+
 /* Stored layer words of a pattern, returns its enable */
 int tak_model_pattern(int address, uint32_t words[8]);
 

@@ -29,5 +29,17 @@ import "DPI-C" function int tak_model_resolve(input int gen);
 import "DPI-C" function int tak_model_commit_seen(input int gen, input int tag);
 import "DPI-C" function int unsigned tak_model_reg_read(input int unsigned addr);
 import "DPI-C" function int tak_model_irq();
+import "DPI-C" function void tak_model_fork_at_run(input int enable);
+import "DPI-C" function int tak_model_instances();
+import "DPI-C" function int tak_model_forks_refused();
+import "DPI-C" function int tak_model_kept_tags();
+import "DPI-C" function int tak_model_merges();
+import "DPI-C" function int tak_model_idle();
+import "DPI-C" function int tak_model_track_check(input bit [255:0] got, input int last,
+    input int unsigned sticky_ignore, output bit [255:0] expected, output int expected_last);
+import "DPI-C" function int tak_model_mon_check(input int unsigned got, input int last,
+    output int unsigned expected, output int expected_last);
+import "DPI-C" function int tak_model_reg_check(input int unsigned addr, input int unsigned value,
+    input int unsigned mask, output int unsigned expected);
 
 `endif

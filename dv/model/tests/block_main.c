@@ -1060,6 +1060,136 @@ static void test_commit_resolution(void)
   tak_model_resolve_external(0);
 }
 
+/* Run cleared while layer 7 is late with event 5 and set again once its tlast is in. The block may
+   still hold that tlast and keep E = 6, or have closed event 5 and forget E. A kept E starts an
+   empty event 6 that takes the join drop of layer 7, a forgotten E takes the drop into event 7. */
+enum { RESUME_WINDOW, RESUME_EARLY, RESUME_BOUNDARY };
+
+static void resume_stimulus(int variant)
+{
+  int l;
+
+  setup();
+  commit(0x00109008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 4, NULL, NULL, 0, 0);
+  for (l = 0; l < 7; l++)
+    send_layer(l, 5, NULL, NULL, 0, 0);
+  tak_model_reg_write(0x008, 0);
+  for (l = 0; l < 7; l++)
+    send_layer(l, 6, NULL, NULL, 0, 0);
+  tak_model_fork_at_run(1);
+  if (variant == RESUME_EARLY)
+    tak_model_reg_write(0x008, 1);
+  tak_model_hit(7, end_word(0), 5, 1);
+  if (variant == RESUME_BOUNDARY) {
+    tak_model_reg_write(0x008, 1);
+    send_layer(7, 6, NULL, NULL, 0, 0);
+  } else {
+    tak_model_hit(7, hit_word(10, 0), 6, 0);
+    if (variant == RESUME_WINDOW)
+      tak_model_reg_write(0x008, 1);
+    tak_model_hit(7, end_word(0), 6, 1);
+  }
+  for (l = 0; l < 8; l++)
+    send_layer(l, 7, NULL, NULL, 0, 0);
+  tak_model_fork_at_run(0);
+}
+
+static int offer_end(int tag, uint32_t flags, uint32_t sticky, int dropped, int hits)
+{
+  uint32_t word[8], expected[8];
+  int counts[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int last;
+  counts[0] = dropped;
+  counts[1] = hits;
+  make_end(tag, 1, flags, sticky, counts, word);
+  return tak_model_track_check(word, 1, 0, expected, &last);
+}
+
+static int offer_mon_end(int tag, int error)
+{
+  uint32_t expected;
+  int last;
+  return tak_model_mon_check((2u << 30) | (uint32_t)tag | ((uint32_t)error << 22), 1, &expected, &last);
+}
+
+static int offer_reg(uint32_t addr, uint32_t value)
+{
+  uint32_t expected;
+  return tak_model_reg_check(addr, value, 0xFFFFFFFFu, &expected);
+}
+
+static void test_resume_outcomes(void)
+{
+  const char *name = "resume outcomes";
+  const uint32_t ahead = 1u << 1, join = 1u << 7;
+  int events;
+
+  /* kept, then forgotten, each whole */
+  resume_stimulus(RESUME_WINDOW);
+  check(name, tak_model_instances() == 2, "run set after the stop tag's tlast forks");
+  expect_end(name, 4, 1, 0, 0, (const int[8]){0});
+  check(name, offer_end(5, 0, 0, 0, 0) == 2, "event 5 is common to both outcomes");
+  check(name, offer_mon_end(4, 0) == 2 && offer_mon_end(5, 0) == 2, "monitor ends of 4 and 5 common");
+  check(name, offer_end(6, ahead | join, ahead | join, 1, 0) == 1, "kept E gives the empty event 6");
+  check(name, tak_model_instances() == 1 && tak_model_kept_tags() == 1, "event 6 selects the kept outcome");
+  check(name, offer_end(7, 0, ahead | join, 0, 0) == 1, "event 7 without drops");
+  check(name, offer_mon_end(6, 1) == 1 && offer_mon_end(7, 0) == 1, "kept monitor ends");
+  check(name, offer_reg(0x100, 4) == 1, "EVENTS counts the empty event");
+  expect_idle(name);
+
+  resume_stimulus(RESUME_WINDOW);
+  check(name, offer_mon_end(4, 0) == 2 && offer_mon_end(5, 0) == 2, "monitor ends of 4 and 5 common");
+  check(name, offer_mon_end(7, 1) == 1 && tak_model_kept_tags() == 0, "forgotten E selected on m_mon");
+  expect_end(name, 4, 1, 0, 0, (const int[8]){0});
+  check(name, offer_end(5, 0, 0, 0, 0) == 1, "event 5");
+  check(name, offer_end(7, join, join, 1, 0) == 1, "event 7 takes the join drop");
+  check(name, offer_reg(0x100, 3) == 1, "EVENTS without the empty event");
+  expect_idle(name);
+
+  /* mixed and third outcomes are refused */
+  resume_stimulus(RESUME_WINDOW);
+  expect_end(name, 4, 1, 0, 0, (const int[8]){0});
+  check(name, offer_end(5, 0, 0, 0, 0) == 2, "event 5 again");
+  check(name, offer_end(6, ahead | join, ahead | join, 1, 0) == 1, "kept outcome selected");
+  check(name, offer_end(7, join, ahead | join, 1, 0) == 0, "forgotten event 7 after kept event 6 refused");
+
+  resume_stimulus(RESUME_WINDOW);
+  expect_end(name, 4, 1, 0, 0, (const int[8]){0});
+  check(name, offer_end(5, 0, 0, 0, 0) == 2, "event 5 again");
+  check(name, offer_end(7, join, join, 1, 0) == 1, "forgotten outcome selected on m_track");
+  check(name, offer_mon_end(4, 0) == 1 && offer_mon_end(5, 0) == 1, "monitor ends of 4 and 5");
+  check(name, offer_mon_end(6, 1) == 0, "kept monitor end after forgotten m_track refused");
+
+  resume_stimulus(RESUME_WINDOW);
+  expect_end(name, 4, 1, 0, 0, (const int[8]){0});
+  check(name, offer_end(5, 0, 0, 0, 0) == 2, "event 5 again");
+  check(name, offer_end(7, join, join, 1, 0) == 1, "forgotten outcome selected");
+  events = (int)tak_model_reg_read(0x100);
+  check(name, offer_reg(0x100, 4) == 0 && events == 3, "kept EVENTS after forgotten m_track refused");
+
+  resume_stimulus(RESUME_WINDOW);
+  expect_end(name, 4, 1, 0, 0, (const int[8]){0});
+  check(name, offer_end(5, 0, 0, 0, 0) == 2, "event 5 again");
+  check(name, offer_end(7, 0, 0, 0, 0) == 0 && tak_model_instances() == 2,
+        "event 7 without the drop matches neither outcome");
+
+  /* no choice before the tlast, and outcomes that meet merge */
+  resume_stimulus(RESUME_EARLY);
+  check(name, tak_model_instances() == 1, "run set before the stop tag's tlast keeps E alone");
+  expect_end(name, 4, 1, 0, 0, (const int[8]){0});
+  check(name, offer_end(5, 0, 0, 0, 0) == 1, "event 5");
+  check(name, offer_end(6, ahead, ahead, 0, 1) == 1, "layer 7 stays in push mode and event 6 runs");
+
+  resume_stimulus(RESUME_BOUNDARY);
+  check(name, tak_model_instances() == 1 && tak_model_merges() == 1,
+        "E taken from tag 6 equals the kept E, so the outcomes merge");
+  check(name, tak_model_forks_refused() == 0, "no fork refused");
+  tak_model_init(1, 512);
+}
+
 int main(void)
 {
   test_road_fires();
@@ -1082,6 +1212,7 @@ int main(void)
   test_six_layers();
   test_required_and_order();
   test_commit_resolution();
+  test_resume_outcomes();
   printf("whole-block events: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
 }
