@@ -28,6 +28,19 @@ package tak_tb_pkg;
   import "DPI-C" function int tak_model_blocked();
   import "DPI-C" function int tak_model_resolve(input int gen);
   import "DPI-C" function int tak_model_commit_seen(input int gen, input int tag);
+  import "DPI-C" function void tak_model_fork_at_run(input int enable);
+  import "DPI-C" function int tak_model_instances();
+  import "DPI-C" function int tak_model_forks_refused();
+  import "DPI-C" function int tak_model_kept_tags();
+  import "DPI-C" function int tak_model_merges();
+  import "DPI-C" function int tak_model_idle();
+  import "DPI-C" function int tak_model_track_check(input bit [255:0] got, input int last,
+                                                    input int unsigned sticky_ignore,
+                                                    output bit [255:0] expected, output int expected_last);
+  import "DPI-C" function int tak_model_mon_check(input int unsigned got, input int last,
+                                                  output int unsigned expected, output int expected_last);
+  import "DPI-C" function int tak_model_reg_check(input int unsigned addr, input int unsigned value,
+                                                  input int unsigned mask, output int unsigned expected);
 
   localparam int LAYERS = 8;
   localparam int COUNTERS = 23;
@@ -688,18 +701,20 @@ package tak_tb_pkg;
       return flush_window && w[31:30] == 2'd2 && w[21];
     endfunction
 
+    // While the model runs more than one outcome, the word is checked
+    // against each, and the outcomes that predicted another word are dropped
     function void compare_track(bit [255:0] got, bit last, longint cycle);
       bit [255:0] exp;
       int exp_last;
+      int outcomes = tak_model_instances();
       if (flushed_track_end(got)) void'(tak_model_flush_close_track());
-      tak_model_track_pop(exp, exp_last);
-      if (exp[255]) begin
-        got[48 +: 32] &= ~sticky_ignore;
-        exp[48 +: 32] &= ~sticky_ignore;
-      end
-      if (got !== exp || last != exp_last[0]) begin
-        error($sformatf("cycle %0d: m_track word differs in%s\n  seen     %s\n  expected %s",
-                        cycle, track_diff(got, exp),
+      if (tak_model_track_check(got, int'(last), sticky_ignore, exp, exp_last) == 0) begin
+        if (exp[255]) begin
+          got[48 +: 32] &= ~sticky_ignore;
+          exp[48 +: 32] &= ~sticky_ignore;
+        end
+        error($sformatf("cycle %0d: m_track word differs in%s%s\n  seen     %s\n  expected %s", cycle,
+                        track_diff(got, exp), outcomes > 1 ? $sformatf(" from all %0d outcomes", outcomes) : "",
                         got[255] ? end_fields(got) : track_fields(got),
                         exp[255] ? end_fields(exp) : track_fields(exp)));
       end
@@ -712,11 +727,12 @@ package tak_tb_pkg;
     function void compare_mon(bit [31:0] got, bit last, longint cycle);
       int unsigned exp;
       int exp_last;
+      int outcomes = tak_model_instances();
       if (flushed_mon_end(got)) void'(tak_model_flush_close_mon());
-      tak_model_mon_pop(exp, exp_last);
       if (got[31:30] == 2'd2 && got[21]) flushed_mon_ends++;
-      if (got !== exp || last != exp_last[0])
-        error($sformatf("cycle %0d: m_mon word differs\n  seen     %s\n  expected %s", cycle,
+      if (tak_model_mon_check(got, int'(last), exp, exp_last) == 0)
+        error($sformatf("cycle %0d: m_mon word differs%s\n  seen     %s\n  expected %s", cycle,
+                        outcomes > 1 ? $sformatf(" from all %0d outcomes", outcomes) : "",
                         mon_fields(got), mon_fields(exp)));
     endfunction
 
@@ -770,6 +786,11 @@ package tak_tb_pkg;
         end
         waiting = tak_model_blocked();
         if (waiting < 0) break;
+        if (tak_model_instances() > 1) begin
+          error($sformatf("event %0d waits for its mode set while the model runs %0d outcomes, which is not judged",
+                          waiting, tak_model_instances()));
+          break;
+        end
         foreach (track_held[i])
           if (track_held[i].last && track_held[i].data[255]) begin
             index = i;
@@ -1100,9 +1121,9 @@ package tak_tb_pkg;
       end
     endfunction
 
+    // Some outcome has nothing left to send
     function bit drained();
-      return tak_model_track_avail() == 0 && tak_model_mon_avail() == 0 && tak_model_blocked() < 0 &&
-             track_held.size() == 0 && mon_held.size() == 0;
+      return tak_model_idle() != 0 && track_held.size() == 0 && mon_held.size() == 0;
     endfunction
   endclass
 

@@ -298,7 +298,19 @@
   // again at a swept cycle. The other layers end X, pause and send a short
   // X+1, while the late layer sends X and X+1 well after them, so any join
   // drops of the early layers come before the next event can start.
+  //
+  // A set that comes after the late layer's tlast of X has been taken may
+  // find the block still holding X, so it keeps the expected tag, or already
+  // drained, so it forgets it. The model runs both outcomes from that write
+  // and the block's words must follow one of them whole.
   task automatic run_resume_at(int rounds);
+    int open = 0;
+    int kept = 0;
+    int forgot = 0;
+    int merged = 0;
+    int mix_at = 0;
+    void'($value$plusargs("mix_at=%d", mix_at));
+    tak_model_fork_at_run(1);
     for (int round = 0; round < rounds; round++) begin
       int late = round % 8;
       int early_lengths[8];
@@ -307,6 +319,11 @@
       longint start;
       tak_event first;
       tak_event second;
+      int kept_before;
+      int forks_before;
+      int merges_before;
+      bit forked;
+      string outcome;
       string what = $sformatf("resume round %0d", round);
 
       round_start(1, idle_before, push_initial);
@@ -333,11 +350,61 @@
       ctrl_start(32'h0);
       ctrl_finish();
       while (cycle < start + 9 + round) @(negedge clk);
+      kept_before = tak_model_kept_tags();
+      forks_before = model_forks;
+      merges_before = tak_model_merges();
       ctrl_start(32'h1);
       ctrl_finish();
+      forked = model_forks > forks_before;
+      if (forked) open++;
+      if (forked && open == mix_at) refuse_mixed(what, first.tag);
       round_end(what);
       judge_round(what, 1, push_initial, idle_before);
+
+      // Outcome the block took, for the log
+      if (forked) begin
+        if (tak_model_instances() > 1) outcome = "matched both outcomes so far";
+        else if (tak_model_merges() > merges_before) begin
+          outcome = "gave the state of both outcomes, which merged";
+          merged++;
+        end else if (tak_model_kept_tags() > kept_before) begin
+          outcome = "kept the expected tag";
+          kept++;
+        end else begin
+          outcome = "forgot the expected tag";
+          forgot++;
+        end
+        $display("%s: run set after the model drained the stop, the block %s", what, outcome);
+      end
     end
+    tak_model_fork_at_run(0);
+    $display("resume: %0d of %0d sets met a drained stop, with the tag kept in %0d, forgotten in %0d and both outcomes merged in %0d",
+             open, rounds, kept, forgot, merged);
+    if (open == 0) sb.error("no run set met a stop that the model had drained");
+    if (mix_at > open) sb.error($sformatf("+mix_at=%0d, but only %0d sets left the outcome open", mix_at, open));
+  endtask
+
+  // Negative run. One m_mon end-event word of the events after the stop is
+  // kept from the scoreboard, so that m_mon no longer follows the outcome
+  // that m_track shows, or gives a third one. The run ends here, and it
+  // passes only if the scoreboard refused that.
+  task automatic refuse_mixed(string what, bit [7:0] stop_tag);
+    int errors_before = sb.errors;
+    longint limit;
+    sb.fatal_limit = 1000;
+    mon_hide_after = int'(stop_tag);
+    wait_sent();
+    limit = cycle + 20000;
+    while (sb.errors == errors_before && !sb.drained() && cycle < limit) @(posedge clk);
+    if (mon_hidden == 0) sb.error($sformatf("%s: no m_mon end-event word after tag %0d was hidden", what, stop_tag));
+    else if (sb.errors == errors_before && sb.drained())
+      sb.error($sformatf("%s: the scoreboard took m_mon of one outcome and m_track of another", what));
+    else begin
+      $display("%s: the mixed words were refused (%0s)", what, sb.errors > errors_before ?
+               $sformatf("%0d errors", sb.errors - errors_before) : "the model still expects m_mon words");
+      sb.errors = errors_before;
+    end
+    finish_test();
   endtask
 
   // Flush with run cleared or set in the same write, while event X is open

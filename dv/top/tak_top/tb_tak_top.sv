@@ -308,14 +308,30 @@ module tb_tak_top;
   bit        powered = 0;
   int        road_log[$];
 
+  // Run sets at which the model began a second outcome
+  int        model_forks = 0;
+
+  // Negative run: the first m_mon end-event word 1 to 4 tags after this one
+  // is kept from the scoreboard
+  int        mon_hide_after = -1;
+  int        mon_hidden = 0;
+
   // A flush with the output ports held still is predicted exactly: the
   // model keeps the beat on each port and closes the open frames. Any other
   // flush leaves a window in which only framing is checked.
   function automatic void note_write(bit [11:0] address, bit [31:0] data);
+    int refused = tak_model_forks_refused();
+    int outcomes = tak_model_instances();
     if (verbose) $display("cycle %0d: write %03x = %08x", cycle, address, data);
     tak_model_reg_write({20'h0, address}, data);
+    if (tak_model_instances() > outcomes) model_forks++;
+    if (tak_model_forks_refused() != refused)
+      sb.error($sformatf("cycle %0d: the model has no room for another outcome of the run set", cycle));
     case (address & 12'hFFC)
       `TAK_R_CTRL: begin
+        if (data[1] && tak_model_instances() > 1)
+          sb.error($sformatf("cycle %0d: flush while the model runs %0d outcomes, which is not judged", cycle,
+                             tak_model_instances()));
         if (data[0] && !tb_run) run_set_cycle = cycle;
         tb_run = data[0];
         if (data[1] && flush_exact) tak_model_flush_held(int'(m_track_tvalid), int'(m_mon_tvalid));
@@ -603,7 +619,11 @@ module tb_tak_top;
           tag = m_mon_tdata[31:30] == 2'd0 ? m_mon_tdata[20:13] : m_mon_tdata[7:0];
           if (sb.first_out[tag] < 0) sb.first_out[tag] = cycle;
         end
-        sb.mon_word(m_mon_tdata, m_mon_tlast, cycle);
+        if (m_mon_tlast && mon_hide_after >= 0 && 8'(m_mon_tdata[7:0] - 8'(mon_hide_after)) inside {[1 : 4]}) begin
+          $display("cycle %0d: m_mon end-event word of tag %0d hidden from the scoreboard", cycle, m_mon_tdata[7:0]);
+          mon_hide_after = -1;
+          mon_hidden++;
+        end else sb.mon_word(m_mon_tdata, m_mon_tlast, cycle);
         if (m_mon_tdata[31:30] == 2'd0) begin
           road_log.push_back(int'(m_mon_tdata[11:0]));
           if (last_road >= 0 && m_mon_tdata[20:13] == last_road_tag && int'(m_mon_tdata[11:0]) <= last_road)
@@ -984,10 +1004,12 @@ module tb_tak_top;
   task automatic check_reg(bit [11:0] address, bit [31:0] mask, string name);
     bit [31:0] value;
     bit [31:0] expected;
+    int outcomes;
     reg_read(address, value);
-    expected = tak_model_reg_read({20'h0, address});
-    if ((value & mask) != (expected & mask))
-      sb.error($sformatf("%s reads %08x, model %08x (mask %08x)", name, value, expected, mask));
+    outcomes = tak_model_instances();
+    if (tak_model_reg_check({20'h0, address}, value, mask, expected) == 0)
+      sb.error($sformatf("%s reads %08x, model %08x (mask %08x)%s", name, value, expected, mask,
+                         outcomes > 1 ? $sformatf(", no outcome of %0d matches", outcomes) : ""));
   endtask
 
   task automatic end_checks();
