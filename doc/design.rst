@@ -155,6 +155,9 @@ The expected tag is forgotten only when no port is in push mode, every input reg
 empty and no event is open, so the last words of a stop must first pass the FIFO and close their
 event. For example, in run_resume_at the tag was still kept when run was set again 8 cycles after
 the last word of the stop tag was taken, and forgotten from 9 cycles on.
+The reference model drains a stop as soon as its last word is taken, so a set after that word
+leaves it two outcomes. In run_resume_at it runs one instance that keeps the tag and one that
+forgets it from that write, and the block's words and counters must follow one of them whole.
 The read side pops all active layers of the current event in parallel, one word per layer per
 cycle, classifies each head tag, checks parity, applies the hit cap and runs the timeout counter.
 It emits the header, then at most one hit per lane per cycle, then the trailer once every active

@@ -296,8 +296,10 @@ After the port reset and after a flush the expected tag is taken from the first 
 is the head tag of the lowest-numbered active layer whose FIFO holds a word. From then on E is
 incremented by one per event started. The expected tag is also forgotten, and taken again from the
 next event started, once run is clear, no layer is in push mode, every FIFO is empty and no event
-is open, so traffic may resume at any tag after a stop. STATUS[31:24] shows E, the tag of the open
-event if there is one, and 0 while E is not known.
+is open, so traffic may resume at any tag after a stop. No delay is given from an accepted word to
+that state, so when run is set again after the last word of the stop tag S was accepted, E may be
+kept or forgotten. STATUS[31:24] shows E, the tag of the open event if there is one, and 0 while E
+is not known.
 
 Note that a layer whose tlast of the stop tag S never arrives stays in push mode, even after the
 timeout has closed event S, so E is not forgotten. Traffic that then resumes at an unrelated tag
