@@ -461,10 +461,10 @@ class Testbench:
         (self.out / "files.f").write_text("\n".join(lines) + "\n")
         return 0
 
-    # The testbench's initial block, every task inlined, becomes one function of some hundred
-    # thousand lines, and gcc needs many minutes for it above -O0. So a fast file above BIG_FILE
-    # is compiled like the slow files, with their precompiled header, because gcc refuses a
-    # header precompiled at another -O level.
+    # gcc needs many minutes above -O0 for a file of some hundred thousand lines. So a fast file
+    # above BIG_FILE is compiled like the slow files, with their precompiled header, because gcc
+    # refuses a header precompiled at another -O level. Since the run tasks of tb_tak_top are
+    # functions of their own, no file of that testbench comes near it (2 MB at most).
     def write_overrides(self):
         obj = self.out / "obj"
         lines = CompileCache.make_rules()

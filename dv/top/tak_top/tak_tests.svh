@@ -45,7 +45,7 @@
 
   // Random tables over a small superstrip space, or the toy detector's
   // modules and constants under a random bank
-  function automatic void random_tables(bit toy = 0);
+  function automatic void random_tables(bit toy = 0); /*verilator no_inline_task*/
     bit toy_set = toy && toy_modules();
     if (!toy_set) tables.random_modules(16, 4000);
     tables.random_bank(PATTERNS, 5, 30, 25);
@@ -76,7 +76,7 @@
     return 1;
   endfunction
 
-  task automatic send_next(tak_event ev, longint not_before = 0);
+  task automatic send_next(tak_event ev, longint not_before = 0); /*verilator no_inline_task*/
     clear_tag(ev.tag);
     send(ev, not_before);
     next_tag = ev.tag + 1;
@@ -177,7 +177,7 @@
   // ------------------------------------------------------------------
   // Tests
   // ------------------------------------------------------------------
-  task automatic test_smoke();
+  task automatic test_smoke(); /*verilator no_inline_task*/
     int roads[$];
     int expected[$] = '{17, 3, 511, 200};
     tak_event ev;
@@ -339,7 +339,7 @@
   localparam int CUT = 1;
   localparam int FLUSH = 2;
 
-  task automatic test_random();
+  task automatic test_random(); /*verilator no_inline_task*/
     int events = 120;
     int timeout = 700;
     int until_change = 2;
@@ -547,7 +547,7 @@
     $display("random: %0d cuts with a behind word ahead of the late words", cut_behind);
   endtask
 
-  task automatic test_backpressure();
+  task automatic test_backpressure(); /*verilator no_inline_task*/
     max_cycles = 400000;
     random_tables(1);
     load_gap_percent = 50;
@@ -562,7 +562,7 @@
 
   // Odd combination counts: layer hit counts 1, 3 and 5 and odd caps, with
   // the track port stalling at random
-  task automatic test_odd_combs();
+  task automatic test_odd_combs(); /*verilator no_inline_task*/
     int caps[$] = '{7, 1, 9, 0, 3};
     max_cycles = 400000;
     random_tables();
@@ -591,7 +591,7 @@
   endtask
 
   // Long m_track and m_mon stalls at event boundaries
-  task automatic test_track_stall();
+  task automatic test_track_stall(); /*verilator no_inline_task*/
     max_cycles = 400000;
     random_tables();
     boundary_stall_percent = 60;
@@ -607,7 +607,7 @@
     return "closed";
   endfunction
 
-  task automatic test_flush_stalled();
+  task automatic test_flush_stalled(); /*verilator no_inline_task*/
     max_cycles = 400000;
     flush_exact = 1;
     random_tables();
@@ -662,7 +662,7 @@
     end
   endtask
 
-  task automatic test_flush_mid();
+  task automatic test_flush_mid(); /*verilator no_inline_task*/
     max_cycles = 400000;
     random_tables();
     track_ready_percent = 80;
@@ -679,7 +679,7 @@
     random_events(8, 5, 0, 40);
   endtask
 
-  task automatic test_reset_mid();
+  task automatic test_reset_mid(); /*verilator no_inline_task*/
     max_cycles = 600000;
     check_reset_ports = 1;
     random_tables();
@@ -717,7 +717,7 @@
   // Events without roads, with every road unfit, and with all but one road
   // dropped by rw. Patterns use modules 0..3, noise modules 4..5, module 6
   // is invalid and module 7 out of sector.
-  task automatic test_noroad();
+  task automatic test_noroad(); /*verilator no_inline_task*/
     int family = 100;
     max_cycles = 400000;
     tables.regular_modules(8);
@@ -772,7 +772,7 @@
   endtask
 
   // Mode change requested by tag while the event before it is half sent
-  task automatic test_mode_tag();
+  task automatic test_mode_tag(); /*verilator no_inline_task*/
     bit [31:0] value;
     max_cycles = 400000;
     random_tables();
@@ -820,7 +820,7 @@
   endtask
 
   // From six to eight layers with events queued behind stalled outputs
-  task automatic test_mode_6to8();
+  task automatic test_mode_6to8(); /*verilator no_inline_task*/
     max_cycles = 400000;
     random_tables();
     bring_up(PATTERNS, mode0(5, 8'h0, 0, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
@@ -843,7 +843,7 @@
 
   // One layer ending late: under a long timeout nothing is cut, under a
   // short one the layer is cut and the testbench declares it to the model
-  task automatic test_timeout_late();
+  task automatic test_timeout_late(); /*verilator no_inline_task*/
     tak_event ev;
     bit [7:0] tag;
     max_cycles = 400000;
@@ -894,7 +894,7 @@
   // and another layer holds a word that is ahead, in the cut event or in
   // the next one. The model is told where each cut falls, so every count
   // and flag of the events around it is checked.
-  task automatic test_timeout_cut();
+  task automatic test_timeout_cut(); /*verilator no_inline_task*/
     max_cycles = 400000;
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 150);
@@ -965,7 +965,7 @@
     end
   endtask
 
-  task automatic test_six_leftover();
+  task automatic test_six_leftover(); /*verilator no_inline_task*/
     max_cycles = 400000;
     random_tables();
     bring_up(PATTERNS, mode0(5, 8'h0, 0, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
@@ -1003,7 +1003,7 @@
   // A layer with 240 buffered hits under a short timeout: nothing is cut.
   // Two heavy events behind held output ports keep the third from starting
   // until all its words are buffered.
-  task automatic test_timeout_busy();
+  task automatic test_timeout_busy(); /*verilator no_inline_task*/
     max_cycles = 400000;
     rate_tables(0);
     bring_up(PATTERNS, mode0(8, 8'h0, 1, 0, 1, 1, 16, 0), mode1(16'h0, 256), 100);
@@ -1041,7 +1041,7 @@
     end
   endtask
 
-  task automatic test_hit_cap();
+  task automatic test_hit_cap(); /*verilator no_inline_task*/
     int caps[$] = '{0, 1, 5, 17, 256, 300, 511, 3};
     max_cycles = 400000;
     random_tables();
@@ -1062,7 +1062,7 @@
   endtask
 
   // Writes into address holes and malformed packets; nothing fires from a hole
-  task automatic test_holes();
+  task automatic test_holes(); /*verilator no_inline_task*/
     load_beat_t beats[$];
     int holes[$] = '{512, 513, 1000, 2047, 4095};
     max_cycles = 400000;
@@ -1130,7 +1130,7 @@
   endtask
 
   // Full-scale coordinates and constants that saturate the fit
-  task automatic test_saturate();
+  task automatic test_saturate(); /*verilator no_inline_task*/
     bit [15:0] extremes[$] = '{16'd0, 16'd1, 16'd65534, 16'd16383, 16'd16382, 16'd32768};
     max_cycles = 400000;
     tables.modules_per_layer = 2;
@@ -1162,7 +1162,7 @@
   endtask
 
   // Many hits on one superstrip: the per-layer and per-road hit limits
-  task automatic test_repeated_ss();
+  task automatic test_repeated_ss(); /*verilator no_inline_task*/
     max_cycles = 400000;
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 0, 0), mode1(16'h0, 256), 8000);
@@ -1199,7 +1199,7 @@
 
   // Foreign tags: one word far ahead (bad), layers ahead by 1 and by 4,
   // and a stale word behind
-  task automatic test_tag_bad();
+  task automatic test_tag_bad(); /*verilator no_inline_task*/
     max_cycles = 400000;
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
@@ -1228,7 +1228,7 @@
 
   // Run cleared while every layer is inside an event: the event completes,
   // later events are dropped, the datapath goes idle and a load is accepted
-  task automatic test_run_clear_mid();
+  task automatic test_run_clear_mid(); /*verilator no_inline_task*/
     load_beat_t beats[$];
     tak_event ev;
     bit [7:0] tag;
@@ -1265,7 +1265,7 @@
   // Rate: 400 kHz Poisson events, 64 hits per layer, 128 roads of 4
   // combinations, hit-sharing threshold 6 of 8 layers
 
-  task automatic test_rate(bit two_layers);
+  task automatic test_rate(bit two_layers); /*verilator no_inline_task*/
     int events = 300;
     longint start;
     longint sorted[$];
@@ -1388,7 +1388,7 @@
 
   // Port reset alone in mid-traffic: hits, a load, register accesses and
   // both outputs stalling, all active when rst_n falls
-  task automatic test_reset_traffic();
+  task automatic test_reset_traffic(); /*verilator no_inline_task*/
     bit [31:0] m0 = mode0(6, 8'h0, 1, 1, 1, 1, 16, 5);
     bit [31:0] m1 = mode1(16'h0, 256);
     max_cycles = 300000 + 60 * PATTERNS * 3;
@@ -1448,7 +1448,7 @@
   endtask
 
   // A transfer on every port at the first clock edge with rst_n high
-  task automatic test_reset_first();
+  task automatic test_reset_first(); /*verilator no_inline_task*/
     bit [11:0] registers[2] = '{`TAK_R_TIMEOUT, `TAK_R_MODE0};
     bit [31:0] values[2] = '{32'd3000, 32'h0012_3007};
     bit [31:0] reset_values[2] = '{`TAK_TIMEOUT_RESET, `TAK_M0_RESET};
@@ -1548,7 +1548,7 @@
     tables.random_csets(8, 11);
   endfunction
 
-  task automatic test_readout_order();
+  task automatic test_readout_order(); /*verilator no_inline_task*/
     int events = 40;
     void'($value$plusargs("events=%d", events));
     max_cycles = 200000 + 6000 * events;

@@ -3,7 +3,7 @@
   // Two malformed load packets, then a good one: a bad target on a header that carries tlast, and
   // an empty packet whose header has no tlast, so the loader must drain it. The pattern of the
   // good packet must then fire like any other.
-  task automatic test_cov_load_format();
+  task automatic test_cov_load_format(); /*verilator no_inline_task*/
     load_beat_t beats[$];
     int address = 77;
     max_cycles = 200000;
@@ -41,14 +41,14 @@
 
   // The random run with the AXI4-Lite responses stalled at random, so the block must hold bvalid
   // and rvalid with their data
-  task automatic test_cov_axi_stall();
+  task automatic test_cov_axi_stall(); /*verilator no_inline_task*/
     axi_ready_percent = 30;
     test_random();
   endtask
 
   // Every cell of layers, widest don't-care width, bitmap and recovery, each with its own event
   // tag commit, stepping through thresholds 4 to 8, required masks and sharing thresholds
-  task automatic test_cov_modes();
+  task automatic test_cov_modes(); /*verilator no_inline_task*/
     max_cycles = 800000;
     random_tables(1);
     shape_six = 1;
@@ -82,7 +82,7 @@
   // dropped while joining counts in the next event started, and the interface gives no delay
   // from a port word to the start it causes, so a drop that overlaps that delay has no defined
   // event.
-  task automatic test_cov_flush_streaming();
+  task automatic test_cov_flush_streaming(); /*verilator no_inline_task*/
     max_cycles = 400000;
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
@@ -111,7 +111,7 @@
 
   // The same cut with the hit streams held for the flush, so that the model sees every word on
   // the same side of the flush as the block: the rest of the cut event is dropped as joining
-  task automatic test_cov_flush_joining();
+  task automatic test_cov_flush_joining(); /*verilator no_inline_task*/
     max_cycles = 400000;
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);

@@ -31,7 +31,7 @@
     send_next(ev, not_before);
   endtask
 
-  task automatic test_cut_order();
+  task automatic test_cut_order(); /*verilator no_inline_task*/
     tak_event first;
     tak_event second;
     longint late_at;

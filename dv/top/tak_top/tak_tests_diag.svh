@@ -401,7 +401,7 @@
     wait_status_idle();
   endtask
 
-  task automatic test_diag_check();
+  task automatic test_diag_check(); /*verilator no_inline_task*/
     bit [31:0] counts_before[COUNTERS];
     bit [31:0] counts_after[COUNTERS];
     bit [31:0] status_before;
@@ -439,7 +439,7 @@
   endtask
 
   // More than 256 fired patterns: the first 256 are kept, all are counted
-  task automatic test_diag_check_ovf();
+  task automatic test_diag_check_ovf(); /*verilator no_inline_task*/
     int fired;
     bit [17:0] words[8];
     bit [31:0] value;
@@ -516,7 +516,7 @@
     end
   endtask
 
-  task automatic test_diag_check_refuse();
+  task automatic test_diag_check_refuse(); /*verilator no_inline_task*/
     load_beat_t beats[$];
     bit [31:0] status;
     bit [17:0] words[8];
@@ -631,7 +631,7 @@
   endtask
 
   // Flush and port reset during a long check
-  task automatic test_diag_check_flush();
+  task automatic test_diag_check_flush(); /*verilator no_inline_task*/
     bit [31:0] status;
     bit [31:0] value;
     bit [17:0] words[8];
@@ -699,7 +699,7 @@
   endtask
 
   // A flush, then a one-cycle reset, right behind the start while the check event enters the bank
-  task automatic test_diag_check_flush_early();
+  task automatic test_diag_check_flush_early(); /*verilator no_inline_task*/
     bit [31:0] status;
     bit [17:0] words[8];
     int fired;
@@ -1009,7 +1009,7 @@
 
   // A parity error freezes the spy. A second parity error, more traffic
   // and a flush leave it frozen, and a release records again.
-  task automatic test_diag_spy_parity();
+  task automatic test_diag_spy_parity(); /*verilator no_inline_task*/
     max_cycles = 3000000;
     spy_bring_up();
     set_freeze_mask(32'h1 << `TAK_F_PARITY);
@@ -1046,7 +1046,7 @@
 
   // A layer that ends late is closed by the timeout. The monitor is off,
   // so m_mon has no event with the failing tag.
-  task automatic test_diag_spy_timeout();
+  task automatic test_diag_spy_timeout(); /*verilator no_inline_task*/
     tak_event ev;
     bit [7:0] tag;
     max_cycles = 3000000;
@@ -1074,7 +1074,7 @@
 
   // One sector with constants that saturate every fit. The others are
   // zero, so that no other event sets FIT_SAT.
-  task automatic test_diag_spy_fitsat();
+  task automatic test_diag_spy_fitsat(); /*verilator no_inline_task*/
     tak_event ev;
     int address;
     max_cycles = 3000000;
@@ -1102,7 +1102,7 @@
   endtask
 
   // A layer over the hit cap, longer than a tap: the start is overwritten
-  task automatic test_diag_spy_hitcap();
+  task automatic test_diag_spy_hitcap(); /*verilator no_inline_task*/
     tak_event ev;
     max_cycles = 3000000;
     spy_bring_up();
@@ -1132,7 +1132,7 @@
     hit_hold = 0;
   endtask
 
-  task automatic test_diag_spy_reset();
+  task automatic test_diag_spy_reset(); /*verilator no_inline_task*/
     max_cycles = 3000000;
     spy_bring_up();
     set_freeze_mask(32'h1 << `TAK_F_PARITY);
@@ -1165,7 +1165,7 @@
 
   // A flush that cuts an m_track frame freezes on FLUSHED, so the closing
   // end-event word must be recorded
-  task automatic test_diag_spy_flushed();
+  task automatic test_diag_spy_flushed(); /*verilator no_inline_task*/
     longint start;
     max_cycles = 3000000;
     spy_bring_up();
@@ -1234,7 +1234,7 @@
     if (wrong > 1) sb.error($sformatf("%s: %0d of %0d partial writes wrong", name, wrong, strobe_patterns.size()));
   endtask
 
-  task automatic test_diag_strobe();
+  task automatic test_diag_strobe(); /*verilator no_inline_task*/
     bit [31:0] value;
     bit [31:0] status;
     bit [31:0] counts_before[COUNTERS];
@@ -1398,7 +1398,7 @@
   // Header and the first entries go in with run clear. The later entries
   // overwrite patterns that the events in flight fire, so a write taken too
   // early changes their roads as well as breaking the order checked below.
-  task automatic test_diag_load_run();
+  task automatic test_diag_load_run(); /*verilator no_inline_task*/
     load_beat_t beats[$];
     bit [143:0] new_words[OPEN_ENTRIES];
     int planted[4][$] = '{'{10, 41, 43}, '{12, 44, 45}, '{40, 46, 47}, '{44, 47}};
@@ -1576,7 +1576,7 @@
   // behind word opens the event on a second layer and a bad-tag word sits
   // inside it on a third. Every tap must give the failing event from the
   // start that SPY_STATUS reports.
-  task automatic test_diag_spy_tagfault();
+  task automatic test_diag_spy_tagfault(); /*verilator no_inline_task*/
     tak_event ev;
     bit [7:0] tag;
     int layers[8];
@@ -1654,7 +1654,7 @@
   // kept and traffic that resumes 127 tags on is dropped in event S+1,
   // first as bad tags and then as behind, until the tags come round 130
   // events later. With a flush E is forgotten and the same restart runs.
-  task automatic test_diag_stop_lost_tlast();
+  task automatic test_diag_stop_lost_tlast(); /*verilator no_inline_task*/
     tak_event ev;
     bit [7:0] stop;
     bit [7:0] resume;
@@ -1742,7 +1742,7 @@
   // survives the flush, and the first end-event word with the new
   // generation belongs to the first event after the flush. The monitor is
   // off, so that no word of the discarded event leaves on m_mon either.
-  task automatic test_diag_commit_flush();
+  task automatic test_diag_commit_flush(); /*verilator no_inline_task*/
     bit [31:0] m0 = mode0(5, 8'h0, 1, 1, 1, 0, 12, 3);
     bit [31:0] m1 = mode1(16'h5555, 256);
     bit [31:0] value;
@@ -1846,7 +1846,7 @@
     offset = int'(axi_accept_cycle[id] - axi_accept_cycle[start_id]);
   endtask
 
-  task automatic test_diag_check_ovf_read();
+  task automatic test_diag_check_ovf_read(); /*verilator no_inline_task*/
     bit [17:0] words[8];
     bit [31:0] value;
     bit [31:0] status;
@@ -1928,7 +1928,7 @@
   // together with a STATUS read a few cycles after the tlast. When both are
   // taken in one cycle and STATUS shows idle, the start must be accepted
   // and the check must find the pattern just written.
-  task automatic test_diag_check_after_load();
+  task automatic test_diag_check_after_load(); /*verilator no_inline_task*/
     load_beat_t beats[$];
     bit [17:0] words[8];
     bit [31:0] status;
@@ -1995,7 +1995,7 @@
   // to the tlast of the stop tag, and they must not start an event: the
   // datapath goes idle, E is forgotten, a load and a check are taken, and
   // the words are counted in the next event started.
-  task automatic test_diag_stop_late();
+  task automatic test_diag_stop_late(); /*verilator no_inline_task*/
     load_beat_t beats[$];
     tak_event ev;
     bit [7:0] stop;
@@ -2107,7 +2107,7 @@
     response = response_cycle;
   endtask
 
-  task automatic test_diag_spy_read_meet();
+  task automatic test_diag_spy_read_meet(); /*verilator no_inline_task*/
     int meets = 0;
     int early = 0;
     int judged = 0;
@@ -2210,7 +2210,7 @@
   // layers the words of T+1 are dropped without count or flag. Eight- and
   // six-layer events follow, which must see none of it. Noise stays inside
   // usable modules, so the stored hits are the hit words taken.
-  task automatic test_diag_cut_six();
+  task automatic test_diag_cut_six(); /*verilator no_inline_task*/
     bit [31:0] eight_mode = mode0(6, 8'h0, 1, 1, 1, 1, 16, 0);
     bit [31:0] six_mode = mode0(5, 8'h0, 0, 1, 1, 1, 16, 0);
     bit [31:0] m1 = mode1(16'h0, 256);
@@ -2299,7 +2299,7 @@
   // pattern write in the bank tree), the start must be refused and leave
   // the status, mask and results of the check before it as they were.
   // Where it shows idle, the start must run and find the new pattern.
-  task automatic test_diag_check_tree_busy();
+  task automatic test_diag_check_tree_busy(); /*verilator no_inline_task*/
     load_beat_t beats[$];
     bit [17:0] words[8];
     int busy_judged = 0;
@@ -2465,7 +2465,7 @@
   // Requests that meet: a counter read, and a STICKY read, in the cycle
   // the end-event word updates them return the value before the update.
   // A read accepted later returns the new value.
-  task automatic test_diag_meet_read();
+  task automatic test_diag_meet_read(); /*verilator no_inline_task*/
     int seen[3] = '{0, 0, 0};
     max_cycles = 400000;
     random_tables();
@@ -2501,7 +2501,7 @@
   // read sees the update from the cycle after the word was taken, and the
   // clear from the cycle its response is raised, so the two meet when the
   // response comes one cycle after the word.
-  task automatic test_diag_meet_clear();
+  task automatic test_diag_meet_clear(); /*verilator no_inline_task*/
     int seen[3] = '{0, 0, 0};
     max_cycles = 400000;
     random_tables();
@@ -2536,7 +2536,7 @@
   // cycle the end-event word sets the same flag leaves the flag set. They
   // meet when the response comes one cycle after the word was taken, the
   // first cycle in which a read sees the flag.
-  task automatic test_diag_meet_sticky();
+  task automatic test_diag_meet_sticky(); /*verilator no_inline_task*/
     int seen[3] = '{0, 0, 0};
     max_cycles = 400000;
     random_tables();
@@ -2571,7 +2571,7 @@
   // recording. A release before it lets the word freeze them, a release
   // after it undoes the freeze. The word is the only m_track word after
   // the release, so tap 9 holds it exactly when frozen.
-  task automatic test_diag_meet_release();
+  task automatic test_diag_meet_release(); /*verilator no_inline_task*/
     int seen[3] = '{0, 0, 0};
     max_cycles = 400000;
     random_tables();
@@ -2615,7 +2615,7 @@
   // Requests that meet: a read and a write of one register in one cycle.
   // The read returns the value before the write, and a read accepted from
   // the cycle of the write response on returns the new value.
-  task automatic test_diag_meet_same_register();
+  task automatic test_diag_meet_same_register(); /*verilator no_inline_task*/
     bit [11:0] addresses[5] = '{`TAK_R_IRQ_MASK, `TAK_R_TIMEOUT, `TAK_R_MODE1, 12'(`TAK_R_CHECK_WORD0 + 12), `TAK_R_SPY_ADDR};
     bit [31:0] writable[5] = '{32'hFFFF_FFFF, 32'h0000_FFFF, 32'h01FF_FFFF, 32'h0003_FFFF, 32'h000F_FFFF};
     int together = 0;
@@ -2678,7 +2678,7 @@
     end
   endfunction
 
-  task automatic test_diag_flush_twice();
+  task automatic test_diag_flush_twice(); /*verilator no_inline_task*/
     bit [31:0] status;
     bit [31:0] value;
     max_cycles = 400000;
@@ -2774,7 +2774,7 @@
       if (s_load_tready) sb.error($sformatf("cycle %0d: s_load tready while the flush is busy", cycle));
     end
 
-  task automatic test_diag_flush_load();
+  task automatic test_diag_flush_load(); /*verilator no_inline_task*/
     int mid_load = 0;
     max_cycles = 600000;
     random_tables();
@@ -2816,7 +2816,7 @@
   // CHECK_RESULT reads while it is busy return the oldest address stored
   // so far, or 0. The check fires 300 patterns, and the reads come early,
   // before the FIFO can fill, so the addresses after them stay countable.
-  task automatic test_diag_check_write_busy();
+  task automatic test_diag_check_write_busy(); /*verilator no_inline_task*/
     bit [17:0] words[8];
     bit [17:0] later_words[8];
     bit [31:0] status;
@@ -2895,7 +2895,7 @@
     expect_reg(`TAK_R_BUILD, build, 32'hFFFF_FFFF, {"BUILD ", when});
   endtask
 
-  task automatic test_diag_version();
+  task automatic test_diag_version(); /*verilator no_inline_task*/
     max_cycles = 1000000;
     if (ID_RELEASE[31:8] != {"T", "A", "K"} || ID_RELEASE[7:4] != 4'd1 || ID_RELEASE[3:0] != 4'd0)
       $fatal(1, "TEST FAILED: the testbench's ID value does not spell TAK release 1.0");

@@ -376,7 +376,7 @@
                          round, outputs_quiet_track, outputs_quiet_mon));
   endtask
 
-  task automatic test_reset_at();
+  task automatic test_reset_at(); /*verilator no_inline_task*/
     string name = "idle";
     int moment;
     int rounds = 12;
@@ -597,7 +597,7 @@
     wait_drained(50);
   endtask
 
-  task automatic test_flush_at();
+  task automatic test_flush_at(); /*verilator no_inline_task*/
     string name = "idle";
     int moment;
     int rounds = 8;
@@ -691,7 +691,7 @@
       sb.error($sformatf("%s: event %0d ran with generation %0d, expected %0d", what, tag, word[`TAK_EE_GEN], expected));
   endtask
 
-  task automatic test_mode_mid();
+  task automatic test_mode_mid(); /*verilator no_inline_task*/
     string field = "threshold";
     bit [31:0] sets0[2];
     bit [31:0] sets1[2];
@@ -773,7 +773,7 @@
   // which the taker moves to the next event must be the same in every
   // round, because the start does not move.
   // ------------------------------------------------------------------
-  task automatic test_mode_start();
+  task automatic test_mode_start(); /*verilator no_inline_task*/
     bit [31:0] sets0[2] = '{mode0(6, 8'h00, 1, 0, 0, 1, 16, 0), mode0(7, 8'h81, 1, 1, 1, 1, 2, 3)};
     bit [31:0] sets1[2] = '{mode1(16'h0, 256), mode1(16'hAAAA, 40)};
     int first_offset = -8;
@@ -1028,7 +1028,7 @@
       sb.error("no end-event word was taken in the cycle before a clear or in its cycle, so the rule was not exercised");
   endtask
 
-  task automatic test_clear_at();
+  task automatic test_clear_at(); /*verilator no_inline_task*/
     string part = "both";
     int rounds = 0;
     void'($value$plusargs("part=%s", part));

@@ -379,7 +379,7 @@
   // The run is set again, with or without the clear, once the block is idle
   // and the lanes are held, because a restart under traffic would leave the
   // event that takes the join drops to the block's start timing.
-  task automatic test_random_run();
+  task automatic test_random_run(); /*verilator no_inline_task*/
     int events = 200;
     int stops = 0;
     int cleared = 0;
@@ -427,7 +427,7 @@
     else test_random_run();
   endtask
 
-  task automatic test_run_at();
+  task automatic test_run_at(); /*verilator no_inline_task*/
     string part = "stop";
     int rounds = 0;
     bit clear = $test$plusargs("clear");

@@ -258,7 +258,7 @@
     return ev;
   endfunction
 
-  task automatic test_stress_big();
+  task automatic test_stress_big(); /*verilator no_inline_task*/
     int full[8] = '{2, 2, 2, 2, 2, 2, 2, 2};
     int addresses[$];
     max_cycles = 3000000;
@@ -370,7 +370,7 @@
         end
   endfunction
 
-  task automatic test_stress_rw();
+  task automatic test_stress_rw(); /*verilator no_inline_task*/
     int events = 60;
     void'($value$plusargs("events=%d", events));
     max_cycles = 400000 + 20000 * events;
@@ -443,7 +443,7 @@
     return ev;
   endfunction
 
-  task automatic test_stress_dedup();
+  task automatic test_stress_dedup(); /*verilator no_inline_task*/
     int shares[$] = '{7, 6, 3, 1, 8, 5};
     max_cycles = 2000000;
     dedup_tables();
@@ -498,7 +498,7 @@
     $display("cycle %0d: sink phase %0d, patterns %0d and %0d", cycle, phase % 5, ready_pattern[0], ready_pattern[1]);
   endtask
 
-  task automatic test_stress_burst();
+  task automatic test_stress_burst(); /*verilator no_inline_task*/
     int events = 400;
     tak_event heavy = new(0);
     void'($value$plusargs("events=%d", events));
@@ -555,7 +555,7 @@
   // the early layers while a late one is awaited. The timeout is off or
   // long enough never to expire, and the model is told of no cut.
   // ------------------------------------------------------------------
-  task automatic test_stress_skew();
+  task automatic test_stress_skew(); /*verilator no_inline_task*/
     int events = 300;
     int timeout = 0;
     longint start;
@@ -601,7 +601,7 @@
   // again in the middle of the packets, which must wait for the next stop.
   // The next events plant both the old and the new words.
   // ------------------------------------------------------------------
-  task automatic test_stress_reload();
+  task automatic test_stress_reload(); /*verilator no_inline_task*/
     bit [143:0] old_words[$];
     int fired[$];
     max_cycles = 2000000;
@@ -708,7 +708,7 @@
     return 16'((int'($signed(coord)) + 32768) >> 1);
   endfunction
 
-  task automatic test_stress_fullscale();
+  task automatic test_stress_fullscale(); /*verilator no_inline_task*/
     bit [15:0] edges[$] = '{16'h7FFF, 16'h8000, 16'h7FFE, 16'h8001, 16'h7FFD, 16'h8002};
     max_cycles = 1500000;
     tables.modules_per_layer = 3;
@@ -787,7 +787,7 @@
     return ev;
   endfunction
 
-  task automatic test_stress_combs();
+  task automatic test_stress_combs(); /*verilator no_inline_task*/
     int two[8] = '{2, 2, 2, 2, 2, 2, 2, 2};
     int majority[8] = '{3, 2, 2, 0, 2, 2, 2, 3};
     int three[8] = '{2, 2, 2, 2, 2, 2, 2, 3};
@@ -846,7 +846,7 @@
     return ev;
   endfunction
 
-  task automatic test_stress_repeat();
+  task automatic test_stress_repeat(); /*verilator no_inline_task*/
     max_cycles = 1500000;
     variant_tables();
     stress_start(READY_MIXED);
@@ -861,7 +861,7 @@
   endtask
 
   // One event sends 131,072 tracks, more than TRACKS holds, with both sinks free
-  task automatic test_stress_tracks();
+  task automatic test_stress_tracks(); /*verilator no_inline_task*/
     int two[8] = '{2, 2, 2, 2, 2, 2, 2, 2};
     int one[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
     max_cycles = 1000000;

@@ -96,7 +96,7 @@
   // without a flag. Every other cut slows both sinks to one beat in 20
   // cycles, so that the cut event waits behind older events.
   // ------------------------------------------------------------------
-  task automatic test_stress_skew_cut();
+  task automatic test_stress_skew_cut(); /*verilator no_inline_task*/
     int events = 160;
     int timeout = 4000;
     longint start;
@@ -226,7 +226,7 @@
     lane_budget = '{default: -1};
   endtask
 
-  task automatic test_stress_cut_flush();
+  task automatic test_stress_cut_flush(); /*verilator no_inline_task*/
     int rounds = 32;
     int timeout = 1000;
     void'($value$plusargs("rounds=%d", rounds));
@@ -319,7 +319,7 @@
       if (load_last) load_tlast_cycle = cycle;
     end
 
-  task automatic test_meet_status_load();
+  task automatic test_meet_status_load(); /*verilator no_inline_task*/
     int at_header[int];
     int at_tlast[int];
     max_cycles = 400000;

@@ -293,7 +293,7 @@
   // ready high and no beat between a release and the step's last end-event
   // word are printed but not judged, since no rate is specified there.
   // ------------------------------------------------------------------
-  task automatic test_track_release(bit mid);
+  task automatic test_track_release(bit mid); /*verilator no_inline_task*/
     int steps = 320;
     void'($value$plusargs("steps=%d", steps));
     max_cycles = 100000 + 2500 * steps;
@@ -330,7 +330,7 @@
   // tready toggling every cycle, in both phases, from a full store and from
   // the first word of a frame, and in the patterns 1 of 3 and 2 of 3
   // ------------------------------------------------------------------
-  task automatic test_track_toggle();
+  task automatic test_track_toggle(); /*verilator no_inline_task*/
     int stalled[6] = '{1, 1, 1, 2, 1, 1};
     int ready[6] = '{1, 1, 1, 1, 2, 1};
     int lead[6] = '{600, 601, 0, 500, 500, 700};
@@ -355,7 +355,7 @@
   // before every end-event word, before the first track of a frame and
   // before a few tracks inside a frame, and short otherwise.
   // ------------------------------------------------------------------
-  task automatic test_track_one_beat();
+  task automatic test_track_one_beat(); /*verilator no_inline_task*/
     int rounds = 6;
     void'($value$plusargs("rounds=%d", rounds));
     max_cycles = 200000 + 60000 * rounds;
@@ -382,7 +382,7 @@
   // ready cycles. The events are queued back to back, so each long stall
   // fills the store with whatever follows.
   // ------------------------------------------------------------------
-  task automatic test_track_long_stalls();
+  task automatic test_track_long_stalls(); /*verilator no_inline_task*/
     int events = 24;
     void'($value$plusargs("events=%d", events));
     max_cycles = 200000 + 30000 * events;
@@ -416,7 +416,7 @@
   // only, between heavy events, under a held m_track released all at once,
   // toggling, or one cycle at a time
   // ------------------------------------------------------------------
-  task automatic test_track_empty_events();
+  task automatic test_track_empty_events(); /*verilator no_inline_task*/
     max_cycles = 600000;
     track_bring_up(1);
     judge_end_percent = 60;
@@ -480,7 +480,7 @@
   // m_track alone keeps the flush busy, and the words on it must be a
   // prefix of the model's followed by the closing word.
   // ------------------------------------------------------------------
-  task automatic test_track_flush_full();
+  task automatic test_track_flush_full(); /*verilator no_inline_task*/
     int words[8] = '{1, 2, 7, 40, 3, 1, 100, 5};
     int release_after[8] = '{0, 1, 2, 30, 300, 3, 0, 64};
     max_cycles = 400000;
@@ -546,7 +546,7 @@
   // offered a transfer and m_track is ready, so each takes one at the first
   // edge with rst_n high, and m_track must stay idle until events run again.
   // ------------------------------------------------------------------
-  task automatic test_track_reset_full();
+  task automatic test_track_reset_full(); /*verilator no_inline_task*/
     bit [31:0] m0 = track_mode0(1);
     bit [31:0] m1 = mode1(16'h0, 256);
     int words[5] = '{1, 9, 60, 2, 130};

@@ -4,6 +4,12 @@
 module tb_tak_top;
   import tak_tb_pkg::*;
 
+  // The run tasks and the busiest helpers carry no_inline_task, so that each becomes a C++
+  // function of its own. Inlined, they made the initial block one function of a million lines,
+  // for which gcc needed more than 8 GB at -O0. IMPURE is turned off because every such task uses
+  // testbench variables, and Verilator's timing scheduler follows those writes through the calls.
+  // verilator lint_off IMPURE
+
   parameter int NUM_BANKS = 1;
   parameter int BANK_PATTERNS = 512;
   localparam int PATTERNS = NUM_BANKS * BANK_PATTERNS;
@@ -199,7 +205,6 @@ module tb_tak_top;
   bit           axi_w_done;
   bit           axi_awvalid;
   bit           axi_wvalid;
-  bit           axi_arvalid;
   bit [11:0]    axi_awaddr;
   bit [11:0]    axi_araddr;
   bit [31:0]    axi_wdata;
@@ -212,8 +217,15 @@ module tb_tak_top;
   bit           axi_b_done;
   bit           axi_r_done;
   bit [31:0]    axi_pair_data;
+  // Some run tasks force arvalid or set the ready bits with blocking writes. As functions of
+  // their own they hide from Verilator that these writes come from the initial block, so it
+  // reports BLKANDNBLK, although it commits the always blocks' writes to these bits through a
+  // mask just as it did with the tasks inlined.
+  // verilator lint_off BLKANDNBLK
+  bit           axi_arvalid;
   bit           axi_bready = 1'b1;
   bit           axi_rready = 1'b1;
+  // verilator lint_on BLKANDNBLK
   int           axi_ready_percent = 100;
   int           axi_busy_cycles = 0;
   int           axi_limit = 2000;
@@ -708,18 +720,18 @@ module tb_tak_top;
     while (!axi_result.exists(id)) @(posedge clk);
   endtask
 
-  task automatic reg_write(bit [11:0] address, bit [31:0] data);
+  task automatic reg_write(bit [11:0] address, bit [31:0] data); /*verilator no_inline_task*/
     int id = axi_submit(1, address, data);
     axi_wait(id);
   endtask
 
-  task automatic reg_read(bit [11:0] address, output bit [31:0] data);
+  task automatic reg_read(bit [11:0] address, output bit [31:0] data); /*verilator no_inline_task*/
     int id = axi_submit(0, address, 0);
     axi_wait(id);
     data = axi_result[id];
   endtask
 
-  task automatic expect_reg(bit [11:0] address, bit [31:0] expected, bit [31:0] mask, string name);
+  task automatic expect_reg(bit [11:0] address, bit [31:0] expected, bit [31:0] mask, string name); /*verilator no_inline_task*/
     bit [31:0] value;
     reg_read(address, value);
     if ((value & mask) != (expected & mask))
@@ -741,7 +753,7 @@ module tb_tak_top;
     while (load_queue.size() > 0 || load_valid) @(posedge clk);
   endtask
 
-  task automatic load_tables(int pattern_count);
+  task automatic load_tables(int pattern_count); /*verilator no_inline_task*/
     load_beat_t beats[$];
     tables.pack_all(beats, pattern_count);
     load(beats);
@@ -751,7 +763,7 @@ module tb_tak_top;
   // soon as its words are in while the block may start it much later. So
   // once the target of the last commit has been sent we wait for the block
   // to take it before committing again.
-  task automatic commit(bit [31:0] m0, bit [31:0] m1, bit by_tag, bit [7:0] tag);
+  task automatic commit(bit [31:0] m0, bit [31:0] m1, bit by_tag, bit [7:0] tag); /*verilator no_inline_task*/
     if (!schedule_pending) begin
       bit [31:0] status;
       do reg_read(`TAK_R_STATUS, status); while (status[1]);
@@ -789,13 +801,13 @@ module tb_tak_top;
     for (int l = 0; l < 6; l++) if (ev.end_gap[l] < 3) ev.end_gap[l] = 3;
   endfunction
 
-  task automatic set_run(bit run);
+  task automatic set_run(bit run); /*verilator no_inline_task*/
     reg_write(`TAK_R_CTRL, {31'h0, run});
   endtask
 
   // Hold the hit streams while the run bit changes, so that no word meets
   // the write in the same cycle
-  task automatic set_run_quiet(bit run);
+  task automatic set_run_quiet(bit run); /*verilator no_inline_task*/
     hit_hold = 1;
     while (hit_valid.or() != 0) @(posedge clk);
     set_run(run);
@@ -848,7 +860,7 @@ module tb_tak_top;
     hit_queue[layer].push_back(item);
   endfunction
 
-  task automatic send(tak_event ev, longint not_before = 0);
+  task automatic send(tak_event ev, longint not_before = 0); /*verilator no_inline_task*/
     bit eight = eight_layers(ev.tag) && !shape_six;
     if (ev.skip.or() == 0) begin
       sb.first_in[ev.tag] = -1;
@@ -894,7 +906,7 @@ module tb_tak_top;
   endtask
 
   // Every expected word seen, then a quiet interval for extra words
-  task automatic wait_drained(int quiet = 300);
+  task automatic wait_drained(int quiet = 300); /*verilator no_inline_task*/
     wait_sent();
     clocks(4);
     while (!sb.drained()) @(posedge clk);
@@ -932,7 +944,7 @@ module tb_tak_top;
   // writes the shadow registers while a commit is pending
   bit [7:0] next_tag = 0;
 
-  task automatic random_events(int count, int planted_max, int commit_percent, int gap_max);
+  task automatic random_events(int count, int planted_max, int commit_percent, int gap_max); /*verilator no_inline_task*/
     for (int i = 0; i < count; i++) begin
       tak_event ev;
       if (chance(commit_percent)) begin
@@ -959,7 +971,7 @@ module tb_tak_top;
   endtask
 
   // Reset, identity, tables, mode and run
-  task automatic bring_up(int pattern_count, bit [31:0] m0, bit [31:0] m1, int timeout);
+  task automatic bring_up(int pattern_count, bit [31:0] m0, bit [31:0] m1, int timeout); /*verilator no_inline_task*/
     port_reset(8);
     expect_reg(`TAK_R_ID, `TAK_ID_VALUE, 32'hFFFF_FFFF, "ID");
     expect_reg(`TAK_R_BUILD, {8'h0, 16'(BANK_PATTERNS), 8'(NUM_BANKS)}, 32'h00FF_FFFF, "BUILD");
@@ -981,7 +993,7 @@ module tb_tak_top;
   // End-of-test checks
   // ------------------------------------------------------------------
   // A register read against the model's value of it
-  task automatic check_reg(bit [11:0] address, bit [31:0] mask, string name);
+  task automatic check_reg(bit [11:0] address, bit [31:0] mask, string name); /*verilator no_inline_task*/
     bit [31:0] value;
     bit [31:0] expected;
     reg_read(address, value);
