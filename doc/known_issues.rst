@@ -170,7 +170,10 @@ Sign-off items not done
   CTRL-write runs. A second build with ``GLS_TB_GB=12`` was stopped unfinished after 16 minutes,
   when the working time ran out. A third try, with ``GLS_TB_GB=14``, was stopped before the
   testbench build, because the Verible formatting of the FIFO and the RAM models touched files that
-  every part reads, so every part was being synthesized again, the fitter alone in about an hour. tb_tak_top runs diag_version only, which sends 12 events with roads
+  every part reads, so every part was being synthesized again, the fitter alone in about an hour.
+  The run tasks of tb_tak_top have since become C++ functions of their own. On the one-bank RTL the
+  testbench build then took 0.7 GB in gcc and 4 minutes on two slots, and ``GLS_TB_GB`` is now 4. It
+  has not been built on the netlist since. tb_tak_top runs diag_version only, which sends 12 events with roads
   and tracks and reads ID and SIZES. On the netlist, tb_tak_top leaves out the bound checkers and
   the coverage sampling inside the design (``TAK_GLS``), and Verilator runs it with two values, so X
   is seen only in the Icarus reset run. The reset step needs 9.4 GB in Icarus and runs only with
@@ -492,9 +495,10 @@ Verification weaknesses
   The runs took 1,495 s, the mutant runs 191 s, the proofs 800 s and the mutant proofs 292 s. The
   closing run before these runs and jobs were added took 48.2 core-minutes. CI was not run on a
   machine of two cores, where the same CPU time over two slots gives about an hour and a half,
-  within CI's limit of 120 minutes but not within our budget. Splitting the top-level testbench's
-  initial block, or moving more mutant folders out of CI's share, would bring it down, and
-  neither was done.
+  within CI's limit of 120 minutes but not within our budget. The run tasks of the top-level
+  testbench have since become C++ functions of their own, which cut its coverage build on two
+  slots from 21 to 9 minutes and from 1,553 s to 1,006 s of gcc CPU, measured alone and not in a
+  CI run. Moving more mutant folders out of CI's share was not done.
 
 * CI runs the one-bank build only. The full-build runs (dv/top/tak_top/runs.full) run in ``make
   test`` and ``make test-full``, which took 31.4 core-minutes of CPU on two slots in its last run,

@@ -14,7 +14,7 @@ steps=${GLS_STEPS:-test reset_x}
 rtl_parts=${GLS_RTL:-}
 reserve=${GLS_RESERVE_GB:-2}
 process_gb=${GLS_PROCESS_GB:-6}
-testbench_gb=${GLS_TB_GB:-8}
+testbench_gb=${GLS_TB_GB:-4}
 assign=${GLS_ASSIGN:-1}
 split=${GLS_SPLIT-tak_fit.u_prod}
 reset_lengths=${GLS_RESET_CYCLES:-1}
@@ -151,9 +151,9 @@ top_test() {
   local rc register expect values
   build_blocks || return
 
-  # The initial block of the testbench, with every task inlined, is one C++ function for which
-  # gcc holds 6 GB even at -O0 and runs out of address space under a 6 GB cap, so this step has a
-  # cap of its own (GLS_TB_GB).
+  # This step has a cap of its own (GLS_TB_GB). On the one-bank RTL the testbench build took
+  # 0.7 GB in gcc and 0.35 GB in Verilator, and both passed under a cap of 1.5 GB. The part builds
+  # took Verilator about 70 MB per MB of netlist, so the 10 MB top netlist should add 0.7 GB.
   cap_gb=$testbench_gb step "verilator build" "$out/verilator.log" \
     verilator --binary --timing "${verilator_options[@]}" -DTAK_GLS +incdir+rtl +incdir+dv/model \
     +incdir+dv/top/tak_top "${wrappers[@]}" "$netlist/$design.v" "${search[@]}" \

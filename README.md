@@ -257,10 +257,11 @@ testbench failed there ("m_track_tvalid = 0000000x at cycle 700"), after 657 s.
 
 Each step is stopped, and fails, when less than `GLS_RESERVE_GB` (2) of memory is left on the
 machine, and no process may take more than `GLS_PROCESS_GB` (6) of address space. The top-level
-build has a cap of its own, `GLS_TB_GB` (8), because gcc needs more for the initial block of
-tb_tak_top. In the last run it reached 7.5 GB there and ran out of address space under that cap. On
-the whole netlist the part builds took 3.1 GB at most and Icarus needed 9.4 GB, so the reset step
-needs `GLS_PROCESS_GB=12`. The other settings are these:
+build has a cap of its own, `GLS_TB_GB` (4). In the last run, with every run task of tb_tak_top
+inlined into one C++ function, gcc reached 7.5 GB there and ran out of address space under the cap
+of 8 GB that it had then. The run tasks are now functions of their own, and the same build on the
+one-bank RTL takes 0.7 GB. On the whole netlist the part builds took 3.1 GB at most and Icarus
+needed 9.4 GB, so the reset step needs `GLS_PROCESS_GB=12`. The other settings are these:
 
 | Variable | Default | Use |
 |---|---|---|
