@@ -6,14 +6,9 @@ memory and fits every hit combination of the matched roads with a linearized fix
 event after event, on one 360 MHz clock in ASAP7. This tree is a release candidate, and its ID
 register reads 0x5441_4B10. It contains every unit and run-time mode that the Tacking-AM
 requirements list, with two event contexts, check-pattern, the spy buffers and the counters, along
-with the C reference model, the testbenches, the proofs and the mutant table. One run of
-``make test`` and ``make ci`` fails, run_resume_at, where the reference model forgets the expected
-tag earlier than the block and either outcome meets the specification. No data corruption or hang is
-known. It is not a release yet, because sign-off is open and some targets are missed. Three pieces
-of RTL have no routed layout and three are in no partition, the ingress layout has negative setup
-slack, three layouts end under the hold margin, two or three are older than their RTL, no layout
-holds 512 patterns and none with a reset has its reset paths timed. What is not met, below, lists
-every miss.
+with the C reference model, the testbenches, the proofs and the mutant table. No data corruption or
+hang is known. It is not a release yet, because sign-off is open and some targets are missed, and
+What is not met, at the end, lists every miss.
 
 Changes in this candidate
 -------------------------
@@ -31,32 +26,31 @@ Changes in this candidate
 * A layer closed by the timeout starts an event on a word behind its cut tag, as any layer does,
   and only late words of the cut and 6-layer leftovers are kept from starting one.
 * The SIZES register and the release number in ID.
-* Proofs of the FIFOs, the fitter's credits, the pattern, the leaf encoder and the readout of bank
-  and penc, and code and functional coverage, in CI, and 170 mutant rows over every RTL file but
-  the two register-file wrappers, most of them in CI.
-* ``make synth`` synthesizes and times the whole design, with repeated modules linked as parts (16
-  minutes for the parts on three jobs in the last run, 15 of them for the fitter, whose own
-  synthesis took 69 minutes with the track FIFO in flops).
+* The fixes of the faults found by the tests (below).
 * The track FIFO of the fitter sits in two banks of register files with prefetch registers
   (12 macros and 8,418 cells instead of 114,846 cells of flops), and each multiplier row of the
   fitter takes its own copy of the hit coordinate.
-* tlast of m_track and m_mon is reset, so every control output is known after reset.
-* A proof that the fired flops hold the matching rule's set at every leaf load, and SymbiYosys
-  miters at reduced sizes for three mutant rows that are equivalent to the product (m49, m50
-  and m80).
-* Layout of partitions with port delays on the clock of a register of the partition, a netlist
-  check with a simulation fallback, ``make gls`` and the reset testbench from unknown state.
-* The trailer count TRACKS saturates at 0xFFFF instead of wrapping, IDLE_DROPS counts a word
-  dropped in the cycle a flush takes effect, and a counter clear also clears the drops still on
-  their way to the counter. stress_tracks, reset_first_flush and reset_first_flush_clear,
-  written from the specification, found all three.
-* Synthesis keeps every synchronous reset as the last gate ahead of its flop, so the netlist
-  leaves reset from X in simulation as it does in silicon.
 * Each hit place of the fitter's product front end is a module of its own (tak_fit_prod_hit),
-  which can be laid out alone and meets the 1.5 ns stage rule before placement. eqy proves the
-  front end equivalent to the one before the change (``make formal-fitsplit``, outside CI).
-* Seven of the eight waived mutant rows are proved equivalent by eqy, Yosys and SymbiYosys, and
+  which can be laid out alone, and eqy proves the front end equivalent to the one before the
+  change (``make formal-fitsplit``).
+* ``make synth`` synthesizes and times the whole design, with repeated modules linked as parts,
+  and synthesis keeps every synchronous reset as the last gate ahead of its flop, so the netlist
+  leaves reset from X in simulation as it does in silicon.
+* Layout of partitions with port delays on the clock of a register of the partition, a netlist
+  check with a simulation fallback, ``make pnr-floorplan``, ``make gls`` and the reset testbench
+  from unknown state. The glue around the units is cut into three partitions of its own (bankrest,
+  fitrest and toprest).
+* Proofs of the FIFOs, the fitter's credits, the pattern, the leaf encoder and the readout of bank
+  and penc, a proof that the fired flops hold the matching rule's set at every leaf load, and code
+  and functional coverage, all in CI.
+* 170 mutant rows over every RTL file but the two register-file wrappers, most of them in CI.
+  Seven of the eight rows that were waived are proved equivalent by eqy, Yosys and SymbiYosys, and
   the eighth left the table with its line.
+* The reference model runs one instance per open outcome. A run set that finds the stop tag
+  drained keeps one instance that holds the expected tag and one that forgets it, and the block's
+  words must follow one of them whole (run_resume_at, run_resume_mixed).
+* The run tasks of the top-level testbench and its busiest helpers are C++ functions of their own
+  (``/*verilator no_inline_task*/``) instead of one inlined initial block.
 
 Faults found by the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -65,38 +59,28 @@ These runs, all written from the specification, failed until the fault they foun
 pass now. Each fix is described in the design document (Tacking-AM design) under the section
 given.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Run", "Fault found", "Fixed in"
    :widths: 28 48 24
 
-   * - Run
-     - Fault found
-     - Fixed in
-   * - tak_top/random_run (seed 247)
-     - the reference model returned its last expected tag in STATUS[31:24] after a stop had
-       drained every layer, where the specification gives 0
-     - the model, which now reads 0 there
-   * - tak_top/stress_tracks
-     - TRACKS wrapped modulo 2^16 on an event of 131,072 tracks
-     - tak_dedup
-   * - tak_top/reset_first_flush and reset_first_flush_clear
-     - IDLE_DROPS missed a word in a port's input register at a flush, and a counter clear missed
-       the drops still on their way to the counter
-     - tak_ingress and tak_csr
-   * - the reset testbench on the RTL (``make reset-x``)
-     - m_track_tlast and m_mon_tlast at X from reset until the first word on their port
-     - tak_mon and tak_dedup
-   * - the reset testbench on a mixed netlist (``make gls``, outside CI)
-     - a failure on s_load_tready at cycle 44 after reset, because synthesis had merged the
-       synchronous resets into the next-state logic
-     - Synthesis and layout
-   * - tak_top/diag_cut_six and cut_order
-     - a 6-layer event ending on layer 6 or 7 replaced the tag of a pending timeout cut, and a
-       layer closed by the timeout could not start an event on a word behind the cut tag
-     - tak_ingress
+   "tak_top/random_run (seed 247)", "the reference model returned its last expected tag in
+   STATUS[31:24] after a stop had drained every layer, where the specification gives 0", "the model,
+   which now reads 0 there"
+   "tak_top/stress_tracks", "TRACKS wrapped modulo 2^16 on an event of 131,072 tracks", "tak_dedup"
+   "tak_top/reset_first_flush and reset_first_flush_clear", "IDLE_DROPS missed a word in a port's
+   input register at a flush, and a counter clear missed the drops still on their way to the
+   counter", "tak_ingress and tak_csr"
+   "the reset testbench on the RTL (``make reset-x``)", "m_track_tlast and m_mon_tlast at X from
+   reset until the first word on their port", "tak_mon and tak_dedup"
+   "the reset testbench on a mixed netlist (``make gls``)", "a failure on s_load_tready at cycle 44
+   after reset, because synthesis had merged the synchronous resets into the next-state
+   logic", "Synthesis and layout"
+   "tak_top/diag_cut_six and cut_order", "a 6-layer event ending on layer 6 or 7 replaced the tag of
+   a pending timeout cut, and a layer closed by the timeout could not start an event on a word
+   behind the cut tag", "tak_ingress"
 
 The formal harnesses also run in Verilator from random initial state (``make formal``,
-tb_formal_sim). That run first failed in the harnesses and checkers, never in the RTL: two
+tb_formal_sim). That run first failed in the harnesses and checkers, never in the RTL. Two
 reference registers held their proof's initial value only in the proof, two cleared checks read a
 register that starts random, one depth assumption applied during reset, the road count of the
 testbench included the cycle before reset, and on some seeds a header held after the last stimulus
@@ -110,27 +94,20 @@ and rtl/tak_formal.f (one bank of 16). Most top-level runs use the one-bank buil
 dv/top/tak_top/runs, and the runs in dv/top/tak_top/runs.full use the full build. The runner
 (dv/run_tests.py) compiles each testbench once per build through ccache and runs every run side by
 side on ``nproc`` slots (``JOBS`` overrides the count), printing the CPU time of every job and the
-total. Builds go to build/ unless ``BUILD_DIR`` is given. A single unit test runs with
-``make test-unit UNIT=<name>``.
+total. Builds go to build/ unless ``BUILD_DIR`` is given.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Folder", "Content"
 
-   * - Folder
-     - Content
-   * - ``rtl/``
-     - Verilog-2005 RTL, one module per file, ``rtl/lib/`` RAM and FIFO wrappers, ``.f`` file lists
-       per build
-   * - ``dv/``
-     - testbenches (``top/``, ``unit/``), bound assertion checkers (``check/``), proofs
-       (``formal/``), gate-level scripts and testbenches (``gls/``), C reference model (``model/``),
-       toy detector (``toy/``), test inputs (``tests/``), mutant tooling (``mutants/``)
-   * - ``doc/``
-     - specification, design, design review, release notes and known issues (reStructuredText)
-   * - ``sw/``
-     - ``tak_regs.h``, register and word formats for software
-   * - ``syn/``
-     - synthesis and layout configuration
+   "``rtl/``", "Verilog-2005 RTL, one module per file, ``rtl/lib/`` RAM and FIFO wrappers, ``.f``
+   file lists per build"
+   "``dv/``", "testbenches (``top/``, ``unit/``), bound assertion checkers (``check/``), proofs
+   (``formal/``), gate-level scripts and testbenches (``gls/``), C reference model (``model/``), toy
+   detector (``toy/``), test inputs (``tests/``), mutant tooling (``mutants/``)"
+   "``doc/``", "specification, design, design review, release notes and known issues
+   (reStructuredText)"
+   "``sw/``", "``tak_regs.h``, register and word formats for software"
+   "``syn/``", "synthesis and layout configuration"
 
 CI runs .ci/run, which calls ``make ci``. Before that it installs make, gcc, g++, ccache, Icarus
 Verilog and NumPy (python3-numpy) from Debian where they are missing. The other tools are not
@@ -154,61 +131,37 @@ roads and 4 combinations per road.
 Use cases
 ~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Target", "Figure", "Make target", "Met"
    :widths: 30 40 20 10
 
-   * - Target
-     - Figure
-     - Make target
-     - Met
-   * - At least 99.9% of unsaturated parameters within 1 LSB of the double-precision NumPy fit
-       with the same constants, over 100,000 combinations or more
-     - 100.000% of 1,069,272 parameters from 214,019 combinations
-     - ``make test-unit UNIT=tak_fit`` (post)
-     - yes
-   * - No unsaturated parameter beyond 4 LSB
-     - largest error 0.937 LSB
-     - ``make test-unit UNIT=tak_fit`` (post)
-     - yes
-   * - Restored coordinates within 1 LSB on 99% of majority fits
-     - 99.59% of 102,071 majority fits
-     - ``make test-unit UNIT=tak_fit`` (post)
-     - yes
-   * - 99th-percentile latency from the last input word to the end-event word under 6 us, full
-       build, extra hits on one layer (1,000 events)
-     - 881 cycles, 2.45 us (largest 1,313 cycles)
-     - ``make rate-full``
-     - yes
-   * - The same with the extra hits on two layers (1,000 events)
-     - 902 cycles, 2.51 us (largest 1,243 cycles)
-     - ``make rate-full``
-     - yes
-   * - The same on the full build, 60 events per case
-     - largest of 60 is 786 cycles, 2.18 us (one layer) and 1,070 cycles, 2.97 us (two layers)
-     - ``make test-full`` (rate_one_layer_full, rate_two_layers_full)
-     - yes
-   * - The same on one bank, 300 events per case
-     - 808 cycles, 2.24 us (one layer) and 760 cycles, 2.11 us (two layers)
-     - ``make ci`` (rate_one_layer, rate_two_layers)
-     - yes
-   * - No input backpressure in the rate case
-     - s_hit tready never low in the rate runs above
-     - ``make ci``, ``make test-full``, ``make rate-full``
-     - yes
-   * - The random test, with modes changed between events, matches the model bit for bit
-     - 2,000 events on one bank over four seeds, 200 on the full build over three seeds
-     - ``make ci`` (random, random_seed2, random_seed3, random_long), ``make test-full``
-     - yes
-   * - Check-pattern finds every loaded pattern and none in the address holes
-     - every pattern over all 4,096 addresses of the full build, 51 checks
-     - ``make test-full`` (diag_check_full)
-     - yes
-   * - The spy buffers hold the failing event
-     - the frozen buffers hold the flagged event, read back and compared with the words sent
-     - ``make ci`` (diag_spy_parity, diag_spy_timeout, diag_spy_fitsat, diag_spy_hitcap,
-       diag_spy_tagfault)
-     - yes
+   "At least 99.9% of unsaturated parameters within 1 LSB of the double-precision NumPy fit with the
+   same constants, over 100,000 combinations or more", "100.000% of 1,069,272 parameters from
+   214,019 combinations", "``make test-unit UNIT=tak_fit`` (post)", "yes"
+   "No unsaturated parameter beyond 4 LSB", "largest error 0.937
+   LSB", "``make test-unit UNIT=tak_fit`` (post)", "yes"
+   "Restored coordinates within 1 LSB on 99% of majority fits", "99.59% of 102,071 majority
+   fits", "``make test-unit UNIT=tak_fit`` (post)", "yes"
+   "99th-percentile latency from the last input word to the end-event word under 6 us, full build,
+   extra hits on one layer (1,000 events)", "881 cycles, 2.45 us (largest 1,313
+   cycles)", "``make rate-full``", "yes"
+   "The same with the extra hits on two layers (1,000 events)", "902 cycles, 2.51 us (largest 1,243
+   cycles)", "``make rate-full``", "yes"
+   "The same on the full build, 60 events per case", "largest of 60 is 786 cycles, 2.18 us (one
+   layer) and 1,070 cycles, 2.97 us (two layers)", "``make test-full`` (rate_one_layer_full,
+   rate_two_layers_full)", "yes"
+   "The same on one bank, 300 events per case", "808 cycles, 2.24 us (one layer) and 760 cycles,
+   2.11 us (two layers)", "``make ci`` (rate_one_layer, rate_two_layers)", "yes"
+   "No input backpressure in the rate case", "s_hit tready never low in the rate runs
+   above", "``make ci``, ``make test-full``, ``make rate-full``", "yes"
+   "The random test, with modes changed between events, matches the model bit for bit", "2,000
+   events on one bank over four seeds, 200 on the full build over three seeds", "``make ci``
+   (random, random_seed2, random_seed3, random_long), ``make test-full``", "yes"
+   "Check-pattern finds every loaded pattern and none in the address holes", "every pattern over all
+   4,096 addresses of the full build, 51 checks", "``make test-full`` (diag_check_full)", "yes"
+   "The spy buffers hold the failing event", "the frozen buffers hold the flagged event, read back
+   and compared with the words sent", "``make ci`` (diag_spy_parity, diag_spy_timeout,
+   diag_spy_fitsat, diag_spy_hitcap, diag_spy_tagfault)", "yes"
 
 ``make rate-full`` last ran on the tree with the ingress that judges each word with run as it was
 when taken, on two slots in 27 min 10 s of wall time and 44.6 core-minutes of CPU, most of it for
@@ -218,172 +171,117 @@ as in the run before. Each case took 431 to 457 s for its 1,000 events (about 86
 Clock, throughput and sizes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Target", "Figure", "Make target", "Met"
    :widths: 30 40 20 10
 
-   * - Target
-     - Figure
-     - Make target
-     - Met
-   * - The whole design at one 360 MHz clock (2,778 ps), no negative setup slack
-     - +429 ps before placement in the top's run (u_csr flush state to the newest tag of
-       u_ingress, 30 logic levels), no failing endpoint, and the fitter's netlist alone has +296 ps
-       at 2,778 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the
-       partial-product stage and +1,461 ps in the combination slots
-     - ``make synth``, ``make synth-fit-chip``
-     - yes, before placement
-   * - Every fitter stage under 1.5 ns
-     - +183 ps at 1,500 ps, slow corner before placement (slot 0, stage 16 to 17), +203 ps in slot
-       1, +782 ps in the partial-product stage and +226 ps in the product sums. 614,187 cells, 54
-       macros, 92,042 um2
-     - ``make synth`` (its tak_fit part, as ``make synth-fit`` runs it)
-     - yes, before placement
-   * - 8 hits per cycle into the block
-     - 8.000 hits per cycle within an event, 7.642 overall on 64-hit events sent back to back
-     - ``make test-unit UNIT=tak_ingress`` (throughput)
-     - no
-   * - One fitted candidate per cycle at 400 kHz
-     - 1.999 combinations per cycle within an event on the two slots, 1.878 overall
-     - ``make test-unit UNIT=tak_fit`` (rate)
-     - yes
-   * - Road readout at one road per cycle
-     - 1.000 roads per cycle on one bank of 512, two of 512 and eight of 32
-     - ``make test-unit UNIT=tak_bank``
-     - yes
-   * - 4,096 patterns in 8 banks of 512, two event contexts
-     - check-pattern reaches all 4,096 addresses of the full build
-     - ``make test-full`` (diag_check_full)
-     - yes
-   * - 8 layers, 256 sectors, 256 hits per layer per event
-     - SIZES reads 0x1001_0008 on the one-bank and full builds
-     - ``make ci`` (diag_version), ``make test-full`` (diag_version_full)
-     - yes
+   "The whole design at one 360 MHz clock (2,778 ps), no negative setup slack", "+429 ps at the slow
+   corner before placement in the top's run (u_csr flush state to the newest tag of u_ingress, 30
+   logic levels), no failing endpoint", "``make synth``", "yes, before placement"
+   "Every fitter stage under 1.5 ns", "+183 ps at 1,500 ps, slow corner before placement (slot 0,
+   stage 16 to 17), +203 ps in slot 1, +782 ps in the partial-product stage and +226 ps in the
+   product sums. 614,187 cells, 54 macros, 92,042 um2", "``make synth`` (its tak_fit part, as
+   ``make synth-fit`` runs it)", "yes, before placement"
+   "8 hits per cycle into the block", "8.000 hits per cycle within an event, 7.642 overall on 64-hit
+   events sent back to back", "``make test-unit UNIT=tak_ingress`` (throughput)", "no"
+   "One fitted candidate per cycle at 400 kHz", "1.999 combinations per cycle within an event on the
+   two slots, 1.878 overall", "``make test-unit UNIT=tak_fit`` (rate)", "yes"
+   "Road readout at one road per cycle", "1.000 roads per cycle on one bank of 512, two of 512 and
+   eight of 32", "``make test-unit UNIT=tak_bank``", "yes"
+   "4,096 patterns in 8 banks of 512, two event contexts", "check-pattern reaches all 4,096
+   addresses of the full build", "``make test-full`` (diag_check_full)", "yes"
+   "8 layers, 256 sectors, 256 hits per layer per event", "SIZES reads 0x1001_0008 on the one-bank
+   and full builds", "``make ci`` (diag_version), ``make test-full`` (diag_version_full)", "yes"
+
+The ingress throughput run fails only below 7.5 hits per cycle overall (``+throughput_min=7500``),
+so it guards the measured figure and not the target of 8. The rate case is not affected, because
+its events are 900 cycles apart on average and the input FIFOs take up the difference.
 
 Design budgets
 ~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Target", "Figure", "Make target", "Met"
    :widths: 30 40 20 10
 
-   * - Target
-     - Figure
-     - Make target
-     - Met
-   * - Fitter output against the C model, every bit (design budget)
-     - every bit
-     - ``make ci`` (dv/unit/tak_fit)
-     - yes
-   * - Road warrior at 1 road per cycle (design budget)
-     - 1.000 items per cycle
-     - ``make ci`` (dv/unit/tak_rw)
-     - yes
-   * - Comb at 2 cycles per rate-case road (design budget)
-     - 2.017
-     - ``make ci`` (dv/unit/tak_comb rate_one_layer)
-     - no
-   * - Fitter at 2 combinations per cycle within an event, on rate-case roads (design budget)
-     - 1.999
-     - ``make ci`` (dv/unit/tak_fit rate)
-     - no
-   * - Dedup at 2 tracks in per cycle (design budget)
-     - 1.979 on 40 events sent back to back
-     - ``make test-unit UNIT=tak_dedup`` (rate_long)
-     - no
+   "Fitter output against the C model, every bit (design budget)", "every bit", "``make ci``
+   (dv/unit/tak_fit)", "yes"
+   "Road warrior at 1 road per cycle (design budget)", "1.000 items per cycle", "``make ci``
+   (dv/unit/tak_rw)", "yes"
+   "Comb at 2 cycles per rate-case road (design budget)", "2.017, and 1.036 against 1 for
+   single-combination roads", "``make ci`` (dv/unit/tak_comb rate_one_layer)", "no"
+   "Fitter at 2 combinations per cycle within an event, on rate-case roads (design
+   budget)", "1.999", "``make ci`` (dv/unit/tak_fit rate)", "no"
+   "Dedup at 2 tracks in per cycle (design budget)", "1.979 on 40 events sent back to
+   back", "``make test-unit UNIT=tak_dedup`` (rate_long)", "no"
 
-The ingress throughput run (``make test-unit UNIT=tak_ingress``) fails only below 7.5 hits per
-cycle overall (``+throughput_min=7500``), so it guards the measured figure and not the target of
-8. The rate case is not affected, because its events are 900 cycles apart on average and the input
-FIFOs take up the difference. Comb also takes 1.036 cycles against 1 for single-combination roads.
 The fitter's rate run uses rate-case roads whose combinations all come two to a beat. The dedup
 run sends 40 events of about 485 tracks each and fails only below 1.9 (``+min_rate=1900``).
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Target", "Figure", "Make target", "Met"
    :widths: 30 40 20 10
 
-   * - Target
-     - Figure
-     - Make target
-     - Met
-   * - Verilator -Wall and slang clean on each shipped build, every waiver with a reason
-     - clean in the closing run
-     - ``make ci`` (lint)
-     - yes
-   * - No unintended latch, combinational loop, undriven or multiply driven net
-     - none in the closing run
-     - ``make ci`` (elab)
-     - yes
-   * - Self-checking tests pass
-     - 245 jobs passed in the closing run of ``make ci`` (237 runs, the fitter's post check and
-       seven steps), and run_resume_at failed as listed in dv/known_failures. The nine full-build
-       runs passed in ``make test-full``
-     - ``make ci``, ``make test-full``
-     - no, run_resume_at fails
-   * - CI within half an hour
-     - 32 min 10 s on 8 slots, not run on a machine of two cores
-     - ``make ci`` (``.ci/run``)
-     - no
-   * - 150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores (our budget)
-     - 175.8 core-minutes
-     - ``make ci`` (``.ci/run``)
-     - no
-   * - Reset from X on the RTL in Icarus, one-bank and formal builds, every control output 0 or 1
-       on every cycle for 1,000 cycles after a reset of 1 cycle and after one of 16 cycles
-     - no X in the four runs. In each, the same 82 m_track and 51 m_mon words as the C model
-       gives, the flush cut m_track after 4 of its 54 words and m_mon after 9 of 18, the ID read
-       accepted in the first cycle after reset, and SIZES and BUILD as specified. 65 s of wall
-       time for the four
-     - ``make reset-x`` (also in ``make test`` and ``make ci``)
-     - yes
-   * - 90% of lines and branches per unit, every exclusion with a reason, and the cover points of
-       the design document (Functional coverage)
-     - 100% of 2,196 lines and 1,001 branches, 23 points waived, 127 of 127 functional bins, in
-       the closing run
-     - ``make coverage``, ``make ci``
-     - yes
-   * - Context swap and kill proved at 16 patterns, a bounded proof with its depth
-     - FIFOs (the track FIFO in its banks too), credits, pattern and leaf proved unbounded. The
-       fired set at every leaf load of either context is proved equal to the matching rule's set
-       for the hits since its init (tak_bank and tak_penc at 16 patterns, k-induction). Readout of
-       bank and penc (both contexts, checks, flush, reset) proved unbounded with the pattern group
-       abstracted to what the other three proofs give. Whole bank with patterns bounded at depth
-       18. Together, at 16 patterns in one group and under the assumed ingress, check and
-       load-port behaviour, each event's roads are exactly the qualifying patterns, each reported
-       once, in ascending order
-     - ``make formal``, ``make ci``
-     - yes
-   * - Every mutant row killed or proved equivalent, at most two waived
-     - 170 rows, 154 killed, 16 proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by
-       SymbiYosys miters), none waived or surviving. m102 is killed by tak_ingress/tags, which
-       compares the expected tag with its model while an event is open. m167 is the same fault as
-       m113. Five rows were run again on their drawn lines, the rest keep their earlier results
-     - ``make mutants``, ``make mutants-eqy``, ``make ci``
-     - no
+   "Verilator -Wall and slang clean on each shipped build, every waiver with a reason", "clean in
+   the closing run", "``make ci`` (lint)", "yes"
+   "No unintended latch, combinational loop, undriven or multiply driven net", "none in the closing
+   run", "``make ci`` (elab)", "yes"
+   "Self-checking tests pass", "245 jobs passed in the closing run of ``make ci`` (237 runs, the
+   fitter's post check and seven steps), and run_resume_at failed there on the reference model.
+   Since then the model runs both outcomes of that run, and run_resume_at and the new
+   run_resume_mixed pass, but ``make ci`` has not been run again on this tree. The nine full-build
+   runs passed in ``make test-full``", "``make ci``, ``make test-full``", "not measured on this
+   tree"
+   "CI within half an hour", "32 min 10 s on 8 slots, not run on a machine of two
+   cores", "``make ci`` (``.ci/run``)", "no"
+   "150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores (our
+   budget)", "175.8 core-minutes (10,547 s, user plus system)", "``make ci`` (``.ci/run``)", "no"
+   "Reset from X on the RTL in Icarus, one-bank and formal builds, every control output 0 or 1 on
+   every cycle for 1,000 cycles after a reset of 1 cycle and after one of 16 cycles", "no X in the
+   four runs. In each, the same 82 m_track and 51 m_mon words as the C model gives, the flush cut
+   m_track after 4 of its 54 words and m_mon after 9 of 18, the ID read accepted in the first cycle
+   after reset, and SIZES and BUILD as specified. 65 s of wall time for the four", "``make reset-x``
+   (also in ``make test`` and ``make ci``)", "yes"
+   "90% of lines and branches per unit, every exclusion with a reason, and the cover points of the
+   design document (Functional coverage)", "100% of 2,196 lines and 1,001 branches, 23 points
+   waived, 127 of 127 functional bins, in the closing run", "``make coverage``, ``make ci``", "yes"
+   "Context swap and kill proved at 16 patterns, a bounded proof with its depth", "FIFOs (the track
+   FIFO in its banks too), credits, pattern and leaf proved unbounded. The fired set at every leaf
+   load of either context is proved equal to the matching rule's set for the hits since its init
+   (tak_bank and tak_penc at 16 patterns, k-induction). Readout of bank and penc (both contexts,
+   checks, flush, reset) proved unbounded with the pattern group abstracted to what the other three
+   proofs give. Whole bank with patterns bounded at depth 18. Together, at 16 patterns in one group
+   and under the assumed ingress, check and load-port behaviour, each event's roads are exactly the
+   qualifying patterns, each reported once, in ascending order", "``make formal``,
+   ``make ci``", "yes"
+   "Every mutant row killed or proved equivalent, at most two waived", "170 rows, 154 killed, 16
+   proved equivalent (7 by eqy, 4 by Yosys equiv scripts, 5 by SymbiYosys miters), none waived or
+   surviving", "``make mutants``, ``make mutants-eqy``, ``make ci``", "no, nine proofs are not by
+   eqy or mcy"
 
 The requirements set no CPU budget for CI. The 150 core-minutes are ours, drawn from CI's limit
-of 120 minutes on a machine of two cores.
+of 120 minutes on a machine of two cores, where the closing run would take about an hour and a
+half.
 
-The closing run, on a clean clone with an empty HOME, passed in 32 min 10 s on 8 slots and took
-175.8 core-minutes (10,547 s) of CPU, user plus system. Every job passed but the listed
-run_resume_at: lint, elab, model self-test, reset from X, formal, the mutant table check, the unit
-and one-bank top-level runs with coverage, and the mutant step with 115 rows killed and 16 proved
-equivalent of the 131 rows in CI's share, none waived or surviving. Most of the time is
-compilation: 3,743 s for the testbenches, of which the coverage build of the one-bank top-level
-testbench is the largest single compile (its initial block has grown with the CTRL-write and
-stress runs), and 3,052 s for the mutant builds. The runs took 1,495 s, the mutant runs 191 s, the
-proofs 800 s and the mutant proofs 292 s. The closing run before these runs and jobs were added
-took 48.2 core-minutes.
+The closing run was made on a clean clone with an empty HOME. Every job passed but run_resume_at:
+lint, elab, model self-test, reset from X, formal, the mutant table check, the unit and one-bank
+top-level runs with coverage, and the mutant step (see Mutants). Most of the time is compilation,
+3,743 s for the testbenches and 3,052 s for the mutant builds. The runs took 1,495 s, the mutant
+runs 191 s, the proofs 800 s and the mutant proofs 292 s. The closing run before these runs and
+jobs were added took 48.2 core-minutes. The largest single compile was the coverage build of the
+one-bank top-level testbench, whose initial block held every run task inlined. The run tasks have
+since become C++ functions of their own, which cut that build on two slots from 21 to 9 minutes
+and from 1,553 s to 1,006 s of gcc CPU, measured alone and not in a CI run. Moving more mutant
+folders out of CI's share has not been done.
 
 To keep CI within its two hours on a machine of two cores, three things are left to targets
 outside CI, each with its last result here. The full-build runs (``make test-full``) took 31.4
 core-minutes and 24 min 39 s on two slots in their last run, 1,780 s of it for the full-build
 compile, and all nine passed on the RTL of this tree. The mutant rows on the tak_bank and tak_top
-testbenches (``make mutants``) take minutes of CPU per row, and the deep proofs run in
+testbenches run in ``make mutants`` (see Mutants), and the deep proofs run in
 ``make formal-deep``. In CI the readout of eight banks runs only in the bank unit test, with 32
 patterns per bank.
 
@@ -400,47 +298,26 @@ rejected in 673 s with a counterexample in f4_low_reg.
 Sign-off
 ~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Target", "Figure", "Make target", "Met"
    :widths: 30 40 20 10
 
-   * - Target
-     - Figure
-     - Make target
-     - Met
-   * - Every net routed, no router DRC violation, no negative setup or hold slack at the slow and
-       fast corners, for the whole block or its partitions
-     - 15 partitions routed with no DRC violation. Thirteen have no negative slack at WC and BC, but
-       spy (+7 ps), fitfront (+16 ps) and hitlayer (+16 ps) end under the 20 ps hold margin at BC,
-       and csrload was laid out and checked against the RTL before the last change of tak_csr. The
-       ingress has -245 ps of setup at WC and predates the last changes of its RTL, and the group
-       tile was timed for setup at WC and hold at BC only, under an older SDC. No layout with a
-       reset has its reset paths timed (fitback, the one layout timed with them, has no reset).
-       tak_dedup, the rest of tak_comb and the rest of the product front end are not laid out, and
-       the top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are in
-       no partition
-     - ``make pnr PART=<name>``, ``make netlist-check PART=<name>``
-     - no
-   * - ``make pnr`` uses 512 patterns
-     - no partition holds 512 patterns. The slice is laid out at 4 and the group tile at 32
-     - ``make pnr PART=slice``, ``make pnr PART=group``
-     - no
-   * - The synthesized netlist passes one top-level test
-     - not run to the end on the current netlist, because the build of tb_tak_top ran out of
-       memory under ``GLS_TB_GB=8``, and a second build with a 12 GB cap was stopped unfinished
-     - ``make gls GLS_STEPS=test``
-     - no
-   * - The netlist, started from X in Icarus, leaves reset with every control output known
-     - no X in 1,000 cycles after a one-cycle reset on the whole one-bank netlist, an AXI4-Lite
-       read accepted in the first cycle after reset, and every m_track and m_mon word as the C
-       model gives it
-     - ``make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12``
-     - yes
-   * - The full-size design synthesized and timed
-     - 4,625,985 cells, 236 macros, 779,197 um2, +429 ps at 2,778 ps before placement, 59:40 of
-       wall time on two jobs
-     - ``make synth``
-     - yes
+   "Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast
+   corners, for the whole block or its partitions", "15 of the 22 partitions of syn/config.mk routed
+   with no DRC violation, 13 of them with no negative slack at WC and BC. The ingress has negative
+   setup slack and the group tile was not timed at every corner, seven partitions have no layout,
+   and no layout with a reset has its reset paths timed (see Layouts)", "``make pnr PART=<name>``,
+   ``make netlist-check PART=<name>``", "no"
+   "``make pnr`` uses 512 patterns", "no partition holds 512 patterns. The slice is laid out at 4
+   and the group tile at 32", "``make pnr PART=slice``, ``make pnr PART=group``", "no"
+   "The synthesized netlist passes one top-level test", "not run to the end on the current netlist
+   (see Gate-level runs). Result of the netlist run: pending", "``make gls GLS_STEPS=test``", "no"
+   "The netlist, started from X in Icarus, leaves reset with every control output known", "no X in
+   1,000 cycles after a one-cycle reset on the whole one-bank netlist, an AXI4-Lite read accepted in
+   the first cycle after reset, and every m_track and m_mon word as the C model gives
+   it", "``make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12``", "yes"
+   "The full-size design synthesized and timed", "4,625,985 cells, 236 macros, 779,197 um2, +429 ps
+   at 2,778 ps before placement", "``make synth``", "yes"
 
 Synthesis
 ---------
@@ -451,227 +328,104 @@ comb, dedup, rw and spy are synthesized once each as parts of their own, side by
 black-boxed in the design above them (syn/parts.mk). OpenSTA times each part alone and then the
 top with a timing model of each part, as the design document describes under Synthesis and layout.
 The fitter runs at 1,500 ps, the rest at 2,778 ps. RAMs over 4,096 bits map to the ASAP7 fakeram
-and fakeregfile macros. The whole block is several million cells (4,096 patterns and a fitter of
-614,187 cells), which cannot be placed and routed here, so ``make pnr`` lays out partitions of
-under about 60,000 cells.
+and fakeregfile macros. The whole block is several million cells, which cannot be placed and
+routed here, so ``make pnr`` lays out partitions of under about 60,000 cells.
 
 The whole design and the fitter's stage rule are given under Clock, throughput and sizes above.
-The other runs of a unit alone, and the run time of ``make synth``, are these:
+The other runs of a unit alone, and the run time of ``make synth``, are these. Each unit run is at
+2,778 ps, and its target is no negative setup slack at the slow corner before placement, with 700
+ps on paths across the array for the bank group and slice (design budget).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 14 40 8 14
+.. csv-table::
+   :header: "Run", "Figure", "Met"
+   :widths: 30 60 10
 
-   * - Run
-     - Target
-     - Figure
-     - Met
-     - Make target
-   * - tak_fit at the chip clock of 2,778 ps, its netlist from ``make synth`` (the fitter part, as
-       ``make synth-fit`` makes it), worst setup slack at the slow corner before placement
-     - no negative slack
-     - +296 ps (a port-to-port path under the 40% budgets of the unit run), +2,060 ps in the
-       partial-product stage, +1,461 ps in the combination slots
-     - yes
-     - ``make synth-fit-chip``
-   * - tak_bank_group alone at 2,778 ps, slow corner before placement
-     - no negative slack, and 700 ps on paths across the array (design budget)
-     - +1,219 ps (from the leaf_load port), +1,480 ps register to register. 28,112 cells, 4,315 um2
-     - yes
-     - ``make synth SYNTH_TOP=tak_bank_group``
-   * - tak_penc alone at 2,778 ps, slow corner before placement
-     - no negative slack
-     - +277 ps under the 40% port budgets (was -13 ps before the per-bank readout). 3,438 cells, 466
-       um2
-     - yes
-     - ``make synth SYNTH_TOP=tak_penc``
-   * - tak_bank_slice alone at 2,778 ps with its 16 groups linked as black boxes, slow corner before
-       placement
-     - no negative slack, and 700 ps on paths across the array (design budget)
-     - +1,443 ps from the head_take port to the head registers, +1,994 ps register to register
-       (group candidates through the pick of 16 groups to leaf_take), +2,642 ps from the bank stage
-       to the group inputs. 450,499 cells with the groups, 69,166 um2
-     - yes
-     - ``make synth SYNTH_TOP=tak_bank_slice SYNTH_PARTS="tak_bank_group tak_bank_slice"
-       SYNTH_BLACKBOXES=tak_bank_group SYNTH_MINIMUM_KEEP_SIZE=``
-   * - tak_ssmap alone at 2,778 ps, slow corner before placement
-     - no negative slack
-     - +953 ps from the mt_wr_addr port to the module-table valid flops, +1,792 ps register to
-       register. 34,462 cells and 16 macros, 9,029 um2
-     - yes
-     - ``make synth SYNTH_TOP=tak_ssmap``
-   * - tak_hitbuf alone at 2,778 ps, slow corner before placement
-     - no negative slack
-     - +590 ps register to register, from the bucket register of a layer to the write mask of its
-       head RAM through an unbuffered fan-out of 77 loads. 67,569 cells and 96 macros, 35,181 um2
-     - yes
-     - ``make synth SYNTH_TOP=tak_hitbuf``
-   * - tak_rw alone at 2,778 ps, slow corner before placement
-     - no negative slack
-     - +1,187 ps from the pat_wr_en port to the pattern RAM address, +1,771 ps register to register.
-       87,866 cells and 8 macros, 38,794 um2
-     - not measured on this tree
-     - ``make synth SYNTH_TOP=tak_rw``
-   * - tak_mon alone at 2,778 ps, slow corner before placement
-     - no negative slack
-     - +287 ps from the dp_flush port to the rm_ready port, through both port budgets, +2,385 ps
-       register to register. 272 cells, 41 um2
-     - not measured on this tree
-     - ``make synth SYNTH_TOP=tak_mon``
-   * - tak_comb alone at 2,778 ps, slow corner before placement
-     - no negative slack
-     - -32 ps from the hb_hit_rd_data port to the hb_hit_rd_page port (the chain walk of a fetch
-       unit), through both port budgets, +1,087 ps register to register. Timed in place only by hand
-       (see Synthesis notes below). 87,707 cells and 4 macros, 12,579 um2
-     - no
-     - ``make synth SYNTH_TOP=tak_comb``
-   * - tak_dedup alone at 2,778 ps, slow corner before placement
-     - no negative slack
-     - +222 ps from the dp_flush port to the fd_ready port, through both port budgets, +1,507 ps
-       register to register. 49,049 cells and 12 macros, 7,687 um2
-     - not measured on this tree
-     - ``make synth SYNTH_TOP=tak_dedup``
-   * - tak_csr alone at 2,778 ps, with check-pattern, slow corner before placement
-     - no negative slack
-     - +451 ps from the dp_idle port to the load_allow port, through both port budgets, +1,961 ps
-       register to register (CHECK_RESULT, from the result FIFO read pointer through its 256 to 1
-       mux to the read data register). 26,586 cells, 3,660 um2
-     - not measured on this tree
-     - ``make synth SYNTH_TOP=tak_csr``
-   * - tak_load alone at 2,778 ps, slow corner before placement
-     - no negative slack
-     - +505 ps from the allow port to the s_load_tready port, through both port budgets, +2,258 ps
-       register to register. 1,164 cells, 211 um2
-     - yes
-     - ``make synth SYNTH_TOP=tak_load``
-   * - tak_spy alone at 2,778 ps, slow corner before placement
-     - no negative slack
-     - +1,206 ps from the tap_sel port to the chip enable of the m_track tap RAM, +2,029 ps register
-       to register. 20,103 cells and 14 macros, 12,789 um2
-     - yes
-     - ``make synth SYNTH_TOP=tak_spy``
-   * - tak_ingress alone at 2,778 ps, slow corner before placement
-     - no negative slack
-     - -235 ps from the run port under the 40% input budget that the SDC gave run then (41 levels to
-       the newest-tag register, see Synthesis notes below, and the SDC now gives run, flush_busy and
-       dp_flush 20%). Register to register it was timed only by hand (see Synthesis notes below).
-       18,364 cells and 32 register-file macros, 11,214 um2
-     - not measured on this tree
-     - ``make synth SYNTH_TOP=tak_ingress``
-   * - full design at 2,778 ps, paths across the pattern array
-     - no negative slack, 700 ps on paths across the array
-     - none under 700 ps: +1,505 ps in tak_bank (top's run), +1,909 ps in the slice, +1,641 ps in
-       the group, +2,179 ps on the readout loop into head_take
-     - yes
-     - ``make synth``
-   * - full design, run time and memory on 8 shared cores beside a layout
-     - none in the requirements, 3 hours and 20 GB (our budget)
-     - 59:40 wall on two jobs (``SYNTH_JOBS=2``) for every part, of which the fitter's synthesis
-       took 53:45 at 2.5 GB, the largest process, the top's 5:34 and the fitter's timing 3:02
-     - yes
-     - ``make synth``
+   "``make synth-fit-chip``, tak_fit at 2,778 ps on its netlist from ``make synth``", "+296 ps (a
+   port-to-port path under the 40% budgets of the unit run), +2,060 ps in the partial-product stage,
+   +1,461 ps in the combination slots", "yes"
+   "``make synth SYNTH_TOP=tak_bank_group``", "+1,219 ps (from the leaf_load port), +1,480 ps
+   register to register. 28,112 cells, 4,315 um2", "yes"
+   "``make synth SYNTH_TOP=tak_penc``", "+277 ps under the 40% port budgets (was -13 ps before the
+   per-bank readout). 3,438 cells, 466 um2", "yes"
+   "``make synth SYNTH_TOP=tak_bank_slice`` with ``SYNTH_PARTS=""tak_bank_group tak_bank_slice""``
+   ``SYNTH_BLACKBOXES=tak_bank_group SYNTH_MINIMUM_KEEP_SIZE=``, the 16 groups linked as black
+   boxes", "+1,443 ps from the head_take port to the head registers, +1,994 ps register to register
+   (group candidates through the pick of 16 groups to leaf_take), +2,642 ps from the bank stage to
+   the group inputs. 450,499 cells with the groups, 69,166 um2", "yes"
+   "``make synth SYNTH_TOP=tak_ssmap``", "+953 ps from the mt_wr_addr port to the module-table valid
+   flops, +1,792 ps register to register. 34,462 cells and 16 macros, 9,029 um2", "yes"
+   "``make synth SYNTH_TOP=tak_hitbuf``", "+590 ps register to register, from the bucket register of
+   a layer to the write mask of its head RAM through an unbuffered fan-out of 77 loads. 67,569 cells
+   and 96 macros, 35,181 um2", "yes"
+   "``make synth SYNTH_TOP=tak_rw``", "+1,187 ps from the pat_wr_en port to the pattern RAM address,
+   +1,771 ps register to register. 87,866 cells and 8 macros, 38,794 um2", "not measured on this
+   tree"
+   "``make synth SYNTH_TOP=tak_mon``", "+287 ps from the dp_flush port to the rm_ready port, through
+   both port budgets, +2,385 ps register to register. 272 cells, 41 um2", "not measured on this
+   tree"
+   "``make synth SYNTH_TOP=tak_comb``", "-32 ps from the hb_hit_rd_data port to the hb_hit_rd_page
+   port (the chain walk of a fetch unit), through both port budgets, +1,087 ps register to register.
+   Timed in place only by hand (see Synthesis notes). 87,707 cells and 4 macros, 12,579 um2", "no"
+   "``make synth SYNTH_TOP=tak_dedup``", "+222 ps from the dp_flush port to the fd_ready port,
+   through both port budgets, +1,507 ps register to register. 49,049 cells and 12 macros, 7,687
+   um2", "not measured on this tree"
+   "``make synth SYNTH_TOP=tak_csr``, with check-pattern", "+451 ps from the dp_idle port to the
+   load_allow port, through both port budgets, +1,961 ps register to register (CHECK_RESULT, from
+   the result FIFO read pointer through its 256 to 1 mux to the read data register). 26,586 cells,
+   3,660 um2", "not measured on this tree"
+   "``make synth SYNTH_TOP=tak_load``", "+505 ps from the allow port to the s_load_tready port,
+   through both port budgets, +2,258 ps register to register. 1,164 cells, 211 um2", "yes"
+   "``make synth SYNTH_TOP=tak_spy``", "+1,206 ps from the tap_sel port to the chip enable of the
+   m_track tap RAM, +2,029 ps register to register. 20,103 cells and 14 macros, 12,789 um2", "yes"
+   "``make synth SYNTH_TOP=tak_ingress``", "-70 ps from pend_tag[3] to pend_taken (12 levels), a
+   path charged 40% of the period at each end (see Synthesis notes). Register to register it was
+   timed only by hand, on an earlier synthesis. 18,364 cells and 32 register-file macros, 11,214 um2
+   in that earlier synthesis", "no"
+   "``make synth``, paths across the pattern array", "none under 700 ps. +1,505 ps in tak_bank
+   (top's run), +1,909 ps in the slice, +1,641 ps in the group, +2,179 ps on the readout loop into
+   head_take (target 700 ps)", "yes"
+   "``make synth``, run time and memory on 8 shared cores beside a layout", "59:40 wall on two jobs
+   (``SYNTH_JOBS=2``) for every part in the run that gives the figures above, of which the fitter's
+   synthesis took 53:45 at 2.5 GB, the largest process, the top's 5:34 and the fitter's timing 3:02
+   (none in the requirements, our budget is 3 hours and 20 GB)", "yes"
 
 The runs marked not measured on this tree came before these changes of their RTL:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Run", "RTL changes since"
 
-   * - Run
-     - RTL changes since
-   * - ``make synth SYNTH_TOP=tak_rw``
-     - the road window as parameter ``WINDOW``
-   * - ``make synth SYNTH_TOP=tak_mon``
-     - tlast of m_mon reset with tvalid
-   * - ``make synth SYNTH_TOP=tak_dedup``
-     - tlast of m_track reset with tvalid, TRACKS saturating at 0xFFFF
-   * - ``make synth SYNTH_TOP=tak_csr``
-     - the idle drops discarded for two cycles after a counter clear
-   * - ``make synth SYNTH_TOP=tak_ingress``
-     - a word behind the cut tag starting an event on a layer closed by the timeout, the idle drop
-       of a word in the port's input register at a flush, and 20% of the period as input delay for
-       run, flush_busy and dp_flush in the SDC
+   "``make synth SYNTH_TOP=tak_rw``", "the road window as parameter ``WINDOW``"
+   "``make synth SYNTH_TOP=tak_mon``", "tlast of m_mon reset with tvalid"
+   "``make synth SYNTH_TOP=tak_dedup``", "tlast of m_track reset with tvalid, TRACKS saturating at
+   0xFFFF"
+   "``make synth SYNTH_TOP=tak_csr``", "the idle drops discarded for two cycles after a counter
+   clear"
 
 Per unit, from the same ``make synth`` run, the worst slack is the worse of the top's run and the
 own runs of the parts inside the unit:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "unit", "cells", "macros", "area um2", "worst setup slack"
 
-   * - unit
-     - cells
-     - macros
-     - area um2
-     - worst setup slack
-   * - tak_bank (8 slices of 16 groups)
-     - 3,609,372
-     - 0
-     - 555,183
-     - +1,505 ps
-   * - tak_comb
-     - 88,375
-     - 4
-     - 12,652
-     - +998 ps
-   * - tak_csr
-     - 26,859
-     - 0
-     - 3,692
-     - +875 ps
-   * - tak_dedup
-     - 47,261
-     - 12
-     - 7,516
-     - +875 ps
-   * - tak_fit (its own run at 1,500 ps)
-     - 614,187
-     - 54
-     - 92,042
-     - +183 ps
-   * - tak_hitbuf
-     - 69,831
-     - 96
-     - 35,280
-     - +586 ps
-   * - tak_ingress
-     - 18,903
-     - 32
-     - 11,278
-     - +429 ps
-   * - tak_load
-     - 1,270
-     - 0
-     - 222
-     - +1,205 ps
-   * - tak_mon
-     - 324
-     - 0
-     - 46
-     - +1,354 ps
-   * - tak_penc
-     - 3,656
-     - 0
-     - 482
-     - +1,606 ps
-   * - tak_rw
-     - 88,282
-     - 8
-     - 38,841
-     - +1,272 ps
-   * - tak_spy
-     - 20,697
-     - 14
-     - 12,824
-     - +1,528 ps
-   * - tak_ssmap
-     - 36,368
-     - 16
-     - 9,083
-     - +1,496 ps
-   * - glue and ports of tak_top
-     - 600
-     - 0
-     - 56
-     - +880 ps
+   "tak_bank (8 slices of 16 groups)", "3,609,372", "0", "555,183", "+1,505 ps"
+   "tak_comb", "88,375", "4", "12,652", "+998 ps"
+   "tak_csr", "26,859", "0", "3,692", "+875 ps"
+   "tak_dedup", "47,261", "12", "7,516", "+875 ps"
+   "tak_fit (its own run at 1,500 ps)", "614,187", "54", "92,042", "+183 ps"
+   "tak_hitbuf", "69,831", "96", "35,280", "+586 ps"
+   "tak_ingress", "18,903", "32", "11,278", "+429 ps"
+   "tak_load", "1,270", "0", "222", "+1,205 ps"
+   "tak_mon", "324", "0", "46", "+1,354 ps"
+   "tak_penc", "3,656", "0", "482", "+1,606 ps"
+   "tak_rw", "88,282", "8", "38,841", "+1,272 ps"
+   "tak_spy", "20,697", "14", "12,824", "+1,528 ps"
+   "tak_ssmap", "36,368", "16", "9,083", "+1,496 ps"
+   "glue and ports of tak_top", "600", "0", "56", "+880 ps"
+
+An earlier ``make synth`` run, on three jobs, took 16:19 for every part with the fitter at 15:24
+and 2.5 GB, and then 1:31 for the top and the ingress port after an RTL change, with the other
+parts copied by ``SYNTH_FROM``. With the track FIFO still in flops the fitter's own synthesis had
+taken 69 minutes.
 
 Synthesis notes
 ~~~~~~~~~~~~~~~
@@ -685,51 +439,45 @@ one endpoint of the partial-product stage (coefficient to low_part, the next end
 14 ps from the cst_wr_en port under the 40% port budget, with 479,575 cells, 24 macros and 67,952
 um2. That run has not been repeated on this tree. We have not shown which part of the change gave
 the 859 ps, and ABC's mapping of a large module varied by tens of picoseconds between runs before.
-fitfront, fitback, fitprodhit and trkfifo have a routed layout, and their longest
-register-to-register data paths after routing are 1,361, 1,346, 1,356 and 1,079 ps at WC
-(``make pnr``), without the setup time and clock skew that the stage rule counts. With them, the
-fitback path needs a period of 1,373 ps.
+After routing, the fitter partitions give the stage rule's figures under Layouts.
 
-In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses by 32 ps, from the
-hb_hit_rd_data port to the hb_hit_rd_page port. That figure charges 40% of the period to each port,
-but inside tak_top the data come from the registered read of the hit RAMs through the page mux of
-the hit buffer, and the page and address go through two gates to the RAM pins. With the netlists
-of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top, the walk has +1,751 ps before
-placement and no path through their ports has less than +1,434 ps, so the RTL was left unchanged.
-That link was made by hand, and no make target repeats it.
+In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses, because the run charges
+40% of the period to each port. Inside tak_top the data come from the registered read of the hit
+RAMs through the page mux of the hit buffer, and the page and address go through two gates to the
+RAM pins. With the netlists of the tak_comb and tak_hitbuf runs linked in OpenSTA as in tak_top,
+the walk has +1,751 ps before placement and no path through their ports has less than +1,434 ps,
+so the RTL was left unchanged. That link was made by hand, and no make target repeats it.
 
-In the ingress's own synthesis (``make synth SYNTH_TOP=tak_ingress``) the inputs flush_busy and
-dp_flush reach the newest-tag register of tak_ingress_newest through about 38 levels. Under the 40%
-input budget that the SDC once gave them they missed by 207 and 122 ps, and run by 235 ps. Under
-today's 20%, and before the port judged words with the run registered beside them, the worst path
-had +102 ps (dp_flush, 39 levels) and run had +184 ps. Since that change run reaches only its
-register in each port, flush_busy and dp_flush have +271 and +269 ps, and the worst path is
-pend_tag[3] to pend_taken at -70 ps (12 levels). Paths from pend_tag to pend_taken go through the
-event start logic, which the change did not touch, had +138 ps at worst before, and are charged 40%
-of the period at each end, while inside tak_top they run from the pending-tag register of tak_csr
-back to tak_csr. Inside tak_top, run is the run register of tak_csr, and flush_busy and dp_flush
-are compares of its 2-bit flush state register. Register to register the ingress had +687 ps in an
-earlier synthesis, from OpenSTA run by hand on its netlist with the paths limited to flops, and no
-make target repeats that run. These figures move by about 100 ps from one synthesis to the next on
-nearly the same RTL.
+In the ingress's own synthesis (``make synth SYNTH_TOP=tak_ingress``) the worst path now runs from
+pend_tag to pend_taken through the event start logic. Those paths had +138 ps at worst before the
+port judged each word with the run it was taken under, a change that did not touch them. They are
+charged 40% of the period at each end, while inside tak_top they run from the pending-tag register
+of tak_csr back to tak_csr. The run before, on older RTL, missed by 235 ps from the run port (41
+levels to the newest-tag register) and flush_busy and dp_flush by 207 and 122 ps (about 38 levels),
+under the 40% input budget that the SDC then gave these three inputs. Under today's 20%, and before
+the port judged words with the run registered beside them, the worst path had +102 ps (dp_flush,
+39 levels) and run had +184 ps. Since that change run reaches only its register in each port, and
+flush_busy and dp_flush have +271 and +269 ps. Inside tak_top, run is the run register of tak_csr,
+and flush_busy and dp_flush are compares of its 2-bit flush state register. Register to register
+the ingress had +687 ps in an earlier synthesis, from OpenSTA run by hand on its netlist with the
+paths limited to flops, and no make target repeats that run. These figures move by about 100 ps
+from one synthesis to the next on nearly the same RTL.
 
 The road readout loop, from a bank head register through tak_penc back into the candidate queue,
 has about +2,176 ps before placement when composed from the unit runs (head register, penc, queue
-registers). tak_penc alone has +277 ps in ``make synth SYNTH_TOP=tak_penc``, where the 40% input and
-output budgets stand in for the registers. Timed in place by hand, with no make target, the netlist
-of that run linked in OpenSTA to eight copies of the timing model of tak_bank_slice (written from
-the slice run above), the loop from a bank head register through penc to head_take has +2,221 ps,
-and leaf_load reaches the load registers of the banks with +2,457 ps when the top of tak_bank is
-linked too. In the whole design (``make synth``) the loop into the banks' head_take has +2,179 ps.
-The wire delay across the array is not in these figures.
+registers). In the own run of tak_penc (see the table) the 40% input and output budgets stand in
+for those registers. Timed in place by hand, with no make target, the netlist of that run
+linked in OpenSTA to eight copies of the timing model of tak_bank_slice (written from the slice run
+above), the loop from a bank head register through penc to head_take has +2,221 ps, and leaf_load
+reaches the load registers of the banks with +2,457 ps when the top of tak_bank is linked too. The
+wire delay across the array is not in these figures or in the whole design's.
 
 The check-pattern result FIFO is a 256-entry flop FIFO, so CHECK_RESULT is read through a 256 to 1
-mux of 12 bits ahead of the register read mux. In ``make synth SYNTH_TOP=tak_csr`` this path, from
-the FIFO's read pointer to the read data register, has +1,961 ps before placement, and the pop from
-the s_axil_araddr port into the FIFO's pointers has +1,096 ps under the 40% input budget, so we left
-the FIFO as it is. The 3,072 flops of the FIFO and the wires of its mux are not in these figures.
-In an earlier whole-design run (``make synth``) every endpoint of tak_csr had at least +858 ps and
-the FIFO's own endpoints +1,115 ps, and in the last one tak_csr has +875 ps.
+mux of 12 bits ahead of the register read mux, the path of the tak_csr row above. The pop from the
+s_axil_araddr port into the FIFO's pointers has +1,096 ps under the 40% input budget of ``make synth
+SYNTH_TOP=tak_csr``, so we left the FIFO as it is. The 3,072 flops of the FIFO and the wires of its
+mux are not in these figures. In an earlier whole-design run every endpoint of tak_csr had at least
++858 ps and the FIFO's own endpoints +1,115 ps.
 
 Layouts
 -------
@@ -738,322 +486,163 @@ Each partition is laid out by ``make pnr PART=<name>`` at the chip clock of 2,77
 syn/config.mk and syn/constraint.sdc, with setup and hold timed at WC and BC on the routed
 parasitics, and then checked against its RTL by ``make netlist-check PART=<name>`` (ABC dprove) or,
 where dprove does not decide, by ``make netlist-sim PART=<name>`` (the routed netlist beside the RTL
-in Icarus from unknown state, 20,000 random cycles). Slack is worst and total negative slack in ps.
-Hold repair aims at a margin of 20 ps. Register to register gives the data delay of the longest
-path at WC, from the launching clock pin to the capturing data pin, so it leaves out setup time and
-clock skew. The fitter's stage rule is read off the period that path needs (period less slack),
-which ``make pnr`` prints beside it and this table leaves out (1,373 ps for fitback). Sign-off
-removes the exception that the flow keeps on the reset paths and times them with every other
-path, and it fails on hold under the margin at BC. Both came after every layout of the table but
-fitback, which has no reset.
+in Icarus from unknown state, 20,000 random cycles). Hold repair aims at a margin of 20 ps.
+Layout runs one partition at a time, because of memory.
 
-.. list-table::
-   :header-rows: 1
+In the table, slack is worst and total negative slack in ps. Register to register gives the data
+delay of the longest path at WC, from the launching clock pin to the capturing data pin, so it
+leaves out setup time and clock skew. The fitter's stage rule is read off the period that path
+needs (period less slack), which ``make pnr`` prints beside it. For fitback that is 1,373 ps.
 
-   * - PART
-     - contents
-     - cells
-     - macros
-     - util
-     - setup WC
-     - setup BC
-     - hold WC
-     - hold BC
-     - reg to reg
-     - DRC
-     - peak
-     - netlist check
-   * - pencmon
-     - tak_penc and tak_mon
-     - 4,308
-     - 0
-     - 44.6%
-     - +138/0
-     - +366/0
-     - +104/0
-     - +51/0
-     - 1,141 ps
-     - 0
-     - 3.0 GB
-     - equivalent (dprove)
-   * - fitback
-     - the back half of one combination slot of the fitter, from its stage 15 registers to the
-       slot's outputs
-     - 37,552
-     - 0
-     - 41.0%
-     - +171/0
-     - +906/0
-     - +61/0
-     - +29/0
-     - 1,346 ps
-     - 0
-     - 11.9 GB
-     - dprove undecided after 1,200 s; netlist-sim 0 mismatches
-   * - fitfront
-     - stages 2 to 15 of one combination slot of the fitter
-     - 29,916
-     - 7
-     - 43.2%
-     - +377/0
-     - +1,057/0
-     - +66/0
-     - +16/0
-     - 1,361 ps
-     - 0
-     - 10.2 GB
-     - dprove undecided after 400 s; netlist-sim 0 mismatches
-   * - hitlayer
-     - one layer of tak_hitbuf
-     - 10,056
-     - 12
-     - 40.8%
-     - +653/0
-     - +1,172/0
-     - +82/0
-     - +16/0
-     - 1,637 ps
-     - 0
-     - 6.4 GB
-     - equivalent (dprove)
-   * - fetch
-     - one fetch unit of tak_comb
-     - 4,647
-     - 0
-     - 42.4%
-     - +20/0
-     - +308/0
-     - +91/0
-     - +45/0
-     - 968 ps
-     - 0
-     - 3.5 GB
-     - equivalent (dprove)
-   * - slice
-     - tak_bank_slice at two groups of two patterns (16 groups of 32 in the product): bank stage,
-       candidate queue and group pick
-     - 4,424
-     - 0
-     - 42.0%
-     - +1,451/0
-     - +1,573/0
-     - +58/0
-     - +32/0
-     - 897 ps
-     - 0
-     - 4.4 GB
-     - equivalent (dprove)
-   * - trkfifo
-     - tak_fit_trkfifo, the fitter's track FIFO, 64 entries of 258 bits in two register-file banks
-     - 10,084
-     - 12
-     - 42.2%
-     - +688/0
-     - +1,189/0
-     - +94/0
-     - +20/0
-     - 1,079 ps
-     - 0
-     - 7.1 GB
-     - equivalent (dprove)
-   * - rw
-     - tak_rw at a window of 4 roads (64 in the product)
-     - 22,379
-     - 8
-     - 40.4%
-     - +723/0
-     - +1,236/0
-     - +88/0
-     - +21/0
-     - 1,253 ps
-     - 0
-     - 17.5 GB
-     - equivalent (dprove)
-   * - hitrest
-     - tak_hitbuf with its eight layers cut out as ports, a die sized for its 2,817 port bits
-     - 6,358
-     - 0
-     - 1.3%
-     - +233/0
-     - +393/0
-     - +69/0
-     - +32/0
-     - 362 ps
-     - 0
-     - 23.2 GB
-     - equivalent (dprove)
-   * - csrload
-     - tak_csr with check-pattern and tak_load
-     - 29,174
-     - 0
-     - 41.4%
-     - +296/0
-     - +436/0
-     - +69/0
-     - +33/0
-     - 1,386 ps
-     - 0
-     - 10.2 GB
-     - equivalent (dprove, 198 s)
-   * - ssmap
-     - tak_ssmap
-     - 36,870
-     - 16
-     - 41.1%
-     - +596/0
-     - +1,136/0
-     - +59/0
-     - +28/0
-     - 992 ps
-     - 0
-     - 14.9 GB
-     - equivalent (dprove, 68 s)
-   * - fitprodhit
-     - one hit place of the fitter's product front end (tak_fit_prod_hit): column select, row copies
-       of the coordinate, 16 partial products and the eight row sums
-     - 22,181
-     - 0
-     - 41.8%
-     - +430/0
-     - +1,079/0
-     - +101/0
-     - +50/0
-     - 1,356 ps
-     - 0
-     - 7.3 GB
-     - dprove undecided after 838 s; netlist-sim 0 mismatches
-   * - spy
-     - tak_spy
-     - 25,330
-     - 14
-     - 41.2%
-     - +948/0
-     - +1,312/0
-     - +83/0
-     - +7/0
-     - 1,114 ps
-     - 0
-     - 14.5 GB
-     - equivalent (dprove, 94 s)
-   * - group
-     - tak_bank_group, 32 patterns (the tile of the bank, 128 per build)
-     - 29,871
-     - 0
-     - 42%
-     - +964
-     - not timed
-     - not timed
-     - +51
-     - not timed
-     - 0
-     - 11.1 GB
-     - equivalent (dprove, 27 s)
-   * - ingress
-     - tak_ingress
-     - 26,204
-     - 32
-     - 42.0%
-     - -245/-1,591
-     - +275/0
-     - +99/0
-     - +31/0
-     - 2,154 ps
-     - 0
-     - 13.8 GB
-     - dprove undecided after 254 s; netlist-sim 0 mismatches
+.. csv-table::
+   :header: "PART", "contents", "cells", "macros", "util", "setup WC", "setup BC", "hold WC",
+            "hold BC", "reg to reg", "DRC", "peak", "netlist check"
+
+   "pencmon", "tak_penc and
+   tak_mon", "4,308", "0", "44.6%", "+138/0", "+366/0", "+104/0", "+51/0", "1,141 ps", "0", "3.0
+   GB", "equivalent (dprove)"
+   "fitback", "the back half of one combination slot of the fitter, from its stage 15 registers to
+   the slot's outputs", "37,552", "0", "41.0%", "+171/0", "+906/0", "+61/0", "+29/0", "1,346
+   ps", "0", "11.9 GB", "dprove undecided after 1,200 s, netlist-sim 0 mismatches"
+   "fitfront", "stages 2 to 15 of one combination slot of the
+   fitter", "29,916", "7", "43.2%", "+377/0", "+1,057/0", "+66/0", "+16/0", "1,361 ps", "0", "10.2
+   GB", "dprove undecided after 400 s, netlist-sim 0 mismatches"
+   "hitlayer", "one layer of
+   tak_hitbuf", "10,056", "12", "40.8%", "+653/0", "+1,172/0", "+82/0", "+16/0", "1,637
+   ps", "0", "6.4 GB", "equivalent (dprove)"
+   "fetch", "one fetch unit of
+   tak_comb", "4,647", "0", "42.4%", "+20/0", "+308/0", "+91/0", "+45/0", "968 ps", "0", "3.5
+   GB", "equivalent (dprove)"
+   "slice", "tak_bank_slice at two groups of two patterns (16 groups of 32 in the product): bank
+   stage, candidate queue and group
+   pick", "4,424", "0", "42.0%", "+1,451/0", "+1,573/0", "+58/0", "+32/0", "897 ps", "0", "4.4
+   GB", "equivalent (dprove)"
+   "trkfifo", "tak_fit_trkfifo, the fitter's track FIFO, 64 entries of 258 bits in two register-file
+   banks", "10,084", "12", "42.2%", "+688/0", "+1,189/0", "+94/0", "+20/0", "1,079 ps", "0", "7.1
+   GB", "equivalent (dprove)"
+   "rw", "tak_rw at a window of 4 roads (64 in the
+   product)", "22,379", "8", "40.4%", "+723/0", "+1,236/0", "+88/0", "+21/0", "1,253 ps", "0", "17.5
+   GB", "equivalent (dprove)"
+   "hitrest", "tak_hitbuf with its eight layers cut out as ports, a die sized for its 2,817 port
+   bits", "6,358", "0", "1.3%", "+233/0", "+393/0", "+69/0", "+32/0", "362 ps", "0", "23.2
+   GB", "equivalent (dprove)"
+   "csrload", "tak_csr with check-pattern and
+   tak_load", "29,174", "0", "41.4%", "+296/0", "+436/0", "+69/0", "+33/0", "1,386 ps", "0", "10.2
+   GB", "equivalent (dprove, 198 s)"
+   "ssmap", "tak_ssmap", "36,870", "16", "41.1%", "+596/0", "+1,136/0", "+59/0", "+28/0", "992
+   ps", "0", "14.9 GB", "equivalent (dprove, 68 s)"
+   "fitprodhit", "one hit place of the fitter's product front end (tak_fit_prod_hit): column select,
+   row copies of the coordinate, 16 partial products and the eight row
+   sums", "22,181", "0", "41.8%", "+430/0", "+1,079/0", "+101/0", "+50/0", "1,356 ps", "0", "7.3
+   GB", "dprove undecided after 838 s, netlist-sim 0 mismatches"
+   "spy", "tak_spy", "25,330", "14", "41.2%", "+948/0", "+1,312/0", "+83/0", "+7/0", "1,114
+   ps", "0", "14.5 GB", "equivalent (dprove, 94 s)"
+   "group", "tak_bank_group, 32 patterns (the tile of the bank, 128 per
+   build)", "29,871", "0", "42%", "+964", "not timed", "not timed", "+51", "not timed", "0", "11.1
+   GB", "equivalent (dprove, 27 s)"
+   "ingress", "tak_ingress", "26,204", "32", "42.0%", "-245/-1,591", "+275/0", "+99/0", "+31/0", "2,154
+   ps", "0", "13.8 GB", "dprove undecided after 254 s, netlist-sim 0 mismatches"
+
+The layouts made before fitback took 4 to 36 minutes each on 6 cores, and fitback, laid out last,
+routed in 1 h 48 min on six threads. Peak memory reached 17.5 GB for rw and 23.2 GB for hitrest,
+which leaves no room for a second job. Two starts of the spy were killed by the kernel for lack of
+memory while other builds ran beside them, which we do not count as attempts.
 
 The group tile was laid out in an earlier run, under the SDC of that time, which put the port
 delays on the ideal clock edge, and was timed at WC for setup and BC for hold only. pencmon,
 fitfront and hitlayer were laid out before the SDC gave run, flush_busy and dp_flush 20% of the
-period as input delay, so their figures hold those inputs to 40%. The ingress row is its first
-attempt, whose negative setup slack comes from those three inputs under the 40% budget, and its
-second attempt is described below. The slice and rw run at reduced sizes, whose compare and pick networks are much smaller
-than in the product.
+period as input delay, so their figures hold those inputs to 40%. The slice and rw run at reduced
+sizes, whose compare and pick networks are much smaller than in the product. spy, fitfront and
+hitlayer end under the hold margin at BC, though not below zero, and none of the three has been
+laid out again.
 
 Every layout but fitprodhit and spy was synthesized before synthesis kept each synchronous reset
 as the last gate ahead of its flop. fitprodhit was laid out with the first version of that map,
 whose gates ABC did not see, and spy with the final one (see Synthesis and layout in the design
-document). Some layouts are also older than a change to their own RTL:
+document). Some layouts are also older than a change to their own RTL. pencmon is possibly older
+than the reset of tlast in tak_mon, because it was first laid out before that change and the
+sources of the run in the table were not recorded. csrload and its netlist check predate the
+IDLE_DROPS fix of tak_csr, which discards the idle drops still on their way for two cycles after a
+counter clear. The ingress and its netlist simulation predate the IDLE_DROPS fixes of
+tak_ingress_port and tak_ingress and the port's judging of each word with run as it was when taken.
+rw was laid out with the road-window parameter at ``WINDOW=4``, and fitprodhit is the hit place as
+the cut made it a module.
 
-.. list-table::
-   :header-rows: 1
+The ingress row is its first attempt. Its negative setup slack comes from the inputs run,
+flush_busy and dp_flush, which reach the newest-tag register through about 40 levels and had 40%
+of the period as input delay. They come from the run and flush state registers of tak_csr through
+at most one compare, so syn/constraint.sdc now gives these three inputs 20% of the period in every
+unit, with that reason. Every other figure of that attempt was met. The second attempt, with 20%,
+stopped in global routing, where detailed placement after the repair could not place four
+repeaters (DPL-0036), probably between the 32 register-file macros at 42% utilization. syn/config.mk
+now floorplans the ingress at 30% with a 5 um halo around each macro, and that has not been run.
 
-   * - PART
-     - RTL changes after the layout
-   * - pencmon
-     - possibly the reset of tlast in tak_mon, because pencmon was first laid out before that change
-       and the sources of the run in the table were not recorded
-   * - csrload
-     - the IDLE_DROPS fix of tak_csr, which discards the idle drops still on their way for two
-       cycles after a counter clear, so the netlist check compared the RTL before it
-   * - ingress
-     - the IDLE_DROPS fixes of tak_ingress_port (a word in the input register when a flush takes
-       effect) and tak_ingress, and the port's judging of each word with run as it was when the port
-       took it, so the netlist simulation ran against the RTL before them
-   * - rw
-     - none, it was laid out at ``WINDOW=4`` with the road-window parameter
-   * - fitprodhit
-     - none, it is the hit place that the cut of the product front end made a module
-   * - the others
-     - none
+syn/constraint.sdc sets a false path from rst_n, because the reset reaches every flop unbuffered
+until placement builds its tree, and every layout of the table but fitback, which has no reset, was
+timed with that exception still in place. Sign-off in ``make pnr`` (syn/pnr_sta.tcl) now removes
+the exception, times the reset paths with every other path, reports their worst setup and hold
+slack on their own, and fails on hold under the margin at BC, but no partition with a reset has
+been laid out since. Its commands were run by hand on the dedup layout after clock tree synthesis,
+with placement parasitics and not routed. With the exception no path from rst_n was timed, and
+without it the reset paths had +362 ps of setup slack at WC and +157 ps of hold slack at BC. That
+is no sign-off figure, and no make target repeats it.
 
-The dedup layout (46,347 cells after synthesis, 12 macros, 40% utilization) has not routed yet.
-Two runs were stopped by hand in detail routing when the time ran out, so that CI could run, both
-in its second iteration, one with 4,987 violations left and 16.5 GB in use, the other at 10% of it,
+For the four partitions that dprove left undecided, ``make netlist-sim`` compared every output bit
+that the RTL gives as 0 or 1 on 20,000 random cycles, with no mismatch (6,371,936 bits for
+fitfront, 5,439,184 for fitprodhit and 2,739,041 for fitback). That is a simulation, not a proof,
+and random inputs reach little of the ingress's event logic.
+
+Partitions without a layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+syn/config.mk defines 22 partitions, and seven of them have no layout. fitprod, the product front
+end defined whole, is laid out instead as fitprodhit and fitprodrest.
+
+The dedup layout (46,347 cells after synthesis, 12 macros, 40% utilization) has not routed. Two
+runs were stopped by hand in detail routing when the time ran out, so that CI could run, both in
+its second iteration, one with 4,987 violations left and 16.5 GB in use, the other at 10% of it,
 with 14,765 violations left by the first iteration and 15.8 GB in use, after 1 h 45 min. Neither
 failed, and neither is counted as an attempt. syn/config.mk now floorplans dedup at 25%.
 
-The rest of tak_comb (combrest) and the rest of the product front end with its hit places cut out
-(fitprodrest, defined at 2 of its 16 hits per buffer, 60,648 cells after synthesis) are in no
-routed layout either. The first attempt at combrest, on a die of 280 um sized for its 4,573 port
+The first attempt at combrest, the rest of tak_comb on a die of 280 um sized for its 4,573 port
 bits, was killed for lack of memory at 24.3 GB in the first pass of detail routing, 60% through it
-on six threads, with most of the memory in the router's workers. syn/config.mk now routes combrest
-and fitprodrest on two threads, and the second attempt at combrest has not run. fitprodrest has not
-been started, because one layout runs at a time. At the product's 16 hits it would be 292,270 cells
+on six threads, with most of the memory in the router's workers. syn/config.mk now routes every
+rest but hitrest on two threads, and the second attempt at combrest has not run. fitprodrest, the
+rest of the product front end with its hit places cut out, is defined at 2 of its 16 hits per
+buffer (60,648 cells after synthesis) on a 560 um die for its 8,007 port bits. It has not been
+started, because one layout runs at a time. At the product's 16 hits it would be 292,270 cells
 after synthesis, so its layout leaves out most of the fan-out of the constant block to the eight
-hit places. No partition holds the top of tak_bank (context records, the top stage of the fan-out
-tree and the end marker), the logic of tak_fit around its product front end, slots and track FIFO
-(credits, stage registers and three delay lines) or the glue of tak_top, so these are in no layout
-either, and neither are the wires between partitions.
+hit places.
+
+The glue around the units is cut by syn/pnr_cut.tcl into three partitions, each on a square die
+sized for its port bits at the pin density of hitrest. ``make pnr-floorplan PART=<name>`` runs
+synthesis and floorplan of each and places its pins without placing or routing any cell. None of
+the three has been laid out.
+
+.. csv-table::
+   :header: "PART", "contents", "port bits", "cells", "die", "floorplan run", "pin slots used"
+
+   "bankrest", "the top of tak_bank without its slices (context records, the top stage of the
+   fan-out tree and the end marker)", "2,661, of them 1,512 outputs to the eight
+   slices", "3,641", "190 um", "65 s, 334 MB", "2,661 of 7,852"
+   "fitrest", "tak_fit without its product front end, slots and track FIFO (credits, stage registers
+   and three delay lines)", "12,775, of them 5,296 output bits wired straight from an input, most of
+   them the 4,352 product bits", "38,013, with 9,373 buffers, 7,035 flops (5,328 in the two delay
+   lines small enough to stay in flops) and 4 register-file macros", "900 um", "353 s, 691
+   MB", "12,775 of 37,436"
+   "toprest", "the glue of tak_top without its units", "12,242, of them 6,080 of the 6,352 output
+   bits wired straight from an input", "6,680, of them 600 that are not the buffers synthesis puts
+   on those wires", "860 um", "152 s, 615 MB", "12,242 of 35,772"
+
+We do not expect fitrest or toprest to route on this machine. Their dies have 10.3 and 9.4 times
+the area of combrest, whose detail routing on six threads went past 24 GB with 4,573 port bits.
+The wires between partitions are in no layout.
 
 No partition holds 512 patterns, where the requirements (Build order) ask that ``make pnr`` use
 512. A slice of 512 patterns (16 groups of 32) is about 450,000 cells after synthesis, far beyond
 the 60,000 cells that one layout can take here, so the slice is laid out at two groups of two
 patterns and the group tile at 32. The pick among 16 groups and the bank stage that feeds 16 groups
 are therefore in no layout at their product size.
-
-Layout runs one partition at a time, because of memory. Each took 4 to 36 minutes on 6 cores
-here, with up to 17.5 GB for rw and 23.2 GB for hitrest, whose die is sized for its 2,817 port
-bits, which leaves no room for a second job. fitback routed clean in 1 h 48 min on six threads with
-11.9 GB at most. Two starts of the spy were killed by the kernel for lack of memory while other
-builds ran beside them, which we do not count as attempts.
-
-The first ingress attempt had -245 ps of setup at WC (total -1,591 ps) from the inputs run,
-flush_busy and dp_flush, which reach the newest-tag register through about 40 levels and had 40% of
-the period as input delay. They come from the run and flush state registers of tak_csr through at
-most one compare, so syn/constraint.sdc now gives these three inputs 20% of the period in every
-unit, with that reason. Its longest register-to-register data path was 2,154 ps at WC, and every
-other figure of it was met. The second attempt, with 20%, stopped in global routing, where detailed
-placement after the repair could not place four repeaters (DPL-0036), probably between the 32
-register-file macros at 42% utilization. syn/config.mk now floorplans the ingress at 30%, and no
-attempt at a lower utilization or a wider macro halo has been made.
-
-syn/constraint.sdc sets a false path from rst_n, because the reset reaches every flop unbuffered
-until placement builds its tree, and every layout of the table but fitback was timed with that
-exception still in place. Sign-off in ``make pnr`` (syn/pnr_sta.tcl) now removes the exception,
-times the reset paths with every other path and reports their worst setup and hold slack on their
-own, but no partition with a reset has been laid out since. Its commands were run by hand on the
-dedup layout after clock tree synthesis, with placement parasitics and not routed. With the
-exception no path from rst_n was timed, and without it the reset paths had +362 ps of setup slack
-at WC and +157 ps of hold slack at BC. That is no sign-off figure, and no make target repeats it.
-
-dprove proved the routed netlists of pencmon, hitlayer, hitrest, fetch, slice, trkfifo, rw,
-csrload, ssmap, spy and the bank group tile equivalent to their RTL, but left fitfront undecided
-after 400 s, the ingress after 254 s, fitprodhit after 838 s and fitback at its limit of 1,200 s.
-For those, ``make netlist-sim`` compared every output bit that the RTL gives as 0 or 1 on 20,000
-random cycles, with no mismatch (6,371,936 bits for fitfront, 5,439,184 for fitprodhit and
-2,739,041 for fitback). That is a simulation, not a proof, and random inputs reach little of the
-ingress's event logic.
 
 Gate-level runs
 ---------------
@@ -1084,31 +673,30 @@ steps:
   A part is built again only when its netlist or its command changes. Verilator's own
   ``--hierarchical`` does not help here, because its first process parses every netlist.
 * The reset testbench dv/gls/tb_reset_x.v runs in Icarus with the library's own flop model, so
-  every flop and RAM word starts at X. Icarus has no separate compilation and reads the whole
-  netlist at once. Icarus has no DPI, so dv/gls/reset_x_traffic.c drives the C model with the
-  testbench's loads, hits and register writes ahead of the run and writes the stimulus and the
-  expected words to files. After the reset the testbench loads two patterns and their tables, sends
-  17 events in five bursts under two commits, flushes while a burst is on its way out, offers a
-  third pattern while run is set (s_load_tready must stay low until run clears) and runs
-  check-pattern over it. Every control output must be 0 or 1 on every cycle, and every word on
+  every flop and RAM word starts at X. Icarus has no separate compilation and no DPI, so it reads
+  the whole netlist at once, and dv/gls/reset_x_traffic.c runs the C model on the testbench's
+  stimulus ahead of the run and writes the stimulus and the expected words to files. The traffic is
+  given under Test notes. Every control output must be 0 or 1 on every cycle, and every word on
   m_track and m_mon must equal the model's, except that inside the flush window a port may stop
   after any prefix and close its open frame with the word that Flush in the interface
-  specification gives. The counters, STICKY, COMMIT and ACT_MODE0 are compared with the model after
-  three of the bursts. Each reset length in ``GLS_RESET_CYCLES`` is a run of its own.
+  specification gives. rst_n is held low for one cycle by default (``+reset_cycles=N``), and each
+  reset length in ``GLS_RESET_CYCLES`` is a run of its own.
 
 In the last run the reset step passed on the whole netlist after a one-cycle reset, as Port reset
-allows, in 701 s with 9.4 GB. No control output was X, the ID read was accepted in the first
-cycle after reset, and the 82 m_track and 51 m_mon words, the registers and the flush cut (m_track
-after 4 of 54 words, m_mon after 9 of 18) were the same as on the RTL. A 16-cycle reset passed on
-the RTL but was not run on this netlist for lack of time.
+allows, in 701 s with 9.4 GB in Icarus. No control output was X, the ID read was accepted in the
+first cycle after reset, and the words, the registers and the flush cut were the same as on the
+RTL (see Continuous integration). A 16-cycle reset passed on the RTL but was not run on this
+netlist for lack of time.
 
-The test step did not pass on this netlist. The build of tb_tak_top stopped out of memory under
-``GLS_TB_GB=8`` after 1,081 s, with gcc at 7.5 GB on the initial block, which has grown with the
-CTRL-write runs. The part builds passed, with 3.1 GB at most (Verilator on the multiplier array).
-A second build with ``GLS_TB_GB=12`` was stopped unfinished after 16 minutes, when the working time
-ran out. A third try, with ``GLS_TB_GB=14``, was stopped before the testbench build, because the
-Verible formatting of the FIFO and the RAM models touched files that every part reads, so every
-part was being synthesized again, the fitter alone in about an hour.
+The test step has not passed on the current netlist. The part builds passed, with 3.1 GB at most
+(Verilator on the multiplier array). The testbench build on the netlist ran out of memory after
+1,081 s under the 8 GB cap that ``GLS_TB_GB`` had then, with gcc at 7.5 GB on the inlined initial
+block, and two later tries were stopped unfinished, one with 12 GB after 16 minutes when the working
+time ran out and one with 14 GB before the testbench build, because the Verible formatting of the
+FIFO and the RAM models had set every part to be synthesized again. The run tasks of tb_tak_top are
+now C++ functions of their own, and the same build on the one-bank RTL with the gate-level options
+takes 0.67 GB of gcc instead of 8.34 GB, so ``GLS_TB_GB`` is now 4. The netlist test is being run.
+Result of the netlist run: pending.
 
 A cell or macro without a model fails the step, and so does a netlist without flops. To show that
 the run fails where it should, dv/gls/plant.py copies the part netlists with one deliberate test
@@ -1119,45 +707,27 @@ the missing module. The reset step was not run on that copy, so the same check o
 was not shown. With m_track_tvalid driven X for one period at the 701st rising edge after reset,
 the reset testbench failed there ("m_track_tvalid = 0000000x at cycle 700"), after 657 s.
 
-Each step is stopped, and fails, when less than ``GLS_RESERVE_GB`` (2) of memory is left on the
-machine, and no process may take more than ``GLS_PROCESS_GB`` (6) of address space. The top-level
-build has a cap of its own, ``GLS_TB_GB`` (8), because gcc needs more for the initial block of
-tb_tak_top. The reset step needs ``GLS_PROCESS_GB=12`` for Icarus, so beside a large layout it
-stops on memory and fails. The other settings are these:
+Each step is stopped, and fails, when less memory than ``GLS_RESERVE_GB`` is left on the machine,
+and no process may take more address space than ``GLS_PROCESS_GB``. The reset step needs
+``GLS_PROCESS_GB=12`` for Icarus, so beside a large layout it stops on memory and fails. The
+settings are these:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Variable", "Default", "Use"
 
-   * - Variable
-     - Default
-     - Use
-   * - ``GLS_STEPS``
-     - ``test reset_x``
-     - steps to run
-   * - ``GLS_TEST``
-     - ``diag_version``
-     - test of tb_tak_top in the test step
-   * - ``GLS_SEED``
-     - 98
-     - seed of that test
-   * - ``GLS_RTL``
-     - none
-     - parts that run as RTL instead of their netlist
-   * - ``GLS_BLOCKS``
-     - every linked part with a netlist
-     - parts verilated alone, inner parts first (empty for one Verilator model)
-   * - ``GLS_SPLIT``
-     - ``tak_fit.u_prod``
-     - instances given a file and part of their own
-   * - ``GLS_ASSIGN``
-     - 1
-     - 0 keeps the library's cell modules
-   * - ``GLS_JOBS``
-     - 3
-     - compile jobs
-   * - ``GLS_RESET_CYCLES``
-     - 1
-     - reset lengths of the reset step, in cycles, one run each
+   "``GLS_STEPS``", "``test reset_x``", "steps to run"
+   "``GLS_TEST``", "``diag_version``", "test of tb_tak_top in the test step"
+   "``GLS_SEED``", "98", "seed of that test"
+   "``GLS_RTL``", "none", "parts that run as RTL instead of their netlist"
+   "``GLS_BLOCKS``", "every linked part with a netlist", "parts verilated alone, inner parts first
+   (empty for one Verilator model)"
+   "``GLS_SPLIT``", "``tak_fit.u_prod``", "instances given a file and part of their own"
+   "``GLS_ASSIGN``", "1", "0 keeps the library's cell modules"
+   "``GLS_JOBS``", "3", "compile jobs"
+   "``GLS_RESET_CYCLES``", "1", "reset lengths of the reset step, in cycles, one run each"
+   "``GLS_RESERVE_GB``", "2", "memory in GB that must stay free on the machine"
+   "``GLS_PROCESS_GB``", "6", "address space in GB of any process"
+   "``GLS_TB_GB``", "4", "address space in GB of the testbench build of the test step"
 
 A new fitter netlist comes in without synthesizing the rest again. After ``make synth-fit`` (or
 ``make synth``) has written it to build/synth, ``make gls SYNTH_FROM=build/synth`` copies every
@@ -1171,57 +741,45 @@ Mutants
 dv/mutants/table.tsv has 170 rows over every RTL and library file except the two wrappers of the
 register-file models, which only connect ports and take no operator. tak_top.v has only five lines
 that take an operator, where one row per 80 lines would give eight. Each row names the run that
-kills it. Of the 170 rows, 154 are killed by their named runs, 16 are proved equivalent
-(dv/mutants/equivalent) in ``make mutants-eqy``, and none is waived or survives. ``make mutants``
-and ``make ci`` fail the mutant step when more than two enabled rows are waived, the limit of the
-Tacking-AM requirements (Verification and sign-off). m87 left the table because its line is gone
-(the multipliers of the eight hit places are now instances of tak_fit_prod_hit), and m77 because it
-does not build. How each equivalent row is proved is described under Equivalence proofs below.
+kills it. 154 rows are killed by their named runs, 16 are proved equivalent (dv/mutants/equivalent)
+in ``make mutants-eqy``, and none is waived or survives. ``make mutants`` and ``make ci`` fail the
+mutant step when more than two enabled rows are waived, the limit of the Tacking-AM requirements
+(Verification and sign-off). m87 left the table because its line is gone (the multipliers of the
+hit places are now instances of tak_fit_prod_hit), and m77 because it does not build. m167 is the
+same fault on the same line as m113, because the stale number of m113 hid its line from the quota
+draw. Rows are only added, so both stay, the table marks m167 as a duplicate, and the 170 rows hold
+169 distinct faults.
 
-One run of ``make ci`` over every row killed 140 rows. The other rows (m67, m82, m113, m150, m167
-and m177 to m185) survived that run or were drawn after it, and were killed in ``make mutants``
-runs of those rows alone (``MUTANT_IDS``). The closing run of ``make ci`` ran the 131 rows of its
-share, with 115 killed, 16 proved equivalent and none waived, each row on its drawn line. CI runs
-the rows of the folders in dv/mutants/ci only. The rows on tak_bank and tak_top run in ``make
-mutants``, because a build of either testbench costs minutes of CPU: the tak_bank rows took 301 s
-of CPU each on average with their killing run, against 25 to 31 s for a row on the other unit
-testbenches, where ccache leaves only the two or three changed files to compile. m67 (tak_csr) is
-killed by the testbench's limit of 2,000 cycles on a register access, because the SPY_DATA read of
+CI runs the rows of the folders in dv/mutants/ci only. Its closing run ran the 131 rows of its
+share, with 115 killed, 16 proved equivalent and none waived, each row on its drawn line. The rows
+on tak_bank and tak_top run in ``make mutants`` only, although the requirements put each unit's
+share in CI, because a build of either testbench costs minutes of CPU. A tak_bank row took 301 s of
+CPU on average with its killing run, against 25 to 31 s for a row on the other unit testbenches,
+where ccache leaves only the two or three changed files to compile. An earlier run of ``make ci``
+over every row killed 140 rows, and the others (m67, m82, m113, m150, m167 and m177 to m185) were
+killed in ``make mutants`` runs of those rows alone (``MUTANT_IDS``). m67 (tak_csr) is killed by the
+testbench's limit of 2,000 cycles on a register access, because the SPY_DATA read of
 diag_spy_reset gets no response. ``make mutants-eqy JOBS=2`` proves the 16 rows in 277 s of CPU and
 243 s on two jobs, on a machine shared with other runs. The longest proof is m59 (67 s, 44 s of
 CPU) and the largest m58 (280 MB).
 
 apply.py used to take the line nearest to a row's number that read the row's old text, and 66 of
-the 170 numbers had gone stale as the RTL was edited. Five rows were therefore run on other lines
+the 170 numbers had gone stale as the RTL was edited. Five rows had therefore run on other lines
 than they were drawn on, all with the same text as the drawn line:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Row", "Drawn on", "Run on before", "Result on the drawn line"
 
-   * - Row
-     - Drawn on
-     - Run on before
-     - Result on the drawn line
-   * - m33
-     - tak_penc.v:144, road push in S_ROADS
-     - :158, trailer push
-     - killed by tak_bank/small_bank, cycle watchdog
-   * - m38
-     - tak_spy.v:409, rd_valid_reg reset
-     - :369, read_frozen_reg reset
-     - killed by tak_spy/random
-   * - m102
-     - tak_ingress_event.v:492, expected tag update
-     - :481, mode set update
-     - killed by tak_ingress/tags, once the testbench compared the expected tag
-   * - m109
-     - tak_ingress_port.v:116, push up to the stop tag
-     - :114, push while run is set
-     - killed by tak_ingress/run_clear_lag
-   * - m113
-     - tak_penc.v:210, release_reg reset
-     - :219, chk_release_reg reset
-     - killed by tak_bank/flush_readout
+   "m33", "tak_penc.v:144, road push in S_ROADS", ":158, trailer push", "killed by
+   tak_bank/small_bank, cycle watchdog"
+   "m38", "tak_spy.v:409, rd_valid_reg reset", ":369, read_frozen_reg reset", "killed by
+   tak_spy/random"
+   "m102", "tak_ingress_event.v:492, expected tag update", ":481, mode set update", "killed by
+   tak_ingress/tags, once the testbench compared the expected tag"
+   "m109", "tak_ingress_port.v:116, push up to the stop tag", ":114, push while run is set", "killed
+   by tak_ingress/run_clear_lag"
+   "m113", "tak_penc.v:210, release_reg reset", ":219, chk_release_reg reset", "killed by
+   tak_bank/flush_readout"
 
 Each number is now the line drawn at the row's drawing commit, followed to today's tree with git
 blame --reverse and, separately, a walk over the diffs of every commit in between. Both gave the
@@ -1230,429 +788,318 @@ edited after the draw (the diff walk pairs the edited line), m86 a line that mov
 tak_fit_prod_hit.v (git blame -C traces it) and m177 the guard of the coordinate copy, whose always
 block moved whole into the same file (followed by reading both versions). No drawn line is gone.
 apply.py now applies a row only at its number and fails when that line does not read the old text,
-and ``make mutants-check`` (part of ``make mutants`` and ``make ci``) checks every row that way in
-under a second. dv/mutants/follow.py follows every number across committed edits with git blame
---reverse and lists the rows whose line was edited or removed.
+and draw.py skips every line that a row stands on. ``make mutants-check`` (part of ``make mutants``
+and ``make ci``) checks every row that way in under a second. It shows that each row reads its old
+text at its number, not that the number is still the drawn line, so an edit that moves a line of
+the same text onto the number passes. dv/mutants/follow.py follows every number across committed
+edits with git blame --reverse and lists the rows whose line was edited or removed, but it is run
+by hand, not in CI.
 
-m38, m102 and m109 were run with ``make mutants``, MUTANT_IDS set to them and their test fields set
-to the folder, so that every run of the folder was tried until one killed the row. m113 was run on
-flush_readout, the run that kills m167. m33 stops the readout, so only the tak_bank watchdog of
-400,000 cycles stops its runs. In the folder chain its first run, small_bank, hit the wall-clock
-limit of 283 s (ten times the run's recorded time) at -O0 on a loaded machine. Run by hand, the same
-binary reached the watchdog after 441 s of CPU in small_bank and after 542 s in flush_readout and
-reset_mid, and named alone, small_bank hit the 600 s limit of a named run. A named run now gets
-1,200 s (MUTANT_TIMEOUT), and with that ``make mutants`` (MUTANT_IDS=m33) saw the watchdog kill m33
-in small_bank after 485 s of CPU.
+m38, m102 and m109 were run with their test fields set to the folder, so that every run of the
+folder was tried until one killed the row, and m113 on flush_readout, the run that kills m167. m33
+stops the readout, so only the tak_bank watchdog of 400,000 cycles stops its runs. Its first run,
+small_bank, hit the wall-clock limit of 283 s (ten times the run's recorded time) at -O0 on a
+loaded machine, and named alone it hit the 600 s limit of a named run. Run by hand, the same binary
+reached the watchdog after 441 s of CPU in small_bank and after 542 s in flush_readout and
+reset_mid. A named run now gets 1,200 s (``MUTANT_TIMEOUT``), and with that ``make mutants``
+(``MUTANT_IDS=m33``) saw the watchdog kill m33 in small_bank after 485 s of CPU.
 
-m102 survived every run of tak_ingress, because it shows in STATUS[31:24] the tag that the next
-event would start with, one above the open event's tag, and no testbench read the expected tag
-while an event was open. tb_tak_ingress now compares the expected tag of the ingress with its
-model's tag of the open event in every cycle from the one after the header to the one before the
-trailer, and checks that it reads 0 once run clear has made the ingress forget it, also while a
-busy check-pattern holds back the start of waiting words. ``make mutants`` (MUTANT_IDS=m102) saw
-tak_ingress/tags kill m102, and each of the 22 runs of the folder fails on the mutant when run by
-hand. A copy of the testbench that printed every comparison with 0 showed the mutant reading the
-waiting words' tag (182 in run_clear) instead of 0 in 37 of the 40 held cycles of run_clear and 38
-of run_clear_lag, while it read 0 at the points without waiting words. m102 no longer survives and
-dv/mutants/survivors lists no row. The other 14 killed rows on tak_ingress were run again with the
-new checks in ``make mutants``, and each is still killed by its named run.
-
-m167, drawn later by the quota draw, is the same fault on the same line as m113, because the stale
-number of m113 hid its line from the draw. Rows are only added, so both stay, and the table marks
-m167 as a duplicate. The 170 rows hold 169 distinct faults. draw.py now skips every line that a row
-stands on, and stops when a row does not read its old text at its number.
+m102 shows in STATUS[31:24] the tag that the next event would start with, one above the open
+event's tag, and it survived while no testbench read the expected tag during an event.
+tb_tak_ingress now compares that tag with its model's tag of the open event in every cycle from the
+one after the header to the one before the trailer, and checks that it reads 0 once run clear has
+made the ingress forget it, also while a busy check-pattern holds back the start of waiting words.
+tak_ingress/tags kills m102, and each of the 22 runs of the folder fails on it when run by hand. A
+copy of the testbench that printed every comparison with 0 showed the mutant reading the waiting
+words' tag (182 in run_clear) instead of 0 in 37 of the 40 held cycles of run_clear and 38 of
+run_clear_lag, while it read 0 at the points without waiting words. The other 14 killed rows on
+tak_ingress were run again with the new checks, and each is still killed by its named run.
+dv/mutants/survivors lists no row.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-The requirements name eqy or mcy for the proofs, but only seven of the 16 rows are proved by eqy
-(m22, m28, m58, m100, m106, m141 and m142). m59, m64, m65 and m90 are proved by Yosys equiv
-scripts and m49, m50, m80, m139 and m140 by SymbiYosys miters, all in the same step.
+Only seven of the 16 rows are proved by eqy (m22, m28, m58, m100, m106, m141 and m142), where the
+requirements name eqy or mcy. m59, m64, m65 and m90 are proved by Yosys equiv scripts and m49, m50,
+m80, m139 and m140 by SymbiYosys miters, all in the same step. The first four stay on their scripts
+because eqy does not decide them within a CI budget. tak_comb_gather as one partition with the sby
+strategy (bitwuzla, depth 2) had not closed after 150 s, and its default partitioning gives 2,915
+partitions of about a second each. The partitioning of tak_fit_slot alone took about three
+minutes, and m59 with the sby strategy at depth 3 ended with the head_data partition unknown after
+72 s of CPU.
 
 m22, m28, m58 and m100 are proved by eqy at the shipped sizes, and m59 by a Yosys equiv induction
 at the shipped sizes (dv/mutants/eqy/tak_comb_fetch.ys). The eqy configs of m22, m28 and m58 start
 both copies from one power-up state with every flop at zero, because the sby strategy of eqy
 leaves the product's power-up state as x and its induction cannot pair an x state with the
 mutant's. A reset may come in any cycle, but other power-up states are not covered. m22 and m58
-hold the input to headers until the first header is taken, which is the framing rule of the
-design document (Framed streams). m59 holds the hit store to the order in which the hitbuf links a
-bucket, where chain b never has a next hit that chain a lacks and the second head pointer is valid
-only with the first. eqy could not close m59, because the x states of its induction give
-counterexamples that no reset reaches. Each of the four sequential proofs compares the changed flop
-only in the cycles where it is read, through a wire of the wrapper in dv/mutants/eqy that both
-copies share by name. m100 keeps the layer ports, the event logic and the tag tracker as black
-boxes, and the ninth port of the mutant, which drives nothing, is removed before the comparison.
+hold the input to headers until the first header is taken, the framing rule of the design document
+(Framed streams). m59 holds the hit store to the order in which the hitbuf links a bucket (chain b
+never has a next hit that chain a lacks, and the second head pointer is valid only with the
+first). eqy could not close m59, because the x states of its induction give counterexamples that
+no reset reaches. Each of the four sequential proofs compares the changed flop only in the cycles
+where it is read, through a wire of the wrapper in dv/mutants/eqy that both copies share by name.
+m100 keeps the layer ports, the event logic and the tag tracker as black boxes, and the ninth port
+of the mutant, which drives nothing, is removed before the comparison.
 
-m139 and m140 change only how tak_ram_1p fills its macros. m139 tiles the fitter constants and the
+m139 and m140 change only how tak_ram_1p fills its macros (m139 tiles the fitter constants and the
 three spy buffers from the 2048 x 39 macro instead of the 256 x 64 one, and m140 writes ones into
-the unused pad bits of the last macro column. eqy cannot relate two memories word by word, and
-mapping them to flops at the shipped sizes (about 640 kbit for the pattern RAM) is out of reach.
-So dv/mutants/eqy/m139.sby and m140.sby track one free macro line (an anyconst) in both copies and
-prove by k-induction at depth 2, at the shipped sizes of every build the row changes, that the
-data bits of that line, the read registers whose last read was that line and rd_data after such a
-read stay equal. The first cycle assumes the two copies equal on the tracked line and the read
-registers. Copies of the mutant trees with a data bit flipped on write or on read fail both
-miters.
+the unused pad bits of the last macro column). eqy cannot relate two memories word by word, and
+flops at the shipped sizes (about 640 kbit for the pattern RAM) are out of reach. So m139.sby and
+m140.sby track one free macro line (an anyconst) in both copies and prove by k-induction at depth
+2, at the shipped sizes of every build the row changes, that the data bits of that line, the read
+registers whose last read was that line and rd_data after such a read stay equal, assuming the two
+copies equal on the tracked line and the read registers in the first cycle.
 
 The miters of m80, m49 and m50 put the product and a copy with the row applied side by side on the
 same inputs and close by k-induction (smtbmc, with yices for m80 and bitwuzla for m49 and m50).
 They hold at the sizes they are built at, which are smaller than the shipped ones. m80 resets the
-pointer of tak_fit_delay to all ones, which moves every word one slot down. We pair each mutant
-state with the product state whose pointer is one higher and whose words sit one slot up. Every
-power-up state of either copy has exactly one partner, and dv/mutants/eqy/m80.sby proves at depth
-2 that the pairing lasts and keeps the outputs equal, for the four delay lines of the fitter at
-their own depths and delays with a 2-bit word in the flop RAM (4 s of CPU). m49 and m50
-(tak_bank_stage) let the hits and inits in flight through a flush or reset, or send hits on every
-layer during it. They only change the match and kill flops of a context that no init has cleared
-since the flush, and a context is read only after the init of a header sent after the flush, which
-follows the same stages. dv/mutants/eqy/tak_bank_stage.sby proves that tak_bank and tak_penc (one
-bank of two patterns) give the same outputs from the same power-up state, at depth 4 with lemmas
-over the contexts cleared since the flush, the end markers in the tree and the readout sequence
-(about 15 s of CPU each with bitwuzla, against 110 s with yices). It assumes that after the port
-reset and after a flush every item on the SM stream other than a header follows a header, the rule
-that a_item_open of dv/check/tak_bank_chk.sv asserts in the unit and top-level testbenches.
-Without that assumption the miter of m49 fails at step 12, where the mutant sends a road and the
-product the trailer, because a trailer right after the reset marks context 0 done before any init
-has cleared its match flops. So no run that keeps the framing rule can kill these two rows.
+pointer of tak_fit_delay to all ones, which moves every word one slot down, so we pair each mutant
+state with the product state whose pointer is one higher and whose words sit one slot up. m80.sby
+proves at depth 2 that the pairing lasts and keeps the outputs equal, for the four delay lines of
+the fitter with a 2-bit word in the flop RAM (4 s of CPU). m49 and m50 (tak_bank_stage) let the
+hits and inits in flight through a flush or reset, or send hits on every layer during it. They only
+change the match and kill flops of a context that no init has cleared since the flush, and a
+context is read only after the init of a header sent after the flush. tak_bank_stage.sby proves
+that tak_bank and tak_penc (one bank of two patterns) give the same outputs from the same power-up
+state, at depth 4 with lemmas over the contexts cleared since the flush, the end markers in the
+tree and the readout sequence (about 15 s of CPU each with bitwuzla, against 110 s with yices). It
+assumes that after the port reset and after a flush every item on the SM stream other than a
+header follows a header, the rule that a_item_open of dv/check/tak_bank_chk.sv asserts in the unit
+and top-level testbenches. Without it the miter of m49 fails at step 12, because a trailer right
+after the reset marks context 0 done before any init has cleared its match flops, so no run that
+keeps the framing rule can kill these two rows.
 
-Each kind of proof was run once on a copy of the tree where the row had a change that is not
-equivalent instead of its own, and each failed. For eqy, m106.eqy (sat strategy) failed on a
-lead_max that takes the smaller lead, where its induction did not close within depth 5, and
-m22.eqy (sby strategy) failed on a mon_en_reg loaded with the inverted header bit, where it found
-the partitions not equivalent. The Yosys equiv scripts left unproven $equiv cells, so that
-equiv_status -assert failed, for tak_comb_gather.ys with taken[l] taking the larger of its two
-arms or with the suffix sums joined by an OR, for tak_fit_slot.ys with the rounded residual
+Each kind of proof was run once on a copy of the tree with a change that is not equivalent in place
+of the row, and each failed. m106.eqy (sat strategy) failed on a lead_max that takes the smaller
+lead, and m22.eqy (sby strategy) on a mon_en_reg loaded with the inverted header bit. The Yosys
+equiv scripts left unproven $equiv cells for tak_comb_gather.ys with taken[l] taking the larger of
+its two arms or with the suffix sums joined by an OR, for tak_fit_slot.ys with the rounded residual
 inverted or with the last residual left out of g_res, and for tak_comb_fetch.ys with
 walk_pend_a_reg loaded from the inverse of next_a. The miters failed in their base case, m80.sby
-with the read address of tak_fit_delay one higher, tak_bank_stage.sby with hit_reg loaded from
-the inverted hits and m140.sby with the write data of tak_ram_1p inverted. m139.sby shares its
-miter with m140.sby, and the other rows' proofs were not run on a changed copy.
-
-m59, m64, m65 and m90 stay on their Yosys equiv scripts, because eqy does not decide them within
-a CI budget. tak_comb_gather as one partition with the sby strategy (bitwuzla, depth 2) had not
-closed after 150 s, and its default partitioning gives 2,915 partitions of about a second each.
-The partitioning of tak_fit_slot alone took about three minutes. m59 with the sby strategy at
-depth 3 ended with the head_data partition unknown after 72 s of CPU.
+with the read address of tak_fit_delay one higher, tak_bank_stage.sby with hit_reg loaded from the
+inverted hits and m140.sby with the write data of tak_ram_1p inverted, and a data bit flipped on
+write or on read fails both m139.sby and m140.sby, which share their miter. The other rows' proofs
+were not run on a changed copy.
 
 Test notes
 ----------
 
-These notes give the detail behind the failing run and the test weaknesses of the known issues.
+These notes give the detail behind the test weaknesses of the known issues. An entry that needs
+no more detail, such as those on the proofs' sizes and lemmas, code coverage and the model
+self-test, is given there only.
 
-run_resume_at clears run while one layer is late and sets it again at a swept cycle. The model
-forgets the expected tag at the set as soon as every word of the stop tag has been taken, but the
-block forgets it only once those words have left its FIFOs and the event has closed. Joining, run
-and the expected tag in the interface specification ties the forget to that state and gives no
-delay from an accepted word to it, so either outcome meets the specification when run is set
-again in between. With seed 245 the block forgot the tag when run was set again 9 or more cycles
-after the late layer's tlast of the stop tag was taken, and kept it from 2 to 8 cycles (rounds 31
-to 37). In those rounds it started an empty event with the old tag plus one, flagged TAG_AHEAD,
-which took the join drops. In round 31 the block sent an end-event word of tag 98 with DROPPED 6
-and the flags TAG_AHEAD and JOIN_DROP, where the model expected no event 98 and the six drops in
-event 99. Rounds 0 to 30 pass, and the errors of rounds 38 to 43 are only the seven extra events
-carried in EVENTS and the TAG_AHEAD counter. The model would have to accept both outcomes in that
-window, or the sweep leave it out.
+run_resume_at clears run while one layer is late and sets it again at a swept cycle. The
+specification (Joining, run and the expected tag) gives no delay from an accepted word to the
+forgetting of the expected tag, so a set after the last word of the stop tag may find the tag kept
+or forgotten. With seed 245 the block forgot it when run was set again 9 or more cycles after the
+late layer's tlast of the stop tag was taken, and kept it from 2 to 8 cycles (rounds 31 to 37),
+starting an empty event with the old tag plus one, flagged TAG_AHEAD, which took the join drops.
+The model used to forget the tag as soon as every word of the stop tag had been taken, so the run
+failed there. In round 31 the block sent an end-event word of tag 98 with DROPPED 6 and the flags
+TAG_AHEAD and JOIN_DROP, where the model expected no event 98 and the six drops in event 99, and
+the errors of rounds 38 to 43 were only the seven extra events carried in EVENTS and the TAG_AHEAD
+counter. From such a set the model now runs one instance that keeps the tag and one that forgets
+it, drops every instance that the block's words refute, and the block's words and counters must
+follow one of them whole, so the run passes. run_resume_mixed keeps one m_mon end-event word after
+the second such stop from the scoreboard, so that m_mon no longer follows the outcome that m_track
+shows, and passes only if the scoreboard refuses the mix.
 
 After a stop whose tlast never arrives on one layer, that layer stays in push mode and the
 expected tag is never forgotten. diag_stop_lost_tlast shows both sides. Without a flush, traffic
 resumed 127 tags on is dropped and counted in one event until the tags come round. After a flush,
-only the first event loses that layer's words, which the port drops while the layer joins
-(JOIN_DROP).
+only the first event loses that layer's words, which the port drops while the layer joins.
 
-* The expected tag (STATUS[31:24]) is checked in tb_tak_ingress only, on the ingress output that
-  drives it, and tb_tak_top still compares STATUS with the model only in its end checks, when no
-  event is open. No run reads STATUS in the middle of an event, so the path through tak_csr is not
-  checked then, and m102 was not run against tak_top. tb_tak_ingress compares the tag from the cycle
-  after the header to the cycle before the trailer only. The next event often starts in the trailer
-  cycle, and the output already shows its tag in that cycle, which is allowed, since the ingress has
-  no open event then. Whether a STATUS read accepted in the cycle of a start returns the value
-  before the update (Requests that meet) is not checked. Between events and while words wait after a
-  port reset or a flush, the tag is not compared. It is compared with 0 at one point after run clear
-  in run_clear, run_clear_lag and run_edge, and in the 40 cycles in which check-pattern holds back a
-  start in run_clear and run_clear_lag.
-* The testbench gives a counter clear and run to the model in the cycle in which the write response
-  is raised, ahead of the hit words and m_track words of that cycle, and the flush of the same write
-  after them. clear_at_drops sweeps the clear across a burst of idle drops on all eight lanes (36
-  offsets, every second burst with gaps), and clear_at_ends across six end-event words that a held
-  m_track lets go in consecutive cycles (14 offsets). After every round both read all 23 counters
-  against the model, and check IDLE_DROPS, or EVENTS and FLAG_UPSTREAM, against a count of the words
-  taken in or after the measured cycle of the clear. Both pass. The clear never changes run in these
-  runs. run_stop_clear_at and run_start_clear_at change run and clear the counters in one write
-  under traffic. The events around the clear hold only noise hits, so the road and track counters
-  stay near 0 there. A clear with a flush under traffic is run by reset_first_flush_clear, in the
-  first cycle after the port reset, and by half of the flushes of stress_cut_flush. No planted bug
-  was run against clear_at_drops or clear_at_ends.
-* The run_*_at runs log every word taken on the hit ports and the cycle of each CTRL response,
-  and after each round check IDLE_DROPS against the joining rules applied to that log, besides all
-  23 counters and every output word against the model. The traffic is built so that the event
-  that takes the join drops never depends on when the block starts an event: run_start_at begins
-  the next event in one cycle on every layer after all layers ended the one before, run_resume_at
-  keeps the late layer's next event until the early layers' join drops are done, and
-  run_flush_at flushes only while the first event is still open at the ingress, so nothing is on
-  the outputs and the flush is predicted exactly. Restarts under running traffic with layers at
-  different places in their events are therefore not run. The event that takes the join drops in
-  run_resume_at still depends on when the block forgets the expected tag, which is why that run
-  fails (Failing tests in the known issues). random_run clears run (half of the
-  writes with the counter clear) at random cycles under random traffic with output stalls, but
-  sets it again only once the block is idle and the lanes are quiet. No planted bug was run
-  against these runs.
-* Two of the three full-size
-  random runs draw without +all_shapes, so there an event that may run with six layers keeps layers
-  6 and 7 short. random_full_all_shapes draws every shape over 120 events, and its seed gives five
-  timeout cuts, one of them on layer 6 and one whose late words come in the same cycles as the next
-  event's first words. It passed in its last run, with 12.0 s of CPU.
-* The bank unit test cuts traffic with a one-cycle flush, as tak_csr gives it, or a reset of one
-  to four cycles. Its cut points are a road or trailer taken on PE, tak_penc's take of a check road
-  or its end of a check, and random cycles of the SM stream. The road checker of the formal harness
-  (dv/check/tak_bank_road_chk.sv) is bound only at 64 patterns or fewer, so flush_eight (eight
-  banks of 32) and the runs at 512 patterns are checked against the testbench's own list of
-  expected items alone.
-* The FIFO, credit, pattern and leaf proofs close by k-induction or PDR at small sizes. The
-  ingress FIFO is proved at 8 and 16 words, where the RAM wrapper is a flop model, and the 512-word
-  FIFO of the build tiles register-file macros that the proof does not see. The lemmas of these
-  proofs name internal registers, so a renamed register fails the proof. The fitter's credit proof
-  cuts tak_fit_prod, tak_fit_slot and tak_fit_delay, so it says nothing about the data.
-* The bank harness narrows its stimulus to two-bit superstrips, the descriptor fields the bank
-  reads and at most two hit beats per event, and it models the ingress start gate, the check
-  sequence and the load port's idle rule itself. The leaf proof assumes that the candidate queue
-  takes only a valid candidate and never in a load cycle, which the bank harness asserts only
-  within its bound.
-* The model self-test (``make model-test``) compiles sw/tak_regs.h and compares it with
-  rtl/tak_defs.vh only where tak_defs.vh defines the field. The fields of BUILD and STATUS, the
-  read-back bits of COMMIT, CHECK_STATUS, the valid bit of CHECK_RESULT, the control and status
-  fields of the spy, the field shifts of ID and the counter indices have no define there, so the
-  check lists them as not compared.
-* Code coverage (``make coverage``) is measured on the one-bank build only. The full build is not
-  instrumented, because coverage of its 4,096 pattern instances would multiply its build and run
-  time. The bank count changes only loop bounds and generate counts, but whether the full build
-  adds coverage points was not checked. rtl/lib/tak_ram_1p_model.v is not instantiated in the
-  one-bank build, so it has no figure.
-* The block starts an event later than the reference model would, so the model learns which event
-  took a commit from the generation in the block's end-event words. After a flush it learns the set
-  in force from STATUS and COMMIT, because the event that took a commit may have been discarded.
+* The expected tag (STATUS[31:24]) is checked in tb_tak_ingress only, from the cycle after the
+  header to the cycle before the trailer, and with 0 at one point after run clear in run_clear,
+  run_clear_lag and run_edge and in the 40 cycles in which check-pattern holds back a start there.
+  Between events and while words wait after a port reset or a flush it is not compared. tb_tak_top
+  compares STATUS with the model only when no event is open, so the path through tak_csr is not
+  checked during an event, m102 was not run against tak_top, and whether a STATUS read in the cycle
+  of a start returns the value before the update (Requests that meet) is not checked.
+* The testbench gives a counter clear and run to the model in the cycle of the write response,
+  ahead of that cycle's hit and m_track words, and the flush of the same write after them.
+  clear_at_drops sweeps the clear across a burst of idle drops on all eight lanes (36 offsets), and
+  clear_at_ends across six end-event words let go in consecutive cycles (14 offsets), each round
+  reading all 23 counters and checking the counts against the words taken from the measured cycle
+  of the clear. The clear never changes run there. run_stop_clear_at and run_start_clear_at do
+  both in one write, but around only noise hits, so the road and track counters stay near 0. A
+  clear with a flush under traffic is run by reset_first_flush_clear, right after the port reset,
+  and by half of the flushes of stress_cut_flush. No planted bug was run against clear_at_drops or
+  clear_at_ends.
+* The run_*_at runs check IDLE_DROPS against the joining rules applied to a log of every hit word
+  taken and every CTRL response, besides all 23 counters and every output word. Their traffic is
+  built so that the event that takes the join drops never depends on when the block starts an
+  event, and run_flush_at flushes only while the first event is still open at the ingress, so
+  restarts under running traffic with layers at different places in their events are not run.
+  random_run clears run at random cycles under random traffic with output stalls, half of the time
+  with the counter clear, but sets it again only once the block is idle and the lanes are quiet. No
+  planted bug was run against these runs.
+* Two of the three full-size random runs draw without +all_shapes, so an event that may run with
+  six layers keeps layers 6 and 7 short there. random_full_all_shapes draws every shape over 120
+  events with five timeout cuts, one on layer 6 and one whose late words come in the same cycles as
+  the next event's first words. It passed in its last run, with 12.0 s of CPU.
+* The bank unit test cuts traffic with a one-cycle flush or a reset of one to four cycles at a road
+  or trailer, at a check road or the end of a check, and at random cycles of the SM stream. The road
+  checker of the formal harness (dv/check/tak_bank_road_chk.sv) is bound only at 64 patterns or
+  fewer, so flush_eight (eight banks of 32) and the runs at 512 patterns are checked against the
+  testbench's own list of expected items alone.
 * The random test cuts a layer by the timeout only after the block has drained, so that the cut
-  must fall in the layer's pause. A cut of an event queued behind others is not drawn, and the
-  planned cut is an error when the block does not make it. A word of an older tag ahead of the
-  late words is drawn on layers 0 to 5 only. On layer 6 or 7 ahead of a 6-layer event it would
-  hold the late words back until that event starts, and they would then be dropped while it ends,
-  so their count could fall in either event. A second cut of a layer before the late words of the
-  first is never drawn, because cuts are at least two events apart. cut_order sends both orders,
-  and stress_skew_cut draws cuts of queued events and second cuts (see below).
-  Note that a model that forgot the cut on the older word would give the same counts and flags
-  when the late words meet an 8-layer event, because the older word is counted and flagged
-  TAG_BEHIND there too, so only the rounds of cut_order that pass a 6-layer event tell them apart.
-* The random test stops the lanes between words before a flush and drops the events still queued
-  after it, so that every layer resumes at one tag. It never draws a flush within two events of a
-  cut. stress_cut_flush and the last step of timeout_cut do, and both flush while the late words of
-  a cut wait for the next event. After a flush in traffic, m_mon words of an event discarded before
-  it sent anything on m_track are checked for framing only, because their mode set is known only
-  from an end-event word.
-* The testbench allows 8 cycles between a COMMIT write and an event start before it requires the
-  event to take the commit.
+  falls in the layer's pause. It draws no cut of a queued event and no second cut of a layer, since
+  cuts are at least two events apart, and draws a word of an older tag ahead of the late words on
+  layers 0 to 5 only, because on layer 6 or 7 ahead of a 6-layer event the count of the late words
+  could fall in either event. cut_order sends both orders, and stress_skew_cut draws cuts of queued
+  events and second cuts. Note that a model that forgot the cut on the older word gives the same
+  counts and flags when the late words meet an 8-layer event, so only the rounds of cut_order that
+  pass a 6-layer event tell them apart.
+* The random test stops the lanes before a flush, drops the events still queued after it and never
+  draws a flush within two events of a cut. stress_cut_flush and the last step of timeout_cut do.
+  After a flush in traffic, m_mon words of an event discarded before it sent anything on m_track
+  are checked for framing only, because their mode set is known only from an end-event word.
 * The port reset and flush runs at chosen moments (reset_at_* and flush_at_*) stop the traffic in
-  one state each (idle, inside an event, m_mon or m_track held inside a frame, inside a pattern
-  packet, an AXI4-Lite transfer in a set phase, a check busy). They require a transfer on every
-  port at the first edge with rst_n high, and after a flush a word on every waiting lane in the
-  first cycle with s_hit_tready high again. Flush does not say whether s_load_tready may rise
-  later than s_hit_tready when the flush meets a pattern write in the bank tree or a check, so
-  flush_at_load and flush_at_check only print that distance (0 cycles in every round run), while
-  flush_at_idle requires the same cycle. The words after a flush are checked for framing only up
-  to the first hit word taken, as in the other flush runs.
-* mode_at_start takes the COMMIT write from 9 cycles before to 9 cycles after the first words of
-  an event on an idle block, and the model gets the hit words 12 cycles late in that run, so that
-  it waits for the generation of the block's end-event word at every offset. In the runs made, the
-  event took the commit up to a write taken 2 cycles after its first words, and the next event from
-  3 cycles on, in both directions of the change. The event start itself is shown by no port.
-* The specification gives no delay from a word accepted at a hit port to the event start that it
-  causes. After a flush with the hit inputs running, fast layers can start the next event while
-  slow layers still drop the rest of the cut event while joining, and those drops are counted in
-  the next event started, so their split between the first two events after the flush cannot be
-  predicted. cov_flush_streaming therefore sends the next events only after every lane has sent
-  the rest of the cut event and 30 more cycles. The model takes every CTRL write in the cycle of
-  its write response, as Registers gives it, and other register writes at the write handshake.
-* flush_stalled predicts a flush with both outputs held exactly. After the held beat, each port
-  must send its closing word at once. The interface specification (Flush) also lets a port go on
-  with further words of the events in flight before its closing word, so a design that does so
-  fails that run while meeting the specification. track_flush_full checks the rule as written,
-  with the words after the held beat compared as a prefix of the model's words.
-* No port shows when the fitter's output store is full. The track runs hold m_track for hundreds
-  of cycles behind events of 256 to 769 combinations, and the release sweeps (track_release_first
-  and track_release_mid) let m_track go at every offset from 0 to 319 cycles, one offset per step.
-  At two combinations per cycle the 64-entry track FIFO and the 64 tracks of dedup's store fill
-  well inside that range, but the cycle in which they fill was not observed. The s_hit check of
-  these runs bounds the words in each input FIFO by those accepted since it was last emptied, less
-  the words of events whose end-event word has left, and it does not judge tready during a flush.
-* tak_csr has no unit test. Byte strobes, COMMIT[10] and [31:24], check-pattern, the spy registers
-  and SIZES are exercised by the top-level tests, with the csr, check-pattern and spy checkers
-  bound there.
-* The top-level testbench does not see when the ingress pops a word, so the spy tests match each
-  layer tap against every write count that fits its position and the words accepted by the freeze.
-  The m_mon and m_track taps are matched exactly. Nor does it see which event is current at a pop,
-  so the spy tests name a layer word by its own tag, and a test that sends a word with a foreign
-  tag (diag_spy_tagfault) names that word's event itself.
-* The testbench master always strobes all four bytes, so the strobe test (diag_strobe) forces
-  ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata`` for its partial writes, and
-  diag_flush_twice forces them for a second flush that the model must not see.
-  diag_spy_read_meet, diag_check_tree_busy and diag_meet_same_register force ``s_axil_arvalid`` to
-  place a read together with a write or a set number of cycles after it. The overflow of the check
-  result FIFO is tested only on the one-bank build.
+  one state each and require a transfer on every port at the first edge with rst_n high, or a word
+  on every waiting lane in the first cycle with s_hit_tready high again after a flush. Flush does
+  not say whether s_load_tready may rise later than s_hit_tready when the flush meets a pattern
+  write in the bank tree or a check, so flush_at_load and flush_at_check only print that distance
+  (0 cycles in every round run), while flush_at_idle requires the same cycle. After a flush the
+  words are checked for framing only up to the first hit word taken.
+* The testbench allows 8 cycles between a COMMIT write and an event start before it requires the
+  event to take the commit. mode_at_start sweeps the write from 9 cycles before to 9 cycles after
+  the first words of an event, and the event took the commit up to a write taken 2 cycles after its
+  first words, and the next event from 3 cycles on, in both directions of the change. No port
+  shows the event start itself.
+* After a flush with the hit inputs running, the join drops of slow layers are counted in the next
+  event started, so their split between the first two events after the flush cannot be predicted.
+  cov_flush_streaming therefore sends the next events only after every lane has sent the rest of
+  the cut event and 30 more cycles.
+* flush_stalled requires each port to send its closing word at once after the held beat. Flush in
+  the interface specification also lets a port send further words of the events in flight first,
+  so a design that does so fails that run while meeting the specification. track_flush_full checks
+  the rule as written, with the words after the held beat compared as a prefix.
+* No port shows when the fitter's output store is full. The release sweeps (track_release_first and
+  track_release_mid) let a held m_track go at every offset from 0 to 319 cycles behind events of
+  256 to 769 combinations, and the 64-entry track FIFO and the 64 tracks of dedup's store fill well
+  inside that range, but the cycle in which they fill was not observed. The s_hit check of these
+  runs does not judge tready during a flush.
+* The top-level testbench does not see when the ingress pops a word or which event is current at a
+  pop, so the spy tests match each layer tap against every write count that fits and name a layer
+  word by its own tag. The m_mon and m_track taps are matched exactly.
+* The testbench master always strobes all four bytes, so diag_strobe and diag_flush_twice force
+  ``s_axil_wstrb``, ``s_axil_awaddr`` and ``s_axil_wdata``, and diag_spy_read_meet,
+  diag_check_tree_busy and diag_meet_same_register force ``s_axil_arvalid`` to place a read against
+  a write. The overflow of the check result FIFO is tested only on the one-bank build.
 * diag_check_after_load and diag_check_tree_busy judge a check start by a STATUS read accepted in
-  the cycle before the start takes effect, which must refuse the start when it shows the datapath
-  busy or a packet open, and accept it otherwise. STATUS[0] does not include an open packet, so
-  the run judges by STATUS[3] as well. Only one-pattern packets are used, and the judged cycle
-  falls on a busy bank tree after the packet only for starts taken 4 to 6 cycles after its header,
-  so a pattern write in the tree inside a packet of several patterns is not tried. Note that the
-  cycle right after the packet's tlast reads idle with the packet closed, before the bank tree
-  turns busy. A start judged there is accepted, and in every such round the check found the
-  pattern just written.
-* Every row of Requests that meet in the interface specification has a top-level run. STATUS is read
-  in a cycle the block updates it only by meet_status_load, and only for STATUS[3]. Most other
-  fields change at an event start, a commit taken, the end of a flush or a change of the datapath's
-  idle state, which no port shows to the cycle. STATUS[5] is set in a given cycle after the freezing
-  end-event word (Spy), but no run reads it there. STICKY is read at its update in diag_meet_read
-  and CHECK_STATUS in diag_check_ovf_read. A COMMIT in the cycle the ingress applies the pending set
-  is placed only by the offset sweep of mode_at_start, because no port shows the cycle an event
-  starts. The runs that meet an end-event word (diag_meet_read, diag_meet_clear, diag_meet_sticky
-  and diag_meet_release) hold m_track and let the word go in one chosen cycle, and judge each round
-  by the cycles measured, a read by the cycle it was accepted and a write by the cycle of its
-  response. Each of them must reach the cycle of the rule and the cycles on either side of it. The
-  model takes register writes other than CTRL at the handshake, so these runs check the outcome
-  themselves and clear STICKY and the counters at idle after each round to bring the model back in
-  step.
-* The reset testbench holds rst_n low for one cycle by default, as Port reset allows
-  (``+reset_cycles=N`` changes it, and ``make gls`` takes the lengths from ``GLS_RESET_CYCLES``).
-  Its traffic is still modest: 17 events in five bursts on three patterns, two untagged commits,
-  one interrupt, one flush, one load offered with run set and one check-pattern run that fires two
-  patterns. It never cuts a layer by the timeout, runs a 6-layer event, commits by tag or uses the
-  spy. Its flush is written at one point, once the first m_track word of the cut burst has been
-  taken, and on the RTL and the netlist it cut m_track inside a frame and m_mon between frames, so
-  a closing word on m_mon has not been seen. Inside the flush window any prefix of the model's
-  words is accepted, as Flush allows, so a port that stops early is not caught there. The counters,
-  STICKY, COMMIT and ACT_MODE0 are compared with the model at three quiet points only. The check
-  that s_load_tready stays low with run set allows 8 cycles after each CTRL write, and it has been
-  seen to fail only with s_load_tready forced high from outside the design, not on a planted fault
-  in the RTL.
-* The stress runs (stress_big to stress_repeat in dv/top/tak_top/runs) keep eight active layers and
-  never cut a layer by the timeout, flush or reset. Their skewed layers run with the timeout off
-  (stress_skew) or at 4,000 cycles (stress_skew_seed2), which no layer reached. Expiry under skew is
-  drawn by stress_skew_cut (below). Their watchdog fails a run after 20,000 cycles in which words
-  are owed and no port transfers (400,000 in stress_combs, where duplicate removal keeps m_track
-  quiet while 131,072 combinations are fitted). A sink holding a valid beat counts as progress, so a
-  stall of the testbench's own making never trips it. The s_hit readiness check of the track runs is
-  on in these runs, with its bound taken from the end-event words that have left.
-* stress_skew_cut (seeds 251 and 252) sends the skewed events of stress_skew with the timeout at
-  4,000 cycles. It holds one layer of every seventh event after 0 to all of its hits, so that only
-  the timeout can end the event, and lets the held words go once STATUS[31:24] shows that the event
-  has ended. About a third of these holds go on into the next event from its first word, which
-  cuts the layer again before the late words of the first cut arrive, and every second hold slows
-  both sinks to one beat in 20 cycles, so that the cut event waits behind older events still in
-  flight. The run script's run of both seeds drew 23 held events each, 9 and 10 second cuts, and
-  18 and 20 cuts behind older events. The point of each cut is exact, but the cycle of expiry is
-  not checked, because the model has no cycles, so a timeout that expires some cycles late passes.
-  With eight active layers the rule that a layer keeps the tag of its newest cut only cannot be
-  seen at the ports. The late words of both cuts are dropped in the same event, those of one cut
-  flagged TAG_BEHIND and those of the other not, which gives the same flags and counts whichever
-  cut the layer remembers. It would show on layer 6 or 7 of a 6-layer event, where behind words go
-  uncounted, and stress_skew_cut keeps eight layers.
+  the cycle before the start takes effect (STATUS[0] and STATUS[3]). Only one-pattern packets are
+  used, and the judged cycle falls on a busy bank tree only for starts 4 to 6 cycles after the
+  header, so a pattern write in the tree inside a packet of several patterns is not tried. Note
+  that the cycle right after the packet's tlast reads idle before the bank tree turns busy. A start
+  judged there is accepted, and in every such round the check found the pattern just written.
+* Every row of Requests that meet in the interface specification has a top-level run, but STATUS
+  is read in a cycle the block updates it only by meet_status_load, and only for STATUS[3]. Most
+  other fields change at moments no port shows to the cycle, and STATUS[5] is not read at its
+  update. STICKY is read at its update in diag_meet_read and CHECK_STATUS in diag_check_ovf_read. A
+  COMMIT in the cycle the ingress applies the pending set is placed only by the sweep of
+  mode_at_start. The runs that meet an end-event word (diag_meet_read, diag_meet_clear,
+  diag_meet_sticky and diag_meet_release) let a held m_track go in one chosen cycle and must reach
+  the cycle of the rule and the cycles on either side. The model takes register writes other than
+  CTRL at the handshake, so these runs check the outcome themselves.
+* The reset testbench's traffic is modest: 17 events in five bursts on three patterns, two untagged
+  commits, one interrupt, one flush, one load offered with run set and one check-pattern run that
+  fires two patterns. It never cuts a layer by the timeout, runs a 6-layer event, commits by tag or
+  uses the spy. Its one flush cut m_track inside a frame and m_mon between frames on the RTL and the
+  netlist, so a closing word on m_mon has not been seen, and inside the flush window any prefix is
+  accepted, so a port that stops early is not caught there. The counters, STICKY, COMMIT and
+  ACT_MODE0 are compared at three quiet points only. The check that s_load_tready stays low with
+  run set has been seen to fail only with s_load_tready forced high from outside the design, not on
+  a planted fault in the RTL.
+* The stress runs (stress_big to stress_repeat) keep eight active layers and never cut a layer by
+  the timeout, flush or reset. Their skewed layers run with the timeout off or at 4,000 cycles,
+  which no layer reached. Their watchdog fails a run after 20,000 cycles in which words are owed and
+  no port transfers (400,000 in stress_combs, which fits 131,072 combinations), but a sink holding a
+  valid beat counts as progress, so a stall of the testbench's own making never trips it.
+* stress_skew_cut (seeds 251 and 252) holds one layer of every seventh skewed event, with the
+  timeout at 4,000 cycles, so that only the timeout ends the event. About a third of the holds go
+  on into the next event, which cuts the layer again, and every second hold slows both sinks to one
+  beat in 20 cycles, so that the cut event waits behind older events. Both seeds drew 23 held
+  events each, 9 and 10 second cuts, and 18 and 20 cuts behind older events. The point of each cut
+  is exact, but the cycle of expiry is not checked, because the model has no cycles, so a timeout
+  that expires some cycles late passes. With eight active layers the rule that a layer keeps the tag
+  of its newest cut only cannot be seen at the ports, because both cuts give the same flags and
+  counts. It would show on layer 6 or 7 of a 6-layer event, which stress_skew_cut does not run.
 * stress_cut_flush (seed 253) flushes 32 times within two events of a cut, with both sinks
-  stalling at random: while the late words of the cut are held, right after they went into the
-  next event, right after they went with no event behind the cut (so that their count waits for
-  the next event started and the flush must discard it), and just before an event that is cut.
-  Half of the flushes clear the counters in the same CTRL write, and every kind of flush meets
-  both. Each round compares the outputs with the model, as a prefix around the flush, and reads all
-  23 counters against the model. Whether the late words of the third kind had already left the
-  input FIFO when the flush took effect is not seen at the ports, and both outcomes meet the
-  specification.
-* meet_status_load (seed 254) places a STATUS read, by forcing the master's arvalid, from 3 cycles
-  before to 3 cycles after the header or the tlast of a load packet of 1 to 6 sectors is taken, and
-  judges STATUS[3] by the cycles measured. It must reach the cycle of each change and the cycle
-  after it.
+  stalling at random, while the late words are held, right after they went into the next event,
+  right after they went with no event behind the cut, and just before an event that is cut. Half of
+  the flushes also clear the counters. Each round compares the outputs as a prefix around the flush
+  and reads all 23 counters. Whether the late words of the third kind had left the input FIFO when
+  the flush took effect is not seen at the ports, and both outcomes meet the specification.
+* meet_status_load (seed 254) places a STATUS read from 3 cycles before to 3 cycles after the
+  header or the tlast of a load packet of 1 to 6 sectors, and must reach the cycle of each change
+  of STATUS[3] and the cycle after it.
 
 The last three runs were tried against the deliberate test bugs below, each applied to a copy of
-the tree and never to the product. The runs are written from the specification without reading
-the RTL, so only the first bug changes the RTL, on the line that mutant row m158 quotes. The
-others change the reference model or the testbench in the copy, so that it expects or sees what a
-block with that fault would do. Such a bug shows that the stimulus reaches the case and that the
-run compares its outcome, but it names no RTL line. The RTL and testbench bugs were built with
-``dv/run_tests.sh --builds one dv/top/tak_top`` on the copy, its runs file cut down to the runs
-named, and the model bugs were linked against the product's compiled testbench.
+the tree. Only the first changes the RTL, on the line that mutant row m158 quotes. The others
+change the model or the testbench, so that it expects or sees what a block with that fault would
+do, which shows that the stimulus reaches the case and that the run compares its outcome, but names
+no RTL line. The RTL and testbench bugs were built with ``dv/run_tests.sh --builds one
+dv/top/tak_top`` on the copy with its runs file cut down to the runs named, and the model bugs were
+linked against the product's compiled testbench.
 
-.. list-table:: Deliberate test bugs for the timeout, flush and STATUS runs
-   :header-rows: 1
+.. csv-table:: Deliberate test bugs for the timeout, flush and STATUS runs
+   :header: "Bug", "Change in the copy", "Run", "Result"
    :widths: 30 34 16 20
 
-   * - Bug
-     - Change in the copy
-     - Run
-     - Result
-   * - the timeout expires at an eighth of TIMEOUT
-     - RTL, tak_ingress_event, ``timer_reg >= timeout`` becomes ``timer_reg >= (timeout >> 3)``
-     - stress_skew_cut, both seeds
-     - fails in event 0, a skewed layer cut with TIMEOUT
-   * - the layer keeps the tag of its oldest cut
-     - model, close_layer leaves late_tag alone while late words are owed
-     - stress_skew_cut, both seeds
-     - passes, see the rule of the newest cut above
-   * - no second cut while late words are owed
-     - model, a layer that owes late words is not closed again
-     - stress_skew_cut, both seeds
-     - fails at the first second cut (DROPPED)
-   * - the cut reaches the event queued behind the cut event
-     - model, closing a layer also cuts it after 0 words in the next event
-     - stress_skew_cut, both seeds
-     - fails at the first event queued behind a cut event
-   * - late words dropped while an event is current count in the next event
-     - model, consume_active adds them to the pending late count
-     - stress_skew_cut, both seeds, and stress_cut_flush
-     - fails in all three (DROPPED)
-   * - a flush keeps the pending late count
-     - model, the flush leaves late_drops
-     - stress_cut_flush
-     - fails in round 2, the first flush with late words and no event behind
-   * - a clear written with a flush is lost
-     - model, a clear followed by a flush in the same cycle is taken back
-     - stress_cut_flush
-     - fails in round 1, the first flush with the clear (COUNTER0)
-   * - a STATUS read returns STATUS[3] after the update of its own cycle
-     - testbench, the read data of STATUS carries the packet state after that cycle's handshake
-     - meet_status_load
-     - fails in the 10 rounds read in the cycle of a header or a tlast
+   "the timeout expires at an eighth of TIMEOUT", "RTL, tak_ingress_event, ``timer_reg >= timeout``
+   becomes ``timer_reg >= (timeout >> 3)``", "stress_skew_cut, both seeds", "fails in event 0, a
+   skewed layer cut with TIMEOUT"
+   "the layer keeps the tag of its oldest cut", "model, close_layer leaves late_tag alone while late
+   words are owed", "stress_skew_cut, both seeds", "passes, see the rule of the newest cut above"
+   "no second cut while late words are owed", "model, a layer that owes late words is not closed
+   again", "stress_skew_cut, both seeds", "fails at the first second cut (DROPPED)"
+   "the cut reaches the event queued behind the cut event", "model, closing a layer also cuts it
+   after 0 words in the next event", "stress_skew_cut, both seeds", "fails at the first event queued
+   behind a cut event"
+   "late words dropped while an event is current count in the next event", "model, consume_active
+   adds them to the pending late count", "stress_skew_cut, both seeds, and stress_cut_flush", "fails
+   in all three (DROPPED)"
+   "a flush keeps the pending late count", "model, the flush leaves
+   late_drops", "stress_cut_flush", "fails in round 2, the first flush with late words and no event
+   behind"
+   "a clear written with a flush is lost", "model, a clear followed by a flush in the same cycle is
+   taken back", "stress_cut_flush", "fails in round 1, the first flush with the clear (COUNTER0)"
+   "a STATUS read returns STATUS[3] after the update of its own cycle", "testbench, the read data of
+   STATUS carries the packet state after that cycle's handshake", "meet_status_load", "fails in the
+   10 rounds read in the cycle of a header or a tlast"
 
 What is not met
 ---------------
 
-Each item below is described in the known issues (Known issues), under the section given.
+Each item below is an entry of the known issues (Known issues), under the section given, where
+its figure and make target are.
 
 * The whole design and the fitter's 1.5 ns stage rule are met before placement only (Timing).
-* tak_dedup, the rest of tak_comb and the rest of the product front end have no layout, and the top
-  of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are in no
-  partition. The ingress layout has negative setup slack, and the group tile was laid out under an
-  older SDC and not timed at every corner (Layouts).
-* spy (+7 ps), fitfront (+16 ps) and hitlayer (+16 ps) end under the 20 ps hold margin at BC
-  (Layouts).
+* The unit runs of tak_comb and tak_ingress have negative setup slack before placement under the
+  port budgets of their own runs (Timing).
+* tak_dedup, the rest of tak_comb and the rest of the product front end have no layout. bankrest,
+  fitrest and toprest are defined and floorplanned but not laid out, and the wires between
+  partitions are in no layout (Layouts).
+* The ingress layout has negative setup slack, and the group tile was laid out under an older SDC
+  and not timed at every corner (Layouts).
+* spy, fitfront and hitlayer end under the 20 ps hold margin at BC (Layouts).
 * The csrload and ingress layouts, and their netlist checks, were made from the RTL before the last
   changes of tak_csr, tak_ingress and tak_ingress_port (Layouts).
 * No layout with a reset has its reset paths timed (Layouts).
 * ``make pnr`` uses 512 patterns in no partition. The slice is laid out at 4 patterns and the group
   tile at 32 (Layouts).
-* The ingress takes 8 hits per cycle within an event only. Each event costs it three more cycles, so
-  64-hit events sent back to back pass at 7.64 hits per cycle. The rate case is not affected
-  (Targets not met).
+* The top-level test has not passed on the current one-bank netlist (Gate-level runs).
+* The ingress takes 8 hits per cycle within an event only. The rate case is not affected (Targets
+  not met).
 * The fitter's row accumulators are 37 bits wide where the requirements give 42. Every sum fits 37
   bits, and the fitter matches the C model bit for bit (Targets not met).
-* The top-level test has not passed on the current one-bank netlist, because its build ran out of
-  memory under ``GLS_TB_GB=8`` (Gate-level runs).
-* run_resume_at fails on the reference model, which forgets the expected tag earlier than the block,
-  where either outcome meets the specification (Failing tests).
 * Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts or SymbiYosys
   miters, where the requirements name eqy or mcy (Targets not met).
 * The mutant rows of tak_bank and tak_top run in ``make mutants`` only and not in CI, although the
   requirements put each unit's share in CI (Targets not met).
-* The unit runs of tak_comb and tak_ingress have negative setup slack before placement under the
-  port budgets of their own runs, -32 ps for tak_comb and -235 ps for tak_ingress, whose run was on
-  older RTL with 40% of the period as input delay on run (Timing).
-* Comb takes 2.017 cycles per rate-case road against its budget of 2, the fitter 1.999 combinations
-  per cycle within an event against 2, and dedup 1.979 tracks per cycle against 2. These budgets are
-  the design's own, and the rate case meets its latency target (Targets not met).
-* CI was not run on a machine of two cores, and its closing run took 32 min 10 s on 8 slots and
-  175.8 core-minutes of CPU, over our budget of 150 (Continuous integration).
+* Comb, the fitter and dedup each miss their rate budget slightly. These budgets are the design's
+  own, and the rate case meets its latency target (Targets not met).
+* CI was not run on a machine of two cores, and its closing run took longer than half an hour on 8
+  slots and more CPU than our budget of 150 core-minutes (Continuous integration).
