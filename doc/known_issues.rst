@@ -2,18 +2,10 @@ Known issues
 ============
 
 Each entry is an open item of this tree with its reason, its best figure and the make target that
-measured it. A failing run stays in the suite and is listed in dv/known_failures as well as here.
+measured it. A failing run stays in the suite and is listed in dv/known_failures as well as here,
+and no run fails today.
 The full figures and the history behind each entry are in the release notes (Tacking-AM release
 candidate), and the details of the tests under Test notes there.
-
-Failing tests
--------------
-
-* run_resume_at (``make test``, ``make ci``) fails on the reference model. The model forgets the
-  expected tag as soon as every word of the stop tag has been taken, while the block waits until
-  those words have left its FIFOs and the event has closed, and Joining, run and the expected tag
-  in the interface specification allows either. With seed 245 rounds 0 to 30 pass and rounds 31
-  to 37 differ, so the model would have to accept both outcomes there, or the sweep leave them out.
 
 Layouts
 -------
@@ -32,9 +24,13 @@ Layouts
   last changes of tak_ingress and tak_ingress_port. The second attempt, at 20%, stopped in global
   routing because four repeaters could not be placed, and a lower utilization (syn/config.mk now
   gives 30%) or a wider macro halo has not been tried (``make pnr PART=ingress``).
-* The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are in no
-  partition, so they and the wires between partitions are in no layout. syn/config.mk defines no
-  partition for them (``make pnr``).
+* The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are
+  defined as the partitions bankrest (2,661 port bits on a 190 um die), fitrest (12,775 port bits,
+  900 um) and toprest (12,242 port bits, 860 um), and floorplanned with their pins placed
+  (``make pnr-floorplan PART=<name>``), but none of them is laid out, and the wires between
+  partitions are in no layout. fitrest and toprest have over 12,000 port bits each and are not
+  expected to route in the 24 GB of this machine, because their dies have 10.3 and 9.4 times the
+  area of combrest, whose detail routing went past 24 GB (``make pnr``).
 * No partition holds 512 patterns, where the requirements (Build order) ask that ``make pnr`` use
   512. A 512-pattern slice is about 450,000 cells after synthesis, so the slice is laid out at 4
   patterns and the group tile at 32, and the reduced slice and rw (a window of 4 roads) do not
@@ -88,11 +84,12 @@ Timing
 Gate-level runs
 ---------------
 
-* The top-level test (diag_version) has not passed on the current one-bank netlist. The build of
-  tb_tak_top ran out of memory under ``GLS_TB_GB=8`` (gcc at 7.5 GB on the initial block), a second
-  build with 12 GB was stopped unfinished after 16 minutes, and a third with 14 GB was stopped
-  before the testbench build because every part was being synthesized again
-  (``make gls GLS_STEPS=test``).
+* The top-level test (diag_version) has not passed on the current one-bank netlist. Its first
+  build of tb_tak_top ran out of memory under the 8 GB cap of that time (gcc at 7.5 GB on the
+  inlined initial block), and two later tries with 12 and 14 GB were stopped unfinished. The run
+  tasks of tb_tak_top are now C++ functions of their own, the testbench build on the one-bank RTL
+  takes 0.67 GB of gcc instead of 8.34 GB, and ``GLS_TB_GB`` is now 4. The netlist test is being
+  run (``make gls GLS_STEPS=test``). Result of the netlist run: pending.
 * The reset step passed on the netlist after a one-cycle reset only, and the 16-cycle reset was not
   run there for lack of time. It needs ``GLS_PROCESS_GB=12`` (9.4 GB in Icarus), above the default
   cap of 6 GB, so beside a large layout it stops on memory and fails
@@ -138,9 +135,10 @@ Continuous integration
 * The closing ``.ci/run`` took 175.8 core-minutes of CPU against our budget of 150, and 32 min 10 s
   on 8 slots against the half hour of the requirements, mostly compilation (3,743 s of testbenches,
   3,052 s of mutant builds). It was not run on a machine of two cores, where it would take about an
-  hour and a half, within CI's limit of 120 minutes but not within our budget. Neither splitting the
-  initial block of the top-level testbench nor moving more mutant folders out of CI has been done
-  (``make ci``).
+  hour and a half, within CI's limit of 120 minutes but not within our budget. The run tasks of the
+  top-level testbench have since become C++ functions of their own, which cut its coverage build on
+  two slots from 21 to 9 minutes (1,553 s to 1,006 s of gcc CPU), measured alone and not in a CI
+  run. Moving more mutant folders out of CI has not been done (``make ci``).
 * CI runs the one-bank build only. The readout of eight banks of 512 runs only in the full-build
   runs (``make test-full``), which check the road order but do not measure the rate, and CI has the
   eight-bank readout only in the bank unit test with 32 patterns per bank.

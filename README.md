@@ -73,6 +73,7 @@ make synth         # full-size synthesis and OpenSTA at the slow corner (outside
 make synth-fit     # tak_fit alone at 1,500 ps (outside CI)
 make synth-fit-chip  # that netlist timed at the chip clock (outside CI)
 make pnr PART=x    # layout of one partition of syn/config.mk (outside CI)
+make pnr-floorplan PART=x  # synthesis, floorplan and pin placement of a partition (outside CI)
 make netlist-check PART=x  # routed netlist against the RTL by ABC dprove (outside CI)
 make netlist-sim PART=x    # routed netlist beside the RTL in Icarus (outside CI)
 make gls           # one-bank netlist under tb_tak_top and the reset testbench (outside CI)
@@ -94,8 +95,8 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | check-pattern over all 4,096 addresses of the full build | every pattern, none in the holes | every pattern, 51 checks | yes | `make test-full` (diag_check_full) |
 | whole design at 2,778 ps, slow corner before placement | no negative slack | +429 ps, no failing endpoint | yes, before placement | `make synth` |
 | tak_fit at 1,500 ps, slow corner before placement | every stage under 1.5 ns | +183 ps | yes, before placement | `make synth` (its tak_fit part, as `make synth-fit` runs it) |
-| layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 13 of the 19 partitions of syn/config.mk (15 routed) | no | `make pnr PART=<name>` |
-| top-level test on the one-bank netlist | the test passes | not run to the end, the testbench build ran out of memory under `GLS_TB_GB=8` | no | `make gls GLS_STEPS=test` |
+| layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 13 of the 22 partitions of syn/config.mk (15 routed) | no | `make pnr PART=<name>` |
+| top-level test on the one-bank netlist | the test passes | pending, the netlist test is being run now that the testbench build takes 0.67 GB on the RTL (it ran out of memory under the old cap of 8 GB) | no | `make gls GLS_STEPS=test` |
 | reset from X on the one-bank netlist in Icarus | no X on any control output | no X in 1,000 cycles after a one-cycle reset | yes | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
 | line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,196 lines and 1,001 branches (23 points waived), 127 of 127 bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
@@ -115,6 +116,4 @@ and the gate-level flow are in `doc/release.rst`, and every open item is in `doc
 
 This tree is the candidate for release 1.0. It is not released yet, because sign-off is open and
 some targets are missed. The ID register already reads release 1.0 (0x5441_4B10), ahead of the
-release. One run of `make test` and `make ci` fails, run_resume_at, where the reference model
-forgets the expected tag earlier than the block, and either outcome meets the specification. No data
-corruption or hang is known.
+release. No data corruption or hang is known.
