@@ -84,12 +84,9 @@ Timing
 Gate-level runs
 ---------------
 
-* The top-level test (diag_version) has not passed on the current one-bank netlist. Its first
-  build of tb_tak_top ran out of memory under the 8 GB cap of that time (gcc at 7.5 GB on the
-  inlined initial block), and two later tries with 12 and 14 GB were stopped unfinished. The run
-  tasks of tb_tak_top are now C++ functions of their own, the testbench build on the one-bank RTL
-  takes 0.67 GB of gcc instead of 8.34 GB, and ``GLS_TB_GB`` is now 4. The netlist test is being
-  run (``make gls GLS_STEPS=test``). Result of the netlist run: pending.
+* The netlist runs one top-level test only, diag_version with 12 events in 5,138 cycles, which
+  passed on the one-bank netlist of this tree. The random, rate and reset runs were not tried on
+  the netlist, where the part builds alone took about 40 minutes (``make gls GLS_STEPS=test``).
 * The reset step passed on the netlist after a one-cycle reset only, and the 16-cycle reset was not
   run there for lack of time. It needs ``GLS_PROCESS_GB=12`` (9.4 GB in Icarus), above the default
   cap of 6 GB, so beside a large layout it stops on memory and fails

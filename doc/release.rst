@@ -310,8 +310,8 @@ Sign-off
    ``make netlist-check PART=<name>``", "no"
    "``make pnr`` uses 512 patterns", "no partition holds 512 patterns. The slice is laid out at 4
    and the group tile at 32", "``make pnr PART=slice``, ``make pnr PART=group``", "no"
-   "The synthesized netlist passes one top-level test", "not run to the end on the current netlist
-   (see Gate-level runs). Result of the netlist run: pending", "``make gls GLS_STEPS=test``", "no"
+   "The synthesized netlist passes one top-level test", "diag_version passed on the one-bank
+   netlist (see Gate-level runs)", "``make gls GLS_STEPS=test``", "yes"
    "The netlist, started from X in Icarus, leaves reset with every control output known", "no X in
    1,000 cycles after a one-cycle reset on the whole one-bank netlist, an AXI4-Lite read accepted in
    the first cycle after reset, and every m_track and m_mon word as the C model gives
@@ -688,15 +688,14 @@ first cycle after reset, and the words, the registers and the flush cut were the
 RTL (see Continuous integration). A 16-cycle reset passed on the RTL but was not run on this
 netlist for lack of time.
 
-The test step has not passed on the current netlist. The part builds passed, with 3.1 GB at most
-(Verilator on the multiplier array). The testbench build on the netlist ran out of memory after
-1,081 s under the 8 GB cap that ``GLS_TB_GB`` had then, with gcc at 7.5 GB on the inlined initial
-block, and two later tries were stopped unfinished, one with 12 GB after 16 minutes when the working
-time ran out and one with 14 GB before the testbench build, because the Verible formatting of the
-FIFO and the RAM models had set every part to be synthesized again. The run tasks of tb_tak_top are
-now C++ functions of their own, and the same build on the one-bank RTL with the gate-level options
-takes 0.67 GB of gcc instead of 8.34 GB, so ``GLS_TB_GB`` is now 4. The netlist test is being run.
-Result of the netlist run: pending.
+The test step passed on the one-bank netlist of this tree. diag_version sent its 12 events in 5,138
+cycles, and its 131 m_track words (12 of them end-event words) and 92 m_mon words equalled the C
+model's, and ID and SIZES read 0x5441_4B10 and 0x1001_0008. The synthesis of the parts took 53 min
+on two jobs beside a layout (``make gls`` runs it first). The part builds took 3.1 GB at most
+(Verilator on the multiplier array, 472 s, and its compile 695 s), the testbench build 319 s and
+1.3 GB, and the run 30 s. The run tasks of tb_tak_top are C++ functions of their own, so its build
+needs 0.67 GB of gcc on the RTL and ``GLS_TB_GB`` is 4. Before that, with every run task inlined
+into one function, the build ran out of memory under a cap of 8 GB with gcc at 7.5 GB.
 
 A cell or macro without a model fails the step, and so does a netlist without flops. To show that
 the run fails where it should, dv/gls/plant.py copies the part netlists with one deliberate test

@@ -96,7 +96,7 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | whole design at 2,778 ps, slow corner before placement | no negative slack | +429 ps, no failing endpoint | yes, before placement | `make synth` |
 | tak_fit at 1,500 ps, slow corner before placement | every stage under 1.5 ns | +183 ps | yes, before placement | `make synth` (its tak_fit part, as `make synth-fit` runs it) |
 | layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 13 of the 22 partitions of syn/config.mk (15 routed) | no | `make pnr PART=<name>` |
-| top-level test on the one-bank netlist | the test passes | pending, the netlist test is being run now that the testbench build takes 0.67 GB on the RTL (it ran out of memory under the old cap of 8 GB) | no | `make gls GLS_STEPS=test` |
+| top-level test on the one-bank netlist | the test passes | passed (diag_version, 131 m_track and 92 m_mon words against the C model, ID and SIZES as specified) | yes | `make gls GLS_STEPS=test` |
 | reset from X on the one-bank netlist in Icarus | no X on any control output | no X in 1,000 cycles after a one-cycle reset | yes | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
 | line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,196 lines and 1,001 branches (23 points waived), 127 of 127 bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
