@@ -1089,7 +1089,7 @@ its figure and make target are.
 * No layout with a reset has its reset paths timed (Layouts).
 * ``make pnr`` uses 512 patterns in no partition. The slice is laid out at 4 patterns and the group
   tile at 32 (Layouts).
-* The top-level test has not passed on the current one-bank netlist (Gate-level runs).
+* The netlist ran one top-level test, and the 16-cycle reset was not run on it (Gate-level runs).
 * The ingress takes 8 hits per cycle within an event only. The rate case is not affected (Targets
   not met).
 * The fitter's row accumulators are 37 bits wide where the requirements give 42. Every sum fits 37
