@@ -5,29 +5,33 @@ Each entry is an open item of this tree with its reason, its best figure and the
 measured it. A failing run stays in the suite and is listed in dv/known_failures as well as here,
 and no run fails today.
 The full figures and the history behind each entry are in the release notes (Tacking-AM release
-candidate), and the details of the tests under Test notes there.
+1.0), and the details of the tests under Test notes there.
 
 Layouts
 -------
 
-* tak_dedup has no routed layout. Both runs at 40% utilization were stopped by hand in the second
-  iteration of detail routing when the time ran out, one of them with 4,987 violations left at 16.5
-  GB, and syn/config.mk now floorplans dedup at 25% (``make pnr PART=dedup``).
+* The dedup layout ends at +10 ps of hold at BC, under the 20 ps margin that sign-off asks, so
+  ``make pnr PART=dedup`` fails on it. Every other figure is met, the reset paths included. The
+  worst hold path ends on a data pin of a register-file macro of the track store, which hold repair
+  did not pad further.
 * The rest of tak_comb (combrest) has no routed layout. Its first attempt was killed for lack of
-  memory at 24.3 GB in the first pass of detail routing, and the second, now on two threads, has
-  not run (``make pnr PART=combrest``).
+  memory at 24.3 GB in the first pass of detail routing, and the second, now on two threads, was
+  not run, because the dedup layout took 3 hours of the working time and one layout runs at a time
+  (``make pnr PART=combrest``).
 * The rest of the product front end (fitprodrest) has not been started, because one layout runs at
-  a time. It can only be laid out at 2 of its 16 hits per buffer (60,648 cells after synthesis),
+  a time and the dedup layout took the working time. It can only be laid out at 2 of its 16 hits per buffer (60,648 cells after synthesis),
   which leaves out most of the fan-out of the constant block (``make pnr PART=fitprodrest``).
 * The ingress layout has -245 ps of setup at WC (total -1,591 ps) from run, flush_busy and dp_flush
   under the 40% input budget of its first attempt, and it and its netlist simulation predate the
   last changes of tak_ingress and tak_ingress_port. The second attempt, at 20%, stopped in global
-  routing because four repeaters could not be placed, and a lower utilization (syn/config.mk now
-  gives 30%) or a wider macro halo has not been tried (``make pnr PART=ingress``).
+  routing because four repeaters could not be placed. syn/config.mk now gives it 30% and a 5 um
+  macro halo, which has not been run, because the dedup layout took the working time
+  (``make pnr PART=ingress``).
 * The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are
   defined as the partitions bankrest (2,661 port bits on a 190 um die), fitrest (12,775 port bits,
   900 um) and toprest (12,242 port bits, 860 um), and floorplanned with their pins placed
-  (``make pnr-floorplan PART=<name>``), but none of them is laid out, and the wires between
+  (``make pnr-floorplan PART=<name>``), but none of them is laid out, for lack of working time
+  after the dedup layout, and the wires between
   partitions are in no layout. fitrest and toprest have over 12,000 port bits each and are not
   expected to route in the 24 GB of this machine, because their dies have 10.3 and 9.4 times the
   area of combrest, whose detail routing went past 24 GB (``make pnr``).
@@ -38,10 +42,9 @@ Layouts
 * spy (+7 ps), fitfront (+16 ps) and hitlayer (+16 ps) end under the 20 ps hold margin at BC that
   repair aims at (``HOLD_SLACK_MARGIN``). The slack is not negative, which is what the requirements
   ask, and none of the three has been laid out again (``make pnr``).
-* No layout with a reset has its reset paths timed. Sign-off in ``make pnr`` now removes the false
-  path from rst_n, but every layout with a reset was made before that, and the only figure is a
-  hand check on the dedup layout after clock tree synthesis (+362 ps setup, +157 ps hold), which no
-  make target repeats.
+* Only dedup has its reset paths timed at sign-off (+300 ps setup at WC, +178 ps hold at BC). Every
+  other layout with a reset was made with the false path from rst_n that sign-off now removes
+  (``make pnr``).
 * The csrload layout and its netlist check are older than the last change of tak_csr, and pencmon
   is possibly older than the reset of tlast in tak_mon, because the sources of its run were not
   recorded (``make pnr``, ``make netlist-check``).

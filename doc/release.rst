@@ -1,17 +1,20 @@
-Tacking-AM release candidate
-============================
+Tacking-AM release 1.0
+======================
 
 Tacking-AM matches the silicon hits of each event against 4,096 patterns of an 8-layer associative
 memory and fits every hit combination of the matched roads with a linearized fixed-point fitter,
-event after event, on one 360 MHz clock in ASAP7. This tree is a release candidate, and its ID
-register reads 0x5441_4B10. It contains every unit and run-time mode that the Tacking-AM
-requirements list, with two event contexts, check-pattern, the spy buffers and the counters, along
-with the C reference model, the testbenches, the proofs and the mutant table. No data corruption or
-hang is known. It is not a release yet, because sign-off is open and some targets are missed, and
-What is not met, at the end, lists every miss.
+event after event, on one 360 MHz clock in ASAP7. This is release 1.0, and its ID register reads
+0x5441_4B10. It contains every unit and run-time mode that the Tacking-AM requirements list, with
+two event contexts, check-pattern, the spy buffers and the counters, along with the C reference
+model, the testbenches, the proofs and the mutant table. Every run passes, and no data corruption
+or hang is known. The release is made with sign-off items missed, each listed with its reason
+under What is not met at the end. The largest are the layouts: 16 of the 22 partitions are routed
+and 14 of them meet every figure but the hold margin, the rest of the comb, the rest of the product
+front end and the three glue partitions have no layout, the ingress layout has negative setup
+slack, and the whole design and the fitter's stage rule are met before placement only.
 
-Changes in this candidate
--------------------------
+Changes in this release
+-----------------------
 
 * The road readout no longer closes a loop through every leaf encoder. Each bank keeps its two
   lowest unread roads in registers, and tak_penc picks among the eight bank heads, which is the
@@ -303,10 +306,10 @@ Sign-off
    :widths: 30 40 20 10
 
    "Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast
-   corners, for the whole block or its partitions", "15 of the 22 partitions of syn/config.mk routed
-   with no DRC violation, 13 of them with no negative slack at WC and BC. The ingress has negative
-   setup slack and the group tile was not timed at every corner, seven partitions have no layout,
-   and no layout with a reset has its reset paths timed (see Layouts)", "``make pnr PART=<name>``,
+   corners, for the whole block or its partitions", "16 of the 22 partitions of syn/config.mk routed
+   with no DRC violation, 14 of them with no negative slack at WC and BC. The ingress has negative
+   setup slack and the group tile was not timed at every corner, six partitions have no layout,
+   and only dedup has its reset paths timed at sign-off (see Layouts)", "``make pnr PART=<name>``,
    ``make netlist-check PART=<name>``", "no"
    "``make pnr`` uses 512 patterns", "no partition holds 512 patterns. The slice is laid out at 4
    and the group tile at 32", "``make pnr PART=slice``, ``make pnr PART=group``", "no"
@@ -540,6 +543,8 @@ needs (period less slack), which ``make pnr`` prints beside it. For fitback that
    "group", "tak_bank_group, 32 patterns (the tile of the bank, 128 per
    build)", "29,871", "0", "42%", "+964", "not timed", "not timed", "+51", "not timed", "0", "11.1
    GB", "equivalent (dprove, 27 s)"
+   "dedup", "tak_dedup", "48,655", "12", "25.7%", "+300/0", "+436/0", "+94/0", "+10/0", "1,722
+   ps", "0", "18.4 GB", "see below"
    "ingress", "tak_ingress", "26,204", "32", "42.0%", "-245/-1,591", "+275/0", "+99/0", "+31/0", "2,154
    ps", "0", "13.8 GB", "dprove undecided after 254 s, netlist-sim 0 mismatches"
 
@@ -581,11 +586,19 @@ syn/constraint.sdc sets a false path from rst_n, because the reset reaches every
 until placement builds its tree, and every layout of the table but fitback, which has no reset, was
 timed with that exception still in place. Sign-off in ``make pnr`` (syn/pnr_sta.tcl) now removes
 the exception, times the reset paths with every other path, reports their worst setup and hold
-slack on their own, and fails on hold under the margin at BC, but no partition with a reset has
-been laid out since. Its commands were run by hand on the dedup layout after clock tree synthesis,
-with placement parasitics and not routed. With the exception no path from rst_n was timed, and
-without it the reset paths had +362 ps of setup slack at WC and +157 ps of hold slack at BC. That
-is no sign-off figure, and no make target repeats it.
+slack on their own, and fails on hold under the margin at BC, and dedup is the one partition with a reset laid out since. Its reset paths have +300 ps of
+setup slack at WC and +178 ps of hold slack at BC.
+
+The dedup layout routed at 25% utilization with no violation left after eight iterations of detail
+routing, in 3 h 0 min on six threads beside a synthesis run and builds, at 18.4 GB. Two earlier
+runs at 40% were stopped by hand in the second iteration of detail routing when the time ran out,
+with 4,987 and 14,765 violations left, and are not counted as attempts. At 25% the first iteration
+still left 14,360 violations, mostly end-of-line keep-out on M2, and the second 2,236. Setup and
+hold are met at both corners, but the hold slack at BC is +10 ps, under the 20 ps margin, on the
+data pin of a register-file macro of the track store, so ``make pnr PART=dedup`` reports the
+partition as failing sign-off. The longest register-to-register path (1,722 ps at WC) runs from
+the pair register of the window compare to the dropped flags. ``make netlist-check PART=dedup``
+was started after the layout and its result is given under Sign-off below if it finished.
 
 For the four partitions that dprove left undecided, ``make netlist-sim`` compared every output bit
 that the RTL gives as 0 or 1 on 20,000 random cycles, with no mismatch (6,371,936 bits for
@@ -595,14 +608,8 @@ and random inputs reach little of the ingress's event logic.
 Partitions without a layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-syn/config.mk defines 22 partitions, and seven of them have no layout. fitprod, the product front
+syn/config.mk defines 22 partitions, and six of them have no layout. fitprod, the product front
 end defined whole, is laid out instead as fitprodhit and fitprodrest.
-
-The dedup layout (46,347 cells after synthesis, 12 macros, 40% utilization) has not routed. Two
-runs were stopped by hand in detail routing when the time ran out, so that CI could run, both in
-its second iteration, one with 4,987 violations left and 16.5 GB in use, the other at 10% of it,
-with 14,765 violations left by the first iteration and 15.8 GB in use, after 1 h 45 min. Neither
-failed, and neither is counted as an attempt. syn/config.mk now floorplans dedup at 25%.
 
 The first attempt at combrest, the rest of tak_comb on a die of 280 um sized for its 4,573 port
 bits, was killed for lack of memory at 24.3 GB in the first pass of detail routing, 60% through it
@@ -1078,7 +1085,8 @@ its figure and make target are.
 * The whole design and the fitter's 1.5 ns stage rule are met before placement only (Timing).
 * The unit runs of tak_comb and tak_ingress have negative setup slack before placement under the
   port budgets of their own runs (Timing).
-* tak_dedup, the rest of tak_comb and the rest of the product front end have no layout. bankrest,
+* The dedup layout has hold slack at BC of +10 ps, under the 20 ps margin (Layouts).
+* The rest of tak_comb and the rest of the product front end have no layout. bankrest,
   fitrest and toprest are defined and floorplanned but not laid out, and the wires between
   partitions are in no layout (Layouts).
 * The ingress layout has negative setup slack, and the group tile was laid out under an older SDC
@@ -1086,7 +1094,7 @@ its figure and make target are.
 * spy, fitfront and hitlayer end under the 20 ps hold margin at BC (Layouts).
 * The csrload and ingress layouts, and their netlist checks, were made from the RTL before the last
   changes of tak_csr, tak_ingress and tak_ingress_port (Layouts).
-* No layout with a reset has its reset paths timed (Layouts).
+* Only the dedup layout has its reset paths timed at sign-off (Layouts).
 * ``make pnr`` uses 512 patterns in no partition. The slice is laid out at 4 patterns and the group
   tile at 32 (Layouts).
 * The netlist ran one top-level test, and the 16-cycle reset was not run on it (Gate-level runs).

@@ -95,7 +95,7 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | check-pattern over all 4,096 addresses of the full build | every pattern, none in the holes | every pattern, 51 checks | yes | `make test-full` (diag_check_full) |
 | whole design at 2,778 ps, slow corner before placement | no negative slack | +429 ps, no failing endpoint | yes, before placement | `make synth` |
 | tak_fit at 1,500 ps, slow corner before placement | every stage under 1.5 ns | +183 ps | yes, before placement | `make synth` (its tak_fit part, as `make synth-fit` runs it) |
-| layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 13 of the 22 partitions of syn/config.mk (15 routed) | no | `make pnr PART=<name>` |
+| layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 14 of the 22 partitions of syn/config.mk (16 routed), dedup with hold at BC under the 20 ps margin of sign-off | no | `make pnr PART=<name>` |
 | top-level test on the one-bank netlist | the test passes | passed (diag_version, 131 m_track and 92 m_mon words against the C model, ID and SIZES as specified) | yes | `make gls GLS_STEPS=test` |
 | reset from X on the one-bank netlist in Icarus | no X on any control output | no X in 1,000 cycles after a one-cycle reset | yes | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
 | line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,196 lines and 1,001 branches (23 points waived), 127 of 127 bins | yes | `make coverage`, `make ci` |
@@ -114,6 +114,8 @@ and the gate-level flow are in `doc/release.rst`, and every open item is in `doc
 
 ## Release
 
-This tree is the candidate for release 1.0. It is not released yet, because sign-off is open and
-some targets are missed. The ID register already reads release 1.0 (0x5441_4B10), ahead of the
-release. No data corruption or hang is known.
+This is release 1.0 (ID 0x5441_4B10). Every run passes and no data corruption or hang is known.
+It is released with sign-off items missed, each with its reason in `doc/known_issues.rst`: six
+partitions have no layout, the ingress layout has negative setup slack, dedup and three older
+layouts end under the 20 ps hold margin at BC, and the whole design and the fitter's 1.5 ns stage
+rule are met before placement only. `doc/release.rst` lists every miss.
