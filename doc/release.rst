@@ -236,7 +236,7 @@ Continuous integration
    fitter's post check and seven steps), and run_resume_at failed there on the reference model.
    Since then the model runs both outcomes of that run, and run_resume_at and the new
    run_resume_mixed pass, but ``make ci`` has not been run again on this tree. The nine full-build
-   runs passed in ``make test-full``", "``make ci``, ``make test-full``", "not measured on this
+   runs passed in ``make test-full`` on this tree", "``make ci``, ``make test-full``", "not measured on this
    tree"
    "CI within half an hour", "32 min 10 s on 8 slots, not run on a machine of two
    cores", "``make ci`` (``.ci/run``)", "no"
@@ -281,9 +281,9 @@ and from 1,553 s to 1,006 s of gcc CPU, measured alone and not in a CI run. Movi
 folders out of CI's share has not been done.
 
 To keep CI within its two hours on a machine of two cores, three things are left to targets
-outside CI, each with its last result here. The full-build runs (``make test-full``) took 31.4
-core-minutes and 24 min 39 s on two slots in their last run, 1,780 s of it for the full-build
-compile, and all nine passed on the RTL of this tree. The mutant rows on the tak_bank and tak_top
+outside CI, each with its last result here. The full-build runs (``make test-full``) took 28.6
+core-minutes and 8 min 33 s on four slots in their last run, 1,561 s of it for the full-build
+compile, and all nine passed on this tree with the same rate figures as before. The mutant rows on the tak_bank and tak_top
 testbenches run in ``make mutants`` (see Mutants), and the deep proofs run in
 ``make formal-deep``. In CI the readout of eight banks runs only in the bank unit test, with 32
 patterns per bank.
