@@ -947,13 +947,22 @@ sub-unit and the rest, or at reduced parameters:
    * - trkfifo
      - tak_fit_trkfifo
      - the track FIFO of the fitter, two banks of 32 x 258 in 12 register-file macros
+   * - bankrest
+     - tak_bank_rest
+     - tak_bank with its eight slices cut out
+   * - fitrest
+     - tak_fit_rest
+     - tak_fit with its product front end, both slots and the track FIFO cut out
+   * - toprest
+     - tak_top_rest
+     - tak_top with its thirteen units cut out
 
 The two wrappers (syn/tak_part_*.v) connect their units as tak_top does and bring every other
-signal out as a port. ``make lint-syn`` lints them. syn/pnr_cut.tcl writes the rest of the hit
-buffer and of the comb: Yosys reads the unit with its sub-units as black boxes and turns every
+signal out as a port. ``make lint-syn`` lints them. syn/pnr_cut.tcl writes the rest of a unit (the
+hit buffer, comb, product front end, bank, fitter or top): Yosys reads the unit with its sub-units as black boxes and turns every
 sub-unit instance into ports (its inputs become outputs of the rest and its outputs inputs), except
-the clock. These two partitions are mostly wiring with thousands of port bits, so their die is
-sized for the pins. The bank slice runs at ``BANK_PATTERNS=4`` and ``GROUP_PATTERNS=2``, which
+the clock. These partitions are mostly wiring with thousands of port bits, so their die is
+sized for the pins, at about 3.6 port bits per micron of core edge. The bank slice runs at ``BANK_PATTERNS=4`` and ``GROUP_PATTERNS=2``, which
 keeps every stage of the slice, but its group pick chooses between two groups instead of sixteen.
 The road warrior runs at ``WINDOW=4``, the fewest roads at which a new road meets three older ones
 and the pointers and tags keep more than one bit. Its compare network and the OR and mux trees
