@@ -132,13 +132,11 @@ Targets not met
 Continuous integration
 ----------------------
 
-* The closing ``.ci/run`` took 175.8 core-minutes of CPU against our budget of 150, and 32 min 10 s
-  on 8 slots against the half hour of the requirements, mostly compilation (3,743 s of testbenches,
-  3,052 s of mutant builds). It was not run on a machine of two cores, where it would take about an
-  hour and a half, within CI's limit of 120 minutes but not within our budget. The run tasks of the
-  top-level testbench have since become C++ functions of their own, which cut its coverage build on
-  two slots from 21 to 9 minutes (1,553 s to 1,006 s of gcc CPU), measured alone and not in a CI
-  run. Moving more mutant folders out of CI has not been done (``make ci``).
+* CI was not run on a machine of two cores. The closing ``.ci/run``, alone on a machine of 8 cores,
+  took 160.5 core-minutes of CPU and 25 min 29 s (``make ci``). The run before, 175.8
+  core-minutes and 32 min 10 s, was taken beside a layout. 160.5 is over our budget of 150, and
+  bringing it under (for example by compiling the run-task files of tb_tak_top at -O0) was not
+  tried for lack of time.
 * CI runs the one-bank build only. The readout of eight banks of 512 runs only in the full-build
   runs (``make test-full``), which check the road order but do not measure the rate, and CI has the
   eight-bank readout only in the bank unit test with 32 patterns per bank.

@@ -232,16 +232,15 @@ Continuous integration
    the closing run", "``make ci`` (lint)", "yes"
    "No unintended latch, combinational loop, undriven or multiply driven net", "none in the closing
    run", "``make ci`` (elab)", "yes"
-   "Self-checking tests pass", "245 jobs passed in the closing run of ``make ci`` (237 runs, the
-   fitter's post check and seven steps), and run_resume_at failed there on the reference model.
-   Since then the model runs both outcomes of that run, and run_resume_at and the new
-   run_resume_mixed pass, but ``make ci`` has not been run again on this tree. The nine full-build
-   runs passed in ``make test-full`` on this tree", "``make ci``, ``make test-full``", "not measured on this
-   tree"
-   "CI within half an hour", "32 min 10 s on 8 slots, not run on a machine of two
-   cores", "``make ci`` (``.ci/run``)", "no"
+   "Self-checking tests pass", "all 247 jobs of the closing run of ``make ci`` passed, with
+   run_resume_at and run_resume_mixed, and the nine full-build runs passed in ``make test-full``
+   on this tree", "``make ci``, ``make test-full``", "yes"
+   "CI within half an hour", "25 min 29 s on 8 slots alone on the machine, not run on a machine
+   of two cores", "``make ci`` (``.ci/run``)", "yes"
    "150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores (our
-   budget)", "175.8 core-minutes (10,547 s, user plus system)", "``make ci`` (``.ci/run``)", "no"
+   budget)", "160.5 core-minutes, user plus system, alone on a machine of 8 cores (175.8
+   in the run before, beside a layout). The mutant step killed 115 rows and proved 16
+   equivalent", "``make ci`` (``.ci/run``)", "no"
    "Reset from X on the RTL in Icarus, one-bank and formal builds, every control output 0 or 1 on
    every cycle for 1,000 cycles after a reset of 1 cycle and after one of 16 cycles", "no X in the
    four runs. In each, the same 82 m_track and 51 m_mon words as the C model gives, the flush cut

@@ -101,10 +101,11 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,196 lines and 1,001 branches (23 points waived), 127 of 127 bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
 | deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy), none waived or surviving | no | `make mutants`, `make mutants-eqy`, `make ci` |
-| CPU time of the closing CI run | 150 core-minutes (our budget) | 175.8 core-minutes | no | `make ci` |
+| CPU time of the closing CI run, with nothing else on the machine | 150 core-minutes (our budget) | 160.5 core-minutes | no | `make ci` |
 
-The closing CI run (`make ci`), on a clean clone with an empty HOME, took 175.8 core-minutes of
-CPU and 32 min 10 s of wall time on 8 slots.
+The closing CI run (`.ci/run`, which calls `make ci`), on a clean clone with an empty HOME and
+nothing else running on the machine, passed in 25 min 29 s of wall time on 8 slots and took 160.5
+core-minutes of CPU. It was not run on a machine of two cores.
 
 ## Documents
 
