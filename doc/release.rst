@@ -1107,5 +1107,5 @@ its figure and make target are.
   requirements put each unit's share in CI (Targets not met).
 * Comb, the fitter and dedup each miss their rate budget slightly. These budgets are the design's
   own, and the rate case meets its latency target (Targets not met).
-* CI was not run on a machine of two cores, and its closing run took longer than half an hour on 8
-  slots and more CPU than our budget of 150 core-minutes (Continuous integration).
+* CI was not run on a machine of two cores, and its closing run took 160.5 core-minutes of CPU,
+  more than our budget of 150 (Continuous integration).
