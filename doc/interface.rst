@@ -308,10 +308,11 @@ Event start and end
 ~~~~~~~~~~~~~~~~~~~
 
 An event starts when no event is current, at least one active layer holds a word that is not a
-late word of a layer closed by the timeout (see `Timeout`_), check-pattern is not busy, and the internal resources for the event are free (two events can be in flight behind
-the ingress). The start does not depend on run. At the start the ingress applies a pending mode
-set, if it is due (see `Modes`_). The active layers used to decide the start, and to take the first
-tag after a reset or flush, are those of the set in force before that start.
+late word of a layer closed by the timeout (see `Timeout`_), neither check-pattern nor the
+self-test is busy, and the internal resources for the event are free (two events can be in flight
+behind the ingress). The start does not depend on run. At the start the ingress applies a pending
+mode set, if it is due (see `Modes`_). The active layers used to decide the start, and to take the
+first tag after a reset or flush, are those of the set in force before that start.
 
 A layer is finished for the event when it has popped the event's tlast, when it is ahead, or when
 it was closed by the timeout. The event ends when every active layer is finished.
@@ -802,7 +803,7 @@ Flags
 
 A data error never stops the flow. The offending word or hit is dropped, or the result is sent with
 its flag. Event flags go into the event's end-event word, into STICKY when that word is sent, and
-into the flag counters. Flags 16 to 18 are sticky only.
+into the flag counters. Flags 16 to 19 are sticky only.
 
 .. list-table::
    :header-rows: 1
@@ -876,6 +877,10 @@ into the flag counters. Flags 16 to 18 are sticky only.
      - CHECK_OVF
      - the check-pattern result FIFO overflowed
      - further addresses only counted
+   * - 19
+     - SELFTEST_ERR
+     - a self-test check found an error
+     - see `Bank self-test`_
 
 Registers
 ---------
@@ -883,10 +888,11 @@ Registers
 Registers are 32 bits at byte offsets. Reserved bits read 0 and writes to them are ignored.
 
 A write changes only the bytes whose ``s_axil_wstrb`` bit is set, and the other bytes of the
-register keep their value. A command bit (CTRL flush and counter clear, CHECK_CTRL start, SPY_CTRL
-release) and a W1C bit of STICKY act only when their byte is strobed, and a write with no strobe
-bit set changes nothing. Run is written by every CTRL write that strobes byte 0. A write to COMMIT
-commits only when bytes 0 and 1 are both strobed, and is ignored otherwise.
+register keep their value. A command bit (CTRL flush and counter clear, CHECK_CTRL start,
+SELFTEST_CTRL start, SPY_CTRL release) and a W1C bit of STICKY act only when their byte is strobed,
+and a write with no strobe bit set changes nothing. Run is written by every CTRL write that strobes
+byte 0. A write to COMMIT commits only when bytes 0 and 1 are both strobed, and is ignored
+otherwise.
 
 A write takes effect in the cycle in which its write response is raised (``s_axil_bvalid`` goes
 high), which is two cycles after the later of its address and data beats is accepted when the
@@ -908,8 +914,8 @@ enables as they were.
    * - 0x000
      - ID
      - RO
-     - 0x5441_4B10
-     - [31:8] block code 0x54414B ("TAK"), [7:4] major release 1, [3:0] minor release 0
+     - 0x5441_4B11
+     - [31:8] block code 0x54414B ("TAK"), [7:4] major release 1, [3:0] minor release 1
    * - 0x004
      - BUILD
      - RO
@@ -929,7 +935,7 @@ enables as they were.
      - STICKY
      - W1C
      - 0
-     - flag bits 0 to 12 and 16 to 18
+     - flag bits 0 to 12 and 16 to 19
    * - 0x014
      - IRQ_MASK
      - RW
@@ -1025,6 +1031,27 @@ enables as they were.
      - RO
      - 
      - spy read data
+   * - 0x0E0
+     - SELFTEST_CTRL
+     - RW
+     - 0
+     - [11:0] first address, [28:16] count, [31] start (write 1, reads 0)
+   * - 0x0E4
+     - SELFTEST_STATUS
+     - RO
+     - 0
+     - [12:0] current address, [16] busy, [17] done, [18] pass, [19] refused, [20] aborted,
+       [21] lost
+   * - 0x0E8
+     - SELFTEST_ERRORS
+     - RO
+     - 0
+     - [15:0] error count, saturating
+   * - 0x0EC
+     - SELFTEST_RECORD
+     - RO, read pops
+     - 0
+     - [11:0] a, [23:12] b, [25:24] kind, [31] valid
    * - 0x100 + 4k
      - COUNTERk, k = 0..22
      - RO
@@ -1057,7 +1084,7 @@ writing 0x3.
      - Field
    * - [0]
      - datapath idle: no event current or in flight, every input FIFO empty, no pattern write in
-       the bank tree, no flush and no check-pattern busy
+       the bank tree, no flush, no check-pattern and no self-test busy
    * - [1]
      - commit pending
    * - [2]
@@ -1068,6 +1095,10 @@ writing 0x3.
      - check-pattern busy
    * - [5]
      - spy frozen
+   * - [6]
+     - copy walk busy, see `Copy walk`_
+   * - [7]
+     - self-test busy
    * - [15:8]
      - generation of the active mode set
    * - [23:16]
@@ -1228,7 +1259,8 @@ errors set LOAD_FORMAT:
 
 A header with count 0 and tlast set is a valid empty packet.
 
-``s_load_tready`` is high when run is clear, no flush or check is busy, and the datapath is idle.
+``s_load_tready`` is high when run is clear, the datapath is idle (so no flush, check or self-test
+is busy) and the copy walk has ended.
 A packet is open from its accepted header to its accepted tlast (STATUS[3]). A pattern write passes
 the bank tree in a few cycles, during which the datapath is not idle, so ``s_load_tready`` can drop
 for a few cycles inside a pattern packet. An open packet therefore never writes a table while an
@@ -1243,9 +1275,9 @@ its don't-care width is 0 on every layer, so a pattern fires when its superstrip
 word's bits [15:0] on every masked layer. Bits [17:16] of a check word are stored but not compared.
 
 Writing CHECK_CTRL[8] = 1 starts a check when run is clear, the datapath is idle, no load packet
-is open and no check is busy. The same write sets the layer mask, and a CHECK_CTRL write without
-the start bit sets only the mask. A start is judged on the state of the cycle before the write
-takes effect, which is the state that a STATUS read accepted in that cycle returns. The check uses
+is open, no check or self-test is busy and the copy walk has ended. The same write sets the layer
+mask, and a CHECK_CTRL write without the start bit sets only the mask. A start is judged on the
+state of the cycle before the write takes effect, which is the state that a STATUS read accepted in that cycle returns. The check uses
 the mask and check words as they stand at the start. An accepted start empties the result FIFO, clears the fired count, done and refused, and
 sets busy. The fired addresses go in ascending order into a 256-entry result FIFO, and the fired
 count counts all of them. An address that finds the FIFO full is counted but not stored, and sets
@@ -1264,6 +1296,291 @@ A flush ends a check in progress. Busy clears, done stays clear, and the fired c
 FIFO keep what was read before the flush, which is a prefix of the full result. The port reset
 returns check-pattern to its reset state: check words and mask 0, status 0 and the result FIFO
 empty.
+
+Bank self-test
+--------------
+
+The self-test checks the stored patterns against the pattern copy that the block keeps beside the
+bank for the road warrior. Every pattern write goes to the bank and to the copy together, so a
+pattern that disagrees with its copy word has been upset in one of the two, and software should
+reload it. The self-test checks one stored pattern after another through the check-pattern path,
+without software, and leaves the bank, the copy, the tables, the mode sets and the event sequence
+as they were, so it can run between runs.
+
+In this section N is the built pattern count, NUM_BANKS * BANK_PATTERNS (4,096 in the full build,
+512 in the one-bank build and 16 in the formal build). C(a) is the copy word at address a, and
+ss_l(a) is bits [15:0] of its layer word l. The self-test needs a build whose address holes are
+exactly the addresses at or above N, which is true of every shipped build.
+
+Operation
+~~~~~~~~~
+
+Software writes the first address F and the count K to SELFTEST_CTRL with the start bit set. For
+every address a from F to F + K - 1, in ascending order, the self-test reads C(a). An all-zero C(a)
+belongs to a disabled pattern, and a is skipped without a check. Otherwise the self-test runs a
+check of a. This is a private event like a check-pattern run, with check word l equal to ss_l(a),
+all eight layers active and required, threshold 8 and don't-care width 0 on every layer. A pattern
+fires in it when it is enabled in the bank and its eight stored superstrips equal those of C(a).
+The check of a has no error when
+
+* a fires, and
+* every other address b that fires is a duplicate of a, which means that C(b) is not all zero and
+  ss_l(b) = ss_l(a) on all eight layers.
+
+The don't-care bits of the bank and of the copy take no part. For every fired address b other
+than a, the self-test reads C(b) to tell a duplicate from an error.
+
+Each error gives one record.
+
+.. list-table:: Record kinds
+   :header-rows: 1
+
+   * - Kind
+     - Error
+     - Field a
+     - Field b
+   * - 1
+     - the checked address a did not fire
+     - a
+     - 0
+   * - 2
+     - an address b other than a fired and is not a duplicate of a
+     - a
+     - b
+
+So a check gives at most one record of kind 1, and one record of kind 2 for every such b. The
+records of one check are in ascending order of the address they concern, which is b for kind 2
+and a for kind 1, and the checks follow one another in ascending a. For example, when the check
+of a = 300 fires 120 and 400, neither of them a duplicate, and 300 does not fire, its records are
+(kind 2, a 300, b 120), (kind 1, a 300, b 0) and (kind 2, a 300, b 400), in that order.
+
+A check finishes when its readout has ended and the copy word of every address it fired has been
+compared. Its records then become readable in the record FIFO, in order, and the error count adds
+them. The FIFO holds 16 records in every build. This depth is fixed, so SIZES and BUILD do not
+show it. A record for which the FIFO has no room is not kept and sets lost (SELFTEST_STATUS[21]),
+and from then on no further record of the run is kept. Room is judged while the check runs, so
+when software reads records during a run, how many are kept depends on timing. The records that
+software reads are always the first ones in order. When software reads no record during the run,
+the FIFO holds exactly the first min(count, 16) records at the end, and lost is set exactly when
+the count is above 16. The error count (SELFTEST_ERRORS) counts every record, kept or not, and
+stops at 0xFFFF.
+
+A read of SELFTEST_RECORD pops the oldest kept record and returns it with bit 31 set, or returns 0
+when the FIFO is empty. Reads are allowed while the self-test is busy, and see the records of
+finished checks only.
+
+When every address of the range has been checked or skipped, and the records of the last check
+have been appended, busy clears and done is set in the same cycle. Pass is set with them when the
+error count is 0. The current address then reads F + K.
+
+Example
+~~~~~~~
+
+In the one-bank build, software starts a self-test with F = 100 and K = 4. C(100) has the
+superstrips S, C(101) is all zero, C(102) has the same superstrips S with other don't-care bits,
+and C(103) has the superstrips T. In the bank, one superstrip bit of pattern 103 has been upset,
+and so has one bit of pattern 250, whose copy word differs from S on layer 5 only and which now
+equals S in the bank.
+
+* Address 100 is checked. Patterns 100, 102 and 250 fire. 102 is a duplicate, 250 is not.
+* Address 101 is skipped.
+* Address 102 is checked. Patterns 100, 102 and 250 fire, and 250 is again not a duplicate.
+* Address 103 is checked, and nothing fires.
+
+The records are (kind 2, a 100, b 250), (kind 2, a 102, b 250) and (kind 1, a 103, b 0), which
+read as 0x820F_A064, 0x820F_A066 and 0x8100_0067. SELFTEST_ERRORS reads 3, and SELFTEST_STATUS
+shows done, pass clear and current address 104. Pattern 250 itself is outside the range and was
+not checked.
+
+Start and status
+~~~~~~~~~~~~~~~~
+
+Writing SELFTEST_CTRL[31] = 1 starts the self-test when all of the following hold. As for
+check-pattern, a start is judged on the state of the cycle before the write takes effect, which is
+the state that a STATUS read accepted in that cycle returns.
+
+* Run (CTRL[0]) is clear.
+* The datapath is idle (STATUS[0]), which also means that no flush, check or self-test is busy.
+* No load packet is open (STATUS[3]).
+* The copy walk has ended (STATUS[6] clear, see `Copy walk`_).
+* K is at least 1 and F + K is at most N.
+
+F and K are those of the start write itself, the bytes it strobes together with the bytes it
+leaves as they were. Every start write changes the self-test registers as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - done, pass, aborted
+     - refused
+     - busy
+     - error count, lost, records
+     - current address
+     - F and K fields
+   * - accepted start
+     - cleared
+     - cleared
+     - set
+     - cleared, FIFO emptied
+     - F
+     - written
+   * - refused start
+     - cleared
+     - set
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+   * - write without the start bit
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+     - written
+
+A refused start thus never leaves the done and pass of an earlier run to be read as the result of
+this one.
+
+While the self-test is busy, the current address is the lowest address of the range that has
+neither been checked to the end nor skipped. It never decreases. It reads F + K after done, and
+after an abort it names the first address whose outcome is unknown, as below. Every record and
+every count of a run concern addresses below the current address.
+
+Flush and run
+~~~~~~~~~~~~~
+
+A flush, or a CTRL write that sets run (byte 0 strobed with bit 0 set), aborts a busy self-test in
+the cycle in which the write takes effect. Run takes priority because events wait while the
+self-test is busy, and the input FIFOs would fill long before a full-range run ends. From that
+cycle on,
+
+* no further check is issued and no further copy word is read,
+* every check that has been issued and has not finished is discarded, with no record and no count,
+* the records, the count and lost of the finished checks are kept,
+* both contexts are returned free, with their match and kill flops cleared.
+
+Then busy clears and aborted is set, while done and pass stay clear. This takes at most 16 cycles
+from the cycle in which the abort takes effect. The current address is then the first discarded
+check if there was one, and otherwise the next address that had not been read. The records and
+the count are exactly those of the addresses from F to the current address minus 1.
+
+A check that finishes in the cycle in which the abort takes effect is kept. When that was the last
+check of the range, the run ends with done and pass as usual and aborted stays clear.
+
+A flush that aborts the self-test is not done (CTRL[1] and STATUS[2] read 1) until busy has
+cleared, and everything else about it is as under `Flush`_. An abort by run flushes nothing. The
+layers join as usual and the first event starts once busy has cleared. A flush or a run write while
+the self-test is not busy changes none of its registers.
+
+The rest of the block
+~~~~~~~~~~~~~~~~~~~~~
+
+The self-test sends nothing on m_track or m_mon and moves no counter. Words offered on s_hit while
+run is clear are accepted, dropped and counted in IDLE_DROPS, as at any other time. While the
+self-test is busy, events do not start, ``s_load_tready`` is low and a check-pattern start is
+refused. The self-test does not write CHECK_WORD0 to CHECK_WORD7, CHECK_CTRL, CHECK_STATUS or the
+result FIFO, and it changes no pattern, copy word, table, mode set or spy buffer. Its checks run
+in the contexts that events would take and leave both free and cleared, so the next event takes
+the context and hit-buffer page that it would have taken without the self-test, and starts from
+cleared match and kill flops.
+
+A check that gives at least one record sets SELFTEST_ERR (STICKY[19]) when it finishes, whether
+its records are kept or not. Like the other sticky-only flags it then shows in the sticky field of
+every end-event word until software clears it, and it raises ``irq`` when IRQ_MASK[19] is set.
+
+Coverage
+~~~~~~~~
+
+A passing run shows, for every address of the range with a non-zero copy word, that the pattern is
+enabled in the bank with the copy's eight superstrips, that the readout gives its address in its
+own check, and that no other pattern fires with those superstrips unless it is a duplicate in the
+copy. Checks use the two contexts in turn, beginning with the one the next event would take, so a
+run covers the match and kill flops of each pattern in one context. A second run over the same
+range covers the other context when exactly one event, and no flush, has run in between.
+
+The self-test does not see
+
+* the stored don't-care bits, because the checks compare with a width of 0,
+* a layer comparator stuck at match, because the pattern still fires in its own check. It shows
+  only in the check of another pattern that equals it on the seven other layers,
+* the same upset in a copy word and in its pattern,
+* an enable set by an upset at an address whose copy word is zero, unless the stored superstrips
+  there equal those of a checked pattern,
+* addresses outside the range.
+
+Timing
+~~~~~~
+
+The design budget is 16 cycles per checked address on average, plus one cycle for the copy read
+of every skipped address and of every fired address other than the checked one. For a full-build
+run over all 4,096 addresses with no duplicates and no zero words this is 65,536 cycles, about
+182 us at 360 MHz. These are budgets for the design and not measurements. Apart from the abort
+limit above and the length of the copy walk, the specification sets no timing for the self-test.
+
+Self-test registers
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: SELFTEST_CTRL
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [11:0]
+     - first address
+     - F
+   * - [28:16]
+     - count
+     - K, 1 to N
+   * - [31]
+     - start
+     - write 1 to start, reads 0
+
+.. list-table:: SELFTEST_STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [12:0]
+     - current address
+     - see `Start and status`_
+   * - [16]
+     - busy
+     - a run is in progress
+   * - [17]
+     - done
+     - the last run checked its whole range
+   * - [18]
+     - pass
+     - done with an error count of 0
+   * - [19]
+     - refused
+     - the last start write was refused
+   * - [20]
+     - aborted
+     - the last run was ended by a flush or by run
+   * - [21]
+     - lost
+     - a record of the last run was not kept
+
+.. list-table:: SELFTEST_RECORD
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [11:0]
+     - a, the checked address
+   * - [23:12]
+     - b, the fired address for kind 2, 0 for kind 1
+   * - [25:24]
+     - kind, 1 or 2
+   * - [31]
+     - valid, 0 when the FIFO was empty and the whole word is 0
+
+SELFTEST_ERRORS holds the error count in bits [15:0].
 
 Spy buffers
 -----------
@@ -1410,8 +1727,9 @@ frame that has sent at least one word but not its end-event word is closed by an
   sticky field as usual,
 * on m_mon, with the tag, the number of road words sent, flushed set and error clear.
 
-STATUS[2] clears when both ports are closed. Afterwards the layers join again, the expected tag is
-taken from the next event, and events restart as after the port reset.
+STATUS[2] clears when both ports are closed and a self-test that the flush aborted has ended
+(see `Flush and run`_). Afterwards the layers join again, the expected tag is taken from the next
+event, and events restart as after the port reset.
 
 The flush takes effect in the cycle in which the write response of the CTRL write is raised (see
 `Registers`_), and ``s_hit_tready`` is low from that cycle on while the flush is busy. Words that
@@ -1440,11 +1758,26 @@ Port reset
 While ``rst_n`` is low, every ``s_`` port holds tready low, every ``m_`` port holds tvalid low, and the
 AXI4-Lite slave holds awready, wready, arready, bvalid and rvalid low. Every register, counter,
 mode set and generation returns to its reset value, pattern enables and module-table valid bits are
-cleared, an open load packet is abandoned, and the spy and check-pattern return to their reset
-state. One clock edge with ``rst_n`` sampled low is enough for all of this. Every port may accept
-a transfer at the first clock edge at which ``rst_n`` is sampled high, and from then on every
-tvalid, tready, tlast, AXI4-Lite valid and ready and ``irq`` is 0 or 1 in every cycle, also when the
-block starts from unknown flop and RAM contents.
+cleared, an open load packet is abandoned, and the spy, check-pattern and the self-test return to
+their reset state. One clock edge with ``rst_n`` sampled low is enough for all of this. Every port
+but s_load may accept a transfer at the first clock edge at which ``rst_n`` is sampled high, and
+s_load waits for the copy walk below. From then on every tvalid, tready, tlast, AXI4-Lite valid
+and ready and ``irq`` is 0 or 1 in every cycle, also when the block starts from unknown flop and
+RAM contents.
+
+Copy walk
+~~~~~~~~~
+
+The port reset clears the pattern enables but not the pattern copy, which is a RAM. So that the
+bank and the copy agree from the port reset on, the block writes zeros over the copy after every
+port reset, one address per cycle from 0 to N - 1 (N as under `Bank self-test`_), beginning at the
+first clock edge at which ``rst_n`` is sampled high. STATUS[6] is set from the port reset on and
+clears when the walk has ended, which is at least N and at most N + 4 cycles after that edge
+(4,096 cycles in the full build and 512 in the one-bank build). While it is set,
+``s_load_tready`` is low and every check-pattern and self-test start is refused. Events are not
+held, because every pattern stays disabled until a load, so no road can fire. A flush does not
+affect the walk, and a port reset during it starts it again from address 0. A pattern written with
+all zeros is disabled in the bank and zero in the copy, so the two keep agreeing after the walk.
 
 Requests that meet
 ------------------
@@ -1490,14 +1823,22 @@ Requests that meet
        that has already started
    * - run set while a load packet is open
      - s_load stalls until run is clear and the datapath idle again, then the packet goes on
-   * - check-pattern start while running, not idle, with a packet open or a check busy
-     - refused (CHECK_STATUS[18]), nothing else changes, not even the mask
+   * - check-pattern start while running, not idle, with a packet open, a check or self-test busy
+       or the copy walk running
+     - refused (CHECK_STATUS[18]), nothing else changes, not even the mask, and a self-test in
+       progress goes on
    * - check word or mask write while a check is busy
      - stored, and the running check keeps the values of its start
    * - CHECK_RESULT read while a check is busy
      - returns and pops the oldest address stored so far, or 0
    * - load while check-pattern is busy
      - ``s_load_tready`` stays low until the check ends
+   * - load packet beginning while the self-test is busy
+     - the header is not accepted, because ``s_load_tready`` is low. The packet begins once busy
+       has cleared and the conditions under `Loading`_ hold, so after an abort by run it waits
+       until run is clear and the datapath idle again
+   * - load packet beginning while the copy walk runs
+     - the header is not accepted until STATUS[6] has cleared
    * - flush during a load
      - the load is not affected, and ``s_load_tready`` is low while the flush is busy
    * - flush write while a flush is busy
@@ -1508,5 +1849,55 @@ Requests that meet
      - the check ends with done clear, see `Check-pattern`_
    * - spy release in the cycle a freeze is triggered
      - the release wins, and that event does not freeze the buffers
+   * - self-test start in the cycle of a CTRL or COMMIT write
+     - cannot happen, the slave takes one write per cycle. A start that takes effect after a CTRL
+       write that set run or started a flush is judged on the state after that write and is
+       refused. A COMMIT before or during the self-test is taken as usual and stays pending until
+       an event starts, because the checks use no mode set.
+   * - CTRL write that sets run or starts a flush, in the cycle after an accepted start took
+       effect
+     - the self-test is aborted before any check finishes, with no record and a count of 0
+   * - flush or run set while the self-test reads copy words before its first check is issued
+     - aborted with no record. The current address is the first address whose copy word was not
+       yet found to be zero.
+   * - flush or run set while a check is being issued into the bank
+     - that check, and an earlier one still reading out, are discarded with no record. The current
+       address is the oldest of them.
+   * - flush or run set while a check reads out
+     - the check is discarded, and the records it would have given are neither kept nor counted.
+       A later check already issued into the other context is discarded too.
+   * - flush or run set after a check has read out, while the copy words of the addresses it
+       fired are read and compared
+     - the check is discarded as above
+   * - flush or run set in the cycle the last check of the range finishes
+     - the check is kept, the run ends with done and pass as usual, and aborted stays clear
+   * - flush or run set after done, or while no self-test has been started
+     - no effect on the self-test registers
+   * - flush and run set by one CTRL write (0x3)
+     - one abort, and the flush goes on as under `Flush`_
+   * - flush write while a flush is aborting the self-test
+     - no further effect. The flush is done only when busy has cleared and the ports are closed.
+   * - SELFTEST_RECORD read in the cycle a check finishes
+     - the read returns the FIFO as it stood before that cycle, so 0 when it was empty, and the
+       new records stay to be read. Otherwise it returns and pops the oldest record.
+   * - SELFTEST_RECORD read in the cycle a record is judged to have no room
+     - the pop does not make room for it, and the record is lost
+   * - record with no room in the record FIFO (16 records)
+     - the record is counted, not kept, and sets lost when its check finishes. Every later record
+       of the same run is counted only, even when reads have made room.
+   * - SELFTEST_RECORD read while the self-test is busy
+     - returns and pops the oldest kept record of a finished check, or 0
+   * - self-test start while the copy walk runs
+     - refused (SELFTEST_STATUS[19]), and done, pass and aborted are cleared
+   * - self-test start while check-pattern or the self-test is busy
+     - refused, and the running check or self-test goes on. When a running self-test then ends,
+       refused stays set beside its done and pass, which belong to the running self-test.
+   * - self-test start with a count of 0 or a range that ends past N
+     - refused
+   * - SELFTEST_CTRL write without the start bit while the self-test is busy
+     - the fields are written, and the running self-test keeps the range of its start
+   * - W1C write to STICKY[19] in the cycle a check sets it
+     - the flag stays set, as for every sticky flag
    * - port reset during anything
-     - everything returns to its reset value, and an open load packet is abandoned
+     - everything returns to its reset value, an open load packet is abandoned, and the copy walk
+       starts again from address 0
