@@ -559,6 +559,57 @@ frame that has started is closed with a flushed end-event word. Each raises its 
 until that is done, and the csr reports the flush as busy until both are low and every unit is
 idle.
 
+Bank self-test
+--------------
+
+The bank self-test (Tacking-AM interface, section Bank self-test) is not built yet, and this
+section is how we plan to build it. A new sub-unit of the csr, tak_csr_selftest, sits beside tak_csr_check and drives
+the same path into the bank tree. Each check is the three-beat private event of check-pattern: a
+header with the check bit set, eight layers, threshold 8, required 0xFF and don't-care width 0,
+one hit beat carrying the eight superstrips of the copy word, and the trailer. The mux that
+switches the bank input from SM to the check beats takes a third input, and since at most one of
+the two engines can be busy, the fired addresses on ``chk_valid`` and ``chk_road`` go to whichever
+one is. The ingress start gate holds events while either is busy.
+
+The copy words come from the pattern copy RAM in tak_rw, which has a single port. Today it serves
+the load engine's writes and the road reads of rw, and we add the zeroing walk and a read port for
+the self-test (address in, registered word out). The start rules keep these apart, so the port mux
+needs no arbitration, only an assertion that one requester at most is active. The walk runs only
+after the port reset, while loads and starts are held and every pattern is disabled, so no road
+reads the copy. Loads and the self-test run only while the datapath is idle, and each holds the
+other off. The walk counter sits in rw beside the RAM, writes address 0 to N - 1 with zeros, one
+per cycle, and tells the csr when it has ended, for STATUS[6] and the start and load gates.
+
+Two checks are in flight at once, through the two contexts, as with events. The engine reads C(a)
+ahead and keeps the superstrips of each check in flight in registers. It issues the check of the
+next non-zero address into one context while penc reads out the previous check from the other,
+and penc reads one context at a time, so readouts come back in issue order. Every fired address
+other than a goes to the copy port in the cycle after it arrives, which keeps up with penc because
+both move one address per cycle, and the read-ahead takes the port in the cycles that no fired
+address needs. penc currently stays on its context after a check, because the ingress never
+counted it. For a self-test check it will read the context named in the header and leave its
+event pointer alone, so after a run, or an abort, the pointer names the context that the ingress
+gives the next event.
+
+The record FIFO is 16 entries of 26 bits in flops. A check writes its records as its readout goes
+on, behind a commit pointer, and SELFTEST_RECORD reads see committed entries only. When the check
+finishes, the commit pointer moves up, the error count adds the check's records and SELFTEST_ERR
+is raised. On an abort the write pointer returns to the commit pointer, which discards the records
+of unfinished checks. The first record that finds no room sets a lost bit that is committed with
+its check, and no record is written after it. This is what keeps the records read a prefix of the
+full list whatever software does.
+
+A flush reaches the engine as ``dp_flush`` together with every other unit. A CTRL write that sets
+run gives the engine its own abort pulse instead, and the engine applies the clears that
+``dp_flush`` applies to the bank and penc (the readout and both contexts), so the rest of the
+datapath sees nothing. Busy drops once the clear has reached every group, and the csr reports a
+flush as busy until then. The interface allows 16 cycles for this.
+
+The 16 cycles per checked address are a design budget and have not been measured. It rests on
+the overlap above: the issue of a check and its way through the tree are hidden behind the
+readout of the previous one, which takes penc's prepare and fill cycles, one road, the trailer and
+the release. The first RTL will measure it in a top-level run.
+
 Rate budget
 -----------
 
