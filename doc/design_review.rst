@@ -204,3 +204,68 @@ The other runs exercise normal operation and limits rather than a review case: s
 backpressure, hit_cap, holes, saturate and repeated_ss in dv/top/tak_top, and the unit tests in
 dv/unit. Which of these runs pass today is in doc/known_issues.rst, where every failing run is
 listed.
+
+Bank self-test
+--------------
+
+The bank self-test, the first addition after release 1.0, was reviewed in the same way before any
+design work, from its plan, by a reviewer who had no part in that plan. Each row below is a case
+that broke it, with the fix now in the interface specification (Tacking-AM interface, section
+Bank self-test). None of the covering runs exists yet, so each is marked planned. They will be
+top-level runs in dv/top/tak_top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 10 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - After the port reset the pattern enables are clear, but the pattern copy keeps whatever it
+       held. Software loads 300 patterns and self-tests 512 addresses. The 212 addresses that were
+       never loaded have non-zero copy words, they are checked, nothing fires, and 212 false
+       records fill the FIFO and hide a real upset.
+     - wrong result
+     - After every port reset the copy is written with zeros over the built pattern count, one
+       word per cycle. Loads, check-pattern and self-test starts wait for the walk (STATUS[6]).
+     - selftest_port_reset_partial (planned): a self-test over the whole built range after a port
+       reset and a partial load, started from random RAM contents
+   * - 25
+     - A start at address 0 with a count of 4,096 in the one-bank build checks 3,584 addresses in
+       the holes, where nothing can fire. That gives 3,584 false records, or wrapped copy
+       addresses taken as duplicates.
+     - wrong result
+     - A start whose range ends past the built pattern count is refused, and so is a count of 0.
+     - selftest_range_edges (planned): starts that end at the built count, one past it and far
+       past it, with a count of 0 and with the largest first address
+   * - 26
+     - A self-test ends with done and pass. Software reloads and starts again while a load packet
+       is open. The start is refused and changes nothing, so done and pass still read as a pass
+       for a bank that was never checked.
+     - wrong result
+     - Every start write clears done, pass and aborted, and a refused one sets refused.
+     - selftest_refused_after_pass (planned): a refused start after a passing run, with
+       SELFTEST_STATUS read in the first cycle after the write takes effect
+   * - 27
+     - A flush while check 100 reads out of one context and check 101 waits in the other. The
+       flush resets the readout, so the engine either records address 100 as not fired, or waits
+       for a readout end that never comes and stays busy, which holds s_load and every event.
+       The match flops of check 101 stay set for the next event.
+     - hang, wrong result
+     - On a flush the engine issues no further check, discards unfinished checks without records,
+       and returns both contexts free and cleared. Only then does busy clear and aborted set, and
+       the flush is not done before that.
+     - selftest_flush_sweep (planned): a flush swept over every cycle of a check's issue,
+       readout and duplicate reads, with duplicates firing, and the events after it compared
+       with the model
+   * - 28
+     - Software sets run 1,000 cycles into a full-build self-test. Events wait while it is busy,
+       so the 512-word input FIFOs fill after about 8 events and ``s_hit_tready`` stays low for
+       about 57,000 cycles, which breaks the targets of no input backpressure and 6 us.
+     - target miss
+     - A CTRL write that sets run aborts the self-test as a flush does, within 16 cycles.
+     - selftest_run_sweep (planned): run set at points swept across a self-test under rate-case
+       traffic, with no backpressure and every event matching the model
