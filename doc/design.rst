@@ -562,53 +562,868 @@ idle.
 Bank self-test
 --------------
 
-The bank self-test (Tacking-AM interface, section Bank self-test) is not built yet, and this
-section is how we plan to build it. A new sub-unit of the csr, tak_csr_selftest, sits beside tak_csr_check and drives
-the same path into the bank tree. Each check is the three-beat private event of check-pattern: a
-header with the check bit set, eight layers, threshold 8, required 0xFF and don't-care width 0,
-one hit beat carrying the eight superstrips of the copy word, and the trailer. The mux that
-switches the bank input from SM to the check beats takes a third input, and since at most one of
-the two engines can be busy, the fired addresses on ``chk_valid`` and ``chk_road`` go to whichever
-one is. The ingress start gate holds events while either is busy.
+The bank self-test (Tacking-AM interface, section Bank self-test) comes after release 1.0 and is not
+built yet. This section is the plan its RTL follows. As in the interface, N is the built pattern
+count and C(a) is the copy word at address a.
 
-The copy words come from the pattern copy RAM in tak_rw, which has a single port. Today it serves
-the load engine's writes and the road reads of rw, and we add the zeroing walk and a read port for
-the self-test (address in, registered word out). The start rules keep these apart, so the port mux
-needs no arbitration, only an assertion that one requester at most is active. The walk runs only
-after the port reset, while loads and starts are held and every pattern is disabled, so no road
-reads the copy. Loads and the self-test run only while the datapath is idle, and each holds the
-other off. The walk counter sits in rw beside the RAM, writes address 0 to N - 1 with zeros, one
-per cycle, and tells the csr when it has ended, for STATUS[6] and the start and load gates.
+A new sub-unit of the csr, tak_csr_selftest, reads the copy words of the range from the pattern copy
+in tak_rw and sends a check for each non-zero word into the bank, along the path that check-pattern
+uses. penc returns the fired addresses of each check on ``chk_valid`` and ``chk_road``, and the
+engine looks up every fired address other than the checked one in the copy. The errors go into a
+record FIFO behind a commit pointer, so software sees the records of finished checks only. Two
+checks are in flight at once, one per context, and penc reads them in the order they were issued, as
+it does with events.
 
-Two checks are in flight at once, through the two contexts, as with events. The engine reads C(a)
-ahead and keeps the superstrips of each check in flight in registers. It issues the check of the
-next non-zero address into one context while penc reads out the previous check from the other,
-and penc reads one context at a time, so readouts come back in issue order. Every fired address
-other than a goes to the copy port in the cycle after it arrives, which keeps up with penc because
-both move one address per cycle, and the read-ahead takes the port in the cycles that no fired
-address needs. penc currently stays on its context after a check, because the ingress never
-counted it. For a self-test check it will read the context named in the header and leave its
-event pointer alone, so after a run, or an abort, the pointer names the context that the ingress
-gives the next event.
+Operation
+~~~~~~~~~
 
-The record FIFO is 16 entries of 26 bits in flops. A check writes its records as its readout goes
-on, behind a commit pointer, and SELFTEST_RECORD reads see committed entries only. When the check
-finishes, the commit pointer moves up, the error count adds the check's records and SELFTEST_ERR
-is raised. On an abort the write pointer returns to the commit pointer, which discards the records
-of unfinished checks. The first record that finds no room sets a lost bit that is committed with
-its check, and no record is written after it. This is what keeps the records read a prefix of the
-full list whatever software does.
+An accepted start sets busy, loads the range and takes ``next_ctx``, the context of the next event,
+as the context of the first check. From then on three parts of the engine run side by side.
 
-A flush reaches the engine as ``dp_flush`` together with every other unit. A CTRL write that sets
-run gives the engine its own abort pulse instead, and the engine applies the clears that
-``dp_flush`` applies to the bank and penc (the readout and both contexts), so the rest of the
-datapath sees nothing. Busy drops once the clear has reached every group, and the csr reports a
-flush as busy until then. The interface allows 16 cycles for this.
+The read-ahead requests the copy words F, F + 1 and so on, at most one per cycle. A word is on the
+RAM output in the cycle after its request. An all-zero word is skipped there, and a non-zero word
+enters the check ring with its address and its eight superstrips. The ring has four entries: the
+check being read out, a second issued check, and read-ahead checks waiting for a context. A request
+is made only while the ring count plus the requests in flight is below 4, so a non-zero word always
+finds its entry.
 
-The 16 cycles per checked address are a design budget and have not been measured. It rests on
-the overlap above: the issue of a check and its way through the tree are hidden behind the
-readout of the previous one, which takes penc's prepare and fill cycles, one road, the trailer and
-the release. The first RTL will measure it in a top-level run.
+The issue side sends the oldest unissued check of the ring into the bank as three beats on
+consecutive cycles, as tak_csr_check does: a header, one hit beat with the eight superstrips on all
+lanes, and a trailer. The header has the check and self-test bits set, eight layers, threshold 8,
+required 0xFF and don't-care width 0. Checks alternate between the two contexts, and a check is
+issued only while fewer than two checks are waiting for or in their readout. penc frees a context
+with ``chk_release`` when it has read it out, so this count is what keeps a context from being
+loaded twice.
+
+The fired stream goes through two stages. In stage 1 the engine registers the address from penc and
+compares it with the checked address a, the head of the ring. Any other address b is read from the
+copy in that cycle. In stage 2 the copy word is on the RAM output and the engine writes the records.
+b gives a kind 2 record unless C(b) is non-zero with the superstrips of a. The kind 1 record for a
+is placed with the first fired address above a, ahead of the record for that address, or with the
+end of the readout when no such address came and a did not fire. The end of the readout
+(``chk_done``) goes through the same two stages, and in stage 2 it commits the check.
+
+For example, the check of a = 300 fires 120 and 400, neither of them a duplicate, and 300 does not
+fire. 120 arrives first and is looked up. 400 arrives later. It is above 300, which has not come, so
+its stage 1 entry carries the kind 1 flag as well as the lookup of 400. Stage 2 writes (kind 2, 300,
+120) in one cycle and (kind 1, 300, 0) and (kind 2, 300, 400) together in a later cycle, and the end
+of the readout commits all three.
+
+A fired address needs the copy port in stage 1, and the read-ahead waits for a cycle in which no
+fired address does. penc gives at most one address per cycle and is not stalled for a check, so the
+lookups need no queue. The two stage registers are the whole of it.
+
+The run ends when each address of the range has been skipped or committed. Busy clears and done is
+set at the edge that commits the last check or skips the last zero word, so no cycle shows a
+finished range with busy still set.
+
+Ports of tak_csr_selftest
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine holds the four self-test registers as well as the run. Keeping SELFTEST_CTRL and its
+refused bit here, and not in tak_csr as the check-pattern registers are, keeps tak_csr under the
+split limit of about 600 lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 7 65
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and port reset
+   * - ``dp_flush``
+     - in
+     - 1
+     - flush pulse, aborts a run
+   * - ``run_set``
+     - in
+     - 1
+     - a CTRL write that sets run takes effect in this cycle, aborts a run
+   * - ``start_allow``
+     - in
+     - 1
+     - run clear, STATUS[0] set, no load packet open and the copy walk ended, as judged by tak_csr
+   * - ``next_ctx``
+     - in
+     - 1
+     - context of the next event, from the ingress
+   * - ``ctrl_write``
+     - in
+     - 1
+     - a write to SELFTEST_CTRL (``write_fire`` and the address)
+   * - ``write_data``, ``write_strobe``
+     - in
+     - 32, 4
+     - ``w_data_reg`` and ``w_strb_reg`` of that write
+   * - ``record_pop``
+     - in
+     - 1
+     - a read of SELFTEST_RECORD is accepted
+   * - ``ctrl_value``, ``status_value``, ``errors_value``, ``record_value``
+     - out
+     - 32 each
+     - read values of SELFTEST_CTRL, SELFTEST_STATUS, SELFTEST_ERRORS and SELFTEST_RECORD
+   * - ``busy``
+     - out
+     - 1
+     - ``busy_reg``
+   * - ``error_flag``
+     - out
+     - 1
+     - a check with at least one record commits in this cycle, sets STICKY[19]
+   * - ``clear``
+     - out
+     - 1
+     - ``busy_reg && run_set``, clears the bank and penc at an abort by run
+   * - ``copy_rd_en``, ``copy_rd_addr``
+     - out
+     - 1, 12
+     - copy read in this cycle and its address
+   * - ``copy_rd_data``
+     - in
+     - 144
+     - RAM output, the word read in the cycle before
+   * - ``tree_valid``, ``tree_kind``, ``tree_lane_valid``, ``tree_data``
+     - out
+     - 1, 2, 8, 256
+     - check beats into the bank tree, registered
+   * - ``road_valid``, ``road``, ``road_done``
+     - in
+     - 1, 12, 1
+     - ``chk_valid``, ``chk_road`` and ``chk_done`` of penc
+
+Parameters NUM_BANKS and BANK_PATTERNS give N. The range check and the copy walk assume that the
+holes are the addresses at or above N, which holds when NUM_BANKS is 1 or BANK_PATTERNS is 512. Any
+other build instantiates a module that does not exist (tak_selftest_needs_holes_at_top), which stops
+elaboration, as the window check of tak_rw does.
+
+State
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 8 50
+
+   * - Register
+     - Bits
+     - Reset
+     - Content
+   * - ``first_reg``, ``count_reg``
+     - 12, 13
+     - 0
+     - F and K fields of SELFTEST_CTRL
+   * - ``busy_reg``, ``done_reg``, ``aborted_reg``, ``refused_reg``, ``lost_reg``
+     - 1 each
+     - 0
+     - status bits. Pass is read as ``done_reg`` with ``errors_reg`` at 0
+   * - ``errors_reg``
+     - 16
+     - 0
+     - committed record count, saturating
+   * - ``current_reg``
+     - 13
+     - 0
+     - current address while not busy
+   * - ``end_reg``
+     - 13
+     -
+     - F + K of the run
+   * - ``next_read_reg``
+     - 13
+     -
+     - next address to request from the copy
+   * - ``ahead1_valid_reg``, ``ahead1_addr_reg``
+     - 1, 12
+     - 0
+     - read-ahead request, the RAM reads it in this cycle
+   * - ``ahead2_valid_reg``, ``ahead2_addr_reg``
+     - 1, 12
+     - 0
+     - read-ahead word on the RAM output
+   * - ``check_addr_reg[0:3]``, ``check_ss_reg[0:3]``
+     - 12, 128
+     -
+     - check ring, address and superstrips
+   * - ``head_reg``, ``issue_reg``, ``tail_reg``
+     - 3 each
+     - 0
+     - oldest unfinished check, next to issue, next free entry, modulo 8 (the low two bits index the
+       ring)
+   * - ``inflight_reg``
+     - 2
+     - 0
+     - checks issued whose readout has not ended
+   * - ``issue_ctx_reg``
+     - 1
+     -
+     - context of the next check
+   * - ``issue_state_reg``
+     - 2
+     - S_IDLE
+     - S_IDLE, S_HIT, S_TRAILER, as in tak_csr_check
+   * - ``out_valid_reg``, ``out_kind_reg``, ``out_lane_valid_reg``, ``out_data_reg``
+     - 1, 2, 8, 256
+     - valid 0
+     - tree beat
+   * - ``checked_done_reg``
+     - 1
+     - 0
+     - a has fired in the current readout, or its kind 1 record is placed
+   * - ``lookup1_reg``, ``missing1_reg``, ``end1_reg``, ``road1_reg``
+     - 1, 1, 1, 12
+     - 0
+     - stage 1: copy lookup of a fired address, kind 1 flag, end of readout, fired address
+   * - ``lookup2_reg``, ``missing2_reg``, ``end2_reg``, ``road2_reg``
+     - 1, 1, 1, 12
+     - 0
+     - stage 2, the same
+   * - ``record_reg[0:15]``
+     - 26
+     -
+     - record FIFO, {kind, b, a}
+   * - ``record_write_reg``, ``record_commit_reg``, ``record_read_reg``
+     - 5 each
+     - 0
+     - record FIFO pointers, modulo 32
+   * - ``keep_reg``
+     - 1
+     - 0
+     - records of this run are still kept
+   * - ``pending_count_reg``, ``pending_lost_reg``
+     - 13, 1
+     - 0
+     - records of the check in stage 2, kept or not, and whether one found no room
+
+Every cycle the engine works from these values (ring count is ``tail_reg - head_reg``, head is entry
+``head_reg[1:0]``):
+
+* ``abort = busy_reg && (dp_flush || run_set)``.
+* Stage 0, on the penc outputs: ``own = road == check_addr_reg[head]``,
+  ``above = road > check_addr_reg[head]``,
+  ``missing0 = !checked_done_reg && ((road_valid && above) || road_done)`` and
+  ``lookup0 = road_valid && !own``. ``checked_done_reg`` is set by ``road_valid && (own || above)``
+  and cleared by ``road_done``.
+* Stage 2, on the RAM output: ``zero = ~|copy_rd_data``,
+  ``duplicate = !zero && (superstrips of copy_rd_data == check_ss_reg[head])``, a kind 1 record when
+  ``missing2_reg``, a kind 2 record when ``lookup2_reg && !duplicate``, a commit when ``end2_reg``,
+  a push into the ring when ``ahead2_valid_reg && !zero`` and a skip when
+  ``ahead2_valid_reg && zero``.
+* Read-ahead request: ``busy_reg && !abort && next_read_reg != end_reg && !lookup0`` and ring count
+  plus ``ahead1_valid_reg`` plus ``ahead2_valid_reg`` below 4. It loads ``ahead1_*`` and advances
+  ``next_read_reg``.
+* Copy port: ``copy_rd_en = lookup1_reg || ahead1_valid_reg`` and
+  ``copy_rd_addr = lookup1_reg ? road1_reg : ahead1_addr_reg``. Both are flops, so the path into
+  tak_rw is a mux of registers.
+* Issue, in S_IDLE: ``busy_reg && !abort && inflight_reg != 2 && issue_reg != tail_reg``. The header
+  leaves in the next cycle, ``inflight_reg`` counts up and ``issue_ctx_reg`` toggles. S_HIT sends
+  ``check_ss_reg[issue_reg]`` and advances ``issue_reg``. ``road_done`` counts ``inflight_reg``
+  down.
+* Finish: ``busy_reg && next_read_reg == end_reg && !ahead1_valid_reg`` and no push, with the ring
+  empty after this cycle's commit.
+
+The current address is combinational while busy: the address of the ring head when the ring holds a
+check, otherwise ``ahead2_addr_reg``, ``ahead1_addr_reg`` or ``next_read_reg``, the first that is
+valid. These are in ascending order, so the value never decreases. While idle, SELFTEST_STATUS shows
+``current_reg``, which an accepted start sets to F, the end of a run to F + K, and an abort to the
+first address left unresolved (see `Abort`_).
+
+A start write (``ctrl_write`` with strobe 3 and data bit 31 set) is accepted when ``start_allow`` is
+set, the merged count is not 0 and merged F plus merged K is at most N, computed in 14 bits. An
+accepted start clears done, aborted, refused, the error count, lost and the FIFO pointers, sets busy
+and ``keep_reg``, and loads ``end_reg``, ``next_read_reg``, ``current_reg`` and ``issue_ctx_reg``. A
+refused one clears done and aborted and sets refused. Every write to SELFTEST_CTRL except a refused
+start merges its strobed bytes into the F and K fields. If the run finishes at the same edge as a
+refused start, done is set (see `Specification points`_).
+
+Record FIFO
+~~~~~~~~~~~
+
+The FIFO is 16 entries of 26 bits in flops with three pointers. Records are written at
+``record_write_reg``, reads see entries up to ``record_commit_reg`` only, and a commit moves the
+commit pointer up to the write pointer. SELFTEST_RECORD returns ``record_reg[record_read_reg]`` with
+bit 31 set while the read pointer differs from the commit pointer, and 0 otherwise.
+
+Stage 2 has up to two records in a cycle, the kind 1 record first. The number of entries written and
+not yet read, committed or not, is ``used = record_write_reg - record_read_reg``, taken from the
+registers, so a pop in the same cycle makes no room. The first record is kept when ``keep_reg`` is
+set and ``used`` is below 16. The second is kept when ``keep_reg`` is set, the first (if there is
+one) was kept, and ``used`` plus the first is below 16. A record that is not kept clears
+``keep_reg`` and sets ``pending_lost_reg``, so no later record of the run is kept, even after reads
+have made room. Every record adds one to ``pending_count_reg``, kept or not.
+
+A commit moves the commit pointer to the write pointer after this cycle's writes, adds
+``pending_count_reg`` and this cycle's records to ``errors_reg`` with saturation at 0xFFFF, ORs
+``pending_lost_reg`` and this cycle's lost record into ``lost_reg``, raises ``error_flag`` when the
+check's record count is not 0, clears the pending state and advances ``head_reg``. An abort that
+does not meet a commit sets the write pointer back to the commit pointer. This keeps the records
+that software reads a prefix of the full list.
+
+Bank path
+~~~~~~~~~
+
+The two engines share the check path. tak_csr muxes their beats onto its existing ``check_*``
+outputs with ``selftest_busy``, and tak_top keeps one two-way mux in front of the bank with the new
+csr output ``bank_held`` as its select. Each engine's beat registers are 0 while it is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Bank input
+     - Source
+     - Select
+   * - events
+     - SM stream of tak_ssmap
+     - ``bank_held`` low
+   * - check-pattern beats
+     - tak_csr_check, ``check_tree_*`` inside tak_csr
+     - ``bank_held`` high, ``selftest_busy`` low
+   * - self-test beats
+     - tak_csr_selftest, ``selftest_tree_*`` inside tak_csr
+     - ``bank_held`` and ``selftest_busy`` high
+
+``bank_held`` is ``check_busy || selftest_busy``. It also holds the ingress start gate. The fired
+stream needs no steering, because both engines see the same wires and only a busy one takes them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - penc output
+     - tak_csr_check takes it
+     - tak_csr_selftest takes it
+   * - ``chk_valid``, ``chk_road``
+     - while ``busy_reg`` (``in_valid_reg``, unchanged)
+     - while ``busy_reg`` and not aborting
+   * - ``chk_done``
+     - in S_WAIT (unchanged)
+     - while ``busy_reg`` and not aborting
+   * - ``chk_release``
+     - goes to the bank only
+     - goes to the bank only
+
+Changes to existing files
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every line that a row of dv/mutants/table.tsv was drawn on keeps its text. Lines move in most of the
+files below, so ``dv/mutants/follow.py --write`` must run on the commit that lands the RTL.
+
+tak_rw
+^^^^^^
+
+* Parameters NUM_BANKS = 8 and BANK_PATTERNS = 512, with ``localparam PATTERNS``. The defaults are
+  the full build because tak_rw is a linked part of ``make synth``, whose instance must use the
+  defaults. tak_top passes the build's values. The holes guard of tak_csr_selftest is repeated here,
+  since the walk relies on it too.
+* Ports ``output wire walk_busy``, ``input wire copy_rd_en``,
+  ``input wire [`TAK_ROAD_W-1:0] copy_rd_addr`` and
+  ``output wire [`TAK_PATTERN_W-1:0] copy_rd_data``.
+* The walk: ``walk_busy_reg`` (reset 1) and a 13-bit ``walk_addr_reg`` (reset 0), with
+  ``walk_wr = walk_busy_reg && rst_n && walk_addr_reg != PATTERNS``. Out of reset, the counter
+  counts up while it writes, and busy clears in the cycle the count has reached PATTERNS. That is
+  one edge after the write of N - 1, so STATUS[6] clears N cycles after the first edge with
+  ``rst_n`` high. Clearing busy with the last write would give N - 1, which the interface does not
+  allow. The ``rst_n`` term keeps the RAM still during the reset, also from unknown flops.
+* The RAM instance keeps the name ``u_pattern_ram``. Its connections become
+
+  .. code-block:: verilog
+
+     .en     (walk_wr || pat_wr_en || copy_rd_en || pat_rd_en),
+     .wr     (walk_wr || pat_wr_en),
+     .addr   (walk_wr ? walk_addr_reg[`TAK_ROAD_W-1:0] : pat_wr_en ? pat_wr_addr :
+              copy_rd_en ? copy_rd_addr : in_data[`TAK_RI_ROAD]),
+     .wr_data(walk_wr ? {`TAK_PATTERN_W{1'b0}} : pat_wr_data),
+
+  with ``assign copy_rd_data = ram_rd_data`` and ``assign walk_busy = walk_busy_reg``. The comment
+  above ``pat_rd_en`` says why one port is enough: the walk runs while loads and starts are held and
+  no pattern is enabled, loads and the self-test need an idle datapath and hold each other off, and
+  road reads happen only inside events.
+* ``idle`` is unchanged. The walk does not hold events.
+
+tak_penc
+^^^^^^^^
+
+Today check-pattern puts its check into ``next_ctx``, which equals penc's ``rd_ctx_reg`` while the
+datapath is idle, so penc reads it with no change and does not move its pointer afterwards. A
+self-test that kept to that one context would need nothing new in penc either. Each check would then
+wait for the previous one to be read out and released, about 15 cycles of tree, settle and fill per
+address plus the lookups, and the interface wants the checks to use the two contexts in turn
+(Tacking-AM interface, section Bank self-test, Coverage). So penc must read a context that its event
+pointer does not name. We do that with one flop on top of the pointer, which the checks toggle and
+which returns to 0 as soon as the self-test is idle.
+
+* Ports ``input wire selftest_busy`` and ``input wire selftest_clear``.
+* ``reg flip_reg`` and ``wire read_ctx = rd_ctx_reg ^ flip_reg``. ``read_ctx`` replaces
+  ``rd_ctx_reg`` in the ``desc`` and ``trl`` muxes, in both S_WAIT conditions, in the context bit of
+  the three ``push_item`` values, in ``chk_release_reg``, in ``ctx_read`` and in the ``rd_ctx``
+  output. ``flip_reg`` is 0 outside a self-test, so events see no change.
+* The sequencer register block splits in two. ``state_reg``, ``fill_reg`` and ``count_reg`` reset on
+  ``!rst_n || dp_flush || selftest_clear``. ``rd_ctx_reg`` keeps its reset on ``!rst_n || dp_flush``
+  and its toggle on an event trailer, so an abort by run leaves it where the ingress expects it, and
+  a flush sets both to 0.
+* ``flip_reg`` resets on ``!rst_n || dp_flush || selftest_clear || !selftest_busy`` and toggles on
+  ``send_trailer && check_event && desc[`TAK_D_SELFTEST]``.
+* The check output block (``chk_valid_reg``, ``chk_release_reg``) resets on
+  ``!rst_n || dp_flush || selftest_clear``.
+* ``u_out`` and ``release_reg`` keep ``dp_flush`` alone. They hold event items only, which do not
+  exist during a run, and mutant rows m113 and m167 sit on the reset line of ``release_reg``.
+
+tak_bank
+^^^^^^^^
+
+* Port ``input wire selftest_clear`` and ``wire clear = dp_flush || selftest_clear``.
+* ``clear`` replaces ``dp_flush`` in the resets of the context block, the top stage, the end marker
+  copy and ``settle_reg``, and in the ``dp_flush`` connection of every ``tak_bank_slice``.
+  ``top_wr_reg`` keeps its reset by ``rst_n`` alone.
+* Nothing else. The bank keeps no event order, so a check in either context loads and reads out as
+  an event does.
+
+The clear is a separate port, and not ORed into ``dp_flush`` in tak_top, because the bank checker
+and the formal reference restart the context order at a flush, and a run abort must not.
+
+tak_csr
+^^^^^^^
+
+* Ports: ``output wire check_busy`` becomes ``output wire bank_held``, and the check engine's busy
+  becomes an internal wire of the same name. New are ``output wire selftest_busy``,
+  ``output wire selftest_clear``, ``input wire copy_walk_busy``, ``output wire copy_rd_en``,
+  ``output wire [`TAK_ROAD_W-1:0] copy_rd_addr`` and
+  ``input wire [`TAK_PATTERN_W-1:0] copy_rd_data``.
+* ``reg run_set_reg``, reset 0, loaded every cycle with ``write_ctrl && w_data_reg[`TAK_CTRL_RUN]``
+  in a block of its own, like ``spy_release_reg``. It is high in the cycle the write takes effect,
+  the cycle in which ``dp_flush`` is high for a flush.
+* ``wire status_idle = dp_idle && !flush_busy && !check_busy && !selftest_busy`` and
+  ``wire start_allow = !run_reg && status_idle && !load_open && !copy_walk_busy``. ``check_allow``
+  becomes ``start_allow``, and ``load_allow`` becomes
+  ``!run_reg && status_idle && !copy_walk_busy``.
+* The flush sequencer leaves FL_WAIT on ``!mon_flush_busy && !trk_flush_busy && !selftest_busy``.
+* ``sticky_set[`TAK_F_SELFTEST_ERR] = selftest_error``.
+* STATUS takes ``selftest_busy`` as bit 7 and ``copy_walk_busy`` as bit 6 in place of the two zero
+  bits, and ``status_idle`` as bit 0. ID reads 0x5441_4B11 through ``TAK_ID_VALUE``.
+* Four read cases return the engine's values, and
+  ``selftest_pop = read_fire && read_addr == `TAK_R_SELFTEST_RECORD``.
+* The tak_csr_check instance drives ``check_tree_*`` wires, and ``check_valid``, ``check_kind``,
+  ``check_lane_valid`` and ``check_data`` take the self-test beats while ``selftest_busy``.
+  ``assign bank_held = check_busy || selftest_busy``.
+* The instance ``u_selftest`` gets ``dp_flush``, ``run_set_reg``, ``start_allow``, ``next_ctx``,
+  ``write_fire && write_addr == `TAK_R_SELFTEST_CTRL``, ``w_data_reg``, ``w_strb_reg``,
+  ``selftest_pop``, the copy port and ``check_road_valid``, ``check_road`` and ``check_road_done``.
+  It drives ``selftest_busy``, ``selftest_clear``, ``selftest_error``, the four read values and
+  ``selftest_tree_*``.
+
+tak_csr_check, tak_ingress_event
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Both descriptors gain ``assign descriptor[`TAK_D_SELFTEST] = 1'b0``, since bit 62 is no longer in
+the spare range. tak_csr_check needs nothing else, because its start gate is ``check_allow`` in
+tak_csr.
+
+tak_ingress, tak_ingress_event
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The port ``check_busy`` is renamed ``bank_held``, and the start gate (``wire start`` in
+tak_ingress_event) reads ``!bank_held``. The comment above the port says that check-pattern or the
+self-test holds the bank. The ingress does not see a check, so its context and page bits and its
+event number are untouched by a run.
+
+tak_load
+^^^^^^^^
+
+No change. ``s_load_tready`` is ``allow && rst_n``, and ``allow`` is ``load_allow`` of tak_csr,
+which gains the self-test and walk terms.
+
+tak_top
+^^^^^^^
+
+* Wires ``bank_held``, ``selftest_busy``, ``selftest_clear``, ``copy_walk_busy``, ``copy_rd_en``,
+  ``copy_rd_addr`` and ``copy_rd_data``. The ``check_busy`` wire goes away.
+* ``u_csr`` connects the new ports, and ``.bank_held`` in place of ``.check_busy``.
+* ``u_ingress`` connects ``.bank_held(bank_held)``.
+* The four bank input muxes select on ``bank_held``. ``bank_release`` and ``dp_idle`` keep their
+  lines.
+* ``u_bank`` connects ``.selftest_clear``. ``u_penc`` connects ``.selftest_busy`` and
+  ``.selftest_clear``.
+* ``u_rw`` gets ``#(.NUM_BANKS(NUM_BANKS), .BANK_PATTERNS(BANK_PATTERNS))``, the copy port and
+  ``.walk_busy(copy_walk_busy)``.
+
+tak_defs.vh and sw/tak_regs.h
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - tak_defs.vh
+     - sw/tak_regs.h
+   * - ``TAK_D_SELFTEST 62``, ``TAK_D_SPARE_LSB 63``
+     -
+   * - ``TAK_F_SELFTEST_ERR 19``
+     - ``TAK_FLAG_SELFTEST_ERR 19``, ``TAK_STICKY_MASK 0x000F1FFFu``, comment "sticky-only flags
+       16..19"
+   * - ``TAK_ID_VALUE 32'h5441_4B11``
+     - ``TAK_ID_VALUE 0x54414B11u``
+   * - ``TAK_R_SELFTEST_CTRL 12'h0E0`` to ``TAK_R_SELFTEST_RECORD 12'h0EC``
+     - ``TAK_REG_SELFTEST_CTRL 0x0E0u``, ``_STATUS 0x0E4u``, ``_ERRORS 0x0E8u``, ``_RECORD 0x0ECu``
+   * -
+     - ``TAK_STATUS_COPY_WALK 0x40u``, ``TAK_STATUS_SELFTEST_BUSY 0x80u``
+   * - ``TAK_STC_FIRST 11:0``, ``TAK_STC_COUNT 28:16``, ``TAK_STC_START 31``
+     - ``TAK_SELFTEST_CTRL_FIRST_SHIFT``/``_MASK``, ``_COUNT_SHIFT``/``_MASK``, ``_START``
+   * - ``TAK_STS_CURRENT 12:0``, ``TAK_STS_BUSY 16`` to ``TAK_STS_LOST 21``
+     - ``TAK_SELFTEST_STATUS_CURRENT_MASK``, ``_BUSY``, ``_DONE``, ``_PASS``, ``_REFUSED``,
+       ``_ABORTED``, ``_LOST``
+   * - ``TAK_STE_COUNT 15:0``
+     - ``TAK_SELFTEST_ERRORS_MASK``
+   * - ``TAK_STR_A 11:0``, ``TAK_STR_B 23:12``, ``TAK_STR_KIND 25:24``, ``TAK_STR_VALID 31``
+     - ``TAK_SELFTEST_RECORD_A_MASK``, ``_B_SHIFT``/``_MASK``, ``_KIND_SHIFT``/``_MASK``, ``_VALID``
+   * - ``TAK_STK_MISSING 2'd1``, ``TAK_STK_EXTRA 2'd2``, ``TAK_ST_RECORDS 16``
+     - ``TAK_SELFTEST_KIND_MISSING 1u``, ``TAK_SELFTEST_KIND_EXTRA 2u``,
+       ``TAK_SELFTEST_RECORDS 16u``
+
+The header comparison of ``make model-test`` (dv/model/tests/regs_check.py) fails on a header macro
+that it neither compares nor lists as having no RTL definition. It gains the four offsets in its
+register list, SELFTEST_ERR in its sticky list (which moves TAK_STICKY_MASK), and one comparison for
+each self-test field above. The two STATUS bits fall under the ``STATUS_\w+`` pattern it already
+leaves uncompared.
+
+Other files
+^^^^^^^^^^^
+
+* rtl/tak_full.f, rtl/tak_one.f and rtl/tak_formal.f list rtl/tak_csr_selftest.v after
+  rtl/tak_csr_check.v. Lint, elab and synthesis read these lists.
+* syn/tak_part_csrload.v follows the tak_csr ports, and syn/tak_part_pencmon.v gains the two penc
+  inputs. ``make lint-syn`` lints both.
+* The instantiations in dv/formal/lib/tak_bank_penc_fv.sv and dv/unit/tak_bank/tb_tak_bank_env.sv
+  tie the new bank and penc inputs to 0. dv/unit/tak_ingress/tb_tak_ingress.sv follows the rename.
+  dv/unit/tak_rw/tb_tak_rw.sv connects an idle copy port, and its pattern writes must wait for
+  ``walk_busy`` to fall (4,096 cycles at the defaults), or the walk overwrites them and the port
+  assertion fires.
+* dv/top/tak_top/files.f lists the two new checkers.
+* The old ID and STICKY mask also sit in dv/model/tak_model.c, dv/top/tak_top/tak_tests_diag.svh
+  (``ID_RELEASE`` and its release check), dv/gls/tb_reset_x.v (``ID_VALUE``, ``STICKY_ALL``, and
+  anything it expects of s_load or check-pattern in the first N cycles after the reset), README.md
+  and doc/release.rst. The model and the tests follow the interface, so they change with the
+  self-test tests and not with the RTL.
+
+Abort
+~~~~~
+
+A flush and an abort by run take the same path through the engine. Only the clear of the bank and
+penc differs: a flush has ``dp_flush``, and a run write has ``selftest_clear``, which resets the
+same registers of the bank and penc but leaves penc's event pointer alone. Cycle A is the cycle in
+which the CTRL write takes effect, one cycle after its ``write_fire``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 32 22 18
+
+   * - Cycle
+     - tak_csr
+     - tak_csr_selftest
+     - bank and penc
+     - ingress
+   * - A - 1
+     - ``write_fire`` of the CTRL write
+     - running
+     - running
+     - held by ``bank_held``
+   * - A
+     - FL_PULSE with ``dp_flush`` high, or ``run_reg`` and ``run_set_reg`` high
+     - ``abort``. A check whose end is in stage 2 still commits and a zero word on the RAM output is
+       still skipped. No request, issue or beat. ``clear`` is high for a run write
+     - cleared at the end of the cycle: tree stages, context busy and done, settle, leaves,
+       candidate queues, penc state and check outputs
+     - held
+   * - A + 1
+     - FL_SETTLE. STATUS[7] reads 0
+     - busy 0 and aborted 1, or done 1 if the range finished in A. Current address frozen, write
+       pointer at the commit pointer, ring, stages and sequencer empty
+     - idle. ``flip_reg`` 0. penc event pointer unchanged by a run write, 0 after a flush
+     - may start an event after a run write
+   * - A + 2
+     - FL_WAIT until m_track and m_mon are closed
+     -
+     -
+     -
+
+The self-test's part of an abort is one cycle, against the 16 that the interface allows. The current
+address after an abort is the first of these that exists: the ring head after the commit of cycle A,
+``ahead2_addr_reg`` if its word is not zero, ``ahead1_addr_reg``, ``next_read_reg``.
+
+Both contexts end free. The bank's context busy and done bits are cleared in A, or were released by
+the readouts when the range finished. The ingress did not mark them busy, because its context and
+page bits are set by event starts alone, and its event number is untouched by a run write and
+restarts at 0 with penc at a flush. Nothing writes the match and kill flops. They are cleared where
+it matters: the init of the next header travels the tree ahead of that event's hits and clears its
+context, and penc reads a context only after its end marker. So the flops a check leaves behind do
+not reach a later event or check, which is also how check-pattern and a flush leave them today.
+
+A run that finishes normally needs no clear. The last readout released its context, its end has
+committed, penc waits in S_WAIT, and ``flip_reg`` returns to 0 in the cycle after busy drops, long
+before the first event can reach the bank.
+
+Cycle budget
+~~~~~~~~~~~~
+
+The loop that sets the rate is penc's readout, eight cycles plus one per fired address. The issue of
+the next check and the copy lookups run in its shadow. Here check k fires only the checked address,
+and cycle 0 is the cycle in which penc starts on its context X. Check k + 1 is already in context Y
+and check k + 2 waits in the ring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 32 28
+
+   * - Cycle
+     - penc
+     - bank
+     - tak_csr_selftest
+   * - 0
+     - S_WAIT on X, ``ctx_done[X]`` set, to S_PREP
+     - settle restarts, the readout context changed
+     -
+   * - 1 to 3
+     - S_PREP
+     - settle counts 1 to 3
+     -
+   * - 4
+     - ``fire_valid``, ``leaf_load``
+     -
+     -
+   * - 5, 6
+     - S_FILL
+     - load register, then leaf candidates and queue refill
+     -
+   * - 7
+     - S_ROADS, takes a
+     - kill flop of a set
+     -
+   * - 8
+     - no head left, trailer, ``ctx_read``, ``flip_reg`` toggles
+     - ``ctx_done[X]`` cleared
+     - stage 0: a
+   * - 9
+     - S_WAIT on Y, cycle 0 of check k + 1
+     - ``chk_release`` frees X
+     - stage 0: end. Stage 1: a is the checked address, no lookup
+   * - 10
+     -
+     -
+     - issue decision for k + 2 (one check in flight). Stage 1: end
+   * - 11 to 13
+     -
+     - header, hit beat and trailer of k + 2 into X
+     - stage 2: commit of k
+   * - 17
+     -
+     - ``ctx_done[X]`` set for k + 2
+     -
+   * - 18
+     - S_WAIT on X, cycle 0 of check k + 2
+     -
+     -
+
+So a checked address costs 8 + f cycles, f being its fired addresses, which is 9 in a healthy bank
+without duplicates. The issue of k + 2 reaches ``ctx_done`` one cycle before penc needs it. A
+duplicate adds one S_ROADS cycle, and its lookup runs alongside in stage 1, so the interface's
+budget of one extra cycle per fired address holds. A skipped address costs one request. Requests go
+back to back while the ring holds at most one check and every other cycle while it holds two, and
+between checks they are hidden behind the readout. We expect about 36,900 cycles (102 us) for a
+full-build run over 4,096 non-zero addresses, against the budget of 65,536. A run over one address
+takes 21 cycles: busy is set in cycle 0, the word is on the RAM output in 2, the header reaches the
+bank in 4, ``ctx_done`` in 10, penc takes the road in 16, ``chk_done`` comes in 18, the commit in
+20, and done reads 1 from cycle 21. These are estimates from the RTL as planned. The first RTL
+measures them in a top-level run.
+
+Checkers
+~~~~~~~~
+
+The new dv/check/tak_csr_selftest_chk.sv is bound to tak_csr_selftest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Assertion
+     - Property
+   * - ``a_start_idle``
+     - a start is accepted only while not busy
+   * - ``a_tree_busy``, ``a_tree_frame``
+     - beats only while busy, and header, hit beat with lanes 0xFF and trailer on consecutive cycles
+       (disabled by an abort)
+   * - ``a_header_ctx``
+     - the headers of a run alternate contexts, the first being ``next_ctx`` at the start
+   * - ``a_ring_bounds``
+     - ``inflight_reg`` at most 2, ring count at most 4, issued checks at most the ring count
+   * - ``a_port_one``
+     - no lookup and read-ahead in the same cycle, and ``copy_rd_en`` only while busy
+   * - ``a_roads_inflight``
+     - while busy, ``road_valid`` and ``road_done`` come only with a check in flight. The stream is
+       shared with check-pattern, so the property says nothing while the engine is idle
+   * - ``a_roads_order``, ``a_roads_gap``
+     - the roads of a readout ascend, and none comes in the two cycles after ``road_done``. The head
+       of the ring then cannot change under a fired address in a stage
+   * - ``a_resolve_once``
+     - a 4,096-bit scoreboard: each skip and each commit names an address of the range that no
+       earlier skip or commit of the run named
+   * - ``a_done_complete``
+     - when done rises, all addresses of the range have been skipped or committed, and the current
+       address is F + K
+   * - ``a_current_rises``
+     - the current address never decreases during a run
+   * - ``a_read_committed``
+     - a pop only takes entries below the commit pointer, and read, commit and write pointers stay
+       in order with at most 16 entries between read and write
+   * - ``a_errors_commit``, ``a_lost_commit``, ``a_flag_commit``
+     - the error count, lost and ``error_flag`` change only at a commit or an accepted start
+   * - ``a_abort_discard``
+     - an abort without a commit leaves the write pointer at the commit pointer and busy low in the
+       next cycle
+   * - ``a_idle_quiet``
+     - while not busy, no record is written and nothing commits
+   * - ``a_keep_prefix``
+     - once ``keep_reg`` is clear, no record is kept until the next start
+
+Elsewhere:
+
+* dv/check/tak_top_chk.sv (new, bound to tak_top): ``a_selftest_free``, in the first cycle with
+  ``selftest_busy`` low ``bank_idle`` and ``penc_idle`` are set, and ``a_bank_quiet``, no SM item
+  while ``bank_held``.
+* tak_penc_chk.sv: ``selftest_clear`` joins ``dp_flush`` in its disable and in the reset of its
+  taken-road record. ``a_flip_idle`` (``flip_reg`` clear in the cycle after busy is low),
+  ``a_clear_idle`` (after ``selftest_clear`` the state is S_WAIT with no check output) and
+  ``a_read_ctx`` (``rd_ctx`` is ``rd_ctx_reg ^ flip_reg``).
+* tak_bank_chk.sv: its ``open_reg`` also resets on ``selftest_clear``, ``a_ctx_order`` applies to
+  headers without the self-test bit, and ``a_clear_free`` (no context busy after a clear).
+* tak_rw_chk.sv: ``a_copy_one``, ``$onehot0({walk_wr, pat_wr_en, copy_rd_en, pat_rd_en})``.
+* tak_csr_chk.sv: ``a_check_start`` gains the self-test and walk terms, ``a_load_held`` (no
+  ``load_allow`` while a check or the self-test is busy or the walk runs), and ``a_flush_end`` (a
+  flush does not end while the self-test is busy).
+* tak_ingress_event_chk.sv: ``a_start_check`` becomes ``a_start_held``, no start while
+  ``bank_held``.
+
+Formal proof
+~~~~~~~~~~~~
+
+The proof is split where the existing proofs already cut the bank: the engine is proved against an
+abstract readout, and the bank and penc are proved to give that readout. Both run in the formal
+build (N = 16) with the narrowing of dv/formal/tak_bank/tak_bank_fv.sv, two superstrip bits per
+layer and the don't-care bits, widened into 144-bit words as ``pat_wr_fields`` is there. Yosys takes
+immediate assertions only, so the properties are immediate assertions in the harness, and their
+concurrent form is in the checkers above.
+
+The engine proof is a new dv/formal/tak_selftest with tak_selftest_fv.sv. Its harness holds:
+
+* tak_csr_selftest with NUM_BANKS 1 and BANK_PATTERNS 16, and a start write with free F and K,
+* the copy as 16 narrowed words with the registered read of tak_ram_1p,
+* the bank as the harness's record of what was written to it, a narrowed word per pattern with its
+  enable. A write (free, only while busy is low, as the load port guarantees) puts one word into
+  each. They are equal unless the free input ``upset_write`` is set. Then the bank word differs in
+  one superstrip bit, or is zero while the copy word is not,
+* an abstract readout in place of the tree, bank and penc, in the style of the ABSTRACT_GROUPS cut
+  of tak_bank_fv.sv. It takes each check from its three beats (context and superstrips S), queues at
+  most two, and reads out the oldest: each address whose bank word is enabled with superstrips S,
+  once each and ascending, with free idle cycles, then ``road_done`` at least one cycle after the
+  last road and no road in the two cycles after it. ``dp_flush`` or ``clear`` empties it,
+* free ``dp_flush`` and ``run_set`` pulses, and the first-cycle reset assumption of the bank
+  harnesses.
+
+It asserts, with a reference computed from the two arrays:
+
+* no false record: a kind 1 record only when a did not fire, and a kind 2 record only for a fired b
+  other than a that is not a duplicate in the copy,
+* no missing record: at each commit the check's record count is the reference count,
+* order: the addresses that the records of a check concern ascend,
+* a bank that agrees with its copy gives no record: while all writes so far have put the same word
+  into both, no record is written,
+* an upset is reported: with a single upset write at address p (``anyconst``), the commit of the
+  check of p carries a kind 1 record for p, whether the upset changed a superstrip bit or cleared
+  the enable,
+* each address of the range is skipped or committed once, done rises only with all of them, and
+  after an abort the current address is the lowest address left,
+* busy drops only with the abstract readout empty.
+
+The prove task uses k-induction (smtbmc yices, depth 3) with lemmas in the manner of
+tak_bank_readout: ring entries are non-zero copy words of ascending addresses inside the range, with
+their superstrips, the issued entries match the abstract readout's queue and contexts, the stage
+registers agree with its position, the FIFO pointers are in order, and the pending count equals the
+records written for the head check. A cover task (about 30 steps) shows a clean run of two checks
+ending with done, a kind 1 and a kind 2 record, a duplicate that gives none, and an abort that
+discards a check. Lost needs 17 records and is left to simulation.
+
+The bank side extends tak_bank_fv.sv and tak_bank_fired_fv.sv. Beside ``check_go`` a free
+``selftest_go`` starts a self-test sequence: checks with free narrowed superstrips into alternating
+contexts from ``next_ctx_reg``, at most two in flight, ``selftest_busy`` high meanwhile, and a free
+``selftest_stop`` that pulses ``selftest_clear``. tak_bank_road_chk replaces ``check_ctx_reg`` by a
+queue of two check contexts and asserts the contract that the engine proof assumes: each readout
+gives the fired set of its check in ascending order, readouts follow issue order, ``chk_done`` comes
+after the last road, two quiet cycles follow it, and one cycle after ``selftest_clear`` the bank and
+penc are idle. tak_bank_readout carries this unbounded. Its check lemmas, written today for one
+check in ``next_ctx_reg`` (``check_fly``), become lemmas over the two queue entries and
+``flip_reg``, and that is the largest piece of the formal work. tak_bank_fired extends the same way,
+so that the fired flops hold the check's set at each leaf load in either context. The pattern and
+leaf proofs need no change.
+
+A wired task of tak_selftest replaces the abstract readout with tak_bank_penc_fv, the real bank and
+penc at 16 patterns, and checks the two properties on agreement and upsets as BMC with K of at most
+2. A single check ends 21 cycles after the start and the bank BMC already costs minutes per step
+past step 16, so this task joins FORMAL_DEEP. FORMAL_PROOFS gains ``tak_selftest:prove`` and
+``tak_selftest:cover``, and tb_formal_sim runs the new harness with random stimulus.
+
+Specification points
+~~~~~~~~~~~~~~~~~~~~
+
+These sentences of the interface can be read more than one way, or cannot be met as written. We
+build the reading given with each, and propose to put it into the interface.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Interface
+     - Problem and our reading
+   * - Bank self-test, Flush and run: "The current address is then the first discarded check if
+       there was one, and otherwise the next address that had not been read."
+     - The read-ahead can have read a non-zero word whose check is not issued yet. That address has
+       been read, so the sentence would skip it, although the definition under Start and status (the
+       lowest address neither checked to the end nor skipped) and the row "flush or run set while
+       the self-test reads copy words" both name it. We follow the definition: after an abort the
+       current address is the lowest address that has neither finished its check nor been found
+       zero.
+   * - Bank self-test, Flush and run: "both contexts are returned free, with their match and kill
+       flops cleared."
+     - We clear nothing in the flops. The next header's init clears its context before the first
+       hit, and a context is read only after its end marker, so no event or check can see what a
+       check left. This also answers the case of the design review in which the match flops of an
+       unfinished check stay set for the next event. Writing the flops would cost an init beat per
+       context and a release, about 4 cycles of the abort.
+   * - Bank self-test, Flush and run: "A check that finishes in the cycle in which the abort takes
+       effect is kept. When that was the last check of the range, the run ends with done and pass as
+       usual"
+     - Zero words after the last check may not have been read yet, when lookups or a full ring held
+       the read-ahead back. We end with done only when the abort cycle resolves every address of the
+       range, counting a zero word on the RAM output in that cycle. Otherwise the run is aborted
+       with the current address at the first unread address.
+   * - Bank self-test, Start and status: "Every start write changes the self-test registers as
+       follows." (refused start clears done, pass and aborted)
+     - A refused start can take effect at the edge that ends the run. The table does not give that
+       meeting. The run's done and pass (or aborted) are set and refused is set too, the outcome the
+       row "self-test start while check-pattern or the self-test is busy" gives for a start refused
+       shortly before the end.
+   * - Requests that meet: "CTRL write that sets run or starts a flush, in the cycle after an
+       accepted start took effect"
+     - The slave takes its next write no earlier than two cycles after a write takes effect, so this
+       meeting cannot happen. The outcome given holds for the earliest CTRL write that can follow
+       the start, and the row could say so.
+   * - Bank self-test, Start and status, and Loading: no load packet open (STATUS[3]) at the start
+     - A header accepted in the same cycle in which the start is judged leaves a packet open for the
+       whole run, because STATUS[3] is judged before that cycle. Its data beats wait while busy, so
+       no table is written, but the interface gives no outcome for it. Check-pattern meets the same
+       case today.
 
 Rate budget
 -----------
