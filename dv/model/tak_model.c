@@ -1,4 +1,5 @@
 /* Tacking-AM whole-block reference model, one event at a time */
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 #include "tak_model.h"
@@ -29,6 +30,7 @@
 #define F_FLUSHED 12
 #define F_LOAD_HOLE 16
 #define F_LOAD_FORMAT 17
+#define F_SELFTEST_ERR 19
 #define EVENT_FLAG_COUNT 13
 #define RW_FLAGS 0x1FFu
 
@@ -39,6 +41,9 @@
 #define MODE1_RESET 0x01000000u
 #define TIMEOUT_RESET 1024u
 #define ID_VALUE 0x54414B10u
+
+#define SELFTEST_FIFO 16
+#define SELFTEST_COUNT_MAX 0xFFFFu
 
 #define BIT(n) (1u << (n))
 
@@ -168,8 +173,11 @@ typedef struct {
 static struct {
   int num_banks, bank_patterns;
 
+  /* The bank matches with pattern and enabled, rw and comb read the copy. A load writes both, and
+     only an injected upset makes them differ. */
   uint32_t pattern[PATTERNS][LAYERS];
   int enabled[PATTERNS];
+  uint32_t copy[PATTERNS][LAYERS];
   uint64_t module_entry[LAYERS][MODULES];
   uint8_t sector_table[PATTERNS];
   uint64_t constants[SECTORS][24];
@@ -413,7 +421,7 @@ static void process_event(const event_state *ev)
       if (j == i || (bi & ~bj))
         continue;
       for (l = 0; l < LAYERS && subset; l++)
-        if ((bi & BIT(l)) && m.pattern[roads[i].road][l] != m.pattern[roads[j].road][l])
+        if ((bi & BIT(l)) && m.copy[roads[i].road][l] != m.copy[roads[j].road][l])
           subset = 0;
       if (subset && (bi != bj || j < i)) {
         roads[i].dropped = 1;
@@ -467,7 +475,7 @@ static void process_event(const event_state *ev)
         if (!(bitmap & BIT(l)))
           continue;
         for (k = stored_count[l] - 1; k >= 0; k--)
-          if (layer_matches(m.pattern[roads[i].road][l], stored[l][k].ss, dcw[l])) {
+          if (layer_matches(m.copy[roads[i].road][l], stored[l][k].ss, dcw[l])) {
             if (n[l] == ROAD_LAYER_HITS) {
               road_flags |= BIT(F_ROAD_HITS);
               break;
@@ -932,6 +940,7 @@ static void load_entry(void)
           word |= (uint32_t)(v & 1) << b;
         }
         m.pattern[address][l] = word;
+        m.copy[address][l] = word;
       }
       m.enabled[address] = (low | mid | high) != 0;
     }
@@ -1010,6 +1019,194 @@ void tak_model_load_beat(uint64_t data, int last)
   }
 }
 
+/* Bank self-test */
+
+typedef struct {
+  int a, b, kind;
+} selftest_record;
+
+static struct {
+  uint32_t first, count;  /* SELFTEST_CTRL fields */
+  int busy, done, pass, refused, aborted, lost;
+  uint32_t current, errors;
+  int hold;
+  int abort_requested;
+
+  /* Run of the last accepted start: every record of its whole range in order, and how software
+     has read them so far */
+  int started;
+  uint32_t run_first, run_count;
+  int checks, skips, fired_others;
+  selftest_record *list;
+  size_t total, capacity;
+  size_t ended_total;
+  size_t next_read, reads_running;
+  int drained;
+  char message[400];
+} st;
+
+static int built_patterns(void)
+{
+  return m.num_banks * m.bank_patterns;
+}
+
+static int copy_zero(int address)
+{
+  int l;
+  for (l = 0; l < LAYERS; l++)
+    if (m.copy[address][l] & 0x3FFFFu)
+      return 0;
+  return 1;
+}
+
+/* Eight superstrips of pattern b in the bank against the copy word of a */
+static int bank_equals_copy(int b, int a)
+{
+  int l;
+  for (l = 0; l < LAYERS; l++)
+    if ((m.pattern[b][l] & 0xFFFFu) != (m.copy[a][l] & 0xFFFFu))
+      return 0;
+  return 1;
+}
+
+static int copy_duplicate(int b, int a)
+{
+  int l;
+  if (copy_zero(b))
+    return 0;
+  for (l = 0; l < LAYERS; l++)
+    if ((m.copy[b][l] & 0xFFFFu) != (m.copy[a][l] & 0xFFFFu))
+      return 0;
+  return 1;
+}
+
+static void selftest_push(int a, int b, int kind)
+{
+  if (st.total == st.capacity) {
+    st.capacity = st.capacity ? 2 * st.capacity : 1024;
+    st.list = (selftest_record *)realloc(st.list, st.capacity * sizeof(selftest_record));
+  }
+  st.list[st.total].a = a;
+  st.list[st.total].b = b;
+  st.list[st.total].kind = kind;
+  st.total++;
+}
+
+/* Records of the whole range, check after check. Within a check they go in ascending order of
+   the address they concern, b for kind 2 and a for kind 1. */
+static void selftest_compute(void)
+{
+  int n = built_patterns();
+  uint32_t a;
+  int b;
+
+  st.total = 0;
+  st.checks = 0;
+  st.skips = 0;
+  st.fired_others = 0;
+  for (a = st.run_first; a < st.run_first + st.run_count; a++) {
+    if (copy_zero((int)a)) {
+      st.skips++;
+      continue;
+    }
+    st.checks++;
+    for (b = 0; b < n; b++) {
+      int fires = m.enabled[b] && bank_equals_copy(b, (int)a);
+      if (b == (int)a) {
+        if (!fires)
+          selftest_push((int)a, 0, 1);
+      } else if (fires) {
+        st.fired_others++;
+        if (!copy_duplicate(b, (int)a))
+          selftest_push((int)a, b, 2);
+      }
+    }
+  }
+}
+
+static uint32_t selftest_word(const selftest_record *r)
+{
+  return BIT(31) | ((uint32_t)r->kind << 24) | ((uint32_t)r->b << 12) | (uint32_t)r->a;
+}
+
+/* Records of the addresses below the given one */
+static size_t selftest_before(uint32_t address)
+{
+  size_t count = 0;
+  while (count < st.total && (uint32_t)st.list[count].a < address)
+    count++;
+  return count;
+}
+
+static uint32_t selftest_saturate(size_t count)
+{
+  return count > SELFTEST_COUNT_MAX ? SELFTEST_COUNT_MAX : (uint32_t)count;
+}
+
+/* Events, queued words or an open packet in the model mean that the block is not idle either */
+static int model_idle(void)
+{
+  int l;
+  if (m.event.started || m.load_state != 0)
+    return 0;
+  for (l = 0; l < LAYERS; l++)
+    if (QUEUE_COUNT(&m.layer[l].fifo) > 0)
+      return 0;
+  return 1;
+}
+
+static void selftest_write(uint32_t data)
+{
+  uint32_t first = data & 0xFFFu, count = (data >> 16) & 0x1FFFu;
+  int accepted;
+
+  if (!(data & BIT(31))) {
+    st.first = first;
+    st.count = count;
+    return;
+  }
+  accepted = !m.run && model_idle() && !st.busy && !st.hold && count >= 1 &&
+             first + count <= (uint32_t)built_patterns();
+  st.done = 0;
+  st.pass = 0;
+  st.aborted = 0;
+  if (!accepted) {
+    st.refused = 1;
+    return;
+  }
+  st.refused = 0;
+  st.busy = 1;
+  st.lost = 0;
+  st.errors = 0;
+  st.first = first;
+  st.count = count;
+  st.current = first;
+  st.started = 1;
+  st.run_first = first;
+  st.run_count = count;
+  st.abort_requested = 0;
+  st.ended_total = 0;
+  st.next_read = 0;
+  st.reads_running = 0;
+  st.drained = 0;
+  selftest_compute();
+}
+
+static void selftest_abort(void)
+{
+  if (st.busy)
+    st.abort_requested = 1;
+}
+
+static void selftest_reset(void)
+{
+  selftest_record *list = st.list;
+  size_t capacity = st.capacity;
+  memset(&st, 0, sizeof st);
+  st.list = list;
+  st.capacity = capacity;
+}
+
 /* Public entry points */
 
 static void free_queues(void)
@@ -1037,6 +1234,7 @@ void tak_model_init(int num_banks, int bank_patterns)
   m.active.mode1 = MODE1_RESET;
   m.pending = m.active;
   m.decision = -2;
+  selftest_reset();
 }
 
 void tak_model_resolve_external(int mode)
@@ -1100,6 +1298,8 @@ void tak_model_reg_write(uint32_t addr, uint32_t data)
         m.layer[l].stopping = 0;
     }
     m.run = run;
+    if (data & 3)
+      selftest_abort();
     if (data & 4)
       tak_model_counter_clear();
     break;
@@ -1121,6 +1321,9 @@ void tak_model_reg_write(uint32_t addr, uint32_t data)
     break;
   case 0x024:
     m.shadow1 = data & 0x01FFFFFFu;
+    break;
+  case 0x0E0:
+    selftest_write(data);
     break;
   case 0x028: {
     commit_entry entry;
@@ -1291,6 +1494,7 @@ void tak_model_flush_held(int track_held, int mon_held)
 {
   int l;
 
+  selftest_abort();
   flush_stream_track(track_held);
   flush_stream_mon(mon_held);
 
@@ -1426,7 +1630,7 @@ uint32_t tak_model_reg_read(uint32_t addr)
   case 0x00C: {
     /* E reads 0 while it is not known, and a drained stop has already forgotten it */
     int known = m.expected_valid && (m.run || !stop_drained());
-    return ((uint32_t)m.pending_valid << 1) | ((uint32_t)m.active.gen << 8) |
+    return ((uint32_t)m.pending_valid << 1) | ((uint32_t)st.busy << 7) | ((uint32_t)m.active.gen << 8) |
            ((uint32_t)m.generation << 16) | ((uint32_t)(known ? m.expected_tag : 0) << 24);
   }
   case 0x010:
@@ -1453,6 +1657,20 @@ uint32_t tak_model_reg_read(uint32_t addr)
     return m.active.mode0;
   case 0x03C:
     return m.active.mode1;
+  case 0x0E0:
+    return st.first | (st.count << 16);
+  case 0x0E4:
+    return st.current | ((uint32_t)st.busy << 16) | ((uint32_t)st.done << 17) |
+           ((uint32_t)st.pass << 18) | ((uint32_t)st.refused << 19) | ((uint32_t)st.aborted << 20) |
+           ((uint32_t)st.lost << 21);
+  case 0x0E8:
+    return st.errors;
+  case 0x0EC:
+    /* the next record only when it must still be kept */
+    if (st.started && !st.busy && !st.drained && st.next_read < st.ended_total &&
+        st.next_read < SELFTEST_FIFO)
+      return selftest_word(&st.list[st.next_read]);
+    return 0;
   default:
     return 0;
   }
@@ -1463,7 +1681,7 @@ int tak_model_irq(void)
   return (m.sticky & m.irq_mask) != 0;
 }
 
-/* Pattern bank as loaded, for the check-pattern reference */
+/* Pattern bank as loaded and upset, for the check-pattern reference */
 
 int tak_model_pattern(int address, uint32_t words[8])
 {
@@ -1473,4 +1691,196 @@ int tak_model_pattern(int address, uint32_t words[8])
   for (l = 0; l < LAYERS; l++)
     words[l] = m.pattern[address][l];
   return m.enabled[address];
+}
+
+/* Upsets */
+
+void tak_model_set_pattern(int address, const uint32_t words[8], int enable)
+{
+  int l;
+  if (address < 0 || address >= PATTERNS)
+    return;
+  for (l = 0; l < LAYERS; l++)
+    m.pattern[address][l] = words[l] & 0x3FFFFu;
+  m.enabled[address] = enable != 0;
+}
+
+void tak_model_set_copy(int address, const uint32_t words[8])
+{
+  int l;
+  if (address < 0 || address >= PATTERNS)
+    return;
+  for (l = 0; l < LAYERS; l++)
+    m.copy[address][l] = words[l] & 0x3FFFFu;
+}
+
+int tak_model_copy(int address, uint32_t words[8])
+{
+  int l;
+  if (address < 0 || address >= PATTERNS)
+    return 0;
+  for (l = 0; l < LAYERS; l++)
+    words[l] = m.copy[address][l];
+  return !copy_zero(address);
+}
+
+/* Bank self-test */
+
+void tak_model_selftest_hold(int hold)
+{
+  st.hold = hold != 0;
+}
+
+int tak_model_selftest_busy(void)
+{
+  return st.busy;
+}
+
+int tak_model_selftest_total(void)
+{
+  return st.started ? (int)st.total : 0;
+}
+
+int tak_model_selftest_checks(void)
+{
+  return st.started ? st.checks : 0;
+}
+
+int tak_model_selftest_skips(void)
+{
+  return st.started ? st.skips : 0;
+}
+
+int tak_model_selftest_fired_others(void)
+{
+  return st.started ? st.fired_others : 0;
+}
+
+int tak_model_selftest_before(int address)
+{
+  return st.started && address >= 0 ? (int)selftest_before((uint32_t)address) : 0;
+}
+
+uint32_t tak_model_selftest_record_word(int index)
+{
+  if (!st.started || index < 0 || (size_t)index >= st.total)
+    return 0;
+  return selftest_word(&st.list[index]);
+}
+
+const char *tak_model_selftest_message(void)
+{
+  return st.message;
+}
+
+static int selftest_fail(const char *text, uint32_t got, uint32_t expected)
+{
+  size_t used = strlen(st.message);
+  snprintf(st.message + used, sizeof st.message - used, "%s%s %x, expected %x", used ? "; " : "",
+           text, (unsigned)got, (unsigned)expected);
+  return 0;
+}
+
+/* SELFTEST_STATUS and SELFTEST_ERRORS as read once busy has cleared. The outcome is checked
+   against what the specification allows, and the model then takes the block's current address. */
+int tak_model_selftest_end(uint32_t status, uint32_t errors)
+{
+  uint32_t current = status & 0x1FFFu, end;
+  int busy = (int)((status >> 16) & 1), done = (int)((status >> 17) & 1);
+  int pass = (int)((status >> 18) & 1), refused = (int)((status >> 19) & 1);
+  int aborted = (int)((status >> 20) & 1), lost = (int)((status >> 21) & 1);
+  int ok = 1;
+  size_t kept;
+
+  st.message[0] = 0;
+  if (!st.busy)
+    return selftest_fail("no self-test is running in the model, status", status, 0);
+  end = st.run_first + st.run_count;
+  if (busy)
+    ok = selftest_fail("busy still set, status", status, 0);
+  if (status & 0xFFC0E000u)
+    ok = selftest_fail("reserved status bits set, status", status, 0);
+  if (done == aborted)
+    ok = selftest_fail("not exactly one of done and aborted, status", status, 0);
+  if (aborted && !st.abort_requested)
+    ok = selftest_fail("aborted with no flush or run write, status", status, 0);
+  if (done && current != end)
+    ok = selftest_fail("current address after done", current, end);
+  if (aborted && (current < st.run_first || current >= end))
+    ok = selftest_fail("current address after an abort outside the range, current", current,
+                       st.run_first);
+  if (current < st.run_first || current > end)
+    current = done ? end : st.run_first;
+  kept = selftest_before(done ? end : current);
+  if (errors != selftest_saturate(kept))
+    ok = selftest_fail("error count", errors, selftest_saturate(kept));
+  if (pass != (done && kept == 0))
+    ok = selftest_fail("pass", (uint32_t)pass, (uint32_t)(done && kept == 0));
+  if (refused != st.refused)
+    ok = selftest_fail("refused", (uint32_t)refused, (uint32_t)st.refused);
+  if (st.reads_running == 0 || kept <= SELFTEST_FIFO) {
+    if (lost != (kept > SELFTEST_FIFO))
+      ok = selftest_fail("lost", (uint32_t)lost, (uint32_t)(kept > SELFTEST_FIFO));
+  }
+
+  st.busy = 0;
+  st.done = done;
+  st.aborted = !done;
+  st.pass = done && kept == 0;
+  st.current = done ? end : current;
+  st.errors = selftest_saturate(kept);
+  st.lost = lost;
+  st.ended_total = kept;
+  if (kept > 0)
+    m.sticky |= BIT(F_SELFTEST_ERR);
+  return ok;
+}
+
+/* One SELFTEST_RECORD read. While the run goes on a read gives the next record or 0. After the
+   end the FIFO gives the next kept record until the first 0, and that read settles how many were
+   kept. */
+int tak_model_selftest_record(uint32_t value)
+{
+  int valid = (int)(value >> 31);
+  uint32_t expected;
+
+  st.message[0] = 0;
+  if (valid && (value & 0x7C000000u))
+    return selftest_fail("record with reserved bits set", value, 0);
+  if (!st.started || st.drained) {
+    if (value != 0)
+      return selftest_fail(st.started ? "record after the FIFO read empty" : "record with no run",
+                           value, 0);
+    return 1;
+  }
+  if (!valid) {
+    size_t least = st.ended_total < SELFTEST_FIFO ? st.ended_total : SELFTEST_FIFO;
+    int ok = 1;
+    if (value != 0)
+      return selftest_fail("empty read not 0", value, 0);
+    if (st.busy)
+      return 1;
+    st.drained = 1;
+    if (st.next_read < least)
+      ok = selftest_fail("records kept", (uint32_t)st.next_read, (uint32_t)least);
+    if (st.lost != (st.next_read < st.ended_total))
+      ok = selftest_fail("lost against the records kept", (uint32_t)st.lost,
+                         (uint32_t)(st.next_read < st.ended_total));
+    return ok;
+  }
+  if (st.next_read >= st.total)
+    return selftest_fail("record beyond every record of the range", value, 0);
+  expected = selftest_word(&st.list[st.next_read]);
+  if (!st.busy) {
+    if (st.next_read >= st.ended_total)
+      return selftest_fail("record of an address at or above the current address", value, expected);
+    if (st.next_read >= st.reads_running + SELFTEST_FIFO)
+      return selftest_fail("more records kept than the FIFO holds", value, expected);
+  }
+  if (value != expected)
+    return selftest_fail("record", value, expected);
+  st.next_read++;
+  if (st.busy)
+    st.reads_running++;
+  return 1;
 }

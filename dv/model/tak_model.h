@@ -82,6 +82,34 @@ int tak_model_irq(void);
 /* Stored layer words of a pattern, returns its enable */
 int tak_model_pattern(int address, uint32_t words[8]);
 
+/* Upsets. A pattern of the bank (layer words and enable) or a copy word set to what the testbench
+   deposited. tak_model_copy returns 1 when the copy word is not all zero. */
+void tak_model_set_pattern(int address, const uint32_t words[8], int enable);
+void tak_model_set_copy(int address, const uint32_t words[8]);
+int tak_model_copy(int address, uint32_t words[8]);
+
+/* Bank self-test. A SELFTEST_CTRL write goes through tak_model_reg_write, which judges a start on
+   run, the open packet, the model's own events and the range. The block's idle state and the copy
+   walk are timing, so a testbench that starts while it knows the block busy holds the model.
+   An accepted start lists every record of the range at once. tak_model_selftest_end takes
+   SELFTEST_STATUS and SELFTEST_ERRORS once busy has cleared, and tak_model_selftest_record every
+   SELFTEST_RECORD read. Both return 1 when the value is one that the specification allows, and
+   otherwise 0 with the reason in tak_model_selftest_message. */
+void tak_model_selftest_hold(int hold);
+int tak_model_selftest_busy(void);
+int tak_model_selftest_end(uint32_t status, uint32_t errors);
+int tak_model_selftest_record(uint32_t value);
+const char *tak_model_selftest_message(void);
+/* The run of the last accepted start: records of the whole range, records of the addresses below
+   a given one, the record word at an index, the addresses checked and skipped, and the fired
+   addresses other than the checked one, summed over the checks */
+int tak_model_selftest_total(void);
+int tak_model_selftest_before(int address);
+uint32_t tak_model_selftest_record_word(int index);
+int tak_model_selftest_checks(void);
+int tak_model_selftest_skips(void);
+int tak_model_selftest_fired_others(void);
+
 /* Check-pattern: fired addresses in ascending order, returns the fired count */
 int tak_check_ref(const uint32_t check_words[8], unsigned mask, int *addresses, int max);
 

@@ -30,4 +30,19 @@ import "DPI-C" function int tak_model_commit_seen(input int gen, input int tag);
 import "DPI-C" function int unsigned tak_model_reg_read(input int unsigned addr);
 import "DPI-C" function int tak_model_irq();
 
+import "DPI-C" function void tak_dpi_set_pattern(input int address, input bit [143:0] word, input int enable);
+import "DPI-C" function void tak_dpi_set_copy(input int address, input bit [143:0] word);
+import "DPI-C" function int tak_dpi_copy(input int address, output bit [143:0] word);
+import "DPI-C" function void tak_model_selftest_hold(input int hold);
+import "DPI-C" function int tak_model_selftest_busy();
+import "DPI-C" function int tak_model_selftest_end(input int unsigned status, input int unsigned errors);
+import "DPI-C" function int tak_model_selftest_record(input int unsigned value);
+import "DPI-C" function string tak_model_selftest_message();
+import "DPI-C" function int tak_model_selftest_total();
+import "DPI-C" function int tak_model_selftest_before(input int address);
+import "DPI-C" function int unsigned tak_model_selftest_record_word(input int index);
+import "DPI-C" function int tak_model_selftest_checks();
+import "DPI-C" function int tak_model_selftest_skips();
+import "DPI-C" function int tak_model_selftest_fired_others();
+
 `endif
