@@ -1773,12 +1773,20 @@ const char *tak_model_selftest_message(void)
   return st.message;
 }
 
-static int selftest_fail(const char *text, uint32_t got, uint32_t expected)
+/* A reason for rejecting a value, appended to the message. The expected value is shown only where
+   there is one. */
+static int selftest_note(const char *text)
 {
   size_t used = strlen(st.message);
-  snprintf(st.message + used, sizeof st.message - used, "%s%s %x, expected %x", used ? "; " : "",
-           text, (unsigned)got, (unsigned)expected);
+  snprintf(st.message + used, sizeof st.message - used, "%s%s", used ? "; " : "", text);
   return 0;
+}
+
+static int selftest_fail(const char *text, uint32_t got, uint32_t expected)
+{
+  char line[160];
+  snprintf(line, sizeof line, "%s %u, expected %u", text, (unsigned)got, (unsigned)expected);
+  return selftest_note(line);
 }
 
 /* SELFTEST_STATUS and SELFTEST_ERRORS as read once busy has cleared. The outcome is checked
@@ -1794,21 +1802,20 @@ int tak_model_selftest_end(uint32_t status, uint32_t errors)
 
   st.message[0] = 0;
   if (!st.busy)
-    return selftest_fail("no self-test is running in the model, status", status, 0);
+    return selftest_note("no self-test was started in the model");
   end = st.run_first + st.run_count;
   if (busy)
-    ok = selftest_fail("busy still set, status", status, 0);
+    ok = selftest_note("busy still set");
   if (status & 0xFFC0E000u)
-    ok = selftest_fail("reserved status bits set, status", status, 0);
+    ok = selftest_note("reserved bits set");
   if (done == aborted)
-    ok = selftest_fail("not exactly one of done and aborted, status", status, 0);
+    ok = selftest_note("not exactly one of done and aborted set");
   if (aborted && !st.abort_requested)
-    ok = selftest_fail("aborted with no flush or run write, status", status, 0);
+    ok = selftest_note("aborted with no flush or run write");
   if (done && current != end)
     ok = selftest_fail("current address after done", current, end);
   if (aborted && (current < st.run_first || current >= end))
-    ok = selftest_fail("current address after an abort outside the range, current", current,
-                       st.run_first);
+    ok = selftest_note("current address after an abort outside the range");
   if (current < st.run_first || current > end)
     current = done ? end : st.run_first;
   kept = selftest_before(done ? end : current);
@@ -1818,6 +1825,9 @@ int tak_model_selftest_end(uint32_t status, uint32_t errors)
     ok = selftest_fail("pass", (uint32_t)pass, (uint32_t)(done && kept == 0));
   if (refused != st.refused)
     ok = selftest_fail("refused", (uint32_t)refused, (uint32_t)st.refused);
+  if (st.next_read > kept)
+    ok = selftest_fail("records read while busy, beyond the records below the current address",
+                       (uint32_t)st.next_read, (uint32_t)kept);
   if (st.reads_running == 0 || kept <= SELFTEST_FIFO) {
     if (lost != (kept > SELFTEST_FIFO))
       ok = selftest_fail("lost", (uint32_t)lost, (uint32_t)(kept > SELFTEST_FIFO));
@@ -1846,18 +1856,17 @@ int tak_model_selftest_record(uint32_t value)
 
   st.message[0] = 0;
   if (valid && (value & 0x7C000000u))
-    return selftest_fail("record with reserved bits set", value, 0);
+    return selftest_note("reserved bits set");
   if (!st.started || st.drained) {
     if (value != 0)
-      return selftest_fail(st.started ? "record after the FIFO read empty" : "record with no run",
-                           value, 0);
+      return selftest_note(st.started ? "a record after the FIFO read empty" : "a record with no run");
     return 1;
   }
   if (!valid) {
     size_t least = st.ended_total < SELFTEST_FIFO ? st.ended_total : SELFTEST_FIFO;
     int ok = 1;
     if (value != 0)
-      return selftest_fail("empty read not 0", value, 0);
+      return selftest_note("bit 31 clear but the word is not 0");
     if (st.busy)
       return 1;
     st.drained = 1;
@@ -1869,16 +1878,19 @@ int tak_model_selftest_record(uint32_t value)
     return ok;
   }
   if (st.next_read >= st.total)
-    return selftest_fail("record beyond every record of the range", value, 0);
+    return selftest_note("a record beyond every record of the range");
   expected = selftest_word(&st.list[st.next_read]);
   if (!st.busy) {
     if (st.next_read >= st.ended_total)
-      return selftest_fail("record of an address at or above the current address", value, expected);
+      return selftest_note("a record of an address at or above the current address");
     if (st.next_read >= st.reads_running + SELFTEST_FIFO)
-      return selftest_fail("more records kept than the FIFO holds", value, expected);
+      return selftest_note("more records kept than reads while busy and the FIFO allow");
   }
-  if (value != expected)
-    return selftest_fail("record", value, expected);
+  if (value != expected) {
+    char line[80];
+    snprintf(line, sizeof line, "record %08x, expected %08x", (unsigned)value, (unsigned)expected);
+    return selftest_note(line);
+  }
   st.next_read++;
   if (st.busy)
     st.reads_running++;

@@ -405,6 +405,16 @@ static void test_aborts(void)
   start(20, 6);
   expect_rejected(name, tak_model_selftest_end(ABORTED | 21, 0));
 
+  /* A record read while busy must belong to a check that the abort keeps */
+  tak_model_init(1, 512);
+  load_pattern(20, words);
+  load_pattern(21, other);
+  tak_model_set_pattern(21, words, 1);
+  start(20, 2);
+  expect_allowed(name, tak_model_selftest_record(record_word(2, 20, 21)));
+  tak_model_reg_write(0x008, 1);
+  expect_rejected(name, tak_model_selftest_end(ABORTED | 20, 0));
+
   /* A flush or run while no self-test is busy changes nothing */
   tak_model_init(1, 512);
   load_pattern(20, words);
