@@ -112,6 +112,16 @@ ci: | $(BUILD_DIR)
 test-full: | $(BUILD_DIR)
 	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --builds full dv/top/tak_top
 
+# The bank self-test runs of dv/top/tak_top/runs.selftest on the one-bank build and of
+# runs.selftest.full on the full build. They wait for the self-test RTL, so test, ci and test-full
+# leave them out.
+.PHONY: test-selftest test-selftest-full
+test-selftest: | $(BUILD_DIR)
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --list selftest --builds one dv/top/tak_top
+
+test-selftest-full: | $(BUILD_DIR)
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --list selftest --builds full dv/top/tak_top
+
 # Both rate cases on the full build, 1,000 events each, on two slots (outside CI)
 .PHONY: rate-full
 rate-full: | $(BUILD_DIR)

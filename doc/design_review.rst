@@ -211,8 +211,9 @@ Bank self-test
 The bank self-test, the first addition after release 1.0, was reviewed in the same way before any
 design work, from its plan, by a reviewer who had no part in that plan. Each row below is a case
 that broke it, with the fix now in the interface specification (Tacking-AM interface, section
-Bank self-test). None of the covering runs exists yet, so each is marked planned. They will be
-top-level runs in dv/top/tak_top.
+Bank self-test). The covering runs are top-level runs of dv/top/tak_top, listed in runs.selftest
+and, for the full build, runs.selftest.full. They fail until the self-test is built, so they are
+not yet part of make test.
 
 .. list-table::
    :header-rows: 1
@@ -231,7 +232,7 @@ top-level runs in dv/top/tak_top.
      - wrong result
      - After every port reset the copy is written with zeros over the built pattern count, one
        word per cycle. Loads, check-pattern and self-test starts wait for the walk (STATUS[6]).
-     - selftest_port_reset_partial (planned): a self-test over the whole built range after a port
+     - selftest_port_reset_partial: a self-test over the whole built range after a port
        reset and a partial load, started from random RAM contents
    * - 25
      - A start at address 0 with a count of 4,096 in the one-bank build checks 3,584 addresses in
@@ -239,7 +240,7 @@ top-level runs in dv/top/tak_top.
        addresses taken as duplicates.
      - wrong result
      - A start whose range ends past the built pattern count is refused, and so is a count of 0.
-     - selftest_range_edges (planned): starts that end at the built count, one past it and far
+     - selftest_range_edges: starts that end at the built count, one past it and far
        past it, with a count of 0 and with the largest first address
    * - 26
      - A self-test ends with done and pass. Software reloads and starts again while a load packet
@@ -247,7 +248,7 @@ top-level runs in dv/top/tak_top.
        for a bank that was never checked.
      - wrong result
      - Every start write clears done, pass and aborted, and a refused one sets refused.
-     - selftest_refused_after_pass (planned): a refused start after a passing run, with
+     - selftest_refused_after_pass: a refused start after a passing run, with
        SELFTEST_STATUS read in the first cycle after the write takes effect
    * - 27
      - A flush while check 100 reads out of one context and check 101 waits in the other. The
@@ -258,7 +259,7 @@ top-level runs in dv/top/tak_top.
      - On a flush the engine issues no further check, discards unfinished checks without records,
        and returns both contexts free and cleared. Only then does busy clear and aborted set, and
        the flush is not done before that.
-     - selftest_flush_sweep (planned): a flush swept over every cycle of a check's issue,
+     - selftest_flush_sweep: a flush swept over every cycle of a check's issue,
        readout and duplicate reads, with duplicates firing, and the events after it compared
        with the model
    * - 28
@@ -267,5 +268,5 @@ top-level runs in dv/top/tak_top.
        about 57,000 cycles, which breaks the targets of no input backpressure and 6 us.
      - target miss
      - A CTRL write that sets run aborts the self-test as a flush does, within 16 cycles.
-     - selftest_run_sweep (planned): run set at points swept across a self-test under rate-case
+     - selftest_run_sweep: run set at points swept across a self-test under rate-case
        traffic, with no backpressure and every event matching the model

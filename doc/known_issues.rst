@@ -56,6 +56,17 @@ and pass now. Each fix is described in the design document, under the section gi
        layer closed by the timeout could not start an event on a word behind the cut tag
      - tak_ingress
 
+Features not yet built
+----------------------
+
+The bank self-test and the copy walk after the port reset (Tacking-AM interface, sections Bank
+self-test and Copy walk) are specified, with ID 1.1, but not built. The reference model has them
+and ``make model-test`` checks it on hand-worked cases. The top-level runs are in
+dv/top/tak_top/runs.selftest and runs.selftest.full (``make test-selftest`` and
+``make test-selftest-full``). They fail against today's RTL, so they stay out of runs, runs.full
+and dv/known_failures until the RTL lands. The run fault_paths, which shows that the testbench
+reaches the bank flops and the copy RAM for its upsets, needs no new RTL and is in runs.
+
 Sign-off items not done
 -----------------------
 

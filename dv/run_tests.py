@@ -383,7 +383,7 @@ class Testbench:
     """One testbench folder in one configuration: its build jobs, runs and post check."""
 
     def __init__(self, pool, times, runtime, folder, config, root, out, group, run_timeout,
-                 label=None, prefix="", selected=None, with_post=True):
+                 label=None, prefix="", selected=None, with_post=True, runs_name="runs"):
         self.folder = folder
         self.config = config
         self.name = Path(folder).name
@@ -428,7 +428,7 @@ class Testbench:
             estimate=times.get(f"{self.label}/compile", "compile")))
 
         # A mutant's copy of the tree does not exist yet, and its runs are the product's
-        runs_file = ROOT / folder / ("runs" if config == "one" else f"runs.{config}")
+        runs_file = ROOT / folder / (runs_name if config == "one" else f"{runs_name}.{config}")
         for run, seed, args in read_runs(runs_file):
             if selected is not None and run not in selected:
                 continue
@@ -521,6 +521,8 @@ def parse_arguments():
                         help="write the wall times to dv/run_times.tsv")
     parser.add_argument("--builds", metavar="LIST",
                         help="only these builds, comma-separated (one, full); all by default")
+    parser.add_argument("--list", metavar="NAME",
+                        help="the runs of runs.NAME and runs.NAME.<build> instead of runs and runs.<build>")
     return parser.parse_args()
 
 
@@ -552,19 +554,22 @@ def main():
     benches = []
     for folder in arguments.folders:
         folder = folder.rstrip("/")
-        if not (ROOT / folder / "runs").exists() or not (ROOT / folder / "files.f").exists():
-            print(f"FAIL {folder}: no runs or files.f")
+        runs_name = f"runs.{arguments.list}" if arguments.list else "runs"
+        if not (ROOT / folder / runs_name).exists() or not (ROOT / folder / "files.f").exists():
+            print(f"FAIL {folder}: no {runs_name} or files.f")
             return 1
-        configs = ["one"] + sorted(path.name.split(".", 1)[1]
-                                   for path in (ROOT / folder).glob("runs.*")
-                                   if re.fullmatch(r"runs\.\w+", path.name))
+        # A list such as runs.selftest is another set of runs, not a build
+        configs = ["one"] + sorted(path.name[len(runs_name) + 1:]
+                                   for path in (ROOT / folder).glob(f"{runs_name}.*")
+                                   if re.fullmatch(re.escape(runs_name) + r"\.\w+", path.name)
+                                   and (ROOT / "rtl" / f"tak_{path.name[len(runs_name) + 1:]}.f").exists())
         if arguments.builds:
             configs = [config for config in configs if config in arguments.builds.split(",")]
         for config in configs:
             name = Path(folder).name
             label = name if config == "one" else f"{name}.{config}"
             benches.append(Testbench(pool, times, runtime, folder, config, ROOT, build / label, "test",
-                                     run_timeout))
+                                     run_timeout, runs_name=runs_name))
 
     if arguments.coverage:
         steps.append(add_coverage(pool, benches, build, known))

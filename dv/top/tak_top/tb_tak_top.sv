@@ -1053,6 +1053,7 @@ module tb_tak_top;
 `include "tak_tests_reset.svh"
 `include "tak_tests_run.svh"
 `include "tak_tests_stress2.svh"
+`include "tak_tests_selftest.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1084,6 +1085,7 @@ module tb_tak_top;
     else if (stress_test(test_name)) run_stress_test(test_name);
     else if (reset_test(test_name)) run_reset_test(test_name);
     else if (run_test_name(test_name)) run_run_test(test_name);
+    else if (selftest_test(test_name)) run_selftest_test(test_name);
     else run_test(test_name);
     end_checks();
     finish_test();

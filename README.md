@@ -157,6 +157,8 @@ make ci            # lint, elab, model self-test, formal, reset from X, the muta
                    # tests with coverage and the CI share of the mutants in one pool of jobs, the command that CI runs
 make test-full     # the full-build top-level runs (outside CI)
 make rate-full     # both rate cases on the full build, 1,000 events each (outside CI)
+make test-selftest # the bank self-test runs on the one-bank build, which wait for the self-test RTL (outside CI)
+make test-selftest-full  # the same runs on the full build (outside CI)
 make formal-deep   # deeper bank BMC and its covers (outside CI, hours)
 make formal-fitsplit  # eqy: tak_fit_prod against the tree before its hit places became modules (outside CI)
 make formal-fitsplit-planted  # the same proof against a copy with a planted bug, which it must reject (outside CI)
