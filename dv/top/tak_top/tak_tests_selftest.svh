@@ -1561,6 +1561,7 @@
     tak_model_selftest_hold(0);
     wait_check_idle(value);
     if (value[18:16] != 3'b010) sb.error($sformatf("CHECK_STATUS %08x after the check that a self-test start met", value));
+    reg_write(`TAK_R_STICKY, 32'h1 << `TAK_F_CHECK_OVF);
 
     // Check-pattern start, start, field write and record reads while the self-test is busy
     selftest_start(0, built_patterns(), accepted, "whole range");
