@@ -70,7 +70,8 @@
 `define TAK_D_CAP 56:49
 `define TAK_D_SHARE 60:57
 `define TAK_D_CHECK 61
-`define TAK_D_SPARE_LSB 62
+`define TAK_D_SELFTEST 62
+`define TAK_D_SPARE_LSB 63
 
 // Event flags (trailer, end-event word, sticky register)
 `define TAK_FLAGS_W 32
@@ -92,6 +93,7 @@
 `define TAK_F_LOAD_HOLE 16
 `define TAK_F_LOAD_FORMAT 17
 `define TAK_F_CHECK_OVF 18
+`define TAK_F_SELFTEST_ERR 19
 
 // Trailer record, carried by every trailer item
 `define TAK_TRL_W 144
@@ -295,8 +297,12 @@
 `define TAK_R_SPY_STATUS 12'h0C4
 `define TAK_R_SPY_ADDR 12'h0C8
 `define TAK_R_SPY_DATA 12'h0CC
+`define TAK_R_SELFTEST_CTRL 12'h0E0
+`define TAK_R_SELFTEST_STATUS 12'h0E4
+`define TAK_R_SELFTEST_ERRORS 12'h0E8
+`define TAK_R_SELFTEST_RECORD 12'h0EC
 `define TAK_R_COUNTER0 12'h100
-`define TAK_ID_VALUE 32'h5441_4B10
+`define TAK_ID_VALUE 32'h5441_4B11
 `define TAK_TIMEOUT_RESET 16'd1024
 
 // Register fields
@@ -312,6 +318,24 @@
 `define TAK_SPYA_W 20
 `define TAK_SPYA_POS 15:0
 `define TAK_SPYA_WORD 19:16
+`define TAK_STC_FIRST 11:0
+`define TAK_STC_COUNT 28:16
+`define TAK_STC_START 31
+`define TAK_STS_CURRENT 12:0
+`define TAK_STS_BUSY 16
+`define TAK_STS_DONE 17
+`define TAK_STS_PASS 18
+`define TAK_STS_REFUSED 19
+`define TAK_STS_ABORTED 20
+`define TAK_STS_LOST 21
+`define TAK_STE_COUNT 15:0
+`define TAK_STR_A 11:0
+`define TAK_STR_B 23:12
+`define TAK_STR_KIND 25:24
+`define TAK_STR_VALID 31
+`define TAK_STK_MISSING 2'd1
+`define TAK_STK_EXTRA 2'd2
+`define TAK_ST_RECORDS 16
 
 // SIZES register
 `define TAK_SZ_LAYERS 7:0
