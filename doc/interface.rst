@@ -1443,7 +1443,9 @@ leaves as they were. Every start write changes the self-test registers as follow
      - written
 
 A refused start thus never leaves the done and pass of an earlier run to be read as the result of
-this one.
+this one. A start refused because the self-test is still busy can take effect in the cycle in which
+the run ends. The run's done and pass (or aborted) are then set as usual, and refused is set as
+well.
 
 While the self-test is busy, the current address is the lowest address of the range that has
 neither been checked to the end nor skipped. It never decreases. It reads F + K after done, and
@@ -1461,15 +1463,22 @@ cycle on,
 * no further check is issued and no further copy word is read,
 * every check that has been issued and has not finished is discarded, with no record and no count,
 * the records, the count and lost of the finished checks are kept,
-* both contexts are returned free, with their match and kill flops cleared.
+* both contexts are returned free. Match and kill flops that a discarded check left set are
+  cleared by the init of the next header that takes the context, ahead of its first hit, and a
+  context is read out only after its end marker, so no later event or check sees them.
 
 Then busy clears and aborted is set, while done and pass stay clear. This takes at most 16 cycles
-from the cycle in which the abort takes effect. The current address is then the first discarded
-check if there was one, and otherwise the next address that had not been read. The records and
-the count are exactly those of the addresses from F to the current address minus 1.
+from the cycle in which the abort takes effect. The current address is then the lowest address of
+the range that has neither finished its check nor been skipped, as defined under
+`Start and status`_. A non-zero copy word that was read but whose check was not issued counts as
+not finished. The records and the count are exactly those of the addresses from F to the current
+address minus 1.
 
-A check that finishes in the cycle in which the abort takes effect is kept. When that was the last
-check of the range, the run ends with done and pass as usual and aborted stays clear.
+A check that finishes in the cycle in which the abort takes effect is kept. When that cycle leaves
+no address of the range unresolved, the run ends with done and pass as usual and aborted stays
+clear. Zero words after the last check whose copy read had not yet been made leave the run
+aborted, with the current address at the first of them, so either outcome can follow an abort in
+the last cycles of a run.
 
 A flush that aborts the self-test is not done (CTRL[1] and STATUS[2] read 1) until busy has
 cleared, and everything else about it is as under `Flush`_. An abort by run flushes nothing. The
