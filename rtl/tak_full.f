@@ -23,6 +23,7 @@ rtl/tak_comb_fetch.v
 rtl/tak_comb_gather.v
 rtl/tak_csr.v
 rtl/tak_csr_check.v
+rtl/tak_csr_selftest.v
 rtl/tak_dedup.v
 rtl/tak_fit.v
 rtl/tak_fit_delay.v
