@@ -16,6 +16,7 @@ module tak_bank #(
     input  wire                               clk,
     input  wire                               rst_n,
     input  wire                               dp_flush,
+    input  wire                               selftest_clear,
     output wire                               idle,
     // SM stream
     input  wire                               sm_valid,
@@ -84,6 +85,9 @@ module tak_bank #(
   reg [`TAK_LAYERS-1:0] rd_active_reg;
   reg [1:0] settle_reg;
 
+  // A self-test abort by run clears what a flush clears
+  wire clear = dp_flush || selftest_clear;
+
   wire sm_hdr = sm_valid && (sm_kind == `TAK_K_HDR);
   wire sm_hit = sm_valid && (sm_kind == `TAK_K_DATA);
   wire sm_trl = sm_valid && (sm_kind == `TAK_K_TRL);
@@ -133,7 +137,7 @@ module tak_bank #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || clear) begin
       load_ctx_reg <= 1'b0;
       ctx_busy_reg <= 2'b00;
       ctx_done_reg <= 2'b00;
@@ -149,7 +153,7 @@ module tak_bank #(
 
   // Top stage
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || clear) begin
       top_hit_reg  <= {`TAK_LAYERS{1'b0}};
       top_init_reg <= 1'b0;
       top_end_reg  <= 1'b0;
@@ -177,7 +181,7 @@ module tak_bank #(
 
   // End marker copy of the bank and group stages
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || clear) begin
       bank_end_reg   <= 1'b0;
       bank_busy_reg  <= 1'b0;
       group_end_reg  <= 1'b0;
@@ -204,7 +208,7 @@ module tak_bank #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || clear) begin
       settle_reg <= 2'd0;
     end else if ((rd_ctx != rd_ctx_reg) || !ctx_done_reg[rd_ctx]) begin
       settle_reg <= 2'd0;
@@ -224,7 +228,7 @@ module tak_bank #(
       ) u_slice (
           .clk         (clk),
           .rst_n       (rst_n),
-          .dp_flush    (dp_flush),
+          .dp_flush    (clear),
           .in_hit      (top_hit_reg),
           .in_init     (top_init_reg),
           .in_wr       (top_wr_reg && (top_bank_reg == BANK_ID)),

@@ -4,7 +4,8 @@
 // sequencer, the shadow and pending mode sets with the generation counter,
 // the sticky flags with the interrupt, and the event counters, which are
 // updated from the trailer of each end-event word as it leaves the block.
-// Check-pattern lives in tak_csr_check, and a SPY_DATA read waits for tak_spy.
+// Check-pattern lives in tak_csr_check and the bank self-test in
+// tak_csr_selftest, and a SPY_DATA read waits for tak_spy.
 module tak_csr #(
     parameter NUM_BANKS     = 8,
     parameter BANK_PATTERNS = 512
@@ -56,9 +57,11 @@ module tak_csr #(
     input  wire                             load_flag_hole,
     input  wire                             load_flag_format,
     output wire                             load_allow,
-    // check-pattern
+    // check-pattern and the self-test
     input  wire                             next_ctx,
-    output wire                             check_busy,
+    output wire                             bank_held,
+    output wire                             selftest_busy,
+    output wire                             selftest_clear,
     output wire                             check_valid,
     output wire [          `TAK_KIND_W-1:0] check_kind,
     output wire [          `TAK_LAYERS-1:0] check_lane_valid,
@@ -66,6 +69,11 @@ module tak_csr #(
     input  wire                             check_road_valid,
     input  wire [          `TAK_ROAD_W-1:0] check_road,
     input  wire                             check_road_done,
+    // pattern copy
+    input  wire                             copy_walk_busy,
+    output wire                             copy_rd_en,
+    output wire [          `TAK_ROAD_W-1:0] copy_rd_addr,
+    input  wire [       `TAK_PATTERN_W-1:0] copy_rd_data,
     // spy
     output wire [                     31:0] freeze_mask,
     output wire [                      3:0] spy_tap_sel,
@@ -227,6 +235,22 @@ module tak_csr #(
   assign run = run_reg;
   assign timeout = timeout_reg;
 
+  // High in the cycle a CTRL write that sets run takes effect
+  reg run_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_set_reg <= 1'b0;
+    end else begin
+      run_set_reg <= write_ctrl && w_data_reg[`TAK_CTRL_RUN];
+    end
+  end
+
+  // Idle as STATUS[0] shows it, and the gates of the loads and of both engines
+  wire check_busy;
+  wire status_idle = dp_idle && !flush_busy && !check_busy && !selftest_busy;
+  wire start_allow = !run_reg && status_idle && !load_open && !copy_walk_busy;
+
   // Check-pattern registers
   reg [CHECK_WORD_W-1:0] check_word_reg[0:`TAK_LAYERS-1];
   reg [`TAK_LAYERS-1:0] check_mask_reg;
@@ -242,8 +266,7 @@ module tak_csr #(
   wire [2:0] write_check_index = write_addr[4:2];
   wire write_check_ctrl = write_fire && (write_addr == `TAK_R_CHECK_CTRL);
   wire check_request = write_check_ctrl && w_strb_reg[1] && w_data_reg[`TAK_CHK_START];
-  wire check_allow = !run_reg && dp_idle && !flush_busy && !load_open && !check_busy;
-  wire check_start = check_request && check_allow;
+  wire check_start = check_request && start_allow;
   wire [`TAK_LAYERS-1:0] check_start_mask = w_strb_reg[0] ? w_data_reg[`TAK_CHK_MASK] : check_mask_reg;
   wire [CHECK_WORD_W-1:0] check_word_bytes = write_bytes[CHECK_WORD_W-1:0];
   wire [CHECK_WORD_W-1:0] check_word_merged = (check_word_reg[write_check_index] & ~check_word_bytes) |
@@ -261,7 +284,7 @@ module tak_csr #(
         check_word_reg[write_check_index] <= check_word_merged;
       end
       // A refused start leaves the mask as it was
-      if (write_check_ctrl && !(check_request && !check_allow)) begin
+      if (write_check_ctrl && !(check_request && !start_allow)) begin
         check_mask_reg <= check_start_mask;
       end
       if (check_start) begin
@@ -279,6 +302,11 @@ module tak_csr #(
     end
   end
 
+  wire check_tree_valid;
+  wire [`TAK_KIND_W-1:0] check_tree_kind;
+  wire [`TAK_LAYERS-1:0] check_tree_lane_valid;
+  wire [`TAK_LAYERS*`TAK_SL_W-1:0] check_tree_data;
+
   tak_csr_check u_check (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -291,10 +319,10 @@ module tak_csr #(
       .done           (check_done),
       .count          (check_count),
       .overflow       (check_overflow),
-      .tree_valid     (check_valid),
-      .tree_kind      (check_kind),
-      .tree_lane_valid(check_lane_valid),
-      .tree_data      (check_data),
+      .tree_valid     (check_tree_valid),
+      .tree_kind      (check_tree_kind),
+      .tree_lane_valid(check_tree_lane_valid),
+      .tree_data      (check_tree_data),
       .road_valid     (check_road_valid),
       .road           (check_road),
       .road_done      (check_road_done),
@@ -302,6 +330,58 @@ module tak_csr #(
       .result_valid   (check_result_valid),
       .result_road    (check_result_road)
   );
+
+  // Bank self-test
+  wire selftest_error;
+  wire selftest_pop;
+  wire [31:0] selftest_ctrl_value;
+  wire [31:0] selftest_status_value;
+  wire [31:0] selftest_errors_value;
+  wire [31:0] selftest_record_value;
+  wire selftest_tree_valid;
+  wire [`TAK_KIND_W-1:0] selftest_tree_kind;
+  wire [`TAK_LAYERS-1:0] selftest_tree_lane_valid;
+  wire [`TAK_LAYERS*`TAK_SL_W-1:0] selftest_tree_data;
+
+  tak_csr_selftest #(
+      .NUM_BANKS    (NUM_BANKS),
+      .BANK_PATTERNS(BANK_PATTERNS)
+  ) u_selftest (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_flush       (dp_flush),
+      .run_set        (run_set_reg),
+      .start_allow    (start_allow),
+      .next_ctx       (next_ctx),
+      .ctrl_write     (write_fire && (write_addr == `TAK_R_SELFTEST_CTRL)),
+      .write_data     (w_data_reg),
+      .write_strobe   (w_strb_reg),
+      .record_pop     (selftest_pop),
+      .ctrl_value     (selftest_ctrl_value),
+      .status_value   (selftest_status_value),
+      .errors_value   (selftest_errors_value),
+      .record_value   (selftest_record_value),
+      .busy           (selftest_busy),
+      .error_flag     (selftest_error),
+      .clear          (selftest_clear),
+      .copy_rd_en     (copy_rd_en),
+      .copy_rd_addr   (copy_rd_addr),
+      .copy_rd_data   (copy_rd_data),
+      .tree_valid     (selftest_tree_valid),
+      .tree_kind      (selftest_tree_kind),
+      .tree_lane_valid(selftest_tree_lane_valid),
+      .tree_data      (selftest_tree_data),
+      .road_valid     (check_road_valid),
+      .road           (check_road),
+      .road_done      (check_road_done)
+  );
+
+  // Beats of the busy engine to the bank
+  assign check_valid      = selftest_busy ? selftest_tree_valid : check_tree_valid;
+  assign check_kind       = selftest_busy ? selftest_tree_kind : check_tree_kind;
+  assign check_lane_valid = selftest_busy ? selftest_tree_lane_valid : check_tree_lane_valid;
+  assign check_data       = selftest_busy ? selftest_tree_data : check_tree_data;
+  assign bank_held        = check_busy || selftest_busy;
 
   // Spy registers
   reg [3:0] spy_tap_reg;
@@ -405,7 +485,7 @@ module tak_csr #(
         FL_PULSE:  flush_state_reg <= FL_SETTLE;
         FL_SETTLE: flush_state_reg <= FL_WAIT;
         default: begin
-          if (!mon_flush_busy && !trk_flush_busy) begin
+          if (!mon_flush_busy && !trk_flush_busy && !selftest_busy) begin
             flush_state_reg <= FL_IDLE;
           end
         end
@@ -415,7 +495,7 @@ module tak_csr #(
 
   assign dp_flush   = (flush_state_reg == FL_PULSE);
   assign flush_busy = (flush_state_reg != FL_IDLE);
-  assign load_allow = !run_reg && !flush_busy && !check_busy && dp_idle;
+  assign load_allow = !run_reg && status_idle && !copy_walk_busy;
 
   // Sticky flags, set wins over clear
   reg [`TAK_FLAGS_W-1:0] sticky_reg;
@@ -427,9 +507,10 @@ module tak_csr #(
     if (ee_valid) begin
       sticky_set = ee_trl[`TAK_T_FLAGS];
     end
-    sticky_set[`TAK_F_LOAD_HOLE]   = load_flag_hole;
+    sticky_set[`TAK_F_LOAD_HOLE] = load_flag_hole;
     sticky_set[`TAK_F_LOAD_FORMAT] = load_flag_format;
-    sticky_set[`TAK_F_CHECK_OVF]   = check_overflow;
+    sticky_set[`TAK_F_CHECK_OVF] = check_overflow;
+    sticky_set[`TAK_F_SELFTEST_ERR] = selftest_error;
   end
 
   always @(posedge clk) begin
@@ -512,6 +593,7 @@ module tak_csr #(
   wire check_word_window = (read_addr[11:5] == CHECK_WORD_BASE[11:5]);
   wire [2:0] check_word_index = read_addr[4:2];
   assign check_pop = read_fire && (read_addr == `TAK_R_CHECK_RESULT);
+  assign selftest_pop = read_fire && (read_addr == `TAK_R_SELFTEST_RECORD);
 
   // A SPY_DATA read waits for the spy, and no other read is taken meanwhile
   reg  spy_wait_reg;
@@ -526,29 +608,30 @@ module tak_csr #(
   always @(*) begin
     read_value = 32'd0;
     case (read_addr)
-      `TAK_R_ID:          read_value = `TAK_ID_VALUE;
-      `TAK_R_BUILD:       read_value = BUILD_VALUE;
-      `TAK_R_CTRL:        read_value = {29'd0, 1'b0, flush_busy, run_reg};
+      `TAK_R_ID:              read_value = `TAK_ID_VALUE;
+      `TAK_R_BUILD:           read_value = BUILD_VALUE;
+      `TAK_R_CTRL:            read_value = {29'd0, 1'b0, flush_busy, run_reg};
       `TAK_R_STATUS: begin
         read_value = {
           expected_tag,
           gen_reg,
           act_gen,
-          2'd0,
+          selftest_busy,
+          copy_walk_busy,
           spy_frozen,
           check_busy,
           load_open,
           flush_busy,
           pend_valid_reg,
-          dp_idle && !flush_busy && !check_busy
+          status_idle
         };
       end
-      `TAK_R_STICKY:      read_value = sticky_reg;
-      `TAK_R_IRQ_MASK:    read_value = irq_mask_reg;
-      `TAK_R_FREEZE_MASK: read_value = freeze_mask_reg;
-      `TAK_R_TIMEOUT:     read_value = {16'd0, timeout_reg};
-      `TAK_R_MODE0:       read_value = mode0_reg;
-      `TAK_R_MODE1:       read_value = mode1_reg;
+      `TAK_R_STICKY:          read_value = sticky_reg;
+      `TAK_R_IRQ_MASK:        read_value = irq_mask_reg;
+      `TAK_R_FREEZE_MASK:     read_value = freeze_mask_reg;
+      `TAK_R_TIMEOUT:         read_value = {16'd0, timeout_reg};
+      `TAK_R_MODE0:           read_value = mode0_reg;
+      `TAK_R_MODE1:           read_value = mode1_reg;
       `TAK_R_COMMIT: begin
         read_value = {
           taken_tag_reg, 13'd0, taken_reg, pend_valid_reg, pend_by_tag_reg, pend_tag_reg
@@ -559,11 +642,11 @@ module tak_csr #(
         read_value[`TAK_SZ_SECTORS] = SECTORS_VALUE[11:0];
         read_value[`TAK_SZ_HITS]    = HITS_VALUE[11:0];
       end
-      `TAK_R_PEND_MODE0:  read_value = pend_mode0_reg;
-      `TAK_R_PEND_MODE1:  read_value = pend_mode1_reg;
-      `TAK_R_ACT_MODE0:   read_value = act_mode0;
-      `TAK_R_ACT_MODE1:   read_value = act_mode1;
-      `TAK_R_CHECK_CTRL:  read_value = {24'd0, check_mask_reg};
+      `TAK_R_PEND_MODE0:      read_value = pend_mode0_reg;
+      `TAK_R_PEND_MODE1:      read_value = pend_mode1_reg;
+      `TAK_R_ACT_MODE0:       read_value = act_mode0;
+      `TAK_R_ACT_MODE1:       read_value = act_mode1;
+      `TAK_R_CHECK_CTRL:      read_value = {24'd0, check_mask_reg};
       `TAK_R_CHECK_STATUS: begin
         read_value = {13'd0, check_refused_reg, check_done, check_busy, 3'd0, check_count};
       end
@@ -577,7 +660,11 @@ module tak_csr #(
         read_value = {32{spy_frozen}} & {spy_sel_fail_pos, spy_fail_tag, 5'd0, spy_sel_missing,
                                          spy_sel_overwritten, spy_frozen};
       end
-      `TAK_R_SPY_ADDR:    read_value = {{(32 - `TAK_SPYA_W) {1'b0}}, spy_addr_reg};
+      `TAK_R_SPY_ADDR:        read_value = {{(32 - `TAK_SPYA_W) {1'b0}}, spy_addr_reg};
+      `TAK_R_SELFTEST_CTRL:   read_value = selftest_ctrl_value;
+      `TAK_R_SELFTEST_STATUS: read_value = selftest_status_value;
+      `TAK_R_SELFTEST_ERRORS: read_value = selftest_errors_value;
+      `TAK_R_SELFTEST_RECORD: read_value = selftest_record_value;
       default: begin
         if (counter_window && ({27'd0, counter_index} < COUNTERS)) begin
           read_value = counter_reg[counter_index];

@@ -36,8 +36,8 @@ module tak_ingress #(
     input  wire [                       1:0] ctx_release,
     input  wire [                       1:0] page_release,
     output wire [                       3:0] idle_drops,
-    // check-pattern holds event starts and borrows the next context
-    input  wire                              check_busy,
+    // check-pattern or the self-test holds the bank and event starts, and borrows the next context
+    input  wire                              bank_held,
     output wire                              next_ctx,
     // spy taps, every word popped from a layer FIFO
     output wire [           `TAK_LAYERS-1:0] tap_valid,
@@ -175,7 +175,7 @@ module tak_ingress #(
       .dp_flush     (dp_flush),
       .timeout      (timeout),
       .tag_forget   (tag_forget),
-      .check_busy   (check_busy),
+      .bank_held    (bank_held),
       .head_valid   (head_valid),
       .head_word    (head_word),
       .pop          (pop),

@@ -13,7 +13,8 @@ module tak_ingress_event #(
     input  wire                              dp_flush,
     input  wire [                      15:0] timeout,
     input  wire                              tag_forget,
-    input  wire                              check_busy,
+    // check-pattern or the self-test holds the bank
+    input  wire                              bank_held,
     // layer heads
     input  wire [           `TAK_LAYERS-1:0] head_valid,
     input  wire [    `TAK_LAYERS*WORD_W-1:0] head_word,
@@ -258,7 +259,7 @@ module tak_ingress_event #(
   // while a behind word at a cut layer does start one, as on any other layer.
   wire [LAYERS-1:0] startable = head_valid & gate_layers & ~late_head & ~leftover_head;
   wire start = !ev_open_reg && (|startable) && !ctx_busy_reg[evnum_reg] &&
-      !page_busy_reg[evnum_reg] && !check_busy && !dp_flush;
+      !page_busy_reg[evnum_reg] && !bank_held && !dp_flush;
 
   reg [TAG_W-1:0] first_tag;
   always @(*) begin
@@ -295,6 +296,7 @@ module tak_ingress_event #(
   assign descriptor[`TAK_D_CAP]                     = start_mode0[`TAK_M0_CAP];
   assign descriptor[`TAK_D_SHARE]                   = start_mode0[`TAK_M0_SHARE];
   assign descriptor[`TAK_D_CHECK]                   = 1'b0;
+  assign descriptor[`TAK_D_SELFTEST]                = 1'b0;
   assign descriptor[`TAK_DESC_W-1:`TAK_D_SPARE_LSB] = {(`TAK_DESC_W - `TAK_D_SPARE_LSB) {1'b0}};
 
   // Dropped word counts

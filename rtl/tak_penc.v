@@ -5,6 +5,8 @@
 // The context is released when its trailer has been accepted downstream. A
 // check-pattern context sends its roads to the csr instead, and we release it
 // without moving on to the other context, because the ingress never counted it.
+// Self-test checks use both contexts in turn, so flip_reg toggles the context read
+// on top of the event pointer after each of them.
 `include "tak_defs.vh"
 
 module tak_penc #(
@@ -17,6 +19,9 @@ module tak_penc #(
     input  wire                               rst_n,
     input  wire                               dp_flush,
     output wire                               idle,
+    // Self-test run and its abort by run
+    input  wire                               selftest_busy,
+    input  wire                               selftest_clear,
     // Context state from the bank
     input  wire [                        1:0] ctx_done,
     input  wire                               fire_valid,
@@ -61,6 +66,7 @@ module tak_penc #(
   reg [1:0] state_next;
   reg [1:0] fill_reg;
   reg rd_ctx_reg;
+  reg flip_reg;
   reg [COUNT_W-1:0] count_reg;
   reg [1:0] release_reg;
   reg chk_valid_reg;
@@ -99,11 +105,12 @@ module tak_penc #(
   assign leaf_take = {NUM_BANKS{take}} & bank_pick;
 
   // Sequencer
-  wire [  `TAK_DESC_W-1:0] desc = rd_ctx_reg ? ctx_desc[`TAK_DESC_W+:`TAK_DESC_W] :
+  wire read_ctx = rd_ctx_reg ^ flip_reg;
+  wire [  `TAK_DESC_W-1:0] desc = read_ctx ? ctx_desc[`TAK_DESC_W+:`TAK_DESC_W] :
       ctx_desc[0+:`TAK_DESC_W];
   // The descriptor of the context being read stays put until its release
   wire check_event = desc[`TAK_D_CHECK];
-  wire [`TAK_TRL_W-1:0] trl = rd_ctx_reg ? ctx_trl[`TAK_TRL_W+:`TAK_TRL_W] : ctx_trl[0+:`TAK_TRL_W];
+  wire [`TAK_TRL_W-1:0] trl = read_ctx ? ctx_trl[`TAK_TRL_W+:`TAK_TRL_W] : ctx_trl[0+:`TAK_TRL_W];
   reg [`TAK_TRL_W-1:0] trl_out;
 
   always @* begin
@@ -119,11 +126,11 @@ module tak_penc #(
     push_item    = {ITEM_W{1'b0}};
     case (state_reg)
       S_WAIT: begin
-        if (ctx_done[rd_ctx_reg] && desc[`TAK_D_CHECK]) begin
+        if (ctx_done[read_ctx] && desc[`TAK_D_CHECK]) begin
           state_next = S_PREP;
-        end else if (ctx_done[rd_ctx_reg] && fifo_ready) begin
+        end else if (ctx_done[read_ctx] && fifo_ready) begin
           push       = 1'b1;
-          push_item  = {rd_ctx_reg, `TAK_K_HDR, {(`TAK_ROAD_ITEM_W - `TAK_DESC_W) {1'b0}}, desc};
+          push_item  = {read_ctx, `TAK_K_HDR, {(`TAK_ROAD_ITEM_W - `TAK_DESC_W) {1'b0}}, desc};
           state_next = S_PREP;
         end
       end
@@ -145,7 +152,7 @@ module tak_penc #(
             push = 1'b1;
             take = 1'b1;
             push_item = {
-              rd_ctx_reg,
+              read_ctx,
               `TAK_K_DATA,
               {(`TAK_ROAD_ITEM_W - `TAK_BITMAP_W - `TAK_ROAD_W) {1'b0}},
               sel_bitmap,
@@ -158,7 +165,7 @@ module tak_penc #(
         end else if (fifo_ready) begin
           push = 1'b1;
           send_trailer = 1'b1;
-          push_item = {rd_ctx_reg, `TAK_K_TRL, {(`TAK_ROAD_ITEM_W - `TAK_TRL_W) {1'b0}}, trl_out};
+          push_item = {read_ctx, `TAK_K_TRL, {(`TAK_ROAD_ITEM_W - `TAK_TRL_W) {1'b0}}, trl_out};
           state_next = S_WAIT;
         end
       end
@@ -166,22 +173,36 @@ module tak_penc #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
-      state_reg  <= S_WAIT;
-      fill_reg   <= 2'd0;
-      rd_ctx_reg <= 1'b0;
-      count_reg  <= {COUNT_W{1'b0}};
+    if (!rst_n || dp_flush || selftest_clear) begin
+      state_reg <= S_WAIT;
+      fill_reg  <= 2'd0;
+      count_reg <= {COUNT_W{1'b0}};
     end else begin
       state_reg <= state_next;
       fill_reg  <= (state_reg == S_FILL) ? fill_reg + 2'd1 : 2'd0;
       if (send_trailer) begin
-        if (!check_event) begin
-          rd_ctx_reg <= !rd_ctx_reg;
-        end
         count_reg <= {COUNT_W{1'b0}};
       end else if (take) begin
         count_reg <= count_reg + 1'b1;
       end
+    end
+  end
+
+  // Event pointer. An abort by run leaves it where the ingress expects it.
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) begin
+      rd_ctx_reg <= 1'b0;
+    end else if (send_trailer && !check_event) begin
+      rd_ctx_reg <= !rd_ctx_reg;
+    end
+  end
+
+  // Self-test context flip, 0 whenever the self-test is idle
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush || selftest_clear || !selftest_busy) begin
+      flip_reg <= 1'b0;
+    end else if (send_trailer && check_event && desc[`TAK_D_SELFTEST]) begin
+      flip_reg <= !flip_reg;
     end
   end
 
@@ -216,12 +237,12 @@ module tak_penc #(
 
   // Check-pattern outputs, registered
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush || selftest_clear) begin
       chk_valid_reg   <= 1'b0;
       chk_release_reg <= 2'b00;
     end else begin
       chk_valid_reg   <= take && check_event;
-      chk_release_reg <= {2{send_trailer && check_event}} & {rd_ctx_reg, !rd_ctx_reg};
+      chk_release_reg <= {2{send_trailer && check_event}} & {read_ctx, !read_ctx};
     end
   end
 
@@ -238,8 +259,8 @@ module tak_penc #(
   assign pe_kind = fifo_out[`TAK_ROAD_ITEM_W+:`TAK_KIND_W];
   assign pe_data = fifo_out[`TAK_ROAD_ITEM_W-1:0];
   assign ctx_release = release_reg;
-  assign rd_ctx = rd_ctx_reg;
-  assign ctx_read = {send_trailer && rd_ctx_reg, send_trailer && !rd_ctx_reg};
+  assign rd_ctx = read_ctx;
+  assign ctx_read = {send_trailer && read_ctx, send_trailer && !read_ctx};
   assign leaf_load = (state_reg == S_PREP) && fire_valid;
   assign idle        = (state_reg == S_WAIT) && (fifo_count == 2'd0) && (release_reg == 2'b00) &&
       !chk_valid_reg && (chk_release_reg == 2'b00);

@@ -9,16 +9,23 @@
 // in a marker FIFO tagged with the road count at which they arrived, so they leave
 // between the right roads.
 module tak_rw #(
-    parameter WINDOW = `TAK_RW_WINDOW
+    parameter WINDOW        = `TAK_RW_WINDOW,
+    parameter NUM_BANKS     = 8,
+    parameter BANK_PATTERNS = 512
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        dp_flush,
     output wire                        idle,
+    output wire                        walk_busy,
     // Pattern copy write port
     input  wire                        pat_wr_en,
     input  wire [     `TAK_ROAD_W-1:0] pat_wr_addr,
     input  wire [  `TAK_PATTERN_W-1:0] pat_wr_data,
+    // Copy read port of the self-test
+    input  wire                        copy_rd_en,
+    input  wire [     `TAK_ROAD_W-1:0] copy_rd_addr,
+    output wire [  `TAK_PATTERN_W-1:0] copy_rd_data,
     // Roads from penc
     input  wire                        pe_valid,
     output wire                        pe_ready,
@@ -47,6 +54,8 @@ module tak_rw #(
   localparam KEPT_W = 13;
   localparam integer WINDOW_COUNT = WINDOW;
   localparam [SEQ_W-1:0] RING_FULL = WINDOW_COUNT[SEQ_W-1:0];
+  localparam integer PATTERNS = NUM_BANKS * BANK_PATTERNS;
+  localparam [12:0] WALK_END = PATTERNS[12:0];
 
   // The ring pointers are the low bits of the road sequence numbers, so the window must be a
   // power of two (2 or more). Any other window names a module that does not exist, which stops
@@ -54,6 +63,14 @@ module tak_rw #(
   generate
     if (WINDOW != (1 << PTR_W)) begin : g_window_check
       tak_rw_window_not_power_of_two u_window_check ();
+    end
+  endgenerate
+
+  // The copy walk clears addresses 0 to PATTERNS - 1, which covers every pattern only when the
+  // holes of the address space lie at or above PATTERNS. Other builds stop elaboration here.
+  generate
+    if (NUM_BANKS != 1 && BANK_PATTERNS != 512) begin : g_holes_check
+      tak_selftest_needs_holes_at_top u_holes_check ();
     end
   endgenerate
 
@@ -92,8 +109,31 @@ module tak_rw #(
 
   assign in_ready = s2_ready;
 
-  // One port is enough, because patterns are written only while no road is in flight.
+  // Copy walk after the port reset. The rst_n term keeps the RAM still during the reset, also
+  // from unknown flops. Busy clears one edge after the last write, so it lasts PATTERNS cycles.
+  reg         walk_busy_reg;
+  reg  [12:0] walk_addr_reg;
+  wire        walk_wr = walk_busy_reg && rst_n && (walk_addr_reg != WALK_END);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_busy_reg <= 1'b1;
+      walk_addr_reg <= 13'd0;
+    end else if (walk_wr) begin
+      walk_addr_reg <= walk_addr_reg + 13'd1;
+    end else begin
+      walk_busy_reg <= 1'b0;
+    end
+  end
+
+  assign walk_busy = walk_busy_reg;
+
+  // One port is enough. The walk runs while loads and starts are held and no pattern is enabled,
+  // loads and the self-test need an idle datapath and hold each other off, and roads are read
+  // only inside events.
   wire pat_rd_en = in_pop && (in_kind == `TAK_K_DATA);
+  wire [`TAK_ROAD_W-1:0] ram_addr = walk_wr ? walk_addr_reg[`TAK_ROAD_W-1:0] :
+      pat_wr_en ? pat_wr_addr : copy_rd_en ? copy_rd_addr : in_data[`TAK_RI_ROAD];
 
   tak_ram_1p #(
       .WIDTH (`TAK_PATTERN_W),
@@ -101,12 +141,14 @@ module tak_rw #(
       .ADDR_W(`TAK_ROAD_W)
   ) u_pattern_ram (
       .clk    (clk),
-      .en     (pat_wr_en || pat_rd_en),
-      .wr     (pat_wr_en),
-      .addr   (pat_wr_en ? pat_wr_addr : in_data[`TAK_RI_ROAD]),
-      .wr_data(pat_wr_data),
+      .en     (walk_wr || pat_wr_en || copy_rd_en || pat_rd_en),
+      .wr     (walk_wr || pat_wr_en),
+      .addr   (ram_addr),
+      .wr_data(walk_wr ? {`TAK_PATTERN_W{1'b0}} : pat_wr_data),
       .rd_data(ram_rd_data)
   );
+
+  assign copy_rd_data = ram_rd_data;
 
   // Stage 2: RAM read in flight
   reg                    s2_valid_reg;

@@ -74,8 +74,10 @@ module tak_top #(
   wire [1:0] ctx_release;
   wire [1:0] page_release;
 
-  // Check-pattern
-  wire check_busy;
+  // Check-pattern and the self-test
+  wire bank_held;
+  wire selftest_busy;
+  wire selftest_clear;
   wire next_ctx;
   wire check_valid;
   wire [`TAK_KIND_W-1:0] check_kind;
@@ -85,6 +87,12 @@ module tak_top #(
   wire [`TAK_ROAD_W-1:0] check_road;
   wire check_road_done;
   wire [1:0] check_release;
+
+  // Pattern copy
+  wire copy_walk_busy;
+  wire copy_rd_en;
+  wire [`TAK_ROAD_W-1:0] copy_rd_addr;
+  wire [`TAK_PATTERN_W-1:0] copy_rd_data;
 
   // Spy
   wire [`TAK_LAYERS-1:0] tap_valid;
@@ -265,7 +273,9 @@ module tak_top #(
       .load_flag_format   (load_flag_format),
       .load_allow         (load_allow),
       .next_ctx           (next_ctx),
-      .check_busy         (check_busy),
+      .bank_held          (bank_held),
+      .selftest_busy      (selftest_busy),
+      .selftest_clear     (selftest_clear),
       .check_valid        (check_valid),
       .check_kind         (check_kind),
       .check_lane_valid   (check_lane_valid),
@@ -273,6 +283,10 @@ module tak_top #(
       .check_road_valid   (check_road_valid),
       .check_road         (check_road),
       .check_road_done    (check_road_done),
+      .copy_walk_busy     (copy_walk_busy),
+      .copy_rd_en         (copy_rd_en),
+      .copy_rd_addr       (copy_rd_addr),
+      .copy_rd_data       (copy_rd_data),
       .freeze_mask        (freeze_mask),
       .spy_tap_sel        (spy_tap_sel),
       .spy_release        (spy_release),
@@ -347,7 +361,7 @@ module tak_top #(
       .ctx_release  (ctx_release),
       .page_release (page_release),
       .idle_drops   (idle_drops),
-      .check_busy   (check_busy),
+      .bank_held    (bank_held),
       .next_ctx     (next_ctx),
       .tap_valid    (tap_valid),
       .tap_data     (tap_data),
@@ -400,92 +414,102 @@ module tak_top #(
       .idle             (hitbuf_idle)
   );
 
-  // The bank takes the check event while a check is busy, when SM is quiet
-  wire bank_valid = check_busy ? check_valid : sm_valid;
-  wire [`TAK_KIND_W-1:0] bank_kind = check_busy ? check_kind : sm_kind;
-  wire [`TAK_LAYERS-1:0] bank_lane_valid = check_busy ? check_lane_valid : sm_lane_valid;
-  wire [`TAK_LAYERS*`TAK_SL_W-1:0] bank_data = check_busy ? check_data : sm_data;
+  // The bank takes the check beats while check-pattern or the self-test holds it, when SM is quiet
+  wire bank_valid = bank_held ? check_valid : sm_valid;
+  wire [`TAK_KIND_W-1:0] bank_kind = bank_held ? check_kind : sm_kind;
+  wire [`TAK_LAYERS-1:0] bank_lane_valid = bank_held ? check_lane_valid : sm_lane_valid;
+  wire [`TAK_LAYERS*`TAK_SL_W-1:0] bank_data = bank_held ? check_data : sm_data;
   wire [1:0] bank_release = ctx_release | check_release;
 
   tak_bank #(
       .NUM_BANKS    (NUM_BANKS),
       .BANK_PATTERNS(BANK_PATTERNS)
   ) u_bank (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
-      .idle         (bank_idle),
-      .sm_valid     (bank_valid),
-      .sm_kind      (bank_kind),
-      .sm_lane_valid(bank_lane_valid),
-      .sm_data      (bank_data),
-      .pat_wr_en    (pat_wr_en),
-      .pat_wr_addr  (pat_wr_addr),
-      .pat_wr_data  (pat_wr_data),
-      .ctx_done     (ctx_done),
-      .fire_valid   (fire_valid),
-      .ctx_desc     (ctx_desc),
-      .ctx_trl      (ctx_trl),
-      .rd_ctx       (rd_ctx),
-      .ctx_read     (ctx_read),
-      .ctx_release  (bank_release),
-      .cand_valid   (cand_valid),
-      .cand_index   (cand_index),
-      .cand_bitmap  (cand_bitmap),
-      .leaf_load    (leaf_load),
-      .leaf_take    (leaf_take)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_flush      (dp_flush),
+      .selftest_clear(selftest_clear),
+      .idle          (bank_idle),
+      .sm_valid      (bank_valid),
+      .sm_kind       (bank_kind),
+      .sm_lane_valid (bank_lane_valid),
+      .sm_data       (bank_data),
+      .pat_wr_en     (pat_wr_en),
+      .pat_wr_addr   (pat_wr_addr),
+      .pat_wr_data   (pat_wr_data),
+      .ctx_done      (ctx_done),
+      .fire_valid    (fire_valid),
+      .ctx_desc      (ctx_desc),
+      .ctx_trl       (ctx_trl),
+      .rd_ctx        (rd_ctx),
+      .ctx_read      (ctx_read),
+      .ctx_release   (bank_release),
+      .cand_valid    (cand_valid),
+      .cand_index    (cand_index),
+      .cand_bitmap   (cand_bitmap),
+      .leaf_load     (leaf_load),
+      .leaf_take     (leaf_take)
   );
 
   tak_penc #(
       .NUM_BANKS    (NUM_BANKS),
       .BANK_PATTERNS(BANK_PATTERNS)
   ) u_penc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .dp_flush   (dp_flush),
-      .idle       (penc_idle),
-      .ctx_done   (ctx_done),
-      .fire_valid (fire_valid),
-      .ctx_desc   (ctx_desc),
-      .ctx_trl    (ctx_trl),
-      .rd_ctx     (rd_ctx),
-      .ctx_read   (ctx_read),
-      .cand_valid (cand_valid),
-      .cand_index (cand_index),
-      .cand_bitmap(cand_bitmap),
-      .leaf_load  (leaf_load),
-      .leaf_take  (leaf_take),
-      .pe_valid   (pe_valid),
-      .pe_ready   (pe_ready),
-      .pe_kind    (pe_kind),
-      .pe_data    (pe_data),
-      .ctx_release(ctx_release),
-      .chk_valid  (check_road_valid),
-      .chk_road   (check_road),
-      .chk_done   (check_road_done),
-      .chk_release(check_release)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_flush      (dp_flush),
+      .selftest_busy (selftest_busy),
+      .selftest_clear(selftest_clear),
+      .idle          (penc_idle),
+      .ctx_done      (ctx_done),
+      .fire_valid    (fire_valid),
+      .ctx_desc      (ctx_desc),
+      .ctx_trl       (ctx_trl),
+      .rd_ctx        (rd_ctx),
+      .ctx_read      (ctx_read),
+      .cand_valid    (cand_valid),
+      .cand_index    (cand_index),
+      .cand_bitmap   (cand_bitmap),
+      .leaf_load     (leaf_load),
+      .leaf_take     (leaf_take),
+      .pe_valid      (pe_valid),
+      .pe_ready      (pe_ready),
+      .pe_kind       (pe_kind),
+      .pe_data       (pe_data),
+      .ctx_release   (ctx_release),
+      .chk_valid     (check_road_valid),
+      .chk_road      (check_road),
+      .chk_done      (check_road_done),
+      .chk_release   (check_release)
   );
 
-  tak_rw u_rw (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .dp_flush   (dp_flush),
-      .idle       (rw_idle),
-      .pat_wr_en  (pat_wr_en),
-      .pat_wr_addr(pat_wr_addr),
-      .pat_wr_data(pat_wr_data),
-      .pe_valid   (pe_valid),
-      .pe_ready   (pe_ready),
-      .pe_kind    (pe_kind),
-      .pe_data    (pe_data),
-      .rc_valid   (rc_valid),
-      .rc_ready   (rc_ready),
-      .rc_kind    (rc_kind),
-      .rc_data    (rc_data),
-      .rm_valid   (rm_valid),
-      .rm_ready   (rm_ready),
-      .rm_kind    (rm_kind),
-      .rm_data    (rm_data)
+  tak_rw #(
+      .NUM_BANKS    (NUM_BANKS),
+      .BANK_PATTERNS(BANK_PATTERNS)
+  ) u_rw (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dp_flush    (dp_flush),
+      .idle        (rw_idle),
+      .walk_busy   (copy_walk_busy),
+      .pat_wr_en   (pat_wr_en),
+      .pat_wr_addr (pat_wr_addr),
+      .pat_wr_data (pat_wr_data),
+      .copy_rd_en  (copy_rd_en),
+      .copy_rd_addr(copy_rd_addr),
+      .copy_rd_data(copy_rd_data),
+      .pe_valid    (pe_valid),
+      .pe_ready    (pe_ready),
+      .pe_kind     (pe_kind),
+      .pe_data     (pe_data),
+      .rc_valid    (rc_valid),
+      .rc_ready    (rc_ready),
+      .rc_kind     (rc_kind),
+      .rc_data     (rc_data),
+      .rm_valid    (rm_valid),
+      .rm_ready    (rm_ready),
+      .rm_kind     (rm_kind),
+      .rm_data     (rm_data)
   );
 
   tak_mon u_mon (

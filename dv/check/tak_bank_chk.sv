@@ -5,6 +5,7 @@ module tak_bank_chk (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             dp_flush,
+    input logic                             selftest_clear,
     input logic                             idle,
     input logic                             sm_valid,
     input logic [          `TAK_KIND_W-1:0] sm_kind,
@@ -29,6 +30,8 @@ module tak_bank_chk (
     if (!rst_n || dp_flush) begin
       open_reg     <= 1'b0;
       next_ctx_reg <= 1'b0;
+    end else if (selftest_clear) begin
+      open_reg <= 1'b0;
     end else begin
       if (sm_hdr) begin
         open_reg <= 1'b1;
@@ -50,13 +53,16 @@ module tak_bank_chk (
   a_item_open :
   assert property (sm_valid && !sm_hdr |-> open_reg);
 
-  // Events alternate contexts and start only in a free one, and a check borrows the next one
+  // Events alternate contexts and start only in a free one, and a check borrows the next one.
+  // Self-test checks take both contexts in turn.
   a_ctx_order :
-  assert property (sm_hdr |-> sm_data[`TAK_D_CTX] == next_ctx_reg);
+  assert property (sm_hdr && !sm_data[`TAK_D_SELFTEST] |-> sm_data[`TAK_D_CTX] == next_ctx_reg);
   a_ctx_free :
   assert property (sm_hdr |-> !ctx_busy_reg[sm_data[`TAK_D_CTX]]);
   a_load_busy :
   assert property (open_reg |-> ctx_busy_reg[load_ctx_reg]);
+  a_clear_free :
+  assert property (selftest_clear |=> ctx_busy_reg == 2'b00);
 
   // Done, read and release follow the context's life
   a_done_busy :

@@ -1,4 +1,5 @@
-// CSR checker: AXI4-Lite handshakes, strobes, check-pattern start and the spy read
+// CSR checker: AXI4-Lite handshakes, strobes, check-pattern start, the holds of the self-test and
+// the spy read
 `include "tak_defs.vh"
 
 module tak_csr_chk (
@@ -21,6 +22,8 @@ module tak_csr_chk (
     input logic        load_allow,
     input logic        check_start,
     input logic        check_busy,
+    input logic        selftest_busy,
+    input logic        copy_walk_busy,
     input logic        spy_wait_reg,
     input logic        spy_rd_req,
     input logic        spy_rd_valid,
@@ -45,9 +48,16 @@ module tak_csr_chk (
 
   // A check starts only on a stopped, idle block and holds the load port
   a_check_start :
-  assert property (check_start |-> !run_reg && dp_idle && !flush_busy && !load_open && !check_busy);
+  assert property (check_start |-> !run_reg && dp_idle && !flush_busy && !load_open && !check_busy &&
+      !selftest_busy && !copy_walk_busy);
   a_check_load :
   assert property (check_busy |-> !load_allow);
+  a_load_held :
+  assert property (check_busy || selftest_busy || copy_walk_busy |-> !load_allow);
+
+  // A flush waits for the self-test it aborts
+  a_flush_end :
+  assert property (flush_busy && selftest_busy |=> flush_busy);
 
   // A SPY_DATA read issues one request and holds the read channel until the spy answers
   a_spy_request :

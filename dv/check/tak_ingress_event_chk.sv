@@ -19,7 +19,7 @@ module tak_ingress_event_chk (
     input logic [`TAK_LAYERS-1:0] keep,
     input logic [`TAK_LAYERS-1:0] active_reg,
     input logic [`TAK_LAYERS-1:0] finished_reg,
-    input logic                   check_busy
+    input logic                   bank_held
 );
 
   default clocking cb @(posedge clk);
@@ -36,9 +36,9 @@ module tak_ingress_event_chk (
   a_start_free :
   assert property (start |-> !ctx_busy_reg[evnum_reg] && !page_busy_reg[evnum_reg] && !ev_open_reg);
 
-  // No event starts while check-pattern holds the bank
-  a_start_check :
-  assert property (start |-> !check_busy);
+  // No event starts while check-pattern or the self-test holds the bank
+  a_start_held :
+  assert property (start |-> !bank_held);
 
   a_pop_head :
   assert property ((pop & ~head_valid) == '0);

@@ -8,6 +8,8 @@ module tak_penc_chk #(
     input logic                        clk,
     input logic                        rst_n,
     input logic                        dp_flush,
+    input logic                        selftest_busy,
+    input logic                        selftest_clear,
     input logic                        pe_valid,
     input logic                        pe_ready,
     input logic [     `TAK_KIND_W-1:0] pe_kind,
@@ -16,6 +18,8 @@ module tak_penc_chk #(
     input logic [                 1:0] ctx_done,
     input logic                        fire_valid,
     input logic                        rd_ctx,
+    input logic                        rd_ctx_reg,
+    input logic                        flip_reg,
     input logic                        leaf_load,
     input logic [       NUM_BANKS-1:0] leaf_take,
     input logic [       NUM_BANKS-1:0] cand_valid,
@@ -32,6 +36,7 @@ module tak_penc_chk #(
     input logic [                 1:0] chk_release
 );
 
+  localparam logic [1:0] S_WAIT = 2'd0;
   localparam logic [1:0] S_ROADS = 2'd2;
 
   logic [         4095:0] taken_reg;
@@ -40,7 +45,7 @@ module tak_penc_chk #(
   logic [            1:0] out_state_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush || selftest_clear) begin
       taken_reg    <= '0;
       any_road_reg <= 1'b0;
     end else if (send_trailer) begin
@@ -64,7 +69,7 @@ module tak_penc_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || dp_flush);
+  default disable iff (!rst_n || dp_flush || selftest_clear);
 
   // PE handshake
   a_pe_hold :
@@ -111,6 +116,15 @@ module tak_penc_chk #(
   assert property (chk_release != 2'b11 && (chk_release & ctx_release) == 2'b00);
   a_check_done :
   assert property (chk_done == (chk_release != 2'b00));
+
+  // Self-test: the flip is 0 outside a run, and an abort by run leaves penc waiting
+  a_flip_idle :
+  assert property (disable iff (!rst_n) !selftest_busy |=> !flip_reg);
+  a_clear_idle :
+  assert property (disable iff (!rst_n)
+      selftest_clear |=> state_reg == S_WAIT && !chk_valid && chk_release == 2'b00);
+  a_read_ctx :
+  assert property (rd_ctx == (rd_ctx_reg ^ flip_reg));
 
 endmodule
 

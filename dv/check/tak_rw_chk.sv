@@ -25,7 +25,11 @@ module tak_rw_chk #(
     input logic                        ring_full,
     input logic                        mark_due,
     input logic                        mark_pop,
-    input logic                        out_space
+    input logic                        out_space,
+    input logic                        walk_wr,
+    input logic                        pat_wr_en,
+    input logic                        copy_rd_en,
+    input logic                        pat_rd_en
 );
 
   default clocking cb @(posedge clk);
@@ -49,6 +53,10 @@ module tak_rw_chk #(
   assert property (!(head_pop && mark_pop));
   a_out_space :
   assert property ((head_pop || mark_pop) |-> out_space);
+
+  // One user of the pattern copy port per cycle: the walk, a load, the self-test or a road
+  a_copy_one :
+  assert property ($onehot0({walk_wr, pat_wr_en, copy_rd_en, pat_rd_en}));
 
   // Framing: HDR, roads, TRL on each output
   logic rc_in_event;

@@ -41,7 +41,7 @@ module tb_tak_ingress;
   logic [31:0] act_mode1;
   logic [7:0] act_gen;
   logic [7:0] expected_tag;
-  logic check_busy = 1'b0;
+  logic bank_held = 1'b0;
   logic [1:0] ctx_release = '0;
   logic [1:0] page_release = '0;
   logic [3:0] idle_drops;
@@ -77,7 +77,7 @@ module tb_tak_ingress;
       .ctx_release  (ctx_release),
       .page_release (page_release),
       .idle_drops   (idle_drops),
-      .check_busy   (check_busy),
+      .bank_held    (bank_held),
       .ig_valid     (ig_valid),
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),
@@ -1271,7 +1271,7 @@ module tb_tak_ingress;
     // Run again: layers join at the next boundary and the tag is learned again. A busy
     // check-pattern holds the start, so the words wait while the tag is still forgotten.
     @(negedge clk);
-    check_busy = 1'b1;
+    bank_held = 1'b1;
     run = 1'b1;
     next_idx = n + 3;
     base_tag_idx = n + 3;
@@ -1290,7 +1290,7 @@ module tb_tak_ingress;
       if (held == 0) fail("no word taken while check-pattern held the start");
     end
     @(negedge clk);
-    check_busy = 1'b0;
+    bank_held = 1'b0;
     wait_idle(20000);
   endtask
 

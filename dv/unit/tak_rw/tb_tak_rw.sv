@@ -41,15 +41,22 @@ module tb_tak_rw;
   logic [`TAK_KIND_W-1:0] dut_rm_kind[2];
   logic [`TAK_ROAD_ITEM_W-1:0] dut_rc_data[2];
   logic [`TAK_ROAD_ITEM_W-1:0] dut_rm_data[2];
+  logic [1:0] dut_walk_busy;
+  logic [`TAK_PATTERN_W-1:0] dut_copy_rd_data[2];
 
   tak_rw dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .dp_flush   (dp_flush),
       .idle       (dut_idle[0]),
+      .walk_busy  (dut_walk_busy[0]),
       .pat_wr_en  (pat_wr_en),
       .pat_wr_addr(pat_wr_addr),
       .pat_wr_data(pat_wr_data),
+      // The self-test port stays idle here
+      .copy_rd_en  (1'b0),
+      .copy_rd_addr('0),
+      .copy_rd_data(dut_copy_rd_data[0]),
       .pe_valid   (pe_valid && !reduced),
       .pe_ready   (dut_pe_ready[0]),
       .pe_kind    (pe_kind),
@@ -71,9 +78,14 @@ module tb_tak_rw;
       .rst_n      (rst_n),
       .dp_flush   (dp_flush),
       .idle       (dut_idle[1]),
+      .walk_busy  (dut_walk_busy[1]),
       .pat_wr_en  (pat_wr_en),
       .pat_wr_addr(pat_wr_addr),
       .pat_wr_data(pat_wr_data),
+      // The self-test port stays idle here
+      .copy_rd_en  (1'b0),
+      .copy_rd_addr('0),
+      .copy_rd_data(dut_copy_rd_data[1]),
       .pe_valid   (pe_valid && reduced),
       .pe_ready   (dut_pe_ready[1]),
       .pe_kind    (pe_kind),
@@ -176,6 +188,13 @@ module tb_tak_rw;
         pattern[a][`TAK_LWORD_W*l+:`TAK_LWORD_W] = w;
       end
     end
+    write_patterns();
+  endtask
+
+  // The copy walk after every port reset clears the copy, so the patterns are written once it
+  // has ended, and again after each reset
+  task automatic write_patterns();
+    while (dut_walk_busy != 2'b00) @(posedge clk);
     for (int a = 0; a < NPAT; a++) begin
       @(posedge clk);
       pat_wr_en   <= 1'b1;
@@ -282,6 +301,25 @@ module tb_tak_rw;
       $fatal(1, "watchdog: %0d cycles, %0d of %0d events done", cycle, events_done, num_events);
   end
 
+  // Copy walk length: walk_busy falls at the NPAT-th edge after the first edge with rst_n high
+  // (Tacking-AM design, section Bank self-test, tak_rw), so it is seen high at NPAT + 1 edges
+  int walk_edges = -1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_edges <= 0;
+    end else if (walk_edges >= 0) begin
+      if (dut_walk_busy != 2'b00) begin
+        walk_edges <= walk_edges + 1;
+      end else begin
+        if (walk_edges != NPAT + 1) begin
+          $error("copy walk ended %0d cycles after the reset, expected %0d", walk_edges - 1, NPAT);
+          errors++;
+        end
+        walk_edges <= -1;
+      end
+    end
+  end
+
   // Event framing of both outputs
   bit rc_in_event = 0;
   bit rm_in_event = 0;
@@ -379,15 +417,9 @@ module tb_tak_rw;
       end
       reset_left--;
       if (reset_left == 0) begin
-        // The next event starts in the first cycle after the reset
+        // Roads wait until the walk has ended and the patterns are written again
         rst_n <= 1'b1;
-        if (in_q.size() > 0) begin
-          item_t it;
-          it = in_q.pop_front();
-          pe_valid <= 1'b1;
-          pe_kind  <= it[ITEM_W-1-:2];
-          pe_data  <= it[`TAK_ROAD_ITEM_W-1:0];
-        end
+        driving = 0;
       end
     end else if (driving) begin
       if (pe_valid && pe_ready) begin
@@ -459,6 +491,10 @@ module tb_tak_rw;
         reset_clear = 0;
         reset_req   = 1;
         wait (reset_clear);
+        wait (rst_n);
+        write_patterns();
+        repeat (3) @(posedge clk);
+        driving = 1;
       end
     end
 
