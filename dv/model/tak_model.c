@@ -40,7 +40,7 @@
 #define MODE0_RESET 0x00109008u
 #define MODE1_RESET 0x01000000u
 #define TIMEOUT_RESET 1024u
-#define ID_VALUE 0x54414B10u
+#define ID_VALUE 0x54414B11u
 
 #define SELFTEST_FIFO 16
 #define SELFTEST_COUNT_MAX 0xFFFFu
@@ -170,15 +170,36 @@ typedef struct {
   int sat;
 } track;
 
-/* Tables are written only by load packets, so every model instance shares them */
-static struct {
-<<<<<<< HEAD
-=======
-  int num_banks, bank_patterns;
+typedef struct {
+  int a, b, kind;
+} selftest_record;
 
+typedef struct {
+  selftest_record *items;
+  size_t head, tail, size;
+} record_queue;
+
+/* Self-test registers, and the run of the last accepted start: every record of its whole range in
+   order, and how software has read them so far */
+typedef struct {
+  uint32_t first, count;
+  int busy, done, pass, refused, aborted, lost;
+  uint32_t current, errors;
+  int hold;
+  int abort_requested;
+  int started;
+  uint32_t run_first, run_count;
+  int checks, skips, fired_others;
+  record_queue records;
+  size_t ended_total;
+  size_t next_read, reads_running;
+  int drained;
+} selftest_state;
+
+/* Tables are written only by load packets and upsets, so every model instance shares them */
+static struct {
   /* The bank matches with pattern and enabled, rw and comb read the copy. A load writes both, and
      only an injected upset makes them differ. */
->>>>>>> stdv
   uint32_t pattern[PATTERNS][LAYERS];
   int enabled[PATTERNS];
   uint32_t copy[PATTERNS][LAYERS];
@@ -230,6 +251,9 @@ typedef struct {
   mon_queue mon;
   int track_open, track_open_tag, track_open_gen;
   int mon_open, mon_open_tag, mon_open_roads;
+
+  /* per instance, because a start is judged on the instance's own idle state */
+  selftest_state st;
 
   /* run sets at which this instance kept the expected tag where it could have forgotten it */
   int kept_tags;
@@ -434,11 +458,7 @@ static void process_event(const event_state *ev)
       if (j == i || (bi & ~bj))
         continue;
       for (l = 0; l < LAYERS && subset; l++)
-<<<<<<< HEAD
-        if ((bi & BIT(l)) && tables.pattern[roads[i].road][l] != tables.pattern[roads[j].road][l])
-=======
-        if ((bi & BIT(l)) && m.copy[roads[i].road][l] != m.copy[roads[j].road][l])
->>>>>>> stdv
+        if ((bi & BIT(l)) && tables.copy[roads[i].road][l] != tables.copy[roads[j].road][l])
           subset = 0;
       if (subset && (bi != bj || j < i)) {
         roads[i].dropped = 1;
@@ -492,11 +512,7 @@ static void process_event(const event_state *ev)
         if (!(bitmap & BIT(l)))
           continue;
         for (k = stored_count[l] - 1; k >= 0; k--)
-<<<<<<< HEAD
-          if (layer_matches(tables.pattern[roads[i].road][l], stored[l][k].ss, dcw[l])) {
-=======
-          if (layer_matches(m.copy[roads[i].road][l], stored[l][k].ss, dcw[l])) {
->>>>>>> stdv
+          if (layer_matches(tables.copy[roads[i].road][l], stored[l][k].ss, dcw[l])) {
             if (n[l] == ROAD_LAYER_HITS) {
               road_flags |= BIT(F_ROAD_HITS);
               break;
@@ -960,12 +976,8 @@ static void load_entry(void)
           uint64_t v = bit < 64 ? low >> bit : bit < 128 ? mid >> (bit - 64) : high >> (bit - 128);
           word |= (uint32_t)(v & 1) << b;
         }
-<<<<<<< HEAD
         tables.pattern[address][l] = word;
-=======
-        m.pattern[address][l] = word;
-        m.copy[address][l] = word;
->>>>>>> stdv
+        tables.copy[address][l] = word;
       }
       tables.enabled[address] = (low | mid | high) != 0;
     }
@@ -1044,36 +1056,9 @@ static void take_load_beat(uint64_t data, int last)
   }
 }
 
-<<<<<<< HEAD
-/* Calls on the working instance */
-
-static int take_seen_commit(int gen, int tag)
-=======
 /* Bank self-test */
 
-typedef struct {
-  int a, b, kind;
-} selftest_record;
-
-static struct {
-  uint32_t first, count;  /* SELFTEST_CTRL fields */
-  int busy, done, pass, refused, aborted, lost;
-  uint32_t current, errors;
-  int hold;
-  int abort_requested;
-
-  /* Run of the last accepted start: every record of its whole range in order, and how software
-     has read them so far */
-  int started;
-  uint32_t run_first, run_count;
-  int checks, skips, fired_others;
-  selftest_record *list;
-  size_t total, capacity;
-  size_t ended_total;
-  size_t next_read, reads_running;
-  int drained;
-  char message[400];
-} st;
+static char selftest_message[400];
 
 static int built_patterns(void)
 {
@@ -1084,7 +1069,7 @@ static int copy_zero(int address)
 {
   int l;
   for (l = 0; l < LAYERS; l++)
-    if (m.copy[address][l] & 0x3FFFFu)
+    if (tables.copy[address][l] & 0x3FFFFu)
       return 0;
   return 1;
 }
@@ -1094,7 +1079,7 @@ static int bank_equals_copy(int b, int a)
 {
   int l;
   for (l = 0; l < LAYERS; l++)
-    if ((m.pattern[b][l] & 0xFFFFu) != (m.copy[a][l] & 0xFFFFu))
+    if ((tables.pattern[b][l] & 0xFFFFu) != (tables.copy[a][l] & 0xFFFFu))
       return 0;
   return 1;
 }
@@ -1105,21 +1090,18 @@ static int copy_duplicate(int b, int a)
   if (copy_zero(b))
     return 0;
   for (l = 0; l < LAYERS; l++)
-    if ((m.copy[b][l] & 0xFFFFu) != (m.copy[a][l] & 0xFFFFu))
+    if ((tables.copy[b][l] & 0xFFFFu) != (tables.copy[a][l] & 0xFFFFu))
       return 0;
   return 1;
 }
 
 static void selftest_push(int a, int b, int kind)
 {
-  if (st.total == st.capacity) {
-    st.capacity = st.capacity ? 2 * st.capacity : 1024;
-    st.list = (selftest_record *)realloc(st.list, st.capacity * sizeof(selftest_record));
-  }
-  st.list[st.total].a = a;
-  st.list[st.total].b = b;
-  st.list[st.total].kind = kind;
-  st.total++;
+  selftest_record record;
+  record.a = a;
+  record.b = b;
+  record.kind = kind;
+  QUEUE_PUSH(&m.st.records, selftest_record, record);
 }
 
 /* Records of the whole range, check after check. Within a check they go in ascending order of
@@ -1130,23 +1112,23 @@ static void selftest_compute(void)
   uint32_t a;
   int b;
 
-  st.total = 0;
-  st.checks = 0;
-  st.skips = 0;
-  st.fired_others = 0;
-  for (a = st.run_first; a < st.run_first + st.run_count; a++) {
+  m.st.records.head = m.st.records.tail = 0;
+  m.st.checks = 0;
+  m.st.skips = 0;
+  m.st.fired_others = 0;
+  for (a = m.st.run_first; a < m.st.run_first + m.st.run_count; a++) {
     if (copy_zero((int)a)) {
-      st.skips++;
+      m.st.skips++;
       continue;
     }
-    st.checks++;
+    m.st.checks++;
     for (b = 0; b < n; b++) {
-      int fires = m.enabled[b] && bank_equals_copy(b, (int)a);
+      int fires = tables.enabled[b] && bank_equals_copy(b, (int)a);
       if (b == (int)a) {
         if (!fires)
           selftest_push((int)a, 0, 1);
       } else if (fires) {
-        st.fired_others++;
+        m.st.fired_others++;
         if (!copy_duplicate(b, (int)a))
           selftest_push((int)a, b, 2);
       }
@@ -1163,7 +1145,7 @@ static uint32_t selftest_word(const selftest_record *r)
 static size_t selftest_before(uint32_t address)
 {
   size_t count = 0;
-  while (count < st.total && (uint32_t)st.list[count].a < address)
+  while (count < QUEUE_COUNT(&m.st.records) && (uint32_t)m.st.records.items[count].a < address)
     count++;
   return count;
 }
@@ -1191,94 +1173,175 @@ static void selftest_write(uint32_t data)
   int accepted;
 
   if (!(data & BIT(31))) {
-    st.first = first;
-    st.count = count;
+    m.st.first = first;
+    m.st.count = count;
     return;
   }
-  accepted = !m.run && model_idle() && !st.busy && !st.hold && count >= 1 &&
+  accepted = !m.run && model_idle() && !m.st.busy && !m.st.hold && count >= 1 &&
              first + count <= (uint32_t)built_patterns();
-  st.done = 0;
-  st.pass = 0;
-  st.aborted = 0;
+  m.st.done = 0;
+  m.st.pass = 0;
+  m.st.aborted = 0;
   if (!accepted) {
-    st.refused = 1;
+    m.st.refused = 1;
     return;
   }
-  st.refused = 0;
-  st.busy = 1;
-  st.lost = 0;
-  st.errors = 0;
-  st.first = first;
-  st.count = count;
-  st.current = first;
-  st.started = 1;
-  st.run_first = first;
-  st.run_count = count;
-  st.abort_requested = 0;
-  st.ended_total = 0;
-  st.next_read = 0;
-  st.reads_running = 0;
-  st.drained = 0;
+  m.st.refused = 0;
+  m.st.busy = 1;
+  m.st.lost = 0;
+  m.st.errors = 0;
+  m.st.first = first;
+  m.st.count = count;
+  m.st.current = first;
+  m.st.started = 1;
+  m.st.run_first = first;
+  m.st.run_count = count;
+  m.st.abort_requested = 0;
+  m.st.ended_total = 0;
+  m.st.next_read = 0;
+  m.st.reads_running = 0;
+  m.st.drained = 0;
   selftest_compute();
 }
 
 static void selftest_abort(void)
 {
-  if (st.busy)
-    st.abort_requested = 1;
+  if (m.st.busy)
+    m.st.abort_requested = 1;
 }
 
-static void selftest_reset(void)
+static void hold_selftest(int hold)
 {
-  selftest_record *list = st.list;
-  size_t capacity = st.capacity;
-  memset(&st, 0, sizeof st);
-  st.list = list;
-  st.capacity = capacity;
+  m.st.hold = hold != 0;
 }
 
-/* Public entry points */
-
-static void free_queues(void)
+/* A reason for rejecting a value, appended to the message. The expected value is shown only where
+   there is one. */
+static int selftest_note(const char *text)
 {
-  int l;
-  for (l = 0; l < LAYERS; l++)
-    free(m.layer[l].fifo.items);
-  free(m.tracks.items);
-  free(m.mon.items);
+  size_t used = strlen(selftest_message);
+  snprintf(selftest_message + used, sizeof selftest_message - used, "%s%s", used ? "; " : "", text);
+  return 0;
 }
 
-void tak_model_init(int num_banks, int bank_patterns)
+static int selftest_fail(const char *text, uint32_t got, uint32_t expected)
 {
-  static int initialised;
-  if (initialised)
-    free_queues();
-  initialised = 1;
-  memset(&m, 0, sizeof m);
-  m.num_banks = num_banks;
-  m.bank_patterns = bank_patterns;
-  m.timeout = TIMEOUT_RESET;
-  m.shadow0 = MODE0_RESET;
-  m.shadow1 = MODE1_RESET;
-  m.active.mode0 = MODE0_RESET;
-  m.active.mode1 = MODE1_RESET;
-  m.pending = m.active;
-  m.decision = -2;
-  selftest_reset();
+  char line[160];
+  snprintf(line, sizeof line, "%s %u, expected %u", text, (unsigned)got, (unsigned)expected);
+  return selftest_note(line);
 }
 
-void tak_model_resolve_external(int mode)
+/* SELFTEST_STATUS and SELFTEST_ERRORS as read once busy has cleared. The outcome is checked
+   against what the specification allows, and the model then takes the block's current address. */
+static int end_selftest(uint32_t status, uint32_t errors)
 {
-  resolve_external = mode;
+  uint32_t current = status & 0x1FFFu, end;
+  int busy = (int)((status >> 16) & 1), done = (int)((status >> 17) & 1);
+  int pass = (int)((status >> 18) & 1), refused = (int)((status >> 19) & 1);
+  int aborted = (int)((status >> 20) & 1), lost = (int)((status >> 21) & 1);
+  int ok = 1;
+  size_t kept;
+
+  selftest_message[0] = 0;
+  if (!m.st.busy)
+    return selftest_note("no self-test was started in the model");
+  end = m.st.run_first + m.st.run_count;
+  if (busy)
+    ok = selftest_note("busy still set");
+  if (status & 0xFFC0E000u)
+    ok = selftest_note("reserved bits set");
+  if (done == aborted)
+    ok = selftest_note("not exactly one of done and aborted set");
+  if (aborted && !m.st.abort_requested)
+    ok = selftest_note("aborted with no flush or run write");
+  if (done && current != end)
+    ok = selftest_fail("current address after done", current, end);
+  if (aborted && (current < m.st.run_first || current >= end))
+    ok = selftest_note("current address after an abort outside the range");
+  if (current < m.st.run_first || current > end)
+    current = done ? end : m.st.run_first;
+  kept = selftest_before(done ? end : current);
+  if (errors != selftest_saturate(kept))
+    ok = selftest_fail("error count", errors, selftest_saturate(kept));
+  if (pass != (done && kept == 0))
+    ok = selftest_fail("pass", (uint32_t)pass, (uint32_t)(done && kept == 0));
+  if (refused != m.st.refused)
+    ok = selftest_fail("refused", (uint32_t)refused, (uint32_t)m.st.refused);
+  if (m.st.next_read > kept)
+    ok = selftest_fail("records read while busy, beyond the records below the current address",
+                       (uint32_t)m.st.next_read, (uint32_t)kept);
+  if (m.st.reads_running == 0 || kept <= SELFTEST_FIFO) {
+    if (lost != (kept > SELFTEST_FIFO))
+      ok = selftest_fail("lost", (uint32_t)lost, (uint32_t)(kept > SELFTEST_FIFO));
+  }
+
+  m.st.busy = 0;
+  m.st.done = done;
+  m.st.aborted = !done;
+  m.st.pass = done && kept == 0;
+  m.st.current = done ? end : current;
+  m.st.errors = selftest_saturate(kept);
+  m.st.lost = lost;
+  m.st.ended_total = kept;
+  if (kept > 0)
+    m.sticky |= BIT(F_SELFTEST_ERR);
+  return ok;
 }
 
-int tak_model_blocked(void)
+/* One SELFTEST_RECORD read. While the run goes on a read gives the next record or 0. After the
+   end the FIFO gives the next kept record until the first 0, and that read settles how many were
+   kept. */
+static int read_record(uint32_t value)
 {
-  return m.blocked ? m.blocked_tag : -1;
+  int valid = (int)(value >> 31);
+  uint32_t expected;
+
+  selftest_message[0] = 0;
+  if (valid && (value & 0x7C000000u))
+    return selftest_note("reserved bits set");
+  if (!m.st.started || m.st.drained) {
+    if (value != 0)
+      return selftest_note(m.st.started ? "a record after the FIFO read empty" : "a record with no run");
+    return 1;
+  }
+  if (!valid) {
+    size_t least = m.st.ended_total < SELFTEST_FIFO ? m.st.ended_total : SELFTEST_FIFO;
+    int ok = 1;
+    if (value != 0)
+      return selftest_note("bit 31 clear but the word is not 0");
+    if (m.st.busy)
+      return 1;
+    m.st.drained = 1;
+    if (m.st.next_read < least)
+      ok = selftest_fail("records kept", (uint32_t)m.st.next_read, (uint32_t)least);
+    if (m.st.lost != (m.st.next_read < m.st.ended_total))
+      ok = selftest_fail("lost against the records kept", (uint32_t)m.st.lost,
+                         (uint32_t)(m.st.next_read < m.st.ended_total));
+    return ok;
+  }
+  if (m.st.next_read >= QUEUE_COUNT(&m.st.records))
+    return selftest_note("a record beyond every record of the range");
+  expected = selftest_word(&m.st.records.items[m.st.next_read]);
+  if (!m.st.busy) {
+    if (m.st.next_read >= m.st.ended_total)
+      return selftest_note("a record of an address at or above the current address");
+    if (m.st.next_read >= m.st.reads_running + SELFTEST_FIFO)
+      return selftest_note("more records kept than reads while busy and the FIFO allow");
+  }
+  if (value != expected) {
+    char line[80];
+    snprintf(line, sizeof line, "record %08x, expected %08x", (unsigned)value, (unsigned)expected);
+    return selftest_note(line);
+  }
+  m.st.next_read++;
+  if (m.st.busy)
+    m.st.reads_running++;
+  return 1;
 }
 
-int tak_model_commit_seen(int gen, int tag)
->>>>>>> stdv
+/* Calls on the working instance */
+
+static int take_seen_commit(int gen, int tag)
 {
   int i;
   for (i = 0; i < m.waiting_count; i++)
@@ -1651,7 +1714,7 @@ static uint32_t read_register(uint32_t addr)
   case 0x00C: {
     /* E reads 0 while it is not known, and a drained stop has already forgotten it */
     int known = m.expected_valid && (m.run || !stop_drained());
-    return ((uint32_t)m.pending_valid << 1) | ((uint32_t)st.busy << 7) | ((uint32_t)m.active.gen << 8) |
+    return ((uint32_t)m.pending_valid << 1) | ((uint32_t)m.st.busy << 7) | ((uint32_t)m.active.gen << 8) |
            ((uint32_t)m.generation << 16) | ((uint32_t)(known ? m.expected_tag : 0) << 24);
   }
   case 0x010:
@@ -1679,18 +1742,18 @@ static uint32_t read_register(uint32_t addr)
   case 0x03C:
     return m.active.mode1;
   case 0x0E0:
-    return st.first | (st.count << 16);
+    return m.st.first | (m.st.count << 16);
   case 0x0E4:
-    return st.current | ((uint32_t)st.busy << 16) | ((uint32_t)st.done << 17) |
-           ((uint32_t)st.pass << 18) | ((uint32_t)st.refused << 19) | ((uint32_t)st.aborted << 20) |
-           ((uint32_t)st.lost << 21);
+    return m.st.current | ((uint32_t)m.st.busy << 16) | ((uint32_t)m.st.done << 17) |
+           ((uint32_t)m.st.pass << 18) | ((uint32_t)m.st.refused << 19) | ((uint32_t)m.st.aborted << 20) |
+           ((uint32_t)m.st.lost << 21);
   case 0x0E8:
-    return st.errors;
+    return m.st.errors;
   case 0x0EC:
     /* the next record only when it must still be kept */
-    if (st.started && !st.busy && !st.drained && st.next_read < st.ended_total &&
-        st.next_read < SELFTEST_FIFO)
-      return selftest_word(&st.list[st.next_read]);
+    if (m.st.started && !m.st.busy && !m.st.drained && m.st.next_read < m.st.ended_total &&
+        m.st.next_read < SELFTEST_FIFO)
+      return selftest_word(&m.st.records.items[m.st.next_read]);
     return 0;
   default:
     return 0;
@@ -1783,6 +1846,7 @@ static void free_queues(model_state *state)
     free(state->layer[l].fifo.items);
   free(state->tracks.items);
   free(state->mon.items);
+  free(state->st.records.items);
 }
 
 /* A copy of the working state with queues of its own */
@@ -1801,6 +1865,7 @@ static void add_instance(void)
     QUEUE_COPY(&copy->layer[l].fifo, &m.layer[l].fifo, in_word);
   QUEUE_COPY(&copy->tracks, &m.tracks, track_entry);
   QUEUE_COPY(&copy->mon, &m.mon, mon_entry);
+  QUEUE_COPY(&copy->st.records, &m.st.records, selftest_record);
   instance_count++;
 }
 
@@ -1833,6 +1898,7 @@ static void clear_queue_fields(model_state *state)
     memset(&state->layer[l].fifo, 0, sizeof state->layer[l].fifo);
   memset(&state->tracks, 0, sizeof state->tracks);
   memset(&state->mon, 0, sizeof state->mon);
+  memset(&state->st.records, 0, sizeof state->st.records);
   state->kept_tags = 0;
 }
 
@@ -1845,7 +1911,8 @@ static int same_state(const model_state *a, const model_state *b)
   for (l = 0; l < LAYERS; l++)
     if (!QUEUE_SAME(&a->layer[l].fifo, &b->layer[l].fifo, in_word))
       return 0;
-  if (!QUEUE_SAME(&a->tracks, &b->tracks, track_entry) || !QUEUE_SAME(&a->mon, &b->mon, mon_entry))
+  if (!QUEUE_SAME(&a->tracks, &b->tracks, track_entry) || !QUEUE_SAME(&a->mon, &b->mon, mon_entry) ||
+      !QUEUE_SAME(&a->st.records, &b->st.records, selftest_record))
     return 0;
   memcpy(&left, a, sizeof left);
   memcpy(&right, b, sizeof right);
@@ -2025,22 +2092,34 @@ void tak_model_mon_pop(uint32_t *word, int *last)
   EVERY_INSTANCE(pop_mon(word, last));
 }
 
-int tak_model_track_avail(void)
+static size_t tracks_queued(const model_state *state)
+{
+  return QUEUE_COUNT(&state->tracks);
+}
+
+static size_t mon_queued(const model_state *state)
+{
+  return QUEUE_COUNT(&state->mon);
+}
+
+/* Largest count over the instances */
+static int most_queued(size_t (*queued)(const model_state *))
 {
   int index, most = 0;
   for (index = 0; index < instance_count; index++)
-    if ((int)QUEUE_COUNT(&instance(index)->tracks) > most)
-      most = (int)QUEUE_COUNT(&instance(index)->tracks);
+    if ((int)queued(instance(index)) > most)
+      most = (int)queued(instance(index));
   return most;
+}
+
+int tak_model_track_avail(void)
+{
+  return most_queued(tracks_queued);
 }
 
 int tak_model_mon_avail(void)
 {
-  int index, most = 0;
-  for (index = 0; index < instance_count; index++)
-    if ((int)QUEUE_COUNT(&instance(index)->mon) > most)
-      most = (int)QUEUE_COUNT(&instance(index)->mon);
-  return most;
+  return most_queued(mon_queued);
 }
 
 int tak_model_blocked(void)
@@ -2074,6 +2153,15 @@ int tak_model_irq(void)
 }
 
 /* Checks against every instance */
+
+/* The instances that matched stay, or every instance when none did */
+static int keep_matched(const int keep[INSTANCES], int matched)
+{
+  if (matched > 0)
+    keep_instances(keep);
+  merge_instances();
+  return matched;
+}
 
 static void clear_sticky(uint32_t word[8], uint32_t mask)
 {
@@ -2114,10 +2202,7 @@ int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignor
     swap_instance(index);
     matched += keep[index];
   }
-  if (matched > 0)
-    keep_instances(keep);
-  merge_instances();
-  return matched;
+  return keep_matched(keep, matched);
 }
 
 int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last)
@@ -2144,10 +2229,7 @@ int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expecte
     swap_instance(index);
     matched += keep[index];
   }
-  if (matched > 0)
-    keep_instances(keep);
-  merge_instances();
-  return matched;
+  return keep_matched(keep, matched);
 }
 
 int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)
@@ -2178,8 +2260,8 @@ void tak_model_set_pattern(int address, const uint32_t words[8], int enable)
   if (address < 0 || address >= PATTERNS)
     return;
   for (l = 0; l < LAYERS; l++)
-    m.pattern[address][l] = words[l] & 0x3FFFFu;
-  m.enabled[address] = enable != 0;
+    tables.pattern[address][l] = words[l] & 0x3FFFFu;
+  tables.enabled[address] = enable != 0;
 }
 
 void tak_model_set_copy(int address, const uint32_t words[8])
@@ -2188,7 +2270,7 @@ void tak_model_set_copy(int address, const uint32_t words[8])
   if (address < 0 || address >= PATTERNS)
     return;
   for (l = 0; l < LAYERS; l++)
-    m.copy[address][l] = words[l] & 0x3FFFFu;
+    tables.copy[address][l] = words[l] & 0x3FFFFu;
 }
 
 int tak_model_copy(int address, uint32_t words[8])
@@ -2197,7 +2279,7 @@ int tak_model_copy(int address, uint32_t words[8])
   if (address < 0 || address >= PATTERNS)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    words[l] = m.copy[address][l];
+    words[l] = tables.copy[address][l];
   return !copy_zero(address);
 }
 
@@ -2205,171 +2287,78 @@ int tak_model_copy(int address, uint32_t words[8])
 
 void tak_model_selftest_hold(int hold)
 {
-  st.hold = hold != 0;
+  EVERY_INSTANCE(hold_selftest(hold));
 }
 
 int tak_model_selftest_busy(void)
 {
-  return st.busy;
+  return m.st.busy;
 }
 
 int tak_model_selftest_total(void)
 {
-  return st.started ? (int)st.total : 0;
+  return m.st.started ? (int)QUEUE_COUNT(&m.st.records) : 0;
 }
 
 int tak_model_selftest_checks(void)
 {
-  return st.started ? st.checks : 0;
+  return m.st.started ? m.st.checks : 0;
 }
 
 int tak_model_selftest_skips(void)
 {
-  return st.started ? st.skips : 0;
+  return m.st.started ? m.st.skips : 0;
 }
 
 int tak_model_selftest_fired_others(void)
 {
-  return st.started ? st.fired_others : 0;
+  return m.st.started ? m.st.fired_others : 0;
 }
 
 int tak_model_selftest_before(int address)
 {
-  return st.started && address >= 0 ? (int)selftest_before((uint32_t)address) : 0;
+  return m.st.started && address >= 0 ? (int)selftest_before((uint32_t)address) : 0;
 }
 
 uint32_t tak_model_selftest_record_word(int index)
 {
-  if (!st.started || index < 0 || (size_t)index >= st.total)
+  if (!m.st.started || index < 0 || (size_t)index >= QUEUE_COUNT(&m.st.records))
     return 0;
-  return selftest_word(&st.list[index]);
+  return selftest_word(&m.st.records.items[index]);
 }
 
 const char *tak_model_selftest_message(void)
 {
-  return st.message;
+  return selftest_message;
 }
 
-/* A reason for rejecting a value, appended to the message. The expected value is shown only where
-   there is one. */
-static int selftest_note(const char *text)
+/* Instance 0 is checked last, so when no instance allows the value the message is its own */
+static int selftest_check(int (*check)(uint32_t, uint32_t), uint32_t first, uint32_t second)
 {
-  size_t used = strlen(st.message);
-  snprintf(st.message + used, sizeof st.message - used, "%s%s", used ? "; " : "", text);
-  return 0;
+  int keep[INSTANCES];
+  int index, matched = 0;
+
+  for (index = instance_count - 1; index >= 0; index--) {
+    swap_instance(index);
+    keep[index] = check(first, second);
+    swap_instance(index);
+    matched += keep[index];
+  }
+  return keep_matched(keep, matched) > 0;
 }
 
-static int selftest_fail(const char *text, uint32_t got, uint32_t expected)
+static int record_check(uint32_t value, uint32_t unused)
 {
-  char line[160];
-  snprintf(line, sizeof line, "%s %u, expected %u", text, (unsigned)got, (unsigned)expected);
-  return selftest_note(line);
+  (void)unused;
+  return read_record(value);
 }
 
-/* SELFTEST_STATUS and SELFTEST_ERRORS as read once busy has cleared. The outcome is checked
-   against what the specification allows, and the model then takes the block's current address. */
 int tak_model_selftest_end(uint32_t status, uint32_t errors)
 {
-  uint32_t current = status & 0x1FFFu, end;
-  int busy = (int)((status >> 16) & 1), done = (int)((status >> 17) & 1);
-  int pass = (int)((status >> 18) & 1), refused = (int)((status >> 19) & 1);
-  int aborted = (int)((status >> 20) & 1), lost = (int)((status >> 21) & 1);
-  int ok = 1;
-  size_t kept;
-
-  st.message[0] = 0;
-  if (!st.busy)
-    return selftest_note("no self-test was started in the model");
-  end = st.run_first + st.run_count;
-  if (busy)
-    ok = selftest_note("busy still set");
-  if (status & 0xFFC0E000u)
-    ok = selftest_note("reserved bits set");
-  if (done == aborted)
-    ok = selftest_note("not exactly one of done and aborted set");
-  if (aborted && !st.abort_requested)
-    ok = selftest_note("aborted with no flush or run write");
-  if (done && current != end)
-    ok = selftest_fail("current address after done", current, end);
-  if (aborted && (current < st.run_first || current >= end))
-    ok = selftest_note("current address after an abort outside the range");
-  if (current < st.run_first || current > end)
-    current = done ? end : st.run_first;
-  kept = selftest_before(done ? end : current);
-  if (errors != selftest_saturate(kept))
-    ok = selftest_fail("error count", errors, selftest_saturate(kept));
-  if (pass != (done && kept == 0))
-    ok = selftest_fail("pass", (uint32_t)pass, (uint32_t)(done && kept == 0));
-  if (refused != st.refused)
-    ok = selftest_fail("refused", (uint32_t)refused, (uint32_t)st.refused);
-  if (st.next_read > kept)
-    ok = selftest_fail("records read while busy, beyond the records below the current address",
-                       (uint32_t)st.next_read, (uint32_t)kept);
-  if (st.reads_running == 0 || kept <= SELFTEST_FIFO) {
-    if (lost != (kept > SELFTEST_FIFO))
-      ok = selftest_fail("lost", (uint32_t)lost, (uint32_t)(kept > SELFTEST_FIFO));
-  }
-
-  st.busy = 0;
-  st.done = done;
-  st.aborted = !done;
-  st.pass = done && kept == 0;
-  st.current = done ? end : current;
-  st.errors = selftest_saturate(kept);
-  st.lost = lost;
-  st.ended_total = kept;
-  if (kept > 0)
-    m.sticky |= BIT(F_SELFTEST_ERR);
-  return ok;
+  return selftest_check(end_selftest, status, errors);
 }
 
-/* One SELFTEST_RECORD read. While the run goes on a read gives the next record or 0. After the
-   end the FIFO gives the next kept record until the first 0, and that read settles how many were
-   kept. */
 int tak_model_selftest_record(uint32_t value)
 {
-  int valid = (int)(value >> 31);
-  uint32_t expected;
-
-  st.message[0] = 0;
-  if (valid && (value & 0x7C000000u))
-    return selftest_note("reserved bits set");
-  if (!st.started || st.drained) {
-    if (value != 0)
-      return selftest_note(st.started ? "a record after the FIFO read empty" : "a record with no run");
-    return 1;
-  }
-  if (!valid) {
-    size_t least = st.ended_total < SELFTEST_FIFO ? st.ended_total : SELFTEST_FIFO;
-    int ok = 1;
-    if (value != 0)
-      return selftest_note("bit 31 clear but the word is not 0");
-    if (st.busy)
-      return 1;
-    st.drained = 1;
-    if (st.next_read < least)
-      ok = selftest_fail("records kept", (uint32_t)st.next_read, (uint32_t)least);
-    if (st.lost != (st.next_read < st.ended_total))
-      ok = selftest_fail("lost against the records kept", (uint32_t)st.lost,
-                         (uint32_t)(st.next_read < st.ended_total));
-    return ok;
-  }
-  if (st.next_read >= st.total)
-    return selftest_note("a record beyond every record of the range");
-  expected = selftest_word(&st.list[st.next_read]);
-  if (!st.busy) {
-    if (st.next_read >= st.ended_total)
-      return selftest_note("a record of an address at or above the current address");
-    if (st.next_read >= st.reads_running + SELFTEST_FIFO)
-      return selftest_note("more records kept than reads while busy and the FIFO allow");
-  }
-  if (value != expected) {
-    char line[80];
-    snprintf(line, sizeof line, "record %08x, expected %08x", (unsigned)value, (unsigned)expected);
-    return selftest_note(line);
-  }
-  st.next_read++;
-  if (st.busy)
-    st.reads_running++;
-  return 1;
+  return selftest_check(record_check, value, 0);
 }

@@ -120,7 +120,9 @@ int tak_model_copy(int address, uint32_t words[8]);
    An accepted start lists every record of the range at once. tak_model_selftest_end takes
    SELFTEST_STATUS and SELFTEST_ERRORS once busy has cleared, and tak_model_selftest_record every
    SELFTEST_RECORD read. Both return 1 when the value is one that the specification allows, and
-   otherwise 0 with the reason in tak_model_selftest_message. */
+   otherwise 0 with the reason in tak_model_selftest_message. Every instance keeps its own
+   self-test, the two checks drop the instances that do not allow the value, and the calls below
+   read instance 0. */
 void tak_model_selftest_hold(int hold);
 int tak_model_selftest_busy(void);
 int tak_model_selftest_end(uint32_t status, uint32_t errors);

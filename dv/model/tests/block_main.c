@@ -1190,6 +1190,58 @@ static void test_resume_outcomes(void)
   tak_model_init(1, 512);
 }
 
+/* Self-test registers and records live in every outcome. A run before the fork is read after it,
+   a second run goes on in both, and a flush that makes the outcomes equal merges them. */
+static void test_selftest_outcomes(void)
+{
+  const char *name = "self-test in two outcomes";
+  static const int words[8] = {20, 21, 22, 23, 24, 25, 26, 27};
+  const uint32_t err = 1u << 19, missing = 0x81000028u;
+  const uint32_t start40 = (1u << 31) | (2u << 16) | 40u, start40_one = (1u << 31) | (1u << 16) | 40u;
+  uint32_t upset[8];
+  int l;
+
+  setup();
+  commit(0x00109008, 0x01000000, 0, 0);
+  load_pattern(40, words);
+  for (l = 0; l < 8; l++)
+    upset[l] = (uint32_t)words[l] + (l == 3);
+  tak_model_set_pattern(40, upset, 1);
+  tak_model_reg_write(0x0E0, start40);
+  check(name, tak_model_selftest_total() == 1, "one record before the fork");
+  check(name, tak_model_selftest_end((1u << 17) | 42u, 1) == 1, "first run ends");
+
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 4, NULL, NULL, 0, 0);
+  tak_model_reg_write(0x008, 0);
+  tak_model_fork_at_run(1);
+  tak_model_reg_write(0x008, 1);
+  tak_model_fork_at_run(0);
+  tak_model_reg_write(0x008, 0);
+  check(name, tak_model_instances() == 2, "run set after a drained stop forks");
+  check(name, offer_end(4, 0, err, 0, 0) == 2, "SELFTEST_ERR in the end-event word of both");
+  check(name, tak_model_selftest_record(missing) == 1 && tak_model_selftest_record(0) == 1,
+        "record of the first run read in both");
+  check(name, tak_model_instances() == 2, "both outcomes kept by the record reads");
+  check(name, tak_model_selftest_record(missing) == 0, "a second read of the record refused");
+
+  tak_model_reg_write(0x010, err);
+  tak_model_reg_write(0x0E0, start40_one);
+  check(name, offer_reg(0x0E4, (1u << 16) | 40u) == 2, "second run busy in both");
+  check(name, tak_model_selftest_end((1u << 17) | 41u, 1) == 1 && tak_model_instances() == 2,
+        "second run ends in both");
+  check(name, offer_reg(0x010, err) == 2, "STICKY of both");
+  tak_model_flush();
+  check(name, tak_model_instances() == 1, "equal after the flush, so merged");
+  expect_reg(name, 0x0E4, (1u << 17) | 41u);
+  expect_reg(name, 0x0E8, 1);
+  check(name, tak_model_selftest_record(missing) == 1 && tak_model_selftest_record(0) == 1,
+        "record of the second run");
+  expect_idle(name);
+  tak_model_init(1, 512);
+}
+
 int main(void)
 {
   test_road_fires();
@@ -1213,6 +1265,7 @@ int main(void)
   test_required_and_order();
   test_commit_resolution();
   test_resume_outcomes();
+  test_selftest_outcomes();
   printf("whole-block events: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
 }

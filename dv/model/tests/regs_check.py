@@ -79,7 +79,8 @@ def pairs(rtl):
     for register in ["ID", "BUILD", "CTRL", "STATUS", "STICKY", "IRQ_MASK", "FREEZE_MASK",
                      "TIMEOUT", "MODE0", "MODE1", "COMMIT", "SIZES", "PEND_MODE0", "PEND_MODE1",
                      "ACT_MODE0", "ACT_MODE1", "CHECK_CTRL", "CHECK_STATUS", "CHECK_RESULT",
-                     "SPY_CTRL", "SPY_STATUS", "SPY_ADDR", "SPY_DATA"]:
+                     "SPY_CTRL", "SPY_STATUS", "SPY_ADDR", "SPY_DATA", "SELFTEST_CTRL",
+                     "SELFTEST_STATUS", "SELFTEST_ERRORS", "SELFTEST_RECORD"]:
         add(f"TAK_REG_{register}", rtl.value(f"TAK_R_{register}"), f"TAK_R_{register}")
     for k in range(rtl.value("TAK_LAYERS")):
         add(f"TAK_REG_CHECK_WORD({k})", rtl.value("TAK_R_CHECK_WORD0") + 4 * k, "TAK_R_CHECK_WORD0")
@@ -102,7 +103,7 @@ def pairs(rtl):
     # Flags
     event = ["PARITY", "TAG_AHEAD", "TAG_BAD", "TAG_BEHIND", "TIMEOUT", "HIT_CAP", "UPSTREAM",
              "JOIN_DROP", "SS_RANGE", "ROAD_HITS", "COMB_CAP", "FIT_SAT", "FLUSHED"]
-    sticky = ["LOAD_HOLE", "LOAD_FORMAT", "CHECK_OVF"]
+    sticky = ["LOAD_HOLE", "LOAD_FORMAT", "CHECK_OVF", "SELFTEST_ERR"]
     for name in event + sticky:
         add(f"TAK_FLAG_{name}", rtl.value(f"TAK_F_{name}"), f"TAK_F_{name}")
     add("TAK_EVENT_FLAGS", rtl.value("TAK_EVENT_FLAGS"), "TAK_EVENT_FLAGS")
@@ -135,6 +136,22 @@ def pairs(rtl):
     add("TAK_SPY_CTRL_RELEASE", rtl.bit("TAK_SPYC_RELEASE"), "TAK_SPYC_RELEASE")
     add("TAK_SPY_ADDR_ENTRY_MASK", rtl.mask("TAK_SPYA_POS"), "TAK_SPYA_POS")
     field("TAK_SPY_ADDR_WORD", "TAK_SPYA_WORD")
+
+    # Bank self-test
+    field("TAK_SELFTEST_CTRL_FIRST", "TAK_STC_FIRST")
+    field("TAK_SELFTEST_CTRL_COUNT", "TAK_STC_COUNT")
+    add("TAK_SELFTEST_CTRL_START", rtl.bit("TAK_STC_START"), "TAK_STC_START")
+    add("TAK_SELFTEST_STATUS_CURRENT_MASK", rtl.mask("TAK_STS_CURRENT"), "TAK_STS_CURRENT")
+    for name in ["BUSY", "DONE", "PASS", "REFUSED", "ABORTED", "LOST"]:
+        add(f"TAK_SELFTEST_STATUS_{name}", rtl.bit(f"TAK_STS_{name}"), f"TAK_STS_{name}")
+    add("TAK_SELFTEST_ERRORS_MASK", rtl.mask("TAK_STE_COUNT"), "TAK_STE_COUNT")
+    add("TAK_SELFTEST_RECORD_A_MASK", rtl.mask("TAK_STR_A"), "TAK_STR_A")
+    field("TAK_SELFTEST_RECORD_B", "TAK_STR_B")
+    field("TAK_SELFTEST_RECORD_KIND", "TAK_STR_KIND")
+    add("TAK_SELFTEST_RECORD_VALID", rtl.bit("TAK_STR_VALID"), "TAK_STR_VALID")
+    add("TAK_SELFTEST_KIND_MISSING", rtl.value("TAK_STK_MISSING"), "TAK_STK_MISSING")
+    add("TAK_SELFTEST_KIND_EXTRA", rtl.value("TAK_STK_EXTRA"), "TAK_STK_EXTRA")
+    add("TAK_SELFTEST_RECORDS", rtl.value("TAK_ST_RECORDS"), "TAK_ST_RECORDS")
 
     # Hit words
     add("TAK_HIT_COORD_MASK", rtl.mask("TAK_HIT_COORD"), "TAK_HIT_COORD")
