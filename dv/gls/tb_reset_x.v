@@ -40,16 +40,21 @@ module tb_reset_x #(
   localparam COUNTERS = 23;
 
   // expected register values
-  localparam [31:0] ID_VALUE = 32'h5441_4B10;
+  localparam [31:0] ID_VALUE = 32'h5441_4B11;
   localparam [31:0] BUILD_VALUE = (BANK_PATTERNS << 8) | NUM_BANKS;
   localparam [31:0] SIZES_VALUE = (256 << 20) | (256 << 8) | 8;
   localparam [31:0] UPSTREAM_FLAG = 32'h0000_0040;
-  localparam [31:0] STICKY_ALL = 32'h0007_1FFF;
+  localparam [31:0] STICKY_ALL = 32'h000F_1FFF;
   localparam [31:0] FLUSHED_FLAG = 32'h0000_1000;
   localparam [31:0] CHECK_REFUSED = 32'h0004_0000;
   localparam [31:0] CHECK_DONE = 32'h0002_0000;
   localparam [31:0] CHECK_BUSY = 32'h0001_0000;
   localparam [31:0] RESULT_VALID = 32'h8000_0000;
+  localparam [31:0] COPY_WALK = 32'h0000_0040;
+
+  // copy walk after the port reset, N to N + 4 cycles
+  localparam WALK_CYCLES = NUM_BANKS * BANK_PATTERNS;
+  localparam WALK_SLACK = 4;
 
   // modes of the later bursts, as in the traffic generator
   localparam [31:0] MODE0_SHARE = 32'h0710_F007;
@@ -169,6 +174,7 @@ module tb_reset_x #(
   integer reset_edges = 0;
   integer cycle = 0;
   integer read_wait = 0;
+  integer read_accepted = 0;
 
   // Failure report
   task fail(input [TEXT_BITS-1:0] text);
@@ -198,6 +204,8 @@ module tb_reset_x #(
     end
   endtask
 
+  reg [TEXT_BITS-1:0] text_walk;
+
   // Control outputs, checked for 0 or 1 on every cycle from the end of reset:
   //   s_hit_tready[7:0], m_track_tvalid, m_track_tlast, m_mon_tvalid, m_mon_tlast,
   //   s_load_tready, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
@@ -221,6 +229,12 @@ module tb_reset_x #(
       check_known("s_axil_arready", s_axil_arready);
       check_known("s_axil_rvalid", s_axil_rvalid);
       check_known("irq", irq);
+      if (cycle < WALK_CYCLES && s_load_tready === 1'b1) begin
+        $sformat(text_walk, "s_load_tready high %0d cycles after the reset, during the copy walk",
+                 cycle);
+        fail(text_walk);
+      end
+      if (s_axil_arvalid && s_axil_arready === 1'b1) read_accepted = cycle;
       cycle = cycle + 1;
     end else begin
       // One reset edge has passed, so the reset values must show.
@@ -673,15 +687,34 @@ module tb_reset_x #(
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
     read_traffic;
 
-    // reset, released together with the first read
+    // Reset, released together with the first read. The tables are offered at once, so the copy
+    // walk must hold them.
     repeat (reset_cycles) @(posedge clk);
     rst_n <= 1'b1;
+    load_limit = marks[MARK_LOAD];
     expect_read(ID_OFFSET, ID_VALUE, "ID");
     $display("tb_reset_x: ID read accepted %0d cycles after reset", read_wait);
     expect_read(SIZES_OFFSET, SIZES_VALUE, "SIZES");
     expect_read(BUILD_OFFSET, BUILD_VALUE, "BUILD");
 
-    load_limit = marks[MARK_LOAD];
+    // copy walk
+    value = COPY_WALK;
+    while (value[6] !== 1'b0) begin
+      axil_read(STATUS_OFFSET, value);
+      if (value[6] === 1'b0 && read_accepted < WALK_CYCLES) begin
+        $sformat(text, "STATUS[6] clear on a read accepted %0d cycles after the reset, walk of %0d",
+                 read_accepted, WALK_CYCLES);
+        fail(text);
+      end
+      if (value[6] !== 1'b0 && read_accepted > WALK_CYCLES + WALK_SLACK) begin
+        $sformat(text, "STATUS %08h on a read accepted %0d cycles after the reset, walk of %0d",
+                 value, read_accepted, WALK_CYCLES);
+        fail(text);
+      end
+    end
+    $display("tb_reset_x: copy walk ended by cycle %0d, %0d patterns, %0d tables beats taken",
+             read_accepted, WALK_CYCLES, load_position);
+
     while (load_position < load_limit) begin
       if (cycle > WATCHDOG_CYCLES) fail("tables not loaded");
       @(posedge clk);

@@ -1447,7 +1447,8 @@
     end
   endtask
 
-  // A transfer on every port at the first clock edge with rst_n high
+  // A transfer on every port at the first clock edge with rst_n high, and on s_load once the copy
+  // walk has ended
   task automatic test_reset_first(); /*verilator no_inline_task*/
     bit [11:0] registers[2] = '{`TAK_R_TIMEOUT, `TAK_R_MODE0};
     bit [31:0] values[2] = '{32'd3000, 32'h0012_3007};
@@ -1492,10 +1493,6 @@
         if (lane_first_accept[l] != release_cycle)
           sb.error($sformatf("s_hit lane %0d: first word after the reset taken at cycle %0d, reset ended at %0d", l,
                              lane_first_accept[l], release_cycle));
-      while (load_first_accept < 0) @(posedge clk);
-      if (load_first_accept != release_cycle)
-        sb.error($sformatf("s_load: first beat after the reset taken at cycle %0d, reset ended at %0d", load_first_accept,
-                           release_cycle));
       $display("reset ended at cycle %0d: write taken %0d cycles later, read %0d cycles later, reads %08x",
                release_cycle, axi_accept_cycle[id] - release_cycle, axi_read_accept_cycle[id] - release_cycle, axi_result[id]);
       if (axi_read_accept_cycle[id] <= axi_accept_cycle[id] && axi_result[id] != reset_values[round])
@@ -1505,6 +1502,8 @@
         sb.error($sformatf("register %03x read after its first write after the reset gives %08x, expected %08x",
                            registers[round], axi_result[id], values[round]));
       expect_reg(registers[round], values[round], 32'hFFFF_FFFF, "register written in the first cycle after the reset");
+      check_walk(release_cycle, "reset_first");
+      check_load_after_walk(release_cycle, "reset_first");
 
       // The event whose first words were taken at the first edge is dropped
       // at the port with run clear, then the next events run

@@ -2877,7 +2877,7 @@
   endtask
 
   // ID and SIZES as the register table gives them, the same on every build
-  localparam bit [31:0] ID_RELEASE = 32'h5441_4B10;
+  localparam bit [31:0] ID_RELEASE = 32'h5441_4B11;
   localparam bit [31:0] SIZES_VALUE = {12'd256, 12'd256, 8'd8};
 
   task automatic check_version(string when);
@@ -2897,8 +2897,8 @@
 
   task automatic test_diag_version(); /*verilator no_inline_task*/
     max_cycles = 1000000;
-    if (ID_RELEASE[31:8] != {"T", "A", "K"} || ID_RELEASE[7:4] != 4'd1 || ID_RELEASE[3:0] != 4'd0)
-      $fatal(1, "TEST FAILED: the testbench's ID value does not spell TAK release 1.0");
+    if (ID_RELEASE[31:8] != {"T", "A", "K"} || ID_RELEASE[7:4] != 4'd1 || ID_RELEASE[3:0] != 4'd1)
+      $fatal(1, "TEST FAILED: the testbench's ID value does not spell TAK release 1.1");
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
     check_version("after the port reset");

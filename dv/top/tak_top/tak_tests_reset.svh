@@ -290,16 +290,12 @@
     return 32'h5A00_0000 | (round << 16);
   endfunction
 
-  // Every port took its transfer at the first edge with rst_n high
+  // Every port but s_load took its transfer at the first edge with rst_n high
   task automatic check_first_transfers(string source, int round, int axi_id, longint first);
     for (int l = 0; l < 8; l++)
       if (lane_first_accept[l] != first)
         sb.error($sformatf("%s round %0d: s_hit lane %0d took its first word at cycle %0d, first cycle %0d", source,
                            round, l, lane_first_accept[l], first));
-    while (load_first_accept < 0 && cycle < first + 2000) @(posedge clk);
-    if (load_first_accept != first)
-      sb.error($sformatf("%s round %0d: s_load took its first beat at cycle %0d, first cycle %0d", source, round,
-                         load_first_accept, first));
     axi_wait(axi_id);
     if (axi_accept_cycle[axi_id] != first)
       sb.error($sformatf("%s round %0d: AXI4-Lite %0s taken at cycle %0d, first cycle %0d", source, round,
@@ -318,6 +314,10 @@
       end
       default: ;
     endcase
+
+    // s_load waits for the copy walk
+    check_walk(first, $sformatf("%s round %0d", source, round));
+    check_load_after_walk(first, $sformatf("%s round %0d", source, round));
   endtask
 
   task automatic reset_at(int moment, int round, int length);

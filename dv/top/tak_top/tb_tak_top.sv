@@ -311,6 +311,7 @@ module tb_tak_top;
   bit        count_backpressure = 0;
   int        reset_request = 0;
   longint    reset_release_cycle = 0;
+  longint    walk_reported = -1;
   int        reset_left = 0;
   bit        model_ready = 0;
   bit        verbose = 0;
@@ -462,6 +463,13 @@ module tb_tak_top;
       end
       if (s_load_tready && rst_n && tb_run && cycle > run_set_cycle + 8)
         sb.error($sformatf("cycle %0d: s_load tready with run set", cycle));
+
+      // Copy walk after every port reset, at least N cycles from the first edge with rst_n high
+      if (s_load_tready && rst_n && cycle < reset_release_cycle + PATTERNS && walk_reported != reset_release_cycle) begin
+        walk_reported = reset_release_cycle;
+        sb.error($sformatf("cycle %0d: s_load tready %0d cycles after the reset, inside the copy walk of %0d", cycle,
+                           cycle - reset_release_cycle, PATTERNS));
+      end
 
       // AXI4-Lite
       if (!rst_n && (axi_state == AXI_WRITE_RESP || axi_state == AXI_READ_DATA ||
@@ -762,6 +770,36 @@ module tb_tak_top;
     reset_request = length;
     while (reset_request != 0 || reset_left != 0) @(posedge clk);
     @(posedge clk);
+  endtask
+
+  // The copy walk ends N to N + 4 cycles after the first edge with rst_n high. STATUS[6] must read
+  // 1 on a read taken before N and 0 on one taken after N + 4, and s_load then takes a waiting
+  // beat in the next cycle.
+  localparam int WALK_SLACK = 4;
+
+  task automatic check_walk(longint first, string name); /*verilator no_inline_task*/
+    bit [31:0] value;
+    longint accepted;
+    do begin
+      int id = axi_submit(0, `TAK_R_STATUS, 0);
+      axi_wait(id);
+      value = axi_result[id];
+      accepted = axi_accept_cycle[id];
+      if (!value[6] && accepted < first + PATTERNS)
+        sb.error($sformatf("%s: STATUS %08x read %0d cycles after the reset, the copy walk of %0d over", name, value,
+                           accepted - first, PATTERNS));
+      if (value[6] && accepted > first + PATTERNS + WALK_SLACK)
+        sb.error($sformatf("%s: STATUS %08x read %0d cycles after the reset, the copy walk of %0d still busy", name,
+                           value, accepted - first, PATTERNS));
+    end while (value[6] && accepted <= first + PATTERNS + WALK_SLACK);
+  endtask
+
+  task automatic check_load_after_walk(longint first, string name); /*verilator no_inline_task*/
+    while (load_first_accept < 0 && cycle < first + PATTERNS + 2000) @(posedge clk);
+    if (load_first_accept < first + PATTERNS || load_first_accept > first + PATTERNS + WALK_SLACK + 1)
+      sb.error($sformatf("%s: s_load took its first beat %0d cycles after the reset, the copy walk takes %0d to %0d",
+                         name, load_first_accept < 0 ? -1 : load_first_accept - first, PATTERNS,
+                         PATTERNS + WALK_SLACK));
   endtask
 
   task automatic load(load_beat_t beats[$]);
