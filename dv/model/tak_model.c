@@ -185,6 +185,7 @@ typedef struct {
   uint32_t first, count;
   int busy, done, pass, refused, aborted, lost;
   uint32_t current, errors;
+  int refused_busy;
   int hold;
   int abort_requested;
   int started;
@@ -1184,9 +1185,11 @@ static void selftest_write(uint32_t data)
   m.st.aborted = 0;
   if (!accepted) {
     m.st.refused = 1;
+    m.st.refused_busy |= m.st.busy;
     return;
   }
   m.st.refused = 0;
+  m.st.refused_busy = 0;
   m.st.busy = 1;
   m.st.lost = 0;
   m.st.errors = 0;
@@ -1239,7 +1242,7 @@ static int end_selftest(uint32_t status, uint32_t errors)
   int busy = (int)((status >> 16) & 1), done = (int)((status >> 17) & 1);
   int pass = (int)((status >> 18) & 1), refused = (int)((status >> 19) & 1);
   int aborted = (int)((status >> 20) & 1), lost = (int)((status >> 21) & 1);
-  int ok = 1;
+  int ok = 1, cleared;
   size_t kept;
 
   selftest_message[0] = 0;
@@ -1250,7 +1253,14 @@ static int end_selftest(uint32_t status, uint32_t errors)
     ok = selftest_note("busy still set");
   if (status & 0xFFC0E000u)
     ok = selftest_note("reserved bits set");
-  if (done == aborted)
+
+  /* A start refused while busy may take effect after the end and clear done, pass and aborted.
+     The current address then tells the two ends apart, since an abort leaves it below F + K. */
+  cleared = m.st.refused_busy && refused && !done && !aborted && !pass;
+  if (cleared) {
+    done = current == end;
+    aborted = !done;
+  } else if (done == aborted)
     ok = selftest_note("not exactly one of done and aborted set");
   if (aborted && !m.st.abort_requested)
     ok = selftest_note("aborted with no flush or run write");
@@ -1263,7 +1273,7 @@ static int end_selftest(uint32_t status, uint32_t errors)
   kept = selftest_before(done ? end : current);
   if (errors != selftest_saturate(kept))
     ok = selftest_fail("error count", errors, selftest_saturate(kept));
-  if (pass != (done && kept == 0))
+  if (!cleared && pass != (done && kept == 0))
     ok = selftest_fail("pass", (uint32_t)pass, (uint32_t)(done && kept == 0));
   if (refused != m.st.refused)
     ok = selftest_fail("refused", (uint32_t)refused, (uint32_t)m.st.refused);
@@ -1276,9 +1286,9 @@ static int end_selftest(uint32_t status, uint32_t errors)
   }
 
   m.st.busy = 0;
-  m.st.done = done;
-  m.st.aborted = !done;
-  m.st.pass = done && kept == 0;
+  m.st.done = done && !cleared;
+  m.st.aborted = !done && !cleared;
+  m.st.pass = done && kept == 0 && !cleared;
   m.st.current = done ? end : current;
   m.st.errors = selftest_saturate(kept);
   m.st.lost = lost;

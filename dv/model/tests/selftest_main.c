@@ -583,6 +583,51 @@ static void test_port_reset(void)
   expect_value(name, "formal build, 16 addresses", tak_model_reg_read(SELFTEST_STATUS), BUSY);
 }
 
+/* A start refused while busy whose refusal takes effect after the end clears done, pass and
+   aborted, and the current address shows how the run ended */
+static void setup_refused(void)
+{
+  uint32_t words[8], other[8];
+
+  tak_model_init(1, 512);
+  make_word(words, 0x40, 0);
+  make_word(other, 0x41, 0);
+  load_pattern(20, words);
+  load_pattern(21, other);
+  load_pattern(22, words);
+  load_pattern(24, other);
+  tak_model_set_pattern(21, words, 1);
+  tak_model_set_pattern(24, words, 1);
+  start(20, 6);
+  start(20, 6);
+}
+
+static void test_refused_at_end(void)
+{
+  const char *name = "refused at the end";
+
+  setup_refused();
+  expect_allowed(name, tak_model_selftest_end(REFUSED | 26, 6));
+  expect_value(name, "status after the end", tak_model_reg_read(SELFTEST_STATUS), REFUSED | 26);
+  expect_value(name, "errors after the end", tak_model_reg_read(SELFTEST_ERRORS), 6);
+
+  setup_refused();
+  tak_model_reg_write(0x008, 1);
+  expect_allowed(name, tak_model_selftest_end(REFUSED | 22, 3));
+  expect_value(name, "status after the abort", tak_model_reg_read(SELFTEST_STATUS), REFUSED | 22);
+  expect_records(name, (uint32_t[]){record_word(2, 20, 21), record_word(2, 20, 24), record_word(1, 21, 0)}, 3);
+
+  setup_refused();
+  expect_rejected(name, tak_model_selftest_end(REFUSED | 22, 3));
+  setup_refused();
+  expect_rejected(name, tak_model_selftest_end(REFUSED | PASS | 26, 6));
+
+  tak_model_init(1, 512);
+  start(20, 6);
+  expect_rejected(name, tak_model_selftest_end(REFUSED | 26, 0));
+  tak_model_init(1, 512);
+}
+
 int main(void)
 {
   test_example();
@@ -590,6 +635,7 @@ int main(void)
   test_duplicates_and_copy();
   test_refusals();
   test_aborts();
+  test_refused_at_end();
   test_fifo();
   test_upsets_in_events();
   test_port_reset();
