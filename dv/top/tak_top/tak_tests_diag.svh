@@ -686,8 +686,10 @@
     expect_reg(`TAK_R_CHECK_RESULT, 32'h0, 32'hFFFF_FFFF, "CHECK_RESULT after the port reset");
     expect_reg(`TAK_R_STICKY, 32'h0, 32'hFFFF_FFFF, "STICKY after the port reset");
 
-    // Nothing is enabled until loaded again
+    // Refused during the copy walk, then nothing is enabled until loaded again
     write_check_words(words);
+    check_start_in_walk("after the port reset");
+    check_walk(reset_release_cycle, "after the port reset");
     check_run(8'h01, "after the port reset, nothing loaded", fired);
     if (fired != 0) sb.error("model fires patterns after the port reset");
     load_tables(NUM_BANKS * BANK_PATTERNS);
@@ -736,15 +738,17 @@
 
     // A one-cycle port reset while the check event enters the bank
     for (int delay = 0; delay < 12; delay++) begin
+      if (delay > 0) check_walk(reset_release_cycle, $sformatf("one-cycle reset %0d cycles behind the start", delay - 1));
       write_check_words(words);
       void'(axi_submit(1, `TAK_R_CHECK_CTRL, 32'h1FF));
       clocks(delay);
       port_reset(1);
 
-      // The start write may land before the reset or after it, on an empty bank
+      // The start write may land before the reset, which clears it, or after it, inside the copy
+      // walk, which refuses it
       wait_status_idle();
       reg_read(`TAK_R_CHECK_STATUS, status);
-      if (status != 32'h0 && status != 32'h2_0000)
+      if (status != 32'h0 && status != 32'h4_0000)
         sb.error($sformatf("CHECK_STATUS %08x after a one-cycle reset %0d cycles behind the start",
                            status, delay));
     end

@@ -543,8 +543,9 @@
   // ------------------------------------------------------------------
   // Port reset with m_track stalled inside a frame and the store full.
   // While rst_n is low every lane, s_load and the AXI4-Lite slave are
-  // offered a transfer and m_track is ready, so each takes one at the first
-  // edge with rst_n high, and m_track must stay idle until events run again.
+  // offered a transfer and m_track is ready, so each but s_load takes one at
+  // the first edge with rst_n high, s_load once the copy walk has ended, and
+  // m_track must stay idle until events run again.
   // ------------------------------------------------------------------
   task automatic test_track_reset_full(); /*verilator no_inline_task*/
     bit [31:0] m0 = track_mode0(1);
@@ -586,10 +587,6 @@
         if (lane_first_accept[l] != release_cycle)
           sb.error($sformatf("s_hit lane %0d: first word after the reset taken at cycle %0d, reset ended at %0d", l,
                              lane_first_accept[l], release_cycle));
-      while (load_first_accept < 0) @(posedge clk);
-      if (load_first_accept != release_cycle)
-        sb.error($sformatf("s_load: first beat after the reset taken at cycle %0d, reset ended at %0d", load_first_accept,
-                           release_cycle));
       if (axi_accept_cycle[id] != release_cycle)
         sb.error($sformatf("AXI4-Lite write after the reset taken at cycle %0d, reset ended at %0d", axi_accept_cycle[id],
                            release_cycle));
@@ -597,6 +594,8 @@
         sb.error($sformatf("TIMEOUT read with or before its write after the reset gives %08x", axi_result[id]));
       if (axi_read_accept_cycle[id] > axi_accept_cycle[id] && axi_result[id] != value)
         sb.error($sformatf("TIMEOUT read after its write after the reset gives %08x", axi_result[id]));
+      check_walk(release_cycle, $sformatf("round %0d", round));
+      check_load_after_walk(release_cycle, $sformatf("round %0d", round));
 
       // Tables back, nothing on m_track while run is clear, then traffic
       while (load_queue.size() > 0 || load_valid) @(posedge clk);

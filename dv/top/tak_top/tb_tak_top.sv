@@ -794,6 +794,21 @@ module tb_tak_top;
     end while (value[6] && accepted <= first + PATTERNS + WALK_SLACK);
   endtask
 
+  // A check-pattern start that takes effect while STATUS[6] is set is refused. A start that meets
+  // the end of the walk runs on the empty bank instead.
+  task automatic check_start_in_walk(string name); /*verilator no_inline_task*/
+    bit [31:0] status;
+    bit [31:0] check_status;
+    reg_write(`TAK_R_CHECK_CTRL, 32'h1FF);
+    reg_read(`TAK_R_STATUS, status);
+    do reg_read(`TAK_R_CHECK_STATUS, check_status); while (check_status[16]);
+    if (status[6] && check_status != 32'h4_0000)
+      sb.error($sformatf("%s: CHECK_STATUS %08x after a start during the copy walk, expected refused", name,
+                         check_status));
+    if (!status[6] && check_status != 32'h4_0000 && check_status != 32'h2_0000)
+      sb.error($sformatf("%s: CHECK_STATUS %08x after a start at the end of the copy walk", name, check_status));
+  endtask
+
   task automatic check_load_after_walk(longint first, string name); /*verilator no_inline_task*/
     while (load_first_accept < 0 && cycle < first + PATTERNS + 2000) @(posedge clk);
     if (load_first_accept < first + PATTERNS || load_first_accept > first + PATTERNS + WALK_SLACK + 1)
@@ -1037,6 +1052,7 @@ module tb_tak_top;
     expect_reg(`TAK_R_ACT_MODE1, `TAK_M1_RESET, 32'hFFFF_FFFF, "ACT_MODE1 after reset");
     expect_reg(`TAK_R_TIMEOUT, `TAK_TIMEOUT_RESET, 32'hFFFF_FFFF, "TIMEOUT after reset");
     expect_reg(`TAK_R_STATUS, 32'h1, 32'h0000_FF3F, "STATUS after reset");
+    check_walk(reset_release_cycle, "bring_up");
     load_tables(pattern_count);
     reg_write(`TAK_R_TIMEOUT, timeout);
     commit(m0, m1, 0, 0);
