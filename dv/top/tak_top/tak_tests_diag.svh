@@ -686,8 +686,10 @@
     expect_reg(`TAK_R_CHECK_RESULT, 32'h0, 32'hFFFF_FFFF, "CHECK_RESULT after the port reset");
     expect_reg(`TAK_R_STICKY, 32'h0, 32'hFFFF_FFFF, "STICKY after the port reset");
 
-    // Nothing is enabled until loaded again
+    // Refused during the copy walk, then nothing is enabled until loaded again
     write_check_words(words);
+    check_start_in_walk("after the port reset");
+    check_walk(reset_release_cycle, "after the port reset");
     check_run(8'h01, "after the port reset, nothing loaded", fired);
     if (fired != 0) sb.error("model fires patterns after the port reset");
     load_tables(NUM_BANKS * BANK_PATTERNS);
@@ -736,15 +738,17 @@
 
     // A one-cycle port reset while the check event enters the bank
     for (int delay = 0; delay < 12; delay++) begin
+      if (delay > 0) check_walk(reset_release_cycle, $sformatf("one-cycle reset %0d cycles behind the start", delay - 1));
       write_check_words(words);
       void'(axi_submit(1, `TAK_R_CHECK_CTRL, 32'h1FF));
       clocks(delay);
       port_reset(1);
 
-      // The start write may land before the reset or after it, on an empty bank
+      // The start write may land before the reset, which clears it, or after it, inside the copy
+      // walk, which refuses it
       wait_status_idle();
       reg_read(`TAK_R_CHECK_STATUS, status);
-      if (status != 32'h0 && status != 32'h2_0000)
+      if (status != 32'h0 && status != 32'h4_0000)
         sb.error($sformatf("CHECK_STATUS %08x after a one-cycle reset %0d cycles behind the start",
                            status, delay));
     end
@@ -2877,7 +2881,7 @@
   endtask
 
   // ID and SIZES as the register table gives them, the same on every build
-  localparam bit [31:0] ID_RELEASE = 32'h5441_4B10;
+  localparam bit [31:0] ID_RELEASE = 32'h5441_4B11;
   localparam bit [31:0] SIZES_VALUE = {12'd256, 12'd256, 8'd8};
 
   task automatic check_version(string when);
@@ -2897,8 +2901,8 @@
 
   task automatic test_diag_version(); /*verilator no_inline_task*/
     max_cycles = 1000000;
-    if (ID_RELEASE[31:8] != {"T", "A", "K"} || ID_RELEASE[7:4] != 4'd1 || ID_RELEASE[3:0] != 4'd0)
-      $fatal(1, "TEST FAILED: the testbench's ID value does not spell TAK release 1.0");
+    if (ID_RELEASE[31:8] != {"T", "A", "K"} || ID_RELEASE[7:4] != 4'd1 || ID_RELEASE[3:0] != 4'd1)
+      $fatal(1, "TEST FAILED: the testbench's ID value does not spell TAK release 1.1");
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
     check_version("after the port reset");
