@@ -219,6 +219,7 @@ module tb_tak_csr_selftest;
   // Zero words are disabled patterns, and a duplicate takes the superstrips of an earlier
   // address with other don't-care bits
   int upsets_done = 0;
+  int clone_sources[$];
   task automatic make_patterns();
     int last_nonzero[$];
     for (int a = 0; a < NPAT; a++) begin
@@ -266,13 +267,24 @@ module tb_tak_csr_selftest;
       upsets_done++;
     end
 
-    // A clone gives the superstrips of one address to a block of its neighbours in the bank
+    // A clone gives the superstrips of one address to blocks of its neighbours in the bank. When
+    // the address itself is upset too, its check gives a kind 1 and a kind 2 record in the cycle
+    // of the first address above it, which a lower block of 14 or 15 places at the FIFO's end.
+    clone_sources.delete();
     for (int c = 0; c < clones; c++) begin
       int r = random_nonzero();
-      int size = $urandom_range(10, 40);
-      for (int p = r + 1; p < r + 1 + size && p < npat; p++) begin
-        if (copy_mem[p] != '0) bank_ss[p] = ss_of(copy_mem[r]);
+      int lower = $urandom_range(0, 2) == 0 ? $urandom_range(0, 30) : $urandom_range(14, 15);
+      int upper = $urandom_range(1, 30);
+      if (r < 0) break;
+      for (int p = r - lower; p < r + 1 + upper && p < npat; p++) begin
+        if (p >= 0 && p != r) begin
+          copy_mem[p] = random_word(random_ss());
+          bank_en[p]  = 1'b1;
+          bank_ss[p]  = ss_of(copy_mem[r]);
+        end
       end
+      if ($urandom_range(0, 2) != 0) bank_ss[r][$urandom_range(0, CHECK_W - 1)] ^= 1'b1;
+      clone_sources.push_back(r);
     end
     index_bank();
   endtask
@@ -768,11 +780,15 @@ module tb_tak_csr_selftest;
     if (s == 0 && full_first) begin
       first = 0;
       count = npat;
+    end else if (clone_sources.size() > 0 && $urandom_range(0, 1)) begin
+      first = clone_sources[$urandom_range(0, clone_sources.size() - 1)];
+      count = $urandom_range(0, 2) == 0 ? 1 : $urandom_range(1, 120);
+      if (first + count > npat) count = npat - first;
     end else begin
       pick_range(first, count);
     end
     plan_run(first, count);
-    estimate = 12 * nonzero.size() + 2 * count + 30;
+    estimate = 9 * nonzero.size() + count + 25;
     aborting = $urandom_range(0, 99) < abort_pct;
     by_run = (abort_kind == 2) ? 1'b1 : (abort_kind == 1) ? 1'b0 : 1'($urandom_range(0, 1));
     case ($urandom_range(0, 4))
