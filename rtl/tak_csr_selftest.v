@@ -50,7 +50,8 @@ module tak_csr_selftest #(
   localparam CHECK_W = LAYERS * SS_W;
   localparam DATA_W = LAYERS * `TAK_SL_W;
   localparam SL_SS_LSB = 16;
-  localparam RECORD_W = `TAK_KIND_W + 2 * ROAD_W;
+  localparam RECORD_KIND_W = 2;
+  localparam RECORD_W = RECORD_KIND_W + 2 * ROAD_W;
   localparam RECORDS = `TAK_ST_RECORDS;
   localparam PTR_W = 5;
   localparam PENDING_W = 13;

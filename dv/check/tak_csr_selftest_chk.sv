@@ -104,7 +104,8 @@ module tak_csr_selftest_chk (
   a_start_idle :
   assert property (start_accept |-> !busy_reg);
   a_tree_busy :
-  assert property (tree_valid |-> busy_reg);
+  assert property ((tree_valid |-> busy_reg) &&
+      (tree_valid || (tree_kind == 2'd0 && tree_lane_valid == 8'd0 && tree_data == '0)));
   a_tree_frame :
   assert property (disable iff (!rst_n || abort)
       issue_go |=> header ##1 tree_valid && tree_kind == `TAK_K_DATA && tree_lane_valid == 8'hFF

@@ -443,6 +443,8 @@ module tb_tak_csr_selftest;
       abort_now = busy && (dp_flush || run_set);
       if (clear !== (busy && run_set)) fail("clear is not busy and run set");
       if (tree_valid && !busy) fail("tree beat while not busy");
+      if (!tree_valid && (tree_kind != 0 || tree_lane_valid != 0 || tree_data != 0))
+        fail("beat fields not 0 between beats");
       if (copy_rd_en && !busy) fail("copy read while not busy");
       if (error_flag && !busy) fail("error flag while not busy");
       if (st_busy !== busy) fail("status busy differs from busy");
