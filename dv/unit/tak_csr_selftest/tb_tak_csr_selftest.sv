@@ -9,6 +9,9 @@ module tb_tak_csr_selftest;
   localparam int CHECK_W = `TAK_LAYERS * `TAK_SS_W;
   localparam int DATA_W = `TAK_LAYERS * `TAK_SL_W;
   localparam int RECORDS = 16;
+  localparam int ERRORS_MAX = 16'hFFFF;
+  localparam int SATURATE_FIRST = 100;
+  localparam int SATURATE_COUNT = 20;
 
   typedef logic [CHECK_W-1:0] ss_t;
   typedef logic [`TAK_PATTERN_W-1:0] word_t;
@@ -155,6 +158,7 @@ module tb_tak_csr_selftest;
   bit full_first;
   bit penc_timing;
   bit regen;
+  bit saturate;
   int npat;
 
   int errors = 0;
@@ -285,6 +289,18 @@ module tb_tak_csr_selftest;
       end
       if ($urandom_range(0, 2) != 0) bank_ss[r][$urandom_range(0, CHECK_W - 1)] ^= 1'b1;
       clone_sources.push_back(r);
+    end
+    // Saturation: the bank holds one set of superstrips everywhere, and only the copy words of
+    // SATURATE_FIRST to SATURATE_FIRST + 19 have it, so each of their checks gives a kind 2
+    // record for every other address
+    if (saturate) begin
+      ss_t common = random_ss();
+      for (int a = 0; a < npat; a++) begin
+        bit in_range = a >= SATURATE_FIRST && a < SATURATE_FIRST + SATURATE_COUNT;
+        copy_mem[a] = random_word(in_range ? common : random_ss());
+        bank_en[a] = 1'b1;
+        bank_ss[a] = common;
+      end
     end
     index_bank();
   endtask
@@ -571,17 +587,19 @@ module tb_tak_csr_selftest;
       // End of a run
       if (busy_prev && !busy) begin
         int lowest;
+        int errors_expected;
         bit finished;
         lowest = lowest_unresolved(cyc - 1);
         finished = (lowest == run_end);
         if (!abort_prev && !finished)
           fail($sformatf("run ended with %0d unresolved", lowest));
+        errors_expected = records_below[lowest] > ERRORS_MAX ? ERRORS_MAX : records_below[lowest];
         if (st_done !== finished || st_aborted !== !finished || st_current != 13'(lowest) ||
-            errors_value != records_below[lowest] ||
-            st_pass !== (finished && records_below[lowest] == 0))
+            errors_value != errors_expected || st_pass !== (finished && records_below[lowest] == 0))
           fail($sformatf(
               "end of run: status %h errors %0d, expected current %0d errors %0d done %0d",
-              status_value, errors_value, lowest, records_below[lowest], finished));
+              status_value, errors_value, lowest, errors_expected, finished));
+        if (records_below[lowest] > ERRORS_MAX) saturated_runs++;
         if (st_refused !== run_refused) fail("refused bit at the end of the run");
         if (flags_seen != flagged_below[lowest])
           fail($sformatf("%0d error flags, expected %0d", flags_seen, flagged_below[lowest]));
@@ -767,6 +785,7 @@ module tb_tak_csr_selftest;
   longint total_cycles = 0;
   int total_fired_others = 0;
   int lost_runs = 0;
+  int saturated_runs = 0;
 
   // One self-test run with its checks
   task automatic session(int s);
@@ -782,6 +801,9 @@ module tb_tak_csr_selftest;
     if (s == 0 && full_first) begin
       first = 0;
       count = npat;
+    end else if (saturate) begin
+      first = SATURATE_FIRST;
+      count = SATURATE_COUNT;
     end else if (clone_sources.size() > 0 && $urandom_range(0, 1)) begin
       first = clone_sources[$urandom_range(0, clone_sources.size() - 1)];
       count = $urandom_range(0, 2) == 0 ? 1 : $urandom_range(1, 120);
@@ -790,7 +812,7 @@ module tb_tak_csr_selftest;
       pick_range(first, count);
     end
     plan_run(first, count);
-    estimate = 9 * nonzero.size() + count + 25;
+    estimate = 9 * nonzero.size() + count + fired_others + 25;
     aborting = $urandom_range(0, 99) < abort_pct;
     by_run = (abort_kind == 2) ? 1'b1 : (abort_kind == 1) ? 1'b0 : 1'($urandom_range(0, 1));
     case ($urandom_range(0, 4))
@@ -914,6 +936,7 @@ module tb_tak_csr_selftest;
     full_first  = $test$plusargs("full");
     penc_timing = $test$plusargs("penc");
     regen       = $test$plusargs("regen");
+    saturate    = $test$plusargs("saturate");
     formal_build       = $test$plusargs("formal_build");
     npat        = formal_build ? SMALL_PATTERNS : NPAT;
     void'($urandom(seed));
@@ -931,8 +954,10 @@ module tb_tak_csr_selftest;
       repeat ($urandom_range(0, 5)) @(negedge clk);
     end
 
-    $display("%0d runs, %0d aborted, %0d done at the abort, %0d with lost, %0d upsets",
-             outcome_count, aborted_count, done_at_abort_count, lost_runs, upsets_done);
+    $display("%0d runs, %0d aborted, %0d done at the abort, %0d with lost, %0d saturated, %0d upsets",
+             outcome_count, aborted_count, done_at_abort_count, lost_runs, saturated_runs,
+             upsets_done);
+    if (saturate && saturated_runs == 0) fail("no run saturated the error count");
     if (total_checks > 0) begin
       $display("finished runs: %0d checks, %0d skipped, %0d other fired, %0d cycles",
                total_checks, total_skipped, total_fired_others, total_cycles);
