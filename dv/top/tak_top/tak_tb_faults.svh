@@ -59,6 +59,48 @@
   end
 `endif
 
+  // Match flops held by force, at two neighbouring patterns of one group
+  localparam int STUCK_BASE = NUM_BANKS > 1 ? 2600 : 200;
+  localparam int STUCK_SLOTS = 2;
+
+  bit stuck_request = 0;
+  int stuck_slot;
+  int stuck_context;
+  int stuck_layer;
+  int stuck_value;
+  bit [7:0] stuck_match[STUCK_SLOTS][2];
+
+`ifndef TAK_GLS
+  for (genvar slot = 0; slot < STUCK_SLOTS; slot++) begin : g_stuck
+    localparam int A = STUCK_BASE + slot;
+    for (genvar layer = 0; layer < 8; layer++) begin : g_layer
+      always @(negedge clk)
+        if (stuck_request && stuck_slot == slot && stuck_layer == layer) begin
+          if (stuck_context == 0) begin
+            if (stuck_value == 0)
+              force dut.u_bank.g_bank[A / 512].u_slice.g_group[(A % 512) / 32].u_group.g_pattern[A % 32].u_pattern.match0_reg[layer] = 1'b0;
+            else if (stuck_value == 1)
+              force dut.u_bank.g_bank[A / 512].u_slice.g_group[(A % 512) / 32].u_group.g_pattern[A % 32].u_pattern.match0_reg[layer] = 1'b1;
+            else
+              release dut.u_bank.g_bank[A / 512].u_slice.g_group[(A % 512) / 32].u_group.g_pattern[A % 32].u_pattern.match0_reg[layer];
+          end else begin
+            if (stuck_value == 0)
+              force dut.u_bank.g_bank[A / 512].u_slice.g_group[(A % 512) / 32].u_group.g_pattern[A % 32].u_pattern.match1_reg[layer] = 1'b0;
+            else if (stuck_value == 1)
+              force dut.u_bank.g_bank[A / 512].u_slice.g_group[(A % 512) / 32].u_group.g_pattern[A % 32].u_pattern.match1_reg[layer] = 1'b1;
+            else
+              release dut.u_bank.g_bank[A / 512].u_slice.g_group[(A % 512) / 32].u_group.g_pattern[A % 32].u_pattern.match1_reg[layer];
+          end
+        end
+    end
+
+    assign stuck_match[slot][0] =
+        dut.u_bank.g_bank[A / 512].u_slice.g_group[(A % 512) / 32].u_group.g_pattern[A % 32].u_pattern.match0_reg;
+    assign stuck_match[slot][1] =
+        dut.u_bank.g_bank[A / 512].u_slice.g_group[(A % 512) / 32].u_group.g_pattern[A % 32].u_pattern.match1_reg;
+  end
+`endif
+
   function automatic bit [143:0] copy_word_now(int address);
     bit [143:0] word = 0;
     for (int column = 0; column < COPY_COLUMNS; column++)
@@ -133,6 +175,29 @@
     read_copy_word(address, word);
     word[position] = ~word[position];
     deposit_copy(address, word);
+  endtask
+
+  // A match flop of a pattern slot held at 0 or 1 in one context, or let go (value -1). The flop
+  // keeps a held value after the release until the next header clears its context.
+  task automatic stick_match(int slot, int held_context, int layer, int value);
+`ifdef TAK_GLS
+    $fatal(1, "TEST FAILED: stuck match flops need the RTL hierarchy, not a netlist");
+`endif
+    @(posedge clk);
+    stuck_slot = slot;
+    stuck_context = held_context;
+    stuck_layer = layer;
+    stuck_value = value;
+    stuck_request = 1;
+    @(negedge clk);
+    @(posedge clk);
+    stuck_request = 0;
+    if (value >= 0 && stuck_match[slot][held_context][layer] !== 1'(value))
+      $fatal(1, "TEST FAILED: match flop %0d of pattern %0d in context %0d reads %0d while held at %0d", layer,
+             STUCK_BASE + slot, held_context, stuck_match[slot][held_context][layer], value);
+    if (verbose)
+      $display("cycle %0d: match flop %0d of pattern %0d in context %0d %0s", cycle, layer, STUCK_BASE + slot, held_context,
+               value < 0 ? "let go" : $sformatf("held at %0d", value));
   endtask
 
   // Reload of the patterns as the tables hold them, which ends every upset at those addresses

@@ -66,6 +66,47 @@
   longint selftest_checked = 0;
   longint selftest_cycles = 0;
 
+  // Cover points of the engine, counted from the model's view of every run judged
+  int selftest_cover[string];
+
+  function automatic void cover_hit(string name, int count = 1);
+    if (count <= 0) return;
+    if (selftest_cover.exists(name)) selftest_cover[name] += count;
+    else selftest_cover[name] = count;
+  endfunction
+
+  function automatic void cover_run(bit [31:0] status, bit [31:0] errors);
+    int limit = status[SELFTEST_DONE] ? selftest_first + selftest_count : int'(status[12:0]);
+    int kind2 = 0;
+    for (int i = 0; i < tak_model_selftest_total(); i++) begin
+      bit [31:0] word = tak_model_selftest_record_word(i);
+      if (int'(word[11:0]) >= limit) break;
+      if (word[25:24] == 2'd1) cover_hit("kind 1 record");
+      else begin
+        cover_hit("kind 2 record");
+        kind2++;
+      end
+    end
+    if (status[SELFTEST_DONE]) begin
+      cover_hit(status[SELFTEST_PASS] ? "run passed" : "run done with records");
+      cover_hit("address checked", tak_model_selftest_checks());
+      cover_hit("zero word skipped", tak_model_selftest_skips());
+      cover_hit("duplicate fired", tak_model_selftest_fired_others() - kind2);
+      if (selftest_count == built_patterns()) cover_hit("whole range");
+      else if (selftest_count == 1) cover_hit("range of one address");
+      else cover_hit("partial range");
+      if (selftest_first + selftest_count == built_patterns()) cover_hit("range ending at N");
+    end
+    if (status[SELFTEST_ABORTED]) cover_hit("run aborted");
+    if (status[SELFTEST_LOST]) cover_hit("record lost");
+    if (errors[15:0] == 16'hFFFF) cover_hit("error count saturated");
+    if (status[SELFTEST_REFUSED]) cover_hit("refused start beside the end of a run");
+  endfunction
+
+  task automatic report_selftest_cover();
+    foreach (selftest_cover[name]) $display("selftest cover: %0s %0d", name, selftest_cover[name]);
+  endtask
+
   function automatic bit [31:0] selftest_word(int first, int count);
     return {1'b1, 2'b0, 13'(count), 4'h0, 12'(first)};
   endfunction
@@ -90,6 +131,7 @@
     if (value[31]) begin
       selftest_newest_record = int'(value[11:0]);
       selftest_newest_record_cycle = accepted;
+      if (selftest_reading) cover_hit("record read while busy");
     end
   endtask
 
@@ -102,6 +144,7 @@
     selftest_effect = response_cycle;
     expected = tak_model_reg_read({20'h0, SELFTEST_STATUS});
     accepted = !expected[SELFTEST_REFUSED];
+    if (!accepted) cover_hit(tak_model_selftest_busy() ? "start refused while busy" : "start refused");
     if (accepted) begin
       selftest_first = first;
       selftest_count = count;
@@ -206,6 +249,7 @@
     if (!tak_model_selftest_end(status, errors))
       sb.error($sformatf("%s: SELFTEST_STATUS %08x, SELFTEST_ERRORS %08x: %s", name, status, errors,
                          tak_model_selftest_message()));
+    cover_run(status, errors);
   endtask
 
   // The outcome against the model, the records, SELFTEST_ERR and the cycles taken
@@ -267,6 +311,7 @@
   localparam int STEP_DEPOSIT_PATTERN = 12;
   localparam int STEP_DEPOSIT_COPY = 13;
   localparam int STEP_READ = 14;
+  localparam int STEP_STICK = 15;
 
   int         steps_asked = 0;
   int         steps_done = 0;
@@ -283,6 +328,8 @@
   bit [31:0]  step_result;
   bit [143:0] step_word_read;
   bit         step_enable_read;
+  int         step_layer;
+  int         step_stuck;
 
   initial
     forever begin
@@ -303,6 +350,7 @@
         STEP_DEPOSIT_PATTERN: deposit_pattern_step(step_first, step_word, step_flag);
         STEP_DEPOSIT_COPY: deposit_copy_step(step_first, step_word);
         STEP_READ: upset_access(step_flag, step_first, 0, step_word_read, step_enable_read);
+        STEP_STICK: stick_match(step_first, step_count, step_layer, step_stuck);
         default: $fatal(1, "TEST FAILED: unknown step %0d", step_kind);
       endcase
       steps_done++;
@@ -410,6 +458,15 @@
     step_flag = 1;
     step(STEP_READ);
     word = step_word_read;
+  endtask
+
+  task automatic hold_match(int slot, int held_context, int layer, int value);
+    step_first = slot;
+    step_count = held_context;
+    step_layer = layer;
+    step_stuck = value;
+    step(STEP_STICK);
+    if (value >= 0) cover_hit("match flop held");
   endtask
 
   task automatic report_selftest_cycles();
@@ -1225,6 +1282,12 @@
       if (round % 2 == 1) upset_pattern_bit(loaded_address(), urange(0, 15));
       selftest_start(0, built_patterns(), accepted, $sformatf("round %0d", round));
       clocks(urange(4, 16 * (round + 1) * 8));
+      begin
+        bit [31:0] prior;
+        longint prior_accepted;
+        read_at(SELFTEST_STATUS, prior, prior_accepted);
+        if (prior[SELFTEST_BUSY]) cover_hit("port reset during a run");
+      end
       $display("round %0d: port reset of %0d cycles at cycle %0d, %0d cycles into the self-test", round, length, cycle,
                cycle - selftest_effect);
       reset_request = length;
@@ -1384,9 +1447,12 @@
   // A CTRL write queued to take effect a given number of cycles after the start did. The master
   // takes a write two cycles after the previous response at the earliest, so the shortest delay
   // is about four cycles.
+  bit [31:0] abort_data;
+
   task automatic abort_at(longint delay, bit [31:0] data, output longint effect);
     int id;
     longint latency = 4;
+    abort_data = data;
     while (cycle + latency < selftest_effect + delay) @(posedge clk);
     id = axi_submit(1, `TAK_R_CTRL, data);
     axi_wait(id);
@@ -1396,6 +1462,7 @@
   // After an abort: busy clear within 16 cycles, a flush done only once the self-test has ended,
   // and the outcome against the model
   task automatic abort_conclude(longint effect, bit flush, string name);
+    string abort_kind = abort_data[1:0] == 2'b11 ? "abort by flush and run" : flush ? "abort by flush" : "abort by run";
     bit [31:0] status;
     bit [31:0] overall;
     longint accepted;
@@ -1411,6 +1478,8 @@
                          accepted - effect));
     selftest_wait(status, name);
     if (flush) wait_flush_done();
+    cover_hit(abort_kind);
+    if (status[SELFTEST_DONE]) cover_hit("abort met the end of the run");
     selftest_conclude(status, name);
   endtask
 
@@ -1635,6 +1704,290 @@
   endtask
 
   // ------------------------------------------------------------------
+  // Match flops held by force
+  // ------------------------------------------------------------------
+  function automatic bit equal_but(bit [143:0] x, bit [143:0] y, int skip);
+    for (int l = 0; l < 8; l++)
+      if (l != skip && x[18 * l +: 16] != y[18 * l +: 16]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit model_has_record(bit [31:0] word);
+    for (int i = 0; i < tak_model_selftest_total(); i++)
+      if (tak_model_selftest_record_word(i) == word) return 1;
+    return 0;
+  endfunction
+
+  // Checks of the range ahead of an address, which the contexts take in turn
+  function automatic int checks_before(int first, int address);
+    int count = 0;
+    for (int c = first; c < address; c++) begin
+      bit [143:0] word;
+      if (tak_dpi_copy(c, word)) count++;
+    end
+    return count;
+  endfunction
+
+  // Pattern a (slot 0) with a match flop held at 0, and pattern b (slot 1), equal to a but on one
+  // layer, with that layer's match flop held at 1. Held in both contexts, a fails its own check
+  // as a disabled pattern would, and b fires in the check of a as if it held a's word. Held in one
+  // context, a fails only the checks that this context takes: the first check of a run goes where
+  // the next event would go, which after a flush is context 0, and the checks alternate.
+  task automatic test_selftest_upset_match();
+    int a = STUCK_BASE;
+    int b = STUCK_BASE + 1;
+    int layer_a = urange(0, 7);
+    int layer_b = urange(0, 7);
+    int rounds = 8;
+    int events = 0;
+    int found = 0;
+    bit [143:0] word_a;
+    bit [143:0] word_b;
+    bit [143:0] modeled;
+    bit enable;
+    int first;
+    int count;
+    int other;
+    int copy;
+    max_cycles = 4000000;
+    void'($value$plusargs("rounds=%d", rounds));
+    selftest_tables(5, 10);
+    tables.pattern[a] = tables.random_pattern(30);
+    tables.pattern[b] = tables.pattern[a];
+    do tables.pattern[b][18 * layer_b +: 16] = tables.random_ss(layer_b);
+    while (tables.pattern[b][18 * layer_b +: 16] == tables.pattern[a][18 * layer_b +: 16]);
+    tables.pattern[b][18 * layer_b + 16 +: 2] = 2'(urange(0, 3));
+    tables.marked[a] = 1;
+    tables.marked[b] = 1;
+    // Only a may meet b's held flop
+    for (int c = 0; c < PATTERNS; c++)
+      if (c != a && c != b && equal_but(tables.pattern[c], tables.pattern[a], layer_b)) tables.pattern[c] = 0;
+    if (NUM_BANKS > 1) begin
+      tables.mark_used(PATTERNS, 1);
+      tables.marked[a] = 1;
+      tables.marked[b] = 1;
+    end
+    selftest_bring_up();
+    traffic(4);
+    pause_run();
+    read_pattern_flops(a, word_a, enable);
+    read_pattern_flops(b, word_b, enable);
+
+    // Held at 0 in both contexts, alone and beside a word and a copy upset
+    hold_match(0, 0, layer_a, 0);
+    hold_match(0, 1, layer_a, 0);
+    tak_dpi_set_pattern(a, word_a, 0);
+    selftest_run(0, built_patterns(), "a held at 0, whole range");
+    if (!model_has_record(32'h8100_0000 | 32'(a))) sb.error("a held at 0: the model has no kind 1 record of a");
+    do other = loaded_address(); while (other == a || other == b);
+    do copy = loaded_address(); while (copy == a || copy == b || copy == other);
+    upset_pattern_bit(other, 18 * urange(0, 7) + urange(0, 15));
+    upset_copy_bit(copy, 18 * urange(0, 7) + urange(0, 15));
+    selftest_run(0, built_patterns(), "a held at 0 with two more upsets", 1);
+    reload_patterns('{other, copy});
+    first = urange(a > 30 ? a - 30 : 0, a);
+    selftest_run(first, urange(a - first + 1, built_patterns() - first), "a held at 0, partial range");
+    hold_match(0, 0, layer_a, -1);
+    hold_match(0, 1, layer_a, -1);
+    tak_dpi_set_pattern(a, word_a, 1);
+    selftest_run(first, b - first + 1, "a let go");
+    expect_pass("a let go");
+
+    // Held at 1 in both contexts on b's differing layer, over ranges that end at a
+    modeled = word_b;
+    modeled[18 * layer_b +: 16] = word_a[18 * layer_b +: 16];
+    hold_match(1, 0, layer_b, 1);
+    hold_match(1, 1, layer_b, 1);
+    tak_dpi_set_pattern(b, modeled, 1);
+    for (int i = 0; i < 3; i++) begin
+      first = i == 0 ? a : urange(a > 40 ? a - 40 : 0, a);
+      selftest_run(first, a - first + 1, $sformatf("b held at 1 on layer %0d, range %0d to %0d", layer_b, first, a));
+      if (tak_model_selftest_total() != 1 || !model_has_record(32'h8200_0000 | (32'(b) << 12) | 32'(a)))
+        sb.error($sformatf("b held at 1: the model gives %0d records, not the one of a and b", tak_model_selftest_total()));
+    end
+    hold_match(1, 0, layer_b, -1);
+    hold_match(1, 1, layer_b, -1);
+    tak_dpi_set_pattern(b, word_b, 1);
+    selftest_run(first, b - first + 1, "b let go");
+    expect_pass("b let go");
+
+    // Held at 0 in one context, with 0 or 1 events between the runs
+    reg_write(`TAK_R_CTRL, 32'h2);
+    wait_flush_done();
+    for (int round = 0; round < rounds; round++) begin
+      int held_context = round / 4 % 2;
+      int index;
+      bit hit;
+      string name;
+      // Ranges whose check of a falls in the held context in every other round
+      for (int tries = 0; tries < 40; tries++) begin
+        first = urange(a > 12 ? a - 12 : 0, a);
+        index = checks_before(first, a);
+        hit = (events + index) % 2 == held_context;
+        if (hit == (round % 2 == 0)) break;
+      end
+      count = urange(a - first + 1, a - first + 8);
+      if (first + count > built_patterns()) count = built_patterns() - first;
+      name = $sformatf("a held at 0 in context %0d, %0d events after the flush, check %0d of the range", held_context, events,
+                       index);
+      hold_match(0, held_context, layer_a, 0);
+      tak_dpi_set_pattern(a, word_a, !hit);
+      selftest_run(first, count, name);
+      if (model_has_record(32'h8100_0000 | 32'(a)) != hit) sb.error($sformatf("%s: the model disagrees", name));
+      if (hit) found++;
+      tak_dpi_set_pattern(a, word_a, 1);
+      hold_match(0, held_context, layer_a, -1);
+      if (chance(50)) begin
+        resume_run();
+        traffic(1);
+        pause_run();
+        events++;
+      end
+    end
+    $display("a held in one context: found in %0d of %0d runs", found, rounds);
+    if (found == 0 || found == rounds) sb.error("the held flop was found in every run or in none");
+
+    reload_patterns('{a, b});
+    selftest_run(0, built_patterns(), "after the reload");
+    expect_pass("after the reload");
+    resume_run();
+    traffic(6);
+    report_selftest_cycles();
+  endtask
+
+  // The context of every event, seen through a match flop of pattern a held at 0 in context 0
+  // while the event runs. The model is given a word of a that differs on that layer for the events
+  // that should take context 0, so an event in the other context fails the comparison. Between
+  // the events come self-tests that end, that run aborts and that a flush aborts, which restarts
+  // the event count.
+  task automatic test_selftest_contexts();
+    int a = STUCK_BASE;
+    int layer = urange(0, 7);
+    int rounds = 12;
+    int events = 0;
+    int sent = 0;
+    int probed = 0;
+    bit [143:0] word;
+    bit [143:0] probe;
+    bit enable;
+    max_cycles = 4000000;
+    void'($value$plusargs("rounds=%d", rounds));
+    selftest_tables(5, 10);
+    tables.pattern[a] = tables.random_pattern(0);
+    tables.marked[a] = 1;
+    for (int c = 0; c < PATTERNS; c++)
+      if (c != a && equal_but(tables.pattern[c], tables.pattern[a], -1)) tables.pattern[c] = 0;
+    if (NUM_BANKS > 1) begin
+      tables.mark_used(PATTERNS, 1);
+      tables.marked[a] = 1;
+    end
+    selftest_bring_up();
+    traffic(3);
+    pause_run();
+    read_pattern_flops(a, word, enable);
+    probe = word;
+    probe[18 * layer +: 16] = ~word[18 * layer +: 16];
+    reg_write(`TAK_R_CTRL, 32'h2);
+    wait_flush_done();
+    for (int round = 0; round < rounds; round++) begin
+      int first = urange(0, built_patterns() - 1);
+      int count = urange(1, built_patterns() - first);
+      bit accepted;
+      longint effect;
+      string name;
+      for (int e = 0; e < 1 + round % 3; e++) begin
+        hold_match(0, 0, layer, 0);
+        tak_dpi_set_pattern(a, events % 2 == 0 ? probe : word, 1);
+        if (events % 2 == 0) probed++;
+        resume_run();
+        send_planted('{a});
+        pause_run();
+        events++;
+        sent++;
+        tak_dpi_set_pattern(a, word, 1);
+        hold_match(0, 0, layer, -1);
+      end
+      name = $sformatf("round %0d, %0d events after the flush", round, events);
+      case (round % 4)
+        2: begin
+          selftest_start(0, built_patterns(), accepted, name, 0);
+          abort_at(urange(20, 400), 32'h2, effect);
+          abort_conclude(effect, 1, {name, ", flush"});
+          events = 0;
+        end
+        3: begin
+          selftest_start(0, built_patterns(), accepted, name, 0);
+          abort_at(urange(20, 400), 32'h1, effect);
+          abort_conclude(effect, 0, {name, ", run set"});
+          pause_run();
+        end
+        default: selftest_run(first, count, name);
+      endcase
+    end
+    $display("contexts: %0d events, %0d of them probed in context 0", sent, probed);
+    resume_run();
+    traffic(6);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Cycles per checked address
+  // ------------------------------------------------------------------
+  // A clean whole range against the 16 cycles per checked address of the design budget, then a
+  // bank with zero words and duplicates against the budget with its extra copy reads. The end is
+  // the first SELFTEST_STATUS read that shows busy clear, a few cycles late at most.
+  task automatic test_selftest_cycles();
+    longint cycles;
+    int checks;
+    int address;
+    max_cycles = 6000000;
+    random_tables();
+    for (int a = 0; a < PATTERNS; a++) begin
+      tables.pattern[a] = tables.random_pattern(20);
+      tables.marked[a] = 1;
+    end
+    if (NUM_BANKS > 1) tables.mark_used(PATTERNS, 0);
+    selftest_bring_up();
+    traffic(2);
+    pause_run();
+    selftest_run(0, built_patterns(), "clean whole range");
+    expect_pass("clean whole range");
+    cycles = selftest_end_cycle - selftest_effect;
+    checks = tak_model_selftest_checks();
+    $display("selftest cycles per checked address: %0.2f over %0d addresses", real'(cycles) / real'(checks), checks);
+    if (checks != built_patterns())
+      sb.error($sformatf("clean whole range: %0d checked addresses, not %0d", checks, built_patterns()));
+    if (cycles > longint'(CHECK_BUDGET) * checks)
+      sb.error($sformatf("clean whole range: %0d cycles for %0d checked addresses, over %0d per address", cycles,
+                         checks, CHECK_BUDGET));
+    if (cycles > selftest_budget())
+      sb.error($sformatf("clean whole range: %0d cycles, over the budget of %0d", cycles, selftest_budget()));
+
+    // Zero words and duplicates
+    for (int a = 0; a < PATTERNS; a++)
+      if (chance(30)) tables.pattern[a] = 0;
+      else if (a > 0 && chance(20)) begin
+        tables.pattern[a] = tables.pattern[urange(0, a - 1)];
+        tables.pattern[a][16] = 1'b1;
+      end
+    load_tables(PATTERNS);
+    selftest_run(0, built_patterns(), "zero words and duplicates");
+    expect_pass("zero words and duplicates");
+    cycles = selftest_end_cycle - selftest_effect;
+    $display("zero words and duplicates: %0d cycles for %0d checked, %0d skipped and %0d other fired addresses, budget %0d",
+             cycles, tak_model_selftest_checks(), tak_model_selftest_skips(), tak_model_selftest_fired_others(),
+             selftest_budget());
+    if (cycles > selftest_budget())
+      sb.error($sformatf("zero words and duplicates: %0d cycles, over the budget of %0d", cycles, selftest_budget()));
+
+    address = loaded_address();
+    selftest_run(address, 1, "one address");
+    $display("one address: %0d cycles from the start to the first read of busy clear",
+             selftest_end_cycle - selftest_effect);
+    resume_run();
+    traffic(2);
+  endtask
+
+  // ------------------------------------------------------------------
   // Dispatch
   // ------------------------------------------------------------------
   function automatic bit selftest_test(string name);
@@ -1668,8 +2021,12 @@
       "selftest_flush_sweep": test_selftest_flush_sweep();
       "selftest_run_sweep": test_selftest_run_sweep();
       "selftest_meets": test_selftest_meets();
+      "selftest_upset_match": test_selftest_upset_match();
+      "selftest_cycles": test_selftest_cycles();
+      "selftest_contexts": test_selftest_contexts();
       default: $fatal(1, "TEST FAILED: unknown test %s", selftest_name);
     endcase
+    report_selftest_cover();
     selftest_finished = 1;
   end
 
