@@ -200,9 +200,12 @@
                value < 0 ? "let go" : $sformatf("held at %0d", value));
   endtask
 
-  // Reload of the patterns as the tables hold them, which ends every upset at those addresses
+  // Reload of the patterns as the tables hold them, which ends every upset at those addresses. The
+  // last pattern write is still in the bank tree when s_load has taken the packet, and a start
+  // is refused until STATUS[0] shows the datapath idle again.
   task automatic reload_step(int addresses[$]);
     load_beat_t beats[$];
     foreach (addresses[i]) tables.pack_patterns(beats, addresses[i], 1);
     load(beats);
+    wait_status_idle();
   endtask
