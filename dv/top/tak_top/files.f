@@ -6,6 +6,7 @@ dv/check/tak_comb_emit_chk.sv
 dv/check/tak_comb_fetch_chk.sv
 dv/check/tak_csr_check_chk.sv
 dv/check/tak_csr_chk.sv
+dv/check/tak_csr_selftest_chk.sv
 dv/check/tak_dedup_chk.sv
 dv/check/tak_fit_chk.sv
 dv/check/tak_fit_prod_chk.sv
