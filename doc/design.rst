@@ -1304,8 +1304,12 @@ Elsewhere:
   headers without the self-test bit, and ``a_clear_free`` (no context busy after a clear).
 * tak_rw_chk.sv: ``a_copy_one``, ``$onehot0({walk_wr, pat_wr_en, copy_rd_en, pat_rd_en})``.
 * tak_csr_chk.sv: ``a_check_start`` gains the self-test and walk terms, ``a_load_held`` (no
-  ``load_allow`` while a check or the self-test is busy or the walk runs), and ``a_flush_end`` (a
-  flush does not end while the self-test is busy).
+  ``load_allow`` while a check or the self-test is busy or the walk runs), ``a_flush_end`` (a
+  flush does not end while the self-test is busy) and ``a_roads_held`` (fired addresses only while
+  ``bank_held``).
+* tak_csr_check_chk.sv: its ``a_roads_busy`` moves to tak_csr_chk as ``a_roads_held``, and
+  ``a_done_final`` no longer forbids roads after done, because the fired stream is shared with
+  the self-test, whose busy the check engine does not see.
 * tak_ingress_event_chk.sv: ``a_start_check`` becomes ``a_start_held``, no start while
   ``bank_held``.
 

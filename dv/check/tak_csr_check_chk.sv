@@ -11,8 +11,6 @@ module tak_csr_check_chk (
     input logic [            1:0] state_reg,
     input logic                   tree_valid,
     input logic [`TAK_KIND_W-1:0] tree_kind,
-    input logic                   road_valid,
-    input logic                   road_done,
     input logic                   in_valid_reg,
     input logic                   write,
     input logic                   pop,
@@ -38,8 +36,6 @@ module tak_csr_check_chk (
       ##1 tree_valid && tree_kind == `TAK_K_TRL);
   a_busy_done :
   assert property (!(busy && done));
-  a_roads_busy :
-  assert property (disable iff (!rst_n || dp_flush) (road_valid || road_done) |-> busy);
 
   // Result FIFO holds at most 256 addresses, each one counted
   a_total_bound :
@@ -55,9 +51,10 @@ module tak_csr_check_chk (
   a_count_bound :
   assert property (count_reg <= 13'd4096 && 13'(fifo_count) <= count_reg);
 
-  // Every address is stored by the time done is set
+  // Every address is stored by the time done is set. The fired stream is shared with the
+  // self-test, so roads after done are checked in tak_csr_chk instead.
   a_done_final :
-  assert property (done |-> !road_valid && !in_valid_reg && !write);
+  assert property (done |-> !in_valid_reg && !write);
 
 endmodule
 

@@ -5,6 +5,7 @@
 module tak_csr_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        dp_flush,
     input logic        s_axil_bvalid,
     input logic        s_axil_bready,
     input logic        s_axil_rvalid,
@@ -24,6 +25,9 @@ module tak_csr_chk (
     input logic        check_busy,
     input logic        selftest_busy,
     input logic        copy_walk_busy,
+    input logic        bank_held,
+    input logic        check_road_valid,
+    input logic        check_road_done,
     input logic        spy_wait_reg,
     input logic        spy_rd_req,
     input logic        spy_rd_valid,
@@ -54,6 +58,11 @@ module tak_csr_chk (
   assert property (check_busy |-> !load_allow);
   a_load_held :
   assert property (check_busy || selftest_busy || copy_walk_busy |-> !load_allow);
+
+  // Fired addresses come only while check-pattern or the self-test holds the bank
+  a_roads_held :
+  assert property (disable iff (!rst_n || dp_flush)
+      (check_road_valid || check_road_done) |-> bank_held);
 
   // A flush waits for the self-test it aborts
   a_flush_end :
