@@ -109,6 +109,51 @@ module tb_tak_rw;
   assign rm_kind  = dut_rm_kind[reduced];
   assign rm_data  = dut_rm_data[reduced];
 
+  // A one-bank copy beside them, with no roads and no pattern writes, for the walk at 512
+  // patterns and the copy port
+  localparam ONE_BANK_PATTERNS = 512;
+  logic one_walk_busy;
+  logic one_copy_rd_en = 1'b0;
+  logic [`TAK_ROAD_W-1:0] one_copy_rd_addr = '0;
+  logic [`TAK_PATTERN_W-1:0] one_copy_rd_data;
+  logic one_idle;
+  logic one_pe_ready;
+  logic one_rc_valid;
+  logic one_rm_valid;
+  logic [`TAK_KIND_W-1:0] one_rc_kind;
+  logic [`TAK_KIND_W-1:0] one_rm_kind;
+  logic [`TAK_ROAD_ITEM_W-1:0] one_rc_data;
+  logic [`TAK_ROAD_ITEM_W-1:0] one_rm_data;
+
+  tak_rw #(
+      .NUM_BANKS    (1),
+      .BANK_PATTERNS(ONE_BANK_PATTERNS)
+  ) dut_one_bank (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dp_flush    (dp_flush),
+      .idle        (one_idle),
+      .walk_busy   (one_walk_busy),
+      .pat_wr_en   (1'b0),
+      .pat_wr_addr ('0),
+      .pat_wr_data ('0),
+      .copy_rd_en  (one_copy_rd_en),
+      .copy_rd_addr(one_copy_rd_addr),
+      .copy_rd_data(one_copy_rd_data),
+      .pe_valid    (1'b0),
+      .pe_ready    (one_pe_ready),
+      .pe_kind     ('0),
+      .pe_data     ('0),
+      .rc_valid    (one_rc_valid),
+      .rc_ready    (1'b1),
+      .rc_kind     (one_rc_kind),
+      .rc_data     (one_rc_data),
+      .rm_valid    (one_rm_valid),
+      .rm_ready    (1'b1),
+      .rm_kind     (one_rm_kind),
+      .rm_data     (one_rm_data)
+  );
+
   always #1 clk = ~clk;
 
   // Settings
@@ -301,21 +346,54 @@ module tb_tak_rw;
       $fatal(1, "watchdog: %0d cycles, %0d of %0d events done", cycle, events_done, num_events);
   end
 
-  // Copy walk length: walk_busy falls at the NPAT-th edge after the first edge with rst_n high
-  // (Tacking-AM design, section Bank self-test, tak_rw), so it is seen high at NPAT + 1 edges
-  int walk_edges = -1;
+  // Copy walk length: walk_busy falls at the N-th edge after the first edge with rst_n high
+  // (Tacking-AM design, section Bank self-test, tak_rw), so it is seen high at N + 1 edges.
+  // N is 4,096 for the two product windows and 512 for the one-bank copy.
+  int walk_edges[2] = '{-1, -1};
+  always @(posedge clk) begin
+    for (int w = 0; w < 2; w++) begin
+      int expected;
+      bit busy;
+      expected = (w == 0) ? NPAT : ONE_BANK_PATTERNS;
+      busy = (w == 0) ? (dut_walk_busy != 2'b00) : one_walk_busy;
+      if (!rst_n) begin
+        walk_edges[w] <= 0;
+      end else if (walk_edges[w] >= 0) begin
+        if (busy) begin
+          walk_edges[w] <= walk_edges[w] + 1;
+        end else begin
+          if (walk_edges[w] != expected + 1) begin
+            $error("copy walk of %0d patterns ended %0d cycles after the reset", expected,
+                   walk_edges[w] - 1);
+            errors++;
+          end
+          walk_edges[w] <= -1;
+        end
+      end
+    end
+  end
+
+  // After each walk the one-bank copy reads 0 at every address of the build, one cycle after
+  // the read
+  int one_read = -1;
+  bit one_check = 0;
+  int one_check_addr = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
-      walk_edges <= 0;
-    end else if (walk_edges >= 0) begin
-      if (dut_walk_busy != 2'b00) begin
-        walk_edges <= walk_edges + 1;
-      end else begin
-        if (walk_edges != NPAT + 1) begin
-          $error("copy walk ended %0d cycles after the reset, expected %0d", walk_edges - 1, NPAT);
-          errors++;
-        end
-        walk_edges <= -1;
+      one_read <= 0;
+      one_copy_rd_en <= 1'b0;
+      one_check <= 0;
+    end else begin
+      one_check <= one_copy_rd_en;
+      one_check_addr <= one_copy_rd_addr;
+      if (one_check && one_copy_rd_data !== '0) begin
+        $error("one-bank copy reads %h at %0d after the walk", one_copy_rd_data, one_check_addr);
+        errors++;
+      end
+      if (one_read >= 0 && !one_walk_busy) begin
+        one_copy_rd_en   <= (one_read < ONE_BANK_PATTERNS);
+        one_copy_rd_addr <= one_read[`TAK_ROAD_W-1:0];
+        one_read         <= (one_read < ONE_BANK_PATTERNS) ? one_read + 1 : -1;
       end
     end
   end
