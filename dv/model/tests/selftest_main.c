@@ -359,6 +359,22 @@ static void test_refusals(void)
   expect_allowed(name, tak_model_selftest_end(DONE | PASS | REFUSED | 8, 0));
 }
 
+/* Addresses 20 to 25 give six records: the bank at 21 and 24 holds the superstrips of 20 and 22 */
+static void setup_upsets(void)
+{
+  uint32_t words[8], other[8];
+
+  tak_model_init(1, 512);
+  make_word(words, 0x40, 0);
+  make_word(other, 0x41, 0);
+  load_pattern(20, words);
+  load_pattern(21, other);
+  load_pattern(22, words);
+  load_pattern(24, other);
+  tak_model_set_pattern(21, words, 1);
+  tak_model_set_pattern(24, words, 1);
+}
+
 /* Aborts keep the records of the addresses below the current address */
 static void test_aborts(void)
 {
@@ -366,16 +382,10 @@ static void test_aborts(void)
   uint32_t words[8], other[8];
   int a;
 
+  make_word(words, 0x40, 0);
+  make_word(other, 0x41, 0);
   for (a = 0; a < 4; a++) {
-    tak_model_init(1, 512);
-    make_word(words, 0x40, 0);
-    make_word(other, 0x41, 0);
-    load_pattern(20, words);
-    load_pattern(21, other);
-    load_pattern(22, words);
-    load_pattern(24, other);
-    tak_model_set_pattern(21, words, 1);
-    tak_model_set_pattern(24, words, 1);
+    setup_upsets();
     start(20, 6);
     expect_value(name, "records", (uint32_t)tak_model_selftest_total(), 6);
     switch (a) {
@@ -587,17 +597,7 @@ static void test_port_reset(void)
    aborted, and the current address shows how the run ended */
 static void setup_refused(void)
 {
-  uint32_t words[8], other[8];
-
-  tak_model_init(1, 512);
-  make_word(words, 0x40, 0);
-  make_word(other, 0x41, 0);
-  load_pattern(20, words);
-  load_pattern(21, other);
-  load_pattern(22, words);
-  load_pattern(24, other);
-  tak_model_set_pattern(21, words, 1);
-  tak_model_set_pattern(24, words, 1);
+  setup_upsets();
   start(20, 6);
   start(20, 6);
 }
