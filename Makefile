@@ -112,9 +112,8 @@ ci: | $(BUILD_DIR)
 test-full: | $(BUILD_DIR)
 	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --builds full dv/top/tak_top
 
-# The bank self-test runs of dv/top/tak_top/runs.selftest on the one-bank build and of
-# runs.selftest.full on the full build. They wait for the self-test RTL, so test, ci and test-full
-# leave them out.
+# The bank self-test runs that CI leaves out: runs.selftest of dv/top/tak_top on the one-bank
+# build, and runs.selftest.full on the full build. The other one-bank self-test runs are in runs.
 .PHONY: test-selftest test-selftest-full
 test-selftest: | $(BUILD_DIR)
 	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh --list selftest --builds one dv/top/tak_top

@@ -1639,6 +1639,62 @@ That makes 127 bins. A commit counts as mid-event when an event is open on some 
 testbench drives it. A 7-of-8 fit is a majority track whose bitmap holds seven layers, and
 saturation is taken from the tracks sent, after duplicate removal.
 
+Self-test cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level self-test runs count their own cover points and print each count at the end of the
+log, as ``selftest cover: <point> <count>``. A point is counted from the model's view of every run
+that the testbench judges, so a record counts only when the block gave the same one. These counts
+are not bins of ``make coverage``, and no run fails on a point it misses. The table lists the
+one-bank runs that reached each point with their seeds in the runs lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - One-bank runs that reach it
+   * - run passed
+     - every run
+   * - run done with records
+     - selftest_disabled, _events, _flush_sweep, _lost, _meets, _partial, _range_edges,
+       _saturate, _upset_match, _upset_multiple, _upset_single
+   * - kind 1 record
+     - selftest_events, _flush_sweep, _lost, _meets, _partial, _range_edges, _upset_match,
+       _upset_multiple, _upset_single
+   * - kind 2 record
+     - selftest_disabled, _events, _flush_sweep, _lost, _saturate, _upset_match, _upset_multiple
+   * - duplicate fired without a record
+     - every run but selftest_run_sweep
+   * - zero word skipped
+     - every run but selftest_lost and _run_sweep
+   * - whole range, range of one address, range ending at N
+     - selftest_cycles, _partial, _range_edges and _upset_match reach all three, and most runs
+       the first and last
+   * - record read while busy
+     - selftest_lost, _partial, _upset_match, _upset_multiple, _upset_single
+   * - record lost, error count saturated
+     - selftest_lost and _saturate reach lost, and _saturate the saturation
+   * - start refused
+     - selftest_copy_walk (during the walk), _range_edges (count and range), _meets (while
+       check-pattern or the self-test is busy)
+   * - refused start beside the end of a run
+     - selftest_meets
+   * - start right after a load packet
+     - selftest_after_load
+   * - abort by flush, by run, by both in one write
+     - selftest_flush_sweep and _contexts (flush), _run_sweep and _contexts (run),
+       _meets (both)
+   * - abort write after the range finished
+     - selftest_flush_sweep
+   * - port reset during a run
+     - selftest_reset_mid
+   * - match flop held
+     - selftest_upset_match, _contexts
+
+Refused starts that a run writes without the start task, in selftest_refused_after_pass and
+selftest_reset_mid, are judged there but not counted.
+
 Synthesis and layout
 --------------------
 

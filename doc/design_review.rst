@@ -211,9 +211,9 @@ Bank self-test
 The bank self-test, the first addition after release 1.0, was reviewed in the same way before any
 design work, from its plan, by a reviewer who had no part in that plan. Each row below is a case
 that broke it, with the fix now in the interface specification (Tacking-AM interface, section
-Bank self-test). The covering runs are top-level runs of dv/top/tak_top, listed in runs.selftest
-and, for the full build, runs.selftest.full. They fail until the self-test is built, so they are
-not yet part of make test.
+Bank self-test). The covering runs are top-level runs of dv/top/tak_top. On the one-bank build
+they are in its runs list, which CI runs, and on the full build in runs.selftest.full
+(``make test-selftest-full``).
 
 .. list-table::
    :header-rows: 1

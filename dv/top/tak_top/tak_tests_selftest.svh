@@ -1479,7 +1479,7 @@
     selftest_wait(status, name);
     if (flush) wait_flush_done();
     cover_hit(abort_kind);
-    if (status[SELFTEST_DONE]) cover_hit("abort met the end of the run");
+    if (status[SELFTEST_DONE]) cover_hit("abort write after the range finished");
     selftest_conclude(status, name);
   endtask
 
@@ -1699,6 +1699,78 @@
     reg_write(`TAK_R_STICKY, 32'h1 << SELFTEST_ERR);
     selftest_run(0, built_patterns(), "after the meets");
     reload_patterns('{upset});
+    resume_run();
+    traffic(4);
+  endtask
+
+  // A start 0 to 7 cycles after a one-pattern packet, with a STATUS read taken 0 to 3 cycles after
+  // the write. A read taken in the cycle before the write takes effect shows the state the start is
+  // judged on, so the start must be refused exactly when that read shows the datapath busy or a
+  // packet open. A run that is accepted must pass over the pattern just written and its
+  // neighbours. The model cannot tell when the pattern write leaves the bank tree, so it is held
+  // to refuse these starts and the outcome is judged here.
+  task automatic test_selftest_after_load();
+    int judged = 0;
+    int busy_seen = 0;
+    int taken = 0;
+    max_cycles = 2000000;
+    selftest_tables(5, 10);
+    selftest_bring_up();
+    traffic(3);
+    pause_run();
+    tak_model_selftest_hold(1);
+    for (int round = 0; round < 64; round++) begin
+      int address = urange(2, built_patterns() - 3);
+      int delay = round % 8;
+      int lag = round / 8 % 4;
+      longint write_cycle;
+      longint read_cycle;
+      longint response;
+      longint accepted;
+      bit [31:0] status;
+      bit [31:0] outcome;
+      bit [31:0] errors;
+      bit [31:0] record;
+      bit [143:0] pattern = tables.random_pattern(10);
+      load_beat_t beats[$];
+      tables.pattern[address] = pattern;
+      tables.marked[address] = 1;
+      tables.pack_patterns(beats, address, 1);
+      load(beats);
+      clocks(delay);
+      write_and_read(SELFTEST_CTRL, selftest_word(address - 2, 5), `TAK_R_STATUS, lag, status, write_cycle, read_cycle,
+                     response);
+      do read_at(SELFTEST_STATUS, outcome, accepted); while (outcome[SELFTEST_BUSY] && cycle < response + 2000);
+      reg_read(SELFTEST_ERRORS, errors);
+      reg_read(SELFTEST_RECORD, record);
+      if (read_cycle == response - 1) begin
+        bit allowed = status[0] && !status[3] && !status[6];
+        judged++;
+        if (!allowed) busy_seen++;
+        if (allowed == outcome[SELFTEST_REFUSED])
+          sb.error($sformatf("round %0d: STATUS %08x in the cycle before the start took effect, SELFTEST_STATUS %08x",
+                             round, status, outcome));
+      end
+      if (!outcome[SELFTEST_REFUSED]) begin
+        taken++;
+        cover_hit("start right after a load");
+        if (outcome != (32'h0006_0000 | 32'(address + 3)) || errors != 0 || record != 0)
+          sb.error($sformatf("round %0d: pattern %0d written %0d cycles before the start, SELFTEST_STATUS %08x, SELFTEST_ERRORS %0d, record %08x",
+                             round, address, delay, outcome, errors, record));
+      end else if (outcome[SELFTEST_DONE] || outcome[SELFTEST_PASS] || outcome[SELFTEST_BUSY])
+        sb.error($sformatf("round %0d: SELFTEST_STATUS %08x after a refused start", round, outcome));
+      $display("round %0d: start %0d cycles after the packet, STATUS %08x read %0d cycles after the start took effect, SELFTEST_STATUS %08x",
+               round, delay, status, read_cycle - response, outcome);
+      wait_status_idle();
+    end
+    tak_model_selftest_hold(0);
+    $display("start after load: %0d of 64 starts judged by a STATUS read in the cycle before they took effect, %0d of them saw the datapath busy, %0d accepted",
+             judged, busy_seen, taken);
+    if (judged == 0 || busy_seen == 0 || busy_seen == judged)
+      sb.error("the starts judged by a STATUS read did not meet both a busy and an idle datapath");
+    if (taken == 0) sb.error("every start right after a packet was refused");
+    selftest_run(0, built_patterns(), "after the loads");
+    expect_pass("after the loads");
     resume_run();
     traffic(4);
   endtask
@@ -2024,6 +2096,7 @@
       "selftest_upset_match": test_selftest_upset_match();
       "selftest_cycles": test_selftest_cycles();
       "selftest_contexts": test_selftest_contexts();
+      "selftest_after_load": test_selftest_after_load();
       default: $fatal(1, "TEST FAILED: unknown test %s", selftest_name);
     endcase
     report_selftest_cover();

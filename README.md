@@ -66,8 +66,8 @@ make mutants-check # every mutant row reads its old text at its line
 make ci            # the CI command: checks, one-bank tests, proofs and CI's mutant share
 make test-full     # full-build top-level runs (outside CI)
 make rate-full     # both rate cases on the full build, 1,000 events each (outside CI)
-make test-selftest # the bank self-test runs on the one-bank build, which wait for the self-test RTL (outside CI)
-make test-selftest-full  # the same runs on the full build (outside CI)
+make test-selftest # the one-bank self-test run that CI leaves out, selftest_saturate (outside CI)
+make test-selftest-full  # the self-test runs on the full build (outside CI)
 make formal-deep   # deeper bank BMC and its covers (outside CI, hours)
 make formal-fitsplit  # eqy: product front end against its form before the split (outside CI)
 make formal-fitsplit-planted  # the same proof on a planted bug, which must fail (outside CI)
