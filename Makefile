@@ -156,14 +156,15 @@ FORMAL_SIM_SEED ?= 1
 FORMAL_SIM_FILES := dv/formal/sim/tb_formal_sim.vlt rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r1w.v \
   rtl/lib/tak_ram_1r1w_model.v rtl/lib/tak_macro_model.v rtl/lib/fakeregfile_128x64.v rtl/lib/fakeregfile_32x46.v \
   rtl/tak_bank_pattern.v rtl/tak_bank_leaf.v rtl/tak_bank_group.v rtl/tak_bank_slice.v \
-  rtl/tak_bank_stage.v rtl/tak_bank.v rtl/tak_penc.v dv/check/tak_fifo_chk.sv \
+  rtl/tak_bank_stage.v rtl/tak_bank.v rtl/tak_penc.v rtl/tak_csr_selftest.v dv/check/tak_fifo_chk.sv \
   dv/check/tak_ingress_fifo_ref_chk.sv dv/check/tak_bank_leaf_ref_chk.sv \
   dv/check/tak_bank_pattern_ref_chk.sv dv/check/tak_bank_road_chk.sv \
   dv/check/tak_bank_fired_ref_chk.sv \
   dv/formal/tak_fifo/tak_fifo_fv.sv dv/formal/tak_ingress_fifo/tak_ingress_fifo_fv.sv \
   dv/formal/tak_bank_leaf/tak_bank_leaf_fv.sv dv/formal/tak_bank_pattern/tak_bank_pattern_fv.sv \
   dv/formal/lib/tak_bank_penc_fv.sv dv/formal/tak_bank/tak_bank_fv.sv \
-  dv/formal/tak_bank_fired/tak_bank_fired_fv.sv dv/formal/sim/tb_formal_sim.sv
+  dv/formal/tak_bank_fired/tak_bank_fired_fv.sv dv/formal/tak_selftest/tak_selftest_fv.sv \
+  dv/formal/sim/tb_formal_sim.sv
 
 formal: | $(BUILD_DIR)
 	$(call run_proofs,$(FORMAL_PROOFS))

@@ -312,4 +312,105 @@ module tb_formal_sim;
              fired_loads[0], fired_loads[1]);
   end
 
+  // Self-test harness: runs over random ranges of a random copy with upsets, aborts, record
+  // reads and check-pattern roads while the engine is idle, within the harness's assumptions
+  logic        st_rst_n = 1'b0;
+  logic        st_flush = 1'b0;
+  logic        st_run_set = 1'b0;
+  logic        st_start_allow = 1'b0;
+  logic        st_next_ctx = 1'b0;
+  logic        st_ctrl_write = 1'b0;
+  logic [31:0] st_write_data = '0;
+  logic [ 3:0] st_write_strobe = '0;
+  logic        st_record_pop = 1'b0;
+  logic        st_wr_en = 1'b0;
+  logic [ 3:0] st_wr_addr = '0;
+  logic [31:0] st_wr_fields = '0;
+  logic        st_upset = 1'b0;
+  logic        st_upset_zero = 1'b0;
+  logic [ 3:0] st_upset_bit = '0;
+  logic        st_road_go = 1'b0;
+  logic        st_done_go = 1'b0;
+  logic        st_other_valid = 1'b0;
+  logic [11:0] st_other_road = '0;
+  logic        st_other_done = 1'b0;
+
+  tak_selftest_fv u_selftest (
+      .clk          (clk),
+      .rst_n        (st_rst_n),
+      .dp_flush     (st_flush),
+      .run_set      (st_run_set),
+      .start_allow  (st_start_allow),
+      .next_ctx     (st_next_ctx),
+      .ctrl_write   (st_ctrl_write),
+      .write_data   (st_write_data),
+      .write_strobe (st_write_strobe),
+      .record_pop   (st_record_pop),
+      .pat_wr_en    (st_wr_en),
+      .pat_wr_addr  (st_wr_addr),
+      .pat_wr_fields(st_wr_fields),
+      .upset_write  (st_upset),
+      .upset_zero   (st_upset_zero),
+      .upset_bit    (st_upset_bit),
+      .road_go      (st_road_go),
+      .done_go      (st_done_go),
+      .other_valid  (st_other_valid),
+      .other_road   (st_other_road),
+      .other_done   (st_other_done)
+  );
+
+  int st_commits;
+  int st_records;
+  int st_done_runs;
+  always @(posedge clk) begin
+    if (st_rst_n && u_selftest.commit) st_commits <= st_commits + 1;
+    if (st_rst_n && (u_selftest.record1 || u_selftest.record2)) st_records <= st_records + 1;
+    if (st_rst_n && u_selftest.busy_prev_reg && !u_selftest.busy && u_selftest.status_value[17])
+      st_done_runs <= st_done_runs + 1;
+  end
+
+  initial begin
+    st_commits = 0;
+    st_records = 0;
+    st_done_runs = 0;
+    @(posedge clk);
+    #1 st_rst_n = 1'b1;
+    repeat (CYCLES - 10) begin
+      @(posedge clk);
+      #1;
+      st_rst_n = ($urandom % 5000) != 0;
+      st_flush = ($urandom % 400) == 0;
+      st_run_set = ($urandom % 400) == 0;
+      st_next_ctx = 1'($urandom);
+      st_record_pop = ($urandom % 4) == 0;
+      st_road_go = ($urandom % 3) != 0;
+      st_done_go = ($urandom % 3) != 0;
+      st_other_valid = ($urandom % 8) == 0;
+      st_other_road = 12'($urandom);
+      st_other_done = ($urandom % 16) == 0;
+
+      // Copy words with few superstrip values, so that duplicates and extra roads are common,
+      // and pattern writes and starts only while the engine is idle
+      st_wr_en = !u_selftest.busy && ($urandom % 3) == 0;
+      st_wr_addr = 4'($urandom);
+      st_wr_fields = ($urandom % 4 == 0) ? 32'd0 : ($urandom % 2 == 0) ? 32'h5 : 32'($urandom) & 32'h0000_0F0F;
+      st_upset = ($urandom % 8) == 0;
+      st_upset_zero = 1'($urandom);
+      st_upset_bit = 4'($urandom);
+      st_start_allow = !u_selftest.busy && ($urandom % 2) == 0;
+      st_ctrl_write = ($urandom % 12) == 0;
+      st_write_strobe = ($urandom % 4 == 0) ? 4'($urandom) : 4'hF;
+      st_write_data = {1'b1, 2'd0, 13'(1 + $urandom % 16), 4'd0, 12'($urandom % 16)};
+    end
+    @(posedge clk);
+    #1;
+    st_wr_en = 1'b0;
+    st_start_allow = 1'b0;
+    if (st_done_runs < 10 || st_records < 10 || st_commits < 100)
+      $fatal(1, "tb_formal_sim: self-test harness ran %0d runs to done, %0d commits, %0d records",
+             st_done_runs, st_commits, st_records);
+    $display("tb_formal_sim: self-test harness ran %0d runs to done, %0d commits, %0d records",
+             st_done_runs, st_commits, st_records);
+  end
+
 endmodule
