@@ -130,11 +130,12 @@ rate-full: | $(BUILD_DIR)
 # Proofs of dv/formal, one after the other on FORMAL_JOBS cores. An entry proof:task runs one
 # task of the proof's sby file. Each sby file sets its own time limit, and a failed, undecided
 # or timed-out proof fails the target. formal-deep runs the bank proof's deeper BMC and its
-# covers, which take hours and stay outside CI.
+# covers, which take hours, and the self-test's induction and its BMC with the real bank, and
+# stays outside CI.
 FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_fit_trkfifo tak_bank_pattern tak_bank_leaf tak_bank:bmc \
   tak_bank_readout:prove tak_bank_readout:cover tak_bank_readout:swap tak_bank_fired:prove \
-  tak_bank_fired:cover
-FORMAL_DEEP := tak_bank:deep tak_bank:cover
+  tak_bank_fired:cover tak_selftest:bmc tak_selftest:cover
+FORMAL_DEEP := tak_bank:deep tak_bank:cover tak_selftest:prove tak_selftest:wired
 FORMAL_JOBS ?= 2
 define run_proofs
 	@mkdir -p $(BUILD_DIR)/formal; rc=0; \

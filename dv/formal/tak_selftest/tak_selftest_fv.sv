@@ -1,6 +1,15 @@
 // Bank self-test engine at 16 patterns against a narrowed copy, a bank record and an abstract readout
 `include "tak_defs.vh"
 
+// Yosys checks an assertion of a clocked block on the values before the edge, a step late, which
+// would cost the induction a step. The proof checks in the cycle itself, and simulation at the
+// edge, before the stimulus of the next cycle arrives.
+`ifdef FORMAL
+`define CHECK_NOW always @*
+`else
+`define CHECK_NOW always @(posedge clk)
+`endif
+
 module tak_selftest_fv (
     input wire        clk,
     input wire        rst_n,
@@ -94,8 +103,11 @@ module tak_selftest_fv (
 
   // Copy and bank. A pattern word keeps two superstrip bits and two don't-care bits per layer
   // (fields 4l+1:4l and 4l+3:4l+2). The bank holds the copy word, or after an upset write the
-  // copy word with one superstrip bit flipped, or nothing. A port reset leaves both disabled,
-  // the bank by its enables and the copy by its walk.
+  // copy word with one superstrip bit flipped, or nothing. Against the abstract readout both
+  // begin with free contents, as if written before the first cycle, and a port reset keeps
+  // them, which saves the proof the steps of the writes. A reset of the chip zeroes both, which
+  // is one of those contents. The real bank clears its enables at a reset, so the wired task
+  // clears the record with it.
   reg [31:0] copy_reg[0:N-1];
   reg [N-1:0] upset_reg;
   reg [N-1:0] zero_reg;
@@ -104,10 +116,13 @@ module tak_selftest_fv (
   wire start_write = ctrl_write && write_strobe[3] && write_data[`TAK_STC_START];
 
   always @(posedge clk) begin
+`ifdef WIRED
     if (!rst_n) begin
       for (p = 0; p < N; p = p + 1) copy_reg[p] <= 32'd0;
       upset_reg <= {N{1'b0}};
-    end else if (pat_wr_en) begin
+    end else
+`endif
+    if (pat_wr_en) begin
       copy_reg[pat_wr_addr] <= pat_wr_fields;
       upset_reg[pat_wr_addr] <= upset_write && !(upset_zero && pat_wr_fields == 32'd0);
       zero_reg[pat_wr_addr] <= upset_zero;
@@ -165,11 +180,68 @@ module tak_selftest_fv (
 
   // Environment: the port reset in the first cycle, pattern writes only while the engine is
   // idle (load port), and a start judged only while it is idle
-  always @(posedge clk) begin
+  `CHECK_NOW begin
     if (first_reg) assume (!rst_n);
     if (pat_wr_en) assume (!busy);
     if (start_allow) assume (!busy);
   end
+
+`ifdef WIRED
+  // The real bank and penc in place of the abstract readout. The bank takes the words the
+  // record holds, and the load port writes only a cycle after an idle datapath with no beat.
+  reg [31:0] bank_fields;
+  always @* begin
+    bank_fields = pat_wr_fields;
+    if (upset_write && upset_zero) bank_fields = 32'd0;
+    else if (upset_write) bank_fields = pat_wr_fields ^ (32'd1 << {upset_bit[3:1], 1'b0, upset_bit[0]});
+  end
+
+  wire bank_idle;
+  wire penc_idle;
+  wire bank_road_valid;
+  wire [`TAK_ROAD_W-1:0] bank_road;
+  wire bank_road_done;
+  reg load_ok_reg;
+  always @(posedge clk) begin
+    load_ok_reg <= rst_n && !dp_flush && !busy && bank_idle && penc_idle && !tree_valid;
+  end
+
+  tak_bank_penc_fv #(
+      .BANK_PATTERNS(BANK_PATTERNS)
+  ) u_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_flush      (dp_flush),
+      .selftest_busy (busy),
+      .selftest_clear(clear),
+      .bank_idle     (bank_idle),
+      .penc_idle     (penc_idle),
+      .sm_valid      (tree_valid),
+      .sm_kind       (tree_kind),
+      .sm_lane_valid (tree_lane_valid),
+      .sm_data       (tree_data),
+      .pat_wr_en     (pat_wr_en),
+      .pat_wr_addr   ({8'd0, pat_wr_addr}),
+      .pat_wr_data   (widen(bank_fields)),
+      .ctx_done      (),
+      .rd_ctx        (),
+      .ctx_read      (),
+      .pe_valid      (),
+      .pe_ready      (1'b1),
+      .pe_kind       (),
+      .pe_data       (),
+      .ctx_release   (),
+      .chk_valid     (bank_road_valid),
+      .chk_road      (bank_road),
+      .chk_done      (bank_road_done),
+      .chk_release   ()
+  );
+
+  `CHECK_NOW begin
+    if (pat_wr_en) assume (load_ok_reg && !tree_valid);
+    if (start_allow) assume (bank_idle && penc_idle);
+  end
+`endif
 
   // Start and range, merged from the strobed bytes as the engine merges them
   wire [11:0] merged_first = {write_strobe[1] ? write_data[11:8] : ctrl_value[11:8],
@@ -260,10 +332,21 @@ module tak_selftest_fv (
     for (p = N - 1; p >= 0; p = p - 1) if (left_set[p]) left_low = p[3:0];
   end
 
+`ifdef WIRED
+  wire reading = 1'b0;
+`else
   wire reading = (queue_count_reg != 2'd0) && queue_ready_reg[0] && (gap_reg == 2'd0);
+`endif
   wire give_road = reading && road_go && (left_set != {N{1'b0}});
   wire give_done = reading && done_go && (left_set == {N{1'b0}});
 
+`ifdef WIRED
+  always @* begin
+    road_valid = bank_road_valid;
+    road = bank_road;
+    road_done = bank_road_done;
+  end
+`else
   always @* begin
     if (busy) begin
       road_valid = give_road;
@@ -275,6 +358,7 @@ module tak_selftest_fv (
       road_done = other_done && !start_allow;
     end
   end
+`endif
 
   // Beats of a check. The entry being built is the youngest, after this cycle's readout end.
   wire header = tree_valid && tree_kind == `TAK_K_HDR;
@@ -411,7 +495,7 @@ module tak_selftest_fv (
     left_reg <= left_after;
   end
 
-  always @(posedge clk) begin
+  `CHECK_NOW begin
     if (rst_n && !first_reg) begin
       // Start
       if (!busy_prev_reg) assert (busy == start_ok_prev_reg);
@@ -422,17 +506,46 @@ module tak_selftest_fv (
       if (build_reg == B_HIT && !wipe_prev_reg) assert (hit);
       if (build_reg == B_TRAILER && !wipe_prev_reg) assert (trailer);
       if (header && !wipe) begin
-        assert (build_reg == B_NONE && queue_count_reg != 2'd2 && issue_found);
+        assert (build_reg == B_NONE && issue_found);
         assert (tree_data[`TAK_D_CTX] == next_ctx_ref_reg && tree_data[`TAK_D_CHECK] &&
                 tree_data[`TAK_D_SELFTEST] && tree_data[`TAK_D_EIGHT] &&
                 tree_data[`TAK_D_THRESHOLD] == 4'd8 && tree_data[`TAK_D_REQUIRED] == 8'hFF &&
                 tree_data[`TAK_D_DCW] == 16'd0);
       end
-      if (hit && !wipe)
-        assert (tree_lane_valid == 8'hFF && hit_wide && hit_ss == copy_ss[queue_addr_reg[young[0]]]);
 
       // Copy port
       if (copy_rd_en) assert (busy && copy_rd_addr < N);
+
+      // A bank that agrees with its copy gives no record
+      if (upset_reg == {N{1'b0}}) assert (!record1 && !record2);
+      if (agree_reg && upset_reg == {N{1'b0}})
+        assert (!error_flag && errors_value == 32'd0 && !record_value[`TAK_STR_VALID]);
+
+      // An upset pattern is reported in its own check
+      if (commit && upset_reg[commit_addr]) assert ((seen_missing_reg || record1) && error_flag);
+
+      // Each address resolved once, done with all of them, the current address after an abort
+      if (skip)
+        assert (busy && range_mask[skip_addr] && !resolved_reg[skip_addr] && !copy_nonzero[skip_addr]);
+      if (commit)
+        assert (busy && range_mask[commit_addr] && !resolved_reg[commit_addr] &&
+                copy_nonzero[commit_addr]);
+      if (busy_prev_reg && !busy && status_value[`TAK_STS_DONE])
+        assert (left_reg == {N{1'b0}} && status_value[`TAK_STS_CURRENT] == {8'd0, end_ref_reg});
+      if (busy_prev_reg && !busy && !aborted_reg) assert (status_value[`TAK_STS_DONE]);
+      if (aborted_reg && !status_value[`TAK_STS_DONE])
+        assert (status_value[`TAK_STS_ABORTED] &&
+                status_value[`TAK_STS_CURRENT] == {8'd0, abort_left_reg});
+    end
+  end
+
+`ifndef WIRED
+  // Against the abstract readout
+  `CHECK_NOW begin
+    if (rst_n && !first_reg) begin
+      if (header && !wipe) assert (queue_count_reg != 2'd2);
+      if (hit && !wipe)
+        assert (tree_lane_valid == 8'hFF && hit_wide && hit_ss == copy_ss[queue_addr_reg[young[0]]]);
 
       // No false record, and the records of a check ascend
       if (record1)
@@ -449,32 +562,13 @@ module tak_selftest_fv (
                 (seen_missing_reg || record1) == !checked_fired);
       if (give_road || give_done) assert (!closing_reg || commit);
 
-      // A bank that agrees with its copy gives no record
-      if (upset_reg == {N{1'b0}}) assert (!record1 && !record2);
-      if (agree_reg && upset_reg == {N{1'b0}})
-        assert (!error_flag && errors_value == 32'd0 && !record_value[`TAK_STR_VALID]);
-
-      // An upset pattern is reported in its own check
-      if (commit && upset_reg[checked]) assert ((seen_missing_reg || record1) && error_flag);
-
-      // Each address resolved once, done with all of them, the current address after an abort
-      if (skip)
-        assert (busy && range_mask[skip_addr] && !resolved_reg[skip_addr] && !copy_nonzero[skip_addr]);
-      if (commit)
-        assert (busy && range_mask[commit_addr] && !resolved_reg[commit_addr] &&
-                copy_nonzero[commit_addr]);
-      if (busy_prev_reg && !busy && status_value[`TAK_STS_DONE])
-        assert (left_reg == {N{1'b0}} && status_value[`TAK_STS_CURRENT] == {8'd0, end_ref_reg});
-      if (busy_prev_reg && !busy && !aborted_reg) assert (status_value[`TAK_STS_DONE]);
-      if (aborted_reg && !status_value[`TAK_STS_DONE])
-        assert (status_value[`TAK_STS_ABORTED] &&
-                status_value[`TAK_STS_CURRENT] == {8'd0, abort_left_reg});
-
       // Busy drops only with the readout empty
       if (busy_prev_reg && !busy) assert (queue_count_reg == 2'd0 && !closing_reg);
     end
   end
+`endif
 
+`ifdef LEMMAS
   // Lemmas for k-induction. The ring is listed from its head. Its entries are the non-zero
   // copy words of the range in ascending order with their superstrips, below the read-ahead,
   // and with the addresses resolved and the two read-ahead words they cover the range below
@@ -576,7 +670,7 @@ module tak_selftest_fv (
       hit_expected[32*l+16+:16] = u_engine.check_ss_reg[u_engine.issue_reg[1:0] - 2'd1][16*l+:16];
   end
 
-  always @(posedge clk) begin
+  `CHECK_NOW begin
     if (!first_reg) begin
       if (!busy) begin
         assert (ring_count == 3'd0 && issued == 3'd0 && !a1_valid && !a2_valid &&
@@ -617,6 +711,7 @@ module tak_selftest_fv (
           assert (closing_addr_reg == ring_addr[0][3:0] && closing_wide_reg &&
                   closing_ss_reg == copy_ss[closing_addr_reg]);
         assert (u_engine.inflight_reg == queue_count_reg + {1'b0, issue_state == S_HIT_ENGINE});
+        assert (u_engine.inflight_reg != 2'd3 && (issue_state != S_HIT_ENGINE || queue_count_reg != 2'd2));
         assert (u_engine.issue_ctx_reg == (next_ctx_ref_reg ^ (issue_state == S_HIT_ENGINE)));
         assert (issue_state != 2'd3 && (issue_state == S_TRAILER_ENGINE) == (build_reg == B_HIT));
         assert (tree_valid == (issue_state != 2'd0 || build_reg == B_TRAILER));
@@ -633,6 +728,9 @@ module tak_selftest_fv (
         if (closing_reg || queue_count_reg == 2'd0) assert (read_next_reg == 5'd0);
         if (closing_reg) assert (!u_engine.checked_done_reg);
         else assert (u_engine.checked_done_reg == (read_next_reg > {1'b0, checked}));
+        if (!closing_reg && (queue_count_reg == 2'd0 || !queue_ready_reg[0]))
+          assert (read_next_reg == 5'd0 && !lookup1 && !lookup2 && !missing1 && !missing2 &&
+                  !seen_any_reg);
         if (end1) assert (!lookup1);
         if (end2) assert (!lookup1 && !lookup2 && !missing1);
         if (lookup1)
@@ -671,6 +769,7 @@ module tak_selftest_fv (
                 u_engine.record_commit_reg == u_engine.record_read_reg);
     end
   end
+`endif
 
   // Scenes: a clean run of two checks, each record kind, a duplicate that gives none, both
   // kinds of upset reported, and an abort that drops a queued check
@@ -692,7 +791,7 @@ module tak_selftest_fv (
     end
   end
 
-  always @(posedge clk) begin
+  `CHECK_NOW begin
     if (rst_n && !first_reg) begin
       cover (busy_prev_reg && !busy && status_value[`TAK_STS_DONE] && clean_reg == 2'd2);
       cover (record1);
@@ -701,7 +800,14 @@ module tak_selftest_fv (
       cover (commit && upset_reg[checked] && !zero_reg[checked]);
       cover (commit && upset_reg[checked] && zero_reg[checked]);
       cover (abort && !commit && queue_count_reg != 2'd0);
+      cover (commit && resolved_reg == {N{1'b0}} && queue_count_reg != 2'd0);
+`ifdef WIRED
+      cover (commit && upset_reg[commit_addr]);
+      cover (busy_prev_reg && !busy && status_value[`TAK_STS_DONE] && clean_reg == 2'd2);
+`endif
     end
   end
 
 endmodule
+
+`undef CHECK_NOW

@@ -78,6 +78,8 @@ module tak_bank_side #(
       .clk          (clk),
       .rst_n        (rst_n),
       .dp_flush     (dp_flush),
+      .selftest_busy(1'b0),
+      .selftest_clear(1'b0),
       .bank_idle    (bank_idle),
       .penc_idle    (penc_idle),
       .sm_valid     (sm_valid),
