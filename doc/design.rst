@@ -1313,69 +1313,123 @@ Formal proof
 ~~~~~~~~~~~~
 
 The proof is split where the existing proofs already cut the bank: the engine is proved against an
-abstract readout, and the bank and penc are proved to give that readout. Both run in the formal
-build (N = 16) with the narrowing of dv/formal/tak_bank/tak_bank_fv.sv, two superstrip bits per
-layer and the don't-care bits, widened into 144-bit words as ``pat_wr_fields`` is there. Yosys takes
-immediate assertions only, so the properties are immediate assertions in the harness, and their
-concurrent form is in the checkers above.
+abstract readout, and the bank and penc are to be proved to give that readout. Both run in the
+formal build (N = 16) with the narrowing of dv/formal/tak_bank/tak_bank_fv.sv, two superstrip bits
+per layer and the don't-care bits, widened into 144-bit words as ``pat_wr_fields`` is there. Yosys
+takes immediate assertions only, so the properties are immediate assertions in the harness, and
+their concurrent form is in the checkers above.
 
-The engine proof is a new dv/formal/tak_selftest with tak_selftest_fv.sv. Its harness holds:
+The engine proof is dv/formal/tak_selftest with tak_selftest_fv.sv. Its harness holds:
 
-* tak_csr_selftest with NUM_BANKS 1 and BANK_PATTERNS 16, and a start write with free F and K,
+* tak_csr_selftest with NUM_BANKS 1 and BANK_PATTERNS 16, and start writes with free data and
+  strobes, judged by a free ``start_allow``,
 * the copy as 16 narrowed words with the registered read of tak_ram_1p,
-* the bank as the harness's record of what was written to it, a narrowed word per pattern with its
-  enable. A write (free, only while busy is low, as the load port guarantees) puts one word into
-  each. They are equal unless the free input ``upset_write`` is set. Then the bank word differs in
-  one superstrip bit, or is zero while the copy word is not,
+* the bank as the harness's record of what was written to it. A write (free, only while busy is
+  low, as the load port guarantees) puts the same word into both, unless the free input
+  ``upset_write`` is set. Then the bank word differs in one superstrip bit, or is zero while the
+  copy word is not. Any number of addresses can be upset,
 * an abstract readout in place of the tree, bank and penc, in the style of the ABSTRACT_GROUPS cut
-  of tak_bank_fv.sv. It takes each check from its three beats (context and superstrips S), queues at
-  most two, and reads out the oldest: each address whose bank word is enabled with superstrips S,
-  once each and ascending, with free idle cycles, then ``road_done`` at least one cycle after the
-  last road and no road in the two cycles after it. ``dp_flush`` or ``clear`` empties it,
-* free ``dp_flush`` and ``run_set`` pulses, and the first-cycle reset assumption of the bank
-  harnesses.
+  of tak_bank_fv.sv. It takes each check from its three beats (context and superstrips S), queues
+  at most two, and reads out the oldest: each address whose bank word is enabled with superstrips
+  S, once each and ascending, with free idle cycles, then ``road_done`` in a later cycle than the
+  last road, and no road in the two cycles after it. ``dp_flush`` or ``clear`` empties it. While the
+  engine is idle, the roads are free, as check-pattern's would be,
+* free ``dp_flush`` and ``run_set`` pulses, and the reset assumption of the bank harnesses in the
+  first cycle.
+
+The copy and the bank record are not cleared by the port reset. They begin with free contents, as
+if written before the first cycle, which saves the proof the steps of the writes. A chip reset
+zeroes both, which is one of those contents.
 
 It asserts, with a reference computed from the two arrays:
 
-* no false record: a kind 1 record only when a did not fire, and a kind 2 record only for a fired b
-  other than a that is not a duplicate in the copy,
-* no missing record: at each commit the check's record count is the reference count,
-* order: the addresses that the records of a check concern ascend,
-* a bank that agrees with its copy gives no record: while all writes so far have put the same word
-  into both, no record is written,
-* an upset is reported: with a single upset write at address p (``anyconst``), the commit of the
-  check of p carries a kind 1 record for p, whether the upset changed a superstrip bit or cleared
-  the enable,
-* each address of the range is skipped or committed once, done rises only with all of them, and
-  after an abort the current address is the lowest address left,
+* no false record: a kind 1 record only when a did not fire, and a kind 2 record only for a road b
+  other than a that the readout has given and that is not a duplicate in the copy,
+* no missing record: each such road is owed one record, and at the commit nothing is owed and the
+  kind 1 record was written exactly when a did not fire. This gives the reference count without a
+  population count in the harness,
+* order: the addresses that the records of a check concern ascend, and a check commits after its
+  readout has ended and before the next readout begins,
+* a bank that agrees with its copy gives no record: while no address is upset, no record is
+  written, and a run in which no address was upset leaves the error count at 0, ``error_flag`` low
+  and the FIFO empty,
+* an upset is reported: the commit of the check of an upset address carries a kind 1 record for
+  it and raises ``error_flag``, whether the upset changed a superstrip bit or cleared the enable,
+* the checks are issued for the non-zero copy words of the range in ascending order, into
+  alternating contexts from ``next_ctx``, with the header fields of a self-test check and the
+  copy's superstrips on all lanes,
+* each address of the range is skipped or committed once, done rises only with all of them and
+  the current address at F + K, and after an abort the current address is the lowest address left,
 * busy drops only with the abstract readout empty.
 
-The prove task uses k-induction (smtbmc yices, depth 3) with lemmas in the manner of
-tak_bank_readout: ring entries are non-zero copy words of ascending addresses inside the range, with
-their superstrips, the issued entries match the abstract readout's queue and contexts, the stage
-registers agree with its position, the FIFO pointers are in order, and the pending count equals the
-records written for the head check. A cover task (about 30 steps) shows a clean run of two checks
-ending with done, a kind 1 and a kind 2 record, a duplicate that gives none, and an abort that
-discards a check. Lost needs 17 records and is left to simulation.
+Yosys checks an assertion of a clocked block one step late, so the harness checks in the cycle for
+the proof and at the clock edge in simulation, where the stimulus of the next cycle has not yet
+arrived. tb_formal_sim runs the harness with random stimulus, the lemmas included.
 
-The bank side extends tak_bank_fv.sv and tak_bank_fired_fv.sv. Beside ``check_go`` a free
-``selftest_go`` starts a self-test sequence: checks with free narrowed superstrips into alternating
-contexts from ``next_ctx_reg``, at most two in flight, ``selftest_busy`` high meanwhile, and a free
-``selftest_stop`` that pulses ``selftest_clear``. tak_bank_road_chk replaces ``check_ctx_reg`` by a
-queue of two check contexts and asserts the contract that the engine proof assumes: each readout
-gives the fired set of its check in ascending order, readouts follow issue order, ``chk_done`` comes
-after the last road, two quiet cycles follow it, and one cycle after ``selftest_clear`` the bank and
-penc are idle. tak_bank_readout carries this unbounded. Its check lemmas, written today for one
-check in ``next_ctx_reg`` (``check_fly``), become lemmas over the two queue entries and
-``flip_reg``, and that is the largest piece of the formal work. tak_bank_fired extends the same way,
-so that the fired flops hold the check's set at each leaf load in either context. The pattern and
-leaf proofs need no change.
+We did not close the proof by induction. The harness has the lemmas of the plan under the define
+LEMMAS: the ring entries are non-zero copy words of ascending addresses inside the range with
+their superstrips, they and the addresses resolved and read ahead cover the range below the next
+read, the issued entries match the abstract queue and its contexts, the beats on the tree output
+match the issue sequencer, the stage registers agree with the readout position and the records
+owed, the FIFO pointers are in order, and the pending count is 0 exactly when the head check has
+no record. They hold in the random runs, but the induction step was still undecided when we
+stopped it: after 11 minutes at depth 1 and 8 minutes at depth 2 with yices, and after a few
+minutes with boolector. The step for the lemmas alone was undecided after 10 minutes, and ABC's
+PDR, with the lemmas among its targets, had proved 36 of about 80 assertions after 14 minutes. So
+the ``prove`` task stays in FORMAL_DEEP, where it fails by its time limit, and ``make formal`` runs
+a bounded task instead.
 
-A wired task of tak_selftest replaces the abstract readout with tak_bank_penc_fv, the real bank and
-penc at 16 patterns, and checks the two properties on agreement and upsets as BMC with K of at most
-2. A single check ends 21 cycles after the start and the bank BMC already costs minutes per step
-past step 16, so this task joins FORMAL_DEEP. FORMAL_PROOFS gains ``tak_selftest:prove`` and
-``tak_selftest:cover``, and tb_formal_sim runs the new harness with random stimulus.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 20 48
+
+   * - Task
+     - Target
+     - Engine, depth
+     - Result
+   * - ``bmc``
+     - ``make formal``
+     - abc bmc3, 13 (steps 0 to 12)
+     - passes in about 2 minutes on one core. The earliest first commit with the next check queued
+       is at step 11
+   * - ``cover``
+     - ``make formal``
+     - smtbmc yices, 24
+     - all scenes reached by step 17, in 26 s
+   * - ``prove``
+     - ``make formal-deep``
+     - smtbmc yices, k-induction 1
+     - undecided, fails by its time limit
+   * - ``wired``
+     - ``make formal-deep``
+     - abc bmc3, 24 (steps 0 to 23)
+     - passes in 8 minutes on one core. One check only
+
+BMC costs about twice as much per step from step 10 on, and depth 14 took 5 minutes on a loaded
+machine, so depth 13 is the deepest that fits the 5 minutes that CI can give the new tasks on two
+cores. The cover task shows which scenes that depth holds: an abort that drops a queued check at
+step 7, both record kinds, both kinds of upset reported and a first commit with the next check
+queued at step 11. A clean run of two checks ending with done needs step 17, so the bounded task
+does not reach the second commit.
+
+The wired task replaces the abstract readout with tak_bank_penc_fv, the real bank and penc at 16
+patterns, with the engine's ``busy`` and ``clear`` on the new penc and bank inputs. The record is
+cleared with the bank at the reset here, and pattern writes come a cycle after an idle datapath
+with no beat, as in tak_bank_fv.sv. It checks the assertions that do not need the abstract
+readout, among them the two on agreement and upsets. A run over one upset address commits at step
+23 at the earliest, so depth 24 checks one whole check and no second one.
+
+The bank side is not built yet. It extends tak_bank_fv.sv and tak_bank_fired_fv.sv: beside
+``check_go`` a free ``selftest_go`` starts a self-test sequence of checks with free narrowed
+superstrips into alternating contexts from ``next_ctx_reg``, at most two in flight,
+``selftest_busy`` high meanwhile, and a free ``selftest_stop`` that pulses ``selftest_clear``.
+tak_bank_road_chk replaces ``check_ctx_reg`` by a queue of two check contexts and asserts the
+contract that the engine proof assumes: each readout gives the fired set of its check in
+ascending order, readouts follow issue order, ``chk_done`` comes after the last road, two quiet
+cycles follow it, and one cycle after ``selftest_clear`` the bank and penc are idle.
+tak_bank_readout carries this unbounded, with its check lemmas (``check_fly``) turned into lemmas
+over the two queue entries and ``flip_reg``, and tak_bank_fired extends the same way. The pattern
+and leaf proofs need no change.
 
 Specification points
 ~~~~~~~~~~~~~~~~~~~~
