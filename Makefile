@@ -130,12 +130,11 @@ rate-full: | $(BUILD_DIR)
 # Proofs of dv/formal, one after the other on FORMAL_JOBS cores. An entry proof:task runs one
 # task of the proof's sby file. Each sby file sets its own time limit, and a failed, undecided
 # or timed-out proof fails the target. formal-deep runs the bank proof's deeper BMC and its
-# covers, which take hours, and the self-test's induction and its BMC with the real bank, and
-# stays outside CI.
+# covers, which take hours, and the self-test's BMC with the real bank, and stays outside CI.
 FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_fit_trkfifo tak_bank_pattern tak_bank_leaf tak_bank:bmc \
   tak_bank_readout:prove tak_bank_readout:cover tak_bank_readout:swap tak_bank_fired:prove \
-  tak_bank_fired:cover tak_selftest:bmc tak_selftest:cover
-FORMAL_DEEP := tak_bank:deep tak_bank:cover tak_selftest:prove tak_selftest:wired
+  tak_bank_fired:cover tak_selftest:prove tak_selftest:cover
+FORMAL_DEEP := tak_bank:deep tak_bank:cover tak_selftest:wired
 FORMAL_JOBS ?= 2
 define run_proofs
 	@mkdir -p $(BUILD_DIR)/formal; rc=0; \
@@ -151,8 +150,9 @@ define run_proofs
 endef
 
 # The harnesses and the concurrent form of their checkers also run in Verilator, from random
-# initial state with a fixed seed as the testbenches do. The width waiver of three harnesses is in
-# tb_formal_sim.vlt with its reason.
+# initial state with a fixed seed as the testbenches do, the induction lemmas of the self-test
+# harness included (LEMMAS). The width waiver of three harnesses is in tb_formal_sim.vlt with its
+# reason.
 FORMAL_SIM_SEED ?= 1
 FORMAL_SIM_FILES := dv/formal/sim/tb_formal_sim.vlt rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r1w.v \
   rtl/lib/tak_ram_1r1w_model.v rtl/lib/tak_macro_model.v rtl/lib/fakeregfile_128x64.v rtl/lib/fakeregfile_32x46.v \
@@ -170,7 +170,7 @@ FORMAL_SIM_FILES := dv/formal/sim/tb_formal_sim.vlt rtl/lib/tak_fifo.v rtl/tak_i
 formal: | $(BUILD_DIR)
 	$(call run_proofs,$(FORMAL_PROOFS))
 	@start=$$(date +%s); \
-	verilator --binary --timing --assert --x-assign unique --x-initial unique +incdir+rtl \
+	verilator --binary --timing --assert --x-assign unique --x-initial unique +incdir+rtl +define+LEMMAS \
 	  $(FORMAL_SIM_FILES) --top-module tb_formal_sim -Mdir $(BUILD_DIR)/formal/sim -o tb_formal_sim \
 	  -j $(FORMAL_JOBS) >$(BUILD_DIR)/formal/sim.log 2>&1 && \
 	$(BUILD_DIR)/formal/sim/tb_formal_sim +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SIM_SEED) \

@@ -498,43 +498,43 @@ module tak_selftest_fv (
   `CHECK_NOW begin
     if (rst_n && !first_reg) begin
       // Start
-      if (!busy_prev_reg) assert (busy == start_ok_prev_reg);
-      assert (clear == (busy && run_set));
+      if (!busy_prev_reg) start_busy: assert (busy == start_ok_prev_reg);
+      start_clear: assert (clear == (busy && run_set));
 
       // Beats only while busy, framed, into alternating contexts, at most two checks queued
-      if (tree_valid) assert (busy);
-      if (build_reg == B_HIT && !wipe_prev_reg) assert (hit);
-      if (build_reg == B_TRAILER && !wipe_prev_reg) assert (trailer);
+      if (tree_valid) beat_busy: assert (busy);
+      if (build_reg == B_HIT && !wipe_prev_reg) beat_hit: assert (hit);
+      if (build_reg == B_TRAILER && !wipe_prev_reg) beat_trailer: assert (trailer);
       if (header && !wipe) begin
-        assert (build_reg == B_NONE && issue_found);
-        assert (tree_data[`TAK_D_CTX] == next_ctx_ref_reg && tree_data[`TAK_D_CHECK] &&
+        header_expected: assert (build_reg == B_NONE && issue_found);
+        header_fields: assert (tree_data[`TAK_D_CTX] == next_ctx_ref_reg && tree_data[`TAK_D_CHECK] &&
                 tree_data[`TAK_D_SELFTEST] && tree_data[`TAK_D_EIGHT] &&
                 tree_data[`TAK_D_THRESHOLD] == 4'd8 && tree_data[`TAK_D_REQUIRED] == 8'hFF &&
                 tree_data[`TAK_D_DCW] == 16'd0);
       end
 
       // Copy port
-      if (copy_rd_en) assert (busy && copy_rd_addr < N);
+      if (copy_rd_en) copy_port: assert (busy && copy_rd_addr < N);
 
       // A bank that agrees with its copy gives no record
-      if (upset_reg == {N{1'b0}}) assert (!record1 && !record2);
+      if (upset_reg == {N{1'b0}}) agree_no_record: assert (!record1 && !record2);
       if (agree_reg && upset_reg == {N{1'b0}})
-        assert (!error_flag && errors_value == 32'd0 && !record_value[`TAK_STR_VALID]);
+        agree_no_count: assert (!error_flag && errors_value == 32'd0 && !record_value[`TAK_STR_VALID]);
 
       // An upset pattern is reported in its own check
-      if (commit && upset_reg[commit_addr]) assert ((seen_missing_reg || record1) && error_flag);
+      if (commit && upset_reg[commit_addr]) upset_reported: assert ((seen_missing_reg || record1) && error_flag);
 
       // Each address resolved once, done with all of them, the current address after an abort
       if (skip)
-        assert (busy && range_mask[skip_addr] && !resolved_reg[skip_addr] && !copy_nonzero[skip_addr]);
+        skip_once: assert (busy && range_mask[skip_addr] && !resolved_reg[skip_addr] && !copy_nonzero[skip_addr]);
       if (commit)
-        assert (busy && range_mask[commit_addr] && !resolved_reg[commit_addr] &&
+        commit_once: assert (busy && range_mask[commit_addr] && !resolved_reg[commit_addr] &&
                 copy_nonzero[commit_addr]);
       if (busy_prev_reg && !busy && status_value[`TAK_STS_DONE])
-        assert (left_reg == {N{1'b0}} && status_value[`TAK_STS_CURRENT] == {8'd0, end_ref_reg});
-      if (busy_prev_reg && !busy && !aborted_reg) assert (status_value[`TAK_STS_DONE]);
+        done_complete: assert (left_reg == {N{1'b0}} && status_value[`TAK_STS_CURRENT] == {8'd0, end_ref_reg});
+      if (busy_prev_reg && !busy && !aborted_reg) done_end: assert (status_value[`TAK_STS_DONE]);
       if (aborted_reg && !status_value[`TAK_STS_DONE])
-        assert (status_value[`TAK_STS_ABORTED] &&
+        abort_current: assert (status_value[`TAK_STS_ABORTED] &&
                 status_value[`TAK_STS_CURRENT] == {8'd0, abort_left_reg});
     end
   end
@@ -543,27 +543,27 @@ module tak_selftest_fv (
   // Against the abstract readout
   `CHECK_NOW begin
     if (rst_n && !first_reg) begin
-      if (header && !wipe) assert (queue_count_reg != 2'd2);
+      if (header && !wipe) header_room: assert (queue_count_reg != 2'd2);
       if (hit && !wipe)
-        assert (tree_lane_valid == 8'hFF && hit_wide && hit_ss == copy_ss[queue_addr_reg[young[0]]]);
+        hit_superstrips: assert (tree_lane_valid == 8'hFF && hit_wide && hit_ss == copy_ss[queue_addr_reg[young[0]]]);
 
       // No false record, and the records of a check ascend
       if (record1)
-        assert (record_a == checked && !checked_fired && !seen_missing_reg &&
+        record_missing: assert (record_a == checked && !checked_fired && !seen_missing_reg &&
                 (!seen_any_reg || seen_last_reg < checked));
       if (record2)
-        assert (record_a == checked && owed_reg[record_b] &&
+        record_extra: assert (record_a == checked && owed_reg[record_b] &&
                 (!seen_any_reg || seen_last_reg < record_b) && (!record1 || checked < record_b));
 
       // No missing record, and a commit only of a check whose readout has ended, before the
       // next readout begins
       if (commit)
-        assert (closing_reg && commit_addr == checked && (owed_reg & ~record2_set) == {N{1'b0}} &&
+        commit_complete: assert (closing_reg && commit_addr == checked && (owed_reg & ~record2_set) == {N{1'b0}} &&
                 (seen_missing_reg || record1) == !checked_fired);
-      if (give_road || give_done) assert (!closing_reg || commit);
+      if (give_road || give_done) commit_before_next: assert (!closing_reg || commit);
 
       // Busy drops only with the readout empty
-      if (busy_prev_reg && !busy) assert (queue_count_reg == 2'd0 && !closing_reg);
+      if (busy_prev_reg && !busy) busy_drop_empty: assert (queue_count_reg == 2'd0 && !closing_reg);
     end
   end
 `endif
@@ -614,7 +614,6 @@ module tak_selftest_fv (
 
   reg [1:0] ring_index;
   reg [11:0] ring_addr[0:3];
-  reg [127:0] ring_ss[0:3];
   reg [N-1:0] ring_set;
   reg [N-1:0] issued_set;
   reg [N-1:0] below_read;
@@ -622,25 +621,34 @@ module tak_selftest_fv (
   reg [N-1:0] checked_set;
   reg [N-1:0] checked_dup;
   reg [N-1:0] stage_owed;
-  reg ring_ok;
+  reg [3:0] ring_in;
+  reg [3:0] ring_address_ok;
+  reg [3:0] ring_word_ok;
+  reg [3:0] entry_in;
+  reg [3:0] entry_ss_ok;
+  reg [1:0] entry_offset;
+  reg [3:0] ring_below_ok;
+  reg [3:0] ring_order_ok;
+  reg [3:0] ring_unissued_ok;
   reg queue_ok;
   reg [DATA_W-1:0] hit_expected;
   integer k;
   always @* begin
-    ring_ok = 1'b1;
     ring_set = {N{1'b0}};
     issued_set = {N{1'b0}};
     for (k = 0; k < 4; k = k + 1) begin
       ring_index = u_engine.head + k[1:0];
       ring_addr[k] = u_engine.check_addr_reg[ring_index];
-      ring_ss[k] = u_engine.check_ss_reg[ring_index];
-      if (k < ring_count) begin
-        if (ring_addr[k][11:4] != 8'd0 || !range_mask[ring_addr[k][3:0]] ||
-            !copy_nonzero[ring_addr[k][3:0]] || ring_ss[k] != wide_ss(copy_reg[ring_addr[k][3:0]]) ||
-            {1'b0, ring_addr[k]} >= read_front)
-          ring_ok = 1'b0;
-        if (k > 0 && ring_addr[k-1] >= ring_addr[k]) ring_ok = 1'b0;
-        if (k >= issued && ring_addr[k][4:0] < issue_ref_reg) ring_ok = 1'b0;
+      ring_in[k] = (k < ring_count);
+      ring_address_ok[k] = (ring_addr[k][11:4] == 8'd0) && range_mask[ring_addr[k][3:0]];
+      ring_word_ok[k] = copy_nonzero[ring_addr[k][3:0]];
+      ring_below_ok[k] = ({1'b0, ring_addr[k]} < read_front);
+      ring_order_ok[k] = (k == 0) || (ring_addr[k-1] < ring_addr[k]);
+      ring_unissued_ok[k] = (k < issued) || (ring_addr[k][4:0] >= issue_ref_reg);
+      entry_offset = k[1:0] - u_engine.head;
+      entry_in[k] = ({1'b0, entry_offset} < ring_count);
+      entry_ss_ok[k] = (u_engine.check_ss_reg[k] == wide_ss(copy_reg[u_engine.check_addr_reg[k][3:0]]));
+      if (ring_in[k]) begin
         ring_set[ring_addr[k][3:0]] = 1'b1;
         if (k < issued) issued_set[ring_addr[k][3:0]] = 1'b1;
       end
@@ -673,98 +681,104 @@ module tak_selftest_fv (
   `CHECK_NOW begin
     if (!first_reg) begin
       if (!busy) begin
-        assert (ring_count == 3'd0 && issued == 3'd0 && !a1_valid && !a2_valid &&
+        idle_engine: assert (ring_count == 3'd0 && issued == 3'd0 && !a1_valid && !a2_valid &&
                 !u_engine.copy_en_reg && !lookup1 && !lookup2 && !missing1 && !missing2 && !end1 &&
                 !end2 && !u_engine.checked_done_reg && u_engine.inflight_reg == 2'd0 &&
                 issue_state == 2'd0 && !u_engine.out_valid_reg);
-        assert (queue_count_reg == 2'd0 && !closing_reg && build_reg == B_NONE && gap_reg == 2'd0 &&
+        idle_harness: assert (queue_count_reg == 2'd0 && !closing_reg && build_reg == B_NONE && gap_reg == 2'd0 &&
                 read_next_reg == 5'd0 && owed_reg == {N{1'b0}} && !seen_missing_reg &&
                 !seen_any_reg && u_engine.pending_count_reg == 13'd0 &&
                 u_engine.record_write_reg == u_engine.record_commit_reg);
       end else begin
         // Range and read-ahead
-        assert (!u_engine.done_reg && !u_engine.aborted_reg);
-        assert (u_engine.end_reg == {8'd0, end_ref_reg} && end_ref_reg <= N &&
+        busy_status: assert (!u_engine.done_reg && !u_engine.aborted_reg);
+        busy_range: assert (u_engine.end_reg == {8'd0, end_ref_reg} && end_ref_reg <= N &&
                 first_ref_reg < end_ref_reg && next_read >= {8'd0, first_ref_reg} &&
                 next_read <= {8'd0, end_ref_reg});
-        assert ({1'b0, ring_count} + {3'd0, a1_valid} + {3'd0, a2_valid} <= 4'd4);
-        if (a1_valid) assert (a1_addr[11:4] == 8'd0 && {1'b0, a1_addr} + 13'd1 == next_read);
-        if (a2_valid && a1_valid) assert (a2_addr + 12'd1 == a1_addr);
-        if (a2_valid && !a1_valid) assert ({1'b0, a2_addr} + 13'd1 == next_read);
-        assert (u_engine.copy_en_reg == (a1_valid || lookup1) && !(a1_valid && lookup1));
-        if (a1_valid) assert (u_engine.copy_addr_reg == a1_addr);
-        if (lookup1) assert (u_engine.copy_addr_reg == road1);
-        if (a2_valid) assert (copy_rd_data == widen(copy_reg[a2_addr[3:0]]) && a2_addr[11:4] == 8'd0);
-        if (lookup2) assert (copy_rd_data == widen(copy_reg[road2[3:0]]));
+        ahead_room: assert ({1'b0, ring_count} + {3'd0, a1_valid} + {3'd0, a2_valid} <= 4'd4);
+        if (a1_valid) ahead1_next: assert (a1_addr[11:4] == 8'd0 && {1'b0, a1_addr} + 13'd1 == next_read);
+        if (a2_valid && a1_valid) ahead_order: assert (a2_addr + 12'd1 == a1_addr);
+        if (a2_valid && !a1_valid) ahead2_next: assert ({1'b0, a2_addr} + 13'd1 == next_read);
+        port_enable: assert (u_engine.copy_en_reg == (a1_valid || lookup1) && !(a1_valid && lookup1));
+        if (a1_valid) port_ahead: assert (u_engine.copy_addr_reg == a1_addr);
+        if (lookup1) port_lookup: assert (u_engine.copy_addr_reg == road1);
+        if (a2_valid) data_ahead: assert (copy_rd_data == widen(copy_reg[a2_addr[3:0]]) && a2_addr[11:4] == 8'd0);
+        if (lookup2) data_lookup: assert (copy_rd_data == widen(copy_reg[road2[3:0]]));
 
         // Ring and what the range has become
-        assert (ring_ok && ring_count <= 3'd4 && issued <= ring_count);
-        assert ((resolved_reg & (ring_set | a1_set | a2_set)) == {N{1'b0}} &&
+        ring_count_ok: assert (ring_count <= 3'd4 && issued <= ring_count);
+        ring_address: assert ((ring_in & ~ring_address_ok) == 4'd0);
+        ring_word: assert ((ring_in & ~ring_word_ok) == 4'd0);
+        ring_superstrips: assert ((entry_in & ~entry_ss_ok) == 4'd0);
+        ring_below: assert ((ring_in & ~ring_below_ok) == 4'd0);
+        ring_ascending: assert ((ring_in & ~ring_order_ok) == 4'd0);
+        ring_unissued: assert ((ring_in & ~ring_unissued_ok) == 4'd0);
+        ring_cover: assert ((resolved_reg & (ring_set | a1_set | a2_set)) == {N{1'b0}} &&
                 (resolved_reg | ring_set | a1_set | a2_set) == (range_mask & below_read));
-        assert (((resolved_reg & copy_nonzero) | issued_set) == (range_mask & copy_nonzero & below_issue));
-        if (issue_state == S_HIT_ENGINE) assert (issued < ring_count);
+        ring_issued: assert (((resolved_reg & copy_nonzero) | issued_set) == (range_mask & copy_nonzero & below_issue));
+        if (issue_state == S_HIT_ENGINE) ring_issue_left: assert (issued < ring_count);
 
         // Issued checks against the abstract queue, the sequencer against its framing
-        assert (queue_count_reg != 2'd3 && issued == {1'b0, queue_count_reg} + {2'd0, closing_reg});
-        assert (queue_ok && build_reg != 2'd3 && (build_reg == B_NONE || queue_count_reg != 2'd0));
+        queue_issued: assert (queue_count_reg != 2'd3 && issued == {1'b0, queue_count_reg} + {2'd0, closing_reg});
+        queue_entries: assert (queue_ok && build_reg != 2'd3 && (build_reg == B_NONE || queue_count_reg != 2'd0));
         if (closing_reg)
-          assert (closing_addr_reg == ring_addr[0][3:0] && closing_wide_reg &&
+          queue_closing: assert (closing_addr_reg == ring_addr[0][3:0] && closing_wide_reg &&
                   closing_ss_reg == copy_ss[closing_addr_reg]);
-        assert (u_engine.inflight_reg == queue_count_reg + {1'b0, issue_state == S_HIT_ENGINE});
-        assert (u_engine.inflight_reg != 2'd3 && (issue_state != S_HIT_ENGINE || queue_count_reg != 2'd2));
-        assert (u_engine.issue_ctx_reg == (next_ctx_ref_reg ^ (issue_state == S_HIT_ENGINE)));
-        assert (issue_state != 2'd3 && (issue_state == S_TRAILER_ENGINE) == (build_reg == B_HIT));
-        assert (tree_valid == (issue_state != 2'd0 || build_reg == B_TRAILER));
+        queue_inflight: assert (u_engine.inflight_reg == queue_count_reg + {1'b0, issue_state == S_HIT_ENGINE});
+        queue_inflight_room: assert (u_engine.inflight_reg != 2'd3 && (issue_state != S_HIT_ENGINE || queue_count_reg != 2'd2));
+        queue_context: assert (u_engine.issue_ctx_reg == (next_ctx_ref_reg ^ (issue_state == S_HIT_ENGINE)));
+        sequencer_build: assert (issue_state != 2'd3 && (issue_state == S_TRAILER_ENGINE) == (build_reg == B_HIT));
+        sequencer_valid: assert (tree_valid == (issue_state != 2'd0 || build_reg == B_TRAILER));
         if (issue_state == S_HIT_ENGINE)
-          assert (tree_kind == `TAK_K_HDR && tree_lane_valid == 8'd0 &&
+          sequencer_header: assert (tree_kind == `TAK_K_HDR && tree_lane_valid == 8'd0 &&
                   tree_data == {{(DATA_W - 64) {1'b0}}, u_engine.descriptor ^ 64'h1_0000});
         if (issue_state == S_TRAILER_ENGINE)
-          assert (tree_kind == `TAK_K_DATA && tree_lane_valid == 8'hFF && tree_data == hit_expected);
-        if (build_reg == B_TRAILER) assert (tree_kind == `TAK_K_TRL);
+          sequencer_hit: assert (tree_kind == `TAK_K_DATA && tree_lane_valid == 8'hFF && tree_data == hit_expected);
+        if (build_reg == B_TRAILER) sequencer_trailer: assert (tree_kind == `TAK_K_TRL);
 
         // Readout position, stages and records
-        assert (read_next_reg <= N && gap_reg != 2'd3 && closing_reg == (end1 || end2) &&
+        stage_gap: assert (read_next_reg <= N && gap_reg != 2'd3 && closing_reg == (end1 || end2) &&
                 (gap_reg == 2'd2) == end1 && (gap_reg == 2'd1) == end2 && !(end1 && end2));
-        if (closing_reg || queue_count_reg == 2'd0) assert (read_next_reg == 5'd0);
-        if (closing_reg) assert (!u_engine.checked_done_reg);
-        else assert (u_engine.checked_done_reg == (read_next_reg > {1'b0, checked}));
+        if (closing_reg || queue_count_reg == 2'd0) stage_read_start: assert (read_next_reg == 5'd0);
+        if (closing_reg) stage_checked_closing: assert (!u_engine.checked_done_reg);
+        else stage_checked_reading: assert (u_engine.checked_done_reg == (read_next_reg > {1'b0, checked}));
         if (!closing_reg && (queue_count_reg == 2'd0 || !queue_ready_reg[0]))
-          assert (read_next_reg == 5'd0 && !lookup1 && !lookup2 && !missing1 && !missing2 &&
+          stage_unready: assert (read_next_reg == 5'd0 && !lookup1 && !lookup2 && !missing1 && !missing2 &&
                   !seen_any_reg);
-        if (end1) assert (!lookup1);
-        if (end2) assert (!lookup1 && !lookup2 && !missing1);
+        if (end1) stage_end1: assert (!lookup1);
+        if (end2) stage_end2: assert (!lookup1 && !lookup2 && !missing1);
         if (lookup1)
-          assert (road1[11:4] == 8'd0 && checked_set[road1[3:0]] && road1[3:0] != checked &&
+          stage_lookup1: assert (road1[11:4] == 8'd0 && checked_set[road1[3:0]] && road1[3:0] != checked &&
                   (closing_reg || road1[4:0] < read_next_reg));
         if (lookup2)
-          assert (road2[11:4] == 8'd0 && checked_set[road2[3:0]] && road2[3:0] != checked &&
+          stage_lookup2: assert (road2[11:4] == 8'd0 && checked_set[road2[3:0]] && road2[3:0] != checked &&
                   (closing_reg || road2[4:0] < read_next_reg));
-        if (lookup1 && lookup2) assert (road2 < road1);
-        if (missing1 && lookup1) assert ({8'd0, checked} < road1);
-        if (missing2 && lookup1) assert ({8'd0, checked} < road1);
-        if (missing2 && lookup2) assert ({8'd0, checked} < road2);
-        if (missing1 && lookup2) assert (road2 < {8'd0, checked});
-        assert (owed_reg == stage_owed);
-        assert (!(seen_missing_reg && missing1) && !(seen_missing_reg && missing2) &&
+        if (lookup1 && lookup2) order_lookups: assert (road2 < road1);
+        if (missing1 && lookup1) order_missing1_lookup1: assert ({8'd0, checked} < road1);
+        if (missing2 && lookup1) order_missing2_lookup1: assert ({8'd0, checked} < road1);
+        if (missing2 && lookup2) order_missing2_lookup2: assert ({8'd0, checked} < road2);
+        if (missing1 && lookup2) order_missing1_lookup2: assert (road2 < {8'd0, checked});
+        owed_stages: assert (owed_reg == stage_owed);
+        missing_once: assert (!(seen_missing_reg && missing1) && !(seen_missing_reg && missing2) &&
                 !(missing1 && missing2));
-        if (closing_reg) assert (placed == !checked_set[checked]);
-        else assert (placed == (!checked_set[checked] && read_next_reg > {1'b0, checked}));
+        if (closing_reg) missing_closing: assert (placed == !checked_set[checked]);
+        else missing_reading: assert (placed == (!checked_set[checked] && read_next_reg > {1'b0, checked}));
         if (seen_any_reg) begin
-          if (lookup1) assert ({8'd0, seen_last_reg} < road1);
-          if (lookup2) assert ({8'd0, seen_last_reg} < road2);
-          if (missing1 || missing2) assert (seen_last_reg < checked);
-          if (!closing_reg) assert ({1'b0, seen_last_reg} < read_next_reg);
+          if (lookup1) seen_lookup1: assert ({8'd0, seen_last_reg} < road1);
+          if (lookup2) seen_lookup2: assert ({8'd0, seen_last_reg} < road2);
+          if (missing1 || missing2) seen_missing: assert (seen_last_reg < checked);
+          if (!closing_reg) seen_read: assert ({1'b0, seen_last_reg} < read_next_reg);
         end
-        assert ((u_engine.pending_count_reg == 13'd0) == !seen_any_reg);
-        if (seen_missing_reg) assert (seen_any_reg && seen_last_reg >= checked);
-        assert ({8'd0, fifo_unread} <= u_engine.pending_count_reg);
-        if (closing_reg) assert (check_records <= 14'd17);
-        else assert (check_records <= {9'd0, read_next_reg} + {13'd0, placed});
-        if (agree_reg && busy_prev_reg) assert (upset_reg == {N{1'b0}});
+        pending_seen: assert ((u_engine.pending_count_reg == 13'd0) == !seen_any_reg);
+        if (seen_missing_reg) pending_missing: assert (seen_any_reg && seen_last_reg >= checked);
+        pending_unread: assert ({8'd0, fifo_unread} <= u_engine.pending_count_reg);
+        if (closing_reg) pending_closing: assert (check_records <= 14'd17);
+        else pending_reading: assert (check_records <= {9'd0, read_next_reg} + {13'd0, placed});
+        if (agree_reg && busy_prev_reg) agree_upset: assert (upset_reg == {N{1'b0}});
       end
-      assert (fifo_used <= 5'd16 && fifo_ready <= fifo_used);
+      fifo_pointers: assert (fifo_used <= 5'd16 && fifo_ready <= fifo_used);
       if (agree_reg)
-        assert (u_engine.errors_reg == 16'd0 && u_engine.pending_count_reg == 13'd0 &&
+        agree_fifo: assert (u_engine.errors_reg == 16'd0 && u_engine.pending_count_reg == 13'd0 &&
                 u_engine.record_write_reg == u_engine.record_read_reg &&
                 u_engine.record_commit_reg == u_engine.record_read_reg);
     end
