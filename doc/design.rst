@@ -1366,18 +1366,16 @@ Yosys checks an assertion of a clocked block one step late, so the harness check
 the proof and at the clock edge in simulation, where the stimulus of the next cycle has not yet
 arrived. tb_formal_sim runs the harness with random stimulus, the lemmas included.
 
-We did not close the proof by induction. The harness has the lemmas of the plan under the define
-LEMMAS: the ring entries are non-zero copy words of ascending addresses inside the range with
-their superstrips, they and the addresses resolved and read ahead cover the range below the next
-read, the issued entries match the abstract queue and its contexts, the beats on the tree output
-match the issue sequencer, the stage registers agree with the readout position and the records
-owed, the FIFO pointers are in order, and the pending count is 0 exactly when the head check has
-no record. They hold in the random runs, but the induction step was still undecided when we
-stopped it: after 11 minutes at depth 1 and 8 minutes at depth 2 with yices, and after a few
-minutes with boolector. The step for the lemmas alone was undecided after 10 minutes, and ABC's
-PDR, with the lemmas among its targets, had proved 36 of about 80 assertions after 14 minutes. So
-the ``prove`` task stays in FORMAL_DEEP, where it fails by its time limit, and ``make formal`` runs
-a bounded task instead.
+The ``prove`` task closes the proof by k-induction at depth 1 (smtbmc bitwuzla) in about a minute
+on one core. Its lemmas, under the define LEMMAS, are those of the plan: the ring entries are
+non-zero copy words of ascending addresses inside the range with their superstrips, they and the
+addresses resolved and read ahead cover the range below the next read, the issued entries match
+the abstract queue and its contexts, the beats on the tree output match the issue sequencer, the
+stage registers agree with the readout position and the records owed, the FIFO pointers are in
+order, and the pending count is 0 exactly when the head check has no record. The superstrips are
+tied to the physical ring entries and not to their places from the head. With yices, the step for
+that lemma alone had not finished after 2 minutes in the latter form and took 23 s in the former.
+We use bitwuzla because yices had not decided the whole step after 10 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1387,39 +1385,34 @@ a bounded task instead.
      - Target
      - Engine, depth
      - Result
-   * - ``bmc``
+   * - ``prove``
      - ``make formal``
-     - abc bmc3, 13 (steps 0 to 12)
-     - passes in about 2 minutes on one core. The earliest first commit with the next check queued
-       is at step 11
+     - smtbmc bitwuzla, k-induction 1
+     - proved, 64 s on one core
    * - ``cover``
      - ``make formal``
      - smtbmc yices, 24
-     - all scenes reached by step 17, in 26 s
-   * - ``prove``
-     - ``make formal-deep``
-     - smtbmc yices, k-induction 1
-     - undecided, fails by its time limit
+     - all scenes reached by step 17, in 14 s
    * - ``wired``
      - ``make formal-deep``
      - abc bmc3, 24 (steps 0 to 23)
-     - passes in 8 minutes on one core. One check only
+     - bounded, one check only, see below
 
-BMC costs about twice as much per step from step 10 on, and depth 14 took 5 minutes on a loaded
-machine, so depth 13 is the deepest that fits the 5 minutes that CI can give the new tasks on two
-cores. The cover task shows which scenes that depth holds: an abort that drops a queued check at
-step 7, both record kinds, both kinds of upset reported and a first commit with the next check
-queued at step 11. A clean run of two checks ending with done needs step 17, so the bounded task
-does not reach the second commit.
+The cover task shows an abort that drops a queued check at step 7, both record kinds, both kinds of
+upset reported and a first commit with the next check queued at step 11, a duplicate without a
+record at step 14, and a clean run of two checks ending with done at step 17.
 
 The wired task replaces the abstract readout with tak_bank_penc_fv, the real bank and penc at 16
 patterns, with the engine's ``busy`` and ``clear`` on the new penc and bank inputs. The record is
 cleared with the bank at the reset here, and pattern writes come a cycle after an idle datapath
-with no beat, as in tak_bank_fv.sv. It checks the assertions that do not need the abstract
-readout, among them the two on agreement and upsets. A run over one upset address commits at step
-23 at the earliest, so depth 24 checks one whole check and no second one.
+with no beat, as in tak_bank_fv.sv. The abstract readout then follows the real roads, and the task
+asserts that they keep its contract (each check's fired set in ascending order and in issue
+order, the end in a later cycle than the last road, two quiet cycles after it, an idle bank and
+penc in the cycle after ``selftest_clear``), together with the assertions on agreement and
+upsets. A run over one upset address commits at step 22 at the earliest, so depth 24 checks one
+whole check and no second one.
 
-The bank side is not built yet. It extends tak_bank_fv.sv and tak_bank_fired_fv.sv: beside
+The unbounded bank side is not built yet. It extends tak_bank_fv.sv and tak_bank_fired_fv.sv: beside
 ``check_go`` a free ``selftest_go`` starts a self-test sequence of checks with free narrowed
 superstrips into alternating contexts from ``next_ctx_reg``, at most two in flight,
 ``selftest_busy`` high meanwhile, and a free ``selftest_stop`` that pulses ``selftest_clear``.

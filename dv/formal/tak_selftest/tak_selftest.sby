@@ -12,10 +12,11 @@
 # record kinds, both kinds of upset reported and a first commit with the next check queued at
 # step 11, a duplicate without a record at step 14, and a clean run of two checks ending with
 # done at step 17.
-# wired (make formal-deep): the real bank and penc in place of the abstract readout, abc bmc3
-# at depth 24, steps 0 to 23, 8 minutes on one core. A single run over one address with an
-# upset commits at step 23 at the earliest, so it checks the agreement and upset properties of
-# one check and no second one. A run at depth 32 had checked steps 0 to 26 after 25 minutes.
+# wired (make formal-deep): the real bank and penc in place of the abstract readout, which then
+# follows the real roads and checks them against its contract, abc bmc3 at depth 24, steps 0 to
+# 23. A single run over one address with an upset commits at step 22 at the earliest, so it
+# checks one whole check and no second one. Without the contract assertions, depth 24 took 8
+# minutes on one core, and a run at depth 32 had checked steps 0 to 26 after 25 minutes.
 [tasks]
 cover
 prove

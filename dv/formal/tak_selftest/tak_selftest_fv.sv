@@ -1,4 +1,4 @@
-// Bank self-test engine at 16 patterns against a narrowed copy, a bank record and an abstract readout
+// Self-test engine at 16 patterns, against a narrowed copy, a bank record and an abstract readout
 `include "tak_defs.vh"
 
 // Yosys checks an assertion of a clocked block on the values before the edge, a step late, which
@@ -332,13 +332,15 @@ module tak_selftest_fv (
     for (p = N - 1; p >= 0; p = p - 1) if (left_set[p]) left_low = p[3:0];
   end
 
-`ifdef WIRED
-  wire reading = 1'b0;
-`else
   wire reading = (queue_count_reg != 2'd0) && queue_ready_reg[0] && (gap_reg == 2'd0);
-`endif
+`ifdef WIRED
+  // The readout follows the real one, which is checked against it below
+  wire give_road = busy && bank_road_valid;
+  wire give_done = busy && bank_road_done;
+`else
   wire give_road = reading && road_go && (left_set != {N{1'b0}});
   wire give_done = reading && done_go && (left_set == {N{1'b0}});
+`endif
 
 `ifdef WIRED
   always @* begin
@@ -565,6 +567,22 @@ module tak_selftest_fv (
       // Busy drops only with the readout empty
       if (busy_prev_reg && !busy) busy_drop_empty: assert (queue_count_reg == 2'd0 && !closing_reg);
     end
+  end
+`else
+  // The bank and penc keep the contract that the abstract readout stands for: each check's
+  // fired set in ascending order in issue order, the end in a later cycle than the last road,
+  // two quiet cycles after it, and an idle bank and penc after a clear
+  reg clear_prev_reg;
+  always @(posedge clk) clear_prev_reg <= rst_n && !dp_flush && clear;
+
+  `CHECK_NOW begin
+    if (rst_n && !first_reg && !wipe) begin
+      if (bank_road_valid)
+        contract_road: assert (busy && reading && left_set != {N{1'b0}} && bank_road == {8'd0, left_low});
+      if (bank_road_done)
+        contract_done: assert (busy && reading && left_set == {N{1'b0}} && !bank_road_valid);
+    end
+    if (rst_n && !first_reg && clear_prev_reg) contract_clear: assert (bank_idle && penc_idle);
   end
 `endif
 
@@ -816,6 +834,7 @@ module tak_selftest_fv (
       cover (abort && !commit && queue_count_reg != 2'd0);
       cover (commit && resolved_reg == {N{1'b0}} && queue_count_reg != 2'd0);
 `ifdef WIRED
+      cover (bank_road_done && fired_set != {N{1'b0}});
       cover (commit && upset_reg[commit_addr]);
       cover (busy_prev_reg && !busy && status_value[`TAK_STS_DONE] && clean_reg == 2'd2);
 `endif
