@@ -19,6 +19,11 @@ and at least two, half of them on control lines where the file has them.
     dv/mutants/draw.py --add --lines rtl/tak_fit_slot.v:200-210 [--lines ...]
 
 draws one row from each given range of lines, for features that the other draws missed.
+
+    dv/mutants/draw.py --add --since 3b4816b --files rtl/tak_csr_selftest.v:8 rtl/tak_rw.v:2
+
+draws the given number of rows in each named file from its lines added since that commit, for a
+feature whose edits are the only ones to draw on. The rows are appended under one mark.
 """
 import random
 import re
@@ -38,7 +43,7 @@ CONTROL_WORDS = re.compile(r"valid|ready|state|busy|release|kind|last|flush|cred
 # Units tested inside another unit's testbench. A library file goes to a unit that instantiates
 # it (the macro models only where the wrapper picks that macro). No build instantiates
 # tak_ram_1p_model, since every single-port RAM is above the wrapper's flop limit.
-TESTS = {"tak_csr": "top/tak_top", "tak_load": "top/tak_top", "tak_penc": "unit/tak_bank",
+TESTS = {"tak_csr_selftest": "unit/tak_csr_selftest", "tak_csr": "top/tak_top", "tak_load": "top/tak_top", "tak_penc": "unit/tak_bank",
          "tak_hitbuf": "unit/tak_comb", "tak_fifo": "unit/tak_comb",
          "tak_ram_1r1w_model": "unit/tak_fit", "tak_ram_1r1w": "unit/tak_comb",
          "tak_ram_1p_model": "top/tak_top", "tak_macro_model": "unit/tak_comb", "tak_ram_1p": "unit/tak_rw",
@@ -262,7 +267,35 @@ def add_ranges(ranges):
     append_rows(rows, "targeted draw, one row from each range " + " ".join(ranges))
 
 
+def add_files(since, specs):
+    added = added_lines(since)
+    taken = taken_lines()
+    rows = []
+    for spec in specs:
+        name, _, count = spec.rpartition(":")
+        text = (ROOT / name).read_text().splitlines()
+        candidates = [f"{name}:{number}" for number in sorted(added.get(name, ()))
+                      if number <= len(text) and mutable(text[number - 1])
+                      and f"{name}:{number}" not in taken]
+        need = int(count)
+        drawn = pick(shuffled(candidates), (need + 1) // 2, need)[:need]
+        if len(drawn) < need:
+            sys.exit(f"{name}: only {len(drawn)} lines added since {since} take an operator")
+        rows += drawn
+    append_rows(rows, f"lines added since {git('rev-parse', since).strip()[:12]} in "
+                      + ", ".join(f"{count} rows in {name}" for name, _, count
+                                  in (spec.rpartition(":") for spec in specs)))
+
+
 def main():
+    if "--add" in sys.argv and "--files" in sys.argv:
+        if git("status", "--porcelain", "--", "rtl").strip():
+            sys.exit("rtl/ has uncommitted changes; commit them first")
+        since = sys.argv[sys.argv.index("--since") + 1]
+        start = sys.argv.index("--files") + 1
+        specs = [arg for arg in sys.argv[start:] if not arg.startswith("--")]
+        add_files(since, specs)
+        return
     if "--add" in sys.argv and "--quota" in sys.argv:
         if git("status", "--porcelain", "--", "rtl").strip():
             sys.exit("rtl/ has uncommitted changes; commit them first")
