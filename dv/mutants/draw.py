@@ -282,7 +282,7 @@ def add_files(since, specs):
         if len(drawn) < need:
             sys.exit(f"{name}: only {len(drawn)} lines added since {since} take an operator")
         rows += drawn
-    append_rows(rows, f"lines added since {git('rev-parse', since).strip()[:12]} in "
+    append_rows(rows, f"lines added since {git('rev-parse', since).strip()[:12]}, "
                       + ", ".join(f"{count} rows in {name}" for name, _, count
                                   in (spec.rpartition(":") for spec in specs)))
 
