@@ -311,6 +311,7 @@ module tb_tak_top;
   bit        count_backpressure = 0;
   int        reset_request = 0;
   longint    reset_release_cycle = 0;
+  longint    walk_reported = -1;
   int        reset_left = 0;
   bit        model_ready = 0;
   bit        verbose = 0;
@@ -462,6 +463,13 @@ module tb_tak_top;
       end
       if (s_load_tready && rst_n && tb_run && cycle > run_set_cycle + 8)
         sb.error($sformatf("cycle %0d: s_load tready with run set", cycle));
+
+      // Copy walk after every port reset, at least N cycles from the first edge with rst_n high
+      if (s_load_tready && rst_n && cycle < reset_release_cycle + PATTERNS && walk_reported != reset_release_cycle) begin
+        walk_reported = reset_release_cycle;
+        sb.error($sformatf("cycle %0d: s_load tready %0d cycles after the reset, inside the copy walk of %0d", cycle,
+                           cycle - reset_release_cycle, PATTERNS));
+      end
 
       // AXI4-Lite
       if (!rst_n && (axi_state == AXI_WRITE_RESP || axi_state == AXI_READ_DATA ||
@@ -764,6 +772,51 @@ module tb_tak_top;
     @(posedge clk);
   endtask
 
+  // The copy walk ends N to N + 4 cycles after the first edge with rst_n high. STATUS[6] must read
+  // 1 on a read taken before N and 0 on one taken after N + 4, and s_load then takes a waiting
+  // beat in the next cycle.
+  localparam int WALK_SLACK = 4;
+
+  task automatic check_walk(longint first, string name); /*verilator no_inline_task*/
+    bit [31:0] value;
+    longint accepted;
+    do begin
+      int id = axi_submit(0, `TAK_R_STATUS, 0);
+      axi_wait(id);
+      value = axi_result[id];
+      accepted = axi_accept_cycle[id];
+      if (!value[6] && accepted < first + PATTERNS)
+        sb.error($sformatf("%s: STATUS %08x read %0d cycles after the reset, the copy walk of %0d over", name, value,
+                           accepted - first, PATTERNS));
+      if (value[6] && accepted > first + PATTERNS + WALK_SLACK)
+        sb.error($sformatf("%s: STATUS %08x read %0d cycles after the reset, the copy walk of %0d still busy", name,
+                           value, accepted - first, PATTERNS));
+    end while (value[6] && accepted <= first + PATTERNS + WALK_SLACK);
+  endtask
+
+  // A check-pattern start that takes effect while STATUS[6] is set is refused. A start that meets
+  // the end of the walk runs on the empty bank instead.
+  task automatic check_start_in_walk(string name); /*verilator no_inline_task*/
+    bit [31:0] status;
+    bit [31:0] check_status;
+    reg_write(`TAK_R_CHECK_CTRL, 32'h1FF);
+    reg_read(`TAK_R_STATUS, status);
+    do reg_read(`TAK_R_CHECK_STATUS, check_status); while (check_status[16]);
+    if (status[6] && check_status != 32'h4_0000)
+      sb.error($sformatf("%s: CHECK_STATUS %08x after a start during the copy walk, expected refused", name,
+                         check_status));
+    if (!status[6] && check_status != 32'h4_0000 && check_status != 32'h2_0000)
+      sb.error($sformatf("%s: CHECK_STATUS %08x after a start at the end of the copy walk", name, check_status));
+  endtask
+
+  task automatic check_load_after_walk(longint first, string name); /*verilator no_inline_task*/
+    while (load_first_accept < 0 && cycle < first + PATTERNS + 2000) @(posedge clk);
+    if (load_first_accept < first + PATTERNS || load_first_accept > first + PATTERNS + WALK_SLACK + 1)
+      sb.error($sformatf("%s: s_load took its first beat %0d cycles after the reset, the copy walk takes %0d to %0d",
+                         name, load_first_accept < 0 ? -1 : load_first_accept - first, PATTERNS,
+                         PATTERNS + WALK_SLACK));
+  endtask
+
   task automatic load(load_beat_t beats[$]);
     foreach (beats[i]) begin
       load_beat_t beat = beats[i];
@@ -999,6 +1052,7 @@ module tb_tak_top;
     expect_reg(`TAK_R_ACT_MODE1, `TAK_M1_RESET, 32'hFFFF_FFFF, "ACT_MODE1 after reset");
     expect_reg(`TAK_R_TIMEOUT, `TAK_TIMEOUT_RESET, 32'hFFFF_FFFF, "TIMEOUT after reset");
     expect_reg(`TAK_R_STATUS, 32'h1, 32'h0000_FF3F, "STATUS after reset");
+    check_walk(reset_release_cycle, "bring_up");
     load_tables(pattern_count);
     reg_write(`TAK_R_TIMEOUT, timeout);
     commit(m0, m1, 0, 0);
