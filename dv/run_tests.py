@@ -383,7 +383,8 @@ class Testbench:
     """One testbench folder in one configuration: its build jobs, runs and post check."""
 
     def __init__(self, pool, times, runtime, folder, config, root, out, group, run_timeout,
-                 label=None, prefix="", selected=None, with_post=True, runs_name="runs"):
+                 label=None, prefix="", selected=None, with_post=True, runs_name="runs",
+                 more_lists=()):
         self.folder = folder
         self.config = config
         self.name = Path(folder).name
@@ -429,7 +430,10 @@ class Testbench:
 
         # A mutant's copy of the tree does not exist yet, and its runs are the product's
         runs_file = ROOT / folder / (runs_name if config == "one" else f"{runs_name}.{config}")
-        for run, seed, args in read_runs(runs_file):
+        listed = read_runs(runs_file)
+        for name in more_lists:
+            listed += read_runs(ROOT / folder / name)
+        for run, seed, args in listed:
             if selected is not None and run not in selected:
                 continue
             key = f"{self.label}/{run}"

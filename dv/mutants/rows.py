@@ -24,6 +24,17 @@ def listed(path):
     return names
 
 
+# A folder's other lists of runs on the one-bank build, such as runs.selftest, whose runs a row
+# tries after those of runs. A runs.<name> file with an rtl/tak_<name>.f is a build, not a list.
+def run_lists(folder):
+    names = []
+    for path in sorted((ROOT / "dv" / folder).glob("runs.*")):
+        suffix = path.name[len("runs."):]
+        if "." not in suffix and not (ROOT / "rtl" / f"tak_{suffix}.f").exists():
+            names.append(path.name)
+    return names
+
+
 def read_table(path):
     rows = []
     for line in path.read_text().splitlines():
@@ -142,7 +153,7 @@ class Mutants:
             row.bench = testbench(pool, times, runtime, f"dv/{row.folder}", "one", row.tree,
                                   row.work / name, "mutants", timeout, label=name,
                                   prefix=f"{row.id}/", selected=[row.run] if row.run else None,
-                                  with_post=False)
+                                  with_post=False, more_lists=run_lists(row.folder))
             if row.run and not row.bench.runs:
                 raise SystemExit(f"mutant {row.id}: no run {row.run} in dv/{row.folder}/runs")
             row.bench.verilate.needs.append(row.prepare)
