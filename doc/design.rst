@@ -565,9 +565,9 @@ idle.
 Bank self-test
 --------------
 
-The bank self-test (Tacking-AM interface, section Bank self-test) comes after release 1.0 and is not
-built yet. This section is the plan its RTL follows. As in the interface, N is the built pattern
-count and C(a) is the copy word at address a.
+The bank self-test (Tacking-AM interface, section Bank self-test) is the first feature after
+release 1.0, and it moves the ID to release 1.1. As in the interface, N is the built pattern count
+and C(a) is the copy word at address a.
 
 A new sub-unit of the csr, tak_csr_selftest, reads the copy words of the range from the pattern copy
 in tak_rw and sends a check for each non-zero word into the bank, along the path that check-pattern

@@ -209,7 +209,7 @@ Bank self-test
 --------------
 
 The bank self-test, the first addition after release 1.0, was reviewed in the same way before any
-design work, from its plan, by a reviewer who had no part in that plan. Each row below is a case
+design work, from its plan. Each row below is a case
 that broke it, with the fix now in the interface specification (Tacking-AM interface, section
 Bank self-test). The covering runs are top-level runs of dv/top/tak_top. On the one-bank build
 they are in its runs list, which CI runs, and on the full build in runs.selftest.full
@@ -257,8 +257,9 @@ they are in its runs list, which CI runs, and on the full build in runs.selftest
        The match flops of check 101 stay set for the next event.
      - hang, wrong result
      - On a flush the engine issues no further check, discards unfinished checks without records,
-       and returns both contexts free and cleared. Only then does busy clear and aborted set, and
-       the flush is not done before that.
+       and returns both contexts free. Only then does busy clear and aborted set, and the flush is
+       not done before that. The match flops that a discarded check left set are cleared by the
+       init of the next header in that context, ahead of its first hit.
      - selftest_flush_sweep: a flush swept over every cycle of a check's issue,
        readout and duplicate reads, with duplicates firing, and the events after it compared
        with the model
