@@ -95,9 +95,10 @@ Builds and runs
 The shipped builds are rtl/tak_full.f (8 banks of 512 patterns), rtl/tak_one.f (one bank of 512)
 and rtl/tak_formal.f (one bank of 16). Most top-level runs use the one-bank build, listed in
 dv/top/tak_top/runs, and the runs in dv/top/tak_top/runs.full use the full build. The runner
-(dv/run_tests.py) compiles each testbench once per build through ccache and runs every run side by
-side on ``nproc`` slots (``JOBS`` overrides the count), printing the CPU time of every job and the
-total. Builds go to build/ unless ``BUILD_DIR`` is given.
+(dv/run_tests.py) compiles each testbench once per build, with a precompiled header, and runs every
+run side by side on ``nproc`` slots (``JOBS`` overrides the count), printing the CPU time of every
+job and the total. A build takes the objects of the last build of the same testbench whose sources
+are unchanged, and a mutant row those of the first row of its testbench. Builds go to build/ unless ``BUILD_DIR`` is given.
 
 .. csv-table::
    :header: "Folder", "Content"
@@ -112,7 +113,7 @@ total. Builds go to build/ unless ``BUILD_DIR`` is given.
    "``sw/``", "``tak_regs.h``, register and word formats for software"
    "``syn/``", "synthesis and layout configuration"
 
-CI runs .ci/run, which calls ``make ci``. Before that it installs make, gcc, g++, ccache, Icarus
+CI runs .ci/run, which calls ``make ci``. Before that it installs make, gcc, g++, Icarus
 Verilog and NumPy (python3-numpy) from Debian where they are missing. The other tools are not
 installed, because Debian has no package of them that works here (its Verilator 5.032 rejects the
 cycle delay ranges of the assertion checkers and its Yosys has no ``read_slang``). .ci/run checks

@@ -21,7 +21,7 @@ VERILATOR_ARGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal
                   "--verilate-jobs", "1"]
 
 # Small output files, so that a mutant, which changes one line of the design, recompiles only the
-# two or three files that hold that line and takes every other object from ccache
+# files that hold that line and takes every other object from an earlier build (see Reuse)
 OUTPUT_SPLIT = ["--output-split", "3000", "--output-split-cfuncs", "3000"]
 
 # Compile settings per configuration, chosen for the shortest build plus run, from CPU times
@@ -62,41 +62,81 @@ def job_slots():
     return len(os.sched_getaffinity(0))
 
 
-class CompileCache:
-    """ccache for every C++ compile, when it is installed and CCACHE is not 0.
+class Reuse:
+    """Objects of an earlier build of the same testbench, taken over where nothing they were
+    compiled from has changed.
 
-    The cache goes to BUILD_DIR/ccache unless CCACHE_DIR is set. Precompiled headers are turned
-    off, because ccache cannot reuse an object built against a header precompiled in another
-    folder, and every mutant builds in its own folder."""
+    A build that compiled with no error leaves its settings in STAMP. A later build with the same
+    settings then copies every object, and every precompiled header, whose dependency file lists
+    only files that are byte for byte the same in the new build, and make compiles the rest.
+    Every generated .cpp includes the precompiled header and with it every class header, so a
+    change to any header still compiles the whole testbench. The copies are stamped with the time
+    of the copy, after Verilator wrote the sources, so that make takes them as up to date. Files
+    under the earlier build's tree count as the same path under the new one, which is how the
+    mutants' copies of the tree share objects."""
 
-    enabled = False
+    STAMP = "tak_build.txt"
 
-    @classmethod
-    def setup(cls, build):
-        cls.enabled = os.environ.get("CCACHE", "1") != "0" and shutil.which("ccache") is not None
-        if not cls.enabled:
-            return
-        os.environ.setdefault("CCACHE_DIR", str(build / "ccache"))
-        os.environ.setdefault("CCACHE_MAXSIZE", "8G")
-        os.environ["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
-        os.environ["CCACHE_NOHASHDIR"] = "1"
-        # Paths inside the build folder are hashed relative to it, so the mutants' copies of
-        # the tree share the product's objects, while the Verilator headers keep their path
-        os.environ["CCACHE_BASEDIR"] = str(build)
+    def __init__(self, base_obj, base_root, obj, root):
+        self.base_obj = Path(base_obj)
+        self.base_root = Path(base_root)
+        self.obj = Path(obj)
+        self.root = Path(root)
+        self.compared = {}
 
-    @classmethod
-    def verilator_args(cls):
-        return OUTPUT_SPLIT if cls.enabled else []
+    def counterpart(self, path):
+        for old, new in ((self.base_obj, self.obj), (self.base_root, self.root)):
+            if path.is_relative_to(old):
+                return new / path.relative_to(old)
+        return path
 
-    @classmethod
-    def make_args(cls):
-        return "OBJCACHE=ccache VK_PCH_I_FAST= VK_PCH_I_SLOW=" if cls.enabled else ""
+    # A file outside both trees, such as a Verilator header, is the same file in both builds and
+    # must only be older than the object
+    def same(self, old, new, built):
+        try:
+            if old == new:
+                return new.stat().st_mtime <= built
+            if (old, new) not in self.compared:
+                self.compared[old, new] = (old.stat().st_size == new.stat().st_size
+                                           and old.read_bytes() == new.read_bytes())
+        except OSError:
+            return False
+        return self.compared[old, new]
 
-    @classmethod
-    def make_rules(cls):
-        if not cls.enabled:
-            return []
-        return ["$(VK_PCH_H).fast.gch $(VK_PCH_H).slow.gch:", "\t@touch $@"]
+    def name(self, path):
+        return str(path.relative_to(self.obj)) if path.is_relative_to(self.obj) else str(path)
+
+    # A dependency file holds one rule, target: prerequisites, with lines joined by backslashes
+    def take(self, stamp):
+        try:
+            if (self.base_obj / self.STAMP).read_text() != stamp:
+                return 0
+        except OSError:
+            return 0
+        copied = []
+        for rule in sorted(self.base_obj.glob("*.d")):
+            target, _, prerequisites = rule.read_text().replace("\\\n", " ").partition(":")
+            target = target.strip()
+            if not target or " " in target or not (self.base_obj / target).is_file():
+                continue
+            built = (self.base_obj / target).stat().st_mtime
+            paths = []
+            for name in prerequisites.split():
+                old = Path(os.path.normpath(self.base_obj / name))
+                new = self.counterpart(old)
+                if not self.same(old, new, built):
+                    break
+                paths.append(self.name(new))
+            else:
+                if not paths:
+                    continue
+                shutil.copyfile(self.base_obj / target, self.obj / target)
+                (self.obj / rule.name).write_text(f"{target}: " + " \\\n ".join(paths) + "\n")
+                copied.append(self.obj / target)
+        stamp_time = time.time()
+        for path in copied:
+            os.utime(path, (stamp_time, stamp_time))
+        return len(copied)
 
 
 def known_failures():
@@ -132,8 +172,7 @@ def tail(path, count=15):
 
 
 # A job's tier comes before its priority: the mutant rows take tiers above every other job, one
-# per row, so that they start after the tests and finish row by row. The first row of each
-# testbench then fills ccache before the next row of that testbench compiles.
+# per row, so that they start after the tests and finish row by row.
 class Job:
     def __init__(self, name, kind, group, command=None, action=None, weight=1, needs=(),
                  after=(), cwd=ROOT, log=None, timeout=None, estimate=0.0):
@@ -348,6 +387,8 @@ class Runtime:
     """The Verilator runtime library, compiled once and linked into every testbench."""
 
     OBJECTS = ["verilated.o", "verilated_threads.o", "verilated_timing.o", "verilated_dpi.o"]
+    # The coverage builds link these two as well, the second compiled with VM_COVERAGE set
+    COVERAGE_OBJECTS = ["verilated_cov.o", "verilated_covergroup.o"]
 
     def __init__(self, pool, build):
         self.out = build / "verilated"
@@ -359,9 +400,10 @@ class Runtime:
         self.verilate = pool.add(Job("runtime/verilate", "verilate", "test", command=command,
                                      needs=[self.prepare], log=self.out / "verilate.log",
                                      estimate=2.0))
-        command = ["make", "-s", "-C", str(self.out / "obj"), "-f", f"V{top}.mk",
-                   f"-j{len(self.OBJECTS)}", f"OPT_GLOBAL={RUNTIME_OPT}",
-                   *CompileCache.make_args().split(), *self.OBJECTS]
+        make = f'make -s -C "{self.out / "obj"}" -f V{top}.mk -j{len(self.OBJECTS)}'
+        command = ["bash", "-c",
+                   f'{make} OPT_GLOBAL={RUNTIME_OPT} {" ".join(self.OBJECTS)} && '
+                   f'{make} OPT_FAST={RUNTIME_OPT} VM_COVERAGE=1 {" ".join(self.COVERAGE_OBJECTS)}']
         self.compile = pool.add(Job("runtime/compile", "compile", "test", command=command,
                                     weight=len(self.OBJECTS), needs=[self.verilate],
                                     log=self.out / "compile.log", estimate=30.0))
@@ -373,17 +415,23 @@ class Runtime:
         return 0
 
     # The objects are copied, not linked, because they must be newer than the testbench's own
-    # makefile or make builds them again
+    # makefile or make builds them again. A testbench without coverage does not link the coverage
+    # objects.
     def copy_command(self, obj):
-        objects = " ".join(self.OBJECTS)
+        objects = " ".join(self.OBJECTS + self.COVERAGE_OBJECTS)
         return f'(cd "{self.out / "obj"}" && cp -f {objects} "{obj}"/)'
 
 
 class Testbench:
-    """One testbench folder in one configuration: its build jobs, runs and post check."""
+    """One testbench folder in one configuration: its build jobs, runs and post check.
+
+    base names the builds whose objects this one may take where they are unchanged (see Reuse):
+    "own" for this testbench's own last build, or a list of other testbenches, of which the first
+    that compiled is taken. The plan step waits for the first of them."""
 
     def __init__(self, pool, times, runtime, folder, config, root, out, group, run_timeout,
-                 label=None, prefix="", selected=None, with_post=True, runs_name="runs"):
+                 label=None, prefix="", selected=None, with_post=True, runs_name="runs",
+                 base="own"):
         self.folder = folder
         self.config = config
         self.name = Path(folder).name
@@ -391,11 +439,13 @@ class Testbench:
         self.prefix = prefix
         self.root = root
         self.out = out
+        self.runtime = runtime
+        self.base = base
         self.runs = []
         top = f"tb_{self.name}"
-        settings = dict(BUILD_SETTINGS["unit" if folder.startswith("dv/unit") else config])
+        self.settings = dict(BUILD_SETTINGS["unit" if folder.startswith("dv/unit") else config])
         if os.environ.get("TB_OPT"):
-            settings["fast"] = os.environ["TB_OPT"]
+            self.settings["fast"] = os.environ["TB_OPT"]
         files = root / folder / "files.f"
         if config != "one":
             files = out / "files.f"
@@ -404,28 +454,30 @@ class Testbench:
         if config != "one":
             self.prepare = pool.add(Job(f"{prefix}{self.label}/files", "prepare", group,
                                         action=self.write_files, estimate=0.0))
+        self.keep = None
+        if base == "own":
+            self.keep = pool.add(Job(f"{prefix}{self.label}/keep", "prepare", group,
+                                     action=self.keep_last, estimate=0.0))
 
-        command = ["verilator", *VERILATOR_ARGS, *CompileCache.verilator_args(),
+        command = ["verilator", *VERILATOR_ARGS, *OUTPUT_SPLIT,
                    "+incdir+rtl", "+incdir+dv/model", "-f", str(files),
                    "--top-module", top, "-CFLAGS", f"-I{root}/dv/model",
                    "-Mdir", str(out / "obj"), "-o", str(out / "sim")]
         self.verilate = pool.add(Job(
             f"{prefix}{self.label}/verilate", "verilate", group, command=command, cwd=root,
-            needs=[self.prepare] if self.prepare else [], log=out / "verilate.log",
-            estimate=times.get(f"{self.label}/verilate", "verilate")))
+            needs=[job for job in (self.prepare, self.keep) if job],
+            log=out / "verilate.log", estimate=times.get(f"{self.label}/verilate", "verilate")))
         self.top = top
         self.plan = pool.add(Job(f"{prefix}{self.label}/plan", "prepare", group,
-                                 action=self.write_overrides, needs=[self.verilate],
+                                 action=self.write_plan, needs=[self.verilate],
+                                 after=[base[0].compile] if isinstance(base, list) and base else [],
                                  estimate=0.0))
-        make = (f'make -s -C "{out / "obj"}" -f V{top}.mk -f tak_opt.mk -j{settings["jobs"]} '
-                f'OPT_FAST="{settings["fast"]}" OPT_SLOW="{settings["slow"]}" '
-                f'OPT_GLOBAL={RUNTIME_OPT} {CompileCache.make_args()}')
-        command = ["bash", "-c", f"{runtime.copy_command(out / 'obj')} && {make}"]
         self.compile = pool.add(Job(
-            f"{prefix}{self.label}/compile", "compile", group, command=command, cwd=root,
-            weight=settings["jobs"], needs=[self.plan, runtime.compile],
-            log=out / "compile.log",
+            f"{prefix}{self.label}/compile", "compile", group, cwd=root,
+            needs=[self.plan, runtime.compile], log=out / "compile.log",
             estimate=times.get(f"{self.label}/compile", "compile")))
+        self.compile.on_finish.append(self.finish_build)
+        self.update_compile()
 
         # A mutant's copy of the tree does not exist yet, and its runs are the product's
         runs_file = ROOT / folder / (runs_name if config == "one" else f"{runs_name}.{config}")
@@ -461,23 +513,78 @@ class Testbench:
         (self.out / "files.f").write_text("\n".join(lines) + "\n")
         return 0
 
+    # The make command, again after a change to the settings
+    def update_compile(self):
+        settings = self.settings
+        obj = self.out / "obj"
+        make = (f'make -s -C "{obj}" -f V{self.top}.mk -f tak_opt.mk -j{settings["jobs"]} '
+                f'OPT_FAST="{settings["fast"]}" OPT_SLOW="{settings["slow"]}" '
+                f'OPT_GLOBAL={RUNTIME_OPT}')
+        self.compile.command = ["bash", "-c", f"{self.runtime.copy_command(obj)} && {make}"]
+        self.compile.weight = settings["jobs"]
+
+    # The last build that compiled is kept aside for Reuse, and removed once this one is compiled
+    def keep_last(self):
+        obj = self.out / "obj"
+        shutil.rmtree(self.out / "obj.last", ignore_errors=True)
+        if (obj / Reuse.STAMP).exists():
+            obj.rename(self.out / "obj.last")
+        return 0
+
+    def finish_build(self, job):
+        obj = self.out / "obj"
+        if job.ok:
+            (obj / Reuse.STAMP).write_text(self.stamp)
+        shutil.rmtree(self.out / "obj.last", ignore_errors=True)
+
+    # Everything that decides the objects: the Verilator command, the make settings and the
+    # per-file settings of tak_opt.mk, with the tree and output folders named alike for every build
+    def settings_stamp(self):
+        def named(text):
+            return str(text).replace(str(self.out), "@OUT@").replace(str(self.root), "@ROOT@")
+        make = re.sub(r" -j\d+ ", " -j ", named(self.compile.command[-1]))
+        return "\n".join([" ".join(map(named, self.verilate.command)), make,
+                          (self.out / "obj" / "tak_opt.mk").read_text()])
+
+    def write_plan(self):
+        self.write_overrides()
+        self.stamp = self.settings_stamp()
+        obj = self.out / "obj"
+        if self.base == "own":
+            source, source_root = self.out / "obj.last", self.root
+        else:
+            built = [bench for bench in self.base or []
+                     if (bench.out / "obj" / Reuse.STAMP).exists()]
+            if not built:
+                return 0
+            source, source_root = built[0].out / "obj", built[0].root
+        taken = Reuse(source, source_root, obj, self.root).take(self.stamp)
+        (self.out / "reuse.log").write_text(f"{taken} objects taken from {source}\n")
+        return 0
+
     # gcc needs many minutes above -O0 for a file of some hundred thousand lines. So a fast file
     # above BIG_FILE is compiled like the slow files, with their precompiled header, because gcc
     # refuses a header precompiled at another -O level. Since the run tasks of tb_tak_top are
-    # functions of their own, no file of that testbench comes near it (2 MB at most).
+    # functions of their own, no file of that testbench comes near it (2 MB at most). Where the
+    # fast and slow files have the same settings they share the fast header, and the slow one is
+    # an empty file that make never builds.
     def write_overrides(self):
         obj = self.out / "obj"
-        lines = CompileCache.make_rules()
-        for path in sorted(obj.glob(f"V{self.top}*.cpp")):
-            if "__Slow" not in path.name and path.stat().st_size > BIG_FILE:
-                lines.append(f"{path.stem}.o: override OPT_FAST := $(OPT_SLOW)")
-                lines.append(f"{path.stem}.o: override VK_PCH_I_FAST := $(VK_PCH_I_SLOW)")
-                lines.append(f"{path.stem}.o: $(VK_PCH_H).slow.gch")
+        lines = []
+        if self.settings["fast"] == self.settings["slow"]:
+            (obj / f"V{self.top}__pch.h.slow.gch").write_bytes(b"")
+            lines += ["VK_PCH_I_SLOW = $(VK_PCH_I_FAST)", "$(VK_PCH_H).slow.gch: ;",
+                      "$(VK_OBJS_SLOW): $(VK_PCH_H).fast.gch"]
+        else:
+            for path in sorted(obj.glob(f"V{self.top}*.cpp")):
+                if "__Slow" not in path.name and path.stat().st_size > BIG_FILE:
+                    lines.append(f"{path.stem}.o: override OPT_FAST := $(OPT_SLOW)")
+                    lines.append(f"{path.stem}.o: override VK_PCH_I_FAST := $(VK_PCH_I_SLOW)")
+                    lines.append(f"{path.stem}.o: $(VK_PCH_H).slow.gch")
         (obj / "tak_opt.mk").write_text("".join(line + "\n" for line in lines))
-        return 0
 
     def build_failed(self):
-        stages = [self.prepare, self.verilate, self.plan, self.compile]
+        stages = [self.prepare, self.keep, self.verilate, self.plan, self.compile]
         return next((stage for stage in stages if stage is not None and not stage.ok), None)
 
 
@@ -532,7 +639,6 @@ def main():
     slots = job_slots()
     run_timeout = float(os.environ.get("RUN_TIMEOUT", 1800))
     build.mkdir(parents=True, exist_ok=True)
-    CompileCache.setup(build)
     start = now()
 
     pool = Pool(slots)

@@ -138,25 +138,26 @@ class Mutants:
             if row.id in self.waived and not os.environ.get("MUTANT_WAIVED"):
                 self.rows.append(row)
                 continue
+            # The first row of a testbench compiles it whole, and the later rows build on the
+            # objects of the first that compiled, mostly compiling a few files on one slot. No
+            # row builds on the product's objects, because coverage changes where a mutant fails
+            # (m02 fails its flush run at 411 us with coverage and at 85 us without). The
+            # top-level rows compile at -O0, as their killing runs are short, and come last
+            # because they cost most.
             name = Path(row.folder).name
+            earlier = seen.setdefault(row.folder, [])
             row.bench = testbench(pool, times, runtime, f"dv/{row.folder}", "one", row.tree,
                                   row.work / name, "mutants", timeout, label=name,
                                   prefix=f"{row.id}/", selected=[row.run] if row.run else None,
-                                  with_post=False)
+                                  with_post=False, base=list(earlier))
             if row.run and not row.bench.runs:
                 raise SystemExit(f"mutant {row.id}: no run {row.run} in dv/{row.folder}/runs")
             row.bench.verilate.needs.append(row.prepare)
-            # The first row of a testbench compiles it whole and fills ccache, the later rows
-            # mostly hit the cache and take one slot each. The top-level rows compile at -O0, as
-            # their killing runs are short, and come last because they cost most.
-            compile = row.bench.compile
-            if row.folder in seen:
-                compile.weight = 1
-                compile.command[-1] = re.sub(r" -j\d+ ", " -j1 ", compile.command[-1], 1)
-                compile.after.append(seen[row.folder])
-            else:
-                seen[row.folder] = compile
-            compile.command[-1] = compile.command[-1].replace('OPT_FAST="-O1"', 'OPT_FAST="-O0"')
+            row.bench.settings["fast"] = "-O0"
+            if earlier:
+                row.bench.settings["jobs"] = 1
+            row.bench.update_compile()
+            earlier.append(row.bench)
             order = only.index(row.id) if only else len(self.rows)
             tier = 1 + order + (10000 if row.folder.startswith("top/") else 0)
             for job in [row.prepare, row.bench.verilate, row.bench.plan, row.bench.compile,

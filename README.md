@@ -46,9 +46,9 @@ event order. It is designed for a 400 kHz event rate on one 360 MHz clock in ASA
 ## Build and test
 
 The tools are Verilator 5.052 or later, slang, Yosys with `read_slang`, SymbiYosys with the yices,
-bitwuzla and boolector solvers, eqy, Verible, Icarus Verilog, Python 3 with NumPy, gcc and ccache.
+bitwuzla and boolector solvers, eqy, Verible, Icarus Verilog, Python 3 with NumPy and gcc.
 Synthesis and layout use the OpenROAD flow scripts (`$FLOW_HOME`) with ASAP7 and OpenSTA. CI
-(`.ci/run`) installs make, gcc, g++, ccache, Icarus Verilog and NumPy from Debian. Debian's
+(`.ci/run`) installs make, gcc, g++, Icarus Verilog and NumPy from Debian. Debian's
 Verilator 5.032 rejects the cycle delay ranges of the assertion checkers and its Yosys has no
 `read_slang`, so the other tools must be on the machine.
 
