@@ -400,12 +400,13 @@ class Runtime:
         self.verilate = pool.add(Job("runtime/verilate", "verilate", "test", command=command,
                                      needs=[self.prepare], log=self.out / "verilate.log",
                                      estimate=2.0))
-        make = f'make -s -C "{self.out / "obj"}" -f V{top}.mk -j{len(self.OBJECTS)}'
+        jobs = min(len(self.OBJECTS), pool.slots)
+        make = f'make -s -C "{self.out / "obj"}" -f V{top}.mk -j{jobs}'
         command = ["bash", "-c",
                    f'{make} OPT_GLOBAL={RUNTIME_OPT} {" ".join(self.OBJECTS)} && '
                    f'{make} OPT_FAST={RUNTIME_OPT} VM_COVERAGE=1 {" ".join(self.COVERAGE_OBJECTS)}']
         self.compile = pool.add(Job("runtime/compile", "compile", "test", command=command,
-                                    weight=len(self.OBJECTS), needs=[self.verilate],
+                                    weight=jobs, needs=[self.verilate],
                                     log=self.out / "compile.log", estimate=30.0))
 
     def write_source(self):
@@ -440,6 +441,7 @@ class Testbench:
         self.root = root
         self.out = out
         self.runtime = runtime
+        self.slots = pool.slots
         self.base = base
         self.runs = []
         top = f"tb_{self.name}"
@@ -513,15 +515,17 @@ class Testbench:
         (self.out / "files.f").write_text("\n".join(lines) + "\n")
         return 0
 
-    # The make command, again after a change to the settings
+    # The make command, again after a change to the settings. make runs no more compilers than
+    # the pool has slots.
     def update_compile(self):
         settings = self.settings
+        jobs = min(settings["jobs"], self.slots)
         obj = self.out / "obj"
-        make = (f'make -s -C "{obj}" -f V{self.top}.mk -f tak_opt.mk -j{settings["jobs"]} '
+        make = (f'make -s -C "{obj}" -f V{self.top}.mk -f tak_opt.mk -j{jobs} '
                 f'OPT_FAST="{settings["fast"]}" OPT_SLOW="{settings["slow"]}" '
                 f'OPT_GLOBAL={RUNTIME_OPT}')
         self.compile.command = ["bash", "-c", f"{self.runtime.copy_command(obj)} && {make}"]
-        self.compile.weight = settings["jobs"]
+        self.compile.weight = jobs
 
     # The last build that compiled is kept aside for Reuse, and removed once this one is compiled
     def keep_last(self):
