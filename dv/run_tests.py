@@ -416,11 +416,15 @@ class Runtime:
         return 0
 
     # The objects are copied, not linked, because they must be newer than the testbench's own
-    # makefile or make builds them again. A testbench without coverage does not link the coverage
-    # objects.
+    # makefile or make builds them again. The coverage objects go only to coverage builds. A
+    # testbench with covergroups but without coverage compiles its own covergroup object, because
+    # ours is compiled with VM_COVERAGE set and needs verilated_cov.o.
     def copy_command(self, obj):
-        objects = " ".join(self.OBJECTS + self.COVERAGE_OBJECTS)
-        return f'(cd "{self.out / "obj"}" && cp -f {objects} "{obj}"/)'
+        objects = " ".join(self.OBJECTS)
+        coverage = " ".join(self.COVERAGE_OBJECTS)
+        return (f'(cd "{self.out / "obj"}" && cp -f {objects} "{obj}"/ && '
+                f'if grep -q "^VM_COVERAGE = 1" "{obj}"/*_classes.mk; then '
+                f'cp -f {coverage} "{obj}"/; else rm -f "{obj}"/verilated_cov*.o; fi)')
 
 
 class Testbench:
