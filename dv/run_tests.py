@@ -20,8 +20,11 @@ VERILATOR_ARGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal
                   "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                   "--verilate-jobs", "1"]
 
-# Small output files, so that a mutant, which changes one line of the design, recompiles only the
-# files that hold that line and takes every other object from an earlier build (see Reuse)
+# Small output files for the mutant rows, so that a mutant, which changes one line of the design,
+# recompiles only the files that hold that line and takes every other object from an earlier build
+# (see Reuse). The other builds keep Verilator's default split, because every file costs the load
+# of the precompiled header: tb_tak_top then compiles 115 files instead of 246, in 582 s of CPU
+# instead of 688 s.
 OUTPUT_SPLIT = ["--output-split", "3000", "--output-split-cfuncs", "3000"]
 
 # Compile settings per configuration, chosen for the shortest build plus run, from CPU times
@@ -432,7 +435,7 @@ class Testbench:
 
     def __init__(self, pool, times, runtime, folder, config, root, out, group, run_timeout,
                  label=None, prefix="", selected=None, with_post=True, runs_name="runs",
-                 base="own"):
+                 base="own", small_files=False):
         self.folder = folder
         self.config = config
         self.name = Path(folder).name
@@ -461,7 +464,7 @@ class Testbench:
             self.keep = pool.add(Job(f"{prefix}{self.label}/keep", "prepare", group,
                                      action=self.keep_last, estimate=0.0))
 
-        command = ["verilator", *VERILATOR_ARGS, *OUTPUT_SPLIT,
+        command = ["verilator", *VERILATOR_ARGS, *(OUTPUT_SPLIT if small_files else []),
                    "+incdir+rtl", "+incdir+dv/model", "-f", str(files),
                    "--top-module", top, "-CFLAGS", f"-I{root}/dv/model",
                    "-Mdir", str(out / "obj"), "-o", str(out / "sim")]

@@ -149,7 +149,7 @@ class Mutants:
             row.bench = testbench(pool, times, runtime, f"dv/{row.folder}", "one", row.tree,
                                   row.work / name, "mutants", timeout, label=name,
                                   prefix=f"{row.id}/", selected=[row.run] if row.run else None,
-                                  with_post=False, base=list(earlier))
+                                  with_post=False, base=list(earlier), small_files=True)
             if row.run and not row.bench.runs:
                 raise SystemExit(f"mutant {row.id}: no run {row.run} in dv/{row.folder}/runs")
             row.bench.verilate.needs.append(row.prepare)
