@@ -161,7 +161,7 @@ class Mutants:
                                   row.work / name, "mutants", timeout, label=name,
                                   prefix=f"{row.id}/", selected=[row.run] if row.run else None,
                                   with_post=False, more_lists=run_lists(row.folder),
-                                  base=list(earlier))
+                                  base=list(earlier), small_files=True)
             if row.run and not row.bench.runs:
                 raise SystemExit(f"mutant {row.id}: no run {row.run} in dv/{row.folder}/runs")
             row.bench.verilate.needs.append(row.prepare)
