@@ -95,6 +95,7 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | the same on the full build, 1,000 events per case | under 6 us, no input backpressure | 881 cycles, 2.45 us (one layer), 902 cycles, 2.51 us (two layers), no backpressure | yes | `make rate-full` |
 | random test events on one bank against the model | bit for bit, over 2,000 events (design budget) | 2,000 (four seeds) | yes | `make ci` (random, random_seed2, random_seed3, random_long) |
 | check-pattern over all 4,096 addresses of the full build | every pattern, none in the holes | every pattern, 51 checks | yes | `make test-full` (diag_check_full) |
+| self-test cycles per checked address, clean whole range | 16 on average (design budget) | 9.03 over 512 addresses (one bank), 9.00 over 4,096 (full build) | yes | `make ci` (selftest_cycles), `make test-selftest-full` (selftest_cycles_full) |
 | whole design at 2,778 ps, slow corner before placement | no negative slack | +429 ps, no failing endpoint | yes, before placement | `make synth` |
 | tak_fit at 1,500 ps, slow corner before placement | every stage under 1.5 ns | +183 ps | yes, before placement | `make synth` (its tak_fit part, as `make synth-fit` runs it) |
 | layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 14 of the 22 partitions of syn/config.mk (16 routed), dedup with hold at BC under the 20 ps margin of sign-off | no | `make pnr PART=<name>` |
