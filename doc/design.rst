@@ -1699,6 +1699,62 @@ one-bank runs that reached each point with their seeds in the runs lists.
 Refused starts that a run writes without the start task, in selftest_refused_after_pass and
 selftest_reset_mid, are judged there but not counted.
 
+Self-test engine bins
+~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench of the engine binds covergroups to every tak_csr_selftest instance
+(dv/unit/tak_csr_selftest/tak_csr_selftest_cov.sv). Unlike the counts above, these are bins of
+``make coverage``, which brings its bins to 175, and a bin that no run reaches fails it. Most of
+them watch internal signals of the engine, so they show which parts of the read-ahead, the record
+FIFO and the abort the unit runs drive. The unit runs reach all 48.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 45 10
+
+   * - Covergroup
+     - Sampled at
+     - Bins
+     - Count
+   * - cg_selftest_start
+     - every start write
+     - accepted, refused with ``start_allow`` low, with K = 0 or with F + K above N, all four
+       bytes strobed or fields merged, and a start refused at the edge that ends the run
+     - 7
+   * - cg_selftest_context
+     - every accepted start
+     - first check in context 0 or 1
+     - 2
+   * - cg_selftest_word
+     - every copy word on the RAM output while busy
+     - checked or skipped
+     - 2
+   * - cg_selftest_stage
+     - every stage 2 cycle with a lookup or a kind 1 flag
+     - duplicate, kind 1, kind 2, kind 1 and kind 2 in one cycle, kind 1 beside a duplicate
+     - 5
+   * - cg_selftest_fifo
+     - every cycle with a record
+     - kept, first record without room, second record without room, record after lost
+     - 4
+   * - cg_selftest_pop
+     - every SELFTEST_RECORD read
+     - while busy, after the run, on an empty FIFO
+     - 3
+   * - cg_selftest_saturate
+     - every commit
+     - SELFTEST_ERRORS saturated
+     - 1
+   * - cg_selftest_flow
+     - every cycle while busy and not aborting
+     - read-ahead held by a lookup or by the ring, two checks in flight, ring of four
+     - 4
+   * - cg_selftest_abort
+     - every abort
+     - flush or run, the phase (reading, ring waiting, check in flight, beats being sent,
+       commit in the abort cycle, range finished in the abort cycle), and their cross
+     - 20
+
 Synthesis and layout
 --------------------
 
