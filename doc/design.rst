@@ -1235,12 +1235,13 @@ without duplicates. The issue of k + 2 reaches ``ctx_done`` one cycle before pen
 duplicate adds one S_ROADS cycle, and its lookup runs alongside in stage 1, so the interface's
 budget of one extra cycle per fired address holds. A skipped address costs one request. Requests go
 back to back while the ring holds at most one check and every other cycle while it holds two, and
-between checks they are hidden behind the readout. We expect about 36,900 cycles (102 us) for a
-full-build run over 4,096 non-zero addresses, against the budget of 65,536. A run over one address
-takes 21 cycles: busy is set in cycle 0, the word is on the RAM output in 2, the header reaches the
-bank in 4, ``ctx_done`` in 10, penc takes the road in 16, ``chk_done`` comes in 18, the commit in
-20, and done reads 1 from cycle 21. These are estimates from the RTL as planned. The first RTL
-measures them in a top-level run.
+between checks they are hidden behind the readout.
+
+The measured figures match this. A clean run over the whole range takes 9.00 cycles per checked
+address on the full build (36,881 cycles for 4,096 addresses, selftest_cycles_full in
+``make test-selftest-full``) and 9.03 on one bank (selftest_cycles in ``make ci``), against the
+budget of 16. A run over one address takes 23 cycles from the start write to the first status read
+that shows done.
 
 Checkers
 ~~~~~~~~

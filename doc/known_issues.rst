@@ -252,7 +252,8 @@ Test weaknesses
   the miters of m49, m50 and m80 hold at sizes smaller than the shipped ones
   (``make mutants-eqy``).
 * m167 is the same fault on the same line as m113, so the 170 mutant rows hold 169 distinct faults.
-  Rows are only added, so both stay (``make mutants``).* The self-test cover points are counts printed by each run, not bins of ``make coverage``, and no
+  Rows are only added, so both stay (``make mutants``).
+* The self-test cover points are counts printed by each run, not bins of ``make coverage``, and no
   run fails on a point it misses (Tacking-AM design, section Functional coverage).
 * Match flops are held by force at two patterns only (200 and 201 on one bank, 2600 and 2601 on the
   full build), and no kill flop is upset. selftest_upset_match and selftest_contexts take the
