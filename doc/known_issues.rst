@@ -24,9 +24,10 @@ Layouts
 * The ingress layout has -245 ps of setup at WC (total -1,591 ps) from run, flush_busy and dp_flush
   under the 40% input budget of its first attempt, and it and its netlist simulation predate the
   last changes of tak_ingress and tak_ingress_port. The second attempt, at 20%, stopped in global
-  routing because four repeaters could not be placed. syn/config.mk now gives it 30% and a 5 um
-  macro halo, which has not been run, because the dedup layout took the working time
-  (``make pnr PART=ingress``).
+  routing because four repeaters could not be placed. The third, at 30% with a 5 um macro halo,
+  got through global routing with no negative total setup slack in the flow's report and was
+  stopped after 48 minutes in the first iteration of detail routing (2,041 violations at 70%), to
+  lay out csrload for the self-test while one layout runs at a time (``make pnr PART=ingress``).
 * The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are
   defined as the partitions bankrest (2,661 port bits on a 190 um die), fitrest (12,775 port bits,
   900 um) and toprest (12,242 port bits, 860 um), and floorplanned with their pins placed
@@ -149,6 +150,18 @@ Continuous integration
 
 Design weaknesses
 -----------------
+
+* tak_csr has 708 lines with the self-test glue, over the split limit of about 600 lines that the
+  design keeps to. The self-test registers already sit in the engine.
+* The beat registers of check-pattern are not 0 while it is idle, as the design's bank path asks of
+  both engines. They hold the last header, and the mux selects on busy, so nothing reaches the bank.
+* The self-test proof closes for the engine against an abstract readout. That the real bank and
+  penc give that readout with two checks in flight is checked only to depth 23, which holds one
+  check, and the unbounded bank-side contract of the design's plan is not built
+  (``make formal-deep``, tak_selftest wired).
+* The engine synthesized as its own top (``make synth SYNTH_TOP=tak_csr_selftest``) has -171 ps on
+  the port-to-port path from copy_rd_data to error_flag, which is charged both 40% port budgets.
+  Inside tak_csr that path ends at the sticky register and meets timing with +520 ps.
 
 * After a stop whose tlast never arrives on one layer, traffic that resumes at an unrelated tag is
   dropped for up to about 250 events. The specification asks software to flush before such a restart

@@ -13,6 +13,39 @@ and 14 of them meet every figure but the hold margin, the rest of the comb, the 
 front end and the three glue partitions have no layout, the ingress layout has negative setup
 slack, and the whole design and the fitter's stage rule are met before placement only.
 
+After release 1.0: the bank self-test
+-------------------------------------
+
+This tree adds the bank self-test (Tacking-AM interface, section Bank self-test) and reads ID
+0x5441_4B11 (release 1.1). Its engine, tak_csr_selftest, sits in tak_csr beside check-pattern and
+reads the pattern copy in tak_rw through that RAM's one port. The copy is written to zero after
+every port reset, which holds s_load and check and self-test starts for N cycles. Release 1.1 has
+not been signed off: of its layouts only csrload was made again, and the gate-level test has not
+been run on it.
+
+.. csv-table::
+   :header: "Figure", "Result", "Run"
+
+   "cycles per checked address, clean whole range, budget 16", "9.00 over 4,096 addresses (36,881
+   cycles) on the full build, 9.03 over 512 on one bank", "``make test-selftest-full``
+   (selftest_cycles_full), ``make ci`` (selftest_cycles)"
+   "top-level self-test runs", "20 one-bank runs in CI, selftest_saturate outside it, 15 full-build
+   runs, all passing", "``make ci``, ``make test-selftest``, ``make test-selftest-full``"
+   "engine unit runs", "20 runs, engine lines 210 of 210 and branches 94 of 94, 48 of 48
+   functional bins", "``make test-unit UNIT=tak_csr_selftest``, ``make coverage``"
+   "proof at 16 patterns", "engine proved unbounded against an abstract readout (k-induction at
+   depth 1 with bitwuzla, 64 s), covers reached by step 17, the real bank and penc checked to depth
+   23 (one check, 436 s)", "``make formal`` (tak_selftest prove and cover), ``make formal-deep``
+   (tak_selftest wired)"
+   "mutant rows", "13 new rows (m186 to m198), all killed. m186 to m195 run in CI's share, m196 to
+   m198 on tak_csr need tb_tak_top at about 18 core-minutes a build and run in ``make mutants``
+   only", "``make mutants``, ``make ci``"
+   "``make synth SYNTH_TOP=tak_csr`` at 2,778 ps", "+409 ps from the dp_idle port to the load_allow
+   port through both port budgets, +520 ps on the self-test's worst path (copy_rd_data to the error
+   count, 22 levels). 35,710 cells (8,477 in the engine), 4,837 um2, 6 min 36 s, 0.3 GB", "``make
+   synth SYNTH_TOP=tak_csr``"
+   "csrload layout", "CSRLOAD_RESULT", "``make pnr PART=csrload``"
+
 Changes in this release
 -----------------------
 

@@ -21,7 +21,7 @@ event order. It is designed for a 400 kHz event rate on one 360 MHz clock in ASA
                                      (256 bit)
 
  s_axil (AXI4-Lite), s_load (64-bit AXI4-Stream) --> csr: registers, counters, loading,
-                                                          check-pattern --> irq
+                                                          check-pattern, bank self-test --> irq
  spy: circular buffers on the eight layer inputs, m_mon and m_track, frozen by a flagged event
 ```
 
@@ -40,6 +40,10 @@ event order. It is designed for a 400 kHz event rate on one 360 MHz clock in ASA
   every end-event word, with a sticky register, interrupt, counters and a datapath flush.
 - Check-pattern, which runs eight check words through the bank and returns the fired addresses in
   order, and spy buffers on every layer input and both outputs, frozen by a flagged event.
+- Bank self-test, which checks a range of stored patterns against the pattern copy through the
+  check-pattern path, two checks at a time, and records every pattern that did not fire in its own
+  check and every other pattern that fired without being a duplicate. The copy is written to zero
+  after every port reset.
 - AXI4-Lite byte strobes on every writable register, and ID and SIZES registers with the block
   code, the release number and the build's sizes.
 
@@ -103,6 +107,7 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | reset from X on the one-bank netlist in Icarus | no X on any control output | no X in 1,000 cycles after a one-cycle reset | yes | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
 | line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,196 lines and 1,001 branches (23 points waived), 127 of 127 bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
+| self-test proof at 16 patterns: no record from a bank that agrees with its copy, every upset reported | proved | proved unbounded for the engine against an abstract readout (k-induction), with the real bank and penc bounded at depth 23 (one check) | yes for the engine, bounded for the bank | `make formal` (tak_selftest prove), `make formal-deep` (tak_selftest wired) |
 | deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy), none waived or surviving | no | `make mutants`, `make mutants-eqy`, `make ci` |
 | CPU time of the closing CI run, with nothing else on the machine | 150 core-minutes (our budget) | 160.5 core-minutes | no | `make ci` |
 
