@@ -161,7 +161,8 @@ Design weaknesses
   (``make formal-deep``, tak_selftest wired).
 * The engine synthesized as its own top (``make synth SYNTH_TOP=tak_csr_selftest``) has -171 ps on
   the port-to-port path from copy_rd_data to error_flag, which is charged both 40% port budgets.
-  Inside tak_csr that path ends at the sticky register and meets timing with +520 ps.
+  Inside tak_csr that path ends at the sticky register, and no path from copy_rd_data has less
+  than +520 ps (``make synth SYNTH_TOP=tak_csr``).
 
 * After a stop whose tlast never arrives on one layer, traffic that resumes at an unrelated tag is
   dropped for up to about 250 events. The specification asks software to flush before such a restart
