@@ -158,7 +158,7 @@ top_test() {
     verilator --binary --timing "${verilator_options[@]}" -DTAK_GLS +incdir+rtl +incdir+dv/model \
     +incdir+dv/top/tak_top "${wrappers[@]}" "$netlist/$design.v" "${search[@]}" \
     dv/top/tak_top/tak_tb_pkg.sv dv/top/tak_top/tb_tak_top.sv dv/gls/tak_gls_reads.sv \
-    dv/model/tak_fit_ref.c dv/model/tak_model.c dv/model/tak_dpi.c dv/model/tak_check_ref.c \
+    dv/model/tak_fit_ref.c dv/model/tak_model.c dv/model/tak_dpi.c dv/model/tak_pattern_dpi.c dv/model/tak_check_ref.c \
     "${libraries[@]}" -CFLAGS "-I$root/dv/model" --top-module tb_tak_top -Mdir "$out/verilator" \
     -o sim --build-jobs "$jobs" -MAKEFLAGS "${optimize[*]}"
   rc=$?

@@ -45,7 +45,7 @@ selftest-test: $(BUILD_DIR)/selftest_main
 dpi-check: | $(BUILD_DIR)
 	@-{ $(CC) $(CFLAGS) -I. -I$(VERILATOR_ROOT)/include -I$(VERILATOR_ROOT)/include/vltstd \
 	    -c tak_dpi.c -o $(BUILD_DIR)/tak_dpi.o \
-	  && for f in $(MODEL_SRC) tak_dpi.c tak_check_ref.c; do \
+	  && for f in $(MODEL_SRC) tak_dpi.c tak_pattern_dpi.c tak_check_ref.c; do \
 	    g++ -x c++ -O2 -Wall -Werror -I. -I$(VERILATOR_ROOT)/include -I$(VERILATOR_ROOT)/include/vltstd \
 	      -c $$f -o $(BUILD_DIR)/cxx_$${f%.c}.o || exit 1; done; } >$(BUILD_DIR)/dpi.log 2>&1 \
 	  && echo "dpi wrappers: 1 passed, 0 failed" >>$(BUILD_DIR)/dpi.log \

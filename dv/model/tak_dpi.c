@@ -8,9 +8,6 @@ extern "C" {
 #endif
 void tak_dpi_fit(const svBitVecVal *cset, const svBitVecVal *coords, int layers,
                  int majority, int missing, svBitVecVal *track_fields);
-void tak_dpi_set_pattern(int address, const svBitVecVal *word, int enable);
-void tak_dpi_set_copy(int address, const svBitVecVal *word);
-int tak_dpi_copy(int address, svBitVecVal *word);
 #ifdef __cplusplus
 }
 #endif
@@ -51,42 +48,4 @@ void tak_dpi_fit(const svBitVecVal *cset, const svBitVecVal *coords, int layers,
   put_field(track_fields, 234, 5, fit.psat);
   put_field(track_fields, 239, 1, fit.chi2_sat);
   put_field(track_fields, 240, 1, fit.rest_sat);
-}
-
-/* Pattern words of 144 bits, layer l at [18l+17:18l] */
-static void unpack_pattern(const svBitVecVal *word, uint32_t layers[8])
-{
-  int l, b;
-  for (l = 0; l < 8; l++) {
-    layers[l] = 0;
-    for (b = 0; b < 18; b++) {
-      unsigned bit = 18u * (unsigned)l + (unsigned)b;
-      layers[l] |= ((word[bit / 32] >> (bit % 32)) & 1u) << b;
-    }
-  }
-}
-
-void tak_dpi_set_pattern(int address, const svBitVecVal *word, int enable)
-{
-  uint32_t layers[8];
-  unpack_pattern(word, layers);
-  tak_model_set_pattern(address, layers, enable);
-}
-
-void tak_dpi_set_copy(int address, const svBitVecVal *word)
-{
-  uint32_t layers[8];
-  unpack_pattern(word, layers);
-  tak_model_set_copy(address, layers);
-}
-
-int tak_dpi_copy(int address, svBitVecVal *word)
-{
-  uint32_t layers[8];
-  int l, nonzero = tak_model_copy(address, layers);
-  for (l = 0; l < 5; l++)
-    word[l] = 0;
-  for (l = 0; l < 8; l++)
-    put_field(word, 18u * (unsigned)l, 18, layers[l]);
-  return nonzero;
 }

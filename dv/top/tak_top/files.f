@@ -30,4 +30,5 @@ dv/top/tak_top/tb_tak_top.sv
 dv/model/tak_fit_ref.c
 dv/model/tak_model.c
 dv/model/tak_dpi.c
+dv/model/tak_pattern_dpi.c
 dv/model/tak_check_ref.c
