@@ -46,8 +46,11 @@ Layouts
 * Only dedup has its reset paths timed at sign-off (+300 ps setup at WC, +178 ps hold at BC). Every
   other layout with a reset was made with the false path from rst_n that sign-off now removes
   (``make pnr``).
-* The csrload layout and its netlist check are older than the last change of tak_csr, and pencmon
-  is possibly older than the reset of tlast in tak_mon, because the sources of its run were not
+* The csrload layout of this tree (with the self-test) was still in the first iteration of detail
+  routing when the tree landed (2,530 violations at 90%, 2 h 30 min after its start on four
+  threads beside builds and the CI run). After global routing it had +190 ps of setup at WC, no hold
+  violation and 37,222 cells. Its netlist check was not run (``make pnr PART=csrload``).
+* pencmon is possibly older than the reset of tlast in tak_mon, because the sources of its run were not
   recorded (``make pnr``, ``make netlist-check``).
 * Every layout but fitprodhit and spy was synthesized before synthesis kept each synchronous reset
   as the last gate ahead of its flop, and fitprodhit with the first version of that map
@@ -133,11 +136,11 @@ Targets not met
 Continuous integration
 ----------------------
 
-* CI was not run on a machine of two cores. The closing ``.ci/run``, alone on a machine of 8 cores,
-  took 160.5 core-minutes of CPU and 25 min 29 s (``make ci``). The run before, 175.8
-  core-minutes and 32 min 10 s, was taken beside a layout. 160.5 is over our budget of 150, and
-  bringing it under (for example by compiling the run-task files of tb_tak_top at -O0) was not
-  tried for lack of time.
+* CI was not run on a machine of two cores. The closing ``.ci/run`` took 114.9 core-minutes of CPU
+  and 22 min 13 s on 8 slots beside a layout (``make ci``), so two cores would need about an hour.
+* The mutant rows on tak_csr (m196 to m198) need tb_tak_top, whose build costs about 18
+  core-minutes, so they run in ``make mutants`` only, and the whole table was not run on this tree
+  (``make mutants``).
 * CI runs the one-bank build only. The readout of eight banks of 512 runs only in the full-build
   runs (``make test-full``), which check the road order but do not measure the rate, and CI has the
   eight-bank readout only in the bank unit test with 32 patterns per bank.

@@ -44,7 +44,7 @@ been run on it.
    port through both port budgets, +520 ps on the self-test's worst path (copy_rd_data to the error
    count, 22 levels). 35,710 cells (8,477 in the engine), 4,837 um2, 6 min 36 s, 0.3 GB", "``make
    synth SYNTH_TOP=tak_csr``"
-   "csrload layout", "CSRLOAD_RESULT", "``make pnr PART=csrload``"
+   "csrload layout", "not finished when the tree landed: in the first iteration of detail routing with 2,530 violations at 90%, after global routing +190 ps of setup at WC, no hold violation, 37,222 cells", "``make pnr PART=csrload``"
 
 Changes in this release
 -----------------------
@@ -266,15 +266,16 @@ Continuous integration
    the closing run", "``make ci`` (lint)", "yes"
    "No unintended latch, combinational loop, undriven or multiply driven net", "none in the closing
    run", "``make ci`` (elab)", "yes"
-   "Self-checking tests pass", "all 247 jobs of the closing run of ``make ci`` passed, with
-   run_resume_at and run_resume_mixed, and the nine full-build runs passed in ``make test-full``
-   on this tree", "``make ci``, ``make test-full``", "yes"
-   "CI within half an hour", "25 min 29 s on 8 slots alone on the machine, not run on a machine
-   of two cores", "``make ci`` (``.ci/run``)", "yes"
+   "Self-checking tests pass", "all 288 jobs of the closing run of ``make ci`` passed, with
+   run_resume_at, run_resume_mixed and the 20 one-bank self-test runs. The nine full-build runs
+   passed in ``make test-full`` before the self-test and were not run again, and the 15 full-build
+   self-test runs passed in ``make test-selftest-full``", "``make ci``, ``make test-full``,
+   ``make test-selftest-full``", "yes"
+   "CI within half an hour", "22 min 13 s on 8 slots beside a layout on four threads, not run on a
+   machine of two cores", "``make ci`` (``.ci/run``)", "yes"
    "150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores (our
-   budget)", "160.5 core-minutes, user plus system, alone on a machine of 8 cores (175.8
-   in the run before, beside a layout). The mutant step killed 115 rows and proved 16
-   equivalent", "``make ci`` (``.ci/run``)", "no"
+   budget)", "114.9 core-minutes, user plus system (160.5 before the build changes under Builds and runs). The
+   mutant step killed 125 rows and proved 16 equivalent", "``make ci`` (``.ci/run``)", "yes"
    "Reset from X on the RTL in Icarus, one-bank and formal builds, every control output 0 or 1 on
    every cycle for 1,000 cycles after a reset of 1 cycle and after one of 16 cycles", "no X in the
    four runs. In each, the same 82 m_track and 51 m_mon words as the C model gives, the flush cut
@@ -282,8 +283,8 @@ Continuous integration
    after reset, and SIZES and BUILD as specified. 65 s of wall time for the four", "``make reset-x``
    (also in ``make test`` and ``make ci``)", "yes"
    "90% of lines and branches per unit, every exclusion with a reason, and the cover points of the
-   design document (Functional coverage)", "100% of 2,196 lines and 1,001 branches, 23 points
-   waived, 127 of 127 functional bins, in the closing run", "``make coverage``, ``make ci``", "yes"
+   design document (Functional coverage)", "100% of 2,438 lines and 1,122 branches, 23 points
+   waived, 175 of 175 functional bins, in the closing run", "``make coverage``, ``make ci``", "yes"
    "Context swap and kill proved at 16 patterns, a bounded proof with its depth", "FIFOs (the track
    FIFO in its banks too), credits, pattern and leaf proved unbounded. The fired set at every leaf
    load of either context is proved equal to the matching rule's set for the hits since its init

@@ -105,15 +105,16 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 14 of the 22 partitions of syn/config.mk (16 routed), dedup with hold at BC under the 20 ps margin of sign-off | no | `make pnr PART=<name>` |
 | top-level test on the one-bank netlist | the test passes | passed (diag_version, 131 m_track and 92 m_mon words against the C model, ID and SIZES as specified) | yes | `make gls GLS_STEPS=test` |
 | reset from X on the one-bank netlist in Icarus | no X on any control output | no X in 1,000 cycles after a one-cycle reset | yes | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
-| line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,196 lines and 1,001 branches (23 points waived), 127 of 127 bins | yes | `make coverage`, `make ci` |
+| line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,438 lines and 1,122 branches (23 points waived), the self-test engine 210 of 210 lines and 94 of 94 branches, 175 of 175 bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
 | self-test proof at 16 patterns: no record from a bank that agrees with its copy, every upset reported | proved | proved unbounded for the engine against an abstract readout (k-induction), with the real bank and penc bounded at depth 23 (one check) | yes for the engine, bounded for the bank | `make formal` (tak_selftest prove), `make formal-deep` (tak_selftest wired) |
-| deliberate test bugs (170 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 154 killed, 16 proved equivalent (7 by eqy), none waived or surviving | no | `make mutants`, `make mutants-eqy`, `make ci` |
-| CPU time of the closing CI run, with nothing else on the machine | 150 core-minutes (our budget) | 160.5 core-minutes | no | `make ci` |
+| deliberate test bugs (183 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none waived or surviving. CI's share of 141 rows ran on this tree (125 killed, 16 equivalent), m196 to m198 one by one, and the other 39 rows last ran before the self-test | no | `make mutants`, `make mutants-eqy`, `make ci` |
+| CPU time of the closing CI run | 150 core-minutes (our budget) | 114.9 core-minutes | yes | `make ci` |
 
-The closing CI run (`.ci/run`, which calls `make ci`), on a clean clone with an empty HOME and
-nothing else running on the machine, passed in 25 min 29 s of wall time on 8 slots and took 160.5
-core-minutes of CPU. It was not run on a machine of two cores.
+The closing CI run (`.ci/run`, which calls `make ci`), on a clean clone with an empty HOME, passed
+in 22 min 13 s of wall time on 8 slots beside a layout on four threads and took 114.9 core-minutes
+of CPU (288 jobs). It was not run on a machine of two cores, where the same CPU time would take
+about an hour.
 
 ## Documents
 
@@ -123,8 +124,10 @@ and the gate-level flow are in `doc/release.rst`, and every open item is in `doc
 
 ## Release
 
-This is release 1.0 (ID 0x5441_4B10). Every run passes and no data corruption or hang is known.
-It is released with sign-off items missed, each with its reason in `doc/known_issues.rst`: six
-partitions have no layout, the ingress layout has negative setup slack, dedup and three older
+This tree is release 1.0 with the bank self-test added, and its ID reads 0x5441_4B11 (release
+1.1). Release 1.1 has not been signed off: of its layouts only csrload was made again, and the
+gate-level test was not run on it. Release 1.0 (ID 0x5441_4B10) was released with sign-off items
+missed, each with its reason in `doc/known_issues.rst`: six partitions have no layout, the ingress layout has negative setup slack, dedup and three older
 layouts end under the 20 ps hold margin at BC, and the whole design and the fitter's 1.5 ns stage
-rule are met before placement only. `doc/release.rst` lists every miss.
+rule are met before placement only. Every run of this tree passes and no data corruption or hang
+is known. `doc/release.rst` lists every miss.
