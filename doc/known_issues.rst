@@ -46,10 +46,11 @@ Layouts
 * Only dedup has its reset paths timed at sign-off (+300 ps setup at WC, +178 ps hold at BC). Every
   other layout with a reset was made with the false path from rst_n that sign-off now removes
   (``make pnr``).
-* The csrload layout of this tree (with the self-test) was still in the first iteration of detail
-  routing when the tree landed (2,530 violations at 90%, 2 h 30 min after its start on four
-  threads beside builds and the CI run). After global routing it had +190 ps of setup at WC, no hold
-  violation and 37,222 cells. Its netlist check was not run (``make pnr PART=csrload``).
+* The csrload layout of this tree (with the self-test) was stopped when the tree landed, to leave
+  the machine to CI, after the first iteration of detail routing left 735 violations (2 h 30 min
+  after its start on four threads beside builds and the CI run). After global routing it had +190
+  ps of setup at WC, no hold violation and 37,222 cells. Its netlist check was not run
+  (``make pnr PART=csrload``).
 * pencmon is possibly older than the reset of tlast in tak_mon, because the sources of its run were not
   recorded (``make pnr``, ``make netlist-check``).
 * Every layout but fitprodhit and spy was synthesized before synthesis kept each synchronous reset

@@ -44,7 +44,7 @@ been run on it.
    port through both port budgets, +520 ps on the self-test's worst path (copy_rd_data to the error
    count, 22 levels). 35,710 cells (8,477 in the engine), 4,837 um2, 6 min 36 s, 0.3 GB", "``make
    synth SYNTH_TOP=tak_csr``"
-   "csrload layout", "not finished when the tree landed: in the first iteration of detail routing with 2,530 violations at 90%, after global routing +190 ps of setup at WC, no hold violation, 37,222 cells", "``make pnr PART=csrload``"
+   "csrload layout", "stopped when the tree landed, after the first iteration of detail routing left 735 violations. After global routing +190 ps of setup at WC, no hold violation, 37,222 cells", "``make pnr PART=csrload``"
 
 Changes in this release
 -----------------------
