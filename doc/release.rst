@@ -20,7 +20,7 @@ This tree adds the bank self-test (Tacking-AM interface, section Bank self-test)
 0x5441_4B11 (release 1.1). Its engine, tak_csr_selftest, sits in tak_csr beside check-pattern and
 reads the pattern copy in tak_rw through that RAM's one port. The copy is written to zero after
 every port reset, which holds s_load and check and self-test starts for N cycles. Release 1.1 has
-not been signed off: of its layouts only csrload was made again, and the gate-level test has not
+not been signed off: of its layouts only csrload was started again and it was stopped after the first pass of detail routing, and the gate-level test has not
 been run on it.
 
 .. csv-table::

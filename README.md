@@ -125,7 +125,7 @@ and the gate-level flow are in `doc/release.rst`, and every open item is in `doc
 ## Release
 
 This tree is release 1.0 with the bank self-test added, and its ID reads 0x5441_4B11 (release
-1.1). Release 1.1 has not been signed off: of its layouts only csrload was made again, and the
+1.1). Release 1.1 has not been signed off: of its layouts only csrload was started again and it was stopped after the first pass of detail routing, and the
 gate-level test was not run on it. Release 1.0 (ID 0x5441_4B10) was released with sign-off items
 missed, each with its reason in `doc/known_issues.rst`: six partitions have no layout, the ingress layout has negative setup slack, dedup and three older
 layouts end under the 20 ps hold margin at BC, and the whole design and the fitter's 1.5 ns stage
