@@ -108,6 +108,22 @@ stream of layer ``l``.
      - out, in
      - 1
      -
+   * - ``s_chain_tdata``
+     - in
+     - 32
+     - monitor word of the upstream chip, see `Road chaining`_
+   * - ``s_chain_tlast``
+     - in
+     - 1
+     - marks the upstream end-event word
+   * - ``s_chain_tvalid``
+     - in
+     - 1
+     -
+   * - ``s_chain_tready``
+     - out
+     - 1
+     -
    * - ``s_load_tdata``
      - in
      - 64
@@ -521,9 +537,12 @@ Monitor stream
 ~~~~~~~~~~~~~~
 
 When the event's monitor enable is set, m_mon carries, for each road in order, a road word and, with
-bitmap enable set, a bitmap word after it. The event closes with a monitor end-event word with
-tlast set. With monitor enable clear the event sends nothing on m_mon. m_mon is lossless: when it
-stalls, the road path stalls behind it. Bits not listed are 0.
+bitmap enable set, a bitmap word after it. A road word and its bitmap word form a packet, and a
+packet is never split. The event closes with a monitor end-event word with tlast set. With monitor
+enable clear the event sends nothing on m_mon, unless the chip is in a chain (see `Road
+chaining`_). m_mon is lossless: when it stalls, the road path stalls behind it. Every word carries
+even parity in bit 29, so the XOR of its 32 bits is 0, and every word names its event. Bits not
+listed are 0.
 
 .. list-table:: Monitor words
    :header-rows: 1
@@ -533,15 +552,21 @@ stalls, the road path stalls behind it. Bits not listed are 0.
      - Fields
    * - road
      - 0
-     - [11:0] road ID, [12] dropped by the road warrior, [20:13] event tag
+     - [11:0] road ID, [12] dropped by the road warrior, [20:13] event tag, [24:21] chip ID,
+       [25] bitmap follows, [29] parity
    * - bitmap
      - 1
-     - [7:0] bitmap
+     - [7:0] bitmap, [20:13] event tag, [29] parity
    * - end-event
      - 2
-     - [7:0] event tag, [20:8] number of road words sent, [21] flushed, [22] error
+     - [7:0] event tag, [20:8] number of road words sent, saturating at 0x1FFF, [21] flushed,
+       [22] error, [23] chain error, [28:24] chain faults, [29] parity
 
-The error bit is set when the event has any of the flags PARITY to SS_RANGE (bits 0 to 8).
+The error bit is set when the event has any of the flags PARITY to SS_RANGE (bits 0 to 8). The
+chip ID is CHAIN[3:0] as taken at the last run set, and bitmap follows is set exactly when a bitmap
+word follows. On a chip on its own, bits [28:23] of the end-event word are 0. For example, road 0x2A5
+of event 0x31 on chip 3, kept, with a bitmap word after it, is 0x2266_22A5. Without parity it is 0x0266_22A5, which has 11 bits set, so bit 29
+is set.
 
 Combinations
 ------------
@@ -805,7 +830,7 @@ Flags
 
 A data error never stops the flow. The offending word or hit is dropped, or the result is sent with
 its flag. Event flags go into the event's end-event word, into STICKY when that word is sent, and
-into the flag counters. Flags 16 to 19 are sticky only.
+into the flag counters. Flags 16 to 24 are sticky only.
 
 .. list-table::
    :header-rows: 1
@@ -883,6 +908,10 @@ into the flag counters. Flags 16 to 19 are sticky only.
      - SELFTEST_ERR
      - a self-test check found an error
      - see `Bank self-test`_
+   * - 20 to 24
+     - CHAIN_FORM, CHAIN_TAG, CHAIN_TIMEOUT, CHAIN_COUNT, CHAIN_LOST
+     - the merge found the chain fault (see `Chain faults`_)
+     - set when the merged end-event word of the event leaves m_mon
 
 Registers
 ---------
@@ -916,8 +945,8 @@ enables as they were.
    * - 0x000
      - ID
      - RO
-     - 0x5441_4B11
-     - [31:8] block code 0x54414B ("TAK"), [7:4] major release 1, [3:0] minor release 1
+     - 0x5441_4B12
+     - [31:8] block code 0x54414B ("TAK"), [7:4] major release 1, [3:0] minor release 2
    * - 0x004
      - BUILD
      - RO
@@ -937,7 +966,7 @@ enables as they were.
      - STICKY
      - W1C
      - 0
-     - flag bits 0 to 12 and 16 to 19
+     - flag bits 0 to 12 and 16 to 24
    * - 0x014
      - IRQ_MASK
      - RW
@@ -947,7 +976,7 @@ enables as they were.
      - FREEZE_MASK
      - RW
      - 0
-     - event flags that freeze the spy buffers, 32 bits
+     - flags that freeze the spy buffers, 32 bits
    * - 0x01C
      - TIMEOUT
      - RW
@@ -993,6 +1022,11 @@ enables as they were.
      - RO
      - 0x0100_0000
      - active mode word 1
+   * - 0x040 to 0x04C
+     - CHAIN, CHAIN_TIMEOUT, CHAIN_STATUS, CHAIN_LEVEL
+     -
+     -
+     - see `Chain registers`_
    * - 0x080 + 4k
      - CHECK_WORDk, k = 0..7
      - RW
@@ -1055,7 +1089,7 @@ enables as they were.
      - 0
      - [11:0] a, [23:12] b, [25:24] kind, [31] valid
    * - 0x100 + 4k
-     - COUNTERk, k = 0..22
+     - COUNTERk, k = 0..30
      - RO
      - 0
      - counters, below
@@ -1085,8 +1119,9 @@ writing 0x3.
    * - Bits
      - Field
    * - [0]
-     - datapath idle: no event current or in flight, every input FIFO empty, no pattern write in
-       the bank tree, no flush, no check-pattern and no self-test busy
+     - datapath idle: no event current or in flight (up to its merged end-event word leaving
+       m_mon), every input FIFO empty, no pattern write in the bank tree, no flush, no
+       check-pattern and no self-test busy
    * - [1]
      - commit pending
    * - [2]
@@ -1194,6 +1229,22 @@ more cycles after a word was accepted sees it.
      - 0x128 + 4f
      - FLAG_f, f = 0..12
      - 1 per end-event word with event flag f set
+   * - 23
+     - 0x15C
+     - CHAIN_DROPPED
+     - upstream words dropped by the merge, as they are dropped
+   * - 24
+     - 0x160
+     - CHAIN_IDLE_DROPS
+     - ``s_chain`` words dropped while the upstream side is idle, as they are accepted
+   * - 25
+     - 0x164
+     - CHAIN_ROADS
+     - upstream road words forwarded, as they are accepted on m_mon
+   * - 26 + c
+     - 0x168 + 4c
+     - FLAG_CHAIN_c, c = 0..4
+     - 1 per merged end-event word accepted on m_mon with chain fault bit 24 + c set
 
 Loading
 -------
@@ -1593,6 +1644,247 @@ Self-test registers
 
 SELFTEST_ERRORS holds the error count in bits [15:0].
 
+Road chaining
+-------------
+
+Chips of a crate can be chained on their monitor streams. Every chip of a chain receives the same
+hits and event tags, holds its own patterns and fits its own roads, and each chip takes the
+monitor words of the chip before it on ``s_chain``, merges them event by event with its own, and
+sends the result on m_mon. The last chip of a chain therefore delivers every road of the chain on
+one stream, each road word naming the chip that found it. Only the monitor stream is chained, so
+m_track, the fitter and the end-event word of m_track are the same as on a chip on its own, and a
+fault on the chain never slows them.
+
+For example, in a chain of two chips with IDs 1 and 2, chip 1 has CHAIN = 0x0201 (ID 1, downstream
+set) and its m_mon drives ``s_chain`` of chip 2, which has CHAIN = 0x0102 (ID 2, upstream set).
+For event 7 chip 2 sends the road words of both chips for tag 7, each packet whole and each chip's
+packets in their own order, and then one end-event word with tag 7 whose count is the number of
+road words of both chips.
+
+Setting
+~~~~~~~
+
+CHAIN holds the chip ID, the upstream enable (this chip takes ``s_chain``) and the downstream bit
+(this chip feeds another). CHAIN can be written at any time. A CTRL write that sets run while run
+is clear copies CHAIN into the active setting (CHAIN_STATUS[9:0]), and every event that starts
+after that write carries the active setting to the end of its merge. So a CHAIN write while
+running changes nothing until run is cleared and set again. The port reset clears CHAIN and the
+active setting.
+
+Every local road word carries the chip ID of its event's setting, also with both enables clear.
+With the upstream enable or the downstream bit set, the chip sends a monitor end-event word for
+every event, also when the event's monitor enable is clear, because the next chip aligns on it.
+The monitor enable then governs only the local road and bitmap words. With both clear, the chip
+sends m_mon as a chip on its own (see `Monitor stream`_), and ``s_chain`` words are accepted,
+dropped and counted in CHAIN_IDLE_DROPS.
+
+Upstream items and frames
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A word on ``s_chain`` is good when its parity is even (the XOR of its 32 bits is 0) and its kind
+(bits [31:30]) is 0, 1 or 2. The upstream words are grouped into items:
+
+* a packet is a good road word with bitmap-follows clear, or a good road word with bitmap-follows
+  set followed by a good bitmap word with the same tag,
+* an end word is any word with ``s_chain_tlast`` set. It is good when it is a good word of kind 2,
+  and only the fields of a good end word are ever used.
+
+Everything else is a form fault and is dropped: a bad word without tlast, a word of kind 2 without
+tlast, a bitmap word that does not complete a packet, a road word with bitmap-follows set that is
+not followed by a good bitmap word of its tag (the road word is dropped with the word that broke
+the packet, unless that word has tlast, which then ends the frame as above). A packet is taken by
+the merge only when it is whole, so a bad word never leaves and a packet is never split.
+
+A frame is the items of one upstream event. It ends at an end word, or it is cut when a packet or
+a good end word arrives whose tag differs from the tag of the frame's earlier packets. The tag of
+a frame is the tag of its first packet, or of its end word when it has no packet. A good end word
+whose tag differs from the frame's tag, or a bad end word, ends the frame without giving its
+fields. A cut frame has no end word.
+
+Tags are compared modulo 256 against the tag t of the local event being merged: an upstream tag u
+is equal, ahead when (u - t) mod 256 is 1 to 127, and behind when it is 128 to 255.
+
+Merge
+~~~~~
+
+The merged stream follows the local event sequence. For the local event with tag t, the merge
+forwards every local packet of t and every packet of the upstream frame with tag t, one word per
+cycle. Each source keeps its own order and packets stay whole, and the interleaving of packets
+between the two sources is free. When both sources have ended event t, one merged end-event word
+leaves with tlast:
+
+.. list-table:: Merged end-event word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [7:0]
+     - t
+   * - [20:8]
+     - road words forwarded from both sources for t, saturating at 0x1FFF
+   * - [21]
+     - flushed, local OR upstream
+   * - [22]
+     - error, local OR upstream
+   * - [23]
+     - chain error, upstream chain error OR any of bits [28:24]
+   * - [28:24]
+     - chain faults that this chip found in the event (see `Chain faults`_)
+
+The upstream end word contributes its flushed, error and chain-error bits only when it is good and
+ends the frame of tag t. The upstream side of t has ended when its frame of tag t ended, when it
+was found missing, or when the timeout closed it.
+
+A chip with the upstream enable clear in the event's setting merges nothing, and its merged
+end-event word is the local one: local count, flushed and error, and bits [28:23] clear.
+
+Chain faults
+~~~~~~~~~~~~
+
+Each fault kind sets its bit in the merged end-event word of the event being merged when it is
+found, a sticky flag, and through IRQ_MASK and FREEZE_MASK the interrupt and the spy freeze. Chain
+faults never go into the m_track end-event word, which can leave before the merge has seen the
+upstream event, but the sticky flags show in its sticky field as every sticky flag does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 16 68
+
+   * - Bit
+     - Sticky
+     - Name
+     - Found when
+   * - 24
+     - 20
+     - CHAIN_FORM
+     - an upstream word of the frame being merged, or of a frame dropped while t is merged, has a
+       form fault (bad parity, bad kind, broken packet, bad end word)
+   * - 25
+     - 21
+     - CHAIN_TAG
+     - the upstream frame of t is missing (an item ahead of t arrives first), a frame behind t is
+       dropped, the frame of t is cut, or its good end word has another tag
+   * - 26
+     - 22
+     - CHAIN_TIMEOUT
+     - the timeout closed the upstream side of t
+   * - 27
+     - 23
+     - CHAIN_COUNT
+     - the good end word of the frame of t has a count other than 0x1FFF that differs from the
+       number of upstream road words forwarded for t
+   * - 28
+     - 24
+     - CHAIN_LOST
+     - t was closed at once because the upstream was marked lost
+
+The count check compares with the road words that were forwarded, so a packet dropped for a form
+fault gives CHAIN_COUNT as well. The count is of words sent, so a flushed upstream end word is
+checked in the same way.
+
+Tags, timeout and the lost upstream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame behind t is dropped whole, up to the end of the frame. A frame ahead of t means that the
+upstream event t is missing: the upstream side of t ends, and the frame waits for its own local
+event.
+
+Once the local end-event word of t has reached the merge, a timeout counter runs in every cycle in
+which the upstream side of t has not ended and the merge has no upstream item to take, and it
+restarts at 0 whenever ``s_chain`` accepts a word. When the counter, counting the current cycle, reaches or passes
+CHAIN_TIMEOUT (cycles, 0 disables it), the upstream side of t is closed with CHAIN_TIMEOUT and the upstream is marked lost
+(CHAIN_STATUS[16]). While it is marked lost, a local event closes as soon as its local end-event
+word reaches the merge with no upstream item of its tag to take, with CHAIN_LOST, so a lost
+upstream costs nothing in rate. Behind frames are still dropped while the upstream is lost, without
+CHAIN_TAG, since they are the late words of the events that were closed. The mark clears when the
+merge takes an upstream item of tag t or ahead of it, and the events from there on merge as usual.
+Late words of a closed tag are behind, so they are dropped.
+
+Joining
+~~~~~~~
+
+After a CTRL write that sets run, after a flush and after the port reset, the merge is joining
+(CHAIN_STATUS[17] clear) until it takes an item of a frame whose tag equals that of the local event
+being merged. While joining, CHAIN_TAG is never found, so frames behind t are dropped and missing upstream
+events close without it. Form faults, timeouts and the lost state are flagged as usual.
+
+The upstream side is idle while the local event at the merge has the upstream enable clear in its
+setting, and while no local event is at the merge, in its local queue or in the datapath and either
+run is clear or the active setting has the upstream enable clear. While it is idle, the upstream
+queue is emptied and every word accepted on ``s_chain`` is dropped and counted in
+CHAIN_IDLE_DROPS, so a stopped chip never stalls its upstream. A write-side bit, cleared only by the port reset, records
+whether an upstream frame is open on ``s_chain`` (a word without tlast has been accepted since the
+last tlast). After a flush, the words up to and including the next tlast of a frame that was open
+at the flush are dropped and counted in CHAIN_DROPPED without a flag, and the following frames are
+joined as above. A local event is at the merge from the cycle its first word reaches the head of
+the local queue until its merged end-event word has left the merge.
+
+Flow control and capacity
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``s_chain_tready`` is low while ``rst_n`` is low, while a flush is busy (STATUS[2]) and while the
+upstream queue is full, and high otherwise. The local monitor words wait in a local queue of 2,048
+words in front of the merge, so a merge that waits for its upstream does not stall the road path
+until that queue is full. Beyond that the road path stalls, as it does for a stalled m_mon sink,
+and no word is ever lost. CHAIN_LEVEL reports the largest occupancy of both queues.
+
+The last link of a chain carries one word per cycle at most. At the rate case (900 cycles between
+events on average) the words of one event on the last link of a chain of n chips, n x (R x w + 1)
+with R roads per chip and event and w = 2 with bitmaps or 1 without, must stay at or below 516,
+which is 57% of the link. Within that budget the latency target holds and neither ``s_hit`` nor
+``s_chain`` drops tready. The rate case has R = 128, so it allows a chain of two chips with
+bitmaps or four without. A chain of eight chips without bitmaps needs R at most 63.
+
+Flush, run and reset
+~~~~~~~~~~~~~~~~~~~~
+
+A flush empties both queues and resets the merge. A merged frame that has sent a word but not its
+end-event word is closed on m_mon by an end-event word with tag t, the count of road words sent in
+the frame, flushed set and every other field 0, as under `Flush`_. The flush clears the lost mark
+and starts joining. Run cleared with an event in flight does not stop its merge.
+
+The port reset empties both queues, clears the write-side bit, the lost mark and joining, and
+returns CHAIN, CHAIN_TIMEOUT, the active setting and CHAIN_LEVEL to their reset values. After it,
+run is clear, so a word accepted on ``s_chain`` in the first cycle after the reset is dropped and
+counted in CHAIN_IDLE_DROPS.
+
+Chain registers
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 10 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x040
+     - CHAIN
+     - RW
+     - 0
+     - [3:0] chip ID, [8] upstream enable, [9] downstream
+   * - 0x044
+     - CHAIN_TIMEOUT
+     - RW
+     - 4096
+     - [19:0] timeout in cycles, 0 disables
+   * - 0x048
+     - CHAIN_STATUS
+     - RO
+     - 0
+     - [9:0] active setting in the CHAIN layout, [16] upstream lost, [17] joined, [18] upstream
+       frame open (the write-side bit)
+   * - 0x04C
+     - CHAIN_LEVEL
+     - RO
+     - 0
+     - [15:0] largest local queue occupancy, [31:16] largest upstream queue occupancy, both since
+       the port reset or the last counter clear
+
+CHAIN_TIMEOUT is used as it stands in each cycle.
+
 Spy buffers
 -----------
 
@@ -1614,6 +1906,9 @@ every shipped build).
    * - 9
      - every word accepted on m_track
      - 0 to 7: tdata[32w+31:32w], 8: [8] tlast
+   * - 10
+     - every word accepted on ``s_chain``, before any check
+     - 0: tdata, 1: [8] tlast
 
 Every tap records from the port reset on, one entry per word, and all taps can record in the same
 cycle, so the spy never stalls the datapath. An entry is written at the next write position, which
@@ -1627,6 +1922,11 @@ stand in the cycle the word is accepted. That end-event word is the last entry o
 accepted on other taps in the same cycle are still recorded. Later words do not change a frozen
 buffer. The event whose end-event word froze the buffers is the failing event.
 
+The buffers also freeze when a merged end-event word is accepted on m_mon whose chain fault bits
+[28:24] meet FREEZE_MASK[24:20] (bit 24 + c of the word against mask bit 20 + c). That word is
+then the last entry of tap 8, and its event is the failing event. When m_track and m_mon freeze
+the buffers in the same cycle, the m_track word names the failing event.
+
 In a layer tap (0 to 7) every word belongs to the event that was current when the ingress popped
 it, and it is named by that event's tag E, whatever the word's own tag. A word popped while no
 event is current belongs to the event named by its own tag. An event begins at the first word of
@@ -1636,11 +1936,10 @@ the words of an event whose tlast was lost, are found with that event. For examp
 layer 3, the words tag 10, tag 10, tag 74 (dropped as a bad tag) and tag 10 with tlast form one
 event named 10 that begins at the first of them.
 
-On m_mon and m_track an event begins at a word that follows a word with tlast, or at the first
-word recorded since the port reset or a release. It is named by the tag of that word: the road or
-end-event tag on m_mon, and the track or end-event tag on m_track. A bitmap word on m_mon carries
-no tag, so an event that begins with one (only possible after a reset or release) never matches
-the failing tag. Each tap keeps the tags and start positions of the last 16 events
+On m_mon, ``s_chain`` and m_track an event begins at a word that follows a word with tlast, or at
+the first word recorded since the port reset or a release. It is named by the tag of that word:
+bits [20:13] of a road or bitmap word and bits [7:0] of an end-event word on m_mon and ``s_chain``
+(as received, whatever its parity), and the track or end-event tag on m_track. Each tap keeps the tags and start positions of the last 16 events
 that began in it, so software can find the failing event.
 
 SPY_STATUS[31:16] gives the start position of the newest kept event with the failing tag in the
@@ -1671,7 +1970,7 @@ flushed frames. The port reset returns the spy to recording from position 0 with
 RAM contents are undefined until written.
 
 SPY_DATA returns the addressed word of the selected tap while the spy is frozen, and 0 while it is
-recording. It also reads 0 for tap selects 10 to 15, for a position at or above the depth, for a
+recording. It also reads 0 for tap selects 11 to 15, for a position at or above the depth, for a
 word that the entry does not have (word 2 of tap 0, for example), and for an entry that has not
 been written since the port reset or the last release. Its read takes a few cycles longer than
 other registers. A read of SPY_DATA returns the word exactly when a read of STATUS[5] accepted in
@@ -1720,7 +2019,7 @@ the same cycle would show the spy frozen.
      - [31:0]
      - the addressed word of the selected tap
 
-With tap select 10 to 15, SPY_CTRL[9] and [31:16] and SPY_STATUS[2:1] and [31:16] read 0, while
+With tap select 11 to 15, SPY_CTRL[9] and [31:16] and SPY_STATUS[2:1] and [31:16] read 0, while
 SPY_STATUS[0] and [15:8] still show the freeze.
 
 Flush
@@ -1736,7 +2035,11 @@ frame that has sent at least one word but not its end-event word is closed by an
 
 * on m_track, with the tag and generation of the cut event, flags FLUSHED only, counts 0 and the
   sticky field as usual,
-* on m_mon, with the tag, the number of road words sent, flushed set and error clear.
+* on m_mon, with the tag, the number of road words sent, flushed set and every other field 0
+  but parity.
+
+``s_chain_tready`` is low while the flush is busy, and the merge is reset as under `Flush, run and
+reset`_.
 
 STATUS[2] clears when both ports are closed and a self-test that the flush aborted has ended
 (see `Flush and run`_). Afterwards the layers join again, the expected tag is taken from the next
@@ -1909,6 +2212,26 @@ Requests that meet
      - the fields are written, and the running self-test keeps the range of its start
    * - W1C write to STICKY[19] in the cycle a check sets it
      - the flag stays set, as for every sticky flag
+   * - CHAIN write in the cycle run is set
+     - cannot happen, the slave takes one write per cycle. A CHAIN write that takes effect before
+       the CTRL write that sets run is taken by it, and a later one waits for the next run set.
+   * - CHAIN or CHAIN_TIMEOUT write while events are merged
+     - CHAIN changes nothing until the next run set. A new CHAIN_TIMEOUT is used from the next
+       cycle, so a value at or below the running count fires the timeout in the next cycle it
+       counts.
+   * - flush in the cycle a timeout fires
+     - the flush wins. The timeout sets no fault and no lost mark, and an open merged frame is
+       closed as flushed.
+   * - ``s_chain`` word accepted in the cycle the timeout would fire
+     - the word restarts the counter, and the timeout does not fire
+   * - upstream end word and local end-event word reaching the merge in the same cycle
+     - one merged end-event word, the same as in either order
+   * - W1C write to a chain flag (STICKY[24:20]) in the cycle it is set
+     - the flag stays set, as for every sticky flag
+   * - CTRL write that sets run while an event waits in the merge for its upstream
+     - the merge goes on and keeps the faults found so far, and joining starts for what follows
+   * - ``s_chain`` word in the first cycle after the port reset
+     - accepted, dropped and counted in CHAIN_IDLE_DROPS, because run is clear
    * - port reset during anything
      - everything returns to its reset value, an open load packet is abandoned, and the copy walk
        starts again from address 0

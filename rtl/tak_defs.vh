@@ -56,7 +56,7 @@
 `define TAK_M1_RESET 32'h0100_0000
 
 // Event descriptor, carried by every header item
-`define TAK_DESC_W 64
+`define TAK_DESC_W 72
 `define TAK_D_TAG 7:0
 `define TAK_D_GEN 15:8
 `define TAK_D_CTX 16
@@ -71,7 +71,10 @@
 `define TAK_D_SHARE 60:57
 `define TAK_D_CHECK 61
 `define TAK_D_SELFTEST 62
-`define TAK_D_SPARE_LSB 63
+`define TAK_D_CHAIN_ID 66:63
+`define TAK_D_CHAIN_UP 67
+`define TAK_D_CHAIN_DOWN 68
+`define TAK_D_SPARE_LSB 69
 
 // Event flags (trailer, end-event word, sticky register)
 `define TAK_FLAGS_W 32
@@ -94,6 +97,8 @@
 `define TAK_F_LOAD_FORMAT 17
 `define TAK_F_CHECK_OVF 18
 `define TAK_F_SELFTEST_ERR 19
+`define TAK_F_CHAIN_LSB 20
+`define TAK_F_CHAIN 24:20
 
 // Trailer record, carried by every trailer item
 `define TAK_TRL_W 144
@@ -255,6 +260,25 @@
 `define TAK_ME_ROADS 20:8
 `define TAK_ME_FLUSHED 21
 `define TAK_ME_ERROR 22
+`define TAK_MON_PARITY 29
+`define TAK_MR_CHIP 24:21
+`define TAK_MR_BITMAP_FOLLOWS 25
+`define TAK_MB_TAG 20:13
+`define TAK_ME_CHAIN_ERROR 23
+`define TAK_ME_FAULTS 28:24
+`define TAK_ME_ROADS_W 13
+
+// Chain faults, in end-event word bits [28:24] and sticky bits [24:20]
+`define TAK_CHAIN_FAULTS 5
+`define TAK_CF_FORM 0
+`define TAK_CF_TAG 1
+`define TAK_CF_TIMEOUT 2
+`define TAK_CF_COUNT 3
+`define TAK_CF_LOST 4
+
+// Chain queues
+`define TAK_CHAIN_LOCAL_DEPTH 2048
+`define TAK_CHAIN_UP_DEPTH 512
 
 // Load packet header (s_load, first beat)
 `define TAK_LH_TARGET 7:0
@@ -301,9 +325,15 @@
 `define TAK_R_SELFTEST_STATUS 12'h0E4
 `define TAK_R_SELFTEST_ERRORS 12'h0E8
 `define TAK_R_SELFTEST_RECORD 12'h0EC
+`define TAK_R_CHAIN 12'h040
+`define TAK_R_CHAIN_TIMEOUT 12'h044
+`define TAK_R_CHAIN_STATUS 12'h048
+`define TAK_R_CHAIN_LEVEL 12'h04C
 `define TAK_R_COUNTER0 12'h100
-`define TAK_ID_VALUE 32'h5441_4B11
+`define TAK_ID_VALUE 32'h5441_4B12
 `define TAK_TIMEOUT_RESET 16'd1024
+`define TAK_CHAIN_TIMEOUT_W 20
+`define TAK_CHAIN_TIMEOUT_RESET 20'd4096
 
 // Register fields
 `define TAK_CTRL_RUN 0
@@ -336,6 +366,23 @@
 `define TAK_STK_MISSING 2'd1
 `define TAK_STK_EXTRA 2'd2
 `define TAK_ST_RECORDS 16
+`define TAK_CH_W 10
+`define TAK_CH_ID 3:0
+`define TAK_CH_UP 8
+`define TAK_CH_DOWN 9
+`define TAK_CHS_ACTIVE 9:0
+`define TAK_CHS_LOST 16
+`define TAK_CHS_JOINED 17
+`define TAK_CHS_OPEN 18
+`define TAK_CHL_LOCAL 15:0
+`define TAK_CHL_UP 31:16
+
+// Counters
+`define TAK_COUNTERS 31
+`define TAK_C_CHAIN_DROPPED 23
+`define TAK_C_CHAIN_IDLE_DROPS 24
+`define TAK_C_CHAIN_ROADS 25
+`define TAK_C_CHAIN_FLAG0 26
 
 // SIZES register
 `define TAK_SZ_LAYERS 7:0
