@@ -1812,7 +1812,8 @@ The upstream side is idle while the local event at the merge has the upstream en
 setting, and while no local event is at the merge, in its local queue or in the datapath and either
 run is clear or the active setting has the upstream enable clear. While it is idle, the upstream
 queue is emptied and every word accepted on ``s_chain`` is dropped and counted in
-CHAIN_IDLE_DROPS, so a stopped chip never stalls its upstream. A write-side bit, cleared only by the port reset, records
+CHAIN_IDLE_DROPS, so a stopped chip never stalls its upstream. Words that were already queued when
+it became idle are dropped and counted in CHAIN_DROPPED. A write-side bit, cleared only by the port reset, records
 whether an upstream frame is open on ``s_chain`` (a word without tlast has been accepted since the
 last tlast). After a flush, the words up to and including the next tlast of a frame that was open
 at the flush are dropped and counted in CHAIN_DROPPED without a flag, and the following frames are
