@@ -278,7 +278,7 @@
 
 // Chain queues
 `define TAK_CHAIN_LOCAL_DEPTH 2048
-`define TAK_CHAIN_UP_DEPTH 512
+`define TAK_CHAIN_UP_DEPTH 2048
 
 // Load packet header (s_load, first beat)
 `define TAK_LH_TARGET 7:0
