@@ -46,19 +46,25 @@ module tak_csr_selftest #(
   localparam LAYERS = `TAK_LAYERS;
   localparam SS_W = `TAK_SS_W;
   localparam ROAD_W = `TAK_ROAD_W;
-  localparam ADDR_W = ROAD_W + 1;
+  localparam ADDR_W = `TAK_ST_COUNT_W;
   localparam CHECK_W = LAYERS * SS_W;
   localparam DATA_W = LAYERS * `TAK_SL_W;
-  localparam SL_SS_LSB = 16;
-  localparam RECORD_KIND_W = 2;
-  localparam RECORD_W = RECORD_KIND_W + 2 * ROAD_W;
+  localparam RECORD_W = `TAK_STK_W + 2 * ROAD_W;
   localparam RECORDS = `TAK_ST_RECORDS;
-  localparam PTR_W = 5;
-  localparam PENDING_W = 13;
-  localparam ERRORS_W = 16;
+  localparam PTR_W = `TAK_ST_RECORD_PTR_W;
+  localparam INDEX_W = PTR_W - 1;
+  localparam PENDING_W = ADDR_W;
+  localparam ERRORS_W = `TAK_ST_ERRORS_W;
+  localparam integer RING_SLOTS = 4;
+  localparam RING_PTR_W = $clog2(RING_SLOTS);
+  localparam RING_SEQ_W = RING_PTR_W + 1;
+  localparam integer CONTEXTS = 2;
+  localparam INFLIGHT_W = $clog2(CONTEXTS + 1);
   localparam integer PATTERNS = NUM_BANKS * BANK_PATTERNS;
   localparam [ADDR_W:0] PATTERN_LIMIT = PATTERNS[ADDR_W:0];
   localparam [PTR_W-1:0] FIFO_DEPTH = RECORDS[PTR_W-1:0];
+  localparam [RING_SEQ_W-1:0] RING_FULL = RING_SLOTS[RING_SEQ_W-1:0];
+  localparam [INFLIGHT_W-1:0] INFLIGHT_FULL = CONTEXTS[INFLIGHT_W-1:0];
 
   localparam [1:0] S_IDLE = 2'd0;
   localparam [1:0] S_HIT = 2'd1;
@@ -94,12 +100,12 @@ module tak_csr_selftest #(
   reg [ROAD_W-1:0] copy_addr_reg;
 
   // Check ring
-  reg [ROAD_W-1:0] check_addr_reg[0:3];
-  reg [CHECK_W-1:0] check_ss_reg[0:3];
-  reg [2:0] head_reg;
-  reg [2:0] issue_reg;
-  reg [2:0] tail_reg;
-  reg [1:0] inflight_reg;
+  reg [ROAD_W-1:0] check_addr_reg[0:RING_SLOTS-1];
+  reg [CHECK_W-1:0] check_ss_reg[0:RING_SLOTS-1];
+  reg [RING_SEQ_W-1:0] head_reg;
+  reg [RING_SEQ_W-1:0] issue_reg;
+  reg [RING_SEQ_W-1:0] tail_reg;
+  reg [INFLIGHT_W-1:0] inflight_reg;
   reg issue_ctx_reg;
   reg [1:0] issue_state_reg;
 
@@ -128,21 +134,28 @@ module tak_csr_selftest #(
   reg [PENDING_W-1:0] pending_count_reg;
   reg pending_lost_reg;
 
+  // Control word as read, and the write merged into it by byte lanes
+  reg [31:0] ctrl_word;
+  always @(*) begin
+    ctrl_word = 32'd0;
+    ctrl_word[`TAK_STC_FIRST] = first_reg;
+    ctrl_word[`TAK_STC_COUNT] = count_reg;
+  end
+
+  wire [31:0] write_bytes = {
+    {8{write_strobe[3]}}, {8{write_strobe[2]}}, {8{write_strobe[1]}}, {8{write_strobe[0]}}
+  };
+  wire [31:0] ctrl_merged = (ctrl_word & ~write_bytes) | (write_data & write_bytes);
+  wire unused_ctrl_merged = |ctrl_merged;
+
   // Start write, judged on the merged fields
-  wire start_request = ctrl_write && write_strobe[3] && write_data[`TAK_STC_START];
-  wire [ROAD_W-1:0] first_merged = {
-    write_strobe[1] ? write_data[11:8] : first_reg[11:8],
-    write_strobe[0] ? write_data[7:0] : first_reg[7:0]
-  };
-  wire [ADDR_W-1:0] count_merged = {
-    write_strobe[3] ? write_data[28:24] : count_reg[12:8],
-    write_strobe[2] ? write_data[23:16] : count_reg[7:0]
-  };
+  wire start_request = ctrl_write && write_bytes[`TAK_STC_START] && write_data[`TAK_STC_START];
+  wire [ROAD_W-1:0] first_merged = ctrl_merged[`TAK_STC_FIRST];
+  wire [ADDR_W-1:0] count_merged = ctrl_merged[`TAK_STC_COUNT];
   wire [ADDR_W:0] range_end = {2'b00, first_merged} + {1'b0, count_merged};
   wire start_accept = start_request && start_allow && (count_merged != {ADDR_W{1'b0}}) &&
       (range_end <= PATTERN_LIMIT);
   wire start_refuse = start_request && !start_accept;
-  wire unused_write_data = |{write_data[30:29], write_data[15:12]};
 
   wire abort = busy_reg && (dp_flush || run_set);
   wire active = busy_reg && !abort;
@@ -150,8 +163,8 @@ module tak_csr_selftest #(
   wire take_done = road_done && active;
 
   // Ring head, the check being read out
-  wire [1:0] head = head_reg[1:0];
-  wire [2:0] ring_count = tail_reg - head_reg;
+  wire [RING_PTR_W-1:0] head = head_reg[RING_PTR_W-1:0];
+  wire [RING_SEQ_W-1:0] ring_count = tail_reg - head_reg;
   wire [ROAD_W-1:0] checked_addr = check_addr_reg[head];
   wire [CHECK_W-1:0] checked_ss = check_ss_reg[head];
 
@@ -187,7 +200,7 @@ module tak_csr_selftest #(
   wire lost_now = (first_present && !keep0) || (second_present && !keep1);
   wire [1:0] record_count = {1'b0, missing2_reg} + {1'b0, extra};
   wire [1:0] kept_count = {1'b0, keep0} + {1'b0, keep1};
-  wire [PTR_W-1:0] write_next = record_write_reg + {3'd0, kept_count};
+  wire [PTR_W-1:0] write_next = record_write_reg + {{(PTR_W - 2) {1'b0}}, kept_count};
   wire [RECORD_W-1:0] first_record = missing2_reg ? missing_record : extra_record;
 
   wire [PENDING_W:0] check_records = {1'b0, pending_count_reg} + {{(PENDING_W - 1) {1'b0}}, record_count};
@@ -195,21 +208,22 @@ module tak_csr_selftest #(
   wire [ERRORS_W-1:0] errors_next = errors_sum[ERRORS_W] ? {ERRORS_W{1'b1}} : errors_sum[ERRORS_W-1:0];
 
   // Read-ahead and issue
-  wire [2:0] ahead_load = ring_count + {2'd0, ahead1_valid_reg} + {2'd0, ahead2_valid_reg};
-  wire request = active && (next_read_reg != end_reg) && !lookup0 && (ahead_load < 3'd4);
-  wire issue_go = (issue_state_reg == S_IDLE) && active && (inflight_reg != 2'd2) &&
+  wire [RING_SEQ_W-1:0] ahead_load = ring_count + {{(RING_SEQ_W - 1) {1'b0}}, ahead1_valid_reg} +
+      {{(RING_SEQ_W - 1) {1'b0}}, ahead2_valid_reg};
+  wire request = active && (next_read_reg != end_reg) && !lookup0 && (ahead_load < RING_FULL);
+  wire issue_go = (issue_state_reg == S_IDLE) && active && (inflight_reg != INFLIGHT_FULL) &&
       (issue_reg != tail_reg);
 
   // End of the run, and the lowest address left after this cycle
-  wire [2:0] count_after = ring_count - {2'd0, commit};
-  wire [1:0] head_after = head + {1'b0, commit};
+  wire [RING_SEQ_W-1:0] count_after = ring_count - {{(RING_SEQ_W - 1) {1'b0}}, commit};
+  wire [RING_PTR_W-1:0] head_after = head + {{(RING_PTR_W - 1) {1'b0}}, commit};
   wire finish = busy_reg && (next_read_reg == end_reg) && !ahead1_valid_reg && !push &&
-      (count_after == 3'd0);
+      (count_after == {RING_SEQ_W{1'b0}});
 
   reg [ADDR_W-1:0] current_after;
   reg [ADDR_W-1:0] current_now;
   always @(*) begin
-    if (count_after != 3'd0) begin
+    if (count_after != {RING_SEQ_W{1'b0}}) begin
       current_after = {1'b0, check_addr_reg[head_after]};
     end else if (push) begin
       current_after = {1'b0, ahead2_addr_reg};
@@ -218,7 +232,7 @@ module tak_csr_selftest #(
     end else begin
       current_after = next_read_reg;
     end
-    if (ring_count != 3'd0) begin
+    if (ring_count != {RING_SEQ_W{1'b0}}) begin
       current_now = {1'b0, checked_addr};
     end else if (ahead2_valid_reg) begin
       current_now = {1'b0, ahead2_addr_reg};
@@ -318,17 +332,17 @@ module tak_csr_selftest #(
   // Check ring
   always @(posedge clk) begin
     if (push) begin
-      check_addr_reg[tail_reg[1:0]] <= ahead2_addr_reg;
-      check_ss_reg[tail_reg[1:0]]   <= copy_ss;
+      check_addr_reg[tail_reg[RING_PTR_W-1:0]] <= ahead2_addr_reg;
+      check_ss_reg[tail_reg[RING_PTR_W-1:0]]   <= copy_ss;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      head_reg     <= 3'd0;
-      issue_reg    <= 3'd0;
-      tail_reg     <= 3'd0;
-      inflight_reg <= 2'd0;
+      head_reg     <= {RING_SEQ_W{1'b0}};
+      issue_reg    <= {RING_SEQ_W{1'b0}};
+      tail_reg     <= {RING_SEQ_W{1'b0}};
+      inflight_reg <= {INFLIGHT_W{1'b0}};
     end else begin
       if (commit) begin
         head_reg <= head_reg + 1'b1;
@@ -339,7 +353,8 @@ module tak_csr_selftest #(
       if (push) begin
         tail_reg <= tail_reg + 1'b1;
       end
-      inflight_reg <= inflight_reg + {1'b0, issue_go} - {1'b0, take_done};
+      inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, issue_go} -
+          {{(INFLIGHT_W - 1) {1'b0}}, take_done};
     end
   end
 
@@ -361,12 +376,14 @@ module tak_csr_selftest #(
   assign descriptor[`TAK_D_SELFTEST]                = 1'b1;
   assign descriptor[`TAK_DESC_W-1:`TAK_D_SPARE_LSB] = {(`TAK_DESC_W - `TAK_D_SPARE_LSB) {1'b0}};
 
-  wire [CHECK_W-1:0] issue_ss = check_ss_reg[issue_reg[1:0]];
-  reg  [ DATA_W-1:0] hit_data;
+  wire [CHECK_W-1:0] issue_ss = check_ss_reg[issue_reg[RING_PTR_W-1:0]];
+  reg [`TAK_SL_W-1:0] hit_lane;
+  reg [DATA_W-1:0] hit_data;
   always @(*) begin
-    hit_data = {DATA_W{1'b0}};
     for (l = 0; l < LAYERS; l = l + 1) begin
-      hit_data[l*`TAK_SL_W+SL_SS_LSB+:SS_W] = issue_ss[l*SS_W+:SS_W];
+      hit_lane = {`TAK_SL_W{1'b0}};
+      hit_lane[`TAK_SL_SS] = issue_ss[l*SS_W+:SS_W];
+      hit_data[l*`TAK_SL_W+:`TAK_SL_W] = hit_lane;
     end
   end
 
@@ -447,10 +464,10 @@ module tak_csr_selftest #(
   // Record FIFO
   always @(posedge clk) begin
     if (keep0) begin
-      record_reg[record_write_reg[3:0]] <= first_record;
+      record_reg[record_write_reg[INDEX_W-1:0]] <= first_record;
     end
     if (keep1) begin
-      record_reg[record_write_reg[3:0]+1'b1] <= extra_record;
+      record_reg[record_write_reg[INDEX_W-1:0]+1'b1] <= extra_record;
     end
   end
 
@@ -509,16 +526,41 @@ module tak_csr_selftest #(
     end
   end
 
-  // Outputs
+  // Register words
   wire pass = done_reg && (errors_reg == {ERRORS_W{1'b0}});
   wire [ADDR_W-1:0] current = busy_reg ? current_now : current_reg;
+  wire [RECORD_W-1:0] record_head = record_reg[record_read_reg[INDEX_W-1:0]];
 
-  assign ctrl_value = {3'd0, count_reg, 4'd0, first_reg};
-  assign status_value = {
-    10'd0, lost_reg, aborted_reg, refused_reg, pass, done_reg, busy_reg, 3'd0, current
-  };
-  assign errors_value = {{(32 - ERRORS_W) {1'b0}}, errors_reg};
-  assign record_value = record_ready ? {1'b1, 5'd0, record_reg[record_read_reg[3:0]]} : 32'd0;
+  reg [31:0] status_word;
+  reg [31:0] errors_word;
+  reg [31:0] record_word;
+  always @(*) begin
+    status_word = 32'd0;
+    status_word[`TAK_STS_CURRENT] = current;
+    status_word[`TAK_STS_BUSY] = busy_reg;
+    status_word[`TAK_STS_DONE] = done_reg;
+    status_word[`TAK_STS_PASS] = pass;
+    status_word[`TAK_STS_REFUSED] = refused_reg;
+    status_word[`TAK_STS_ABORTED] = aborted_reg;
+    status_word[`TAK_STS_LOST] = lost_reg;
+
+    errors_word = 32'd0;
+    errors_word[`TAK_STE_COUNT] = errors_reg;
+
+    record_word = 32'd0;
+    if (record_ready) begin
+      record_word[`TAK_STR_A] = record_head[ROAD_W-1:0];
+      record_word[`TAK_STR_B] = record_head[2*ROAD_W-1:ROAD_W];
+      record_word[`TAK_STR_KIND] = record_head[RECORD_W-1-:`TAK_STK_W];
+      record_word[`TAK_STR_VALID] = 1'b1;
+    end
+  end
+
+  // Outputs
+  assign ctrl_value = ctrl_word;
+  assign status_value = status_word;
+  assign errors_value = errors_word;
+  assign record_value = record_word;
   assign busy = busy_reg;
   assign error_flag = commit && (check_records != {(PENDING_W + 1) {1'b0}});
   assign clear = busy_reg && run_set;

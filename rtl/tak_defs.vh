@@ -333,9 +333,14 @@
 `define TAK_STR_B 23:12
 `define TAK_STR_KIND 25:24
 `define TAK_STR_VALID 31
+`define TAK_STK_W 2
 `define TAK_STK_MISSING 2'd1
 `define TAK_STK_EXTRA 2'd2
 `define TAK_ST_RECORDS 16
+`define TAK_ST_RECORD_PTR_W ($clog2(`TAK_ST_RECORDS) + 1)
+`define TAK_ST_ERRORS_W 16
+// Counts of pattern addresses, up to the whole address space
+`define TAK_ST_COUNT_W (`TAK_ROAD_W + 1)
 
 // SIZES register
 `define TAK_SZ_LAYERS 7:0

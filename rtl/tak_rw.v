@@ -55,7 +55,8 @@ module tak_rw #(
   localparam integer WINDOW_COUNT = WINDOW;
   localparam [SEQ_W-1:0] RING_FULL = WINDOW_COUNT[SEQ_W-1:0];
   localparam integer PATTERNS = NUM_BANKS * BANK_PATTERNS;
-  localparam [12:0] WALK_END = PATTERNS[12:0];
+  localparam WALK_W = `TAK_ST_COUNT_W;
+  localparam [WALK_W-1:0] WALK_END = PATTERNS[WALK_W-1:0];
 
   // The ring pointers are the low bits of the road sequence numbers, so the window must be a
   // power of two (2 or more). Any other window names a module that does not exist, which stops
@@ -111,16 +112,16 @@ module tak_rw #(
 
   // Copy walk after the port reset. The rst_n term keeps the RAM still during the reset, also
   // from unknown flops. Busy clears one edge after the last write, so it lasts PATTERNS cycles.
-  reg         walk_busy_reg;
-  reg  [12:0] walk_addr_reg;
-  wire        walk_wr = walk_busy_reg && rst_n && (walk_addr_reg != WALK_END);
+  reg               walk_busy_reg;
+  reg  [WALK_W-1:0] walk_addr_reg;
+  wire              walk_wr = walk_busy_reg && rst_n && (walk_addr_reg != WALK_END);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       walk_busy_reg <= 1'b1;
-      walk_addr_reg <= 13'd0;
+      walk_addr_reg <= {WALK_W{1'b0}};
     end else if (walk_wr) begin
-      walk_addr_reg <= walk_addr_reg + 13'd1;
+      walk_addr_reg <= walk_addr_reg + 1'b1;
     end else begin
       walk_busy_reg <= 1'b0;
     end
