@@ -1232,7 +1232,10 @@ more cycles after a word was accepted sees it.
    * - 23
      - 0x15C
      - CHAIN_DROPPED
-     - upstream words dropped by the merge, as they are dropped
+     - upstream words dropped by the merge, as they are dropped: words with a form fault, the
+       words of behind frames including their end words, the words of a frame cut by a flush up
+       to its tlast, and queued words when the upstream side turns idle. Words emptied by a flush
+       are not counted.
    * - 24
      - 0x160
      - CHAIN_IDLE_DROPS
@@ -1695,11 +1698,12 @@ not followed by a good bitmap word of its tag (the road word is dropped with the
 the packet, unless that word has tlast, which then ends the frame as above). A packet is taken by
 the merge only when it is whole, so a bad word never leaves and a packet is never split.
 
-A frame is the items of one upstream event. It ends at an end word, or it is cut when a packet or
-a good end word arrives whose tag differs from the tag of the frame's earlier packets. The tag of
-a frame is the tag of its first packet, or of its end word when it has no packet. A good end word
-whose tag differs from the frame's tag, or a bad end word, ends the frame without giving its
-fields. A cut frame has no end word.
+A frame is the items of one upstream event. It ends at an end word, or it is cut when a packet
+arrives whose tag differs from the tag of the frame's earlier packets, and that packet begins the
+next frame. The tag of a frame is the tag of its first packet, or of its end word when it has no
+packet. A good end word whose tag differs from the tag of the frame's packets, or a bad end word,
+ends the frame without giving its fields. A bad end word of a frame with no packet has no tag, so
+it ends the upstream side of the event being merged. A cut frame has no end word.
 
 Tags are compared modulo 256 against the tag t of the local event being merged: an upstream tag u
 is equal, ahead when (u - t) mod 256 is 1 to 127, and behind when it is 128 to 255.
