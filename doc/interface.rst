@@ -1801,7 +1801,9 @@ CHAIN_TIMEOUT (cycles, 0 disables it), the upstream side of t is closed with CHA
 word reaches the merge with no upstream item of its tag to take, with CHAIN_LOST, so a lost
 upstream costs nothing in rate. Behind frames are still dropped while the upstream is lost, without
 CHAIN_TAG, since they are the late words of the events that were closed. The mark clears when the
-merge takes an upstream item of tag t or ahead of it, and the events from there on merge as usual.
+merge meets an upstream item of tag t or ahead of it. An item of tag t is merged as usual, and an
+item ahead of t closes t with CHAIN_LOST (not CHAIN_TAG) and waits for its own local event, which
+then merges as usual.
 Late words of a closed tag are behind, so they are dropped.
 
 Joining
