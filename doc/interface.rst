@@ -1829,8 +1829,8 @@ the local queue until its merged end-event word has left the merge.
 Flow control and capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``s_chain_tready`` is low while ``rst_n`` is low, while a flush is busy (STATUS[2]) and while the
-upstream queue is full, and high otherwise. The local monitor words wait in a local queue of 2,048
+``s_chain_tready`` is low while ``rst_n`` is low, while a flush is busy (STATUS[2]) from the cycle
+in which it takes effect, and while the upstream queue is full, and high otherwise. The local monitor words wait in a local queue of 2,048
 words in front of the merge, so a merge that waits for its upstream does not stall the road path
 until that queue is full. Beyond that the road path stalls, as it does for a stalled m_mon sink,
 and no word is ever lost. CHAIN_LEVEL reports the largest occupancy of both queues.
