@@ -3,9 +3,10 @@
 // Control and status registers on AXI4-Lite. It holds run, the flush
 // sequencer, the shadow and pending mode sets with the generation counter,
 // the sticky flags with the interrupt, and the event counters, which are
-// updated from the trailer of each end-event word as it leaves the block.
-// Check-pattern lives in tak_csr_check and the bank self-test in
-// tak_csr_selftest, and a SPY_DATA read waits for tak_spy.
+// updated from the trailer of each end-event word as it leaves the block
+// and from the chain merge. Check-pattern lives in tak_csr_check, the bank
+// self-test in tak_csr_selftest and the chain registers in tak_csr_chain,
+// and a SPY_DATA read waits for tak_spy.
 module tak_csr #(
     parameter NUM_BANKS     = 8,
     parameter BANK_PATTERNS = 512
@@ -89,7 +90,24 @@ module tak_csr #(
     input  wire [                     15:0] spy_sel_next_pos,
     input  wire                             spy_sel_overwritten,
     input  wire                             spy_sel_missing,
-    input  wire [                     15:0] spy_sel_fail_pos
+    input  wire [                     15:0] spy_sel_fail_pos,
+    // road chaining
+    output wire                             run_start,
+    output wire [            `TAK_CH_W-1:0] chain_setting,
+    output wire [ `TAK_CHAIN_TIMEOUT_W-1:0] chain_timeout,
+    output wire                             level_clear,
+    input  wire                             chain_lost,
+    input  wire                             chain_joined,
+    input  wire                             chain_frame_open,
+    input  wire [                     15:0] chain_local_peak,
+    input  wire [                     15:0] chain_up_peak,
+    input  wire [                      1:0] chain_drop_count,
+    input  wire                             chain_idle_drop,
+    // words accepted on m_mon
+    input  wire                             mon_valid,
+    input  wire [                     31:0] mon_data,
+    input  wire                             mon_last,
+    input  wire                             mon_upstream
 );
 
   localparam FL_IDLE = 2'd0;
@@ -97,7 +115,7 @@ module tak_csr #(
   localparam FL_SETTLE = 2'd2;
   localparam FL_WAIT = 2'd3;
 
-  localparam COUNTERS = 10 + `TAK_EVENT_FLAGS;
+  localparam COUNTERS = `TAK_COUNTERS;
   localparam C_EVENTS = 0;
   localparam C_DROPPED = 1;
   localparam C_HITS = 2;
@@ -109,6 +127,10 @@ module tak_csr #(
   localparam C_TRACKS = 8;
   localparam C_IDLE_DROPS = 9;
   localparam C_FLAG0 = 10;
+  localparam C_CHAIN_DROPPED = `TAK_C_CHAIN_DROPPED;
+  localparam C_CHAIN_IDLE_DROPS = `TAK_C_CHAIN_IDLE_DROPS;
+  localparam C_CHAIN_ROADS = `TAK_C_CHAIN_ROADS;
+  localparam C_CHAIN_FLAG0 = `TAK_C_CHAIN_FLAG0;
 
   localparam [31:0] MODE0_BITS = 32'h0FFF_FFFF;
   localparam [31:0] MODE1_BITS = 32'h01FF_FFFF;
@@ -235,16 +257,23 @@ module tak_csr #(
   assign run = run_reg;
   assign timeout = timeout_reg;
 
-  // High in the cycle a CTRL write that sets run takes effect
-  reg run_set_reg;
+  // High in the cycle a CTRL write that sets run takes effect, and the start of a run when run
+  // was clear before it
+  reg  run_set_reg;
+  reg  run_start_reg;
+  wire run_starting = write_ctrl && w_data_reg[`TAK_CTRL_RUN] && !run_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_set_reg <= 1'b0;
+      run_set_reg   <= 1'b0;
+      run_start_reg <= 1'b0;
     end else begin
-      run_set_reg <= write_ctrl && w_data_reg[`TAK_CTRL_RUN];
+      run_set_reg   <= write_ctrl && w_data_reg[`TAK_CTRL_RUN];
+      run_start_reg <= run_starting;
     end
   end
+
+  assign run_start = run_start_reg;
 
   // Idle as STATUS[0] shows it, and the gates of the loads and of both engines
   wire check_busy;
@@ -497,6 +526,41 @@ module tak_csr #(
   assign flush_busy = (flush_state_reg != FL_IDLE);
   assign load_allow = !run_reg && status_idle && !copy_walk_busy;
 
+  // Chain registers
+  wire [31:0] chain_value;
+  wire [31:0] chain_timeout_value;
+  wire [31:0] chain_status_value;
+  wire [31:0] chain_level_value;
+  wire [`TAK_CHAIN_FAULTS-1:0] chain_faults;
+  wire chain_road;
+
+  tak_csr_chain u_chain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chain_write   (write_fire && (write_addr == `TAK_R_CHAIN)),
+      .timeout_write (write_fire && (write_addr == `TAK_R_CHAIN_TIMEOUT)),
+      .write_data    (w_data_reg),
+      .write_bytes   (write_bytes),
+      .run_starting  (run_starting),
+      .chain_value   (chain_value),
+      .timeout_value (chain_timeout_value),
+      .status_value  (chain_status_value),
+      .level_value   (chain_level_value),
+      .lost          (chain_lost),
+      .joined        (chain_joined),
+      .frame_open    (chain_frame_open),
+      .local_peak    (chain_local_peak),
+      .up_peak       (chain_up_peak),
+      .active_setting(chain_setting),
+      .timeout       (chain_timeout),
+      .mon_valid     (mon_valid),
+      .mon_data      (mon_data),
+      .mon_last      (mon_last),
+      .mon_upstream  (mon_upstream),
+      .faults        (chain_faults),
+      .upstream_road (chain_road)
+  );
+
   // Sticky flags, set wins over clear
   reg [`TAK_FLAGS_W-1:0] sticky_reg;
   reg [`TAK_FLAGS_W-1:0] sticky_set;
@@ -511,6 +575,7 @@ module tak_csr #(
     sticky_set[`TAK_F_LOAD_FORMAT] = load_flag_format;
     sticky_set[`TAK_F_CHECK_OVF] = check_overflow;
     sticky_set[`TAK_F_SELFTEST_ERR] = selftest_error;
+    sticky_set[`TAK_F_CHAIN] = chain_faults;
   end
 
   always @(posedge clk) begin
@@ -534,6 +599,8 @@ module tak_csr #(
   reg [31:0] counter_reg[0:COUNTERS-1];
   reg [31:0] counter_add[0:COUNTERS-1];
   wire counter_clear = write_ctrl && w_data_reg[`TAK_CTRL_CLEAR];
+
+  assign level_clear = counter_clear;
 
   // Idle drops reach us two cycles after the port took the words. The counts
   // still on their way when a clear takes effect belong to words taken before
@@ -568,6 +635,12 @@ module tak_csr #(
     end
     if (drops_clear_reg == 2'b00) begin
       counter_add[C_IDLE_DROPS] = {28'd0, idle_drops};
+    end
+    counter_add[C_CHAIN_DROPPED] = {30'd0, chain_drop_count};
+    counter_add[C_CHAIN_IDLE_DROPS] = {31'd0, chain_idle_drop};
+    counter_add[C_CHAIN_ROADS] = {31'd0, chain_road};
+    for (i = 0; i < `TAK_CHAIN_FAULTS; i = i + 1) begin
+      counter_add[C_CHAIN_FLAG0+i] = {31'd0, chain_faults[i]};
     end
   end
 
@@ -665,6 +738,10 @@ module tak_csr #(
       `TAK_R_SELFTEST_STATUS: read_value = selftest_status_value;
       `TAK_R_SELFTEST_ERRORS: read_value = selftest_errors_value;
       `TAK_R_SELFTEST_RECORD: read_value = selftest_record_value;
+      `TAK_R_CHAIN:           read_value = chain_value;
+      `TAK_R_CHAIN_TIMEOUT:   read_value = chain_timeout_value;
+      `TAK_R_CHAIN_STATUS:    read_value = chain_status_value;
+      `TAK_R_CHAIN_LEVEL:     read_value = chain_level_value;
       default: begin
         if (counter_window && ({27'd0, counter_index} < COUNTERS)) begin
           read_value = counter_reg[counter_index];

@@ -359,6 +359,9 @@ module tak_csr_selftest #(
   assign descriptor[`TAK_D_SHARE]                   = 4'd0;
   assign descriptor[`TAK_D_CHECK]                   = 1'b1;
   assign descriptor[`TAK_D_SELFTEST]                = 1'b1;
+  assign descriptor[`TAK_D_CHAIN_ID]                = 4'd0;
+  assign descriptor[`TAK_D_CHAIN_UP]                = 1'b0;
+  assign descriptor[`TAK_D_CHAIN_DOWN]              = 1'b0;
   assign descriptor[`TAK_DESC_W-1:`TAK_D_SPARE_LSB] = {(`TAK_DESC_W - `TAK_D_SPARE_LSB) {1'b0}};
 
   wire [CHECK_W-1:0] issue_ss = check_ss_reg[issue_reg[1:0]];

@@ -17,11 +17,13 @@ rtl/tak_bank_leaf.v
 rtl/tak_bank_pattern.v
 rtl/tak_bank_slice.v
 rtl/tak_bank_stage.v
+rtl/tak_chain.v
 rtl/tak_comb.v
 rtl/tak_comb_emit.v
 rtl/tak_comb_fetch.v
 rtl/tak_comb_gather.v
 rtl/tak_csr.v
+rtl/tak_csr_chain.v
 rtl/tak_csr_check.v
 rtl/tak_csr_selftest.v
 rtl/tak_dedup.v

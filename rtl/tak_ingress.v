@@ -32,6 +32,7 @@ module tak_ingress #(
     output wire [                      31:0] act_mode1,
     output wire [            `TAK_GEN_W-1:0] act_gen,
     output wire [            `TAK_TAG_W-1:0] expected_tag,
+    input  wire [             `TAK_CH_W-1:0] chain_setting,
     // context and page status
     input  wire [                       1:0] ctx_release,
     input  wire [                       1:0] page_release,
@@ -192,6 +193,7 @@ module tak_ingress #(
       .act_mode1    (act_mode1),
       .act_gen      (act_gen),
       .expected_tag (expected_tag),
+      .chain_setting(chain_setting),
       .ctx_release  (ctx_release),
       .page_release (page_release),
       .next_ctx     (next_ctx),

@@ -33,6 +33,7 @@ module tak_ingress_event #(
     output wire [                      31:0] act_mode1,
     output wire [            `TAK_GEN_W-1:0] act_gen,
     output wire [            `TAK_TAG_W-1:0] expected_tag,
+    input  wire [             `TAK_CH_W-1:0] chain_setting,
     // context and page status
     input  wire [                       1:0] ctx_release,
     input  wire [                       1:0] page_release,
@@ -283,20 +284,24 @@ module tak_ingress_event #(
   assign taken_tag  = start_tag;
 
   wire [`TAK_DESC_W-1:0] descriptor;
-  assign descriptor[`TAK_D_TAG]                     = start_tag;
-  assign descriptor[`TAK_D_GEN]                     = start_gen;
-  assign descriptor[`TAK_D_CTX]                     = evnum_reg;
-  assign descriptor[`TAK_D_EIGHT]                   = start_mode0[`TAK_M0_EIGHT];
-  assign descriptor[`TAK_D_THRESHOLD]               = start_mode0[`TAK_M0_THRESHOLD];
-  assign descriptor[`TAK_D_REQUIRED]                = start_mode0[`TAK_M0_REQUIRED];
-  assign descriptor[`TAK_D_DCW]                     = start_mode1[`TAK_M1_DCW];
-  assign descriptor[`TAK_D_BITMAP_EN]               = start_mode0[`TAK_M0_BITMAP_EN];
-  assign descriptor[`TAK_D_RECOVERY_EN]             = start_mode0[`TAK_M0_RECOVERY_EN];
-  assign descriptor[`TAK_D_MON_EN]                  = start_mode0[`TAK_M0_MON_EN];
-  assign descriptor[`TAK_D_CAP]                     = start_mode0[`TAK_M0_CAP];
-  assign descriptor[`TAK_D_SHARE]                   = start_mode0[`TAK_M0_SHARE];
-  assign descriptor[`TAK_D_CHECK]                   = 1'b0;
-  assign descriptor[`TAK_D_SELFTEST]                = 1'b0;
+  assign descriptor[`TAK_D_TAG]         = start_tag;
+  assign descriptor[`TAK_D_GEN]         = start_gen;
+  assign descriptor[`TAK_D_CTX]         = evnum_reg;
+  assign descriptor[`TAK_D_EIGHT]       = start_mode0[`TAK_M0_EIGHT];
+  assign descriptor[`TAK_D_THRESHOLD]   = start_mode0[`TAK_M0_THRESHOLD];
+  assign descriptor[`TAK_D_REQUIRED]    = start_mode0[`TAK_M0_REQUIRED];
+  assign descriptor[`TAK_D_DCW]         = start_mode1[`TAK_M1_DCW];
+  assign descriptor[`TAK_D_BITMAP_EN]   = start_mode0[`TAK_M0_BITMAP_EN];
+  assign descriptor[`TAK_D_RECOVERY_EN] = start_mode0[`TAK_M0_RECOVERY_EN];
+  assign descriptor[`TAK_D_MON_EN]      = start_mode0[`TAK_M0_MON_EN];
+  assign descriptor[`TAK_D_CAP]         = start_mode0[`TAK_M0_CAP];
+  assign descriptor[`TAK_D_SHARE]       = start_mode0[`TAK_M0_SHARE];
+  assign descriptor[`TAK_D_CHECK]       = 1'b0;
+  assign descriptor[`TAK_D_SELFTEST]    = 1'b0;
+  assign descriptor[`TAK_D_CHAIN_ID]    = chain_setting[`TAK_CH_ID];
+  assign descriptor[`TAK_D_CHAIN_UP]    = chain_setting[`TAK_CH_UP];
+  assign descriptor[`TAK_D_CHAIN_DOWN]  = chain_setting[`TAK_CH_DOWN];
+  wire unused_chain_setting = |chain_setting[7:4];
   assign descriptor[`TAK_DESC_W-1:`TAK_D_SPARE_LSB] = {(`TAK_DESC_W - `TAK_D_SPARE_LSB) {1'b0}};
 
   // Dropped word counts

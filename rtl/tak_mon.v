@@ -1,10 +1,10 @@
 `include "tak_defs.vh"
 
-// Monitor formatter. Each road from rw becomes a road word on m_mon, followed by a
-// bitmap word when the event's bitmap enable is set, and the trailer becomes the
-// end-event word with tlast. Events with monitor enable clear are consumed silently.
-// A flush leaves the output register alone and closes a frame that has already put
-// a word on the port with a flushed end-event word.
+// Monitor formatter. Each road from rw becomes a road word, followed by a bitmap word when the
+// event's bitmap enable is set, and the trailer becomes the end-event word. The words leave with
+// their parity on the local stream to the chain merge. Road and bitmap words need the monitor
+// enable, while the end-event word goes out when the monitor enable or a chain bit is set, so a
+// chained chip closes every event. A flush drops the held word, and the merge closes the port.
 module tak_mon (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -15,51 +15,48 @@ module tak_mon (
     output wire                        rm_ready,
     input  wire [     `TAK_KIND_W-1:0] rm_kind,
     input  wire [`TAK_ROAD_ITEM_W-1:0] rm_data,
-    // Monitor port
-    output wire [                31:0] m_mon_tdata,
-    output wire                        m_mon_tvalid,
-    input  wire                        m_mon_tready,
-    output wire                        m_mon_tlast,
-    output wire                        mon_flush_busy
+    // Local words to the merge
+    output wire                        local_valid,
+    input  wire                        local_ready,
+    output wire [                31:0] local_data,
+    output wire                        local_up
 );
 
-  localparam COUNT_W = 13;
+  localparam COUNT_W = `TAK_ME_ROADS_W;
 
   // Event state
   reg in_event_reg;
   reg mon_en_reg;
   reg bitmap_en_reg;
+  reg end_en_reg;
+  reg up_reg;
+  reg [`TAK_CH_ID] chip_reg;
   reg [`TAK_TAG_W-1:0] tag_reg;
   reg [COUNT_W-1:0] road_count_reg;
-  reg frame_open_reg;
   reg bitmap_phase_reg;
 
-  // Flush state
-  reg flush_busy_reg;
-  reg close_reg;
-
   // Output register
-  reg [31:0] tdata_reg;
-  reg tvalid_reg;
-  reg tlast_reg;
+  reg [31:0] data_reg;
+  reg valid_reg;
+  reg up_out_reg;
 
   // Fields of the road item, descriptor and trailer that the monitor does not use
-  wire unused_rm_data = |{rm_data[`TAK_ROAD_ITEM_W-1:`TAK_D_MON_EN+1],
+  wire unused_rm_data = |{rm_data[`TAK_ROAD_ITEM_W-1:`TAK_D_SPARE_LSB],
+                          rm_data[`TAK_D_SELFTEST:`TAK_D_MON_EN+1],
                           rm_data[`TAK_D_RECOVERY_EN],
                           rm_data[`TAK_D_BITMAP_EN-1:`TAK_RI_DROPPED+1]};
 
-  wire out_free = !tvalid_reg || m_mon_tready;
+  wire out_free = !valid_reg || local_ready;
   wire is_hdr = (rm_kind == `TAK_K_HDR);
   wire is_trl = (rm_kind == `TAK_K_TRL);
   wire is_road = (rm_kind == `TAK_K_DATA);
 
-  // Headers and disabled events pass without a port slot
-  wire needs_port = mon_en_reg && !is_hdr;
-  wire accept = rm_valid && !dp_flush && !flush_busy_reg && (!needs_port || out_free);
-  wire road_word = accept && needs_port && is_road && !bitmap_phase_reg;
-  wire bitmap_word = accept && needs_port && is_road && bitmap_phase_reg;
-  wire end_word = accept && needs_port && is_trl;
-  wire close_word = flush_busy_reg && close_reg && out_free;
+  // Headers, and items of an event that sends nothing for them, pass without an output slot
+  wire needs_out = is_trl ? end_en_reg : (is_road && mon_en_reg);
+  wire accept = rm_valid && !dp_flush && (!needs_out || out_free);
+  wire road_word = accept && needs_out && is_road && !bitmap_phase_reg;
+  wire bitmap_word = accept && needs_out && is_road && bitmap_phase_reg;
+  wire end_word = accept && needs_out && is_trl;
   wire hold_road = road_word && bitmap_en_reg;
 
   assign rm_ready = accept && !hold_road;
@@ -68,12 +65,7 @@ module tak_mon (
   reg [31:0] word;
   always @(*) begin
     word = 32'd0;
-    if (close_word) begin
-      word[`TAK_MON_TYPE] = `TAK_MON_T_END;
-      word[`TAK_ME_TAG] = tag_reg;
-      word[`TAK_ME_ROADS] = road_count_reg;
-      word[`TAK_ME_FLUSHED] = 1'b1;
-    end else if (end_word) begin
+    if (end_word) begin
       word[`TAK_MON_TYPE] = `TAK_MON_T_END;
       word[`TAK_ME_TAG]   = tag_reg;
       word[`TAK_ME_ROADS] = road_count_reg;
@@ -81,32 +73,35 @@ module tak_mon (
     end else if (bitmap_word) begin
       word[`TAK_MON_TYPE]  = `TAK_MON_T_BITMAP;
       word[`TAK_MB_BITMAP] = rm_data[`TAK_RI_BITMAP];
+      word[`TAK_MB_TAG]    = tag_reg;
     end else begin
       word[`TAK_MON_TYPE] = `TAK_MON_T_ROAD;
       word[`TAK_MR_ROAD] = rm_data[`TAK_RI_ROAD];
       word[`TAK_MR_DROPPED] = rm_data[`TAK_RI_DROPPED];
       word[`TAK_MR_TAG] = tag_reg;
+      word[`TAK_MR_CHIP] = chip_reg;
+      word[`TAK_MR_BITMAP_FOLLOWS] = bitmap_en_reg;
     end
+    word[`TAK_MON_PARITY] = ^word;
   end
 
-  wire load = road_word || bitmap_word || end_word || close_word;
+  wire load = road_word || bitmap_word || end_word;
 
-  // Output register, never cleared by a flush
+  // Output register
   always @(posedge clk) begin
-    if (!rst_n) begin
-      tvalid_reg <= 1'b0;
-      tlast_reg  <= 1'b0;
+    if (!rst_n || dp_flush) begin
+      valid_reg <= 1'b0;
     end else if (load) begin
-      tvalid_reg <= 1'b1;
-      tlast_reg  <= end_word || close_word;
-    end else if (m_mon_tready) begin
-      tvalid_reg <= 1'b0;
+      valid_reg <= 1'b1;
+    end else if (local_ready) begin
+      valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (load) begin
-      tdata_reg <= word;
+      data_reg   <= word;
+      up_out_reg <= up_reg;
     end
   end
 
@@ -116,64 +111,46 @@ module tak_mon (
       in_event_reg     <= 1'b0;
       mon_en_reg       <= 1'b0;
       bitmap_en_reg    <= 1'b0;
+      end_en_reg       <= 1'b0;
       road_count_reg   <= {COUNT_W{1'b0}};
-      frame_open_reg   <= 1'b0;
       bitmap_phase_reg <= 1'b0;
     end else if (dp_flush) begin
       in_event_reg     <= 1'b0;
       bitmap_phase_reg <= 1'b0;
     end else begin
       if (accept && is_hdr) begin
-        in_event_reg   <= 1'b1;
-        mon_en_reg     <= rm_data[`TAK_D_MON_EN];
-        bitmap_en_reg  <= rm_data[`TAK_D_BITMAP_EN];
+        in_event_reg <= 1'b1;
+        mon_en_reg <= rm_data[`TAK_D_MON_EN];
+        bitmap_en_reg <= rm_data[`TAK_D_BITMAP_EN];
+        end_en_reg     <= rm_data[`TAK_D_MON_EN] || rm_data[`TAK_D_CHAIN_UP] ||
+            rm_data[`TAK_D_CHAIN_DOWN];
         road_count_reg <= {COUNT_W{1'b0}};
       end
       if (accept && is_trl) begin
         in_event_reg <= 1'b0;
       end
+      // The count holds at its largest value
       if (road_word) begin
-        road_count_reg   <= road_count_reg + 1'b1;
-        frame_open_reg   <= 1'b1;
+        road_count_reg   <= road_count_reg + {{(COUNT_W - 1) {1'b0}}, ~&road_count_reg};
         bitmap_phase_reg <= bitmap_en_reg;
       end
       if (bitmap_word) begin
         bitmap_phase_reg <= 1'b0;
-      end
-      if (end_word || close_word) begin
-        frame_open_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
     if (accept && is_hdr) begin
-      tag_reg <= rm_data[`TAK_D_TAG];
+      tag_reg  <= rm_data[`TAK_D_TAG];
+      chip_reg <= rm_data[`TAK_D_CHAIN_ID];
+      up_reg   <= rm_data[`TAK_D_CHAIN_UP];
     end
   end
 
-  // Flush: close an open frame, then wait for the port to drain
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flush_busy_reg <= 1'b0;
-      close_reg      <= 1'b0;
-    end else if (dp_flush) begin
-      flush_busy_reg <= 1'b1;
-      close_reg      <= frame_open_reg;
-    end else if (flush_busy_reg) begin
-      if (close_word) begin
-        close_reg <= 1'b0;
-      end else if (!close_reg && (!tvalid_reg || m_mon_tready)) begin
-        flush_busy_reg <= 1'b0;
-      end
-    end
-  end
-
-  assign m_mon_tdata = tdata_reg;
-  // The port is quiet from the first cycle of a reset, before the register clears
-  assign m_mon_tvalid = tvalid_reg && rst_n;
-  assign m_mon_tlast = tlast_reg;
-  assign mon_flush_busy = dp_flush || flush_busy_reg;
-  assign idle = !in_event_reg && !tvalid_reg && !flush_busy_reg;
+  assign local_valid = valid_reg;
+  assign local_data = data_reg;
+  assign local_up = up_out_reg;
+  assign idle = !in_event_reg && !valid_reg;
 
 endmodule

@@ -4,7 +4,8 @@
 // and the superstrip map into the pattern bank and the hit buffer, and the
 // fired roads are read out, thinned by the road warrior, expanded into hit
 // combinations, fitted and thinned again before they leave on m_track. Roads
-// also leave on m_mon, and the CSR block owns control, loading and counters.
+// also leave on m_mon, merged with those of the upstream chip on s_chain,
+// and the CSR block owns control, loading and counters.
 module tak_top #(
     parameter NUM_BANKS     = 8,
     parameter BANK_PATTERNS = 512
@@ -24,6 +25,10 @@ module tak_top #(
     output wire                      m_mon_tlast,
     output wire                      m_mon_tvalid,
     input  wire                      m_mon_tready,
+    input  wire [              31:0] s_chain_tdata,
+    input  wire                      s_chain_tlast,
+    input  wire                      s_chain_tvalid,
+    output wire                      s_chain_tready,
     input  wire [              63:0] s_load_tdata,
     input  wire                      s_load_tlast,
     input  wire                      s_load_tvalid,
@@ -69,10 +74,24 @@ module tak_top #(
   wire [`TAK_FLAGS_W-1:0] sticky;
   wire ee_valid;
   wire [`TAK_TRL_W-1:0] ee_trl;
-  wire mon_flush_busy;
+  wire chain_flush_busy;
   wire trk_flush_busy;
   wire [1:0] ctx_release;
   wire [1:0] page_release;
+
+  // Road chaining
+  wire run_start;
+  wire [`TAK_CH_W-1:0] chain_setting;
+  wire [`TAK_CHAIN_TIMEOUT_W-1:0] chain_timeout;
+  wire level_clear;
+  wire chain_lost;
+  wire chain_joined;
+  wire chain_frame_open;
+  wire [15:0] chain_local_peak;
+  wire [15:0] chain_up_peak;
+  wire [1:0] chain_drop_count;
+  wire chain_idle_drop;
+  wire m_mon_upstream;
 
   // Check-pattern and the self-test
   wire bank_held;
@@ -128,8 +147,13 @@ module tak_top #(
   wire comb_idle;
   wire fit_idle;
   wire dedup_idle;
+  wire chain_idle;
   wire dp_idle = ingress_idle && ssmap_idle && hitbuf_idle && bank_idle && penc_idle && rw_idle &&
       mon_idle && comb_idle && fit_idle && dedup_idle;
+  wire block_idle = dp_idle && chain_idle;
+
+  // No local event on its way from the ingress to the monitor formatter
+  wire datapath_empty = ingress_idle && ssmap_idle && bank_idle && penc_idle && rw_idle && mon_idle;
 
   // Load ports
   wire load_allow;
@@ -202,6 +226,12 @@ module tak_top #(
   wire [`TAK_KIND_W-1:0] rm_kind;
   wire [`TAK_ROAD_ITEM_W-1:0] rm_data;
 
+  // Local monitor words, tak_mon to the merge
+  wire local_valid;
+  wire local_ready;
+  wire [31:0] local_data;
+  wire local_up;
+
   // Comb to fit
   wire ch_valid;
   wire ch_ready;
@@ -261,8 +291,8 @@ module tak_top #(
       .act_mode1          (act_mode1),
       .act_gen            (act_gen),
       .expected_tag       (expected_tag),
-      .dp_idle            (dp_idle),
-      .mon_flush_busy     (mon_flush_busy),
+      .dp_idle            (block_idle),
+      .mon_flush_busy     (chain_flush_busy),
       .trk_flush_busy     (trk_flush_busy),
       .sticky             (sticky),
       .ee_valid           (ee_valid),
@@ -301,7 +331,22 @@ module tak_top #(
       .spy_sel_next_pos   (spy_sel_next_pos),
       .spy_sel_overwritten(spy_sel_overwritten),
       .spy_sel_missing    (spy_sel_missing),
-      .spy_sel_fail_pos   (spy_sel_fail_pos)
+      .spy_sel_fail_pos   (spy_sel_fail_pos),
+      .run_start          (run_start),
+      .chain_setting      (chain_setting),
+      .chain_timeout      (chain_timeout),
+      .level_clear        (level_clear),
+      .chain_lost         (chain_lost),
+      .chain_joined       (chain_joined),
+      .chain_frame_open   (chain_frame_open),
+      .chain_local_peak   (chain_local_peak),
+      .chain_up_peak      (chain_up_peak),
+      .chain_drop_count   (chain_drop_count),
+      .chain_idle_drop    (chain_idle_drop),
+      .mon_valid          (m_mon_tvalid && m_mon_tready),
+      .mon_data           (m_mon_tdata),
+      .mon_last           (m_mon_tlast),
+      .mon_upstream       (m_mon_upstream)
   );
 
   tak_load #(
@@ -358,6 +403,7 @@ module tak_top #(
       .act_mode1    (act_mode1),
       .act_gen      (act_gen),
       .expected_tag (expected_tag),
+      .chain_setting(chain_setting),
       .ctx_release  (ctx_release),
       .page_release (page_release),
       .idle_drops   (idle_drops),
@@ -513,19 +559,54 @@ module tak_top #(
   );
 
   tak_mon u_mon (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dp_flush   (dp_flush),
+      .idle       (mon_idle),
+      .rm_valid   (rm_valid),
+      .rm_ready   (rm_ready),
+      .rm_kind    (rm_kind),
+      .rm_data    (rm_data),
+      .local_valid(local_valid),
+      .local_ready(local_ready),
+      .local_data (local_data),
+      .local_up   (local_up)
+  );
+
+  // Merge with the upstream chip
+  tak_chain u_chain (
       .clk           (clk),
       .rst_n         (rst_n),
       .dp_flush      (dp_flush),
-      .idle          (mon_idle),
-      .rm_valid      (rm_valid),
-      .rm_ready      (rm_ready),
-      .rm_kind       (rm_kind),
-      .rm_data       (rm_data),
+      .flushing      (flush_busy),
+      .run           (run),
+      .run_start     (run_start),
+      .active_setting(chain_setting),
+      .timeout       (chain_timeout),
+      .level_clear   (level_clear),
+      .datapath_empty(datapath_empty),
+      .local_valid   (local_valid),
+      .local_ready   (local_ready),
+      .local_data    (local_data),
+      .local_up      (local_up),
+      .s_chain_tdata (s_chain_tdata),
+      .s_chain_tlast (s_chain_tlast),
+      .s_chain_tvalid(s_chain_tvalid),
+      .s_chain_tready(s_chain_tready),
       .m_mon_tdata   (m_mon_tdata),
+      .m_mon_tlast   (m_mon_tlast),
       .m_mon_tvalid  (m_mon_tvalid),
       .m_mon_tready  (m_mon_tready),
-      .m_mon_tlast   (m_mon_tlast),
-      .mon_flush_busy(mon_flush_busy)
+      .m_mon_upstream(m_mon_upstream),
+      .idle          (chain_idle),
+      .flush_busy    (chain_flush_busy),
+      .lost          (chain_lost),
+      .joined        (chain_joined),
+      .frame_open    (chain_frame_open),
+      .local_peak    (chain_local_peak),
+      .up_peak       (chain_up_peak),
+      .drop_count    (chain_drop_count),
+      .idle_drop     (chain_idle_drop)
   );
 
   tak_comb u_comb (
@@ -607,7 +688,7 @@ module tak_top #(
       .trk_flush_busy(trk_flush_busy)
   );
 
-  // Spy on the popped layer words and the accepted output beats
+  // Spy on the popped layer words and the beats accepted at the ports
   tak_spy u_spy (
       .clk            (clk),
       .rst_n          (rst_n),

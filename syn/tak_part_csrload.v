@@ -100,7 +100,23 @@ module tak_part_csrload #(
     input  wire [                       15:0] spy_sel_next_pos,
     input  wire                               spy_sel_overwritten,
     input  wire                               spy_sel_missing,
-    input  wire [                       15:0] spy_sel_fail_pos
+    input  wire [                       15:0] spy_sel_fail_pos,
+    // Road chaining
+    output wire                               run_start,
+    output wire [              `TAK_CH_W-1:0] chain_setting,
+    output wire [   `TAK_CHAIN_TIMEOUT_W-1:0] chain_timeout,
+    output wire                               level_clear,
+    input  wire                               chain_lost,
+    input  wire                               chain_joined,
+    input  wire                               chain_frame_open,
+    input  wire [                       15:0] chain_local_peak,
+    input  wire [                       15:0] chain_up_peak,
+    input  wire [                        1:0] chain_drop_count,
+    input  wire                               chain_idle_drop,
+    input  wire                               mon_valid,
+    input  wire [                       31:0] mon_data,
+    input  wire                               mon_last,
+    input  wire                               mon_upstream
 );
 
   wire load_allow;
@@ -188,7 +204,22 @@ module tak_part_csrload #(
       .spy_sel_next_pos   (spy_sel_next_pos),
       .spy_sel_overwritten(spy_sel_overwritten),
       .spy_sel_missing    (spy_sel_missing),
-      .spy_sel_fail_pos   (spy_sel_fail_pos)
+      .spy_sel_fail_pos   (spy_sel_fail_pos),
+      .run_start          (run_start),
+      .chain_setting      (chain_setting),
+      .chain_timeout      (chain_timeout),
+      .level_clear        (level_clear),
+      .chain_lost         (chain_lost),
+      .chain_joined       (chain_joined),
+      .chain_frame_open   (chain_frame_open),
+      .chain_local_peak   (chain_local_peak),
+      .chain_up_peak      (chain_up_peak),
+      .chain_drop_count   (chain_drop_count),
+      .chain_idle_drop    (chain_idle_drop),
+      .mon_valid          (mon_valid),
+      .mon_data           (mon_data),
+      .mon_last           (mon_last),
+      .mon_upstream       (mon_upstream)
   );
 
   tak_load #(

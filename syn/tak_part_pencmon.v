@@ -43,12 +43,11 @@ module tak_part_pencmon #(
     output wire                               rm_ready,
     input  wire [            `TAK_KIND_W-1:0] rm_kind,
     input  wire [       `TAK_ROAD_ITEM_W-1:0] rm_data,
-    // Monitor port
-    output wire [                       31:0] m_mon_tdata,
-    output wire                               m_mon_tvalid,
-    input  wire                               m_mon_tready,
-    output wire                               m_mon_tlast,
-    output wire                               mon_flush_busy
+    // Local monitor words to the merge
+    output wire                               local_valid,
+    input  wire                               local_ready,
+    output wire [                       31:0] local_data,
+    output wire                               local_up
 );
 
   tak_penc #(
@@ -84,19 +83,18 @@ module tak_part_pencmon #(
   );
 
   tak_mon u_mon (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .dp_flush      (dp_flush),
-      .idle          (mon_idle),
-      .rm_valid      (rm_valid),
-      .rm_ready      (rm_ready),
-      .rm_kind       (rm_kind),
-      .rm_data       (rm_data),
-      .m_mon_tdata   (m_mon_tdata),
-      .m_mon_tvalid  (m_mon_tvalid),
-      .m_mon_tready  (m_mon_tready),
-      .m_mon_tlast   (m_mon_tlast),
-      .mon_flush_busy(mon_flush_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dp_flush   (dp_flush),
+      .idle       (mon_idle),
+      .rm_valid   (rm_valid),
+      .rm_ready   (rm_ready),
+      .rm_kind    (rm_kind),
+      .rm_data    (rm_data),
+      .local_valid(local_valid),
+      .local_ready(local_ready),
+      .local_data (local_data),
+      .local_up   (local_up)
   );
 
 endmodule

@@ -42,6 +42,7 @@ module tb_tak_ingress;
   logic [7:0] act_gen;
   logic [7:0] expected_tag;
   logic bank_held = 1'b0;
+  logic [`TAK_CH_W-1:0] chain_setting = '0;
   logic [1:0] ctx_release = '0;
   logic [1:0] page_release = '0;
   logic [3:0] idle_drops;
@@ -74,6 +75,7 @@ module tb_tak_ingress;
       .act_mode1    (act_mode1),
       .act_gen      (act_gen),
       .expected_tag (expected_tag),
+      .chain_setting(chain_setting),
       .ctx_release  (ctx_release),
       .page_release (page_release),
       .idle_drops   (idle_drops),
@@ -406,7 +408,7 @@ module tb_tak_ingress;
   int mon_target_tag = -1;
   int mon_ctx = 0;
   bit mon_open = 0;
-  bit [63:0] obs_desc;
+  bit [`TAK_DESC_W-1:0] obs_desc;
   logic [23:0] obs_hits[LAYERS][$];
   int next_idx = 0;
   bit resync = 0;
@@ -427,7 +429,7 @@ module tb_tak_ingress;
     if (rst_n && idle_drops != 0) idle_drop_total += idle_drops;
   end
 
-  function automatic void check_header(bit [63:0] d);
+  function automatic void check_header(bit [`TAK_DESC_W-1:0] d);
     if (d[`TAK_D_GEN] != mon_gen)
       fail($sformatf("header gen %0d, expected %0d", d[`TAK_D_GEN], mon_gen));
     if (d[`TAK_D_CTX] != mon_ctx[0]) fail("header context out of order");
@@ -439,8 +441,13 @@ module tb_tak_ingress;
         d[`TAK_D_RECOVERY_EN] != mon_mode0[`TAK_M0_RECOVERY_EN] ||
         d[`TAK_D_MON_EN] != mon_mode0[`TAK_M0_MON_EN] ||
         d[`TAK_D_CAP] != mon_mode0[`TAK_M0_CAP] ||
-        d[`TAK_D_SHARE] != mon_mode0[`TAK_M0_SHARE] || d[63:61] != 0)
-      fail($sformatf("header %016h does not match mode set %08h %08h", d, mon_mode0, mon_mode1));
+        d[`TAK_D_SHARE] != mon_mode0[`TAK_M0_SHARE] || d[`TAK_D_SELFTEST:`TAK_D_CHECK] != 0)
+      fail($sformatf("header %018h does not match mode set %08h %08h", d, mon_mode0, mon_mode1));
+    if (d[`TAK_D_CHAIN_ID] != chain_setting[`TAK_CH_ID] ||
+        d[`TAK_D_CHAIN_UP] != chain_setting[`TAK_CH_UP] ||
+        d[`TAK_D_CHAIN_DOWN] != chain_setting[`TAK_CH_DOWN] ||
+        d[`TAK_DESC_W-1:`TAK_D_SPARE_LSB] != 0)
+      fail($sformatf("header %018h does not carry the chain setting %03h", d, chain_setting));
     if (mon_target_tag >= 0 && d[`TAK_D_TAG] != mon_target_tag[7:0])
       fail($sformatf("commit for tag %0d applied at tag %0d", mon_target_tag, d[`TAK_D_TAG]));
     mon_target_tag = -1;
@@ -562,7 +569,7 @@ module tb_tak_ingress;
         `TAK_K_HDR: begin
           if (mon_open) fail("header inside an event");
           mon_open = 1;
-          obs_desc = ig_data[63:0];
+          obs_desc = ig_data[`TAK_DESC_W-1:0];
           check_header(obs_desc);
           open_tag = model_tag(obs_desc[`TAK_D_TAG]);
           for (int l = 0; l < LAYERS; l++) obs_hits[l].delete();
@@ -1593,6 +1600,9 @@ module tb_tak_ingress;
     if (!$value$plusargs("release_max=%d", release_max)) release_max = 20;
     if (!$value$plusargs("throughput_min=%d", throughput_min)) throughput_min = 0;
     max_cycles = 400000;
+    // The chain setting stays put for the run. It comes from the seed, so that the random
+    // stream of the run is the same as without it.
+    chain_setting = 10'((seed * 'h2F3B) >> 3) & 10'h30F;
     void'($urandom(seed));
     for (int l = 0; l < LAYERS; l++) begin
       int v;
