@@ -1,9 +1,9 @@
-// Spy buffers. Every tap (the eight layers at the ingress pop, m_mon and m_track) records
-// into its own circular buffer, one word per tap per cycle, through a register stage so that
-// no datapath signal reaches a RAM or the event lists directly. A layer tap starts an event
-// when the ingress moves to another event, and m_mon and m_track start one after a tlast.
-// The first end-event word on m_track with a flag in FREEZE_MASK freezes every tap, and a
-// release restarts them all from position 0.
+// Spy buffers. Every tap (the eight layers at the ingress pop, m_mon, m_track and s_chain)
+// records into its own circular buffer, one word per tap per cycle, through a register stage so
+// that no datapath signal reaches a RAM or the event lists directly. A layer tap starts an event
+// when the ingress moves to another event, and the port taps start one after a tlast. The first
+// end-event word on m_track with a flag in FREEZE_MASK, or on m_mon with a chain fault in it,
+// freezes every tap, and a release restarts them all from position 0.
 `include "tak_defs.vh"
 
 module tak_spy #(
@@ -26,6 +26,10 @@ module tak_spy #(
     input  wire                      trk_valid,
     input  wire [  `TAK_TRACK_W-1:0] trk_data,
     input  wire                      trk_last,
+    // Tap 10, words accepted on s_chain
+    input  wire                      chain_valid,
+    input  wire [              31:0] chain_data,
+    input  wire                      chain_last,
     // Control from the csr
     input  wire [              31:0] freeze_mask,
     input  wire [               3:0] tap_sel,
@@ -48,17 +52,20 @@ module tak_spy #(
   localparam ADDR_W = $clog2(DEPTH);
   localparam POS_W = 16;
   localparam EVENTS = 16;
-  localparam TAPS = 10;
+  localparam TAPS = 11;
   localparam SEL_TAPS = 16;
   localparam TAP_MON = 8;
   localparam TAP_TRK = 9;
+  localparam TAP_CHAIN = 10;
   localparam TAG_W = `TAK_TAG_W;
   localparam HIT_ENTRY_W = 32 + TAG_W + 1;
   localparam MON_ENTRY_W = 32 + 1;
   localparam TRK_ENTRY_W = `TAK_TRACK_W + 1;
+  localparam CHAIN_ENTRY_W = 32 + 1;
   localparam [3:0] HIT_LAST_WORD = 4'd1;
   localparam [3:0] MON_LAST_WORD = 4'd1;
   localparam [3:0] TRK_LAST_WORD = 4'd8;
+  localparam [3:0] CHAIN_LAST_WORD = 4'd1;
   // tlast sits at bit 8 of the last word of an entry, above the tag of taps 0 to 7
   localparam LAST_BIT = 8;
   localparam integer DEPTH_LIMIT = DEPTH;
@@ -77,6 +84,10 @@ module tak_spy #(
   reg [`TAK_TRACK_W-1:0] trk_data_reg;
   reg trk_last_reg;
   reg trk_freeze_reg;
+  reg mon_freeze_reg;
+  reg chain_valid_reg;
+  reg [31:0] chain_data_reg;
+  reg chain_last_reg;
   reg release_reg;
 
   // Freeze state
@@ -102,44 +113,55 @@ module tak_spy #(
   reg rd_valid_reg;
   reg [31:0] rd_data_reg;
 
-  // Freeze decode on the port beat
+  // Freeze decode on the port beats
   wire [`TAK_FLAGS_W-1:0] trk_flags = trk_data[`TAK_EE_FLAGS];
-  wire unused_flags = |{freeze_mask[31:`TAK_EVENT_FLAGS], trk_flags[31:`TAK_EVENT_FLAGS]};
+  wire unused_flags = |{freeze_mask[31:`TAK_F_CHAIN_LSB+`TAK_CHAIN_FAULTS],
+                        freeze_mask[`TAK_F_CHAIN_LSB-1:`TAK_EVENT_FLAGS],
+                        trk_flags[31:`TAK_EVENT_FLAGS]};
   wire trk_flagged = trk_valid && trk_last && trk_data[`TAK_EE_TYPE] &&
       |(trk_flags[`TAK_EVENT_FLAGS-1:0] & freeze_mask[`TAK_EVENT_FLAGS-1:0]);
+  wire mon_flagged = mon_valid && mon_last && (mon_data[`TAK_MON_TYPE] == `TAK_MON_T_END) &&
+      |(mon_data[`TAK_ME_FAULTS] & freeze_mask[`TAK_F_CHAIN]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       hit_valid_reg  <= {`TAK_LAYERS{1'b0}};
       mon_valid_reg  <= 1'b0;
       trk_valid_reg  <= 1'b0;
+      chain_valid_reg <= 1'b0;
       trk_freeze_reg <= 1'b0;
+      mon_freeze_reg <= 1'b0;
       release_reg    <= 1'b0;
     end else begin
       hit_valid_reg  <= hit_valid;
       mon_valid_reg  <= mon_valid;
       trk_valid_reg  <= trk_valid;
+      chain_valid_reg <= chain_valid;
       trk_freeze_reg <= trk_flagged;
+      mon_freeze_reg <= mon_flagged;
       release_reg    <= spy_release;
     end
   end
 
   always @(posedge clk) begin
-    hit_data_reg  <= hit_data;
-    hit_tag_reg   <= hit_tag;
-    hit_last_reg  <= hit_last;
+    hit_data_reg <= hit_data;
+    hit_tag_reg <= hit_tag;
+    hit_last_reg <= hit_last;
     hit_event_reg <= hit_event;
     hit_first_reg <= hit_first;
-    mon_data_reg  <= mon_data;
-    mon_last_reg  <= mon_last;
-    trk_data_reg  <= trk_data;
-    trk_last_reg  <= trk_last;
+    mon_data_reg <= mon_data;
+    mon_last_reg <= mon_last;
+    trk_data_reg <= trk_data;
+    trk_last_reg <= trk_last;
+    chain_data_reg <= chain_data;
+    chain_last_reg <= chain_last;
   end
 
   // Freeze and release. The release goes through the input stage as well, so a release in
-  // the cycle of the freezing beat meets it here and wins.
+  // the cycle of the freezing beat meets it here and wins. When both ports freeze in one cycle,
+  // the m_track word names the failing event.
   wire recording = !frozen_reg && !release_reg;
-  wire freeze = recording && trk_freeze_reg;
+  wire freeze = recording && (trk_freeze_reg || mon_freeze_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -149,16 +171,16 @@ module tak_spy #(
       frozen_reg <= 1'b0;
     end else if (freeze) begin
       frozen_reg   <= 1'b1;
-      fail_tag_reg <= trk_data_reg[`TAK_EE_TAG];
+      fail_tag_reg <= trk_freeze_reg ? trk_data_reg[`TAK_EE_TAG] : mon_data_reg[`TAK_ME_TAG];
     end
   end
 
-  // Tap tags. A bitmap word on m_mon carries no tag, so an event that begins with one (only
-  // after a reset or release) never matches the failing tag.
-  wire [1:0] mon_type = mon_data_reg[`TAK_MON_TYPE];
-  wire [TAG_W-1:0] mon_tag = (mon_type == `TAK_MON_T_END) ? mon_data_reg[`TAK_ME_TAG] :
-      mon_data_reg[`TAK_MR_TAG];
-  wire mon_tagged = (mon_type == `TAK_MON_T_ROAD) || (mon_type == `TAK_MON_T_END);
+  // Tap tags. Monitor words of every kind but the end-event word carry the tag in the road
+  // word's place, and an s_chain word is named as received, whatever its parity.
+  wire [TAG_W-1:0] mon_tag = (mon_data_reg[`TAK_MON_TYPE] == `TAK_MON_T_END) ?
+      mon_data_reg[`TAK_ME_TAG] : mon_data_reg[`TAK_MR_TAG];
+  wire [TAG_W-1:0] chain_tag = (chain_data_reg[`TAK_MON_TYPE] == `TAK_MON_T_END) ?
+      chain_data_reg[`TAK_ME_TAG] : chain_data_reg[`TAK_MR_TAG];
   wire [TAG_W-1:0] trk_tag = trk_data_reg[`TAK_EE_TYPE] ? trk_data_reg[`TAK_EE_TAG] :
       trk_data_reg[`TAK_TK_TAG];
 
@@ -168,17 +190,22 @@ module tak_spy #(
   reg [`TAK_LAYERS*8-1:0] hit_prev_event_reg;
   reg mon_after_last_reg;
   reg trk_after_last_reg;
+  reg chain_after_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mon_after_last_reg <= 1'b1;
-      trk_after_last_reg <= 1'b1;
+      mon_after_last_reg   <= 1'b1;
+      trk_after_last_reg   <= 1'b1;
+      chain_after_last_reg <= 1'b1;
     end else begin
       if (mon_valid_reg) begin
         mon_after_last_reg <= mon_last_reg;
       end
       if (trk_valid_reg) begin
         trk_after_last_reg <= trk_last_reg;
+      end
+      if (chain_valid_reg) begin
+        chain_after_last_reg <= chain_last_reg;
       end
     end
   end
@@ -210,6 +237,7 @@ module tak_spy #(
   wire [`TAK_LAYERS*HIT_ENTRY_W-1:0] hit_read_entry;
   wire [MON_ENTRY_W-1:0] mon_read_entry;
   wire [TRK_ENTRY_W-1:0] trk_read_entry;
+  wire [CHAIN_ENTRY_W-1:0] chain_read_entry;
 
   // A read request sees the frozen flag of the cycle before it, the cycle in which the csr took
   // the read. The RAMs are still held then, even in the cycle after a release.
@@ -217,7 +245,8 @@ module tak_spy #(
   wire [SEL_TAPS-1:0] sel_onehot = {{(SEL_TAPS - 1) {1'b0}}, 1'b1} << tap_sel;
   wire [SEL_TAPS-1:0] tap_read = sel_onehot & {SEL_TAPS{read}};
 
-  assign tap_write = {trk_valid_reg, mon_valid_reg, hit_valid_reg} & {TAPS{recording}};
+  assign tap_write = {chain_valid_reg, trk_valid_reg, mon_valid_reg, hit_valid_reg} &
+      {TAPS{recording}};
 
   // Taps 0 to 7
   genvar l;
@@ -229,24 +258,23 @@ module tak_spy #(
           .ADDR_W (ADDR_W),
           .EVENTS (EVENTS)
       ) u_tap (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .restart      (release_reg),
-          .hold         (frozen_reg),
-          .record       (tap_write[l]),
-          .record_entry ({hit_last_reg[l], hit_tag_reg[l*8+:8], hit_data_reg[l*32+:32]}),
-          .record_begin (hit_begin[l]),
-          .record_tag   (hit_event_reg[l*8+:8]),
-          .record_tagged(1'b1),
-          .read         (tap_read[l]),
-          .read_pos     (rd_pos[ADDR_W-1:0]),
-          .read_entry   (hit_read_entry[l*HIT_ENTRY_W+:HIT_ENTRY_W]),
-          .fail_tag     (fail_tag_reg),
-          .next_pos     (tap_next_pos[l*ADDR_W+:ADDR_W]),
-          .wrapped      (tap_wrapped[l]),
-          .fail_found   (tap_found[l]),
-          .fail_pos     (tap_fail_pos[l*ADDR_W+:ADDR_W]),
-          .fail_lapped  (tap_fail_lapped[l])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .restart     (release_reg),
+          .hold        (frozen_reg),
+          .record      (tap_write[l]),
+          .record_entry({hit_last_reg[l], hit_tag_reg[l*8+:8], hit_data_reg[l*32+:32]}),
+          .record_begin(hit_begin[l]),
+          .record_tag  (hit_event_reg[l*8+:8]),
+          .read        (tap_read[l]),
+          .read_pos    (rd_pos[ADDR_W-1:0]),
+          .read_entry  (hit_read_entry[l*HIT_ENTRY_W+:HIT_ENTRY_W]),
+          .fail_tag    (fail_tag_reg),
+          .next_pos    (tap_next_pos[l*ADDR_W+:ADDR_W]),
+          .wrapped     (tap_wrapped[l]),
+          .fail_found  (tap_found[l]),
+          .fail_pos    (tap_fail_pos[l*ADDR_W+:ADDR_W]),
+          .fail_lapped (tap_fail_lapped[l])
       );
     end
   endgenerate
@@ -258,24 +286,23 @@ module tak_spy #(
       .ADDR_W (ADDR_W),
       .EVENTS (EVENTS)
   ) u_mon_tap (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .restart      (release_reg),
-      .hold         (frozen_reg),
-      .record       (tap_write[TAP_MON]),
-      .record_entry ({mon_last_reg, mon_data_reg}),
-      .record_begin (mon_after_last_reg),
-      .record_tag   (mon_tag),
-      .record_tagged(mon_tagged),
-      .read         (tap_read[TAP_MON]),
-      .read_pos     (rd_pos[ADDR_W-1:0]),
-      .read_entry   (mon_read_entry),
-      .fail_tag     (fail_tag_reg),
-      .next_pos     (tap_next_pos[TAP_MON*ADDR_W+:ADDR_W]),
-      .wrapped      (tap_wrapped[TAP_MON]),
-      .fail_found   (tap_found[TAP_MON]),
-      .fail_pos     (tap_fail_pos[TAP_MON*ADDR_W+:ADDR_W]),
-      .fail_lapped  (tap_fail_lapped[TAP_MON])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .restart     (release_reg),
+      .hold        (frozen_reg),
+      .record      (tap_write[TAP_MON]),
+      .record_entry({mon_last_reg, mon_data_reg}),
+      .record_begin(mon_after_last_reg),
+      .record_tag  (mon_tag),
+      .read        (tap_read[TAP_MON]),
+      .read_pos    (rd_pos[ADDR_W-1:0]),
+      .read_entry  (mon_read_entry),
+      .fail_tag    (fail_tag_reg),
+      .next_pos    (tap_next_pos[TAP_MON*ADDR_W+:ADDR_W]),
+      .wrapped     (tap_wrapped[TAP_MON]),
+      .fail_found  (tap_found[TAP_MON]),
+      .fail_pos    (tap_fail_pos[TAP_MON*ADDR_W+:ADDR_W]),
+      .fail_lapped (tap_fail_lapped[TAP_MON])
   );
 
   // Tap 9
@@ -285,27 +312,52 @@ module tak_spy #(
       .ADDR_W (ADDR_W),
       .EVENTS (EVENTS)
   ) u_trk_tap (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .restart      (release_reg),
-      .hold         (frozen_reg),
-      .record       (tap_write[TAP_TRK]),
-      .record_entry ({trk_last_reg, trk_data_reg}),
-      .record_begin (trk_after_last_reg),
-      .record_tag   (trk_tag),
-      .record_tagged(1'b1),
-      .read         (tap_read[TAP_TRK]),
-      .read_pos     (rd_pos[ADDR_W-1:0]),
-      .read_entry   (trk_read_entry),
-      .fail_tag     (fail_tag_reg),
-      .next_pos     (tap_next_pos[TAP_TRK*ADDR_W+:ADDR_W]),
-      .wrapped      (tap_wrapped[TAP_TRK]),
-      .fail_found   (tap_found[TAP_TRK]),
-      .fail_pos     (tap_fail_pos[TAP_TRK*ADDR_W+:ADDR_W]),
-      .fail_lapped  (tap_fail_lapped[TAP_TRK])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .restart     (release_reg),
+      .hold        (frozen_reg),
+      .record      (tap_write[TAP_TRK]),
+      .record_entry({trk_last_reg, trk_data_reg}),
+      .record_begin(trk_after_last_reg),
+      .record_tag  (trk_tag),
+      .read        (tap_read[TAP_TRK]),
+      .read_pos    (rd_pos[ADDR_W-1:0]),
+      .read_entry  (trk_read_entry),
+      .fail_tag    (fail_tag_reg),
+      .next_pos    (tap_next_pos[TAP_TRK*ADDR_W+:ADDR_W]),
+      .wrapped     (tap_wrapped[TAP_TRK]),
+      .fail_found  (tap_found[TAP_TRK]),
+      .fail_pos    (tap_fail_pos[TAP_TRK*ADDR_W+:ADDR_W]),
+      .fail_lapped (tap_fail_lapped[TAP_TRK])
   );
 
-  // Tap selects 10 to 15 see an empty buffer
+  // Tap 10
+  tak_spy_tap #(
+      .ENTRY_W(CHAIN_ENTRY_W),
+      .DEPTH  (DEPTH),
+      .ADDR_W (ADDR_W),
+      .EVENTS (EVENTS)
+  ) u_chain_tap (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .restart     (release_reg),
+      .hold        (frozen_reg),
+      .record      (tap_write[TAP_CHAIN]),
+      .record_entry({chain_last_reg, chain_data_reg}),
+      .record_begin(chain_after_last_reg),
+      .record_tag  (chain_tag),
+      .read        (tap_read[TAP_CHAIN]),
+      .read_pos    (rd_pos[ADDR_W-1:0]),
+      .read_entry  (chain_read_entry),
+      .fail_tag    (fail_tag_reg),
+      .next_pos    (tap_next_pos[TAP_CHAIN*ADDR_W+:ADDR_W]),
+      .wrapped     (tap_wrapped[TAP_CHAIN]),
+      .fail_found  (tap_found[TAP_CHAIN]),
+      .fail_pos    (tap_fail_pos[TAP_CHAIN*ADDR_W+:ADDR_W]),
+      .fail_lapped (tap_fail_lapped[TAP_CHAIN])
+  );
+
+  // Tap selects 11 to 15 see an empty buffer
   assign tap_next_pos[SEL_TAPS*ADDR_W-1:TAPS*ADDR_W] = {(SEL_TAPS - TAPS) * ADDR_W{1'b0}};
   assign tap_wrapped[SEL_TAPS-1:TAPS] = {(SEL_TAPS - TAPS) {1'b0}};
   assign tap_found[SEL_TAPS-1:TAPS] = {(SEL_TAPS - TAPS) {1'b0}};
@@ -360,6 +412,8 @@ module tak_spy #(
       word_exists = (rd_word <= MON_LAST_WORD);
     end else if (tap_sel == TAP_TRK) begin
       word_exists = (rd_word <= TRK_LAST_WORD);
+    end else if (tap_sel == TAP_CHAIN) begin
+      word_exists = (rd_word <= CHAIN_LAST_WORD);
     end else begin
       word_exists = 1'b0;
     end
@@ -390,6 +444,8 @@ module tak_spy #(
       {{(31 - LAST_BIT) {1'b0}}, hit_entry[HIT_ENTRY_W-1], hit_entry[32+:TAG_W]} : hit_entry[31:0];
   wire [31:0] mon_word = read_word_reg[0] ?
       {{(31 - LAST_BIT) {1'b0}}, mon_read_entry[32], {LAST_BIT{1'b0}}} : mon_read_entry[31:0];
+  wire [31:0] chain_word = read_word_reg[0] ?
+      {{(31 - LAST_BIT) {1'b0}}, chain_read_entry[32], {LAST_BIT{1'b0}}} : chain_read_entry[31:0];
   wire [31:0] trk_word = (read_word_reg == TRK_LAST_WORD) ?
       {{(31 - LAST_BIT) {1'b0}}, trk_read_entry[`TAK_TRACK_W], {LAST_BIT{1'b0}}} :
       trk_read_entry[read_word_reg[2:0]*32+:32];
@@ -400,6 +456,8 @@ module tak_spy #(
       read_word = hit_word;
     end else if (read_tap_reg == TAP_MON) begin
       read_word = mon_word;
+    end else if (read_tap_reg == TAP_CHAIN) begin
+      read_word = chain_word;
     end else begin
       read_word = trk_word;
     end

@@ -21,7 +21,6 @@ module tak_spy_tap #(
     input  wire [   ENTRY_W-1:0] record_entry,
     input  wire                  record_begin,
     input  wire [`TAK_TAG_W-1:0] record_tag,
-    input  wire                  record_tagged,
     // Reading while frozen
     input  wire                  read,
     input  wire [    ADDR_W-1:0] read_pos,
@@ -45,7 +44,6 @@ module tak_spy_tap #(
   // Kept events, entry 0 newest
   reg [EVENTS-1:0] event_valid_reg;
   reg [EVENTS-1:0] event_lapped_reg;
-  reg [EVENTS-1:0] event_tagged_reg;
   reg [EVENTS*TAG_W-1:0] event_tag_reg;
   reg [EVENTS*ADDR_W-1:0] event_start_reg;
 
@@ -92,9 +90,8 @@ module tak_spy_tap #(
 
   always @(posedge clk) begin
     if (begin_event) begin
-      event_tagged_reg <= {event_tagged_reg[EVENTS-2:0], record_tagged};
-      event_tag_reg    <= {event_tag_reg[(EVENTS-1)*TAG_W-1:0], record_tag};
-      event_start_reg  <= {event_start_reg[(EVENTS-1)*ADDR_W-1:0], pos_reg};
+      event_tag_reg   <= {event_tag_reg[(EVENTS-1)*TAG_W-1:0], record_tag};
+      event_start_reg <= {event_start_reg[(EVENTS-1)*ADDR_W-1:0], pos_reg};
     end
   end
 
@@ -103,8 +100,7 @@ module tak_spy_tap #(
   genvar g;
   generate
     for (g = 0; g < EVENTS; g = g + 1) begin : g_match
-      assign match[g] = event_valid_reg[g] && event_tagged_reg[g] &&
-          (event_tag_reg[g*TAG_W+:TAG_W] == fail_tag);
+      assign match[g] = event_valid_reg[g] && (event_tag_reg[g*TAG_W+:TAG_W] == fail_tag);
     end
   endgenerate
 

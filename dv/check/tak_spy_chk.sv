@@ -7,6 +7,9 @@ module tak_spy_chk #(
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    mon_valid,
+    input logic [            31:0] mon_data,
+    input logic                    mon_last,
     input logic                    trk_valid,
     input logic [`TAK_TRACK_W-1:0] trk_data,
     input logic                    trk_last,
@@ -22,22 +25,25 @@ module tak_spy_chk #(
     input logic [            15:0] sel_fail_pos,
     input logic                    frozen_reg,
     input logic                    release_reg,
-    input logic [             9:0] tap_write,
+    input logic [            10:0] tap_write,
     input logic [            15:0] tap_read,
     input logic [   16*ADDR_W-1:0] tap_next_pos,
     input logic [            15:0] tap_wrapped
 );
 
   localparam READ_LATENCY = 2;
-  localparam TAPS = 10;
+  localparam TAPS = 11;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
   wire [`TAK_FLAGS_W-1:0] trk_flags = trk_data[`TAK_EE_FLAGS];
-  wire flagged_end = trk_valid && trk_last && trk_data[`TAK_EE_TYPE] &&
+  wire trk_end = trk_valid && trk_last && trk_data[`TAK_EE_TYPE] &&
       |(trk_flags[`TAK_EVENT_FLAGS-1:0] & freeze_mask[`TAK_EVENT_FLAGS-1:0]);
+  wire mon_end = mon_valid && mon_last && mon_data[`TAK_MON_TYPE] == `TAK_MON_T_END &&
+      |(mon_data[`TAK_ME_FAULTS] & freeze_mask[`TAK_F_CHAIN]);
+  wire flagged_end = trk_end || mon_end;
 
   // A buffer is written only while recording and read only while frozen
   a_no_write_frozen :
@@ -70,8 +76,9 @@ module tak_spy_chk #(
   assert property (rd_req && !$past(frozen) |-> ##READ_LATENCY rd_data == '0);
 
   // Port history, bit k is k + 1 cycles ago
-  logic [3:0] flagged_hist;
-  logic [3:0] release_hist;
+  logic [ 3:0] flagged_hist;
+  logic [ 3:0] release_hist;
+  logic [31:0] tag_hist;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flagged_hist <= '0;
@@ -79,6 +86,7 @@ module tak_spy_chk #(
     end else begin
       flagged_hist <= {flagged_hist[2:0], flagged_end};
       release_hist <= {release_hist[2:0], spy_release};
+      tag_hist <= {tag_hist[23:0], trk_end ? trk_data[`TAK_EE_TAG] : mon_data[`TAK_ME_TAG]};
     end
   end
 
@@ -89,6 +97,10 @@ module tak_spy_chk #(
   assert property (flagged_hist[3] && release_hist == '0 |-> frozen);
   a_freeze_shown_late :
   assert property (frozen && !$past(frozen) |-> flagged_hist[3]);
+
+  // The failing tag comes from m_track when both ports freeze in one cycle
+  a_fail_tag :
+  assert property (frozen && !$past(frozen) |-> fail_tag == tag_hist[31:24]);
   a_freeze_taken :
   assert property (flagged_end && !spy_release |-> ##2 frozen_reg);
 
@@ -108,6 +120,10 @@ module tak_spy_chk #(
 
   c_freeze :
   cover property (frozen_reg && !$past(frozen_reg));
+  c_freeze_mon :
+  cover property (mon_end && !trk_end);
+  c_freeze_both :
+  cover property (mon_end && trk_end && trk_data[`TAK_EE_TAG] != mon_data[`TAK_ME_TAG]);
   c_release_race :
   cover property (spy_release && flagged_end && !frozen_reg);
   c_read_frozen :

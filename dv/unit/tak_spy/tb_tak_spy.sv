@@ -5,9 +5,10 @@
 module tb_tak_spy;
 
   localparam DEPTH = 256;
-  localparam TAPS = 10;
+  localparam TAPS = 11;
   localparam TAP_MON = 8;
   localparam TAP_TRK = 9;
+  localparam TAP_CHAIN = 10;
   localparam EVENTS = 16;
   // Cycles after a freeze, release, reset or the last word before the status must hold
   localparam SETTLE = 8;
@@ -51,6 +52,9 @@ module tb_tak_spy;
   logic trk_valid = 1'b0;
   logic [`TAK_TRACK_W-1:0] trk_data = '0;
   logic trk_last = 1'b0;
+  logic chain_valid = 1'b0;
+  logic [31:0] chain_data = '0;
+  logic chain_last = 1'b0;
   logic [31:0] freeze_mask = '0;
   logic [3:0] tap_sel = '0;
   logic spy_release = 1'b0;
@@ -84,6 +88,9 @@ module tb_tak_spy;
       .trk_valid      (trk_valid),
       .trk_data       (trk_data),
       .trk_last       (trk_last),
+      .chain_valid    (chain_valid),
+      .chain_data     (chain_data),
+      .chain_last     (chain_last),
       .freeze_mask    (freeze_mask),
       .tap_sel        (tap_sel),
       .spy_release    (spy_release),
@@ -116,6 +123,7 @@ module tb_tak_spy;
   int reset_permille;
   int release_permille;
   int race_permille;
+  int both_permille;
   int mask_upper_pct;
   int min_freezes;
   int need_overwritten;
@@ -123,6 +131,8 @@ module tb_tak_spy;
   int need_race;
   int need_outside;
   int need_reset;
+  int need_mon_freezes;
+  int need_both;
 
   int errors = 0;
   longint cycle = 0;
@@ -130,8 +140,8 @@ module tb_tak_spy;
   // Reference record, kept from the words driven at the ports. A layer word belongs to the
   // event the ingress had open at the pop, known here by its serial number, or when none was
   // open to the event named by the word's own tag, which is the event of the word before if
-  // that one has the same name. A layer tap starts an event where the event changes, m_mon
-  // and m_track after a tlast.
+  // that one has the same name. A layer tap starts an event where the event changes, m_mon,
+  // m_track and s_chain after a tlast.
   entry_t ring[TAPS][DEPTH];
   longint total[TAPS];
   bit starting[TAPS];
@@ -152,6 +162,10 @@ module tb_tak_spy;
 
   // Coverage of the run
   int cnt_freezes = 0;
+  int cnt_mon_freezes = 0;
+  int cnt_both = 0;
+  int cnt_faults_outside = 0;
+  int cnt_chain_odd = 0;
   int cnt_races = 0;
   int cnt_outside = 0;
   int cnt_upper_only = 0;
@@ -222,7 +236,7 @@ module tb_tak_spy;
     if (tap < `TAK_LAYERS) begin
       if (word == 0) return e[31:0];
       if (word == 1) return {23'd0, e[264], e[263:256]};
-    end else if (tap == TAP_MON) begin
+    end else if (tap == TAP_MON || tap == TAP_CHAIN) begin
       if (word == 0) return e[31:0];
       if (word == 1) return {23'd0, e[264], 8'd0};
     end else begin
@@ -263,8 +277,20 @@ module tb_tak_spy;
     return last && data[`TAK_EE_TYPE] && ((flags[12:0] & mask[12:0]) != '0);
   endfunction
 
+  // A merged end-event word on m_mon freezes with chain fault bit 24 + c against mask bit 20 + c
+  function automatic bit flagged_mon(logic [31:0] data, logic last, logic [31:0] mask);
+    return last && data[31:30] == 2'd2 && ((data[28:24] & mask[24:20]) != '0);
+  endfunction
+
+  // Monitor and s_chain words are named by the end-event tag or by bits [20:13]
+  function automatic logic [7:0] word_name(logic [31:0] data);
+    return (data[31:30] == 2'd2) ? data[7:0] : data[20:13];
+  endfunction
+
   // Traffic sources. Every tap plays the same event sequence at its own pace, within a
   // window of events of the slowest tap, and m_mon skips the events with the monitor off.
+  // s_chain words come as received, with any parity and now and then a kind or tlast that a
+  // good upstream would not send.
   int next_event[TAPS];
   int cur_event[TAPS];
   int remaining[TAPS];
@@ -284,6 +310,7 @@ module tb_tak_spy;
   bit traffic_on = 0;
   bit release_req = 0;
   bit race_req = 0;
+  bit both_req = 0;
   int reset_left = 0;
 
   function automatic void make_events(int upto);
@@ -359,6 +386,17 @@ module tb_tak_spy;
     return flags;
   endfunction
 
+  function automatic logic [4:0] pick_faults(bit force_flag);
+    logic [4:0] faults = '0;
+    if ($urandom_range(0, 99) < flag_pct) faults = 5'(1 << $urandom_range(0, 4));
+    if ($urandom_range(0, 7) == 0) faults = faults | 5'($urandom);
+    if (force_flag) begin
+      logic [4:0] bits = freeze_mask[24:20];
+      faults = faults | (bits & (~bits + 5'd1));
+    end
+    return faults;
+  endfunction
+
   // Random word of tap t for its current event
   task automatic emit(int t, bit force_flag);
     logic [7:0] tag = ev_tag[cur_event[t]];
@@ -384,11 +422,11 @@ module tb_tak_spy;
         w[31:23] = '0;
         w[`TAK_MON_TYPE] = `TAK_MON_T_END;
         w[`TAK_ME_TAG] = word_tag;
+        w[`TAK_ME_FAULTS] = pick_faults(force_flag);
       end else if (mon_bitmap && word_idx[t][0]) begin
-        // The road tag field of a bitmap word must never name an event
         w[31:8] = '0;
         w[`TAK_MON_TYPE] = `TAK_MON_T_BITMAP;
-        if ($urandom_range(0, 1) == 0) w[`TAK_MR_TAG] = tag;
+        w[`TAK_MB_TAG] = word_tag;
       end else begin
         w[31:21] = '0;
         w[`TAK_MON_TYPE] = `TAK_MON_T_ROAD;
@@ -397,6 +435,16 @@ module tb_tak_spy;
       mon_valid <= 1'b1;
       mon_data  <= w;
       mon_last  <= last;
+    end else if (t == TAP_CHAIN) begin
+      logic [31:0] w = $urandom;
+      logic odd = ($urandom_range(0, 15) == 0);
+      if (odd) w[31:30] = 2'($urandom);
+      else w[31:30] = last ? 2'd2 : 2'($urandom_range(0, 1));
+      if (w[31:30] == 2'd2) w[7:0] = word_tag;
+      else w[20:13] = word_tag;
+      chain_valid <= 1'b1;
+      chain_data  <= w;
+      chain_last  <= odd ? ($urandom_range(0, 3) == 0) : last;
     end else begin
       logic [255:0] w = {
         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
@@ -470,13 +518,18 @@ module tb_tak_spy;
     if (!rst_n) reset_seen = 1;
 
     // Reference
-    if (rst_n && (hit_valid != 0 || mon_valid || trk_valid)) word_cycle = cycle;
+    if (rst_n && (hit_valid != 0 || mon_valid || trk_valid || chain_valid)) word_cycle = cycle;
     if (!rst_n) begin
       model_clear();
       change_cycle = cycle;
       release_edge = -10;
     end else if (spy_release) begin
-      if (!m_frozen && trk_valid && flagged_end(trk_data, trk_last, freeze_mask)) cnt_races++;
+      if (!m_frozen && ((trk_valid && flagged_end(
+              trk_data, trk_last, freeze_mask
+          )) || (mon_valid && flagged_mon(
+              mon_data, mon_last, freeze_mask
+          ))))
+        cnt_races++;
       for (int t = 0; t < TAPS; t++) snap_total[t] = total[t];
       snap_frozen  = m_frozen;
       release_edge = cycle;
@@ -484,7 +537,9 @@ module tb_tak_spy;
       change_cycle = cycle;
       cnt_releases++;
     end else if (!m_frozen) begin
-      if (hit_valid == 8'hFF && mon_valid && trk_valid) cnt_full_cycles++;
+      bit trk_freeze;
+      bit mon_freeze;
+      if (hit_valid == 8'hFF && mon_valid && trk_valid && chain_valid) cnt_full_cycles++;
       for (int t = 0; t < `TAK_LAYERS; t++) begin
         if (hit_valid[t]) begin
           model_record(t, {hit_last[t], hit_tag[t*8+:8], 224'd0, hit_data[t*32+:32]},
@@ -492,22 +547,32 @@ module tb_tak_spy;
         end
       end
       if (mon_valid) begin
-        logic [1:0] kind;
-        kind = mon_data[`TAK_MON_TYPE];
-        model_record(TAP_MON, {mon_last, 8'd0, 224'd0, mon_data},
-                     (kind == `TAK_MON_T_END) ? mon_data[`TAK_ME_TAG] : mon_data[`TAK_MR_TAG],
-                     kind == `TAK_MON_T_ROAD || kind == `TAK_MON_T_END, -1);
+        model_record(TAP_MON, {mon_last, 8'd0, 224'd0, mon_data}, word_name(mon_data), 1'b1, -1);
       end
+      if (chain_valid) begin
+        model_record(TAP_CHAIN, {chain_last, 8'd0, 224'd0, chain_data}, word_name(chain_data), 1'b1,
+                     -1);
+        if (chain_data[31:30] == 2'd3 || chain_last != (chain_data[31:30] == 2'd2)) cnt_chain_odd++;
+      end
+      trk_freeze = trk_valid && flagged_end(trk_data, trk_last, freeze_mask);
+      mon_freeze = mon_valid && flagged_mon(mon_data, mon_last, freeze_mask);
       if (trk_valid) begin
         model_record(TAP_TRK, {trk_last, 8'd0, trk_data},
                      trk_data[`TAK_EE_TYPE] ? trk_data[`TAK_EE_TAG] : trk_data[`TAK_TK_TAG], 1'b1,
                      -1);
-        if (flagged_end(trk_data, trk_last, freeze_mask)) begin
-          m_frozen = 1;
-          m_fail_tag = trk_data[`TAK_EE_TAG];
-          change_cycle = cycle;
-          cnt_freezes++;
-        end else if (trk_last && trk_data[`TAK_EE_TYPE]) begin
+      end
+      if (mon_valid && mon_last && !mon_freeze && mon_data[28:24] != 0) cnt_faults_outside++;
+      if (trk_freeze || mon_freeze) begin
+        // The m_track word names the failing event when both freeze in one cycle
+        m_frozen = 1;
+        m_fail_tag = trk_freeze ? trk_data[`TAK_EE_TAG] : mon_data[`TAK_ME_TAG];
+        change_cycle = cycle;
+        cnt_freezes++;
+        if (!trk_freeze) cnt_mon_freezes++;
+        if (trk_freeze && mon_freeze && trk_data[`TAK_EE_TAG] != mon_data[`TAK_ME_TAG]) cnt_both++;
+      end
+      if (trk_valid && !trk_freeze) begin
+        if (trk_last && trk_data[`TAK_EE_TYPE]) begin
           logic [31:0] flags;
           flags = trk_data[`TAK_EE_FLAGS];
           if (flags[12:0] != 0) cnt_outside++;
@@ -522,6 +587,7 @@ module tb_tak_spy;
     hit_first   <= 8'($urandom);
     mon_valid   <= 1'b0;
     trk_valid   <= 1'b0;
+    chain_valid <= 1'b0;
     spy_release <= 1'b0;
     if (reset_left > 0) begin
       rst_n <= 1'b0;
@@ -544,10 +610,20 @@ module tb_tak_spy;
       end else if (release_req) begin
         spy_release <= 1'b1;
         release_req = 0;
+      end else if (both_req) begin
+        // Freezing end-event words on m_track and m_mon in one cycle
+        if (remaining[TAP_TRK] == 0) void'(open_event(TAP_TRK, 1));
+        if (remaining[TAP_MON] == 0) void'(open_event(TAP_MON, 1));
+        remaining[TAP_TRK] = 1;
+        remaining[TAP_MON] = 1;
+        emit(TAP_TRK, 1);
+        emit(TAP_MON, 1);
+        both_req = 0;
+        raced = 1;
       end
       if (traffic_on) begin
         for (int t = 0; t < TAPS; t++) begin
-          if (t == TAP_TRK && raced) continue;
+          if ((t == TAP_TRK || t == TAP_MON) && raced) continue;
           if ($urandom_range(0, 99) < valid_pct) begin
             if (remaining[t] == 0 && !open_event(t, 0)) continue;
             emit(t, 0);
@@ -657,9 +733,10 @@ module tb_tak_spy;
     int r = $urandom_range(0, 99);
     if (r < mask_upper_pct) return {19'($urandom), 13'd0};
     r = $urandom_range(0, 99);
-    if (r < 40) return 32'(1 << $urandom_range(0, 12));
-    if (r < 70) return $urandom;
-    if (r < 85) return 32'hFFFF_FFFF;
+    if (r < 30) return 32'(1 << $urandom_range(0, 12));
+    if (r < 40) return 32'(1 << $urandom_range(20, 24));
+    if (r < 65) return $urandom;
+    if (r < 80) return 32'hFFFF_FFFF;
     return {$urandom, 13'd0} | 32'(1 << $urandom_range(0, 12));
   endfunction
 
@@ -678,6 +755,7 @@ module tb_tak_spy;
     if (!$value$plusargs("reset=%d", reset_permille)) reset_permille = 0;
     if (!$value$plusargs("release=%d", release_permille)) release_permille = 1;
     if (!$value$plusargs("race=%d", race_permille)) race_permille = 0;
+    if (!$value$plusargs("both=%d", both_permille)) both_permille = 0;
     if (!$value$plusargs("mask_upper=%d", mask_upper_pct)) mask_upper_pct = 10;
     if (!$value$plusargs("min_freezes=%d", min_freezes)) min_freezes = 2;
     if (!$value$plusargs("need_overwritten=%d", need_overwritten)) need_overwritten = 0;
@@ -685,6 +763,8 @@ module tb_tak_spy;
     if (!$value$plusargs("need_race=%d", need_race)) need_race = 0;
     if (!$value$plusargs("need_outside=%d", need_outside)) need_outside = 0;
     if (!$value$plusargs("need_reset=%d", need_reset)) need_reset = 0;
+    if (!$value$plusargs("need_mon_freezes=%d", need_mon_freezes)) need_mon_freezes = 0;
+    if (!$value$plusargs("need_both=%d", need_both)) need_both = 0;
     void'($urandom(seed));
 
     restart_sources();
@@ -765,6 +845,11 @@ module tb_tak_spy;
         drain_reads();
         race_req = 1;
         idle(2);
+      end else if (action < 14 + release_permille + reset_permille + race_permille + both_permille &&
+                   freeze_mask[12:0] != 0 && freeze_mask[24:20] != 0) begin
+        drain_reads();
+        both_req = 1;
+        idle(2);
       end
     end
     traffic_on = 0;
@@ -773,6 +858,9 @@ module tb_tak_spy;
 
     $display("cycles %0d, freezes %0d, releases %0d, resets %0d, release races %0d", cycle,
              cnt_freezes, cnt_releases, cnt_resets, cnt_races);
+    $display(
+        "freezes by m_mon alone %0d, by both ports with two tags %0d, chain faults outside the mask %0d, odd s_chain words %0d",
+        cnt_mon_freezes, cnt_both, cnt_faults_outside, cnt_chain_odd);
     $display("events over %0d words %0d, cycles with every tap writing %0d", DEPTH, cnt_long,
              cnt_full_cycles);
     $display("flags outside the mask %0d, upper flags only %0d", cnt_outside, cnt_upper_only);
@@ -806,6 +894,14 @@ module tb_tak_spy;
     end
     if (cnt_resets < need_reset) begin
       $error("no reset during recording");
+      errors++;
+    end
+    if (cnt_mon_freezes < need_mon_freezes) begin
+      $error("%0d freezes by m_mon alone, %0d needed", cnt_mon_freezes, need_mon_freezes);
+      errors++;
+    end
+    if (cnt_both < need_both) begin
+      $error("%0d freezes by both ports with two tags, %0d needed", cnt_both, need_both);
       errors++;
     end
     if (valid_pct >= 50 && (cnt_begin_inside == 0 || cnt_go_on_after_last == 0)) begin
