@@ -19,6 +19,10 @@
 #define TAK_REG_PEND_MODE1   0x034u
 #define TAK_REG_ACT_MODE0    0x038u
 #define TAK_REG_ACT_MODE1    0x03Cu
+#define TAK_REG_CHAIN        0x040u
+#define TAK_REG_CHAIN_TIMEOUT 0x044u
+#define TAK_REG_CHAIN_STATUS 0x048u
+#define TAK_REG_CHAIN_LEVEL  0x04Cu
 #define TAK_REG_CHECK_WORD(k) (0x080u + 4u * (unsigned)(k))
 #define TAK_REG_CHECK_CTRL   0x0A0u
 #define TAK_REG_CHECK_STATUS 0x0A4u
@@ -34,13 +38,14 @@
 #define TAK_REG_COUNTER(k)   (0x100u + 4u * (unsigned)(k))
 
 /* Reset and fixed values */
-#define TAK_ID_VALUE         0x54414B11u
+#define TAK_ID_VALUE         0x54414B12u
 #define TAK_ID_CODE_SHIFT    8
 #define TAK_ID_MAJOR_SHIFT   4
 #define TAK_ID_MINOR_SHIFT   0
 #define TAK_MODE0_RESET      0x00109008u
 #define TAK_MODE1_RESET      0x01000000u
 #define TAK_TIMEOUT_RESET    1024u
+#define TAK_CHAIN_TIMEOUT_RESET 4096u
 
 /* BUILD */
 #define TAK_BUILD_BANKS_SHIFT     0
@@ -77,7 +82,7 @@
 #define TAK_STATUS_TAG_SHIFT      24
 #define TAK_STATUS_TAG_MASK       0xFF000000u
 
-/* Flags: event flags 0..12, sticky-only flags 16..19 */
+/* Flags: event flags 0..12, sticky-only flags 16..24 */
 #define TAK_FLAG_PARITY       0
 #define TAK_FLAG_TAG_AHEAD    1
 #define TAK_FLAG_TAG_BAD      2
@@ -95,9 +100,14 @@
 #define TAK_FLAG_LOAD_FORMAT  17
 #define TAK_FLAG_CHECK_OVF    18
 #define TAK_FLAG_SELFTEST_ERR 19
+#define TAK_FLAG_CHAIN_FORM   20
+#define TAK_FLAG_CHAIN_TAG    21
+#define TAK_FLAG_CHAIN_TIMEOUT 22
+#define TAK_FLAG_CHAIN_COUNT  23
+#define TAK_FLAG_CHAIN_LOST   24
 #define TAK_EVENT_FLAGS       13
 #define TAK_EVENT_FLAG_MASK   0x00001FFFu
-#define TAK_STICKY_MASK       0x000F1FFFu
+#define TAK_STICKY_MASK       0x01FF1FFFu
 /* monitor error bit covers flags PARITY..SS_RANGE */
 #define TAK_MON_ERROR_FLAGS   0x000001FFu
 
@@ -132,6 +142,31 @@
 
 /* TIMEOUT */
 #define TAK_TIMEOUT_MASK      0x0000FFFFu
+
+/* Road chaining: CHAIN, CHAIN_TIMEOUT, CHAIN_STATUS and CHAIN_LEVEL */
+#define TAK_CHAIN_ID_SHIFT            0
+#define TAK_CHAIN_ID_MASK             0x0000000Fu
+#define TAK_CHAIN_UP                  0x00000100u
+#define TAK_CHAIN_DOWN                0x00000200u
+#define TAK_CHAIN_TIMEOUT_MASK        0x000FFFFFu
+#define TAK_CHAIN_STATUS_ACTIVE_SHIFT 0
+#define TAK_CHAIN_STATUS_ACTIVE_MASK  0x000003FFu
+#define TAK_CHAIN_STATUS_LOST         0x00010000u
+#define TAK_CHAIN_STATUS_JOINED       0x00020000u
+#define TAK_CHAIN_STATUS_OPEN         0x00040000u
+#define TAK_CHAIN_LEVEL_LOCAL_SHIFT   0
+#define TAK_CHAIN_LEVEL_LOCAL_MASK    0x0000FFFFu
+#define TAK_CHAIN_LEVEL_UP_SHIFT      16
+#define TAK_CHAIN_LEVEL_UP_MASK       0xFFFF0000u
+#define TAK_CHAIN_LOCAL_DEPTH         2048u
+#define TAK_CHAIN_UP_DEPTH            512u
+/* chain fault c is end-event word bit 24 + c and sticky flag 20 + c */
+#define TAK_CHAIN_FAULT_FORM          0
+#define TAK_CHAIN_FAULT_TAG           1
+#define TAK_CHAIN_FAULT_TIMEOUT       2
+#define TAK_CHAIN_FAULT_COUNT         3
+#define TAK_CHAIN_FAULT_LOST          4
+#define TAK_CHAIN_FAULTS              5
 
 /* Check-pattern */
 #define TAK_CHECK_WORD_MASK        0x0003FFFFu
@@ -171,9 +206,10 @@
 #define TAK_SELFTEST_RECORDS            16u
 
 /* Spy */
-#define TAK_SPY_TAPS               10u
+#define TAK_SPY_TAPS               11u
 #define TAK_SPY_TAP_MON            8u
 #define TAK_SPY_TAP_TRACK          9u
+#define TAK_SPY_TAP_CHAIN          10u
 #define TAK_SPY_CTRL_TAP_MASK      0x0000000Fu
 #define TAK_SPY_CTRL_RELEASE       0x00000100u
 #define TAK_SPY_CTRL_WRAPPED       0x00000200u
@@ -204,7 +240,11 @@
 #define TAK_CNT_TRACKS       8
 #define TAK_CNT_IDLE_DROPS   9
 #define TAK_CNT_FLAG(f)      (10 + (f))
-#define TAK_COUNTERS         23
+#define TAK_CNT_CHAIN_DROPPED    23
+#define TAK_CNT_CHAIN_IDLE_DROPS 24
+#define TAK_CNT_CHAIN_ROADS      25
+#define TAK_CNT_FLAG_CHAIN(c)    (26 + (c))
+#define TAK_COUNTERS         31
 
 /* s_hit words */
 #define TAK_HIT_COORD_MASK    0x0000FFFFu
@@ -327,21 +367,30 @@
 #define TAK_EE_TRACKS_BITS      16
 #define TAK_EE_TYPE_BIT         255
 
-/* Monitor words (32 bit) */
+/* Monitor words (32 bit), even parity over all 32 bits */
 #define TAK_MON_TYPE_SHIFT     30
 #define TAK_MON_TYPE_MASK      0xC0000000u
 #define TAK_MON_TYPE_ROAD      0u
 #define TAK_MON_TYPE_BITMAP    1u
 #define TAK_MON_TYPE_END       2u
+#define TAK_MON_PARITY         0x20000000u
 #define TAK_MON_ROAD_MASK      0x00000FFFu
 #define TAK_MON_DROPPED        0x00001000u
 #define TAK_MON_ROAD_TAG_SHIFT 13
 #define TAK_MON_ROAD_TAG_MASK  0x001FE000u
+#define TAK_MON_ROAD_CHIP_SHIFT 21
+#define TAK_MON_ROAD_CHIP_MASK 0x01E00000u
+#define TAK_MON_BITMAP_FOLLOWS 0x02000000u
 #define TAK_MON_BITMAP_MASK    0x000000FFu
+#define TAK_MON_BITMAP_TAG_SHIFT 13
+#define TAK_MON_BITMAP_TAG_MASK 0x001FE000u
 #define TAK_MON_END_TAG_MASK   0x000000FFu
 #define TAK_MON_END_ROADS_SHIFT 8
 #define TAK_MON_END_ROADS_MASK 0x001FFF00u
 #define TAK_MON_END_FLUSHED    0x00200000u
 #define TAK_MON_END_ERROR      0x00400000u
+#define TAK_MON_END_CHAIN_ERROR 0x00800000u
+#define TAK_MON_END_FAULTS_SHIFT 24
+#define TAK_MON_END_FAULTS_MASK 0x1F000000u
 
 #endif

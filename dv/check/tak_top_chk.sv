@@ -1,4 +1,4 @@
-// Top-level checker: the bank and penc around the bank self-test
+// Top-level checker: the bank and penc around the bank self-test, and the chain ports
 
 module tak_top_chk (
     input logic clk,
@@ -7,7 +7,10 @@ module tak_top_chk (
     input logic bank_held,
     input logic bank_idle,
     input logic penc_idle,
-    input logic sm_valid
+    input logic sm_valid,
+    input logic flush_busy,
+    input logic s_chain_tready,
+    input logic m_mon_tvalid
 );
 
   default clocking cb @(posedge clk);
@@ -21,6 +24,12 @@ module tak_top_chk (
   // No SM item reaches the bank mux while check-pattern or the self-test holds it
   a_bank_quiet :
   assert property (bank_held |-> !sm_valid);
+
+  // s_chain takes nothing while a flush is busy, and both chain ports are quiet in the reset
+  a_chain_flush :
+  assert property (flush_busy |-> !s_chain_tready);
+  a_chain_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_chain_tready && !m_mon_tvalid);
 
 endmodule
 
