@@ -1,9 +1,9 @@
 `include "tak_defs.vh"
 
-// Road chain merge. Local monitor words and upstream words from s_chain wait in
-// their own queues, and the merge forwards whole packets of the local event being
-// merged and of the upstream frame with the same tag, then one merged end-event
-// word. This first cut has the ports only and passes the local words straight on.
+// Road chain merge. The local monitor words and the upstream words from s_chain wait in queues
+// of their own. tak_chain_up checks the upstream words and queues whole items, tak_chain_merge
+// forwards the packets of the local event and of the upstream frame with its tag and then one
+// merged end-event word, and tak_chain_out holds the m_mon register.
 module tak_chain #(
     parameter LOCAL_DEPTH = `TAK_CHAIN_LOCAL_DEPTH,
     parameter UP_DEPTH    = `TAK_CHAIN_UP_DEPTH
@@ -46,26 +46,238 @@ module tak_chain #(
     output wire                            idle_drop
 );
 
-  wire unused_inputs = ^{clk, dp_flush, flushing, run, run_start, active_setting, timeout, level_clear,
-                         datapath_empty, local_up, s_chain_tdata, s_chain_tlast, s_chain_tvalid};
+  localparam LOCAL_ADDR_W = $clog2(LOCAL_DEPTH);
+  localparam LOCAL_COUNT_W = LOCAL_ADDR_W + 1;
+  localparam UP_ADDR_W = $clog2(UP_DEPTH);
+  localparam UP_COUNT_W = UP_ADDR_W + 1;
 
-  localparam integer DEPTHS = LOCAL_DEPTH + UP_DEPTH;
-  wire unused_depths = DEPTHS[0];
+  // Only the upstream enable of the active setting matters here
+  wire unused_setting = ^{active_setting[`TAK_CH_DOWN], active_setting[`TAK_CH_UP-1:0]};
 
-  assign local_ready = rst_n && m_mon_tready;
-  assign s_chain_tready = rst_n;
-  assign m_mon_tdata = local_data;
-  assign m_mon_tlast = local_data[31];
-  assign m_mon_tvalid = local_valid && rst_n;
-  assign m_mon_upstream = 1'b0;
-  assign idle = 1'b1;
-  assign flush_busy = 1'b0;
-  assign lost = 1'b0;
-  assign joined = 1'b0;
-  assign frame_open = 1'b0;
-  assign local_peak = 16'd0;
-  assign up_peak = 16'd0;
-  assign drop_count = 2'd0;
-  assign idle_drop = s_chain_tvalid && rst_n;
+  // Local queue
+  wire local_push = local_valid && local_ready;
+  wire local_full;
+  wire [LOCAL_COUNT_W-1:0] local_count;
+  wire local_visible_empty;
+  wire local_head_valid;
+  wire [32:0] local_head;
+  wire local_next_valid;
+  wire [32:0] local_next;
+  wire local_pop_one;
+  wire local_pop_two;
+
+  // Upstream queue
+  wire up_accept;
+  wire up_idle;
+  wire up_clear;
+  wire up_push;
+  wire [36:0] up_push_data;
+  wire up_discard;
+  wire up_commit;
+  wire up_full;
+  wire [UP_COUNT_W-1:0] up_count;
+  wire up_visible_empty;
+  wire up_head_valid;
+  wire [36:0] up_head;
+  wire up_next_valid;
+  wire [36:0] up_next;
+  wire up_pop_one;
+  wire up_pop_two;
+  wire [1:0] merge_drops;
+
+  // Output stage
+  wire out_room;
+  wire out_empty;
+  wire out_drained;
+  wire out_push;
+  wire out_push_two;
+  wire [33:0] out_word_0;
+  wire [33:0] out_word_1;
+
+  // Merge state. Only at_merge is used here, the rest is for the bound checker.
+  wire at_merge;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire event_open;
+  wire event_up;
+  wire [`TAK_TAG_W-1:0] event_tag;
+  wire local_done;
+  wire up_done;
+  wire end_push;
+  wire close_push;
+  wire timeout_fire;
+  wire lost_close;
+  wire up_missing;
+  wire up_cut;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The local words of a flushed event are dropped with the queue
+  wire unused_local = ^{local_visible_empty, local_next[32], up_next[36:32]};
+
+  assign local_ready = rst_n && !local_full;
+
+  tak_chain_queue #(
+      .WIDTH  (33),
+      .DEPTH  (LOCAL_DEPTH),
+      .ADDR_W (LOCAL_ADDR_W),
+      .COUNT_W(LOCAL_COUNT_W)
+  ) u_local_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (dp_flush),
+      .push         (local_push),
+      .push_data    ({local_up, local_data}),
+      .discard      (1'b0),
+      .commit       (1'b1),
+      .full         (local_full),
+      .count        (local_count),
+      .visible_empty(local_visible_empty),
+      .head_valid   (local_head_valid),
+      .head_data    (local_head),
+      .next_valid   (local_next_valid),
+      .next_data    (local_next),
+      .pop_one      (local_pop_one),
+      .pop_two      (local_pop_two)
+  );
+
+  tak_chain_up #(
+      .COUNT_W(UP_COUNT_W)
+  ) u_up (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_flush      (dp_flush),
+      .flushing      (flushing),
+      .up_idle       (up_idle),
+      .s_chain_tdata (s_chain_tdata),
+      .s_chain_tlast (s_chain_tlast),
+      .s_chain_tvalid(s_chain_tvalid),
+      .s_chain_tready(s_chain_tready),
+      .accept        (up_accept),
+      .queue_clear   (up_clear),
+      .push          (up_push),
+      .push_data     (up_push_data),
+      .discard       (up_discard),
+      .commit        (up_commit),
+      .queue_full    (up_full),
+      .queue_count   (up_count),
+      .merge_drops   (merge_drops),
+      .frame_open    (frame_open),
+      .drop_count    (drop_count),
+      .idle_drop     (idle_drop)
+  );
+
+  tak_chain_queue #(
+      .WIDTH  (37),
+      .DEPTH  (UP_DEPTH),
+      .ADDR_W (UP_ADDR_W),
+      .COUNT_W(UP_COUNT_W)
+  ) u_up_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (up_clear),
+      .push         (up_push),
+      .push_data    (up_push_data),
+      .discard      (up_discard),
+      .commit       (up_commit),
+      .full         (up_full),
+      .count        (up_count),
+      .visible_empty(up_visible_empty),
+      .head_valid   (up_head_valid),
+      .head_data    (up_head),
+      .next_valid   (up_next_valid),
+      .next_data    (up_next),
+      .pop_one      (up_pop_one),
+      .pop_two      (up_pop_two)
+  );
+
+  tak_chain_merge #(
+      .LOCAL_COUNT_W(LOCAL_COUNT_W)
+  ) u_merge (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dp_flush        (dp_flush),
+      .run             (run),
+      .run_start       (run_start),
+      .active_up       (active_setting[`TAK_CH_UP]),
+      .timeout         (timeout),
+      .datapath_empty  (datapath_empty),
+      .local_valid     (local_valid),
+      .up_accept       (up_accept),
+      .local_head_valid(local_head_valid),
+      .local_head      (local_head),
+      .local_next_valid(local_next_valid),
+      .local_next_word (local_next[31:0]),
+      .local_count     (local_count),
+      .local_pop_one   (local_pop_one),
+      .local_pop_two   (local_pop_two),
+      .up_head_valid   (up_head_valid),
+      .up_head         (up_head),
+      .up_next_valid   (up_next_valid),
+      .up_next_word    (up_next[31:0]),
+      .up_visible_empty(up_visible_empty),
+      .up_pop_one      (up_pop_one),
+      .up_pop_two      (up_pop_two),
+      .up_idle         (up_idle),
+      .merge_drops     (merge_drops),
+      .out_room        (out_room),
+      .out_drained     (out_drained),
+      .out_push        (out_push),
+      .out_push_two    (out_push_two),
+      .out_word_0      (out_word_0),
+      .out_word_1      (out_word_1),
+      .at_merge        (at_merge),
+      .flush_busy      (flush_busy),
+      .lost            (lost),
+      .joined          (joined),
+      .event_open      (event_open),
+      .event_up        (event_up),
+      .event_tag       (event_tag),
+      .local_done      (local_done),
+      .up_done         (up_done),
+      .end_push        (end_push),
+      .close_push      (close_push),
+      .timeout_fire    (timeout_fire),
+      .lost_close      (lost_close),
+      .up_missing      (up_missing),
+      .up_cut          (up_cut)
+  );
+
+  tak_chain_out u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (out_push),
+      .push_two      (out_push_two),
+      .word_0        (out_word_0),
+      .word_1        (out_word_1),
+      .room          (out_room),
+      .empty         (out_empty),
+      .drained       (out_drained),
+      .m_mon_tdata   (m_mon_tdata),
+      .m_mon_tlast   (m_mon_tlast),
+      .m_mon_tvalid  (m_mon_tvalid),
+      .m_mon_tready  (m_mon_tready),
+      .m_mon_upstream(m_mon_upstream)
+  );
+
+  // Queue peaks for CHAIN_LEVEL
+  reg [LOCAL_COUNT_W-1:0] local_peak_reg;
+  reg [UP_COUNT_W-1:0] up_peak_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || level_clear) begin
+      local_peak_reg <= {LOCAL_COUNT_W{1'b0}};
+      up_peak_reg <= {UP_COUNT_W{1'b0}};
+    end else begin
+      if (local_count > local_peak_reg) begin
+        local_peak_reg <= local_count;
+      end
+      if (up_count > up_peak_reg) begin
+        up_peak_reg <= up_count;
+      end
+    end
+  end
+
+  assign local_peak = {{(16 - LOCAL_COUNT_W) {1'b0}}, local_peak_reg};
+  assign up_peak = {{(16 - UP_COUNT_W) {1'b0}}, up_peak_reg};
+  assign idle = !at_merge && (local_count == {LOCAL_COUNT_W{1'b0}}) && out_empty && !flush_busy;
 
 endmodule
