@@ -8,4 +8,5 @@ rtl/tak_chain_up.v
 rtl/tak_chain_merge.v
 rtl/tak_chain_out.v
 rtl/tak_chain.v
+dv/check/tak_chain_chk.sv
 dv/unit/tak_chain/tb_tak_chain.sv
