@@ -51,6 +51,14 @@ module tak_chain #(
   localparam UP_ADDR_W = $clog2(UP_DEPTH);
   localparam UP_COUNT_W = UP_ADDR_W + 1;
 
+  // A two-word packet must fit in the upstream queue beside nothing else, so a depth below 2
+  // names a module that does not exist
+  generate
+    if (UP_DEPTH < 2 || LOCAL_DEPTH < 2) begin : g_depth_check
+      tak_chain_depth_must_be_two_or_more u_depth_check ();
+    end
+  endgenerate
+
   // Only the upstream enable of the active setting matters here
   wire unused_setting = ^{active_setting[`TAK_CH_DOWN], active_setting[`TAK_CH_UP-1:0]};
 

@@ -49,6 +49,7 @@ module tak_chain_up #(
   reg frame_reg;
   reg [`TAK_TAG_W-1:0] frame_tag_reg;
   reg form_reg;
+  reg [2:0] new_drops_reg;
   reg [PENDING_W-1:0] pending_drops_reg;
   reg [1:0] drop_count_reg;
   reg idle_drop_reg;
@@ -148,20 +149,23 @@ module tak_chain_up #(
   end
 
   // Dropped words, at most three reported per cycle. An idle clear can drop a whole queue at
-  // once, so the rest waits in pending_drops_reg.
+  // once, so the rest waits in pending_drops_reg. The drops of this cycle are registered first
+  // to keep the merge decision off the adder.
   wire [1:0] write_drops = {1'b0, lost_word} + {1'b0, form_word} + {1'b0, discard};
   wire [PENDING_W-1:0] cleared = (up_idle && !dp_flush) ?
       {{(PENDING_W - COUNT_W) {1'b0}}, queue_count} : {PENDING_W{1'b0}};
   wire [PENDING_W-1:0] drops_total = pending_drops_reg + cleared +
-      {{(PENDING_W - 2) {1'b0}}, write_drops} + {{(PENDING_W - 2) {1'b0}}, merge_drops};
+      {{(PENDING_W - 3) {1'b0}}, new_drops_reg};
   wire [1:0] drops_now = (drops_total > 3) ? 2'd3 : drops_total[1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      new_drops_reg <= 3'd0;
       pending_drops_reg <= {PENDING_W{1'b0}};
       drop_count_reg <= 2'd0;
       idle_drop_reg <= 1'b0;
     end else begin
+      new_drops_reg <= {1'b0, write_drops} + {1'b0, merge_drops};
       pending_drops_reg <= drops_total - {{(PENDING_W - 2) {1'b0}}, drops_now};
       drop_count_reg <= drops_now;
       idle_drop_reg <= idle_word;

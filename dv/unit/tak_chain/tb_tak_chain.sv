@@ -700,6 +700,15 @@ module tb_tak_chain;
   longint last_word_cycle = 0;
   longint words_out = 0;
 
+  // Latency of an empty unit
+  bit probe = 0;
+  longint probe_local = -1;
+  longint probe_mon = -1;
+  always @(posedge clk) begin
+    if (probe && local_valid && local_ready && probe_local < 0) probe_local = cycle;
+    if (probe && m_mon_tvalid && probe_mon < 0) probe_mon = cycle;
+  end
+
   // Sampling of both ports, reference and scoreboard, once per cycle
   always @(posedge clk) begin
     bit up_accept;
@@ -1238,6 +1247,17 @@ module tb_tak_chain;
     up_frame(43, 2, 0, F_ROAD_PARITY);
     expect_faults(43, form | count);
     quiesce();
+
+    // Run set while an event waits for its upstream: the event goes on, joining
+    local_event(44, 1, 0);
+    drain();
+    settle(50);
+    pulse_run_start();
+    up_frame(42, 1, 0, F_GOOD);
+    up_frame(44, 1, 0, F_GOOD);
+    expect_faults(44, 0);
+    quiesce();
+    if (!joined) report("not joined after the frame of the waiting event");
     check_counts("join run");
   endtask
 
@@ -1365,7 +1385,11 @@ module tb_tak_chain;
     ready_pct = 100;
     stall_pct = 0;
     start_chain();
-    local_event(80, 1, 0);
+    probe = 1;
+    local_event(79, 1, 0, 0);
+    quiesce();
+    $display("latency from the local word to m_mon valid: %0d cycles", probe_mon - probe_local);
+    probe = 0;
     up_frame(80, 1, 0, F_GOOD);
     quiesce();
     check_pairs = 1;
@@ -1410,7 +1434,7 @@ module tb_tak_chain;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    timeout <= 0;
+    if (!$value$plusargs("timeout=%d", timeout)) timeout <= 0;
     settle(2);
 
     case (test)
