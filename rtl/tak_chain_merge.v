@@ -47,6 +47,7 @@ module tak_chain_merge #(
     output wire                            flush_busy,
     output wire                            lost,
     output wire                            joined,
+    // Merge state and events for the checker
     output wire                            event_open,
     output wire                            event_up,
     output wire [          `TAK_TAG_W-1:0] event_tag,

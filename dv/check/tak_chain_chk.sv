@@ -5,71 +5,71 @@ module tak_chain_chk #(
     parameter LOCAL_DEPTH = 2048,
     parameter UP_DEPTH    = 512
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     dp_flush,
-    input logic                     flushing,
-    input logic                     flush_busy,
-    input logic                     lost,
-    input logic                     joined,
-    input logic                     idle_drop,
-    input logic [              1:0] drop_count,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         dp_flush,
+    input logic                         flushing,
+    input logic                         flush_busy,
+    input logic                         lost,
+    input logic                         joined,
+    input logic                         idle_drop,
+    input logic [                  1:0] drop_count,
     // Ports
-    input logic                     local_valid,
-    input logic                     local_ready,
-    input logic                     s_chain_tvalid,
-    input logic                     s_chain_tready,
-    input logic [             31:0] m_mon_tdata,
-    input logic                     m_mon_tlast,
-    input logic                     m_mon_tvalid,
-    input logic                     m_mon_tready,
-    input logic                     m_mon_upstream,
+    input logic                         local_valid,
+    input logic                         local_ready,
+    input logic                         s_chain_tvalid,
+    input logic                         s_chain_tready,
+    input logic [                 31:0] m_mon_tdata,
+    input logic                         m_mon_tlast,
+    input logic                         m_mon_tvalid,
+    input logic                         m_mon_tready,
+    input logic                         m_mon_upstream,
     // Local queue
-    input logic                     local_push,
-    input logic [             31:0] local_data,
-    input logic                     local_up,
-    input logic                     local_full,
+    input logic                         local_push,
+    input logic [                 31:0] local_data,
+    input logic                         local_up,
+    input logic                         local_full,
     input logic [$clog2(LOCAL_DEPTH):0] local_count,
-    input logic                     local_head_valid,
-    input logic [             32:0] local_head,
-    input logic                     local_next_valid,
-    input logic [             32:0] local_next,
-    input logic                     local_pop_one,
-    input logic                     local_pop_two,
+    input logic                         local_head_valid,
+    input logic [                 32:0] local_head,
+    input logic                         local_next_valid,
+    input logic [                 32:0] local_next,
+    input logic                         local_pop_one,
+    input logic                         local_pop_two,
     // Upstream queue
-    input logic                     up_accept,
-    input logic                     up_idle,
-    input logic                     up_clear,
-    input logic                     up_push,
-    input logic [             36:0] up_push_data,
-    input logic                     up_discard,
-    input logic                     up_commit,
-    input logic                     up_full,
-    input logic [ $clog2(UP_DEPTH):0] up_count,
-    input logic                     up_visible_empty,
-    input logic                     up_head_valid,
-    input logic [             36:0] up_head,
-    input logic                     up_next_valid,
-    input logic [             36:0] up_next,
-    input logic                     up_pop_one,
-    input logic                     up_pop_two,
-    input logic [              1:0] merge_drops,
+    input logic                         up_accept,
+    input logic                         up_idle,
+    input logic                         up_clear,
+    input logic                         up_push,
+    input logic [                 36:0] up_push_data,
+    input logic                         up_discard,
+    input logic                         up_commit,
+    input logic                         up_full,
+    input logic [   $clog2(UP_DEPTH):0] up_count,
+    input logic                         up_visible_empty,
+    input logic                         up_head_valid,
+    input logic [                 36:0] up_head,
+    input logic                         up_next_valid,
+    input logic [                 36:0] up_next,
+    input logic                         up_pop_one,
+    input logic                         up_pop_two,
+    input logic [                  1:0] merge_drops,
     // Merge and output stage
-    input logic                     out_push,
-    input logic                     out_push_two,
-    input logic [             33:0] out_word_0,
-    input logic [             33:0] out_word_1,
-    input logic                     event_open,
-    input logic                     event_up,
-    input logic [  `TAK_TAG_W-1:0] event_tag,
-    input logic                     local_done,
-    input logic                     up_done,
-    input logic                     end_push,
-    input logic                     close_push,
-    input logic                     timeout_fire,
-    input logic                     lost_close,
-    input logic                     up_missing,
-    input logic                     up_cut
+    input logic                         out_push,
+    input logic                         out_push_two,
+    input logic [                 33:0] out_word_0,
+    input logic [                 33:0] out_word_1,
+    input logic                         event_open,
+    input logic                         event_up,
+    input logic [       `TAK_TAG_W-1:0] event_tag,
+    input logic                         local_done,
+    input logic                         up_done,
+    input logic                         end_push,
+    input logic                         close_push,
+    input logic                         timeout_fire,
+    input logic                         lost_close,
+    input logic                         up_missing,
+    input logic                         up_cut
 );
 
   localparam LOCAL_W = $clog2(LOCAL_DEPTH);
@@ -200,9 +200,10 @@ module tak_chain_chk #(
   a_end_local :
   assert property (end_push && !event_up |-> out_word_0[28:23] == '0);
   a_up_done_reason :
-  assert property (!up_done && event_open ##1 up_done && event_open |->
-                   $past(up_cut || up_missing || timeout_fire || lost_close ||
-                         (up_popped && !out_up && merge_drops == 2'd0)));
+  assert property (!up_done && event_open ##1 up_done && event_open |-> $past(
+      up_cut || up_missing || timeout_fire || lost_close ||
+                         (up_popped && !out_up && merge_drops == 2'd0)
+  ));
   a_timeout_wait :
   assert property (timeout_fire |-> local_done && up_visible_empty && !lost && !up_accept);
   a_lost_close :
@@ -243,7 +244,7 @@ module tak_chain_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_open <= 1'b0;
-      pair_open <= 1'b0;
+      pair_open  <= 1'b0;
       roads_seen <= '0;
     end else if (mon_beat) begin
       pair_open <= (mon_kind == `TAK_MON_T_ROAD) && m_mon_tdata[`TAK_MR_BITMAP_FOLLOWS];

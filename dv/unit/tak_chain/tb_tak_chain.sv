@@ -47,7 +47,7 @@ module tb_tak_chain;
   logic [1:0] drop_count;
   int local_depth, up_depth;
 
-  logic [31:0] o_tdata [2];
+  logic [31:0] o_tdata[2];
   logic o_tlast[2], o_tvalid[2], o_upstream[2], o_local_ready[2], o_tready[2];
   logic o_idle[2], o_flush_busy[2], o_lost[2], o_joined[2], o_open[2], o_idle_drop[2];
   logic [15:0] o_local_peak[2], o_up_peak[2];
@@ -227,8 +227,8 @@ module tb_tak_chain;
         up_beat_t beat;
         beat = up_queue.pop_front();
         s_chain_tvalid <= 1'b1;
-        s_chain_tlast <= beat.last;
-        s_chain_tdata <= beat.data;
+        s_chain_tlast  <= beat.last;
+        s_chain_tdata  <= beat.data;
       end else begin
         s_chain_tvalid <= 1'b0;
       end
@@ -400,7 +400,7 @@ module tb_tak_chain;
 
   // One step of the upstream side of the current event, 1 when something was done
   function automatic bit ref_upstream_step(logic [7:0] tag);
-    int forms = 0;
+    int  forms = 0;
     Item item;
     while (forms < items.size() && items[forms].kind == E_FORM) forms++;
     if (forms == items.size()) return 0;
@@ -489,17 +489,21 @@ module tb_tak_chain;
 
   function automatic void ref_close(LocalEvent event_now);
     Frame frame = new;
-    int roads = ref_up_roads;
+    int   roads = ref_up_roads;
     frame.tag = event_now.tag;
     foreach (event_now.words[i]) begin
       frame.local_words.push_back(event_now.words[i]);
       if (is_road(event_now.words[i])) roads++;
     end
     frame.up_words = ref_up_words;
-    frame.last_word = end_word(event_now.tag, roads,
-                               event_now.last_word[`TAK_ME_FLUSHED] || ref_up_flushed,
-                               event_now.last_word[`TAK_ME_ERROR] || ref_up_error,
-                               ref_up_chain_error, ref_faults);
+    frame.last_word = end_word(
+        event_now.tag,
+        roads,
+        event_now.last_word[`TAK_ME_FLUSHED] || ref_up_flushed,
+        event_now.last_word[`TAK_ME_ERROR] || ref_up_error,
+        ref_up_chain_error,
+        ref_faults
+    );
     expected.push_back(frame);
     void'(events.pop_front());
     ref_new_event();
@@ -520,8 +524,7 @@ module tb_tak_chain;
 
   function automatic bit ref_up_idle();
     if (events.size() > 0) return !events[0].up;
-    return !local_valid && local_queue.size() == 0 &&
-        (!run || !active_setting[`TAK_CH_UP]);
+    return !local_valid && local_queue.size() == 0 && (!run || !active_setting[`TAK_CH_UP]);
   endfunction
 
   // Timeout and the lost close, counted as the unit counts them
@@ -620,8 +623,12 @@ module tb_tak_chain;
     for (int c = 0; c < 5; c++) if (last[24+c]) fault_seen[c]++;
     if (fault_expect.exists(int'(last[7:0]))) begin
       if (last[28:24] !== fault_expect[int'(last[7:0])][4:0])
-        report($sformatf("tag %0d: faults %b, expected %b", last[7:0], last[28:24],
-                         fault_expect[int'(last[7:0])][4:0]));
+        report($sformatf(
+               "tag %0d: faults %b, expected %b",
+               last[7:0],
+               last[28:24],
+               fault_expect[int'(last[7:0])][4:0]
+               ));
       explicit_checks++;
       fault_expect.delete(int'(last[7:0]));
     end
@@ -631,17 +638,28 @@ module tb_tak_chain;
         report($sformatf("frame %h after the flush close", last));
       end else begin
         frame = flush_list.pop_front();
-        if (!frame.partial && last === frame.last_word && same(local_words, frame.local_words) &&
-            same(up_words, frame.up_words)) begin
+        if (!frame.partial && last === frame.last_word && same(
+                local_words, frame.local_words
+            ) && same(
+                up_words, frame.up_words
+            )) begin
           frames_matched++;
-        end else if (last === end_word(frame.tag, roads, 1, 0, 0, 0) &&
-                     prefix_of(local_words, frame.local_words) &&
-                     prefix_of(up_words, frame.up_words)) begin
+        end else if (last === end_word(
+                frame.tag, roads, 1, 0, 0, 0
+            ) && prefix_of(
+                local_words, frame.local_words
+            ) && prefix_of(
+                up_words, frame.up_words
+            )) begin
           flushed_closes++;
           flush_list.delete();
         end else begin
-          report($sformatf("frame ending %h at the flush, expected %h or a close of tag %0d", last,
-                           frame.last_word, frame.tag));
+          report($sformatf(
+                 "frame ending %h at the flush, expected %h or a close of tag %0d",
+                 last,
+                 frame.last_word,
+                 frame.tag
+                 ));
         end
       end
     end else if (expected.size() == 0) begin
@@ -651,11 +669,19 @@ module tb_tak_chain;
       if (last !== frame.last_word)
         report($sformatf("end-event word %h, expected %h", last, frame.last_word));
       if (!same(local_words, frame.local_words))
-        report($sformatf("tag %0d: %0d local words differ from the %0d expected", frame.tag,
-                         local_words.size(), frame.local_words.size()));
+        report($sformatf(
+               "tag %0d: %0d local words differ from the %0d expected",
+               frame.tag,
+               local_words.size(),
+               frame.local_words.size()
+               ));
       if (!same(up_words, frame.up_words))
-        report($sformatf("tag %0d: %0d upstream words differ from the %0d expected", frame.tag,
-                         up_words.size(), frame.up_words.size()));
+        report($sformatf(
+               "tag %0d: %0d upstream words differ from the %0d expected",
+               frame.tag,
+               up_words.size(),
+               frame.up_words.size()
+               ));
       frames_matched++;
     end
     rx_words.delete();
@@ -672,7 +698,7 @@ module tb_tak_chain;
   function automatic void compare_held();
     while (held.size() > 0 && (flush_mode || expected.size() > 0)) begin
       Received frame = held.pop_front();
-      rx_words = frame.words;
+      rx_words   = frame.words;
       rx_sources = frame.sources;
       frame_done();
     end
@@ -687,7 +713,7 @@ module tb_tak_chain;
       frame.tag = events[0].tag;
       foreach (events[0].words[i]) frame.local_words.push_back(events[0].words[i]);
       frame.up_words = ref_up_words;
-      frame.partial = 1;
+      frame.partial  = 1;
       flush_list.push_back(frame);
     end
     flush_mode = 1;
@@ -874,8 +900,9 @@ module tb_tak_chain;
       if (i == spot) begin
         case (kind)
           F_ROAD_PARITY: road[3] = !road[3];
-          F_BITMAP_PARITY: if (bitmap) bits[5] = !bits[5];
-                           else road[9] = !road[9];
+          F_BITMAP_PARITY:
+          if (bitmap) bits[5] = !bits[5];
+          else road[9] = !road[9];
           F_FOLLOWS_FLIP: road[`TAK_MR_BITMAP_FOLLOWS] = !road[`TAK_MR_BITMAP_FOLLOWS];
           F_FOLLOWS_CLEAR: road = with_parity(road ^ (32'd1 << `TAK_MR_BITMAP_FOLLOWS));
           F_BAD_KIND: push_up(with_parity(32'hC000_0000 | 32'($urandom_range(0, 255))), 0);
@@ -901,8 +928,16 @@ module tb_tak_chain;
     if (kind == F_COUNT) count = count + 1 + $urandom_range(0, 3);
     if (kind == F_COUNT_MAX) count = 8191;
     begin
-      logic [31:0] last = end_word(kind == F_END_TAG ? tag + 8'd77 : tag, count, flags,
-                                   flags || $urandom_range(0, 3) == 0, flags, 0);
+      logic [31:0] last = end_word(
+          kind == F_END_TAG ? tag + 8'd77 : tag,
+          count,
+          flags,
+          flags || $urandom_range(
+              0, 3
+          ) == 0,
+          flags,
+          0
+      );
       if (kind == F_END_PARITY) last[1] = !last[1];
       push_up(last, 1);
     end
@@ -925,8 +960,12 @@ module tb_tak_chain;
              !m_mon_tvalid)) begin
       @(posedge clk);
       if (++waited > 200000) begin
-        report($sformatf("not quiet: %0d events, %0d frames expected, idle %0d", events.size(),
-                         expected.size(), idle));
+        report($sformatf(
+               "not quiet: %0d events, %0d frames expected, idle %0d",
+               events.size(),
+               expected.size(),
+               idle
+               ));
         $fatal(1, "TEST FAILED: %0d errors", errors);
       end
     end
@@ -974,7 +1013,7 @@ module tb_tak_chain;
     local_queue.delete();
     repeat ($urandom_range(2, 6)) @(posedge clk);
     rst_n <= 1'b1;
-    run <= 1'b0;
+    run   <= 1'b0;
   endtask
 
   task automatic expect_faults(logic [7:0] tag, logic [4:0] faults);
@@ -991,13 +1030,12 @@ module tb_tak_chain;
     // counted words that the unit still held and then emptied without counting
     if (flushes > 0 && test == "random") begin
       if (dut_drops > ref_drops)
-        report($sformatf("%s: %0d words dropped, at most %0d expected", where, dut_drops,
-                         ref_drops));
+        report($sformatf("%s: %0d words dropped, at most %0d expected", where, dut_drops, ref_drops
+               ));
     end else if (ref_drops != dut_drops)
       report($sformatf("%s: %0d words dropped, expected %0d", where, dut_drops, ref_drops));
     if (ref_idle_drops != dut_idle_drops)
-      report($sformatf("%s: %0d idle drops, expected %0d", where, dut_idle_drops,
-                       ref_idle_drops));
+      report($sformatf("%s: %0d idle drops, expected %0d", where, dut_idle_drops, ref_idle_drops));
   endtask
 
   task automatic start_chain();
@@ -1007,10 +1045,23 @@ module tb_tak_chain;
 
   // Random traffic with faults, stalls on both sides and optional flushes and resets
   task automatic random_run();
-    frame_kind_t kinds[$] = '{F_ROAD_PARITY, F_BITMAP_PARITY, F_END_PARITY, F_FOLLOWS_FLIP,
-                              F_BAD_KIND, F_END_KIND, F_STRAY_BITMAP, F_BROKEN_BY_ROAD,
-                              F_BROKEN_BY_END, F_CUT, F_END_TAG, F_COUNT, F_COUNT_MAX, F_FLAGS,
-                              F_FOLLOWS_CLEAR};
+    frame_kind_t kinds[$] = '{
+        F_ROAD_PARITY,
+        F_BITMAP_PARITY,
+        F_END_PARITY,
+        F_FOLLOWS_FLIP,
+        F_BAD_KIND,
+        F_END_KIND,
+        F_STRAY_BITMAP,
+        F_BROKEN_BY_ROAD,
+        F_BROKEN_BY_END,
+        F_CUT,
+        F_END_TAG,
+        F_COUNT,
+        F_COUNT_MAX,
+        F_FLAGS,
+        F_FOLLOWS_CLEAR
+    };
     int flush_every = (flushes > 0) ? num_events / (flushes + 1) : 0;
     int reset_every = (resets > 0) ? num_events / (resets + 1) : 0;
     start_chain();
@@ -1022,13 +1073,14 @@ module tb_tak_chain;
       bit up_bitmap = $urandom_range(0, 99) < bitmap_pct;
       int pick = $urandom_range(0, 99);
       // A flush drops the local words still waiting here, so flush runs keep this short
-      while (local_queue.size() > (flushes > 0 ? 60 : 400) || up_queue.size() > 400)
-        @(posedge clk);
+      while (local_queue.size() > (flushes > 0 ? 60 : 400) || up_queue.size() > 400) @(posedge clk);
       local_event(tag, roads, bitmap, 1, $urandom_range(0, 4) == 0);
       if (e + 2 >= num_events || pick >= fault_pct) begin
         up_frame(tag, up_roads, up_bitmap, F_GOOD);
       end else if (pick % 4 == 0) begin
-        case ($urandom_range(0, 2))
+        case ($urandom_range(
+            0, 2
+        ))
           0: ;
           1: begin
             up_frame(tag, up_roads, up_bitmap, F_GOOD);
@@ -1040,7 +1092,7 @@ module tb_tak_chain;
           end
         endcase
       end else begin
-        up_frame(tag, up_roads, up_bitmap, kinds[$urandom_range(0, kinds.size() - 1)]);
+        up_frame(tag, up_roads, up_bitmap, kinds[$urandom_range(0, kinds.size()-1)]);
       end
       if (flush_every > 0 && e % flush_every == flush_every / 2 && e > 0) begin
         settle($urandom_range(0, 200));
@@ -1322,7 +1374,8 @@ module tb_tak_chain;
     if (up_peak == 0) report("upstream queue peak not seen");
     run <= 0;
     settle(50);
-    if (dut_drops - count_base != 4) report($sformatf("%0d queued words dropped", dut_drops - count_base));
+    if (dut_drops - count_base != 4)
+      report($sformatf("%0d queued words dropped", dut_drops - count_base));
 
     // Events without the upstream enable pass as they are
     start_chain();
@@ -1362,7 +1415,7 @@ module tb_tak_chain;
     push_up(end_word(1, 0, 0, 0, 0, 0), 1);
     settle(2);
     rst_n <= 1;
-    run <= 0;
+    run   <= 0;
     @(posedge clk);
     @(posedge clk);
     settle(3);
@@ -1393,7 +1446,7 @@ module tb_tak_chain;
     up_frame(80, 1, 0, F_GOOD);
     quiesce();
     check_pairs = 1;
-    drive_stop = 1;
+    drive_stop  = 1;
     for (int e = 0; e < num_events; e++) begin
       local_event(8'd81 + 8'(e), 40, e % 2);
       up_frame(8'd81 + 8'(e), 40, (e / 2) % 2, F_GOOD);
@@ -1401,7 +1454,7 @@ module tb_tak_chain;
     settle(2);
     start_words = words_out;
     start_cycle = cycle;
-    drive_stop = 0;
+    drive_stop  = 0;
     drain();
     quiesce();
     begin
@@ -1440,17 +1493,18 @@ module tb_tak_chain;
     case (test)
       "random": random_run();
       "faults": faults_run();
-      "lost": lost_run();
-      "join": join_run();
-      "flush": flush_run();
-      "idle": idle_run();
-      "reset": reset_run();
-      "rate": rate_run();
-      default: $fatal(1, "unknown test %s", test);
+      "lost":   lost_run();
+      "join":   join_run();
+      "flush":  flush_run();
+      "idle":   idle_run();
+      "reset":  reset_run();
+      "rate":   rate_run();
+      default:  $fatal(1, "unknown test %s", test);
     endcase
 
     if (local_peak > local_depth || up_peak > up_depth) report("queue peak above the depth");
-    if (fault_expect.size() != 0) report($sformatf("%0d checked tags never seen", fault_expect.size()));
+    if (fault_expect.size() != 0)
+      report($sformatf("%0d checked tags never seen", fault_expect.size()));
     $display("%s: %0d frames matched, %0d flushed closes, %0d tags checked by hand", test,
              frames_matched, flushed_closes, explicit_checks);
     $display("faults seen: form %0d, tag %0d, timeout %0d, count %0d, lost %0d", fault_seen[0],
