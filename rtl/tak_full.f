@@ -18,6 +18,10 @@ rtl/tak_bank_pattern.v
 rtl/tak_bank_slice.v
 rtl/tak_bank_stage.v
 rtl/tak_chain.v
+rtl/tak_chain_merge.v
+rtl/tak_chain_out.v
+rtl/tak_chain_queue.v
+rtl/tak_chain_up.v
 rtl/tak_comb.v
 rtl/tak_comb_emit.v
 rtl/tak_comb_fetch.v
