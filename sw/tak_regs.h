@@ -159,7 +159,7 @@
 #define TAK_CHAIN_LEVEL_UP_SHIFT      16
 #define TAK_CHAIN_LEVEL_UP_MASK       0xFFFF0000u
 #define TAK_CHAIN_LOCAL_DEPTH         2048u
-#define TAK_CHAIN_UP_DEPTH            512u
+#define TAK_CHAIN_UP_DEPTH            2048u
 /* chain fault c is end-event word bit 24 + c and sticky flag 20 + c */
 #define TAK_CHAIN_FAULT_FORM          0
 #define TAK_CHAIN_FAULT_TAG           1
