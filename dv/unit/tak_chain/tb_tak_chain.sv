@@ -989,14 +989,17 @@ module tb_tak_chain;
     run_start <= 1'b0;
   endtask
 
-  task automatic do_flush();
+  // With late set, STATUS[2] follows the flush pulse a cycle later, so an upstream word can be
+  // accepted in the flush cycle
+  task automatic do_flush(bit late = 0);
     int waited = 0;
     @(posedge clk);
     dp_flush <= 1'b1;
-    flushing <= 1'b1;
+    flushing <= !late;
     local_queue.delete();
     @(posedge clk);
     dp_flush <= 1'b0;
+    flushing <= 1'b1;
     repeat ($urandom_range(1, 40)) @(posedge clk);
     hold_ready = 0;
     while (flush_busy) begin
@@ -1352,7 +1355,40 @@ module tb_tak_chain;
     expect_faults(53, 0);
     quiesce();
     if (!joined) report("not joined after a flush between frames");
+
+    // Upstream words accepted in the flush cycle itself
+    up_valid_pct = 100;
+    local_event(54, 2, 0);
+    up_frame(54, 12, 0, F_GOOD);
+    settle(6);
+    do_flush(1);
+    pulse_run_start();
+    local_event(55, 2, 0);
+    up_frame(55, 2, 0, F_GOOD);
+    expect_faults(55, 0);
+    quiesce();
     check_counts("flush run");
+  endtask
+
+  // m_mon held until the local queue is full, then released
+  task automatic full_run();
+    int waited = 0;
+    start_chain();
+    hold_ready = 1;
+    for (int e = 0; e < num_events; e++) begin
+      local_event(8'(e), 60, 1);
+      up_frame(8'(e), 10, 1, F_GOOD);
+    end
+    while (local_ready || local_peak < local_depth) begin
+      @(posedge clk);
+      if (++waited > 100000) $fatal(1, "local queue never full");
+    end
+    settle(100);
+    hold_ready = 0;
+    quiesce();
+    if (local_peak != local_depth || up_peak == 0)
+      report($sformatf("peaks %0d and %0d", local_peak, up_peak));
+    check_counts("full run");
   endtask
 
   // The upstream side idle: run clear, a stopped chip and events without the upstream enable
@@ -1499,6 +1535,7 @@ module tb_tak_chain;
       "idle":   idle_run();
       "reset":  reset_run();
       "rate":   rate_run();
+      "full":   full_run();
       default:  $fatal(1, "unknown test %s", test);
     endcase
 
