@@ -123,8 +123,24 @@ module tak_chain #(
 
   assign local_ready = rst_n && !local_full;
 
+  // A local word keeps local_up in its parity slot, and the parity is made again at the head.
+  // The queue is then 32 bits wide, so two words share a macro line and it takes half the macros.
+  function [32:0] unpack;
+    input [31:0] word;
+    begin
+      unpack = {word[`TAK_MON_PARITY], word[31:30], ^{word[31:30], word[28:0]}, word[28:0]};
+    end
+  endfunction
+
+  wire [31:0] local_packed = {local_data[31:30], local_up, local_data[28:0]};
+  wire unused_local_parity = local_data[`TAK_MON_PARITY];
+  wire [31:0] local_head_packed;
+  wire [31:0] local_next_packed;
+  assign local_head = unpack(local_head_packed);
+  assign local_next = unpack(local_next_packed);
+
   tak_chain_queue #(
-      .WIDTH  (33),
+      .WIDTH  (32),
       .DEPTH  (LOCAL_DEPTH),
       .ADDR_W (LOCAL_ADDR_W),
       .COUNT_W(LOCAL_COUNT_W)
@@ -133,16 +149,16 @@ module tak_chain #(
       .rst_n        (rst_n),
       .clear        (dp_flush),
       .push         (local_push),
-      .push_data    ({local_up, local_data}),
+      .push_data    (local_packed),
       .discard      (1'b0),
       .commit       (1'b1),
       .full         (local_full),
       .count        (local_count),
       .visible_empty(local_visible_empty),
       .head_valid   (local_head_valid),
-      .head_data    (local_head),
+      .head_data    (local_head_packed),
       .next_valid   (local_next_valid),
-      .next_data    (local_next),
+      .next_data    (local_next_packed),
       .pop_one      (local_pop_one),
       .pop_two      (local_pop_two)
   );
