@@ -278,7 +278,7 @@
 
 // Chain queues
 `define TAK_CHAIN_LOCAL_DEPTH 2048
-`define TAK_CHAIN_UP_DEPTH 512
+`define TAK_CHAIN_UP_DEPTH 2048
 
 // Load packet header (s_load, first beat)
 `define TAK_LH_TARGET 7:0
@@ -363,9 +363,14 @@
 `define TAK_STR_B 23:12
 `define TAK_STR_KIND 25:24
 `define TAK_STR_VALID 31
+`define TAK_STK_W 2
 `define TAK_STK_MISSING 2'd1
 `define TAK_STK_EXTRA 2'd2
 `define TAK_ST_RECORDS 16
+`define TAK_ST_RECORD_PTR_W ($clog2(`TAK_ST_RECORDS) + 1)
+`define TAK_ST_ERRORS_W 16
+// Counts of pattern addresses, up to the whole address space
+`define TAK_ST_COUNT_W (`TAK_ROAD_W + 1)
 `define TAK_CH_W 10
 `define TAK_CH_ID 3:0
 `define TAK_CH_UP 8
