@@ -257,8 +257,8 @@ module tak_csr #(
   assign run = run_reg;
   assign timeout = timeout_reg;
 
-  // High in the cycle a CTRL write that sets run takes effect, and the start of a run when run
-  // was clear before it
+  // Both pulse in the cycle a CTRL write that sets run takes effect, run_start only when run was
+  // clear before the write
   reg  run_set_reg;
   reg  run_start_reg;
   wire run_starting = write_ctrl && w_data_reg[`TAK_CTRL_RUN] && !run_reg;

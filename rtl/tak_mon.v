@@ -1,10 +1,10 @@
 `include "tak_defs.vh"
 
-// Monitor formatter. Each road from rw becomes a road word, followed by a bitmap word when the
-// event's bitmap enable is set, and the trailer becomes the end-event word. The words leave with
-// their parity on the local stream to the chain merge. Road and bitmap words need the monitor
-// enable, while the end-event word goes out when the monitor enable or a chain bit is set, so a
-// chained chip closes every event. A flush drops the held word, and the merge closes the port.
+// Monitor formatter. Each road from rw becomes a road word, with a bitmap word after it when the
+// event's bitmap enable is set, and the trailer becomes the end-event word, each with its parity,
+// on the local stream to the chain merge. Road and bitmap words need the monitor enable, but an
+// event with a chain bit set always sends its end-event word. A flush drops the held word,
+// because the merge closes the port frame.
 module tak_mon (
     input  wire                        clk,
     input  wire                        rst_n,

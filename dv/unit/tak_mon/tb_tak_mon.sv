@@ -73,7 +73,7 @@ module tb_tak_mon;
   longint first_out = -1;
   longint last_out = 0;
 
-  // Words as the monitor stream table gives them, parity in bit 29 and the upstream bit on top
+  // Expected words, parity in bit 29 and the upstream bit on top
   function automatic beat_t with_parity(bit up, logic [31:0] w);
     w[29] = ^w;
     return {up, w};
