@@ -41,6 +41,7 @@ module tak_selftest_fv (
   localparam BANK_PATTERNS = 16;
   localparam N = NUM_BANKS * BANK_PATTERNS;
   localparam DATA_W = `TAK_LAYERS * `TAK_SL_W;
+  localparam [`TAK_DESC_W-1:0] DESC_CTX = 1 << `TAK_D_CTX;
 
   integer l;
   integer p;
@@ -749,7 +750,7 @@ module tak_selftest_fv (
         sequencer_valid: assert (tree_valid == (issue_state != 2'd0 || build_reg == B_TRAILER));
         if (issue_state == S_HIT_ENGINE)
           sequencer_header: assert (tree_kind == `TAK_K_HDR && tree_lane_valid == 8'd0 &&
-                  tree_data == {{(DATA_W - 64) {1'b0}}, u_engine.descriptor ^ 64'h1_0000});
+                  tree_data == {{(DATA_W - `TAK_DESC_W) {1'b0}}, u_engine.descriptor ^ DESC_CTX});
         if (issue_state == S_TRAILER_ENGINE)
           sequencer_hit: assert (tree_kind == `TAK_K_DATA && tree_lane_valid == 8'hFF && tree_data == hit_expected);
         if (build_reg == B_TRAILER) sequencer_trailer: assert (tree_kind == `TAK_K_TRL);
