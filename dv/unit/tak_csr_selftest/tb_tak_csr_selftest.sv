@@ -547,8 +547,10 @@ module tb_tak_csr_selftest;
         case (beat_state)
           0: begin
             if (tree_kind != `TAK_K_HDR) fail("check does not begin with a header");
-            if (tree_data !== {192'd0, check_descriptor(expected_ctx)} || tree_lane_valid != 0)
-              fail($sformatf("header %h, expected context %0d", tree_data[63:0], expected_ctx));
+            if (tree_data !== {{(`TAK_LAYERS * `TAK_SL_W - `TAK_DESC_W) {1'b0}},
+                               check_descriptor(expected_ctx)} || tree_lane_valid != 0)
+              fail($sformatf("header %h, expected context %0d", tree_data[`TAK_DESC_W-1:0],
+                             expected_ctx));
             if (bank_q.size() >= 2) fail("third check while the bank holds two");
             if (checks_issued >= nonzero.size()) fail("more checks than non-zero words");
             expected_ctx = !expected_ctx;
