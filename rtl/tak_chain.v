@@ -79,16 +79,16 @@ module tak_chain #(
   wire up_idle;
   wire up_clear;
   wire up_push;
-  wire [36:0] up_push_data;
+  wire [31:0] up_push_data;
   wire up_discard;
   wire up_commit;
   wire up_full;
   wire [UP_COUNT_W-1:0] up_count;
   wire up_visible_empty;
   wire up_head_valid;
-  wire [36:0] up_head;
+  wire [31:0] up_head;
   wire up_next_valid;
-  wire [36:0] up_next;
+  wire [31:0] up_next;
   wire up_pop_one;
   wire up_pop_two;
   wire [1:0] merge_drops;
@@ -116,10 +116,11 @@ module tak_chain #(
   wire lost_close;
   wire up_missing;
   wire up_cut;
+  wire up_end_taken;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The local words of a flushed event are dropped with the queue
-  wire unused_local = ^{local_visible_empty, local_next[32], up_next[36:32]};
+  wire unused_local = ^{local_visible_empty, local_next[32]};
 
   assign local_ready = rst_n && !local_full;
 
@@ -190,7 +191,7 @@ module tak_chain #(
   );
 
   tak_chain_queue #(
-      .WIDTH  (37),
+      .WIDTH  (32),
       .DEPTH  (UP_DEPTH),
       .ADDR_W (UP_ADDR_W),
       .COUNT_W(UP_COUNT_W)
@@ -236,7 +237,7 @@ module tak_chain #(
       .up_head_valid   (up_head_valid),
       .up_head         (up_head),
       .up_next_valid   (up_next_valid),
-      .up_next_word    (up_next[31:0]),
+      .up_next         (up_next),
       .up_visible_empty(up_visible_empty),
       .up_pop_one      (up_pop_one),
       .up_pop_two      (up_pop_two),
@@ -262,7 +263,8 @@ module tak_chain #(
       .timeout_fire    (timeout_fire),
       .lost_close      (lost_close),
       .up_missing      (up_missing),
-      .up_cut          (up_cut)
+      .up_cut          (up_cut),
+      .up_end_taken    (up_end_taken)
   );
 
   tak_chain_out u_out (

@@ -5,7 +5,7 @@
 // take the local end-event word. Once both sides have ended t, the merged end-event word goes
 // out. A flush resets the merge and closes a merged frame that has sent a word.
 module tak_chain_merge #(
-    parameter LOCAL_COUNT_W = 12
+    parameter LOCAL_COUNT_W = $clog2(`TAK_CHAIN_LOCAL_DEPTH) + 1
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
@@ -27,9 +27,9 @@ module tak_chain_merge #(
     output wire                            local_pop_two,
     // Upstream queue
     input  wire                            up_head_valid,
-    input  wire [                    36:0] up_head,
+    input  wire [                    31:0] up_head,
     input  wire                            up_next_valid,
-    input  wire [                    31:0] up_next_word,
+    input  wire [                    31:0] up_next,
     input  wire                            up_visible_empty,
     output wire                            up_pop_one,
     output wire                            up_pop_two,
@@ -58,15 +58,16 @@ module tak_chain_merge #(
     output wire                            timeout_fire,
     output wire                            lost_close,
     output wire                            up_missing,
-    output wire                            up_cut
+    output wire                            up_cut,
+    output wire                            up_end_taken
 );
 
-  // Entry flags above the upstream word
-  localparam E_END = 32;
-  localparam E_FORM = 33;
-  localparam E_CUT = 34;
-  localparam E_GOOD = 35;
-  localparam E_MISMATCH = 36;
+  // Upstream entry flags, as tak_chain_up packs them
+  localparam E_FORM = 31;
+  localparam E_KIND = 30;
+  localparam E_CUT_END = 29;
+  localparam E_MISMATCH = 25;
+  localparam E_GOOD = 24;
 
   localparam [1:0] BOUNDARY = 2'd0;
   localparam [1:0] TAKE = 2'd1;
@@ -125,11 +126,19 @@ module tak_chain_merge #(
   wire local_end = enable && local_ours && local_is_end;
   wire local_packet = enable && local_ours && !local_is_end && (!local_two || local_next_valid);
 
-  // Upstream head
-  wire [31:0] up_word = up_head[31:0];
-  wire up_is_end = up_head[E_END];
+  // Upstream head, and packet words rebuilt with their kind and parity
+  function [31:0] unpack;
+    input [31:0] entry;
+    begin
+      unpack = {1'b0, entry[E_KIND], ^{entry[E_KIND], entry[28:0]}, entry[28:0]};
+    end
+  endfunction
+
+  wire [31:0] up_word = unpack(up_head);
+  wire [31:0] up_next_word = unpack(up_next);
+  wire up_is_end = up_head[E_KIND] && up_head[E_CUT_END];
   wire up_form = up_head[E_FORM];
-  wire up_cut_flag = up_head[E_CUT];
+  wire up_cut_flag = !up_head[E_KIND] && up_head[E_CUT_END];
   wire up_good = up_head[E_GOOD];
   wire up_mismatch = up_head[E_MISMATCH];
   wire up_two = !up_is_end && up_word[`TAK_MR_BITMAP_FOLLOWS];
@@ -151,7 +160,8 @@ module tak_chain_merge #(
   wire take_packet = head && !up_is_end && ((in_boundary && equal) || (in_take && !up_cut_flag));
   wire drop_packet = head && !up_is_end && ((in_boundary && behind) || (in_drop && !up_cut_flag));
   wire take_end = head && up_is_end && (in_take || (in_boundary && up_good && equal));
-  wire drop_end = head && up_is_end && (in_drop || (in_boundary && (!up_good || behind)));
+  wire drop_end = head && up_is_end && (in_drop || (in_boundary && up_good && behind));
+  wire tagless_end = head && up_is_end && in_boundary && !up_good;
   wire missing = head && in_boundary && up_has_tag && ahead;
   wire behind_start = head && in_boundary && up_has_tag && behind;
   wire end_fields = take_end && up_good && !up_mismatch;
@@ -169,9 +179,10 @@ module tak_chain_merge #(
   wire grant_up = take_packet && out_room && (!local_packet || prefer_up_reg);
   wire grant_local = local_packet && out_room && !grant_up;
 
-  wire up_drop = drop_packet || drop_end;
-  wire up_pop = grant_up || up_drop || take_end;
-  wire up_ends = (cut_here && in_take) || take_end || missing || fire || lost_now;
+  // A bad end word is never forwarded, so it is counted as dropped even where it ends t
+  wire up_drop = drop_packet || drop_end || tagless_end || (take_end && !up_good);
+  wire up_pop = grant_up || drop_packet || drop_end || take_end || tagless_end;
+  wire up_ends = (cut_here && in_take) || take_end || tagless_end || missing || fire || lost_now;
 
   // Faults found this cycle
   wire [ROADS_W-1:0] up_count = up_word[`TAK_ME_ROADS];
@@ -362,5 +373,6 @@ module tak_chain_merge #(
   assign lost_close = found_lost;
   assign up_missing = missing;
   assign up_cut = cut_here && in_take;
+  assign up_end_taken = take_end || tagless_end;
 
 endmodule

@@ -1,11 +1,13 @@
+`include "tak_defs.vh"
+
 // Chain queue: one-read one-write RAM with a four-word prefetch whose first two words are shown.
 // Words written without commit stay invisible to the read side until a later commit, and a
 // discard drops them again, so the upstream side can write a road word before its bitmap word.
 module tak_chain_queue #(
-    parameter WIDTH   = 33,
-    parameter DEPTH   = 2048,
-    parameter ADDR_W  = 11,
-    parameter COUNT_W = 12
+    parameter WIDTH   = 32,
+    parameter DEPTH   = `TAK_CHAIN_LOCAL_DEPTH,
+    parameter ADDR_W  = $clog2(DEPTH),
+    parameter COUNT_W = ADDR_W + 1
 ) (
     input  wire               clk,
     input  wire               rst_n,

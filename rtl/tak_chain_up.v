@@ -2,10 +2,11 @@
 
 // Upstream write side. Every word accepted on s_chain is checked here, a road word with
 // bitmap-follows is written at once but committed only with its bitmap word, and a broken
-// packet is discarded again. The queue then holds whole items only, each with flags for the
-// form faults seen since the item before, a frame cut and the state of an end word.
+// packet is discarded again. The queue then holds whole items only, each packed into 32 bits
+// with flags for the form faults seen since the item before, a frame cut and the state of an
+// end word.
 module tak_chain_up #(
-    parameter COUNT_W = 10
+    parameter COUNT_W = $clog2(`TAK_CHAIN_UP_DEPTH) + 1
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -21,7 +22,7 @@ module tak_chain_up #(
     // Upstream queue
     output wire               queue_clear,
     output wire               push,
-    output wire [       36:0] push_data,
+    output wire [       31:0] push_data,
     output wire               discard,
     output wire               commit,
     input  wire               queue_full,
@@ -33,12 +34,19 @@ module tak_chain_up #(
     output wire               idle_drop
 );
 
-  // Entry flags above the word
-  localparam E_END = 32;
-  localparam E_FORM = 33;
-  localparam E_CUT = 34;
-  localparam E_GOOD = 35;
-  localparam E_MISMATCH = 36;
+  // Entries are packed into 32 bits so that the queue takes half the macros. A packet word
+  // always has bit 31 clear and even parity, so a road entry carries its flags there and the
+  // merge makes the parity again. An end entry keeps its flags in the chain fault bits, which the
+  // merge never reads from an upstream end word.
+  //
+  //   road    [31] form  [30] 0  [29] cut  [28:0] word
+  //   bitmap  [31] 0     [30] 1  [29] 0    [28:0] word
+  //   end     [31] form  [30] 1  [29] 1    [25] mismatch  [24] good  [23:0] word
+  localparam E_FORM = 31;
+  localparam E_KIND = 30;
+  localparam E_CUT_END = 29;
+  localparam E_MISMATCH = 25;
+  localparam E_GOOD = 24;
 
   localparam PENDING_W = COUNT_W + 2;
 
@@ -54,7 +62,9 @@ module tak_chain_up #(
   reg [1:0] drop_count_reg;
   reg idle_drop_reg;
 
-  assign s_chain_tready = rst_n && !flushing && !queue_full;
+  // A word is never taken in the flush cycle itself, so it cannot fall between the queue clear
+  // and the frame tail
+  assign s_chain_tready = rst_n && !flushing && !dp_flush && !queue_full;
   assign accept = s_chain_tvalid && s_chain_tready;
   assign queue_clear = dp_flush || up_idle;
 
@@ -66,8 +76,8 @@ module tak_chain_up #(
   wire follows = s_chain_tdata[`TAK_MR_BITMAP_FOLLOWS];
 
   wire idle_word = accept && up_idle;
-  wire lost_word = accept && !up_idle && (tail_reg || dp_flush);
-  wire checked = accept && !up_idle && !tail_reg && !dp_flush;
+  wire lost_word = accept && !up_idle && tail_reg;
+  wire checked = accept && !up_idle && !tail_reg;
 
   wire end_word = checked && s_chain_tlast;
   wire end_good = good && (kind == `TAK_MON_T_END);
@@ -79,17 +89,20 @@ module tak_chain_up #(
   wire cut = frame_reg && (word_tag != frame_tag_reg);
 
   // Queue writes
-  reg [36:0] entry;
+  reg [31:0] entry;
   always @(*) begin
-    entry = {5'd0, s_chain_tdata};
+    entry = s_chain_tdata;
     if (end_word) begin
-      entry[E_END] = 1'b1;
       entry[E_FORM] = form_reg || hold_reg || !end_good;
-      entry[E_GOOD] = end_good;
+      entry[E_KIND] = 1'b1;
+      entry[E_CUT_END] = 1'b1;
       entry[E_MISMATCH] = end_mismatch;
+      entry[E_GOOD] = end_good;
     end else if (road_word) begin
       entry[E_FORM] = form_reg;
-      entry[E_CUT]  = cut;
+      entry[E_CUT_END] = cut;
+    end else begin
+      entry[E_CUT_END] = 1'b0;
     end
   end
 
@@ -141,7 +154,7 @@ module tak_chain_up #(
         open_reg <= !s_chain_tlast;
       end
       if (dp_flush) begin
-        tail_reg <= accept ? !s_chain_tlast : open_reg;
+        tail_reg <= open_reg;
       end else if (accept && s_chain_tlast) begin
         tail_reg <= 1'b0;
       end

@@ -2,8 +2,8 @@
 `include "tak_defs.vh"
 
 module tak_chain_chk #(
-    parameter LOCAL_DEPTH = 2048,
-    parameter UP_DEPTH    = 512
+    parameter LOCAL_DEPTH = `TAK_CHAIN_LOCAL_DEPTH,
+    parameter UP_DEPTH    = `TAK_CHAIN_UP_DEPTH
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -17,6 +17,8 @@ module tak_chain_chk #(
     // Ports
     input logic                         local_valid,
     input logic                         local_ready,
+    input logic [                 31:0] s_chain_tdata,
+    input logic                         s_chain_tlast,
     input logic                         s_chain_tvalid,
     input logic                         s_chain_tready,
     input logic [                 31:0] m_mon_tdata,
@@ -41,16 +43,16 @@ module tak_chain_chk #(
     input logic                         up_idle,
     input logic                         up_clear,
     input logic                         up_push,
-    input logic [                 36:0] up_push_data,
+    input logic [                 31:0] up_push_data,
     input logic                         up_discard,
     input logic                         up_commit,
     input logic                         up_full,
     input logic [   $clog2(UP_DEPTH):0] up_count,
     input logic                         up_visible_empty,
     input logic                         up_head_valid,
-    input logic [                 36:0] up_head,
+    input logic [                 31:0] up_head,
     input logic                         up_next_valid,
-    input logic [                 36:0] up_next,
+    input logic [                 31:0] up_next,
     input logic                         up_pop_one,
     input logic                         up_pop_two,
     input logic [                  1:0] merge_drops,
@@ -69,7 +71,8 @@ module tak_chain_chk #(
     input logic                         timeout_fire,
     input logic                         lost_close,
     input logic                         up_missing,
-    input logic                         up_cut
+    input logic                         up_cut,
+    input logic                         up_end_taken
 );
 
   localparam LOCAL_W = $clog2(LOCAL_DEPTH);
@@ -133,8 +136,15 @@ module tak_chain_chk #(
   a_local_next :
   assert property (local_next_valid |-> local_next == local_shadow[local_rd+1'b1]);
 
-  // Upstream queue against a shadow with the same commit and discard
-  logic [36:0] up_shadow[UP_DEPTH];
+  // Upstream queue against a shadow with the same commit and discard. The shadow keeps each
+  // word as it came on s_chain beside its packed entry, so the forwarded words are checked
+  // against the port and not against the unpacking.
+  typedef struct packed {
+    logic last;
+    logic [31:0] word;
+    logic [31:0] entry;
+  } up_slot_t;
+  up_slot_t up_shadow[UP_DEPTH];
   logic [UP_W-1:0] up_wr, up_visible, up_rd;
   logic [UP_W-1:0] up_wr_addr;
   assign up_wr_addr = up_discard ? up_visible : up_wr;
@@ -144,18 +154,29 @@ module tak_chain_chk #(
       up_visible <= '0;
       up_rd <= '0;
     end else begin
-      if (up_push) up_shadow[up_wr_addr] <= up_push_data;
+      if (up_push) up_shadow[up_wr_addr] <= '{s_chain_tlast, s_chain_tdata, up_push_data};
       up_wr <= up_wr_addr + UP_W'(up_push);
       if (up_commit) up_visible <= up_wr_addr + UP_W'(up_push);
       up_rd <= up_rd + UP_W'(up_pop_one) + UP_W'(2 * up_pop_two);
     end
   end
   a_up_head :
-  assert property (up_head_valid |-> up_head == up_shadow[up_rd]);
+  assert property (up_head_valid |-> up_head == up_shadow[up_rd].entry);
   a_up_next :
-  assert property (up_next_valid |-> up_next == up_shadow[up_rd+1'b1]);
+  assert property (up_next_valid |-> up_next == up_shadow[up_rd+1'b1].entry);
   a_up_overflow :
   assert property (up_push |-> !up_full);
+  a_up_push_accepted :
+  assert property (up_push |-> up_accept);
+  a_up_packet_good :
+  assert property (up_push && !s_chain_tlast |-> !(^s_chain_tdata) && !s_chain_tdata[31]);
+
+  up_slot_t up_head_slot, up_next_slot;
+  logic up_head_good_end;
+  assign up_head_slot = up_shadow[up_rd];
+  assign up_next_slot = up_shadow[up_rd+1'b1];
+  assign up_head_good_end = up_head_slot.last && !(^up_head_slot.word) &&
+      up_head_slot.word[31:30] == `TAK_MON_T_END;
 
   // Forwarded words are the queue heads that are popped, whole packets only
   logic out_local, out_up, out_pair;
@@ -167,8 +188,8 @@ module tak_chain_chk #(
                    (out_push_two ? local_pop_two && out_word_1[31:0] == local_next[31:0] &&
                     !out_word_1[33] : local_pop_one));
   a_forward_up :
-  assert property (out_up |-> out_word_0[31:0] == up_head[31:0] && !up_head[32] &&
-                   (out_push_two ? up_pop_two && out_word_1[31:0] == up_next[31:0] &&
+  assert property (out_up |-> out_word_0[31:0] == up_head_slot.word && !up_head_slot.last &&
+                   (out_push_two ? up_pop_two && out_word_1[31:0] == up_next_slot.word &&
                     out_word_1[33] : up_pop_one));
   a_forward_pair :
   assert property (out_push && !out_word_0[32] |-> out_push_two == out_pair);
@@ -176,7 +197,7 @@ module tak_chain_chk #(
   assert property (out_push_two |-> out_word_1[31:30] == `TAK_MON_T_BITMAP &&
                    out_word_1[`TAK_MB_TAG] == out_word_0[`TAK_MR_TAG]);
 
-  // Every pop is forwarded, counted as dropped or an end word taken
+  // Every pop is forwarded, counted as dropped or a good end word that ends the upstream side
   logic local_popped, up_popped;
   logic [1:0] up_pop_words;
   assign local_popped = local_pop_one || local_pop_two;
@@ -185,11 +206,12 @@ module tak_chain_chk #(
   a_local_use :
   assert property (local_popped |-> out_local || local_head[31:30] == `TAK_MON_T_END);
   a_up_use :
-  assert property (up_popped && !out_up |-> merge_drops == up_pop_words || up_head[32]);
+  assert property (up_popped && !out_up |->
+                   (merge_drops == up_pop_words) != (up_end_taken && up_head_good_end));
   a_up_drop :
   assert property (merge_drops != 2'd0 |-> up_popped && !out_up && merge_drops == up_pop_words);
   a_up_end_taken :
-  assert property (up_popped && !out_up && merge_drops == 2'd0 |=> up_done);
+  assert property (up_end_taken |-> up_popped && up_head_slot.last ##1 up_done);
 
   // The merged end-event word waits for both sides of its event
   a_end_both :
@@ -201,8 +223,7 @@ module tak_chain_chk #(
   assert property (end_push && !event_up |-> out_word_0[28:23] == '0);
   a_up_done_reason :
   assert property (!up_done && event_open ##1 up_done && event_open |-> $past(
-      up_cut || up_missing || timeout_fire || lost_close ||
-                         (up_popped && !out_up && merge_drops == 2'd0)
+      up_cut || up_missing || timeout_fire || lost_close || up_end_taken
   ));
   a_timeout_wait :
   assert property (timeout_fire |-> local_done && up_visible_empty && !lost && !up_accept);
@@ -211,7 +232,7 @@ module tak_chain_chk #(
   a_close_flush :
   assert property (close_push |-> flush_busy && out_word_0[`TAK_ME_FLUSHED]);
   a_flush_ready :
-  assert property (flushing |-> !s_chain_tready);
+  assert property (flushing || dp_flush |-> !s_chain_tready);
   a_idle_drop :
   assert property (idle_drop |-> $past(up_idle && up_accept));
 
@@ -300,6 +321,8 @@ module tak_chain_chk #(
   cover property (up_missing);
   c_cut :
   cover property (up_cut);
+  c_bad_end_taken :
+  cover property (up_end_taken && !up_head_good_end);
   c_flush_close :
   cover property (close_push);
   c_flush_held :

@@ -411,10 +411,12 @@ module tb_tak_chain;
           take_forms(forms);
           void'(items.pop_front());
         end else if (item.kind == E_END && !item.good) begin
+          // A bad end word of a frame without packets has no tag, so it ends t
           take_forms(forms);
           void'(items.pop_front());
           fault(`TAK_CF_FORM);
           ref_drops++;
+          ref_up_done = 1;
         end else begin
           int rel = relation(item.tag, tag);
           if (rel == 0) begin
@@ -456,6 +458,7 @@ module tb_tak_chain;
           ref_joined = 1;
         end else begin
           take_end(item);
+          if (!item.good) ref_drops++;
           ref_joined = 1;
           ref_mode   = BOUNDARY;
         end
@@ -756,12 +759,12 @@ module tb_tak_chain;
 
       // Upstream words, with the idle state as it was in this cycle
       if (!dp_flush && ref_up_idle()) ref_clear_items(1);
+      if (up_accept && dp_flush) report("s_chain word accepted in the flush cycle");
       if (up_accept) begin
         if (ref_up_idle()) ref_idle_drops++;
-        else if (ref_tail || dp_flush) ref_drops++;
+        else if (ref_tail) ref_drops++;
         else ref_upstream_word(s_chain_tdata, s_chain_tlast);
-        if (dp_flush) ref_tail = !s_chain_tlast;
-        else if (s_chain_tlast) ref_tail = 0;
+        if (s_chain_tlast) ref_tail = 0;
         ref_open = !s_chain_tlast;
       end
 
@@ -871,6 +874,7 @@ module tb_tak_chain;
     F_ROAD_PARITY,
     F_BITMAP_PARITY,
     F_END_PARITY,
+    F_END_BAD_KIND,
     F_FOLLOWS_FLIP,
     F_BAD_KIND,
     F_END_KIND,
@@ -891,8 +895,10 @@ module tb_tak_chain;
     int spot = (roads > 0) ? $urandom_range(0, roads - 1) : 0;
     int count = roads;
     bit flags = (kind == F_FLAGS);
+    // Without packets, an end word of another tag would be a frame far ahead
     if (roads == 0 && kind inside {F_ROAD_PARITY, F_BITMAP_PARITY, F_FOLLOWS_FLIP,
-                                   F_BROKEN_BY_ROAD, F_BROKEN_BY_END, F_FOLLOWS_CLEAR, F_CUT})
+                                   F_BROKEN_BY_ROAD, F_BROKEN_BY_END, F_FOLLOWS_CLEAR, F_CUT,
+                                   F_END_TAG})
       kind = F_BAD_KIND;
     for (int i = 0; i < roads; i++) begin
       logic [31:0] road = road_word(tag, 12'($urandom), 4'd1, bitmap);
@@ -939,6 +945,7 @@ module tb_tak_chain;
           0
       );
       if (kind == F_END_PARITY) last[1] = !last[1];
+      if (kind == F_END_BAD_KIND) last = with_parity(last | 32'hC000_0000);
       push_up(last, 1);
     end
   endfunction
@@ -989,8 +996,8 @@ module tb_tak_chain;
     run_start <= 1'b0;
   endtask
 
-  // With late set, STATUS[2] follows the flush pulse a cycle later, so an upstream word can be
-  // accepted in the flush cycle
+  // With late set, STATUS[2] follows the flush pulse a cycle later, so only the pulse itself
+  // keeps an upstream word out in the flush cycle
   task automatic do_flush(bit late = 0);
     int waited = 0;
     @(posedge clk);
@@ -1052,6 +1059,7 @@ module tb_tak_chain;
         F_ROAD_PARITY,
         F_BITMAP_PARITY,
         F_END_PARITY,
+        F_END_BAD_KIND,
         F_FOLLOWS_FLIP,
         F_BAD_KIND,
         F_END_KIND,
@@ -1197,6 +1205,25 @@ module tb_tak_chain;
     up_frame(19, 0, 0, F_GOOD);
     expect_faults(19, 0);
     quiesce();
+
+    // Bad end words of frames without packets end the event being merged, and the next event
+    // merges as usual
+    local_event(20, 2, 0);
+    up_frame(20, 0, 0, F_END_PARITY);
+    expect_faults(20, form);
+    local_event(21, 1, 1);
+    up_frame(21, 2, 1, F_GOOD);
+    expect_faults(21, 0);
+    local_event(22, 1, 0);
+    up_frame(22, 0, 0, F_END_BAD_KIND);
+    expect_faults(22, form);
+    local_event(23, 1, 0);
+    up_frame(23, 2, 1, F_END_BAD_KIND);
+    expect_faults(23, form);
+    local_event(24, 1, 0);
+    up_frame(24, 1, 0, F_GOOD);
+    expect_faults(24, 0);
+    quiesce();
     check_counts("fault kinds");
   endtask
 
@@ -1261,6 +1288,7 @@ module tb_tak_chain;
     expect_faults(26, lost_fault);
     expect_faults(27, 0);
     quiesce();
+    if (lost) report("still lost after a frame ahead of the local tag");
 
     // Words that keep arriving restart the counter, so no timeout
     local_event(28, 1, 0);
@@ -1273,6 +1301,30 @@ module tb_tak_chain;
     up_frame(28, 1, 0, F_GOOD);
     expect_faults(28, tag_fault);
     quiesce();
+
+    // A bad end word without packets while lost ends its event with a form fault and leaves
+    // the mark set, since it has no tag
+    local_event(29, 1, 0);
+    expect_faults(29, timeout_fault);
+    drain();
+    settle(600);
+    up_frame(29, 0, 0, F_END_PARITY);
+    drain();
+    settle(40);
+    local_event(30, 1, 0);
+    expect_faults(30, bit_of(`TAK_CF_FORM));
+    quiesce();
+    if (!lost) report("lost mark cleared by a bad end word");
+    local_event(31, 1, 0);
+    expect_faults(31, lost_fault);
+    quiesce();
+    up_frame(32, 1, 0, F_GOOD);
+    drain();
+    settle(40);
+    local_event(32, 1, 0);
+    expect_faults(32, 0);
+    quiesce();
+    if (lost) report("still lost after a frame of the local tag");
     check_counts("lost run");
   endtask
 
@@ -1356,7 +1408,7 @@ module tb_tak_chain;
     quiesce();
     if (!joined) report("not joined after a flush between frames");
 
-    // Upstream words accepted in the flush cycle itself
+    // Upstream words offered in the flush cycle itself
     up_valid_pct = 100;
     local_event(54, 2, 0);
     up_frame(54, 12, 0, F_GOOD);
