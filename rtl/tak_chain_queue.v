@@ -3,6 +3,7 @@
 // Chain queue: one-read one-write RAM with a four-word prefetch whose first two words are shown.
 // Words written without commit stay invisible to the read side until a later commit, and a
 // discard drops them again, so the upstream side can write a road word before its bitmap word.
+// At most one word may wait for its commit.
 module tak_chain_queue #(
     parameter WIDTH   = 32,
     parameter DEPTH   = `TAK_CHAIN_LOCAL_DEPTH,
@@ -31,9 +32,10 @@ module tak_chain_queue #(
 
   localparam PREFETCH_DEPTH = 4;
 
-  // The pointers wrap at 2^ADDR_W, so any other depth names a module that does not exist
+  // The pointers wrap at 2^ADDR_W and a RAM line holds two words, so any other depth names a
+  // module that does not exist
   generate
-    if (DEPTH != (1 << ADDR_W) || DEPTH >= (1 << COUNT_W)) begin : g_depth_check
+    if (DEPTH < 4 || DEPTH != (1 << ADDR_W) || DEPTH >= (1 << COUNT_W)) begin : g_depth_check
       tak_chain_queue_depth_must_be_a_power_of_two u_depth_check ();
     end
   endgenerate
@@ -45,12 +47,14 @@ module tak_chain_queue #(
   reg [COUNT_W-1:0] pending_reg;
   reg [COUNT_W-1:0] ram_count_reg;
   reg inflight_reg;
+  reg [WIDTH-1:0] even_word_reg;
+  reg rd_odd_reg;
 
   reg [WIDTH-1:0] prefetch_reg[0:PREFETCH_DEPTH-1];
   reg [1:0] prefetch_rd_reg;
   reg [2:0] prefetch_count_reg;
 
-  wire [WIDTH-1:0] ram_rd_data;
+  wire [2*WIDTH-1:0] ram_rd_line;
 
   // Write side
   wire [ADDR_W-1:0] wr_addr = discard ? visible_ptr_reg : wr_ptr_reg;
@@ -93,18 +97,35 @@ module tak_chain_queue #(
     end
   end
 
+  // Two words per RAM line, always written whole. The wrapper would fold a narrow array the same
+  // way but pick the word through the write mask, one net of WIDTH loads per macro, which
+  // synthesis leaves unbuffered and which missed the clock by over 10 ns at 2,048 words. Instead
+  // we hold the even word of the line and write it again beside the odd word. The held word is
+  // still right after a discard because only one word can be pending.
+  always @(posedge clk) begin
+    if (push && !wr_addr[0]) begin
+      even_word_reg <= push_data;
+    end
+    if (rd_issue) begin
+      rd_odd_reg <= rd_ptr_reg[0];
+    end
+  end
+
+  wire [2*WIDTH-1:0] wr_line = {push_data, wr_addr[0] ? even_word_reg : push_data};
+  wire [WIDTH-1:0] ram_rd_data = rd_odd_reg ? ram_rd_line[2*WIDTH-1:WIDTH] : ram_rd_line[WIDTH-1:0];
+
   tak_ram_1r1w #(
-      .WIDTH (WIDTH),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+      .WIDTH (2 * WIDTH),
+      .DEPTH (DEPTH / 2),
+      .ADDR_W(ADDR_W - 1)
   ) u_ram (
       .clk    (clk),
       .wr_en  (push && !clear),
-      .wr_addr(wr_addr),
-      .wr_data(push_data),
+      .wr_addr(wr_addr[ADDR_W-1:1]),
+      .wr_data(wr_line),
       .rd_en  (rd_issue),
-      .rd_addr(rd_ptr_reg),
-      .rd_data(ram_rd_data)
+      .rd_addr(rd_ptr_reg[ADDR_W-1:1]),
+      .rd_data(ram_rd_line)
   );
 
   // Prefetch

@@ -166,6 +166,8 @@ module tak_chain_chk #(
   assert property (up_next_valid |-> up_next == up_shadow[up_rd+1'b1].entry);
   a_up_overflow :
   assert property (up_push |-> !up_full);
+  a_up_one_pending :
+  assert property (UP_W'(up_wr - up_visible) <= 1);
   a_up_push_accepted :
   assert property (up_push |-> up_accept);
   a_up_packet_good :
