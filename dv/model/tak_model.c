@@ -197,8 +197,9 @@ typedef struct {
   int drained;
 } selftest_state;
 
-/* Tables are written only by load packets and upsets, so every model instance shares them */
-static struct {
+/* Tables are written only by load packets and upsets, so every model instance of a chip shares
+   them */
+typedef struct {
   /* The bank matches with pattern and enabled, rw and comb read the copy. A load writes both, and
      only an injected upset makes them differ. */
   uint32_t pattern[PATTERNS][LAYERS];
@@ -207,7 +208,7 @@ static struct {
   uint64_t module_entry[LAYERS][MODULES];
   uint8_t sector_table[PATTERNS];
   uint64_t constants[SECTORS][24];
-} tables;
+} table_set;
 
 typedef struct {
   int num_banks, bank_patterns;
@@ -260,9 +261,26 @@ typedef struct {
   int kept_tags;
 } model_state;
 
-static model_state m;
+#define INSTANCES 4
+#define CHIPS 4
 
-static int resolve_external;
+/* Each chip of a chain keeps its own tables and instances */
+typedef struct {
+  table_set tables;
+  model_state state;
+  model_state spare[INSTANCES - 1];
+  int spares;
+  int fork_at_run;
+  int forks_refused;
+  int merges;
+  int resolve_external;
+  int initialised;
+} chip_state;
+
+static chip_state chips[CHIPS];
+static chip_state *chip = &chips[0];
+static model_state *m = &chips[0].state;
+static table_set *tables = &chips[0].tables;
 
 static road roads[PATTERNS];
 static track *tracks;
@@ -325,8 +343,8 @@ static int layer_matches(uint32_t word, uint16_t ss, int dcw)
 
 static int pattern_hole(uint32_t address)
 {
-  return address >= (uint32_t)(m.num_banks * 512) ||
-         (address % 512) >= (uint32_t)m.bank_patterns;
+  return address >= (uint32_t)(m->num_banks * 512) ||
+         (address % 512) >= (uint32_t)m->bank_patterns;
 }
 
 /* Outputs */
@@ -336,7 +354,7 @@ static void emit_mon(uint32_t word, int last)
   mon_entry entry;
   entry.word = word;
   entry.last = last;
-  QUEUE_PUSH(&m.mon, mon_entry, entry);
+  QUEUE_PUSH(&m->mon, mon_entry, entry);
 }
 
 static void emit_track(const track *t, int gen)
@@ -346,7 +364,7 @@ static void emit_track(const track *t, int gen)
   memcpy(entry.word, t->word, sizeof entry.word);
   entry.tag = (int)((t->word[7] >> 2) & 0xFF);
   entry.gen = gen;
-  QUEUE_PUSH(&m.tracks, track_entry, entry);
+  QUEUE_PUSH(&m->tracks, track_entry, entry);
 }
 
 static void emit_end(int tag, int gen, uint32_t flags, const uint32_t counts[8])
@@ -370,7 +388,7 @@ static void emit_end(int tag, int gen, uint32_t flags, const uint32_t counts[8])
   set_bits(entry.word, 159, 16, counts[6]);
   set_bits(entry.word, 175, 16, counts[7]);
   set_bits(entry.word, 255, 1, 1);
-  QUEUE_PUSH(&m.tracks, track_entry, entry);
+  QUEUE_PUSH(&m->tracks, track_entry, entry);
 }
 
 /* Event processing after the ingress */
@@ -404,7 +422,7 @@ static void process_event(const event_state *ev)
   for (l = 0; l < LAYERS; l++) {
     stored_count[l] = 0;
     for (i = 0; i < ev->kept_count[l]; i++) {
-      uint64_t entry = tables.module_entry[l][ev->kept[l][i].module];
+      uint64_t entry = tables->module_entry[l][ev->kept[l][i].module];
       int32_t origin = (int16_t)(entry & 0xFFFF);
       int shift = (int)((entry >> 16) & 0xF);
       uint32_t base = (uint32_t)((entry >> 20) & 0xFFFF);
@@ -432,13 +450,13 @@ static void process_event(const event_state *ev)
   /* fired patterns in ascending address */
   for (address = 0; address < PATTERNS; address++) {
     unsigned bitmap = 0;
-    if (!tables.enabled[address])
+    if (!tables->enabled[address])
       continue;
     for (l = 0; l < LAYERS; l++) {
       if (!(active & BIT(l)))
         continue;
       for (i = 0; i < stored_count[l]; i++)
-        if (layer_matches(tables.pattern[address][l], stored[l][i].ss, dcw[l])) {
+        if (layer_matches(tables->pattern[address][l], stored[l][i].ss, dcw[l])) {
           bitmap |= BIT(l);
           break;
         }
@@ -459,7 +477,7 @@ static void process_event(const event_state *ev)
       if (j == i || (bi & ~bj))
         continue;
       for (l = 0; l < LAYERS && subset; l++)
-        if ((bi & BIT(l)) && tables.copy[roads[i].road][l] != tables.copy[roads[j].road][l])
+        if ((bi & BIT(l)) && tables->copy[roads[i].road][l] != tables->copy[roads[j].road][l])
           subset = 0;
       if (subset && (bi != bj || j < i)) {
         roads[i].dropped = 1;
@@ -503,7 +521,7 @@ static void process_event(const event_state *ev)
       unfit++;
       continue;
     }
-    sector = tables.sector_table[roads[i].road];
+    sector = tables->sector_table[roads[i].road];
 
     /* hit fetch, newest first, with the per-road limits */
     {
@@ -513,7 +531,7 @@ static void process_event(const event_state *ev)
         if (!(bitmap & BIT(l)))
           continue;
         for (k = stored_count[l] - 1; k >= 0; k--)
-          if (layer_matches(tables.copy[roads[i].road][l], stored[l][k].ss, dcw[l])) {
+          if (layer_matches(tables->copy[roads[i].road][l], stored[l][k].ss, dcw[l])) {
             if (n[l] == ROAD_LAYER_HITS) {
               road_flags |= BIT(F_ROAD_HITS);
               break;
@@ -568,7 +586,7 @@ static void process_event(const event_state *ev)
         rest /= n[l];
         x[l] = stored[l][hit_list[l][digit[l]]].coord;
       }
-      tak_fit_ref(tables.constants[sector], x, bitmap, majority, missing, &fit);
+      tak_fit_ref(tables->constants[sector], x, bitmap, majority, missing, &fit);
 
       memset(t, 0, sizeof *t);
       t->bitmap = bitmap;
@@ -636,21 +654,21 @@ static void process_event(const event_state *ev)
 
 static int commit_eligible(int index)
 {
-  return !m.waiting[index].by_tag || m.waiting[index].tag == m.expected_tag;
+  return !m->waiting[index].by_tag || m->waiting[index].tag == m->expected_tag;
 }
 
 static void apply_commit(int index)
 {
   int i;
-  m.active = m.waiting[index].mode;
-  if (index == m.waiting_count - 1) {
-    m.last_commit_taken = 1;
-    m.last_commit_taken_tag = m.expected_tag;
+  m->active = m->waiting[index].mode;
+  if (index == m->waiting_count - 1) {
+    m->last_commit_taken = 1;
+    m->last_commit_taken_tag = m->expected_tag;
   }
-  for (i = index + 1; i < m.waiting_count; i++)
-    m.waiting[i - index - 1] = m.waiting[i];
-  m.waiting_count -= index + 1;
-  m.pending_valid = m.waiting_count > 0;
+  for (i = index + 1; i < m->waiting_count; i++)
+    m->waiting[i - index - 1] = m->waiting[i];
+  m->waiting_count -= index + 1;
+  m->pending_valid = m->waiting_count > 0;
 }
 
 /* Mode set of the event about to start. Returns 0 while the event waits for a decision. */
@@ -658,48 +676,48 @@ static int take_commit(void)
 {
   int i, eligible = 0;
 
-  for (i = 0; i < m.waiting_count; i++)
+  for (i = 0; i < m->waiting_count; i++)
     if (commit_eligible(i))
       eligible = 1;
-  if (!eligible && resolve_external < 2)
+  if (!eligible && chip->resolve_external < 2)
     return 1;
 
   /* Alone, the newest commit applies as soon as the event can start */
-  if (resolve_external == 0) {
-    if (commit_eligible(m.waiting_count - 1))
-      apply_commit(m.waiting_count - 1);
+  if (chip->resolve_external == 0) {
+    if (commit_eligible(m->waiting_count - 1))
+      apply_commit(m->waiting_count - 1);
     return 1;
   }
 
-  if (m.decision == -2) {
-    m.blocked = 1;
-    m.blocked_tag = m.expected_tag;
+  if (m->decision == -2) {
+    m->blocked = 1;
+    m->blocked_tag = m->expected_tag;
     return 0;
   }
-  if (m.decision >= 0)
-    apply_commit(m.decision);
-  m.decision = -2;
-  m.blocked = 0;
+  if (m->decision >= 0)
+    apply_commit(m->decision);
+  m->decision = -2;
+  m->blocked = 0;
   return 1;
 }
 
 static int try_start(void)
 {
-  unsigned active = active_layers(m.active.mode0);
+  unsigned active = active_layers(m->active.mode0);
   int l, tag = -1;
-  event_state *ev = &m.event;
+  event_state *ev = &m->event;
 
   for (l = 0; l < LAYERS; l++)
-    if ((active & BIT(l)) && QUEUE_COUNT(&m.layer[l].fifo) > 0) {
-      layer_state *ls = &m.layer[l];
+    if ((active & BIT(l)) && QUEUE_COUNT(&m->layer[l].fifo) > 0) {
+      layer_state *ls = &m->layer[l];
       tag = ls->fifo.items[ls->fifo.head].tag;
       break;
     }
   if (tag < 0)
     return 0;
-  if (!m.expected_valid) {
-    m.expected_valid = 1;
-    m.expected_tag = tag;
+  if (!m->expected_valid) {
+    m->expected_valid = 1;
+    m->expected_tag = tag;
   }
 
   if (!take_commit())
@@ -707,16 +725,16 @@ static int try_start(void)
 
   memset(ev, 0, sizeof *ev);
   ev->started = 1;
-  ev->tag = m.expected_tag;
-  ev->mode = m.active;
-  ev->active = active_layers(m.active.mode0);
-  if (m.join_drops) {
+  ev->tag = m->expected_tag;
+  ev->mode = m->active;
+  ev->active = active_layers(m->active.mode0);
+  if (m->join_drops) {
     ev->flags |= BIT(F_JOIN_DROP);
-    ev->dropped += m.join_drops;
-    m.join_drops = 0;
+    ev->dropped += m->join_drops;
+    m->join_drops = 0;
   }
-  ev->dropped += m.late_drops;
-  m.late_drops = 0;
+  ev->dropped += m->late_drops;
+  m->late_drops = 0;
   return 1;
 }
 
@@ -760,9 +778,9 @@ static void drop_idle_leftovers(void)
 {
   int l;
   for (l = 0; l < LAYERS; l++) {
-    layer_state *ls = &m.layer[l];
+    layer_state *ls = &m->layer[l];
     while (QUEUE_COUNT(&ls->fifo) > 0 &&
-           drop_leftover(ls, &ls->fifo.items[ls->fifo.head], &m.late_drops))
+           drop_leftover(ls, &ls->fifo.items[ls->fifo.head], &m->late_drops))
       ;
   }
 }
@@ -770,8 +788,8 @@ static void drop_idle_leftovers(void)
 static int cut_find(int layer, int tag)
 {
   int i;
-  for (i = 0; i < m.cut_count; i++)
-    if (m.cuts[i].layer == layer && m.cuts[i].tag == tag)
+  for (i = 0; i < m->cut_count; i++)
+    if (m->cuts[i].layer == layer && m->cuts[i].tag == tag)
       return i;
   return -1;
 }
@@ -779,25 +797,25 @@ static int cut_find(int layer, int tag)
 static void cut_remove(int index)
 {
   int i;
-  for (i = index + 1; i < m.cut_count; i++)
-    m.cuts[i - 1] = m.cuts[i];
-  m.cut_count--;
+  for (i = index + 1; i < m->cut_count; i++)
+    m->cuts[i - 1] = m->cuts[i];
+  m->cut_count--;
 }
 
 static void close_layer(int l)
 {
-  event_state *ev = &m.event;
+  event_state *ev = &m->event;
   ev->finished |= BIT(l);
   ev->flags |= BIT(F_TIMEOUT);
-  m.layer[l].late = 1;
-  m.layer[l].late_tag = ev->tag;
-  m.layer[l].quiet_count = 0;
+  m->layer[l].late = 1;
+  m->layer[l].late_tag = ev->tag;
+  m->layer[l].quiet_count = 0;
 }
 
 static void consume_active(int l)
 {
-  event_state *ev = &m.event;
-  layer_state *ls = &m.layer[l];
+  event_state *ev = &m->event;
+  layer_state *ls = &m->layer[l];
   int hit_cap = (int)((ev->mode.mode1 >> 16) & 0x1FF);
 
   if (hit_cap > HITS_PER_LAYER)
@@ -809,7 +827,7 @@ static void consume_active(int l)
 
     if (ev->finished & BIT(l))
       break;
-    if (cut >= 0 && ev->popped[l] >= m.cuts[cut].words) {
+    if (cut >= 0 && ev->popped[l] >= m->cuts[cut].words) {
       cut_remove(cut);
       close_layer(l);
       break;
@@ -860,8 +878,8 @@ static void consume_active(int l)
 
 static void consume_inactive(int l)
 {
-  event_state *ev = &m.event;
-  layer_state *ls = &m.layer[l];
+  event_state *ev = &m->event;
+  layer_state *ls = &m->layer[l];
 
   while (QUEUE_COUNT(&ls->fifo) > 0) {
     in_word w = ls->fifo.items[ls->fifo.head];
@@ -884,31 +902,31 @@ static void advance(void)
 {
   for (;;) {
     int l;
-    if (!m.event.started) {
+    if (!m->event.started) {
       drop_idle_leftovers();
       if (!try_start())
         return;
     }
     for (l = 0; l < LAYERS; l++) {
-      if (m.event.active & BIT(l))
+      if (m->event.active & BIT(l))
         consume_active(l);
       else
         consume_inactive(l);
     }
-    if ((m.event.finished & m.event.active) != m.event.active)
+    if ((m->event.finished & m->event.active) != m->event.active)
       return;
     for (l = 0; l < LAYERS; l++)
-      if (!(m.event.active & BIT(l)) && !(m.event.inactive_done & BIT(l))) {
-        layer_state *ls = &m.layer[l];
-        if (ls->quiet_count > 0 && m.event.tag == ((ls->quiet_newest + 1) & 0xFF))
+      if (!(m->event.active & BIT(l)) && !(m->event.inactive_done & BIT(l))) {
+        layer_state *ls = &m->layer[l];
+        if (ls->quiet_count > 0 && m->event.tag == ((ls->quiet_newest + 1) & 0xFF))
           ls->quiet_count = ls->quiet_count < 127 ? ls->quiet_count + 1 : 127;
         else
           ls->quiet_count = 1;
-        ls->quiet_newest = m.event.tag;
+        ls->quiet_newest = m->event.tag;
       }
-    m.event.started = 0;
-    m.expected_tag = (m.expected_tag + 1) & 0xFF;
-    process_event(&m.event);
+    m->event.started = 0;
+    m->expected_tag = (m->expected_tag + 1) & 0xFF;
+    process_event(&m->event);
   }
 }
 
@@ -916,10 +934,10 @@ static void advance(void)
 static int stop_drained(void)
 {
   int l;
-  if (m.event.started)
+  if (m->event.started)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    if (m.layer[l].push || QUEUE_COUNT(&m.layer[l].fifo) > 0)
+    if (m->layer[l].push || QUEUE_COUNT(&m->layer[l].fifo) > 0)
       return 0;
   return 1;
 }
@@ -930,26 +948,26 @@ static void stop_run(void)
   int l, reference = -1, best = -1000;
 
   for (l = 0; l < LAYERS; l++)
-    if (m.layer[l].pushed_any && reference < 0)
-      reference = m.expected_valid ? m.expected_tag : m.layer[l].last_tag;
+    if (m->layer[l].pushed_any && reference < 0)
+      reference = m->expected_valid ? m->expected_tag : m->layer[l].last_tag;
   if (reference < 0) {
     for (l = 0; l < LAYERS; l++)
-      m.layer[l].push = 0;
+      m->layer[l].push = 0;
     return;
   }
   for (l = 0; l < LAYERS; l++)
-    if (m.layer[l].pushed_any) {
-      int d = (int)(int8_t)(uint8_t)((m.layer[l].last_tag - reference) & 0xFF);
+    if (m->layer[l].pushed_any) {
+      int d = (int)(int8_t)(uint8_t)((m->layer[l].last_tag - reference) & 0xFF);
       if (d > best)
         best = d;
     }
-  m.stop_tag = (reference + best) & 0xFF;
+  m->stop_tag = (reference + best) & 0xFF;
 
   for (l = 0; l < LAYERS; l++) {
-    layer_state *ls = &m.layer[l];
+    layer_state *ls = &m->layer[l];
     if (!ls->push)
       continue;
-    if (!ls->in_event && ls->pushed_any && ls->last_tag == m.stop_tag)
+    if (!ls->in_event && ls->pushed_any && ls->last_tag == m->stop_tag)
       ls->push = 0;
     else
       ls->stopping = 1;
@@ -960,14 +978,14 @@ static void stop_run(void)
 
 static void load_entry(void)
 {
-  uint32_t address = m.load_address;
+  uint32_t address = m->load_address;
   int hole = 0, l;
 
-  switch (m.load_target) {
+  switch (m->load_target) {
   case 0:
     hole = pattern_hole(address);
     if (!hole) {
-      uint64_t low = m.load_buffer[0], mid = m.load_buffer[1], high = m.load_buffer[2] & 0xFFFF;
+      uint64_t low = m->load_buffer[0], mid = m->load_buffer[1], high = m->load_buffer[2] & 0xFFFF;
       for (l = 0; l < LAYERS; l++) {
         unsigned lsb = 18 * (unsigned)l;
         uint32_t word = 0;
@@ -977,22 +995,22 @@ static void load_entry(void)
           uint64_t v = bit < 64 ? low >> bit : bit < 128 ? mid >> (bit - 64) : high >> (bit - 128);
           word |= (uint32_t)(v & 1) << b;
         }
-        tables.pattern[address][l] = word;
-        tables.copy[address][l] = word;
+        tables->pattern[address][l] = word;
+        tables->copy[address][l] = word;
       }
-      tables.enabled[address] = (low | mid | high) != 0;
+      tables->enabled[address] = (low | mid | high) != 0;
     }
     break;
   case 1:
     hole = address >= 2048;
     if (!hole)
-      tables.module_entry[address / MODULES][address % MODULES] =
-          m.load_buffer[0] & ((UINT64_C(1) << 54) - 1);
+      tables->module_entry[address / MODULES][address % MODULES] =
+          m->load_buffer[0] & ((UINT64_C(1) << 54) - 1);
     break;
   case 2:
     hole = address >= PATTERNS;
     if (!hole)
-      tables.sector_table[address] = (uint8_t)(m.load_buffer[0] & 0xFF);
+      tables->sector_table[address] = (uint8_t)(m->load_buffer[0] & 0xFF);
     break;
   default:
     /* Constant sets are written beat by beat as they arrive */
@@ -1000,60 +1018,60 @@ static void load_entry(void)
     break;
   }
   if (hole)
-    m.sticky |= BIT(F_LOAD_HOLE);
-  m.load_address = (m.load_address + 1) & 0xFFFF;
+    m->sticky |= BIT(F_LOAD_HOLE);
+  m->load_address = (m->load_address + 1) & 0xFFFF;
 }
 
 static void take_load_beat(uint64_t data, int last)
 {
   static const int beats_per_entry[4] = {3, 1, 1, 24};
 
-  if (m.load_state == 2) {
+  if (m->load_state == 2) {
     if (last)
-      m.load_state = 0;
+      m->load_state = 0;
     return;
   }
-  if (m.load_state == 0) {
-    m.load_target = (int)(data & 0xFF);
-    m.load_address = (uint32_t)((data >> 16) & 0xFFFF);
-    m.load_remaining = (uint32_t)((data >> 32) & 0xFFFF);
-    m.load_beat = 0;
-    if (m.load_target > 3) {
-      m.sticky |= BIT(F_LOAD_FORMAT);
-      m.load_state = last ? 0 : 2;
-    } else if (m.load_remaining == 0) {
+  if (m->load_state == 0) {
+    m->load_target = (int)(data & 0xFF);
+    m->load_address = (uint32_t)((data >> 16) & 0xFFFF);
+    m->load_remaining = (uint32_t)((data >> 32) & 0xFFFF);
+    m->load_beat = 0;
+    if (m->load_target > 3) {
+      m->sticky |= BIT(F_LOAD_FORMAT);
+      m->load_state = last ? 0 : 2;
+    } else if (m->load_remaining == 0) {
       if (!last) {
-        m.sticky |= BIT(F_LOAD_FORMAT);
-        m.load_state = 2;
+        m->sticky |= BIT(F_LOAD_FORMAT);
+        m->load_state = 2;
       }
     } else if (last) {
-      m.sticky |= BIT(F_LOAD_FORMAT);
+      m->sticky |= BIT(F_LOAD_FORMAT);
     } else {
-      m.load_state = 1;
+      m->load_state = 1;
     }
     return;
   }
 
-  if (m.load_target == 3 && m.load_address < SECTORS)
-    tables.constants[m.load_address][m.load_beat] = data;
-  m.load_buffer[m.load_beat++] = data;
-  if (m.load_beat == beats_per_entry[m.load_target]) {
+  if (m->load_target == 3 && m->load_address < SECTORS)
+    tables->constants[m->load_address][m->load_beat] = data;
+  m->load_buffer[m->load_beat++] = data;
+  if (m->load_beat == beats_per_entry[m->load_target]) {
     load_entry();
-    m.load_beat = 0;
-    m.load_remaining--;
-    if (m.load_remaining == 0) {
+    m->load_beat = 0;
+    m->load_remaining--;
+    if (m->load_remaining == 0) {
       if (last) {
-        m.load_state = 0;
+        m->load_state = 0;
       } else {
-        m.sticky |= BIT(F_LOAD_FORMAT);
-        m.load_state = 2;
+        m->sticky |= BIT(F_LOAD_FORMAT);
+        m->load_state = 2;
       }
       return;
     }
   }
   if (last) {
-    m.sticky |= BIT(F_LOAD_FORMAT);
-    m.load_state = 0;
+    m->sticky |= BIT(F_LOAD_FORMAT);
+    m->load_state = 0;
   }
 }
 
@@ -1063,14 +1081,14 @@ static char selftest_message[400];
 
 static int built_patterns(void)
 {
-  return m.num_banks * m.bank_patterns;
+  return m->num_banks * m->bank_patterns;
 }
 
 static int copy_zero(int address)
 {
   int l;
   for (l = 0; l < LAYERS; l++)
-    if (tables.copy[address][l] & 0x3FFFFu)
+    if (tables->copy[address][l] & 0x3FFFFu)
       return 0;
   return 1;
 }
@@ -1080,7 +1098,7 @@ static int bank_equals_copy(int b, int a)
 {
   int l;
   for (l = 0; l < LAYERS; l++)
-    if ((tables.pattern[b][l] & 0xFFFFu) != (tables.copy[a][l] & 0xFFFFu))
+    if ((tables->pattern[b][l] & 0xFFFFu) != (tables->copy[a][l] & 0xFFFFu))
       return 0;
   return 1;
 }
@@ -1091,7 +1109,7 @@ static int copy_duplicate(int b, int a)
   if (copy_zero(b))
     return 0;
   for (l = 0; l < LAYERS; l++)
-    if ((tables.copy[b][l] & 0xFFFFu) != (tables.copy[a][l] & 0xFFFFu))
+    if ((tables->copy[b][l] & 0xFFFFu) != (tables->copy[a][l] & 0xFFFFu))
       return 0;
   return 1;
 }
@@ -1102,7 +1120,7 @@ static void selftest_push(int a, int b, int kind)
   record.a = a;
   record.b = b;
   record.kind = kind;
-  QUEUE_PUSH(&m.st.records, selftest_record, record);
+  QUEUE_PUSH(&m->st.records, selftest_record, record);
 }
 
 /* Records of the whole range, check after check. Within a check they go in ascending order of
@@ -1113,23 +1131,23 @@ static void selftest_compute(void)
   uint32_t a;
   int b;
 
-  m.st.records.head = m.st.records.tail = 0;
-  m.st.checks = 0;
-  m.st.skips = 0;
-  m.st.fired_others = 0;
-  for (a = m.st.run_first; a < m.st.run_first + m.st.run_count; a++) {
+  m->st.records.head = m->st.records.tail = 0;
+  m->st.checks = 0;
+  m->st.skips = 0;
+  m->st.fired_others = 0;
+  for (a = m->st.run_first; a < m->st.run_first + m->st.run_count; a++) {
     if (copy_zero((int)a)) {
-      m.st.skips++;
+      m->st.skips++;
       continue;
     }
-    m.st.checks++;
+    m->st.checks++;
     for (b = 0; b < n; b++) {
-      int fires = tables.enabled[b] && bank_equals_copy(b, (int)a);
+      int fires = tables->enabled[b] && bank_equals_copy(b, (int)a);
       if (b == (int)a) {
         if (!fires)
           selftest_push((int)a, 0, 1);
       } else if (fires) {
-        m.st.fired_others++;
+        m->st.fired_others++;
         if (!copy_duplicate(b, (int)a))
           selftest_push((int)a, b, 2);
       }
@@ -1146,7 +1164,7 @@ static uint32_t selftest_word(const selftest_record *r)
 static size_t selftest_before(uint32_t address)
 {
   size_t count = 0;
-  while (count < QUEUE_COUNT(&m.st.records) && (uint32_t)m.st.records.items[count].a < address)
+  while (count < QUEUE_COUNT(&m->st.records) && (uint32_t)m->st.records.items[count].a < address)
     count++;
   return count;
 }
@@ -1160,10 +1178,10 @@ static uint32_t selftest_saturate(size_t count)
 static int model_idle(void)
 {
   int l;
-  if (m.event.started || m.load_state != 0)
+  if (m->event.started || m->load_state != 0)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    if (QUEUE_COUNT(&m.layer[l].fifo) > 0)
+    if (QUEUE_COUNT(&m->layer[l].fifo) > 0)
       return 0;
   return 1;
 }
@@ -1174,48 +1192,48 @@ static void selftest_write(uint32_t data)
   int accepted;
 
   if (!(data & BIT(31))) {
-    m.st.first = first;
-    m.st.count = count;
+    m->st.first = first;
+    m->st.count = count;
     return;
   }
-  accepted = !m.run && model_idle() && !m.st.busy && !m.st.hold && count >= 1 &&
+  accepted = !m->run && model_idle() && !m->st.busy && !m->st.hold && count >= 1 &&
              first + count <= (uint32_t)built_patterns();
-  m.st.done = 0;
-  m.st.pass = 0;
-  m.st.aborted = 0;
+  m->st.done = 0;
+  m->st.pass = 0;
+  m->st.aborted = 0;
   if (!accepted) {
-    m.st.refused = 1;
-    m.st.refused_busy |= m.st.busy;
+    m->st.refused = 1;
+    m->st.refused_busy |= m->st.busy;
     return;
   }
-  m.st.refused = 0;
-  m.st.refused_busy = 0;
-  m.st.busy = 1;
-  m.st.lost = 0;
-  m.st.errors = 0;
-  m.st.first = first;
-  m.st.count = count;
-  m.st.current = first;
-  m.st.started = 1;
-  m.st.run_first = first;
-  m.st.run_count = count;
-  m.st.abort_requested = 0;
-  m.st.ended_total = 0;
-  m.st.next_read = 0;
-  m.st.reads_running = 0;
-  m.st.drained = 0;
+  m->st.refused = 0;
+  m->st.refused_busy = 0;
+  m->st.busy = 1;
+  m->st.lost = 0;
+  m->st.errors = 0;
+  m->st.first = first;
+  m->st.count = count;
+  m->st.current = first;
+  m->st.started = 1;
+  m->st.run_first = first;
+  m->st.run_count = count;
+  m->st.abort_requested = 0;
+  m->st.ended_total = 0;
+  m->st.next_read = 0;
+  m->st.reads_running = 0;
+  m->st.drained = 0;
   selftest_compute();
 }
 
 static void selftest_abort(void)
 {
-  if (m.st.busy)
-    m.st.abort_requested = 1;
+  if (m->st.busy)
+    m->st.abort_requested = 1;
 }
 
 static void hold_selftest(int hold)
 {
-  m.st.hold = hold != 0;
+  m->st.hold = hold != 0;
 }
 
 /* A reason for rejecting a value, appended to the message. The expected value is shown only where
@@ -1246,9 +1264,9 @@ static int end_selftest(uint32_t status, uint32_t errors)
   size_t kept;
 
   selftest_message[0] = 0;
-  if (!m.st.busy)
+  if (!m->st.busy)
     return selftest_note("no self-test was started in the model");
-  end = m.st.run_first + m.st.run_count;
+  end = m->st.run_first + m->st.run_count;
   if (busy)
     ok = selftest_note("busy still set");
   if (status & 0xFFC0E000u)
@@ -1256,45 +1274,45 @@ static int end_selftest(uint32_t status, uint32_t errors)
 
   /* A start refused while busy may take effect after the end and clear done, pass and aborted.
      The current address then tells the two ends apart, since an abort leaves it below F + K. */
-  cleared = m.st.refused_busy && refused && !done && !aborted && !pass;
+  cleared = m->st.refused_busy && refused && !done && !aborted && !pass;
   if (cleared) {
     done = current == end;
     aborted = !done;
   } else if (done == aborted)
     ok = selftest_note("not exactly one of done and aborted set");
-  if (aborted && !m.st.abort_requested)
+  if (aborted && !m->st.abort_requested)
     ok = selftest_note("aborted with no flush or run write");
   if (done && current != end)
     ok = selftest_fail("current address after done", current, end);
-  if (aborted && (current < m.st.run_first || current >= end))
+  if (aborted && (current < m->st.run_first || current >= end))
     ok = selftest_note("current address after an abort outside the range");
-  if (current < m.st.run_first || current > end)
-    current = done ? end : m.st.run_first;
+  if (current < m->st.run_first || current > end)
+    current = done ? end : m->st.run_first;
   kept = selftest_before(done ? end : current);
   if (errors != selftest_saturate(kept))
     ok = selftest_fail("error count", errors, selftest_saturate(kept));
   if (!cleared && pass != (done && kept == 0))
     ok = selftest_fail("pass", (uint32_t)pass, (uint32_t)(done && kept == 0));
-  if (refused != m.st.refused)
-    ok = selftest_fail("refused", (uint32_t)refused, (uint32_t)m.st.refused);
-  if (m.st.next_read > kept)
+  if (refused != m->st.refused)
+    ok = selftest_fail("refused", (uint32_t)refused, (uint32_t)m->st.refused);
+  if (m->st.next_read > kept)
     ok = selftest_fail("records read while busy, beyond the records below the current address",
-                       (uint32_t)m.st.next_read, (uint32_t)kept);
-  if (m.st.reads_running == 0 || kept <= SELFTEST_FIFO) {
+                       (uint32_t)m->st.next_read, (uint32_t)kept);
+  if (m->st.reads_running == 0 || kept <= SELFTEST_FIFO) {
     if (lost != (kept > SELFTEST_FIFO))
       ok = selftest_fail("lost", (uint32_t)lost, (uint32_t)(kept > SELFTEST_FIFO));
   }
 
-  m.st.busy = 0;
-  m.st.done = done && !cleared;
-  m.st.aborted = !done && !cleared;
-  m.st.pass = done && kept == 0 && !cleared;
-  m.st.current = done ? end : current;
-  m.st.errors = selftest_saturate(kept);
-  m.st.lost = lost;
-  m.st.ended_total = kept;
+  m->st.busy = 0;
+  m->st.done = done && !cleared;
+  m->st.aborted = !done && !cleared;
+  m->st.pass = done && kept == 0 && !cleared;
+  m->st.current = done ? end : current;
+  m->st.errors = selftest_saturate(kept);
+  m->st.lost = lost;
+  m->st.ended_total = kept;
   if (kept > 0)
-    m.sticky |= BIT(F_SELFTEST_ERR);
+    m->sticky |= BIT(F_SELFTEST_ERR);
   return ok;
 }
 
@@ -1309,33 +1327,33 @@ static int read_record(uint32_t value)
   selftest_message[0] = 0;
   if (valid && (value & 0x7C000000u))
     return selftest_note("reserved bits set");
-  if (!m.st.started || m.st.drained) {
+  if (!m->st.started || m->st.drained) {
     if (value != 0)
-      return selftest_note(m.st.started ? "a record after the FIFO read empty" : "a record with no run");
+      return selftest_note(m->st.started ? "a record after the FIFO read empty" : "a record with no run");
     return 1;
   }
   if (!valid) {
-    size_t least = m.st.ended_total < SELFTEST_FIFO ? m.st.ended_total : SELFTEST_FIFO;
+    size_t least = m->st.ended_total < SELFTEST_FIFO ? m->st.ended_total : SELFTEST_FIFO;
     int ok = 1;
     if (value != 0)
       return selftest_note("bit 31 clear but the word is not 0");
-    if (m.st.busy)
+    if (m->st.busy)
       return 1;
-    m.st.drained = 1;
-    if (m.st.next_read < least)
-      ok = selftest_fail("records kept", (uint32_t)m.st.next_read, (uint32_t)least);
-    if (m.st.lost != (m.st.next_read < m.st.ended_total))
-      ok = selftest_fail("lost against the records kept", (uint32_t)m.st.lost,
-                         (uint32_t)(m.st.next_read < m.st.ended_total));
+    m->st.drained = 1;
+    if (m->st.next_read < least)
+      ok = selftest_fail("records kept", (uint32_t)m->st.next_read, (uint32_t)least);
+    if (m->st.lost != (m->st.next_read < m->st.ended_total))
+      ok = selftest_fail("lost against the records kept", (uint32_t)m->st.lost,
+                         (uint32_t)(m->st.next_read < m->st.ended_total));
     return ok;
   }
-  if (m.st.next_read >= QUEUE_COUNT(&m.st.records))
+  if (m->st.next_read >= QUEUE_COUNT(&m->st.records))
     return selftest_note("a record beyond every record of the range");
-  expected = selftest_word(&m.st.records.items[m.st.next_read]);
-  if (!m.st.busy) {
-    if (m.st.next_read >= m.st.ended_total)
+  expected = selftest_word(&m->st.records.items[m->st.next_read]);
+  if (!m->st.busy) {
+    if (m->st.next_read >= m->st.ended_total)
       return selftest_note("a record of an address at or above the current address");
-    if (m.st.next_read >= m.st.reads_running + SELFTEST_FIFO)
+    if (m->st.next_read >= m->st.reads_running + SELFTEST_FIFO)
       return selftest_note("more records kept than reads while busy and the FIFO allow");
   }
   if (value != expected) {
@@ -1343,9 +1361,9 @@ static int read_record(uint32_t value)
     snprintf(line, sizeof line, "record %08x, expected %08x", (unsigned)value, (unsigned)expected);
     return selftest_note(line);
   }
-  m.st.next_read++;
-  if (m.st.busy)
-    m.st.reads_running++;
+  m->st.next_read++;
+  if (m->st.busy)
+    m->st.reads_running++;
   return 1;
 }
 
@@ -1354,12 +1372,12 @@ static int read_record(uint32_t value)
 static int take_seen_commit(int gen, int tag)
 {
   int i;
-  for (i = 0; i < m.waiting_count; i++)
-    if (m.waiting[i].mode.gen == (gen & 0xFF) && (!m.waiting[i].by_tag || m.waiting[i].tag == (tag & 0xFF))) {
-      int expected = m.expected_tag;
-      m.expected_tag = tag & 0xFF;
+  for (i = 0; i < m->waiting_count; i++)
+    if (m->waiting[i].mode.gen == (gen & 0xFF) && (!m->waiting[i].by_tag || m->waiting[i].tag == (tag & 0xFF))) {
+      int expected = m->expected_tag;
+      m->expected_tag = tag & 0xFF;
       apply_commit(i);
-      m.expected_tag = expected;
+      m->expected_tag = expected;
       return 1;
     }
   return 0;
@@ -1369,26 +1387,26 @@ static int resolve_event(int gen)
 {
   int i, result = -1;
 
-  if (!m.blocked)
+  if (!m->blocked)
     return -2;
-  m.decision = -1;
-  if ((gen & 0xFF) == m.active.gen) {
+  m->decision = -1;
+  if ((gen & 0xFF) == m->active.gen) {
     result = 0;
   } else {
-    for (i = 0; i < m.waiting_count; i++)
-      if (commit_eligible(i) && m.waiting[i].mode.gen == (gen & 0xFF)) {
-        m.decision = i;
+    for (i = 0; i < m->waiting_count; i++)
+      if (commit_eligible(i) && m->waiting[i].mode.gen == (gen & 0xFF)) {
+        m->decision = i;
         result = 1;
       }
   }
-  m.blocked = 0;
+  m->blocked = 0;
   advance();
   return result;
 }
 
 static void clear_counters(void)
 {
-  memset(m.counter, 0, sizeof m.counter);
+  memset(m->counter, 0, sizeof m->counter);
 }
 
 static void write_register(uint32_t addr, uint32_t data, int keep_tag)
@@ -1397,21 +1415,21 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
   case 0x008: {
     int run = (int)(data & 1);
     int l;
-    if (m.run && !run)
+    if (m->run && !run)
       stop_run();
-    if (!m.run && run) {
+    if (!m->run && run) {
       /* A stop that drained every layer forgets the expected tag, and the copy made for the
          block that has not yet reached that state keeps it */
       if (stop_drained()) {
         if (keep_tag)
-          m.kept_tags++;
+          m->kept_tags++;
         else
-          m.expected_valid = 0;
+          m->expected_valid = 0;
       }
       for (l = 0; l < LAYERS; l++)
-        m.layer[l].stopping = 0;
+        m->layer[l].stopping = 0;
     }
-    m.run = run;
+    m->run = run;
     if (data & 3)
       selftest_abort();
     if (data & 4)
@@ -1419,49 +1437,49 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
     break;
   }
   case 0x010:
-    m.sticky &= ~data;
+    m->sticky &= ~data;
     break;
   case 0x014:
-    m.irq_mask = data;
+    m->irq_mask = data;
     break;
   case 0x018:
-    m.freeze_mask = data;
+    m->freeze_mask = data;
     break;
   case 0x01C:
-    m.timeout = data & 0xFFFF;
+    m->timeout = data & 0xFFFF;
     break;
   case 0x020:
-    m.shadow0 = data & 0x0FFFFFFFu;
+    m->shadow0 = data & 0x0FFFFFFFu;
     break;
   case 0x024:
-    m.shadow1 = data & 0x01FFFFFFu;
+    m->shadow1 = data & 0x01FFFFFFu;
     break;
   case 0x0E0:
     selftest_write(data);
     break;
   case 0x028: {
     commit_entry entry;
-    m.generation = (m.generation + 1) & 0xFF;
-    m.pending.mode0 = m.shadow0;
-    m.pending.mode1 = m.shadow1;
-    m.pending.gen = m.generation;
-    m.pending_valid = 1;
-    m.pending_by_tag = (int)((data >> 8) & 1);
-    m.pending_tag = (int)(data & 0xFF);
-    m.last_commit_by_tag = m.pending_by_tag;
-    m.last_commit_tag = m.pending_tag;
-    m.last_commit_taken = 0;
-    entry.mode = m.pending;
-    entry.by_tag = m.pending_by_tag;
-    entry.tag = m.pending_tag;
+    m->generation = (m->generation + 1) & 0xFF;
+    m->pending.mode0 = m->shadow0;
+    m->pending.mode1 = m->shadow1;
+    m->pending.gen = m->generation;
+    m->pending_valid = 1;
+    m->pending_by_tag = (int)((data >> 8) & 1);
+    m->pending_tag = (int)(data & 0xFF);
+    m->last_commit_by_tag = m->pending_by_tag;
+    m->last_commit_tag = m->pending_tag;
+    m->last_commit_taken = 0;
+    entry.mode = m->pending;
+    entry.by_tag = m->pending_by_tag;
+    entry.tag = m->pending_tag;
     /* Alone, a new commit replaces the pending one at once */
-    if (!resolve_external)
-      m.waiting_count = 0;
-    if (m.waiting_count == COMMIT_QUEUE) {
-      memmove(m.waiting, m.waiting + 1, (COMMIT_QUEUE - 1) * sizeof m.waiting[0]);
-      m.waiting_count--;
+    if (!chip->resolve_external)
+      m->waiting_count = 0;
+    if (m->waiting_count == COMMIT_QUEUE) {
+      memmove(m->waiting, m->waiting + 1, (COMMIT_QUEUE - 1) * sizeof m->waiting[0]);
+      m->waiting_count--;
     }
-    m.waiting[m.waiting_count++] = entry;
+    m->waiting[m->waiting_count++] = entry;
     break;
   }
   default:
@@ -1472,7 +1490,7 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
 
 static void take_hit(int layer, uint32_t data, int tag, int last)
 {
-  layer_state *ls = &m.layer[layer & 7];
+  layer_state *ls = &m->layer[layer & 7];
   int boundary = !ls->in_event;
   int push = 0;
   in_word w;
@@ -1482,7 +1500,7 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
 
   if (ls->push) {
     if (ls->stopping) {
-      int d = (tag - m.stop_tag) & 0xFF;
+      int d = (tag - m->stop_tag) & 0xFF;
       if (d == 0 || d >= 128) {
         push = 1;
         if (last && d == 0) {
@@ -1496,16 +1514,16 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
     } else {
       push = 1;
     }
-  } else if (m.run && boundary) {
+  } else if (m->run && boundary) {
     ls->push = 1;
     push = 1;
   }
 
   if (!push) {
-    if (m.run)
-      m.join_drops++;
+    if (m->run)
+      m->join_drops++;
     else
-      m.counter[9]++;
+      m->counter[9]++;
     return;
   }
 
@@ -1520,7 +1538,7 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
 
 static void close_by_timeout(int layer)
 {
-  event_state *ev = &m.event;
+  event_state *ev = &m->event;
   layer &= 7;
   if (!ev->started || !(ev->active & BIT(layer)) || (ev->finished & BIT(layer)))
     return;
@@ -1537,20 +1555,20 @@ static void plan_cut(int layer, int tag, int words)
   index = cut_find(layer, tag);
   if (index >= 0)
     cut_remove(index);
-  if (m.cut_count == CUT_QUEUE)
+  if (m->cut_count == CUT_QUEUE)
     cut_remove(0);
   entry.layer = layer;
   entry.tag = tag;
   entry.words = words;
-  m.cuts[m.cut_count++] = entry;
+  m->cuts[m->cut_count++] = entry;
   advance();
 }
 
 static int cancel_cuts(int tag)
 {
   int i, removed = 0;
-  for (i = m.cut_count - 1; i >= 0; i--)
-    if (m.cuts[i].tag == (tag & 0xFF)) {
+  for (i = m->cut_count - 1; i >= 0; i--)
+    if (m->cuts[i].tag == (tag & 0xFF)) {
       cut_remove(i);
       removed++;
     }
@@ -1559,16 +1577,16 @@ static int cancel_cuts(int tag)
 
 static void flush_stream_track(int held)
 {
-  int open = m.track_open, tag = m.track_open_tag, gen = m.track_open_gen;
+  int open = m->track_open, tag = m->track_open_tag, gen = m->track_open_gen;
   size_t keep = 0;
-  if (held && QUEUE_COUNT(&m.tracks) > 0) {
-    track_entry *e = &m.tracks.items[m.tracks.head];
+  if (held && QUEUE_COUNT(&m->tracks) > 0) {
+    track_entry *e = &m->tracks.items[m->tracks.head];
     keep = 1;
     open = !e->last;
     tag = e->tag;
     gen = e->gen;
   }
-  m.tracks.tail = m.tracks.head + keep;
+  m->tracks.tail = m->tracks.head + keep;
   if (open) {
     uint32_t zero[8] = {0, 0, 0, 0, 0, 0, 0, 0};
     emit_end(tag, gen, BIT(F_FLUSHED), zero);
@@ -1577,16 +1595,16 @@ static void flush_stream_track(int held)
 
 static void flush_stream_mon(int held)
 {
-  int open = m.mon_open, tag = m.mon_open_tag, sent = m.mon_open_roads;
+  int open = m->mon_open, tag = m->mon_open_tag, sent = m->mon_open_roads;
   size_t keep = 0;
-  if (held && QUEUE_COUNT(&m.mon) > 0) {
-    mon_entry *e = &m.mon.items[m.mon.head];
+  if (held && QUEUE_COUNT(&m->mon) > 0) {
+    mon_entry *e = &m->mon.items[m->mon.head];
     keep = 1;
     if (e->last) {
       open = 0;
     } else {
       int road_word = ((e->word >> 30) & 3) == 0;
-      if (!m.mon_open) {
+      if (!m->mon_open) {
         sent = 0;
         tag = road_word ? (int)((e->word >> 13) & 0xFF) : tag;
       }
@@ -1594,7 +1612,7 @@ static void flush_stream_mon(int held)
       open = 1;
     }
   }
-  m.mon.tail = m.mon.head + keep;
+  m->mon.tail = m->mon.head + keep;
   if (open)
     emit_mon((2u << 30) | (uint32_t)tag | ((uint32_t)sent << 8) | BIT(21), 1);
 }
@@ -1608,7 +1626,7 @@ static void flush_ingress(int track_held, int mon_held)
   flush_stream_mon(mon_held);
 
   for (l = 0; l < LAYERS; l++) {
-    layer_state *ls = &m.layer[l];
+    layer_state *ls = &m->layer[l];
     ls->fifo.head = ls->fifo.tail = 0;
     ls->push = 0;
     ls->stopping = 0;
@@ -1616,40 +1634,40 @@ static void flush_ingress(int track_held, int mon_held)
     ls->late = 0;
     ls->quiet_count = 0;
   }
-  memset(&m.event, 0, sizeof m.event);
-  m.expected_valid = 0;
-  m.join_drops = 0;
-  m.late_drops = 0;
-  m.cut_count = 0;
-  m.blocked = 0;
-  m.decision = -2;
+  memset(&m->event, 0, sizeof m->event);
+  m->expected_valid = 0;
+  m->join_drops = 0;
+  m->late_drops = 0;
+  m->cut_count = 0;
+  m->blocked = 0;
+  m->decision = -2;
 }
 
 static int close_track_frame(void)
 {
   flush_stream_track(0);
-  return QUEUE_COUNT(&m.tracks) > 0;
+  return QUEUE_COUNT(&m->tracks) > 0;
 }
 
 static int close_mon_frame(void)
 {
   flush_stream_mon(0);
-  return QUEUE_COUNT(&m.mon) > 0;
+  return QUEUE_COUNT(&m->mon) > 0;
 }
 
 static int sync_after_flush(int active_gen, uint32_t commit_read)
 {
   int i, result = -1;
   active_gen &= 0xFF;
-  if (active_gen == m.active.gen)
+  if (active_gen == m->active.gen)
     result = 0;
-  for (i = 0; i < m.waiting_count && result < 0; i++)
-    if (m.waiting[i].mode.gen == active_gen) {
+  for (i = 0; i < m->waiting_count && result < 0; i++)
+    if (m->waiting[i].mode.gen == active_gen) {
       apply_commit(i);
       result = 1;
     }
-  if (result == 1 && m.last_commit_taken && ((commit_read >> 10) & 1))
-    m.last_commit_taken_tag = (int)((commit_read >> 24) & 0xFF);
+  if (result == 1 && m->last_commit_taken && ((commit_read >> 10) & 1))
+    m->last_commit_taken_tag = (int)((commit_read >> 24) & 0xFF);
   return result;
 }
 
@@ -1658,28 +1676,28 @@ static void pop_track(uint32_t word[8], int *last)
   track_entry *e;
   int f;
 
-  if (QUEUE_COUNT(&m.tracks) == 0) {
+  if (QUEUE_COUNT(&m->tracks) == 0) {
     memset(word, 0, 8 * sizeof word[0]);
     *last = 0;
     return;
   }
-  e = &m.tracks.items[m.tracks.head++];
+  e = &m->tracks.items[m->tracks.head++];
   if (e->last) {
-    m.sticky |= e->flags;
-    set_bits(e->word, 48, 32, m.sticky);
-    m.counter[0]++;
+    m->sticky |= e->flags;
+    set_bits(e->word, 48, 32, m->sticky);
+    m->counter[0]++;
     for (f = 0; f < 8; f++)
-      m.counter[1 + f] += e->counts[f];
+      m->counter[1 + f] += e->counts[f];
     for (f = 0; f < EVENT_FLAG_COUNT; f++)
       if (e->flags & BIT(f))
-        m.counter[10 + f]++;
-    m.track_open = 0;
+        m->counter[10 + f]++;
+    m->track_open = 0;
   } else {
-    if (!m.track_open) {
-      m.track_open_tag = e->tag;
-      m.track_open_gen = e->gen;
+    if (!m->track_open) {
+      m->track_open_tag = e->tag;
+      m->track_open_gen = e->gen;
     }
-    m.track_open = 1;
+    m->track_open = 1;
   }
   memcpy(word, e->word, 8 * sizeof word[0]);
   *last = e->last;
@@ -1688,22 +1706,22 @@ static void pop_track(uint32_t word[8], int *last)
 static void pop_mon(uint32_t *word, int *last)
 {
   mon_entry *e;
-  if (QUEUE_COUNT(&m.mon) == 0) {
+  if (QUEUE_COUNT(&m->mon) == 0) {
     *word = 0;
     *last = 0;
     return;
   }
-  e = &m.mon.items[m.mon.head++];
+  e = &m->mon.items[m->mon.head++];
   if (e->last) {
-    m.mon_open = 0;
+    m->mon_open = 0;
   } else {
-    if (!m.mon_open) {
-      m.mon_open_roads = 0;
-      m.mon_open_tag = (int)((e->word >> 13) & 0xFF);
+    if (!m->mon_open) {
+      m->mon_open_roads = 0;
+      m->mon_open_tag = (int)((e->word >> 13) & 0xFF);
     }
     if (((e->word >> 30) & 3) == 0)
-      m.mon_open_roads++;
-    m.mon_open = 1;
+      m->mon_open_roads++;
+    m->mon_open = 1;
   }
   *word = e->word;
   *last = e->last;
@@ -1713,57 +1731,57 @@ static uint32_t read_register(uint32_t addr)
 {
   addr &= 0xFFC;
   if (addr >= 0x100 && addr < 0x100 + 4 * (10 + EVENT_FLAG_COUNT))
-    return m.counter[(addr - 0x100) / 4];
+    return m->counter[(addr - 0x100) / 4];
   switch (addr) {
   case 0x000:
     return ID_VALUE;
   case 0x004:
-    return (uint32_t)m.num_banks | ((uint32_t)m.bank_patterns << 8);
+    return (uint32_t)m->num_banks | ((uint32_t)m->bank_patterns << 8);
   case 0x008:
-    return (uint32_t)m.run;
+    return (uint32_t)m->run;
   case 0x00C: {
     /* E reads 0 while it is not known, and a drained stop has already forgotten it */
-    int known = m.expected_valid && (m.run || !stop_drained());
-    return ((uint32_t)m.pending_valid << 1) | ((uint32_t)m.st.busy << 7) | ((uint32_t)m.active.gen << 8) |
-           ((uint32_t)m.generation << 16) | ((uint32_t)(known ? m.expected_tag : 0) << 24);
+    int known = m->expected_valid && (m->run || !stop_drained());
+    return ((uint32_t)m->pending_valid << 1) | ((uint32_t)m->st.busy << 7) | ((uint32_t)m->active.gen << 8) |
+           ((uint32_t)m->generation << 16) | ((uint32_t)(known ? m->expected_tag : 0) << 24);
   }
   case 0x010:
-    return m.sticky;
+    return m->sticky;
   case 0x014:
-    return m.irq_mask;
+    return m->irq_mask;
   case 0x018:
-    return m.freeze_mask;
+    return m->freeze_mask;
   case 0x01C:
-    return m.timeout;
+    return m->timeout;
   case 0x020:
-    return m.shadow0;
+    return m->shadow0;
   case 0x024:
-    return m.shadow1;
+    return m->shadow1;
   case 0x028:
-    return (uint32_t)m.last_commit_tag | ((uint32_t)m.last_commit_by_tag << 8) |
-           ((uint32_t)m.pending_valid << 9) | ((uint32_t)m.last_commit_taken << 10) |
-           (m.last_commit_taken ? (uint32_t)m.last_commit_taken_tag << 24 : 0);
+    return (uint32_t)m->last_commit_tag | ((uint32_t)m->last_commit_by_tag << 8) |
+           ((uint32_t)m->pending_valid << 9) | ((uint32_t)m->last_commit_taken << 10) |
+           (m->last_commit_taken ? (uint32_t)m->last_commit_taken_tag << 24 : 0);
   case 0x030:
-    return m.pending.mode0;
+    return m->pending.mode0;
   case 0x034:
-    return m.pending.mode1;
+    return m->pending.mode1;
   case 0x038:
-    return m.active.mode0;
+    return m->active.mode0;
   case 0x03C:
-    return m.active.mode1;
+    return m->active.mode1;
   case 0x0E0:
-    return m.st.first | (m.st.count << 16);
+    return m->st.first | (m->st.count << 16);
   case 0x0E4:
-    return m.st.current | ((uint32_t)m.st.busy << 16) | ((uint32_t)m.st.done << 17) |
-           ((uint32_t)m.st.pass << 18) | ((uint32_t)m.st.refused << 19) | ((uint32_t)m.st.aborted << 20) |
-           ((uint32_t)m.st.lost << 21);
+    return m->st.current | ((uint32_t)m->st.busy << 16) | ((uint32_t)m->st.done << 17) |
+           ((uint32_t)m->st.pass << 18) | ((uint32_t)m->st.refused << 19) | ((uint32_t)m->st.aborted << 20) |
+           ((uint32_t)m->st.lost << 21);
   case 0x0E8:
-    return m.st.errors;
+    return m->st.errors;
   case 0x0EC:
     /* the next record only when it must still be kept */
-    if (m.st.started && !m.st.busy && !m.st.drained && m.st.next_read < m.st.ended_total &&
-        m.st.next_read < SELFTEST_FIFO)
-      return selftest_word(&m.st.records.items[m.st.next_read]);
+    if (m->st.started && !m->st.busy && !m->st.drained && m->st.next_read < m->st.ended_total &&
+        m->st.next_read < SELFTEST_FIFO)
+      return selftest_word(&m->st.records.items[m->st.next_read]);
     return 0;
   default:
     return 0;
@@ -1772,7 +1790,7 @@ static uint32_t read_register(uint32_t addr)
 
 static int irq_line(void)
 {
-  return (m.sticky & m.irq_mask) != 0;
+  return (m->sticky & m->irq_mask) != 0;
 }
 
 /* Pattern bank as loaded and upset, for the check-pattern reference */
@@ -1783,8 +1801,8 @@ int tak_model_pattern(int address, uint32_t words[8])
   if (address < 0 || address >= PATTERNS)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    words[l] = tables.pattern[address][l];
-  return tables.enabled[address];
+    words[l] = tables->pattern[address][l];
+  return tables->enabled[address];
 }
 
 /* Model instances
@@ -1796,18 +1814,16 @@ int tak_model_pattern(int address, uint32_t words[8])
    on every live instance, and a word or register that the block shows drops the instances that
    predicted something else. */
 
-#define INSTANCES 4
-
-static model_state spare[INSTANCES - 1];
 static model_state swap_space;
-static int instance_count = 1;
-static int fork_at_run;
-static int forks_refused;
-static int merges;
+
+static int instance_total(void)
+{
+  return chip->spares + 1;
+}
 
 static model_state *instance(int index)
 {
-  return index == 0 ? &m : &spare[index - 1];
+  return index == 0 ? m : &chip->spare[index - 1];
 }
 
 /* Exchanges an instance with the working state, so a second call undoes the first */
@@ -1815,9 +1831,9 @@ static void swap_instance(int index)
 {
   if (index == 0)
     return;
-  memcpy(&swap_space, &m, sizeof m);
-  memcpy(&m, &spare[index - 1], sizeof m);
-  memcpy(&spare[index - 1], &swap_space, sizeof m);
+  memcpy(&swap_space, m, sizeof *m);
+  memcpy(m, &chip->spare[index - 1], sizeof *m);
+  memcpy(&chip->spare[index - 1], &swap_space, sizeof *m);
 }
 
 /* Runs the statement on every live instance, instance 0 last, so a value that the statement
@@ -1825,7 +1841,7 @@ static void swap_instance(int index)
 #define EVERY_INSTANCE(statement)                                                    \
   do {                                                                               \
     int instance_index;                                                              \
-    for (instance_index = instance_count - 1; instance_index >= 0; instance_index--) { \
+    for (instance_index = instance_total() - 1; instance_index >= 0; instance_index--) { \
       swap_instance(instance_index);                                                 \
       statement;                                                                     \
       swap_instance(instance_index);                                                 \
@@ -1865,18 +1881,18 @@ static void add_instance(void)
   model_state *copy;
   int l;
 
-  if (instance_count == INSTANCES) {
-    forks_refused++;
+  if (instance_total() == INSTANCES) {
+    chip->forks_refused++;
     return;
   }
-  copy = &spare[instance_count - 1];
-  memcpy(copy, &m, sizeof m);
+  copy = &chip->spare[instance_total() - 1];
+  memcpy(copy, m, sizeof *m);
   for (l = 0; l < LAYERS; l++)
-    QUEUE_COPY(&copy->layer[l].fifo, &m.layer[l].fifo, in_word);
-  QUEUE_COPY(&copy->tracks, &m.tracks, track_entry);
-  QUEUE_COPY(&copy->mon, &m.mon, mon_entry);
-  QUEUE_COPY(&copy->st.records, &m.st.records, selftest_record);
-  instance_count++;
+    QUEUE_COPY(&copy->layer[l].fifo, &m->layer[l].fifo, in_word);
+  QUEUE_COPY(&copy->tracks, &m->tracks, track_entry);
+  QUEUE_COPY(&copy->mon, &m->mon, mon_entry);
+  QUEUE_COPY(&copy->st.records, &m->st.records, selftest_record);
+  chip->spares++;
 }
 
 /* The last instance takes the freed slot. Instance 0 goes only while another is live. */
@@ -1886,17 +1902,17 @@ static void drop_instance(int index)
     swap_instance(1);
     index = 1;
   }
-  free_queues(&spare[index - 1]);
-  if (index < instance_count - 1)
-    memcpy(&spare[index - 1], &spare[instance_count - 2], sizeof m);
-  instance_count--;
+  free_queues(&chip->spare[index - 1]);
+  if (index < instance_total() - 1)
+    memcpy(&chip->spare[index - 1], &chip->spare[instance_total() - 2], sizeof *m);
+  chip->spares--;
 }
 
 /* Highest first, so a slot refilled by the last instance is never looked at again */
 static void keep_instances(const int keep[INSTANCES])
 {
   int index;
-  for (index = instance_count - 1; index >= 0; index--)
+  for (index = instance_total() - 1; index >= 0; index--)
     if (!keep[index])
       drop_instance(index);
 }
@@ -1934,66 +1950,65 @@ static int same_state(const model_state *a, const model_state *b)
 static void merge_instances(void)
 {
   int first, second;
-  for (first = 0; first < instance_count; first++)
-    for (second = instance_count - 1; second > first; second--)
+  for (first = 0; first < instance_total(); first++)
+    for (second = instance_total() - 1; second > first; second--)
       if (same_state(instance(first), instance(second))) {
         drop_instance(second);
-        merges++;
+        chip->merges++;
       }
 }
 
 void tak_model_init(int num_banks, int bank_patterns)
 {
-  static int initialised;
-  if (initialised) {
-    while (instance_count > 1)
-      drop_instance(instance_count - 1);
-    free_queues(&m);
+  if (chip->initialised) {
+    while (instance_total() > 1)
+      drop_instance(instance_total() - 1);
+    free_queues(m);
   }
-  initialised = 1;
-  forks_refused = 0;
-  merges = 0;
-  memset(&tables, 0, sizeof tables);
-  memset(&m, 0, sizeof m);
-  m.num_banks = num_banks;
-  m.bank_patterns = bank_patterns;
-  m.timeout = TIMEOUT_RESET;
-  m.shadow0 = MODE0_RESET;
-  m.shadow1 = MODE1_RESET;
-  m.active.mode0 = MODE0_RESET;
-  m.active.mode1 = MODE1_RESET;
-  m.pending = m.active;
-  m.decision = -2;
+  chip->initialised = 1;
+  chip->forks_refused = 0;
+  chip->merges = 0;
+  memset(tables, 0, sizeof *tables);
+  memset(m, 0, sizeof *m);
+  m->num_banks = num_banks;
+  m->bank_patterns = bank_patterns;
+  m->timeout = TIMEOUT_RESET;
+  m->shadow0 = MODE0_RESET;
+  m->shadow1 = MODE1_RESET;
+  m->active.mode0 = MODE0_RESET;
+  m->active.mode1 = MODE1_RESET;
+  m->pending = m->active;
+  m->decision = -2;
 }
 
 void tak_model_resolve_external(int mode)
 {
-  resolve_external = mode;
+  chip->resolve_external = mode;
 }
 
 void tak_model_fork_at_run(int enable)
 {
-  fork_at_run = enable;
+  chip->fork_at_run = enable;
 }
 
 int tak_model_instances(void)
 {
-  return instance_count;
+  return instance_total();
 }
 
 int tak_model_forks_refused(void)
 {
-  return forks_refused;
+  return chip->forks_refused;
 }
 
 int tak_model_kept_tags(void)
 {
-  return m.kept_tags;
+  return m->kept_tags;
 }
 
 int tak_model_merges(void)
 {
-  return merges;
+  return chip->merges;
 }
 
 void tak_model_load_beat(uint64_t data, int last)
@@ -2003,16 +2018,16 @@ void tak_model_load_beat(uint64_t data, int last)
 
 void tak_model_reg_write(uint32_t addr, uint32_t data)
 {
-  int count = instance_count, index;
+  int count = instance_total(), index;
 
-  if (fork_at_run && (addr & 0xFFC) == 0x008 && (data & 1))
+  if (chip->fork_at_run && (addr & 0xFFC) == 0x008 && (data & 1))
     for (index = 0; index < count; index++) {
       swap_instance(index);
-      if (!m.run && m.expected_valid && stop_drained())
+      if (!m->run && m->expected_valid && stop_drained())
         add_instance();
       swap_instance(index);
     }
-  for (index = instance_count - 1; index >= 0; index--) {
+  for (index = instance_total() - 1; index >= 0; index--) {
     swap_instance(index);
     write_register(addr, data, index >= count);
     swap_instance(index);
@@ -2116,7 +2131,7 @@ static size_t mon_queued(const model_state *state)
 static int most_queued(size_t (*queued)(const model_state *))
 {
   int index, most = 0;
-  for (index = 0; index < instance_count; index++)
+  for (index = 0; index < instance_total(); index++)
     if ((int)queued(instance(index)) > most)
       most = (int)queued(instance(index));
   return most;
@@ -2135,7 +2150,7 @@ int tak_model_mon_avail(void)
 int tak_model_blocked(void)
 {
   int index;
-  for (index = 0; index < instance_count; index++)
+  for (index = 0; index < instance_total(); index++)
     if (instance(index)->blocked)
       return instance(index)->blocked_tag;
   return -1;
@@ -2144,7 +2159,7 @@ int tak_model_blocked(void)
 int tak_model_idle(void)
 {
   int index;
-  for (index = 0; index < instance_count; index++) {
+  for (index = 0; index < instance_total(); index++) {
     model_state *state = instance(index);
     if (!QUEUE_COUNT(&state->tracks) && !QUEUE_COUNT(&state->mon) && !state->blocked)
       return 1;
@@ -2189,12 +2204,12 @@ int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignor
 
   memset(expected, 0, 8 * sizeof expected[0]);
   *expected_last = 0;
-  for (index = 0; index < instance_count; index++) {
+  for (index = 0; index < instance_total(); index++) {
     uint32_t word[8], seen[8], shown_word[8];
     int word_last;
     keep[index] = 0;
     swap_instance(index);
-    if (QUEUE_COUNT(&m.tracks) > 0) {
+    if (QUEUE_COUNT(&m->tracks) > 0) {
       pop_track(word, &word_last);
       memcpy(seen, got, sizeof seen);
       memcpy(shown_word, word, sizeof word);
@@ -2222,12 +2237,12 @@ int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expecte
 
   *expected = 0;
   *expected_last = 0;
-  for (index = 0; index < instance_count; index++) {
+  for (index = 0; index < instance_total(); index++) {
     uint32_t word;
     int word_last;
     keep[index] = 0;
     swap_instance(index);
-    if (QUEUE_COUNT(&m.mon) > 0) {
+    if (QUEUE_COUNT(&m->mon) > 0) {
       pop_mon(&word, &word_last);
       keep[index] = word == got && (last != 0) == (word_last != 0);
       if (!shown || (keep[index] && !matched)) {
@@ -2247,7 +2262,7 @@ int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *
   int keep[INSTANCES];
   int index, matched = 0;
 
-  for (index = 0; index < instance_count; index++) {
+  for (index = 0; index < instance_total(); index++) {
     uint32_t model_value;
     swap_instance(index);
     model_value = read_register(addr);
@@ -2270,8 +2285,8 @@ void tak_model_set_pattern(int address, const uint32_t words[8], int enable)
   if (address < 0 || address >= PATTERNS)
     return;
   for (l = 0; l < LAYERS; l++)
-    tables.pattern[address][l] = words[l] & 0x3FFFFu;
-  tables.enabled[address] = enable != 0;
+    tables->pattern[address][l] = words[l] & 0x3FFFFu;
+  tables->enabled[address] = enable != 0;
 }
 
 void tak_model_set_copy(int address, const uint32_t words[8])
@@ -2280,7 +2295,7 @@ void tak_model_set_copy(int address, const uint32_t words[8])
   if (address < 0 || address >= PATTERNS)
     return;
   for (l = 0; l < LAYERS; l++)
-    tables.copy[address][l] = words[l] & 0x3FFFFu;
+    tables->copy[address][l] = words[l] & 0x3FFFFu;
 }
 
 int tak_model_copy(int address, uint32_t words[8])
@@ -2289,7 +2304,7 @@ int tak_model_copy(int address, uint32_t words[8])
   if (address < 0 || address >= PATTERNS)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    words[l] = tables.copy[address][l];
+    words[l] = tables->copy[address][l];
   return !copy_zero(address);
 }
 
@@ -2302,39 +2317,39 @@ void tak_model_selftest_hold(int hold)
 
 int tak_model_selftest_busy(void)
 {
-  return m.st.busy;
+  return m->st.busy;
 }
 
 int tak_model_selftest_total(void)
 {
-  return m.st.started ? (int)QUEUE_COUNT(&m.st.records) : 0;
+  return m->st.started ? (int)QUEUE_COUNT(&m->st.records) : 0;
 }
 
 int tak_model_selftest_checks(void)
 {
-  return m.st.started ? m.st.checks : 0;
+  return m->st.started ? m->st.checks : 0;
 }
 
 int tak_model_selftest_skips(void)
 {
-  return m.st.started ? m.st.skips : 0;
+  return m->st.started ? m->st.skips : 0;
 }
 
 int tak_model_selftest_fired_others(void)
 {
-  return m.st.started ? m.st.fired_others : 0;
+  return m->st.started ? m->st.fired_others : 0;
 }
 
 int tak_model_selftest_before(int address)
 {
-  return m.st.started && address >= 0 ? (int)selftest_before((uint32_t)address) : 0;
+  return m->st.started && address >= 0 ? (int)selftest_before((uint32_t)address) : 0;
 }
 
 uint32_t tak_model_selftest_record_word(int index)
 {
-  if (!m.st.started || index < 0 || (size_t)index >= QUEUE_COUNT(&m.st.records))
+  if (!m->st.started || index < 0 || (size_t)index >= QUEUE_COUNT(&m->st.records))
     return 0;
-  return selftest_word(&m.st.records.items[index]);
+  return selftest_word(&m->st.records.items[index]);
 }
 
 const char *tak_model_selftest_message(void)
@@ -2348,7 +2363,7 @@ static int selftest_check(int (*check)(uint32_t, uint32_t), uint32_t first, uint
   int keep[INSTANCES];
   int index, matched = 0;
 
-  for (index = instance_count - 1; index >= 0; index--) {
+  for (index = instance_total() - 1; index >= 0; index--) {
     swap_instance(index);
     keep[index] = check(first, second);
     swap_instance(index);
@@ -2371,4 +2386,42 @@ int tak_model_selftest_end(uint32_t status, uint32_t errors)
 int tak_model_selftest_record(uint32_t value)
 {
   return selftest_check(record_check, value, 0);
+}
+
+/* Road chaining */
+
+static int64_t now;
+static char chain_message[400];
+
+void tak_model_chip(int index)
+{
+  if (index < 0 || index >= CHIPS)
+    return;
+  chip = &chips[index];
+  m = &chip->state;
+  tables = &chip->tables;
+}
+
+void tak_model_cycle(int64_t cycle)
+{
+  now = cycle;
+}
+
+void tak_model_chain_word(uint32_t word, int last, int64_t cycle)
+{
+  (void)word;
+  (void)last;
+  (void)cycle;
+}
+
+int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
+{
+  (void)cycle;
+  chain_message[0] = 0;
+  return tak_model_mon_check(got, last, expected, expected_last);
+}
+
+const char *tak_model_chain_message(void)
+{
+  return chain_message;
 }

@@ -103,6 +103,9 @@ int tak_model_idle(void);
 int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignore, uint32_t expected[8],
                           int *expected_last);
 int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last);
+/* CHAIN_LEVEL is not modelled and reads 0, so callers mask it. The chain counters and
+   CHAIN_STATUS[18:16] match every value that the cycles reported so far allow, and expected is the
+   lowest of them. */
 int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected);
 
 /* Stored layer words of a pattern, returns its enable */
@@ -137,6 +140,20 @@ uint32_t tak_model_selftest_record_word(int index);
 int tak_model_selftest_checks(void);
 int tak_model_selftest_skips(void);
 int tak_model_selftest_fired_others(void);
+
+/* Road chaining. tak_model_chip selects the chip (0 to 3) that every later call applies to, and
+   chip 0 is selected until it is called. Every chip has its own tables, registers, queues and
+   instances. tak_model_cycle gives the clock cycle of the calls that follow, for every chip, and
+   the cycles given must not decrease. tak_model_chain_word takes a word accepted on the selected
+   chip's s_chain in the given cycle. tak_model_mon_check_chain checks a word accepted on m_mon in
+   the given cycle against every merge that the specification allows from the words and cycles
+   reported so far, and returns how many outcomes are still open, or 0 with the reason in
+   tak_model_chain_message. tak_model_mon_check does the same in the cycle of tak_model_cycle. */
+void tak_model_chip(int chip);
+void tak_model_cycle(int64_t cycle);
+void tak_model_chain_word(uint32_t word, int last, int64_t cycle);
+int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last);
+const char *tak_model_chain_message(void);
 
 /* Check-pattern: fired addresses in ascending order, returns the fired count */
 int tak_check_ref(const uint32_t check_words[8], unsigned mask, int *addresses, int max);

@@ -39,6 +39,8 @@ import "DPI-C" function int tak_model_track_check(input bit [255:0] got, input i
     input int unsigned sticky_ignore, output bit [255:0] expected, output int expected_last);
 import "DPI-C" function int tak_model_mon_check(input int unsigned got, input int last,
     output int unsigned expected, output int expected_last);
+// CHAIN_LEVEL is not modelled and reads 0, so mask it. The chain counters and CHAIN_STATUS[18:16]
+// match every value that the cycles reported so far allow, and expected is the lowest of them.
 import "DPI-C" function int tak_model_reg_check(input int unsigned addr, input int unsigned value,
     input int unsigned mask, output int unsigned expected);
 
@@ -56,5 +58,17 @@ import "DPI-C" function int unsigned tak_model_selftest_record_word(input int in
 import "DPI-C" function int tak_model_selftest_checks();
 import "DPI-C" function int tak_model_selftest_skips();
 import "DPI-C" function int tak_model_selftest_fired_others();
+
+// Chip 0 to 3 that every later call applies to, chip 0 until called; each chip has its own state
+import "DPI-C" function void tak_model_chip(input int chip);
+// Clock cycle of the calls that follow, for every chip, never decreasing
+import "DPI-C" function void tak_model_cycle(input longint cycle);
+// Word accepted on the selected chip's s_chain in that cycle, reported in cycle order
+import "DPI-C" function void tak_model_chain_word(input int unsigned word, input int last, input longint cycle);
+// Word accepted on m_mon in that cycle, against every merge allowed so far: outcomes left, 0 refused
+import "DPI-C" function int tak_model_mon_check_chain(input int unsigned got, input int last, input longint cycle,
+    output int unsigned expected, output int expected_last);
+// Reason for the last refusal of tak_model_mon_check_chain or tak_model_mon_check
+import "DPI-C" function string tak_model_chain_message();
 
 `endif
