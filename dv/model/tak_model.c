@@ -40,7 +40,34 @@
 #define MODE0_RESET 0x00109008u
 #define MODE1_RESET 0x01000000u
 #define TIMEOUT_RESET 1024u
-#define ID_VALUE 0x54414B11u
+#define ID_VALUE 0x54414B12u
+
+#define CHAIN_ID 0xFu
+#define CHAIN_UP BIT(8)
+#define CHAIN_DOWN BIT(9)
+#define CHAIN_MASK (CHAIN_ID | CHAIN_UP | CHAIN_DOWN)
+#define CHAIN_TIMEOUT_RESET 4096u
+#define CHAIN_TIMEOUT_MASK 0xFFFFFu
+#define CHAIN_FAULTS 5
+#define CF_FORM 0
+#define CF_TAG 1
+#define CF_TIMEOUT 2
+#define CF_COUNT 3
+#define CF_LOST 4
+#define F_CHAIN_LSB 20
+#define C_CHAIN_DROPPED 23
+#define C_CHAIN_IDLE_DROPS 24
+#define C_CHAIN_ROADS 25
+#define C_CHAIN_FLAG 26
+#define COUNTERS 31
+#define MON_ROADS_MAX 0x1FFFu
+#define MON_PARITY 29
+#define MON_CHIP_LSB 21
+#define MON_BITMAP_FOLLOWS 25
+#define MON_FLUSHED 21
+#define MON_ERROR 22
+#define MON_CHAIN_ERROR 23
+#define MON_FAULTS_LSB 24
 
 #define SELFTEST_FIFO 16
 #define SELFTEST_COUNT_MAX 0xFFFFu
@@ -53,6 +80,7 @@ typedef struct {
   uint32_t data;
   int tag;
   int last;
+  int64_t cycle;
 } in_word;
 
 typedef struct {
@@ -73,9 +101,14 @@ typedef struct {
   size_t head, tail, size;
 } track_queue;
 
+/* Local monitor words, each with the chain setting of its event, the cycle in which its event's
+   first input word was pushed and the cycle in which the model produced the event */
 typedef struct {
   uint32_t word;
   int last;
+  int chain;
+  int64_t born;
+  int64_t ready;
 } mon_entry;
 
 typedef struct {
@@ -146,6 +179,8 @@ typedef struct {
   int started;
   int tag;
   mode_set mode;
+  int chain;
+  int64_t born;
   unsigned active;
   unsigned finished;
   unsigned inactive_done;
@@ -229,7 +264,10 @@ typedef struct {
   int waiting_count;
   int blocked, blocked_tag;
   int decision;
-  uint32_t counter[10 + EVENT_FLAG_COUNT];
+  uint32_t counter[COUNTERS];
+
+  /* chain registers */
+  uint32_t chain, active_chain, chain_timeout;
 
   /* ingress */
   layer_state layer[LAYERS];
@@ -252,7 +290,8 @@ typedef struct {
   track_queue tracks;
   mon_queue mon;
   int track_open, track_open_tag, track_open_gen;
-  int mon_open, mon_open_tag, mon_open_roads;
+  int mon_open, mon_open_tag, mon_open_roads, mon_open_chain;
+  int64_t mon_open_born;
 
   /* per instance, because a start is judged on the instance's own idle state */
   selftest_state st;
@@ -281,6 +320,9 @@ static chip_state chips[CHIPS];
 static chip_state *chip = &chips[0];
 static model_state *m = &chips[0].state;
 static table_set *tables = &chips[0].tables;
+
+/* Cycle of the calls, from tak_model_cycle */
+static int64_t now;
 
 static road roads[PATTERNS];
 static track *tracks;
@@ -349,11 +391,22 @@ static int pattern_hole(uint32_t address)
 
 /* Outputs */
 
-static void emit_mon(uint32_t word, int last)
+/* Bit 29 makes the XOR of the word 0 */
+static uint32_t mon_parity(uint32_t word)
+{
+  word &= ~BIT(MON_PARITY);
+  return parity_ok(word) ? word : word | BIT(MON_PARITY);
+}
+
+static void emit_mon(uint32_t word, int last, int chain, int64_t born)
 {
   mon_entry entry;
-  entry.word = word;
+  memset(&entry, 0, sizeof entry);
+  entry.word = mon_parity(word);
   entry.last = last;
+  entry.chain = chain;
+  entry.born = born;
+  entry.ready = now;
   QUEUE_PUSH(&m->mon, mon_entry, entry);
 }
 
@@ -488,17 +541,20 @@ static void process_event(const event_state *ev)
       kept_roads++;
   }
 
-  /* monitor stream */
+  /* monitor stream, with an end-event word for every event of a chain */
   if (monitor) {
     for (i = 0; i < road_count; i++) {
-      emit_mon((uint32_t)roads[i].road | ((uint32_t)roads[i].dropped << 12) |
-               ((uint32_t)ev->tag << 13), 0);
+      emit_mon((uint32_t)roads[i].road | ((uint32_t)roads[i].dropped << 12) | ((uint32_t)ev->tag << 13) |
+                   ((ev->chain & CHAIN_ID) << MON_CHIP_LSB) | (bitmap_on ? BIT(MON_BITMAP_FOLLOWS) : 0),
+               0, ev->chain, ev->born);
       if (bitmap_on)
-        emit_mon((1u << 30) | roads[i].bitmap, 0);
+        emit_mon((1u << 30) | roads[i].bitmap | ((uint32_t)ev->tag << 13), 0, ev->chain, ev->born);
     }
-    emit_mon((2u << 30) | (uint32_t)ev->tag | ((uint32_t)road_count << 8) |
-             ((flags & RW_FLAGS) ? BIT(22) : 0), 1);
   }
+  if (monitor || (ev->chain & (CHAIN_UP | CHAIN_DOWN)))
+    emit_mon((2u << 30) | (uint32_t)ev->tag | (saturate(monitor ? (uint32_t)road_count : 0, 13) << 8) |
+                 ((flags & RW_FLAGS) ? BIT(MON_ERROR) : 0),
+             1, ev->chain, ev->born);
 
   /* combinations and fits */
   for (i = 0; i < road_count; i++) {
@@ -705,6 +761,7 @@ static int try_start(void)
 {
   unsigned active = active_layers(m->active.mode0);
   int l, tag = -1;
+  int64_t born;
   event_state *ev = &m->event;
 
   for (l = 0; l < LAYERS; l++)
@@ -723,10 +780,17 @@ static int try_start(void)
   if (!take_commit())
     return 0;
 
+  born = now;
+  for (l = 0; l < LAYERS; l++)
+    if (QUEUE_COUNT(&m->layer[l].fifo) > 0 && m->layer[l].fifo.items[m->layer[l].fifo.head].cycle < born)
+      born = m->layer[l].fifo.items[m->layer[l].fifo.head].cycle;
+
   memset(ev, 0, sizeof *ev);
   ev->started = 1;
   ev->tag = m->expected_tag;
   ev->mode = m->active;
+  ev->chain = (int)m->active_chain;
+  ev->born = born;
   ev->active = active_layers(m->active.mode0);
   if (m->join_drops) {
     ev->flags |= BIT(F_JOIN_DROP);
@@ -1418,6 +1482,7 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
     if (m->run && !run)
       stop_run();
     if (!m->run && run) {
+      m->active_chain = m->chain;
       /* A stop that drained every layer forgets the expected tag, and the copy made for the
          block that has not yet reached that state keeps it */
       if (stop_drained()) {
@@ -1441,6 +1506,12 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
     break;
   case 0x014:
     m->irq_mask = data;
+    break;
+  case 0x040:
+    m->chain = data & CHAIN_MASK;
+    break;
+  case 0x044:
+    m->chain_timeout = data & CHAIN_TIMEOUT_MASK;
     break;
   case 0x018:
     m->freeze_mask = data;
@@ -1527,9 +1598,11 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
     return;
   }
 
+  memset(&w, 0, sizeof w);
   w.data = data;
   w.tag = tag;
   w.last = last;
+  w.cycle = now;
   QUEUE_PUSH(&ls->fifo, in_word, w);
   ls->pushed_any = 1;
   ls->last_tag = tag;
@@ -1595,7 +1668,8 @@ static void flush_stream_track(int held)
 
 static void flush_stream_mon(int held)
 {
-  int open = m->mon_open, tag = m->mon_open_tag, sent = m->mon_open_roads;
+  int open = m->mon_open, tag = m->mon_open_tag, sent = m->mon_open_roads, chain = m->mon_open_chain;
+  int64_t born = m->mon_open_born;
   size_t keep = 0;
   if (held && QUEUE_COUNT(&m->mon) > 0) {
     mon_entry *e = &m->mon.items[m->mon.head];
@@ -1606,7 +1680,9 @@ static void flush_stream_mon(int held)
       int road_word = ((e->word >> 30) & 3) == 0;
       if (!m->mon_open) {
         sent = 0;
-        tag = road_word ? (int)((e->word >> 13) & 0xFF) : tag;
+        tag = (int)((e->word >> 13) & 0xFF);
+        chain = e->chain;
+        born = e->born;
       }
       sent += road_word;
       open = 1;
@@ -1614,7 +1690,8 @@ static void flush_stream_mon(int held)
   }
   m->mon.tail = m->mon.head + keep;
   if (open)
-    emit_mon((2u << 30) | (uint32_t)tag | ((uint32_t)sent << 8) | BIT(21), 1);
+    emit_mon((2u << 30) | (uint32_t)tag | (saturate((uint32_t)sent, 13) << 8) | BIT(MON_FLUSHED), 1, chain,
+             born);
 }
 
 static void flush_ingress(int track_held, int mon_held)
@@ -1718,6 +1795,8 @@ static void pop_mon(uint32_t *word, int *last)
     if (!m->mon_open) {
       m->mon_open_roads = 0;
       m->mon_open_tag = (int)((e->word >> 13) & 0xFF);
+      m->mon_open_chain = e->chain;
+      m->mon_open_born = e->born;
     }
     if (((e->word >> 30) & 3) == 0)
       m->mon_open_roads++;
@@ -1730,7 +1809,7 @@ static void pop_mon(uint32_t *word, int *last)
 static uint32_t read_register(uint32_t addr)
 {
   addr &= 0xFFC;
-  if (addr >= 0x100 && addr < 0x100 + 4 * (10 + EVENT_FLAG_COUNT))
+  if (addr >= 0x100 && addr < 0x100 + 4 * COUNTERS)
     return m->counter[(addr - 0x100) / 4];
   switch (addr) {
   case 0x000:
@@ -1769,6 +1848,12 @@ static uint32_t read_register(uint32_t addr)
     return m->active.mode0;
   case 0x03C:
     return m->active.mode1;
+  case 0x040:
+    return m->chain;
+  case 0x044:
+    return m->chain_timeout;
+  case 0x048:
+    return m->active_chain;
   case 0x0E0:
     return m->st.first | (m->st.count << 16);
   case 0x0E4:
@@ -1973,6 +2058,7 @@ void tak_model_init(int num_banks, int bank_patterns)
   m->num_banks = num_banks;
   m->bank_patterns = bank_patterns;
   m->timeout = TIMEOUT_RESET;
+  m->chain_timeout = CHAIN_TIMEOUT_RESET;
   m->shadow0 = MODE0_RESET;
   m->shadow1 = MODE1_RESET;
   m->active.mode0 = MODE0_RESET;
@@ -2390,7 +2476,6 @@ int tak_model_selftest_record(uint32_t value)
 
 /* Road chaining */
 
-static int64_t now;
 static char chain_message[400];
 
 void tak_model_chip(int index)

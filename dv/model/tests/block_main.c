@@ -40,6 +40,12 @@ static uint32_t with_parity(uint32_t w)
   return (x & 1) ? w ^ 0x80000000u : w;
 }
 
+static uint32_t mon_parity(uint32_t w)
+{
+  w &= ~(1u << 29);
+  return with_parity(w) != w ? w | (1u << 29) : w;
+}
+
 static uint32_t hit_word(int coord, int module)
 {
   return with_parity(((uint32_t)coord & 0xFFFF) | ((uint32_t)module << 16));
@@ -310,9 +316,9 @@ static void test_road_fires(void)
   tak_model_hit(3, hit_word(noise, 0), 7, 0);
   tak_model_hit(3, end_word(0), 7, 1);
 
-  expect_mon(name, 0x0000E005, 0);
-  expect_mon(name, 0x400000FF, 0);
-  expect_mon(name, 0x80000107, 1);
+  expect_mon(name, 0x0200E005, 0);
+  expect_mon(name, 0x4000E0FF, 0);
+  expect_mon(name, 0xA0000107, 1);
   memset(&t, 0, sizeof t);
   t.road = 5; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF; t.tag = 7;
   expect_track(name, &t);
@@ -344,13 +350,13 @@ static void test_road_warrior(void)
 
   send_simple(20, straight, 0xFF);
 
-  expect_mon(name, 0x00028005, 0);
-  expect_mon(name, 0x400000FF, 0);
-  expect_mon(name, 0x00029009, 0);
-  expect_mon(name, 0x4000007F, 0);
-  expect_mon(name, 0x0002900C, 0);
-  expect_mon(name, 0x400000FF, 0);
-  expect_mon(name, 0x80000314, 1);
+  expect_mon(name, 0x22028005, 0);
+  expect_mon(name, 0x600280FF, 0);
+  expect_mon(name, 0x02029009, 0);
+  expect_mon(name, 0x4002807F, 0);
+  expect_mon(name, 0x0202900C, 0);
+  expect_mon(name, 0x600280FF, 0);
+  expect_mon(name, 0xA0000314, 1);
   memset(&t, 0, sizeof t);
   t.road = 5; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF;
   t.tag = 20;
@@ -409,8 +415,8 @@ static void test_combination_order(void)
   send_layer(1, 50, layer1, NULL, 5, 0);
   send_layer(4, 50, layer4, NULL, 8, 0);
 
-  expect_mon(name, 0x0006401E, 0);
-  expect_mon(name, 0x80000132, 1);
+  expect_mon(name, 0x2006401E, 0);
+  expect_mon(name, 0xA0000132, 1);
   for (i = 0; i < 4; i++) {
     memset(&t, 0, sizeof t);
     t.road = 30; t.sector = 3; t.p[0] = 75; t.p[1] = 10; t.chi2 = 0; t.bitmap = 0x3F;
@@ -494,7 +500,7 @@ static void test_ingress_flags(void)
   tak_model_reg_write(0x010, 0x0F);
   for (l = 0; l < 8; l++)
     send_layer(l, 12, NULL, NULL, 0, 0);
-  expect_mon(name, 0x8000000C, 1);
+  expect_mon(name, 0xA000000C, 1);
   expect_end(name, 12, 1, 0, 0x60, counts12);
   expect_idle(name);
 
@@ -527,9 +533,9 @@ static void test_ssmap(void)
   for (l = 2; l < 8; l++)
     send_layer(l, 33, NULL, NULL, 0, 0);
 
-  expect_mon(name, 0x00042007, 0);
-  expect_mon(name, 0x40000002, 0);
-  expect_mon(name, 0x80400121, 1);
+  expect_mon(name, 0x02042007, 0);
+  expect_mon(name, 0x40042002, 0);
+  expect_mon(name, 0xA0400121, 1);
   expect_end(name, 33, 1, 1u << 8, 1u << 8, counts);
   expect_idle(name);
 }
@@ -592,7 +598,7 @@ static void test_flush(void)
   /* m_mon cut after its road word, m_track not started */
   send_simple(7, straight, 0xFF);
   tak_model_mon_pop(&word, &last);
-  check(name, word == 0x0000E005, "first road word");
+  check(name, word == 0x0200E005, "first road word");
   tak_model_flush();
   expect_mon(name, 0x80200107, 1);
   expect_idle(name);
@@ -604,7 +610,7 @@ static void test_flush(void)
   expect_track(name, &t);
   tak_model_flush_held(0, 1);
   expect_end(name, 8, 1, 1u << 12, 1u << 12, zero);
-  expect_mon(name, 0x00010005, 0);
+  expect_mon(name, 0x02010005, 0);
   expect_mon(name, 0x80200108, 1);
   expect_idle(name);
 
@@ -613,9 +619,9 @@ static void test_flush(void)
   tak_model_flush();
   tak_model_hit(0, end_word(0), 9, 1);
   send_simple(10, straight, 0xFF);
-  expect_mon(name, 0x00014005, 0);
-  expect_mon(name, 0x400000FF, 0);
-  expect_mon(name, 0x8040010A, 1);
+  expect_mon(name, 0x22014005, 0);
+  expect_mon(name, 0x600140FF, 0);
+  expect_mon(name, 0xA040010A, 1);
   t.tag = 10;
   expect_track(name, &t);
   expect_end(name, 10, 1, 1u << 7, (1u << 12) | (1u << 7), counts);
@@ -973,8 +979,8 @@ static void test_required_and_order(void)
   commit(0x00109017, 0x01000000, 0, 0);
   send_simple(2, no_layer7, 0xFF);
   expect_mon(name, 0x80000001, 1);
-  expect_mon(name, 0x00004005, 0);
-  expect_mon(name, 0x80000102, 1);
+  expect_mon(name, 0x20004005, 0);
+  expect_mon(name, 0xA0000102, 1);
   expect_end(name, 1, 1, 0, 0, fired0);
   expect_end(name, 2, 2, 0, 0, fired1);
   expect_idle(name);
@@ -1001,9 +1007,9 @@ static void test_required_and_order(void)
   tak_model_reg_write(0x008, 1);
   send_simple(9, straight, 0xFF);
   expect_mon(name, 0x00012003, 0);
-  expect_mon(name, 0x00013258, 0);
-  expect_mon(name, 0x00013FFF, 0);
-  expect_mon(name, 0x80000309, 1);
+  expect_mon(name, 0x20013258, 0);
+  expect_mon(name, 0x20013FFF, 0);
+  expect_mon(name, 0xA0000309, 1);
   memset(&t, 0, sizeof t);
   t.road = 3; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF; t.tag = 9;
   expect_track(name, &t);
@@ -1112,7 +1118,8 @@ static int offer_mon_end(int tag, int error)
 {
   uint32_t expected;
   int last;
-  return tak_model_mon_check((2u << 30) | (uint32_t)tag | ((uint32_t)error << 22), 1, &expected, &last);
+  return tak_model_mon_check(mon_parity((2u << 30) | (uint32_t)tag | ((uint32_t)error << 22)), 1, &expected,
+                             &last);
 }
 
 static int offer_reg(uint32_t addr, uint32_t value)

@@ -546,10 +546,10 @@ static void test_upsets_in_events(void)
     tak_model_hit(l, 0, 1, 1);
   }
   tak_model_mon_pop(&got, &last);
-  expect_value(name, "road 5", got, 0x00002005);
+  expect_value(name, "road 5", got, 0x02002005);
   tak_model_mon_pop(&got, &last);
   tak_model_mon_pop(&got, &last);
-  expect_value(name, "road 9 kept", got, 0x00002009);
+  expect_value(name, "road 9 kept", got, 0x02002009);
 
   /* Bank word of 5 upset on layer 3, so it fires on seven layers only */
   words[3] ^= 0x4;
@@ -561,9 +561,9 @@ static void test_upsets_in_events(void)
     tak_model_hit(l, 0, 2, 1);
   }
   tak_model_mon_pop(&got, &last);
-  expect_value(name, "road 5 after the bank upset", got, 0x00004005);
+  expect_value(name, "road 5 after the bank upset", got, 0x02004005);
   tak_model_mon_pop(&got, &last);
-  expect_value(name, "bitmap of road 5", got, 0x400000F7);
+  expect_value(name, "bitmap of road 5", got, 0x600040F7);
 }
 
 /* The port reset returns the self-test to its reset state */
