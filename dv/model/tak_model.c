@@ -245,6 +245,84 @@ typedef struct {
   uint64_t constants[SECTORS][24];
 } table_set;
 
+/* Road chaining */
+
+#define HYPOTHESES 64
+#define HISTORY 16
+#define NEVER (-(INT64_C(1) << 60))
+#define LATER (INT64_C(1) << 60)
+
+/* A word accepted on s_chain, with what the model knew in its cycle: a frame left open at a flush
+   drops it, and busy is 2 while run and the upstream enable of the active setting are set or an
+   event whose setting has the upstream enable set is in the datapath, 1 while only an event
+   without it is there, and 0 otherwise */
+typedef struct {
+  uint32_t word;
+  int last;
+  int flush_drop;
+  int busy;
+  size_t local_total;
+  int64_t cycle;
+} up_word;
+
+typedef struct {
+  up_word *items;
+  size_t head, tail, size;
+} up_queue;
+
+typedef struct {
+  int64_t cycle;
+  uint32_t value;
+} history_entry;
+
+/* One way the merge can have gone so far. Upstream words below up_queued have been classified,
+   and the merge has taken those below up_next. */
+typedef struct {
+  size_t up_next, up_queued;
+  int64_t last_accept;
+  int64_t limit;
+
+  /* the open upstream frame: its tag or -1, dropped as behind, and form faults seen before its tag
+     was known */
+  int frame_tag;
+  int dropping, drop_flag;
+  int frame_form;
+
+  int joined, lost;
+  int64_t run_set_seen;
+
+  /* the local event at the merge */
+  int open, tag, chain;
+  int64_t born, ready;
+  int up_done, up_end_valid;
+  uint32_t up_end;
+  int64_t end_first, end_previous, taken_cycle, lost_cleared;
+  int lost_at_open;
+  uint32_t faults;
+  uint32_t local_roads, up_roads;
+  int packet;
+  uint32_t pending_bitmap;
+  int local_packets;
+  int64_t last_local_cycle, last_up_cycle;
+  size_t local_next;
+  int64_t last_end;
+  int last_end_up;
+
+  /* a flush: 1 the held beat and then the closing word, 2 the closing word */
+  int flushing;
+  int64_t flush_cycle;
+  size_t flush_up_total;
+  int flush_local_valid;
+  mon_entry flush_local;
+
+  uint32_t dropped, idle_drops, either_drops, roads;
+} merge_state;
+
+typedef struct {
+  merge_state *items;
+  int count, size;
+} merge_set;
+
 typedef struct {
   int num_banks, bank_patterns;
 
@@ -268,6 +346,21 @@ typedef struct {
 
   /* chain registers */
   uint32_t chain, active_chain, chain_timeout;
+
+  /* merge judge: s_chain words kept, the local words popped so far, the write-side frame bit,
+     the register history that timing needs and the open outcomes */
+  up_queue upstream;
+  size_t up_popped, mon_popped;
+  int frame_open, flush_drop;
+  int64_t last_chain_word;
+  history_entry timeouts[HISTORY];
+  int timeout_count;
+  history_entry run_sets[HISTORY];
+  int run_set_count;
+  history_entry busy_up[HISTORY];
+  int busy_up_count;
+  merge_set outcomes;
+  int64_t chain_sticky_cycle;
 
   /* ingress */
   layer_state layer[LAYERS];
@@ -1431,6 +1524,1130 @@ static int read_record(uint32_t value)
   return 1;
 }
 
+static void pop_mon(uint32_t *word, int *last);
+
+/* Road chaining: the merge judge
+
+   The block merges its local monitor words with the words accepted on s_chain, and how far each
+   source has come depends on timing that the model does not see. So the model keeps every way the
+   merge can have gone (an outcome, merge_state) that agrees with the m_mon words and the cycles
+   reported so far, and a word on m_mon keeps the outcomes that allow it. Timing enters through
+   bounds in cycles:
+
+   * an s_chain word reaches m_mon at the earliest in the cycle after it was accepted,
+   * the local end-event word of event t reaches the merge no earlier than L, the latest of the
+     cycle the model produced t, the last local word of t on m_mon less MERGE_PIPE and the previous
+     merged end-event word less MERGE_PIPE,
+   * and no later than U, the last local word of t on m_mon plus END_HOP, which is known only when
+     t has local words.
+
+   A CHAIN_TIMEOUT close of t at cycle f needs a nonzero timeout T in f, no s_chain word accepted
+   from f - T + 1 to f, f at or after L + T - 1 and at or before the merged end-event word, and
+   every upstream item accepted before f taken. A lost close at cycle p needs the lost mark, p from
+   L to U and no item of t (with local words, nor an item ahead of t) accepted before p. A close by
+   an upstream item is refused when a timeout or a lost close must have come first, that is when
+   the gap before the item, counted from U, exceeds T by more than MUST_SLACK, or the item that
+   cleared the lost mark came more than MUST_SLACK after U. */
+
+#define UP_LATENCY 1
+#define IDLE_SLACK 2
+#define MERGE_PIPE 2
+#define END_HOP 4
+#define MUST_SLACK 8
+#define STATUS_SLACK 2
+
+enum { UP_QUEUED, UP_IDLE, UP_EITHER, UP_DROP };
+enum { ITEM_PACKET, ITEM_END, ITEM_FORM };
+
+typedef struct {
+  int kind;
+  int words;
+  int tag;
+  int good;
+  uint32_t first, second;
+  int64_t first_cycle, done_cycle;
+} up_item;
+
+static char chain_message[400];
+
+static int mon_kind(uint32_t word)
+{
+  return (int)((word >> 30) & 3);
+}
+
+static int mon_tag(uint32_t word)
+{
+  return mon_kind(word) == 2 ? (int)(word & 0xFF) : (int)((word >> 13) & 0xFF);
+}
+
+static int word_good(uint32_t word)
+{
+  return parity_ok(word) && mon_kind(word) != 3;
+}
+
+static int64_t later_of(int64_t a, int64_t b)
+{
+  return a > b ? a : b;
+}
+
+static int64_t earlier_of(int64_t a, int64_t b)
+{
+  return a < b ? a : b;
+}
+
+static void chain_note(const char *format, uint32_t a, uint32_t b)
+{
+  if (!chain_message[0])
+    snprintf(chain_message, sizeof chain_message, format, (unsigned)a, (unsigned)b);
+}
+
+/* Register history */
+
+static void history_add(history_entry *list, int *count, int64_t cycle, uint32_t value)
+{
+  if (*count == HISTORY) {
+    memmove(list, list + 1, (HISTORY - 1) * sizeof list[0]);
+    (*count)--;
+  }
+  list[*count].cycle = cycle;
+  list[*count].value = value;
+  (*count)++;
+}
+
+/* Value in force in a cycle: a change takes effect in the cycle after it is written */
+static uint32_t history_at(const history_entry *list, int count, int64_t cycle, uint32_t before)
+{
+  int i;
+  uint32_t value = before;
+  for (i = 0; i < count && list[i].cycle < cycle; i++)
+    value = list[i].value;
+  return value;
+}
+
+static uint32_t busy_up_now(void)
+{
+  return m->run && (m->active_chain & CHAIN_UP);
+}
+
+static void note_busy_up(void)
+{
+  uint32_t value = busy_up_now();
+  if (m->busy_up_count == 0 || m->busy_up[m->busy_up_count - 1].value != value)
+    history_add(m->busy_up, &m->busy_up_count, now, value);
+}
+
+/* Local and upstream words by their index since the port reset */
+
+static const mon_entry *local_word(size_t index)
+{
+  size_t offset;
+  if (index < m->mon_popped)
+    return NULL;
+  offset = index - m->mon_popped;
+  if (offset >= QUEUE_COUNT(&m->mon))
+    return NULL;
+  return &m->mon.items[m->mon.head + offset];
+}
+
+static size_t local_total(void)
+{
+  return m->mon_popped + QUEUE_COUNT(&m->mon);
+}
+
+static const up_word *up_at(size_t index)
+{
+  size_t offset;
+  if (index < m->up_popped)
+    return NULL;
+  offset = index - m->up_popped;
+  if (offset >= QUEUE_COUNT(&m->upstream))
+    return NULL;
+  return &m->upstream.items[m->upstream.head + offset];
+}
+
+static size_t up_total(void)
+{
+  return m->up_popped + QUEUE_COUNT(&m->upstream);
+}
+
+/* An event in the datapath before the merge, or run with the upstream enable set */
+static int datapath_busy(void)
+{
+  int l;
+  if (busy_up_now())
+    return 2;
+  if (m->event.started)
+    return (m->event.chain & CHAIN_UP) ? 2 : 1;
+  for (l = 0; l < LAYERS; l++)
+    if (QUEUE_COUNT(&m->layer[l].fifo) > 0)
+      return (m->active_chain & CHAIN_UP) ? 2 : 1;
+  return 0;
+}
+
+/* Outcomes */
+
+static void reset_frame(merge_state *h)
+{
+  h->frame_tag = -1;
+  h->dropping = 0;
+  h->drop_flag = 0;
+  h->frame_form = 0;
+}
+
+static void start_outcomes(void)
+{
+  merge_state *h;
+  m->outcomes.count = 0;
+  if (m->outcomes.size == 0) {
+    m->outcomes.size = 8;
+    m->outcomes.items = (merge_state *)malloc((size_t)m->outcomes.size * sizeof(merge_state));
+  }
+  h = &m->outcomes.items[0];
+  memset(h, 0, sizeof *h);
+  reset_frame(h);
+  h->last_accept = NEVER;
+  h->limit = NEVER;
+  h->run_set_seen = NEVER;
+  h->last_end = NEVER;
+  h->local_next = m->mon_popped;
+  h->up_next = h->up_queued = m->up_popped;
+  m->outcomes.count = 1;
+}
+
+static void add_outcome(merge_set *set, const merge_state *h)
+{
+  int i;
+  for (i = 0; i < set->count; i++)
+    if (memcmp(&set->items[i], h, sizeof *h) == 0)
+      return;
+  if (set->count == HYPOTHESES) {
+    chain_note("more than %u outcomes of the merge, the rest are dropped", HYPOTHESES, 0);
+    return;
+  }
+  if (set->count == set->size) {
+    set->size = set->size ? 2 * set->size : 8;
+    set->items = (merge_state *)realloc(set->items, (size_t)set->size * sizeof(merge_state));
+  }
+  set->items[set->count++] = *h;
+}
+
+/* Run sets restart joining */
+static void apply_run_sets(merge_state *h, int64_t cycle)
+{
+  int i;
+  for (i = 0; i < m->run_set_count; i++)
+    if (m->run_sets[i].cycle > h->run_set_seen && m->run_sets[i].cycle <= cycle) {
+      h->joined = 0;
+      h->run_set_seen = m->run_sets[i].cycle;
+    }
+}
+
+/* Idle side: an s_chain word dropped at once while the upstream side is idle. EITHER is a word that
+   is dropped whatever the timing, either at once or later from the queue. */
+static int classify(const merge_state *h, const up_word *w)
+{
+  int idle;
+  if (h->open) {
+    idle = (h->chain & CHAIN_UP) ? 0 : 1;
+  } else if (h->local_next < w->local_total) {
+    const mon_entry *next = local_word(h->local_next);
+    idle = next && (next->chain & CHAIN_UP) ? 0 : 2;
+  } else if (w->busy == 2) {
+    idle = 0;
+  } else if (w->busy == 1) {
+    idle = 2;
+  } else if (!h->last_end_up || w->cycle > h->last_end + IDLE_SLACK) {
+    idle = 1;
+  } else {
+    idle = 2;
+  }
+  if (idle == 1)
+    return UP_IDLE;
+  if (idle == 2)
+    return UP_EITHER;
+  return w->flush_drop ? UP_DROP : UP_QUEUED;
+}
+
+static void empty_queue(merge_state *h)
+{
+  h->dropped += (uint32_t)(h->up_queued - h->up_next);
+  h->up_next = h->up_queued;
+  reset_frame(h);
+}
+
+static void classify_words(merge_state *h, int64_t limit)
+{
+  size_t end = up_total();
+  if (h->flushing)
+    end = h->flush_up_total;
+  while (h->up_queued < end) {
+    const up_word *w = up_at(h->up_queued);
+    int kind;
+    if (w->cycle >= limit)
+      break;
+    kind = classify(h, w);
+    h->last_accept = w->cycle;
+    if (kind == UP_QUEUED) {
+      h->up_queued++;
+      continue;
+    }
+    empty_queue(h);
+    h->up_queued++;
+    h->up_next = h->up_queued;
+    if (kind == UP_IDLE)
+      h->idle_drops++;
+    else if (kind == UP_EITHER)
+      h->either_drops++;
+    else
+      h->dropped++;
+  }
+}
+
+/* The next item of the queue, or 0 while it is not complete */
+static int peek_item(const merge_state *h, up_item *item)
+{
+  const up_word *first, *second;
+  memset(item, 0, sizeof *item);
+  if (h->up_next >= h->up_queued)
+    return 0;
+  first = up_at(h->up_next);
+  item->first = first->word;
+  item->first_cycle = item->done_cycle = first->cycle;
+  item->words = 1;
+  item->tag = mon_tag(first->word);
+  item->kind = ITEM_FORM;
+  if (first->last) {
+    item->kind = ITEM_END;
+    item->good = word_good(first->word) && mon_kind(first->word) == 2;
+    return 1;
+  }
+  if (!word_good(first->word) || mon_kind(first->word) != 0)
+    return 1;
+  if (!(first->word & BIT(MON_BITMAP_FOLLOWS))) {
+    item->kind = ITEM_PACKET;
+    return 1;
+  }
+  if (h->up_next + 1 >= h->up_queued)
+    return 0;
+  second = up_at(h->up_next + 1);
+  if (second->last)
+    return 1;
+  item->words = 2;
+  item->second = second->word;
+  item->done_cycle = second->cycle;
+  if (word_good(second->word) && mon_kind(second->word) == 1 && mon_tag(second->word) == item->tag)
+    item->kind = ITEM_PACKET;
+  return 1;
+}
+
+static void consume(merge_state *h, const up_item *item)
+{
+  h->up_next += (size_t)item->words;
+  h->taken_cycle = item->done_cycle;
+}
+
+static void clear_lost(merge_state *h, int64_t cycle)
+{
+  if (h->lost) {
+    h->lost = 0;
+    h->lost_cleared = cycle;
+  }
+}
+
+static void end_upstream(merge_state *h, const up_item *item)
+{
+  const up_word *before = up_at(h->up_next - 1);
+  h->up_done = 1;
+  h->end_first = item->first_cycle;
+  h->end_previous = h->up_next > 0 && before ? before->cycle : NEVER;
+}
+
+/* Form faults of a frame whose tag was not known yet go to the event that merges or drops it */
+static void settle_frame_form(merge_state *h)
+{
+  if (h->frame_form)
+    h->faults |= BIT(CF_FORM);
+  h->frame_form = 0;
+}
+
+/* One item for the event at the merge. Returns 1 when the merge took it and goes on, 0 when it
+   stops: a packet of t waits to be sent, or the upstream side of t has ended. */
+static int take_item(merge_state *h, const up_item *item)
+{
+  int t = h->tag;
+  int d;
+
+  apply_run_sets(h, item->done_cycle);
+
+  if (item->kind == ITEM_FORM) {
+    h->dropped += (uint32_t)item->words;
+    if (h->dropping || h->frame_tag == t)
+      h->faults |= BIT(CF_FORM);
+    else
+      h->frame_form = 1;
+    consume(h, item);
+    return 1;
+  }
+
+  /* a packet of another tag cuts the open frame, and an end word always ends it */
+  if (item->kind == ITEM_PACKET && h->frame_tag >= 0 && item->tag != h->frame_tag) {
+    if (h->dropping) {
+      reset_frame(h);
+    } else {
+      if (h->joined)
+        h->faults |= BIT(CF_TAG);
+      h->frame_tag = -1;
+      end_upstream(h, item);
+      return 0;
+    }
+  }
+
+  if (item->kind == ITEM_END) {
+    if (h->dropping) {
+      h->dropped++;
+      if (!item->good)
+        h->faults |= BIT(CF_FORM);
+      consume(h, item);
+      reset_frame(h);
+      return 1;
+    }
+    if (h->frame_tag == t || !item->good) {
+      /* the end of the frame of t, or a bad end word of a frame without packets */
+      settle_frame_form(h);
+      if (!item->good) {
+        h->faults |= BIT(CF_FORM);
+      } else if (item->tag != t) {
+        h->faults |= BIT(CF_TAG);
+      } else {
+        uint32_t count = (item->first >> 8) & MON_ROADS_MAX;
+        h->up_end_valid = 1;
+        h->up_end = item->first;
+        if (count != MON_ROADS_MAX && count != h->up_roads)
+          h->faults |= BIT(CF_COUNT);
+      }
+      end_upstream(h, item);
+      consume(h, item);
+      reset_frame(h);
+      return 0;
+    }
+  }
+
+  if (h->frame_tag < 0) {
+    d = (item->tag - t) & 0xFF;
+    if (d == 0) {
+      h->joined = 1;
+      clear_lost(h, item->done_cycle);
+      settle_frame_form(h);
+      if (item->kind == ITEM_END) {
+        h->up_end_valid = 1;
+        h->up_end = item->first;
+        if (((item->first >> 8) & MON_ROADS_MAX) != MON_ROADS_MAX &&
+            ((item->first >> 8) & MON_ROADS_MAX) != h->up_roads)
+          h->faults |= BIT(CF_COUNT);
+        end_upstream(h, item);
+        consume(h, item);
+        reset_frame(h);
+        return 0;
+      }
+      h->frame_tag = t;
+      return 0;
+    }
+    if (d < 128) {
+      /* ahead, so t is missing and the item waits for its own event */
+      if (h->joined)
+        h->faults |= BIT(CF_TAG);
+      clear_lost(h, item->done_cycle);
+      end_upstream(h, item);
+      return 0;
+    }
+    h->frame_tag = item->tag;
+    h->dropping = 1;
+    h->drop_flag = 1;
+    settle_frame_form(h);
+    if (item->kind == ITEM_END)
+      h->frame_tag = -1;
+  }
+
+  if (h->dropping || item->kind == ITEM_END) {
+    if (h->drop_flag && h->joined && !h->lost)
+      h->faults |= BIT(CF_TAG);
+    h->drop_flag = 0;
+    h->dropped += (uint32_t)item->words;
+    consume(h, item);
+    if (item->kind == ITEM_END)
+      reset_frame(h);
+    return 1;
+  }
+  return 0;
+}
+
+/* The merge takes upstream items completed before the limit, until a packet of t waits or the
+   upstream side of t has ended */
+static void merge_upstream(merge_state *h, int64_t limit)
+{
+  up_item item;
+  classify_words(h, limit);
+  if (limit > h->limit)
+    h->limit = limit;
+  if (!h->open || !(h->chain & CHAIN_UP))
+    return;
+  while (!h->up_done && peek_item(h, &item) && item.done_cycle < limit)
+    if (!take_item(h, &item))
+      break;
+}
+
+/* A packet of the frame of t, complete before the limit, that the merge can send */
+static int packet_ready(const merge_state *h, int64_t limit, up_item *item)
+{
+  if (!h->open || !(h->chain & CHAIN_UP) || h->up_done || h->dropping || h->frame_tag != h->tag)
+    return 0;
+  return peek_item(h, item) && item->kind == ITEM_PACKET && item->tag == h->tag && item->done_cycle < limit;
+}
+
+/* The upstream side was idle at some cycle between the previous merged end-event word and the
+   first input word of this event, which empties the queue */
+static int idle_between(const merge_state *h, const mon_entry *e)
+{
+  int64_t from = h->last_end + IDLE_SLACK + 1, to = e->born - 1;
+  int i;
+  if (from > to)
+    return 0;
+  if (!history_at(m->busy_up, m->busy_up_count, from, 0))
+    return 1;
+  for (i = 0; i < m->busy_up_count; i++)
+    if (m->busy_up[i].cycle + 1 > from && m->busy_up[i].cycle + 1 <= to && !m->busy_up[i].value)
+      return 1;
+  return 0;
+}
+
+static int open_event(merge_state *h, const mon_entry *e, int64_t cycle)
+{
+  if (!e)
+    return 0;
+  if (!h->flushing && idle_between(h, e))
+    empty_queue(h);
+  h->open = 1;
+  h->tag = mon_tag(e->word);
+  h->chain = e->chain;
+  h->born = e->born;
+  h->ready = e->ready;
+  h->up_done = !(e->chain & CHAIN_UP);
+  h->up_end_valid = 0;
+  h->up_end = 0;
+  h->faults = 0;
+  h->local_roads = 0;
+  h->up_roads = 0;
+  h->packet = 0;
+  h->local_packets = 0;
+  h->last_local_cycle = NEVER;
+  h->last_up_cycle = NEVER;
+  h->end_first = NEVER;
+  h->end_previous = NEVER;
+  h->taken_cycle = NEVER;
+  h->lost_cleared = NEVER;
+  h->lost_at_open = h->lost;
+  apply_run_sets(h, cycle);
+  if (!(e->chain & CHAIN_UP)) {
+    empty_queue(h);
+  } else if (h->frame_tag >= 0 && h->frame_tag != h->tag) {
+    h->dropping = 1;
+    h->drop_flag = 1;
+  } else if (h->dropping) {
+    h->drop_flag = 1;
+  }
+  return 1;
+}
+
+/* Timeout in force in a cycle */
+static uint32_t timeout_at(int64_t cycle)
+{
+  return history_at(m->timeouts, m->timeout_count, cycle, CHAIN_TIMEOUT_RESET);
+}
+
+/* A CHAIN_TIMEOUT close at some cycle up to last, with the newest s_chain word accepted at
+   quiet_from and the local end-event word at the merge from local_end on */
+static int timeout_fits(int64_t quiet_from, int64_t local_end, int64_t last)
+{
+  int i;
+  for (i = -1; i < m->timeout_count; i++) {
+    int64_t from = i < 0 ? NEVER : m->timeouts[i].cycle + 1;
+    int64_t to = i + 1 < m->timeout_count ? m->timeouts[i + 1].cycle : LATER;
+    uint32_t value = i < 0 ? CHAIN_TIMEOUT_RESET : m->timeouts[i].value;
+    int64_t first, final;
+    if (value == 0)
+      continue;
+    first = later_of(later_of(quiet_from + (int64_t)value, local_end + (int64_t)value - 1), from);
+    final = earlier_of(last, to);
+    if (first <= final)
+      return 1;
+  }
+  return 0;
+}
+
+/* Cycle of the first s_chain word after the outcome's queue that starts an item of t, or with
+   local packets an item ahead of t */
+static int64_t next_item_of(const merge_state *h, int ahead_too)
+{
+  size_t index;
+  for (index = h->up_next; index < up_total(); index++) {
+    const up_word *w = up_at(index);
+    int d;
+    if (!word_good(w->word) || mon_kind(w->word) == 1 || (mon_kind(w->word) == 2 && !w->last))
+      continue;
+    d = (mon_tag(w->word) - h->tag) & 0xFF;
+    if (d == 0 || (ahead_too && d < 128)) {
+      const up_word *next = up_at(index + 1);
+      if (!w->last && (w->word & BIT(MON_BITMAP_FOLLOWS)) && next)
+        return next->cycle;
+      return w->cycle;
+    }
+  }
+  return LATER;
+}
+
+/* Merged end-event word of an outcome whose upstream side of t has ended */
+static uint32_t merged_end(const merge_state *h, uint32_t local_end, uint32_t faults)
+{
+  uint32_t count = saturate(h->local_roads + h->up_roads, 13);
+  uint32_t word = (2u << 30) | (uint32_t)h->tag | (count << 8) | (local_end & (BIT(MON_FLUSHED) | BIT(MON_ERROR)));
+  if (!(h->chain & CHAIN_UP))
+    return local_end;
+  if (h->up_end_valid)
+    word |= h->up_end & (BIT(MON_FLUSHED) | BIT(MON_ERROR) | BIT(MON_CHAIN_ERROR));
+  word |= faults << MON_FAULTS_LSB;
+  if (faults)
+    word |= BIT(MON_CHAIN_ERROR);
+  return mon_parity(word);
+}
+
+static void close_event(merge_state *h, int64_t cycle)
+{
+  h->open = 0;
+  if (!h->flushing)
+    h->local_next++;
+  h->last_end = cycle;
+  h->last_end_up = (h->chain & CHAIN_UP) != 0;
+  h->packet = 0;
+}
+
+/* Cycle of the first s_chain word that the outcome has not yet taken into account, if it was
+   accepted before the given cycle */
+static int64_t next_word_cycle(const merge_state *s, int64_t before)
+{
+  size_t index;
+  for (index = s->up_next; index < up_total(); index++) {
+    const up_word *w = up_at(index);
+    if (w->cycle >= s->limit)
+      return w->cycle < before ? w->cycle : LATER;
+  }
+  return LATER;
+}
+
+/* The merged end-event word of t, against every way the upstream side of t can have ended by then.
+   The enumeration takes the upstream words one cycle at a time, so that a timeout or a lost close
+   can come between any two of them. */
+static void judge_end(const merge_state *h, const mon_entry *e, uint32_t got, int64_t cycle, merge_set *next)
+{
+  merge_state s = *h, option;
+  int64_t local_end, local_late;
+
+  if (!(h->chain & CHAIN_UP)) {
+    if (got == e->word) {
+      option = *h;
+      close_event(&option, cycle);
+      add_outcome(next, &option);
+    }
+    return;
+  }
+
+  local_end = later_of(e->ready, later_of(h->last_local_cycle - MERGE_PIPE, h->last_end - MERGE_PIPE));
+  local_late = h->local_packets ? earlier_of(h->last_local_cycle + END_HOP, cycle) : cycle;
+
+  merge_upstream(&s, s.limit);
+  for (;;) {
+    up_item item;
+    int64_t next_cycle;
+
+    if (packet_ready(&s, s.limit, &item))
+      return;
+
+    if (s.up_done) {
+      int64_t gap_from = later_of(local_late, later_of(s.end_previous, s.last_up_cycle + END_HOP));
+      int64_t took = s.lost ? s.end_first : s.lost_cleared;
+      uint32_t timeout = timeout_at(s.end_first);
+      int forced = h->local_packets && timeout > 0 && s.end_first - gap_from > (int64_t)timeout + MUST_SLACK;
+      int lost_late = h->local_packets && s.lost_at_open && took > local_late + MUST_SLACK;
+      if (!forced && !lost_late && got == merged_end(&s, e->word, s.faults)) {
+        option = s;
+        close_event(&option, cycle);
+        add_outcome(next, &option);
+      }
+      return;
+    }
+
+    next_cycle = next_word_cycle(&s, cycle);
+
+    /* closed by the timeout before the next word */
+    if (got == merged_end(&s, e->word, s.faults | BIT(CF_TIMEOUT)) &&
+        timeout_fits(s.last_accept, local_end, earlier_of(next_cycle - 1, cycle))) {
+      option = s;
+      option.faults |= BIT(CF_TIMEOUT);
+      option.lost = 1;
+      close_event(&option, cycle);
+      add_outcome(next, &option);
+    }
+
+    /* closed at once as lost */
+    if (s.lost && got == merged_end(&s, e->word, s.faults | BIT(CF_LOST))) {
+      int64_t from = later_of(local_end, s.taken_cycle);
+      int64_t to = earlier_of(earlier_of(local_late, next_cycle),
+                              next_item_of(&s, h->local_packets));
+      if (from <= to) {
+        option = s;
+        option.faults |= BIT(CF_LOST);
+        close_event(&option, cycle);
+        add_outcome(next, &option);
+      }
+    }
+
+    if (next_cycle == LATER) {
+      if (s.limit >= cycle)
+        return;
+      merge_upstream(&s, cycle);
+    } else {
+      merge_upstream(&s, next_cycle + 1);
+    }
+  }
+}
+
+static void judge_local(const merge_state *h, const mon_entry *e, uint32_t got, int last, int64_t cycle,
+                        merge_set *next)
+{
+  merge_state option;
+  if (!e || e->last || last || h->packet == 2 || got != e->word)
+    return;
+  if (h->packet == 1 && mon_kind(e->word) != 1)
+    return;
+  option = *h;
+  merge_upstream(&option, cycle);
+  if (option.flushing)
+    option.flush_local_valid = 0;
+  else
+    option.local_next++;
+  option.last_local_cycle = cycle;
+  option.local_packets = 1;
+  if (mon_kind(e->word) == 0) {
+    option.local_roads++;
+    option.packet = (e->word & BIT(MON_BITMAP_FOLLOWS)) ? 1 : 0;
+  } else {
+    option.packet = 0;
+  }
+  add_outcome(next, &option);
+}
+
+static void judge_upstream(const merge_state *h, uint32_t got, int last, int64_t cycle, merge_set *next)
+{
+  merge_state option = *h;
+  up_item item;
+  int64_t limit = cycle - UP_LATENCY + 1;
+  if (last || h->packet == 1)
+    return;
+  if (h->flushing && limit > h->flush_cycle)
+    limit = h->flush_cycle;
+  if (h->packet == 2) {
+    if (got != h->pending_bitmap)
+      return;
+    merge_upstream(&option, limit);
+    option.packet = 0;
+    option.last_up_cycle = cycle;
+    add_outcome(next, &option);
+    return;
+  }
+  merge_upstream(&option, limit);
+  if (!packet_ready(&option, limit, &item) || got != item.first)
+    return;
+  consume(&option, &item);
+  option.up_roads++;
+  option.roads++;
+  option.last_up_cycle = cycle;
+  if (item.words == 2) {
+    option.packet = 2;
+    option.pending_bitmap = item.second;
+  }
+  add_outcome(next, &option);
+}
+
+/* Closing word of a merged frame cut by a flush, then the merge starts over */
+static void flush_reset(merge_state *h)
+{
+  h->flushing = 0;
+  h->flush_local_valid = 0;
+  h->open = 0;
+  h->packet = 0;
+  h->up_next = h->up_queued = h->flush_up_total;
+  reset_frame(h);
+  h->joined = 0;
+  h->lost = 0;
+  h->local_next = later_of((int64_t)h->local_next, (int64_t)local_total());
+}
+
+static uint32_t closing_word(const merge_state *h)
+{
+  return mon_parity((2u << 30) | (uint32_t)h->tag | (saturate(h->local_roads + h->up_roads, 13) << 8) |
+                    BIT(MON_FLUSHED));
+}
+
+static void judge_word(const merge_state *h, uint32_t got, int last, int64_t cycle, merge_set *next)
+{
+  merge_state start = *h;
+  const mon_entry *e = start.flushing ? (start.flush_local_valid ? &start.flush_local : NULL)
+                                      : local_word(start.local_next);
+  merge_set held = {NULL, 0, 0};
+  merge_set *into = start.flushing == 1 ? &held : next;
+  int i;
+
+  if (start.flushing == 2) {
+    if (start.open && last && got == closing_word(&start)) {
+      flush_reset(&start);
+      start.last_end = cycle;
+      add_outcome(next, &start);
+    }
+    return;
+  }
+
+  if (!start.open) {
+    classify_words(&start, cycle - UP_LATENCY + 1);
+    if (!open_event(&start, e, cycle))
+      return;
+  }
+
+  judge_local(&start, e, got, last, cycle, into);
+  judge_upstream(&start, got, last, cycle, into);
+  if (last && start.packet == 0 && e && e->last)
+    judge_end(&start, e, got, cycle, into);
+
+  /* the held beat of a flush, then the closing word of a frame left open */
+  for (i = 0; i < held.count; i++) {
+    merge_state *option = &held.items[i];
+    if (option->open) {
+      option->flushing = 2;
+    } else {
+      flush_reset(option);
+      option->last_end = cycle;
+    }
+    add_outcome(next, option);
+  }
+  free(held.items);
+}
+
+/* Local words that every outcome has passed leave the queue, and so do upstream words */
+static void trim_queues(void)
+{
+  size_t local_min = local_total(), up_min = up_total();
+  int i;
+  for (i = 0; i < m->outcomes.count; i++) {
+    if (m->outcomes.items[i].local_next < local_min)
+      local_min = m->outcomes.items[i].local_next;
+    if (m->outcomes.items[i].up_next < up_min)
+      up_min = m->outcomes.items[i].up_next;
+    if (m->outcomes.items[i].flushing && m->outcomes.items[i].flush_up_total < up_min)
+      up_min = m->outcomes.items[i].flush_up_total;
+  }
+  while (m->mon_popped < local_min && QUEUE_COUNT(&m->mon) > 0) {
+    uint32_t word;
+    int last;
+    pop_mon(&word, &last);
+  }
+  while (m->up_popped < up_min && QUEUE_COUNT(&m->upstream) > 0) {
+    m->upstream.head++;
+    m->up_popped++;
+  }
+}
+
+/* What the first outcome would send next, for the message of a refusal */
+static void expected_word(const merge_state *h, int64_t cycle, uint32_t *expected, int *expected_last)
+{
+  merge_state s = *h;
+  const mon_entry *e;
+  up_item item;
+  *expected = 0;
+  *expected_last = 0;
+  if (s.flushing == 2) {
+    *expected = closing_word(&s);
+    *expected_last = 1;
+    return;
+  }
+  if (s.packet == 2) {
+    *expected = s.pending_bitmap;
+    return;
+  }
+  e = s.flushing ? (s.flush_local_valid ? &s.flush_local : NULL) : local_word(s.local_next);
+  if (!s.open && !open_event(&s, e, cycle))
+    return;
+  if (e && (!e->last || !(s.chain & CHAIN_UP))) {
+    *expected = e->word;
+    *expected_last = e->last;
+    return;
+  }
+  merge_upstream(&s, cycle);
+  if (packet_ready(&s, cycle, &item)) {
+    *expected = item.first;
+    return;
+  }
+  if (e) {
+    *expected = merged_end(&s, e->word, s.faults);
+    *expected_last = 1;
+  }
+}
+
+/* One m_mon word against the outcomes of the working instance. Returns how many stay. */
+static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
+{
+  merge_set next = {NULL, 0, 0};
+  int i;
+
+  if (m->outcomes.count == 0)
+    start_outcomes();
+  expected_word(&m->outcomes.items[0], cycle, expected, expected_last);
+  for (i = 0; i < m->outcomes.count; i++)
+    judge_word(&m->outcomes.items[i], got, last, cycle, &next);
+  if (next.count == 0) {
+    free(next.items);
+    if (!local_word(m->outcomes.items[0].local_next) && !m->outcomes.items[0].flushing)
+      chain_note("m_mon word %08x with no local word left in the model", got, 0);
+    else
+      chain_note("m_mon word %08x is allowed by no outcome of the merge, expected %08x", got, *expected);
+    return 0;
+  }
+  free(m->outcomes.items);
+  m->outcomes = next;
+
+  /* a merged end-event word sets the chain flags */
+  if (last && mon_kind(got) == 2) {
+    uint32_t faults = (got >> MON_FAULTS_LSB) & 0x1F;
+    int c;
+    m->sticky |= faults << F_CHAIN_LSB;
+    for (c = 0; c < CHAIN_FAULTS; c++)
+      if (faults & BIT(c))
+        m->counter[C_CHAIN_FLAG + c]++;
+    if (faults)
+      m->chain_sticky_cycle = cycle;
+  }
+  trim_queues();
+  return m->outcomes.count;
+}
+
+/* A word accepted on s_chain */
+static void take_chain_word(uint32_t word, int last, int64_t cycle)
+{
+  up_word w;
+  memset(&w, 0, sizeof w);
+  w.word = word;
+  w.last = last;
+  w.cycle = cycle;
+  w.busy = datapath_busy();
+  w.local_total = local_total();
+  w.flush_drop = m->flush_drop;
+  if (last)
+    m->flush_drop = 0;
+  m->frame_open = !last;
+  m->last_chain_word = cycle;
+  if (m->outcomes.count == 0)
+    start_outcomes();
+  QUEUE_PUSH(&m->upstream, up_word, w);
+}
+
+/* The merge has a frame open, or takes the next local event */
+static int merging(void)
+{
+  int i;
+  for (i = 0; i < m->outcomes.count; i++) {
+    const merge_state *h = &m->outcomes.items[i];
+    const mon_entry *e = local_word(h->local_next);
+    if (h->flushing || (h->open && (h->chain & CHAIN_UP)) || (!h->open && e && (e->chain & CHAIN_UP)))
+      return 1;
+  }
+  return 0;
+}
+
+/* A flush while the merge is in use. Every outcome with a frame open closes it, after the beat
+   held on m_mon when there is one, the local queue and the upstream words so far are dropped, and
+   joining starts. Returns 1 when some outcome has a closing word to send. */
+static int flush_merge(int mon_held, int closing_only)
+{
+  int i, closing = 0;
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    const mon_entry *e = local_word(h->local_next);
+    if (h->flushing)
+      continue;
+    h->flush_up_total = up_total();
+    h->flush_cycle = now;
+    h->flush_local_valid = mon_held && e != NULL;
+    if (e)
+      h->flush_local = *e;
+    h->flushing = mon_held ? 1 : (h->open ? 2 : 0);
+    if (closing_only && !h->open)
+      h->flushing = 0;
+    closing |= h->flushing != 0;
+    if (!h->flushing)
+      flush_reset(h);
+  }
+  m->mon.tail = m->mon.head;
+  m->mon_open = 0;
+  for (i = 0; i < m->outcomes.count; i++)
+    m->outcomes.items[i].local_next = local_total();
+  m->flush_drop = m->frame_open;
+  return closing;
+}
+
+/* A flush of a chip whose merge is not in use: the local queue closes the frame as for a chip on
+   its own, and the merge starts over */
+static void flush_plain(void)
+{
+  int i;
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    h->flush_up_total = up_total();
+    h->up_next = h->up_queued = h->flush_up_total;
+    reset_frame(h);
+    h->joined = 0;
+    h->lost = 0;
+  }
+  m->flush_drop = m->frame_open;
+}
+
+static int chain_flushing(void)
+{
+  int i;
+  for (i = 0; i < m->outcomes.count; i++)
+    if (m->outcomes.items[i].flushing)
+      return 1;
+  return 0;
+}
+
+/* A pop outside the judge, which the outcomes follow. After a flush it gives the closing word that
+   the merge owes. */
+static void pop_local(uint32_t *word, int *last)
+{
+  int i, closed = 0;
+  if (QUEUE_COUNT(&m->mon) == 0 && chain_flushing()) {
+    for (i = 0; i < m->outcomes.count; i++) {
+      merge_state *h = &m->outcomes.items[i];
+      if (!h->flushing)
+        continue;
+      if (!closed) {
+        *word = closing_word(h);
+        *last = 1;
+        closed = 1;
+      }
+      flush_reset(h);
+    }
+    return;
+  }
+  pop_mon(word, last);
+  for (i = 0; i < m->outcomes.count; i++)
+    if (m->outcomes.items[i].local_next < m->mon_popped)
+      m->outcomes.items[i].local_next = m->mon_popped;
+}
+
+/* Outcomes after the words up to a read: the idle side drops its queue once no local event is
+   left */
+static void settle_outcome(merge_state *h, int64_t limit)
+{
+  merge_upstream(h, limit);
+  if (!h->open && !h->flushing && h->local_next >= local_total() && !datapath_busy() &&
+      limit > h->last_end + IDLE_SLACK + 1)
+    empty_queue(h);
+}
+
+static int chain_register(uint32_t addr)
+{
+  addr &= 0xFFC;
+  return addr == 0x048 || addr == 0x04C || addr == 0x100 + 4 * C_CHAIN_DROPPED ||
+         addr == 0x100 + 4 * C_CHAIN_IDLE_DROPS || addr == 0x100 + 4 * C_CHAIN_ROADS;
+}
+
+/* A read sees the words accepted three or more cycles before it */
+static void settled(merge_state *s, const merge_state *h, int64_t limit)
+{
+  *s = *h;
+  apply_run_sets(s, limit);
+  settle_outcome(s, limit);
+}
+
+static uint32_t chain_value(const merge_state *s, uint32_t addr)
+{
+  switch (addr & 0xFFC) {
+  case 0x048:
+    return m->active_chain | ((uint32_t)s->lost << 16) | ((uint32_t)s->joined << 17) | ((uint32_t)m->frame_open << 18);
+  case 0x04C:
+    return 0;
+  case 0x100 + 4 * C_CHAIN_DROPPED:
+    return s->dropped;
+  case 0x100 + 4 * C_CHAIN_IDLE_DROPS:
+    return s->idle_drops;
+  default:
+    return s->roads;
+  }
+}
+
+/* CHAIN_LEVEL is not modelled and reads 0 */
+static uint32_t chain_read(uint32_t addr)
+{
+  merge_state s;
+  settled(&s, &m->outcomes.items[0], now - 2);
+  return chain_value(&s, addr);
+}
+
+/* Some outcome allows the value within what the timing leaves open: the counters anywhere from
+   what is certain at the read to what may have happened by then, and CHAIN_STATUS[17:16] while a
+   merge may be in progress, [18] just after a word. Returns the lowest expected value. */
+static int chain_allows(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)
+{
+  int i, allowed = 0;
+  int busy = datapath_busy() != 0 || QUEUE_COUNT(&m->mon) > 0;
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state low, high;
+    uint32_t floor, ceiling, queued;
+    settled(&low, &m->outcomes.items[i], now - 2);
+    settled(&high, &m->outcomes.items[i], now + 1);
+    busy |= high.open || high.flushing;
+    floor = chain_value(&low, addr);
+    if (i == 0)
+      *expected = floor;
+    queued = (uint32_t)(up_total() - high.up_next);
+    switch (addr & 0xFFC) {
+    case 0x048: {
+      uint32_t care = mask;
+      if (busy)
+        care &= ~(BIT(16) | BIT(17));
+      if (now - m->last_chain_word <= STATUS_SLACK)
+        care &= ~BIT(18);
+      allowed |= ((chain_value(&high, addr) ^ value) & care) == 0;
+      continue;
+    }
+    case 0x04C:
+      allowed |= ((floor ^ value) & mask) == 0;
+      continue;
+    case 0x100 + 4 * C_CHAIN_DROPPED:
+      ceiling = high.dropped + high.either_drops + queued;
+      break;
+    case 0x100 + 4 * C_CHAIN_IDLE_DROPS:
+      ceiling = high.idle_drops + high.either_drops + queued;
+      break;
+    default:
+      ceiling = high.roads + queued;
+      break;
+    }
+    if (mask != 0xFFFFFFFFu)
+      allowed |= ((floor ^ value) & mask) == 0;
+    else
+      allowed |= value >= floor && value <= ceiling;
+  }
+  return allowed;
+}
+
 /* Calls on the working instance */
 
 static int take_seen_commit(int gen, int tag)
@@ -1483,6 +2700,7 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
       stop_run();
     if (!m->run && run) {
       m->active_chain = m->chain;
+      history_add(m->run_sets, &m->run_set_count, now, 0);
       /* A stop that drained every layer forgets the expected tag, and the copy made for the
          block that has not yet reached that state keeps it */
       if (stop_drained()) {
@@ -1495,6 +2713,7 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
         m->layer[l].stopping = 0;
     }
     m->run = run;
+    note_busy_up();
     if (data & 3)
       selftest_abort();
     if (data & 4)
@@ -1512,6 +2731,7 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
     break;
   case 0x044:
     m->chain_timeout = data & CHAIN_TIMEOUT_MASK;
+    history_add(m->timeouts, &m->timeout_count, now, m->chain_timeout);
     break;
   case 0x018:
     m->freeze_mask = data;
@@ -1700,7 +2920,12 @@ static void flush_ingress(int track_held, int mon_held)
 
   selftest_abort();
   flush_stream_track(track_held);
-  flush_stream_mon(mon_held);
+  if (merging()) {
+    flush_merge(mon_held, 0);
+  } else {
+    flush_stream_mon(mon_held);
+    flush_plain();
+  }
 
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
@@ -1728,6 +2953,8 @@ static int close_track_frame(void)
 
 static int close_mon_frame(void)
 {
+  if (merging())
+    return flush_merge(0, 1);
   flush_stream_mon(0);
   return QUEUE_COUNT(&m->mon) > 0;
 }
@@ -1789,6 +3016,7 @@ static void pop_mon(uint32_t *word, int *last)
     return;
   }
   e = &m->mon.items[m->mon.head++];
+  m->mon_popped++;
   if (e->last) {
     m->mon_open = 0;
   } else {
@@ -1809,7 +3037,7 @@ static void pop_mon(uint32_t *word, int *last)
 static uint32_t read_register(uint32_t addr)
 {
   addr &= 0xFFC;
-  if (addr >= 0x100 && addr < 0x100 + 4 * COUNTERS)
+  if (addr >= 0x100 && addr < 0x100 + 4 * COUNTERS && !chain_register(addr))
     return m->counter[(addr - 0x100) / 4];
   switch (addr) {
   case 0x000:
@@ -1853,7 +3081,11 @@ static uint32_t read_register(uint32_t addr)
   case 0x044:
     return m->chain_timeout;
   case 0x048:
-    return m->active_chain;
+  case 0x04C:
+  case 0x15C:
+  case 0x160:
+  case 0x164:
+    return chain_read(addr);
   case 0x0E0:
     return m->st.first | (m->st.count << 16);
   case 0x0E4:
@@ -1958,6 +3190,8 @@ static void free_queues(model_state *state)
   free(state->tracks.items);
   free(state->mon.items);
   free(state->st.records.items);
+  free(state->upstream.items);
+  free(state->outcomes.items);
 }
 
 /* A copy of the working state with queues of its own */
@@ -1977,6 +3211,10 @@ static void add_instance(void)
   QUEUE_COPY(&copy->tracks, &m->tracks, track_entry);
   QUEUE_COPY(&copy->mon, &m->mon, mon_entry);
   QUEUE_COPY(&copy->st.records, &m->st.records, selftest_record);
+  QUEUE_COPY(&copy->upstream, &m->upstream, up_word);
+  copy->outcomes.size = copy->outcomes.count;
+  copy->outcomes.items = (merge_state *)malloc((size_t)(m->outcomes.count + 1) * sizeof(merge_state));
+  memcpy(copy->outcomes.items, m->outcomes.items, (size_t)m->outcomes.count * sizeof(merge_state));
   chip->spares++;
 }
 
@@ -2010,6 +3248,8 @@ static void clear_queue_fields(model_state *state)
   memset(&state->tracks, 0, sizeof state->tracks);
   memset(&state->mon, 0, sizeof state->mon);
   memset(&state->st.records, 0, sizeof state->st.records);
+  memset(&state->upstream, 0, sizeof state->upstream);
+  memset(&state->outcomes, 0, sizeof state->outcomes);
   state->kept_tags = 0;
 }
 
@@ -2023,7 +3263,10 @@ static int same_state(const model_state *a, const model_state *b)
     if (!QUEUE_SAME(&a->layer[l].fifo, &b->layer[l].fifo, in_word))
       return 0;
   if (!QUEUE_SAME(&a->tracks, &b->tracks, track_entry) || !QUEUE_SAME(&a->mon, &b->mon, mon_entry) ||
-      !QUEUE_SAME(&a->st.records, &b->st.records, selftest_record))
+      !QUEUE_SAME(&a->st.records, &b->st.records, selftest_record) ||
+      !QUEUE_SAME(&a->upstream, &b->upstream, up_word) || a->outcomes.count != b->outcomes.count ||
+      (a->outcomes.count > 0 &&
+       memcmp(a->outcomes.items, b->outcomes.items, (size_t)a->outcomes.count * sizeof(merge_state)) != 0))
     return 0;
   memcpy(&left, a, sizeof left);
   memcpy(&right, b, sizeof right);
@@ -2065,6 +3308,7 @@ void tak_model_init(int num_banks, int bank_patterns)
   m->active.mode1 = MODE1_RESET;
   m->pending = m->active;
   m->decision = -2;
+  start_outcomes();
 }
 
 void tak_model_resolve_external(int mode)
@@ -2200,7 +3444,7 @@ void tak_model_track_pop(uint32_t word[8], int *last)
 
 void tak_model_mon_pop(uint32_t *word, int *last)
 {
-  EVERY_INSTANCE(pop_mon(word, last));
+  EVERY_INSTANCE(pop_local(word, last));
 }
 
 static size_t tracks_queued(const model_state *state)
@@ -2208,8 +3452,13 @@ static size_t tracks_queued(const model_state *state)
   return QUEUE_COUNT(&state->tracks);
 }
 
+/* A closing word that the merge owes after a flush counts as queued */
 static size_t mon_queued(const model_state *state)
 {
+  int i;
+  for (i = 0; i < state->outcomes.count; i++)
+    if (state->outcomes.items[i].flushing)
+      return QUEUE_COUNT(&state->mon) + 1;
   return QUEUE_COUNT(&state->mon);
 }
 
@@ -2247,7 +3496,7 @@ int tak_model_idle(void)
   int index;
   for (index = 0; index < instance_total(); index++) {
     model_state *state = instance(index);
-    if (!QUEUE_COUNT(&state->tracks) && !QUEUE_COUNT(&state->mon) && !state->blocked)
+    if (!QUEUE_COUNT(&state->tracks) && !mon_queued(state) && !state->blocked)
       return 1;
   }
   return 0;
@@ -2274,6 +3523,28 @@ static int keep_matched(const int keep[INSTANCES], int matched)
   return matched;
 }
 
+#define CHAIN_STICKY (0x1Fu << F_CHAIN_LSB)
+
+static uint32_t sticky_field(const uint32_t word[8])
+{
+  return (word[1] >> 16) | (word[2] << 16);
+}
+
+/* A merge of this chip may still set a chain flag */
+static int merge_pending(void)
+{
+  int i;
+  if (datapath_busy() == 2)
+    return 1;
+  for (i = 0; i < m->outcomes.count; i++)
+    if (m->outcomes.items[i].flushing || (m->outcomes.items[i].open && (m->outcomes.items[i].chain & CHAIN_UP)))
+      return 1;
+  for (i = 0; i < (int)QUEUE_COUNT(&m->mon); i++)
+    if (m->mon.items[m->mon.head + (size_t)i].chain & CHAIN_UP)
+      return 1;
+  return 0;
+}
+
 static void clear_sticky(uint32_t word[8], uint32_t mask)
 {
   int bit;
@@ -2292,18 +3563,24 @@ int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignor
   *expected_last = 0;
   for (index = 0; index < instance_total(); index++) {
     uint32_t word[8], seen[8], shown_word[8];
-    int word_last;
+    int word_last, chain_ok;
     keep[index] = 0;
     swap_instance(index);
     if (QUEUE_COUNT(&m->tracks) > 0) {
       pop_track(word, &word_last);
       memcpy(seen, got, sizeof seen);
       memcpy(shown_word, word, sizeof word);
+      chain_ok = 1;
       if (word[7] >> 31) {
-        clear_sticky(word, sticky_ignore);
-        clear_sticky(seen, sticky_ignore);
+        /* Chain flags reach STICKY when the merged end-event word leaves m_mon, which the model
+           learns only from m_mon, so a chain flag may be missing and one that a merge in progress
+           can set may be present */
+        uint32_t allowed = (sticky_field(word) & CHAIN_STICKY) | (merge_pending() ? CHAIN_STICKY : 0);
+        chain_ok = (sticky_field(seen) & CHAIN_STICKY & ~allowed) == 0;
+        clear_sticky(word, sticky_ignore | CHAIN_STICKY);
+        clear_sticky(seen, sticky_ignore | CHAIN_STICKY);
       }
-      keep[index] = memcmp(seen, word, sizeof word) == 0 && (last != 0) == (word_last != 0);
+      keep[index] = chain_ok && memcmp(seen, word, sizeof word) == 0 && (last != 0) == (word_last != 0);
       if (!shown || (keep[index] && !matched)) {
         memcpy(expected, shown_word, sizeof shown_word);
         *expected_last = word_last;
@@ -2316,31 +3593,37 @@ int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignor
   return keep_matched(keep, matched);
 }
 
-int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last)
+/* An instance stays while one of its outcomes of the merge allows the word */
+int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
 {
   int keep[INSTANCES];
-  int index, matched = 0, shown = 0;
+  int index, matched = 0, shown = 0, outcomes = 0;
 
+  chain_message[0] = 0;
   *expected = 0;
   *expected_last = 0;
   for (index = 0; index < instance_total(); index++) {
     uint32_t word;
     int word_last;
-    keep[index] = 0;
     swap_instance(index);
-    if (QUEUE_COUNT(&m->mon) > 0) {
-      pop_mon(&word, &word_last);
-      keep[index] = word == got && (last != 0) == (word_last != 0);
-      if (!shown || (keep[index] && !matched)) {
-        *expected = word;
-        *expected_last = word_last;
-        shown = 1;
-      }
+    keep[index] = judge_mon(got, last != 0, cycle, &word, &word_last) > 0;
+    if (!shown || (keep[index] && !matched)) {
+      *expected = word;
+      *expected_last = word_last;
+      shown = 1;
     }
+    if (keep[index])
+      outcomes += m->outcomes.count;
     swap_instance(index);
     matched += keep[index];
   }
-  return keep_matched(keep, matched);
+  keep_matched(keep, matched);
+  return outcomes;
+}
+
+int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last)
+{
+  return tak_model_mon_check_chain(got, last, now, expected, expected_last);
 }
 
 int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)
@@ -2351,11 +3634,15 @@ int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *
   for (index = 0; index < instance_total(); index++) {
     uint32_t model_value;
     swap_instance(index);
-    model_value = read_register(addr);
+    if (chain_register(addr)) {
+      keep[index] = chain_allows(addr, value, mask, &model_value);
+    } else {
+      model_value = read_register(addr);
+      keep[index] = ((model_value ^ value) & mask) == 0;
+    }
     swap_instance(index);
     if (index == 0)
       *expected = model_value;
-    keep[index] = ((model_value ^ value) & mask) == 0;
     matched += keep[index];
   }
   if (matched > 0)
@@ -2476,8 +3763,6 @@ int tak_model_selftest_record(uint32_t value)
 
 /* Road chaining */
 
-static char chain_message[400];
-
 void tak_model_chip(int index)
 {
   if (index < 0 || index >= CHIPS)
@@ -2494,16 +3779,7 @@ void tak_model_cycle(int64_t cycle)
 
 void tak_model_chain_word(uint32_t word, int last, int64_t cycle)
 {
-  (void)word;
-  (void)last;
-  (void)cycle;
-}
-
-int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
-{
-  (void)cycle;
-  chain_message[0] = 0;
-  return tak_model_mon_check(got, last, expected, expected_last);
+  EVERY_INSTANCE(take_chain_word(word, last != 0, cycle));
 }
 
 const char *tak_model_chain_message(void)
