@@ -9,11 +9,12 @@ CASES := ../tests/cases
 MODEL_SRC := tak_fit_ref.c tak_model.c
 HEADERS := tak_model.h
 
-.PHONY: test fit-test block-test selftest-test dpi-check regs-check
+.PHONY: test fit-test block-test selftest-test chain-test dpi-check regs-check
 
-test: fit-test block-test selftest-test dpi-check regs-check
+test: fit-test block-test selftest-test chain-test dpi-check regs-check
 	@$(PYTHON) tests/summary.py $(BUILD_DIR)/fit_vectors.log $(BUILD_DIR)/fit_check.log \
-	  $(BUILD_DIR)/block.log $(BUILD_DIR)/selftest.log $(BUILD_DIR)/dpi.log $(BUILD_DIR)/regs.log
+	  $(BUILD_DIR)/block.log $(BUILD_DIR)/selftest.log $(BUILD_DIR)/chain.log $(BUILD_DIR)/dpi.log \
+	  $(BUILD_DIR)/regs.log
 
 $(BUILD_DIR):
 	mkdir -p $@
@@ -26,6 +27,9 @@ $(BUILD_DIR)/block_main: $(MODEL_SRC) tests/block_main.c $(HEADERS) | $(BUILD_DI
 
 $(BUILD_DIR)/selftest_main: $(MODEL_SRC) tests/selftest_main.c $(HEADERS) | $(BUILD_DIR)
 	$(CC) $(CFLAGS) -I. $(MODEL_SRC) tests/selftest_main.c -o $@
+
+$(BUILD_DIR)/chain_main: $(MODEL_SRC) tests/chain_main.c $(HEADERS) | $(BUILD_DIR)
+	$(CC) $(CFLAGS) -I. $(MODEL_SRC) tests/chain_main.c -o $@
 
 # Fit alone: hand-worked vectors, then toy-detector combinations against NumPy
 fit-test: $(BUILD_DIR)/fit_main
@@ -40,6 +44,10 @@ block-test: $(BUILD_DIR)/block_main
 # Bank self-test and upsets on hand-worked cases
 selftest-test: $(BUILD_DIR)/selftest_main
 	@-$(BUILD_DIR)/selftest_main >$(BUILD_DIR)/selftest.log 2>&1
+
+# Merges of a chained chip on hand-worked cases
+chain-test: $(BUILD_DIR)/chain_main
+	@-$(BUILD_DIR)/chain_main >$(BUILD_DIR)/chain.log 2>&1
 
 # Verilator compiles .c sources as C++, so every source must build both ways
 dpi-check: | $(BUILD_DIR)

@@ -1671,17 +1671,26 @@ static size_t up_total(void)
 }
 
 /* An event in the datapath before the merge, or run with the upstream enable set */
-static int datapath_busy(void)
+static int events_waiting(void)
 {
   int l;
-  if (busy_up_now())
-    return 2;
   if (m->event.started)
-    return (m->event.chain & CHAIN_UP) ? 2 : 1;
+    return 1;
   for (l = 0; l < LAYERS; l++)
     if (QUEUE_COUNT(&m->layer[l].fifo) > 0)
-      return (m->active_chain & CHAIN_UP) ? 2 : 1;
+      return 1;
   return 0;
+}
+
+static int datapath_busy(void)
+{
+  if (busy_up_now())
+    return 2;
+  if (!events_waiting())
+    return 0;
+  if (m->event.started)
+    return (m->event.chain & CHAIN_UP) ? 2 : 1;
+  return (m->active_chain & CHAIN_UP) ? 2 : 1;
 }
 
 /* Outcomes */
@@ -2004,28 +2013,40 @@ static int packet_ready(const merge_state *h, int64_t limit, up_item *item)
   return peek_item(h, item) && item->kind == ITEM_PACKET && item->tag == h->tag && item->done_cycle < limit;
 }
 
-/* The upstream side was idle at some cycle between the previous merged end-event word and the
-   first input word of this event, which empties the queue */
-static int idle_between(const merge_state *h, const mon_entry *e)
+/* The newest cycle between the previous merged end-event word and the first input word of this
+   event in which the upstream side was idle, or NEVER. The queue was emptied then. */
+static int64_t idle_between(const merge_state *h, const mon_entry *e)
 {
-  int64_t from = h->last_end + IDLE_SLACK + 1, to = e->born - 1;
+  int64_t from = h->last_end + IDLE_SLACK + 1, to = e->born - 1, newest = NEVER;
   int i;
-  if (from > to)
-    return 0;
-  if (!history_at(m->busy_up, m->busy_up_count, from, 0))
-    return 1;
-  for (i = 0; i < m->busy_up_count; i++)
-    if (m->busy_up[i].cycle + 1 > from && m->busy_up[i].cycle + 1 <= to && !m->busy_up[i].value)
-      return 1;
-  return 0;
+  for (i = -1; i < m->busy_up_count; i++) {
+    int64_t start = i < 0 ? NEVER : m->busy_up[i].cycle + 1;
+    int64_t stop = i + 1 < m->busy_up_count ? m->busy_up[i + 1].cycle : LATER;
+    uint32_t value = i < 0 ? 0 : m->busy_up[i].value;
+    if (!value && later_of(start, from) <= earlier_of(stop, to))
+      newest = earlier_of(stop, to);
+  }
+  return newest;
+}
+
+/* Queued words accepted up to a cycle are dropped */
+static void drop_queued_until(merge_state *h, int64_t cycle)
+{
+  size_t first = h->up_next;
+  while (h->up_next < h->up_queued && up_at(h->up_next)->cycle <= cycle)
+    h->up_next++;
+  if (h->up_next != first) {
+    h->dropped += (uint32_t)(h->up_next - first);
+    reset_frame(h);
+  }
 }
 
 static int open_event(merge_state *h, const mon_entry *e, int64_t cycle)
 {
   if (!e)
     return 0;
-  if (!h->flushing && idle_between(h, e))
-    empty_queue(h);
+  if (!h->flushing)
+    drop_queued_until(h, idle_between(h, e));
   h->open = 1;
   h->tag = mon_tag(e->word);
   h->chain = e->chain;
@@ -2606,7 +2627,7 @@ static uint32_t chain_read(uint32_t addr)
 static int chain_allows(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)
 {
   int i, allowed = 0;
-  int busy = datapath_busy() != 0 || QUEUE_COUNT(&m->mon) > 0;
+  int busy = events_waiting() || QUEUE_COUNT(&m->mon) > 0;
   for (i = 0; i < m->outcomes.count; i++) {
     merge_state low, high;
     uint32_t floor, ceiling, queued;
