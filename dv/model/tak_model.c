@@ -2155,13 +2155,10 @@ static void close_event(merge_state *h, int64_t cycle)
    accepted before the given cycle */
 static int64_t next_word_cycle(const merge_state *s, int64_t before)
 {
-  size_t index;
-  for (index = s->up_next; index < up_total(); index++) {
-    const up_word *w = up_at(index);
-    if (w->cycle >= s->limit)
-      return w->cycle < before ? w->cycle : LATER;
-  }
-  return LATER;
+  const up_word *w = up_at(s->up_queued);
+  if (!w || (s->flushing && s->up_queued >= s->flush_up_total))
+    return LATER;
+  return w->cycle < before ? w->cycle : LATER;
 }
 
 /* The merged end-event word of t, against every way the upstream side of t can have ended by then.
@@ -2221,8 +2218,7 @@ static void judge_end(const merge_state *h, const mon_entry *e, uint32_t got, in
     /* closed at once as lost */
     if (s.lost && got == merged_end(&s, e->word, s.faults | BIT(CF_LOST))) {
       int64_t from = later_of(local_end, s.taken_cycle);
-      int64_t to = earlier_of(earlier_of(local_late, next_cycle),
-                              next_item_of(&s, h->local_packets));
+      int64_t to = earlier_of(local_late, next_item_of(&s, h->local_packets));
       if (from <= to) {
         option = s;
         option.faults |= BIT(CF_LOST);
@@ -2421,6 +2417,28 @@ static void expected_word(const merge_state *h, int64_t cycle, uint32_t *expecte
   }
 }
 
+/* The fields of a refused end-event word that differ from those the first outcome expects */
+static void end_note(uint32_t got, uint32_t expected)
+{
+  static const char *const names[] = {"tag", "count", "flushed", "error", "chain error", "CHAIN_FORM",
+                                      "CHAIN_TAG", "CHAIN_TIMEOUT", "CHAIN_COUNT", "CHAIN_LOST", "parity"};
+  static const int lsb[] = {0, 8, 21, 22, 23, 24, 25, 26, 27, 28, 29};
+  static const int width[] = {8, 13, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  size_t used;
+  int i;
+  if (chain_message[0])
+    return;
+  snprintf(chain_message, sizeof chain_message, "end-event word %08x allowed by no outcome of the merge, the first of which differs in",
+           (unsigned)got);
+  for (i = 0; i < 11; i++) {
+    uint32_t seen = (got >> lsb[i]) & ((1u << width[i]) - 1), want = (expected >> lsb[i]) & ((1u << width[i]) - 1);
+    used = strlen(chain_message);
+    if (seen != want)
+      snprintf(chain_message + used, sizeof chain_message - used, " %s %u (expected %u)", names[i], (unsigned)seen,
+               (unsigned)want);
+  }
+}
+
 /* One m_mon word against the outcomes of the working instance. Returns how many stay. */
 static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
 {
@@ -2436,6 +2454,8 @@ static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, 
     free(next.items);
     if (!local_word(m->outcomes.items[0].local_next) && !m->outcomes.items[0].flushing)
       chain_note("m_mon word %08x with no local word left in the model", got, 0);
+    else if (mon_kind(got) == 2 && mon_kind(*expected) == 2)
+      end_note(got, *expected);
     else
       chain_note("m_mon word %08x is allowed by no outcome of the merge, expected %08x", got, *expected);
     return 0;
@@ -2567,9 +2587,16 @@ static void pop_local(uint32_t *word, int *last)
     return;
   }
   pop_mon(word, last);
-  for (i = 0; i < m->outcomes.count; i++)
-    if (m->outcomes.items[i].local_next < m->mon_popped)
-      m->outcomes.items[i].local_next = m->mon_popped;
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    if (h->local_next >= m->mon_popped)
+      continue;
+    h->local_next = m->mon_popped;
+    if (*last) {
+      h->open = 0;
+      h->packet = 0;
+    }
+  }
 }
 
 /* Outcomes after the words up to a read: the idle side drops its queue once no local event is
@@ -3233,7 +3260,7 @@ static void add_instance(void)
   QUEUE_COPY(&copy->mon, &m->mon, mon_entry);
   QUEUE_COPY(&copy->st.records, &m->st.records, selftest_record);
   QUEUE_COPY(&copy->upstream, &m->upstream, up_word);
-  copy->outcomes.size = copy->outcomes.count;
+  copy->outcomes.size = copy->outcomes.count + 1;
   copy->outcomes.items = (merge_state *)malloc((size_t)(m->outcomes.count + 1) * sizeof(merge_state));
   memcpy(copy->outcomes.items, m->outcomes.items, (size_t)m->outcomes.count * sizeof(merge_state));
   chip->spares++;

@@ -898,6 +898,112 @@ static void test_flush(void)
   accept(name, end(8, 1, 0), 1, 62);
 }
 
+/* A run set while event 7 waits for its upstream side: the missing frame found after it is not
+   flagged, because joining has started */
+static void test_run_set_waiting(void)
+{
+  const char *name = "run set while waiting";
+
+  chained();
+  local_event(6, 5);
+  up(W(6, 0), 1, 8);
+  accept(name, R(6), 0, 9);
+  accept(name, B(6), 0, 10);
+  accept(name, end(6, 1, 0), 1, 11);
+  local_event(7, 12);
+  local_event(8, 13);
+  accept(name, R(7), 0, 20);
+  accept(name, B(7), 0, 21);
+  tak_model_cycle(base + 40);
+  tak_model_reg_write(0x008, 0);
+  tak_model_cycle(base + 41);
+  tak_model_reg_write(0x008, 1);
+  up(W(8, 0), 1, 50);
+  refuse(name, end(7, 1, TAG), 1, 51, "CHAIN_TAG after the run set");
+  accept(name, end(7, 1, 0), 1, 51);
+  accept(name, R(8), 0, 52);
+  accept(name, B(8), 0, 53);
+  accept(name, end(8, 1, 0), 1, 54);
+  expect_reg(name, 0x048, 0x102 | (1u << 17), 60);
+}
+
+/* Lost, then event 8 without local packets (monitor off) while frame 9 is already queued: 8 closes
+   as lost, or frame 9 is taken first and 8 is missing */
+static void test_lost_ahead(void)
+{
+  const char *name = "lost with a frame ahead";
+
+  chip_setup(0, 0x102, 0x00101008);
+  tak_model_reg_write(0x044, 100);
+  local_event(7, 10);
+  refuse(name, end(7, 0, TIMEOUT), 1, 100, "timeout before 109");
+  accept(name, end(7, 0, TIMEOUT), 1, 110);
+  up(W(9, 0), 1, 210);
+  local_event(8, 220);
+  accept(name, end(8, 0, LOST), 1, 230);
+  local_event(9, 240);
+  accept(name, end(9, 0, 0), 1, 250);
+
+  chip_setup(0, 0x102, 0x00101008);
+  tak_model_reg_write(0x044, 100);
+  local_event(7, 10);
+  accept(name, end(7, 0, TIMEOUT), 1, 110);
+  up(W(9, 0), 1, 210);
+  local_event(8, 220);
+  accept(name, end(8, 0, 0), 1, 230);
+  expect_reg(name, 0x048, 0x102, 240);
+}
+
+/* Chips 1 and 2 both with ID 1 and the same road: the words of the two sources are equal, and
+   both orders are kept until the end word */
+static void test_same_words(void)
+{
+  const char *name = "equal words";
+
+  chip_setup(0, 0x101, 0x0010B008);
+  local_event(7, 10);
+  up(road(5, 7, 1, 1), 0, 20);
+  up(bitmap(0xFF, 7), 0, 21);
+  up(W(7, 1), 1, 22);
+  accept(name, road(5, 7, 1, 1), 0, 30);
+  accept(name, bitmap(0xFF, 7), 0, 31);
+  accept(name, road(5, 7, 1, 1), 0, 32);
+  accept(name, bitmap(0xFF, 7), 0, 33);
+  accept(name, end(7, 2, 0), 1, 34);
+  expect_counts(name, 0, 0, 1, 0, 40);
+}
+
+/* A downstream-only chip: the two s_chain words accepted while event 7 is in the datapath are
+   dropped, as idle or from the queue, so either counter may hold them, and the word after the
+   event is an idle drop */
+static void test_downstream_only(void)
+{
+  const char *name = "downstream only";
+  int l;
+
+  chip_setup(0, 0x201, 0x0010B008);
+  tak_model_cycle(base + 10);
+  for (l = 0; l < 8; l++)
+    tak_model_hit(l, hit_word(10 + l), 7, 0);
+  for (l = 0; l < 7; l++)
+    tak_model_hit(l, 0, 7, 1);
+  up(U(7), 0, 11);
+  up(V(7), 0, 12);
+  tak_model_cycle(base + 13);
+  tak_model_hit(7, 0, 7, 1);
+  accept(name, road(5, 7, 1, 1), 0, 20);
+  accept(name, bitmap(0xFF, 7), 0, 21);
+  accept(name, end(7, 1, 0), 1, 22);
+  up(W(7, 1), 1, 40);
+  expect_done(name);
+  expect_reg(name, 0x15C, 0, 50);
+  expect_reg(name, 0x15C, 2, 50);
+  refuse_reg(name, 0x15C, 3, 50);
+  expect_reg(name, 0x160, 3, 50);
+  expect_reg(name, 0x160, 1, 50);
+  refuse_reg(name, 0x160, 0, 50);
+}
+
 int main(void)
 {
   test_registers();
@@ -915,6 +1021,10 @@ int main(void)
   test_joining();
   test_idle();
   test_flush();
+  test_run_set_waiting();
+  test_lost_ahead();
+  test_same_words();
+  test_downstream_only();
   printf("chain merge: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
 }
