@@ -316,6 +316,7 @@ typedef struct {
   mon_entry flush_local;
 
   uint32_t dropped, idle_drops, either_drops, roads;
+  uint32_t clear_slack;
 } merge_state;
 
 typedef struct {
@@ -2445,6 +2446,7 @@ static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, 
   merge_set next = {NULL, 0, 0};
   int i;
 
+  now = later_of(now, cycle);
   if (m->outcomes.count == 0)
     start_outcomes();
   expected_word(&m->outcomes.items[0], cycle, expected, expected_last);
@@ -2482,6 +2484,7 @@ static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, 
 static void take_chain_word(uint32_t word, int last, int64_t cycle)
 {
   up_word w;
+  now = later_of(now, cycle);
   memset(&w, 0, sizeof w);
   w.word = word;
   w.last = last;
@@ -2664,6 +2667,8 @@ static int chain_allows(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *
     floor = chain_value(&low, addr);
     if (i == 0)
       *expected = floor;
+    if ((addr & 0xFFC) != 0x048 && (addr & 0xFFC) != 0x04C)
+      floor = floor > low.clear_slack ? floor - low.clear_slack : 0;
     queued = (uint32_t)(up_total() - high.up_next);
     switch (addr & 0xFFC) {
     case 0x048: {
@@ -2733,9 +2738,17 @@ static int resolve_event(int gen)
   return result;
 }
 
+/* The chain counters restart as well. Words accepted before the clear that the outcomes have not
+   yet taken may have been counted before it, so they widen the range that a read allows. */
 static void clear_counters(void)
 {
+  int i;
   memset(m->counter, 0, sizeof m->counter);
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    h->dropped = h->idle_drops = h->either_drops = h->roads = 0;
+    h->clear_slack = (uint32_t)(up_total() - h->up_next);
+  }
 }
 
 static void write_register(uint32_t addr, uint32_t data, int keep_tag)

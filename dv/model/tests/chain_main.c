@@ -1004,6 +1004,141 @@ static void test_downstream_only(void)
   refuse_reg(name, 0x160, 0, 50);
 }
 
+/* A counter clear restarts the chain counters */
+static void test_counter_clear(void)
+{
+  const char *name = "counter clear";
+
+  chained();
+  local_event(7, 10);
+  up(U(6), 0, 20);
+  up(V(6), 0, 21);
+  up(U(7), 0, 22);
+  up(V(7), 0, 23);
+  up(W(7, 1), 1, 24);
+  accept(name, R(7), 0, 30);
+  accept(name, B(7), 0, 31);
+  accept(name, U(7), 0, 32);
+  accept(name, V(7), 0, 33);
+  accept(name, end(7, 2, 0), 1, 34);
+  expect_counts(name, 2, 0, 1, 0, 40);
+  tak_model_cycle(base + 41);
+  tak_model_reg_write(0x008, 5);
+  expect_counts(name, 0, 0, 0, 0, 50);
+  refuse_reg(name, 0x164, 1, 50);
+}
+
+/* Random merges without faults: every interleaving that keeps each source in order and packets
+   whole is accepted, and a word whose tag is changed is refused where it appears */
+static uint32_t random_state;
+
+static uint32_t random_below(uint32_t n)
+{
+  random_state = random_state * 1103515245u + 12345u;
+  return (random_state >> 8) % n;
+}
+
+typedef struct {
+  uint32_t word[8];
+  int64_t ready[8];
+  int words;
+} packet_list;
+
+static void load_copies(int copies)
+{
+  int address, l;
+  for (address = 5; address < 5 + copies; address++) {
+    uint32_t bits[5] = {0, 0, 0, 0, 0};
+    for (l = 0; l < 8; l++) {
+      unsigned lsb = 18 * (unsigned)l, b;
+      for (b = 0; b < 18; b++)
+        if (((uint32_t)(10 + l) >> b) & 1)
+          bits[(lsb + b) / 32] |= 1u << ((lsb + b) % 32);
+    }
+    tak_model_load_beat(0 | ((uint64_t)address << 16) | (UINT64_C(1) << 32), 0);
+    tak_model_load_beat(bits[0] | ((uint64_t)bits[1] << 32), 0);
+    tak_model_load_beat(bits[2] | ((uint64_t)bits[3] << 32), 0);
+    tak_model_load_beat(bits[4] & 0xFFFF, 1);
+  }
+}
+
+/* Returns 1 when the run went as expected */
+static int random_run(uint32_t seed, int events, int mutate_at)
+{
+  const int copies = 3;
+  int64_t cycle = 10;
+  int t, index = 0, ok = 1;
+
+  random_state = seed;
+  chained();
+  load_copies(copies);
+  for (t = 0; t < events && ok; t++) {
+    int tag = t & 0xFF, i, up_packets = (int)random_below(4), local_next = 0, up_next = 0;
+    uint32_t local[2 * 3], upstream[2 * 4];
+    int64_t up_ready[2 * 4];
+    int local_words = 0, up_words = 0, local_owed, up_owed;
+
+    local_event(tag, cycle);
+    for (i = 0; i < copies; i++) {
+      local[local_words++] = mon_parity(road(5 + i, tag, 2, 1) | (i > 0 ? 1u << 12 : 0));
+      local[local_words++] = B(tag);
+    }
+    for (i = 0; i < up_packets; i++) {
+      int follows = (int)random_below(2);
+      upstream[up_words] = road((int)random_below(4096), tag, 1, follows);
+      up(upstream[up_words], 0, ++cycle);
+      up_ready[up_words++] = cycle;
+      if (follows) {
+        upstream[up_words] = bitmap((int)random_below(256), tag);
+        up(upstream[up_words], 0, ++cycle);
+        up_ready[up_words++] = cycle;
+      }
+    }
+    up(W(tag, up_packets), 1, ++cycle);
+    cycle += 1 + random_below(3);
+
+    /* one packet at a time from either source, upstream packets not before they are whole */
+    while (local_next < local_words || up_next < up_words) {
+      int from_local = up_next >= up_words || (local_next < local_words && random_below(2));
+      uint32_t *list = from_local ? local : upstream;
+      int *next = from_local ? &local_next : &up_next;
+      int words = from_local ? 2 : ((list[*next] >> 25) & 1) + 1;
+      if (!from_local && up_ready[up_next + words - 1] >= cycle)
+        cycle = up_ready[up_next + words - 1] + 1;
+      for (i = 0; i < words; i++) {
+        uint32_t word = list[(*next)++];
+        if (index == mutate_at)
+          word = mon_parity(word ^ (1u << 20));
+        local_owed = offer(word, 0, cycle) > 0;
+        if (local_owed != (index != mutate_at))
+          ok = 0;
+        if (index++ == mutate_at)
+          return ok;
+        cycle += 1 + random_below(2);
+      }
+    }
+    up_owed = offer(end(tag, copies + up_packets, 0), 1, cycle) > 0;
+    ok &= up_owed;
+    cycle += 1 + random_below(3);
+  }
+  return ok;
+}
+
+static void test_random(void)
+{
+  const char *name = "random merges";
+  char what[100];
+  uint32_t seed;
+  for (seed = 1; seed <= 20; seed++) {
+    snprintf(what, sizeof what, "seed %u refused a legal interleaving", (unsigned)seed);
+    check(name, random_run(seed, 300, -1), what);
+  }
+  for (seed = 1; seed <= 20; seed++) {
+    snprintf(what, sizeof what, "seed %u accepted a word of another tag", (unsigned)seed);
+    check(name, random_run(seed, 300, (int)(seed * 37)), what);
+  }
+}
+
 int main(void)
 {
   test_registers();
@@ -1025,6 +1160,8 @@ int main(void)
   test_lost_ahead();
   test_same_words();
   test_downstream_only();
+  test_counter_clear();
+  test_random();
   printf("chain merge: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
 }
