@@ -2131,7 +2131,8 @@ static int64_t next_item_of(const merge_state *h, int ahead_too)
 static uint32_t merged_end(const merge_state *h, uint32_t local_end, uint32_t faults)
 {
   uint32_t count = saturate(h->local_roads + h->up_roads, 13);
-  uint32_t word = (2u << 30) | (uint32_t)h->tag | (count << 8) | (local_end & (BIT(MON_FLUSHED) | BIT(MON_ERROR)));
+  uint32_t word = (2u << 30) | (uint32_t)h->tag | (count << 8);
+  word |= local_end & (BIT(MON_FLUSHED) | BIT(MON_ERROR));
   if (!(h->chain & CHAIN_UP))
     return local_end;
   if (h->up_end_valid)
@@ -2429,14 +2430,16 @@ static void end_note(uint32_t got, uint32_t expected)
   int i;
   if (chain_message[0])
     return;
-  snprintf(chain_message, sizeof chain_message, "end-event word %08x allowed by no outcome of the merge, the first of which differs in",
+  snprintf(chain_message, sizeof chain_message,
+           "end-event word %08x allowed by no outcome of the merge, the first of which differs in",
            (unsigned)got);
   for (i = 0; i < 11; i++) {
-    uint32_t seen = (got >> lsb[i]) & ((1u << width[i]) - 1), want = (expected >> lsb[i]) & ((1u << width[i]) - 1);
+    uint32_t mask = (1u << width[i]) - 1;
+    uint32_t seen = (got >> lsb[i]) & mask, want = (expected >> lsb[i]) & mask;
     used = strlen(chain_message);
     if (seen != want)
-      snprintf(chain_message + used, sizeof chain_message - used, " %s %u (expected %u)", names[i], (unsigned)seen,
-               (unsigned)want);
+      snprintf(chain_message + used, sizeof chain_message - used, " %s %u (expected %u)", names[i],
+               (unsigned)seen, (unsigned)want);
   }
 }
 
@@ -2631,7 +2634,8 @@ static uint32_t chain_value(const merge_state *s, uint32_t addr)
 {
   switch (addr & 0xFFC) {
   case 0x048:
-    return m->active_chain | ((uint32_t)s->lost << 16) | ((uint32_t)s->joined << 17) | ((uint32_t)m->frame_open << 18);
+    return m->active_chain | ((uint32_t)s->lost << 16) | ((uint32_t)s->joined << 17) |
+           ((uint32_t)m->frame_open << 18);
   case 0x04C:
     return 0;
   case 0x100 + 4 * C_CHAIN_DROPPED:
@@ -2707,7 +2711,8 @@ static int take_seen_commit(int gen, int tag)
 {
   int i;
   for (i = 0; i < m->waiting_count; i++)
-    if (m->waiting[i].mode.gen == (gen & 0xFF) && (!m->waiting[i].by_tag || m->waiting[i].tag == (tag & 0xFF))) {
+    if (m->waiting[i].mode.gen == (gen & 0xFF) &&
+        (!m->waiting[i].by_tag || m->waiting[i].tag == (tag & 0xFF))) {
       int expected = m->expected_tag;
       m->expected_tag = tag & 0xFF;
       apply_commit(i);
@@ -3597,9 +3602,11 @@ static int merge_pending(void)
   int i;
   if (datapath_busy() == 2)
     return 1;
-  for (i = 0; i < m->outcomes.count; i++)
-    if (m->outcomes.items[i].flushing || (m->outcomes.items[i].open && (m->outcomes.items[i].chain & CHAIN_UP)))
+  for (i = 0; i < m->outcomes.count; i++) {
+    const merge_state *h = &m->outcomes.items[i];
+    if (h->flushing || (h->open && (h->chain & CHAIN_UP)))
       return 1;
+  }
   for (i = 0; i < (int)QUEUE_COUNT(&m->mon); i++)
     if (m->mon.items[m->mon.head + (size_t)i].chain & CHAIN_UP)
       return 1;

@@ -64,10 +64,11 @@ import "DPI-C" function void tak_model_chip(input int chip);
 // Clock cycle of the calls that follow, for every chip, never decreasing
 import "DPI-C" function void tak_model_cycle(input longint cycle);
 // Word accepted on the selected chip's s_chain in that cycle, reported in cycle order
-import "DPI-C" function void tak_model_chain_word(input int unsigned word, input int last, input longint cycle);
+import "DPI-C" function void tak_model_chain_word(input int unsigned word, input int last,
+    input longint cycle);
 // Word accepted on m_mon in that cycle, against every merge allowed so far: outcomes left, 0 refused
-import "DPI-C" function int tak_model_mon_check_chain(input int unsigned got, input int last, input longint cycle,
-    output int unsigned expected, output int expected_last);
+import "DPI-C" function int tak_model_mon_check_chain(input int unsigned got, input int last,
+    input longint cycle, output int unsigned expected, output int expected_last);
 // Reason for the last refusal of tak_model_mon_check_chain or tak_model_mon_check
 import "DPI-C" function string tak_model_chain_message();
 

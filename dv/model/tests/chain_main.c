@@ -42,7 +42,8 @@ static uint32_t mon_parity(uint32_t w)
 
 static uint32_t road(int address, int tag, int chip, int follows)
 {
-  return mon_parity((uint32_t)address | ((uint32_t)tag << 13) | ((uint32_t)chip << 21) | ((uint32_t)follows << 25));
+  return mon_parity((uint32_t)address | ((uint32_t)tag << 13) | ((uint32_t)chip << 21) |
+                    ((uint32_t)follows << 25));
 }
 
 static uint32_t bitmap(int layers, int tag)
@@ -158,7 +159,8 @@ static void accept(const char *name, uint32_t word, int last, int64_t cycle)
 static void refuse(const char *name, uint32_t word, int last, int64_t cycle, const char *why)
 {
   char what[300];
-  snprintf(what, sizeof what, "m_mon %08x/%d at %lld allowed, %s", (unsigned)word, last, (long long)cycle, why);
+  snprintf(what, sizeof what, "m_mon %08x/%d at %lld allowed, %s", (unsigned)word, last, (long long)cycle,
+           why);
   check(name, offer(word, last, cycle) == 0, what);
 }
 
@@ -367,8 +369,9 @@ static void test_refusals(void)
 {
   const char *name = "refusals";
   uint32_t second = road(10, 7, 1, 1), second_bitmap = bitmap(0x3F, 7);
-  uint32_t wrong[] = {end(7, 3, 0), end(8, 3, 0), end(7, 3, FLUSHED), end(7, 3, ERROR), end(7, 3, CHAIN_ERROR),
-                      end(7, 3, FORM), end(7, 3, TAG), end(7, 3, TIMEOUT), end(7, 3, COUNT), end(7, 3, LOST)};
+  uint32_t wrong[] = {end(7, 3, 0), end(8, 3, 0), end(7, 3, FLUSHED), end(7, 3, ERROR),
+                      end(7, 3, CHAIN_ERROR), end(7, 3, FORM), end(7, 3, TAG), end(7, 3, TIMEOUT),
+                      end(7, 3, COUNT), end(7, 3, LOST)};
   unsigned i;
 
   chained();
@@ -1076,7 +1079,7 @@ static int random_run(uint32_t seed, int events, int mutate_at)
     int tag = t & 0xFF, i, up_packets = (int)random_below(4), local_next = 0, up_next = 0;
     uint32_t local[2 * 3], upstream[2 * 4];
     int64_t up_ready[2 * 4];
-    int local_words = 0, up_words = 0, local_owed, up_owed;
+    int local_words = 0, up_words = 0;
 
     local_event(tag, cycle);
     for (i = 0; i < copies; i++) {
@@ -1109,16 +1112,14 @@ static int random_run(uint32_t seed, int events, int mutate_at)
         uint32_t word = list[(*next)++];
         if (index == mutate_at)
           word = mon_parity(word ^ (1u << 20));
-        local_owed = offer(word, 0, cycle) > 0;
-        if (local_owed != (index != mutate_at))
+        if ((offer(word, 0, cycle) > 0) != (index != mutate_at))
           ok = 0;
         if (index++ == mutate_at)
           return ok;
         cycle += 1 + random_below(2);
       }
     }
-    up_owed = offer(end(tag, copies + up_packets, 0), 1, cycle) > 0;
-    ok &= up_owed;
+    ok &= offer(end(tag, copies + up_packets, 0), 1, cycle) > 0;
     cycle += 1 + random_below(3);
   }
   return ok;
