@@ -2264,7 +2264,27 @@ static void judge_local(const merge_state *h, const mon_entry *e, uint32_t got, 
   add_outcome(next, &option);
 }
 
-static void judge_upstream(const merge_state *h, uint32_t got, int last, int64_t cycle, merge_set *next)
+/* An upstream packet taken once the local end-event word has certainly reached the merge: a
+   timeout or a lost close must have come first when it came too late */
+static int packet_too_late(const merge_state *h, const mon_entry *e, const up_item *item)
+{
+  const up_word *before = up_at(h->up_next - 1);
+  int64_t local_late, gap_from;
+  uint32_t timeout;
+  if (!e || !e->last || !h->local_packets)
+    return 0;
+  local_late = h->last_local_cycle + END_HOP;
+  if (h->lost_at_open && h->lost_cleared > local_late + MUST_SLACK)
+    return 1;
+  gap_from = later_of(local_late, h->last_up_cycle + END_HOP);
+  if (h->up_next > 0 && before)
+    gap_from = later_of(gap_from, before->cycle);
+  timeout = timeout_at(item->first_cycle);
+  return timeout > 0 && item->first_cycle - gap_from > (int64_t)timeout + MUST_SLACK;
+}
+
+static void judge_upstream(const merge_state *h, const mon_entry *e, uint32_t got, int last, int64_t cycle,
+                           merge_set *next)
 {
   merge_state option = *h;
   up_item item;
@@ -2283,7 +2303,7 @@ static void judge_upstream(const merge_state *h, uint32_t got, int last, int64_t
     return;
   }
   merge_upstream(&option, limit);
-  if (!packet_ready(&option, limit, &item) || got != item.first)
+  if (!packet_ready(&option, limit, &item) || got != item.first || packet_too_late(&option, e, &item))
     return;
   consume(&option, &item);
   option.up_roads++;
@@ -2341,7 +2361,7 @@ static void judge_word(const merge_state *h, uint32_t got, int last, int64_t cyc
   }
 
   judge_local(&start, e, got, last, cycle, into);
-  judge_upstream(&start, got, last, cycle, into);
+  judge_upstream(&start, e, got, last, cycle, into);
   if (last && start.packet == 0 && e && e->last)
     judge_end(&start, e, got, cycle, into);
 
@@ -3661,11 +3681,12 @@ int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignor
   return keep_matched(keep, matched);
 }
 
-/* An instance stays while one of its outcomes of the merge allows the word */
-int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
+/* An instance stays while one of its outcomes of the merge allows the word. Returns the instances
+   that stay, and their outcomes. */
+static int check_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last, int *outcomes)
 {
   int keep[INSTANCES];
-  int index, matched = 0, shown = 0, outcomes = 0;
+  int index, matched = 0, shown = 0;
 
   chain_message[0] = 0;
   *expected = 0;
@@ -3681,17 +3702,24 @@ int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *e
       shown = 1;
     }
     if (keep[index])
-      outcomes += m->outcomes.count;
+      *outcomes += m->outcomes.count;
     swap_instance(index);
     matched += keep[index];
   }
-  keep_matched(keep, matched);
+  return keep_matched(keep, matched);
+}
+
+int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
+{
+  int outcomes = 0;
+  check_mon(got, last, cycle, expected, expected_last, &outcomes);
   return outcomes;
 }
 
 int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last)
 {
-  return tak_model_mon_check_chain(got, last, now, expected, expected_last);
+  int outcomes = 0;
+  return check_mon(got, last, now, expected, expected_last, &outcomes);
 }
 
 int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)

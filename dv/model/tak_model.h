@@ -149,7 +149,7 @@ int tak_model_selftest_fired_others(void);
    the given cycle against every merge that the specification allows from the words and cycles
    reported so far, and returns how many outcomes are still open, or 0 with the reason in
    tak_model_chain_message. A refused word changes nothing. tak_model_mon_check does the same in
-   the cycle of tak_model_cycle. The bounds in cycles that decide timing are given with the judge
+   the cycle of tak_model_cycle and returns the instances kept, as the other checks do. The bounds in cycles that decide timing are given with the judge
    in tak_model.c.
 
    An event takes the active setting when the model starts it, which is as soon as its first input

@@ -1007,6 +1007,49 @@ static void test_downstream_only(void)
   refuse_reg(name, 0x160, 0, 50);
 }
 
+/* While lost, a frame that comes long after the local end-event word of its event is late: the
+   event must have closed as lost, and the frame is dropped in the next event */
+static void test_lost_late(void)
+{
+  const char *name = "lost and late";
+
+  chained();
+  tak_model_reg_write(0x044, 100);
+  local_event(7, 10);
+  local_event(8, 11);
+  accept(name, R(7), 0, 29);
+  accept(name, B(7), 0, 30);
+  accept(name, end(7, 1, TIMEOUT), 1, 130);
+  accept(name, R(8), 0, 140);
+  accept(name, B(8), 0, 141);
+  up(U(8), 0, 200);
+  up(V(8), 0, 201);
+  up(W(8, 1), 1, 202);
+  refuse(name, U(8), 0, 210, "frame 8 taken 60 cycles after the local end-event word while lost");
+  accept(name, end(8, 1, LOST), 1, 210);
+}
+
+/* The closing word of a frame cut by a flush under traffic, as the testbench asks for it when it
+   sees a flushed end-event word */
+static void test_flush_close(void)
+{
+  const char *name = "flush close";
+
+  chained();
+  local_event(7, 10);
+  up(U(7), 0, 20);
+  up(V(7), 0, 21);
+  accept(name, R(7), 0, 30);
+  accept(name, B(7), 0, 31);
+  accept(name, U(7), 0, 32);
+  accept(name, V(7), 0, 33);
+  tak_model_cycle(base + 34);
+  check(name, tak_model_flush_close_mon() == 1, "closing word owed");
+  refuse(name, end(7, 2, 0), 1, 40, "end word without flushed");
+  accept(name, end(7, 2, FLUSHED), 1, 40);
+  expect_done(name);
+}
+
 /* A counter clear restarts the chain counters */
 static void test_counter_clear(void)
 {
@@ -1162,6 +1205,8 @@ int main(void)
   test_same_words();
   test_downstream_only();
   test_counter_clear();
+  test_lost_late();
+  test_flush_close();
   test_random();
   printf("chain merge: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
