@@ -249,6 +249,7 @@ typedef struct {
 
 #define HYPOTHESES 64
 #define HISTORY 16
+#define OUT_DEPTH 2
 #define NEVER (-(INT64_C(1) << 60))
 #define LATER (INT64_C(1) << 60)
 
@@ -303,7 +304,8 @@ typedef struct {
   int packet;
   uint32_t pending_bitmap;
   int local_packets;
-  int64_t last_local_cycle, last_up_cycle;
+  int64_t last_local_cycle, last_up_cycle, local_floor;
+  int64_t recent[OUT_DEPTH + 1];
   size_t local_next;
   int64_t last_end;
   int last_end_up;
@@ -1536,9 +1538,11 @@ static void pop_mon(uint32_t *word, int *last);
    bounds in cycles:
 
    * an s_chain word reaches m_mon at the earliest in the cycle after it was accepted,
-   * the local end-event word of event t reaches the merge no earlier than L, the latest of the
-     cycle the model produced t, the last local word of t on m_mon less MERGE_PIPE and the previous
-     merged end-event word less MERGE_PIPE,
+   * the m_mon output holds at most OUT_DEPTH words, so a word left the merge no earlier than the
+     m_mon word OUT_DEPTH places before it was accepted,
+   * the local end-event word of event t reaches the merge no earlier than L, the later of the
+     cycle the model produced t and the cycle its last local word (or, without one, the previous
+     merged end-event word) left the merge by that bound,
    * and no later than U, the last local word of t on m_mon plus END_HOP, which is known only when
      t has local words.
 
@@ -1552,7 +1556,6 @@ static void pop_mon(uint32_t *word, int *last);
 
 #define UP_LATENCY 1
 #define IDLE_SLACK 2
-#define MERGE_PIPE 2
 #define END_HOP 4
 #define MUST_SLACK 8
 #define STATUS_SLACK 2
@@ -1707,6 +1710,7 @@ static void reset_frame(merge_state *h)
 static void start_outcomes(void)
 {
   merge_state *h;
+  int i;
   m->outcomes.count = 0;
   if (m->outcomes.size == 0) {
     m->outcomes.size = 8;
@@ -1719,6 +1723,8 @@ static void start_outcomes(void)
   h->limit = NEVER;
   h->run_set_seen = NEVER;
   h->last_end = NEVER;
+  for (i = 0; i <= OUT_DEPTH; i++)
+    h->recent[i] = NEVER;
   h->local_next = m->mon_popped;
   h->up_next = h->up_queued = m->up_popped;
   m->outcomes.count = 1;
@@ -2062,6 +2068,7 @@ static int open_event(merge_state *h, const mon_entry *e, int64_t cycle)
   h->packet = 0;
   h->local_packets = 0;
   h->last_local_cycle = NEVER;
+  h->local_floor = h->recent[OUT_DEPTH];
   h->last_up_cycle = NEVER;
   h->end_first = NEVER;
   h->end_previous = NEVER;
@@ -2180,7 +2187,7 @@ static void judge_end(const merge_state *h, const mon_entry *e, uint32_t got, in
     return;
   }
 
-  local_end = later_of(e->ready, later_of(h->last_local_cycle - MERGE_PIPE, h->last_end - MERGE_PIPE));
+  local_end = later_of(e->ready, h->local_floor);
   local_late = h->local_packets ? earlier_of(h->last_local_cycle + END_HOP, cycle) : cycle;
 
   merge_upstream(&s, s.limit);
@@ -2254,6 +2261,7 @@ static void judge_local(const merge_state *h, const mon_entry *e, uint32_t got, 
   else
     option.local_next++;
   option.last_local_cycle = cycle;
+  option.local_floor = h->recent[OUT_DEPTH - 1];
   option.local_packets = 1;
   if (mon_kind(e->word) == 0) {
     option.local_roads++;
@@ -2487,6 +2495,11 @@ static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, 
   }
   free(m->outcomes.items);
   m->outcomes = next;
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    memmove(h->recent + 1, h->recent, OUT_DEPTH * sizeof h->recent[0]);
+    h->recent[0] = cycle;
+  }
 
   /* a merged end-event word sets the chain flags */
   if (last && mon_kind(got) == 2) {

@@ -693,9 +693,10 @@ static void test_counts(void)
   accept(name, end(7, 2, FLUSHED | COUNT), 1, 34);
 }
 
-/* Timeout, lost and rejoin, CHAIN_TIMEOUT = 100. Event 7's last local word leaves at 30, so its
-   local end word is at the merge from 28 on at the earliest and from 34 on at the latest. With no
-   s_chain word the timeout can fire from 127 on and must have fired by 142. */
+/* Timeout, lost and rejoin, CHAIN_TIMEOUT = 100. Event 7 is produced at 10 and its last local word
+   leaves m_mon at 30, so its local end word is at the merge from 10 on at the earliest and from 34
+   on at the latest. With no s_chain word the timeout can fire from 109 on and must have fired by
+   142. */
 static void test_timeout(void)
 {
   const char *name = "timeout and lost";
@@ -707,7 +708,7 @@ static void test_timeout(void)
   local_event(9, 12);
   accept(name, R(7), 0, 29);
   accept(name, B(7), 0, 30);
-  refuse(name, end(7, 1, TIMEOUT), 1, 120, "timeout before 127");
+  refuse(name, end(7, 1, TIMEOUT), 1, 100, "timeout before 109");
   refuse(name, end(7, 1, 0), 1, 130, "end word without its upstream side");
   refuse(name, end(7, 1, LOST), 1, 130, "lost before a timeout");
   accept(name, end(7, 1, TIMEOUT), 1, 130);
@@ -760,6 +761,20 @@ static void test_timeout(void)
   up(W(7, 0), 1, 330);
   refuse(name, end(7, 1, 0), 1, 331, "timeout that must have fired missing");
   accept(name, end(7, 1, TIMEOUT), 1, 331);
+
+  /* m_mon stalled: the local words of 7 wait in the output stage while the timeout runs, so a
+     TIMEOUT end word right after them is allowed */
+  chained();
+  tak_model_reg_write(0x044, 100);
+  local_event(6, 10);
+  up(W(6, 0), 1, 12);
+  accept(name, R(6), 0, 20);
+  accept(name, B(6), 0, 21);
+  accept(name, end(6, 1, 0), 1, 22);
+  local_event(7, 30);
+  accept(name, R(7), 0, 500);
+  accept(name, B(7), 0, 501);
+  accept(name, end(7, 1, TIMEOUT), 1, 502);
 
   /* a timeout of 0 never fires */
   chained();
