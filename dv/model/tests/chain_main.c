@@ -364,7 +364,10 @@ static void test_merge(void)
   accept(name, end(7, 2, ERROR | CHAIN_ERROR), 1, 27);
 }
 
-/* Refusals in a merge of event 7 with two upstream packets U(7) and road 10 of chip 1 */
+/* Refusals in a merge of event 7 with two upstream packets, U V and road 10 of chip 1 with bitmap
+   0x3F, then W(7,2). The stream R B U V, road 10, bitmap, E(7,3) is accepted, and every word that
+   would split a packet, reorder a source, move a word to event 8, or send the end word early, late
+   or with a wrong field is refused where it is offered. */
 static void test_refusals(void)
 {
   const char *name = "refusals";
@@ -478,7 +481,8 @@ static void test_parity(void)
   expect_counts(name, 1, 0, 1, 0x00001, 40);
 }
 
-/* Broken packets, an orphan bitmap and words of a bad kind */
+/* Broken packets, an orphan bitmap and words of a bad kind before W(7,n). The words that complete a
+   packet are forwarded, the rest are dropped and counted, and the end word has CHAIN_FORM. */
 static void test_form(void)
 {
   const char *name = "form faults";
@@ -532,7 +536,8 @@ static void test_form(void)
 
 /* Tags */
 
-/* Events 6 and 7. Upstream frame 6 merges, then frame 6 is repeated (behind), then frame 7. */
+/* Events 6 and 7. Upstream frame 6 merges, then frame 6 is repeated (behind), then frame 7. The
+   stream is R B U V E(6,2), then R B U V of 7 and E(7,2) with CHAIN_TAG for the dropped frame. */
 static void test_repeated(void)
 {
   const char *name = "repeated frame";
@@ -637,7 +642,8 @@ static void test_cut(void)
   accept(name, end(9, 2, TAG), 1, 54);
 }
 
-/* Counts */
+/* Counts. Upstream U V and an end word whose count is wrong, saturated or flushed. The merged word
+   counts both sources, and only an unsaturated count that differs gives CHAIN_COUNT. */
 static void test_counts(void)
 {
   const char *name = "count check";
@@ -840,7 +846,9 @@ static void test_joining(void)
   refuse_reg(name, 0x048, 0x102, 100);
 }
 
-/* Idle drops: run clear, and a chip with both enables clear */
+/* Idle drops. With run clear, and on a chip with both enables clear, U V W are dropped as idle
+   and m_mon is the local stream alone. Words queued while running with no event are dropped from
+   the queue when run is cleared. */
 static void test_idle(void)
 {
   const char *name = "idle drops";
