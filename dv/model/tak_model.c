@@ -363,7 +363,6 @@ typedef struct {
   history_entry busy_up[HISTORY];
   int busy_up_count;
   merge_set outcomes;
-  int64_t chain_sticky_cycle;
 
   /* ingress */
   layer_state layer[LAYERS];
@@ -2509,8 +2508,6 @@ static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, 
     for (c = 0; c < CHAIN_FAULTS; c++)
       if (faults & BIT(c))
         m->counter[C_CHAIN_FLAG + c]++;
-    if (faults)
-      m->chain_sticky_cycle = cycle;
   }
   trim_queues();
   return m->outcomes.count;
