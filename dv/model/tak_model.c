@@ -409,6 +409,9 @@ typedef struct {
   int merges;
   int resolve_external;
   int initialised;
+
+  /* s_chain words and flushes by cycle, and a word accepted in the cycle a flush took effect */
+  int64_t chain_word_cycle, flush_cycle, flush_word_cycle;
 } chip_state;
 
 static chip_state chips[CHIPS];
@@ -1927,10 +1930,11 @@ static int take_item(merge_state *h, const up_item *item)
       return 1;
     }
     if (h->frame_tag == t || !item->good) {
-      /* the end of the frame of t, or a bad end word of a frame without packets */
+      /* the end of the frame of t, or a tagless bad end word of a frame without packets */
       settle_frame_form(h);
       if (!item->good) {
         h->faults |= BIT(CF_FORM);
+        h->dropped++;
       } else if (item->tag != t) {
         h->faults |= BIT(CF_TAG);
       } else {
@@ -1969,7 +1973,9 @@ static int take_item(merge_state *h, const up_item *item)
     }
     if (d < 128) {
       /* ahead, so t is missing and the item waits for its own event */
-      if (h->joined)
+      if (h->lost)
+        h->faults |= BIT(CF_LOST);
+      else if (h->joined)
         h->faults |= BIT(CF_TAG);
       clear_lost(h, item->done_cycle);
       end_upstream(h, item);
@@ -3405,6 +3411,9 @@ void tak_model_init(int num_banks, int bank_patterns)
   m->pending = m->active;
   m->decision = -2;
   start_outcomes();
+  chip->chain_word_cycle = NEVER;
+  chip->flush_cycle = NEVER;
+  chip->flush_word_cycle = NEVER;
 }
 
 void tak_model_resolve_external(int mode)
@@ -3490,6 +3499,9 @@ int tak_model_timeout_cancel(int tag)
 
 void tak_model_flush_held(int track_held, int mon_held)
 {
+  chip->flush_cycle = now;
+  if (chip->chain_word_cycle == now)
+    chip->flush_word_cycle = now;
   EVERY_INSTANCE(flush_ingress(track_held, mon_held));
 }
 
@@ -3719,17 +3731,33 @@ static int check_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, 
   return keep_matched(keep, matched);
 }
 
+/* The block takes no s_chain word in the cycle a flush takes effect. Such a word fails the next
+   m_mon check once, and the merge keeps the word judged there, so that one error is reported
+   rather than every word after it. */
+static int flush_word_refused(int result)
+{
+  char reason[2 * sizeof chain_message];
+  if (chip->flush_word_cycle == NEVER)
+    return result;
+  snprintf(reason, sizeof reason, "s_chain word accepted in cycle %lld, in which a flush took effect%s%s",
+           (long long)chip->flush_word_cycle, chain_message[0] ? ", and " : "", chain_message);
+  memcpy(chain_message, reason, sizeof chain_message - 1);
+  chain_message[sizeof chain_message - 1] = 0;
+  chip->flush_word_cycle = NEVER;
+  return 0;
+}
+
 int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
 {
   int outcomes = 0;
   check_mon(got, last, cycle, expected, expected_last, &outcomes);
-  return outcomes;
+  return flush_word_refused(outcomes);
 }
 
 int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last)
 {
   int outcomes = 0;
-  return check_mon(got, last, now, expected, expected_last, &outcomes);
+  return flush_word_refused(check_mon(got, last, now, expected, expected_last, &outcomes));
 }
 
 int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)
@@ -3885,6 +3913,9 @@ void tak_model_cycle(int64_t cycle)
 
 void tak_model_chain_word(uint32_t word, int last, int64_t cycle)
 {
+  chip->chain_word_cycle = cycle;
+  if (cycle == chip->flush_cycle)
+    chip->flush_word_cycle = cycle;
   EVERY_INSTANCE(take_chain_word(word, last != 0, cycle));
 }
 

@@ -149,16 +149,18 @@ int tak_model_selftest_fired_others(void);
    the given cycle against every merge that the specification allows from the words and cycles
    reported so far, and returns how many outcomes are still open, or 0 with the reason in
    tak_model_chain_message. A refused word changes nothing. tak_model_mon_check does the same in
-   the cycle of tak_model_cycle and returns the instances kept, as the other checks do. The bounds in cycles that decide timing are given with the judge
-   in tak_model.c.
+   the cycle of tak_model_cycle and returns the instances kept, as the other checks do. The bounds
+   in cycles that decide timing are given with the judge in tak_model.c.
 
    An event takes the active setting when the model starts it, which is as soon as its first input
    word is pushed, so a testbench that rewrites CHAIN should let the events pushed before the CTRL
    write that sets run start in the block first. A flush of a chip whose merge has a frame open
-   leaves the closing word to the merge, which counts the road words of both sources. The flush
-   calls also drop the s_chain words accepted so far and start joining, so for such a chip they
-   belong in the cycle the flush takes effect. tak_model_mon_avail counts a closing word owed in
-   this way, and tak_model_mon_pop gives it. */
+   leaves the closing word to the merge, which counts the road words of both sources.
+   tak_model_mon_avail counts a closing word owed in this way, and tak_model_mon_pop gives it. The
+   flush calls also drop the s_chain words accepted so far and start joining, so they belong in the
+   cycle the flush takes effect. The block accepts no s_chain word in that cycle. A word reported
+   in it makes the next m_mon check return 0 with the reason, and that check alone takes its m_mon
+   word although it returns 0, so the error is reported once. */
 void tak_model_chip(int chip);
 void tak_model_cycle(int64_t cycle);
 void tak_model_chain_word(uint32_t word, int last, int64_t cycle);

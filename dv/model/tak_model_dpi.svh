@@ -63,7 +63,8 @@ import "DPI-C" function int tak_model_selftest_fired_others();
 import "DPI-C" function void tak_model_chip(input int chip);
 // Clock cycle of the calls that follow, for every chip, never decreasing
 import "DPI-C" function void tak_model_cycle(input longint cycle);
-// Word accepted on the selected chip's s_chain in that cycle, reported in cycle order
+// Word accepted on the selected chip's s_chain in that cycle, reported in cycle order. A word in
+// the cycle of a flush call makes the next m_mon check return 0 once, with the reason.
 import "DPI-C" function void tak_model_chain_word(input int unsigned word, input int last,
     input longint cycle);
 // Word accepted on m_mon in that cycle, against every merge allowed so far: outcomes left, 0 refused

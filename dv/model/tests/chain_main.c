@@ -442,7 +442,8 @@ static void test_parity(void)
   accept(name, end(7, 1, FORM), 1, 32);
   expect_counts(name, 2, 0, 0, 0x00001, 40);
 
-  /* bad parity on the end word: packets forwarded, the end word's fields not used */
+  /* bad parity on the end word: packets forwarded, the end word counted as dropped and its fields
+     not used */
   chained();
   local_event(7, 10);
   up(U(7), 0, 20);
@@ -454,7 +455,8 @@ static void test_parity(void)
   accept(name, B(7), 0, 33);
   refuse(name, end(7, 2, FORM | ERROR), 1, 34, "fields of a bad end word used");
   accept(name, end(7, 2, FORM), 1, 34);
-  expect_counts(name, 0, 0, 1, 0x00001, 40);
+  refuse_reg(name, 0x15C, 0, 40);
+  expect_counts(name, 1, 0, 1, 0x00001, 40);
 
   /* bitmap follows flipped, so bad parity: as a bad road word */
   chained();
@@ -532,6 +534,36 @@ static void test_form(void)
   accept(name, R(7), 0, 30);
   accept(name, B(7), 0, 31);
   accept(name, end(7, 1, FORM | COUNT), 1, 32);
+  expect_counts(name, 1, 0, 0, 0x01001, 40);
+}
+
+/* Events 7 and 8. Upstream: W(8,0) with bad parity, then U(8) V(8) W(8,1). The bad end word has
+   no packet before it, so it has no tag and ends the upstream side of 7, although its tag field
+   reads 8. Stream: R B E(7,1) with CHAIN_FORM, then R B U V E(8,2). */
+static void test_tagless_end(void)
+{
+  const char *name = "tagless end word";
+
+  chained();
+  local_event(7, 10);
+  local_event(8, 12);
+  up(W(8, 0) ^ (1u << 29), 1, 20);
+  up(U(8), 0, 21);
+  up(V(8), 0, 22);
+  up(W(8, 1), 1, 23);
+  accept(name, R(7), 0, 30);
+  accept(name, B(7), 0, 31);
+  refuse(name, U(8), 0, 32, "frame 8 in event 7");
+  refuse(name, end(7, 1, 0), 1, 32, "tagless end word not flagged");
+  refuse(name, end(7, 1, TAG), 1, 32, "tagless end word taken as a frame ahead");
+  accept(name, end(7, 1, FORM), 1, 32);
+  accept(name, R(8), 0, 33);
+  accept(name, B(8), 0, 34);
+  accept(name, U(8), 0, 35);
+  accept(name, V(8), 0, 36);
+  accept(name, end(8, 2, 0), 1, 37);
+  expect_counts(name, 1, 0, 1, 0x00001, 50);
+  expect_reg(name, 0x048, 0x102 | (1u << 17), 50);
 }
 
 /* Tags */
@@ -600,7 +632,10 @@ static void test_missing(void)
 }
 
 /* Frame 7 is cut by a packet of 8 without its end word: 7 ends with CHAIN_TAG, the count is not
-   checked, and frame 8 merges in event 8 */
+   checked, and frame 8 merges in event 8. Then frame 9 ends with a good end word of tag 10, which
+   ends it with CHAIN_TAG and without its error bit, and is not kept for event 10. Upstream:
+   U(7) V(7) U(8) V(8) W(8,1), U(9) V(9) W(10,1) with error, U(10) V(10) W(10,1). Stream:
+   U V R B E(7,2) TAG, R B U V E(8,2), U V R B E(9,2) TAG, R B U V E(10,2). */
 static void test_cut(void)
 {
   const char *name = "cut frame";
@@ -640,6 +675,18 @@ static void test_cut(void)
   accept(name, B(9), 0, 53);
   refuse(name, end(9, 2, TAG | ERROR), 1, 54, "fields of an end word of another tag used");
   accept(name, end(9, 2, TAG), 1, 54);
+
+  local_event(10, 60);
+  up(U(10), 0, 61);
+  up(V(10), 0, 62);
+  up(W(10, 1), 1, 63);
+  accept(name, R(10), 0, 70);
+  accept(name, B(10), 0, 71);
+  refuse(name, end(10, 1, ERROR | COUNT), 1, 72, "end word of frame 9 kept for event 10");
+  accept(name, U(10), 0, 72);
+  accept(name, V(10), 0, 73);
+  accept(name, end(10, 2, 0), 1, 74);
+  expect_counts(name, 0, 0, 4, 0x00020, 80);
 }
 
 /* Counts. Upstream U V and an end word whose count is wrong, saturated or flushed. The merged word
@@ -886,7 +933,8 @@ static void test_idle(void)
 }
 
 /* A flush while the merge has frame 7 open after R B U on m_mon: the beat held on m_mon is V, then
-   the closing word counts the two road words sent */
+   the closing word counts the two road words sent. W(7,1), queued at the flush, is emptied and not
+   counted in CHAIN_DROPPED. */
 static void test_flush(void)
 {
   const char *name = "flush";
@@ -907,6 +955,7 @@ static void test_flush(void)
   refuse(name, end(7, 1, FLUSHED), 1, 41, "closing word counting the local roads only");
   accept(name, end(7, 2, FLUSHED), 1, 41);
   expect_done(name);
+  expect_counts(name, 0, 0, 1, 0, 50);
 
   /* no beat held: the closing word at once */
   chained();
@@ -922,6 +971,37 @@ static void test_flush(void)
   accept(name, R(8), 0, 60);
   accept(name, B(8), 0, 61);
   accept(name, end(8, 1, 0), 1, 62);
+}
+
+/* The block takes no s_chain word in the cycle a flush takes effect. U(7) at 20, flush at 21 and
+   V(7) reported at 21, W(7,1) at 22, then event 8 at 30 with W(8,0) at 35. The first m_mon word
+   after it, R(8), fails with the reason, and the stream R B E(8,1) then goes on as usual. The same
+   holds with the word reported ahead of the flush in its cycle. */
+static void test_flush_cycle(void)
+{
+  const char *name = "word in the flush cycle";
+  int order;
+
+  for (order = 0; order < 2; order++) {
+    chained();
+    local_event(7, 10);
+    up(U(7), 0, 20);
+    if (order)
+      up(V(7), 0, 21);
+    tak_model_cycle(base + 21);
+    tak_model_flush();
+    if (!order)
+      up(V(7), 0, 21);
+    up(W(7, 1), 1, 22);
+    local_event(8, 30);
+    up(W(8, 0), 1, 35);
+    refuse(name, R(8), 0, 40, "s_chain word in the flush cycle not reported");
+    check(name, strstr(tak_model_chain_message(), "in which a flush took effect") != NULL,
+          tak_model_chain_message());
+    accept(name, B(8), 0, 41);
+    accept(name, end(8, 1, 0), 1, 42);
+    expect_done(name);
+  }
 }
 
 /* A run set while event 7 waits for its upstream side: the missing frame found after it is not
@@ -953,8 +1033,17 @@ static void test_run_set_waiting(void)
   expect_reg(name, 0x048, 0x102 | (1u << 17), 60);
 }
 
-/* Lost, then event 8 without local packets (monitor off) while frame 9 is already queued: 8 closes
-   as lost, or frame 9 is taken first and 8 is missing */
+/* While lost, an item ahead of t closes t with CHAIN_LOST, clears the mark, and waits for its own
+   event. CHAIN_TIMEOUT = 100.
+
+   Event 7 without local packets (monitor off) closes by the timeout, W(9,0) is accepted at 210 and
+   event 8 is produced at 220. Event 8 closes as lost at once or at W(9), so E(8,0) has CHAIN_LOST
+   either way, and E(9,0) follows clean.
+
+   Then with local packets and joined from event 6: E(6,1), R B E(7,1) TIMEOUT, U(9) V(9) W(9,1) at
+   150 to 152 and event 8 at 200. Frame 9 is queued before event 8 reaches the merge, so only the
+   frame can close 8: R B E(8,1) with CHAIN_LOST and not CHAIN_TAG, lost clear and joined set after
+   it, then R B U V E(9,2). */
 static void test_lost_ahead(void)
 {
   const char *name = "lost with a frame ahead";
@@ -966,18 +1055,47 @@ static void test_lost_ahead(void)
   accept(name, end(7, 0, TIMEOUT), 1, 110);
   up(W(9, 0), 1, 210);
   local_event(8, 220);
+  refuse(name, end(8, 0, 0), 1, 230, "lost event closed by a frame ahead without CHAIN_LOST");
+  refuse(name, end(8, 0, TAG), 1, 230, "CHAIN_TAG for a frame ahead while lost");
+  refuse(name, end(8, 0, TAG | LOST), 1, 230, "CHAIN_TAG beside CHAIN_LOST");
   accept(name, end(8, 0, LOST), 1, 230);
+  expect_reg(name, 0x048, 0x102, 235);
   local_event(9, 240);
   accept(name, end(9, 0, 0), 1, 250);
+  expect_reg(name, 0x048, 0x102 | (1u << 17), 260);
+  expect_counts(name, 0, 0, 0, 0x10100, 260);
 
-  chip_setup(0, 0x102, 0x00101008);
+  chained();
   tak_model_reg_write(0x044, 100);
-  local_event(7, 10);
-  accept(name, end(7, 0, TIMEOUT), 1, 110);
-  up(W(9, 0), 1, 210);
-  local_event(8, 220);
-  accept(name, end(8, 0, 0), 1, 230);
-  expect_reg(name, 0x048, 0x102, 240);
+  local_event(6, 5);
+  up(W(6, 0), 1, 8);
+  accept(name, R(6), 0, 9);
+  accept(name, B(6), 0, 10);
+  accept(name, end(6, 1, 0), 1, 11);
+  local_event(7, 12);
+  accept(name, R(7), 0, 20);
+  accept(name, B(7), 0, 21);
+  accept(name, end(7, 1, TIMEOUT), 1, 130);
+  expect_reg(name, 0x048, 0x102 | (1u << 16) | (1u << 17), 140);
+  up(U(9), 0, 150);
+  up(V(9), 0, 151);
+  up(W(9, 1), 1, 152);
+  local_event(8, 200);
+  accept(name, R(8), 0, 210);
+  accept(name, B(8), 0, 211);
+  refuse(name, U(9), 0, 212, "frame 9 in event 8");
+  refuse(name, end(8, 1, TAG), 1, 212, "CHAIN_TAG for a frame ahead while lost");
+  refuse(name, end(8, 1, 0), 1, 212, "lost event closed by a frame ahead without CHAIN_LOST");
+  accept(name, end(8, 1, LOST), 1, 212);
+  expect_reg(name, 0x048, 0x102 | (1u << 17), 215);
+  refuse_reg(name, 0x048, 0x102 | (1u << 16) | (1u << 17), 215);
+  local_event(9, 220);
+  accept(name, R(9), 0, 230);
+  accept(name, B(9), 0, 231);
+  accept(name, U(9), 0, 232);
+  accept(name, V(9), 0, 233);
+  accept(name, end(9, 2, 0), 1, 234);
+  expect_counts(name, 0, 0, 1, 0x10100, 240);
 }
 
 /* Chips 1 and 2 both with ID 1 and the same road: the words of the two sources are equal, and
@@ -1225,6 +1343,8 @@ int main(void)
   test_flush();
   test_run_set_waiting();
   test_lost_ahead();
+  test_tagless_end();
+  test_flush_cycle();
   test_same_words();
   test_downstream_only();
   test_counter_clear();
