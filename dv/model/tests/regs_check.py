@@ -78,13 +78,14 @@ def pairs(rtl):
     # Register offsets
     for register in ["ID", "BUILD", "CTRL", "STATUS", "STICKY", "IRQ_MASK", "FREEZE_MASK",
                      "TIMEOUT", "MODE0", "MODE1", "COMMIT", "SIZES", "PEND_MODE0", "PEND_MODE1",
-                     "ACT_MODE0", "ACT_MODE1", "CHECK_CTRL", "CHECK_STATUS", "CHECK_RESULT",
+                     "ACT_MODE0", "ACT_MODE1", "CHAIN", "CHAIN_TIMEOUT", "CHAIN_STATUS",
+                     "CHAIN_LEVEL", "CHECK_CTRL", "CHECK_STATUS", "CHECK_RESULT",
                      "SPY_CTRL", "SPY_STATUS", "SPY_ADDR", "SPY_DATA", "SELFTEST_CTRL",
                      "SELFTEST_STATUS", "SELFTEST_ERRORS", "SELFTEST_RECORD"]:
         add(f"TAK_REG_{register}", rtl.value(f"TAK_R_{register}"), f"TAK_R_{register}")
     for k in range(rtl.value("TAK_LAYERS")):
         add(f"TAK_REG_CHECK_WORD({k})", rtl.value("TAK_R_CHECK_WORD0") + 4 * k, "TAK_R_CHECK_WORD0")
-    for k in range(10 + rtl.value("TAK_EVENT_FLAGS")):
+    for k in range(rtl.value("TAK_COUNTERS")):
         add(f"TAK_REG_COUNTER({k})", rtl.value("TAK_R_COUNTER0") + 4 * k, "TAK_R_COUNTER0")
 
     # Reset and fixed values
@@ -92,6 +93,7 @@ def pairs(rtl):
     add("TAK_MODE0_RESET", rtl.value("TAK_M0_RESET"), "TAK_M0_RESET")
     add("TAK_MODE1_RESET", rtl.value("TAK_M1_RESET"), "TAK_M1_RESET")
     add("TAK_TIMEOUT_RESET", rtl.value("TAK_TIMEOUT_RESET"), "TAK_TIMEOUT_RESET")
+    add("TAK_CHAIN_TIMEOUT_RESET", rtl.value("TAK_CHAIN_TIMEOUT_RESET"), "TAK_CHAIN_TIMEOUT_RESET")
 
     # SIZES and CTRL
     for name in ["LAYERS", "SECTORS", "HITS"]:
@@ -104,12 +106,17 @@ def pairs(rtl):
     event = ["PARITY", "TAG_AHEAD", "TAG_BAD", "TAG_BEHIND", "TIMEOUT", "HIT_CAP", "UPSTREAM",
              "JOIN_DROP", "SS_RANGE", "ROAD_HITS", "COMB_CAP", "FIT_SAT", "FLUSHED"]
     sticky = ["LOAD_HOLE", "LOAD_FORMAT", "CHECK_OVF", "SELFTEST_ERR"]
+    faults = ["FORM", "TAG", "TIMEOUT", "COUNT", "LOST"]
     for name in event + sticky:
         add(f"TAK_FLAG_{name}", rtl.value(f"TAK_F_{name}"), f"TAK_F_{name}")
+    for name in faults:
+        add(f"TAK_FLAG_CHAIN_{name}", rtl.value("TAK_F_CHAIN_LSB") + rtl.value(f"TAK_CF_{name}"),
+            f"TAK_F_CHAIN_LSB + TAK_CF_{name}")
     add("TAK_EVENT_FLAGS", rtl.value("TAK_EVENT_FLAGS"), "TAK_EVENT_FLAGS")
     event_mask = sum(rtl.bit(f"TAK_F_{name}") for name in event)
     add("TAK_EVENT_FLAG_MASK", event_mask, "TAK_F_*")
-    add("TAK_STICKY_MASK", event_mask + sum(rtl.bit(f"TAK_F_{name}") for name in sticky), "TAK_F_*")
+    add("TAK_STICKY_MASK", event_mask + sum(rtl.bit(f"TAK_F_{name}") for name in sticky) +
+        rtl.mask("TAK_F_CHAIN"), "TAK_F_*")
     add("TAK_MON_ERROR_FLAGS", (rtl.bit("TAK_F_SS_RANGE") << 1) - 1, "TAK_F_SS_RANGE")
 
     # MODE0 and MODE1
@@ -123,6 +130,31 @@ def pairs(rtl):
         add(f"TAK_MODE1_DCW_MASK({layer})", ((1 << rtl.value("TAK_DC_W")) - 1) << shift,
             "TAK_M1_DCW")
     field("TAK_MODE1_HIT_CAP", "TAK_M1_HIT_CAP")
+
+    # Road chaining
+    field("TAK_CHAIN_ID", "TAK_CH_ID")
+    add("TAK_CHAIN_UP", rtl.bit("TAK_CH_UP"), "TAK_CH_UP")
+    add("TAK_CHAIN_DOWN", rtl.bit("TAK_CH_DOWN"), "TAK_CH_DOWN")
+    add("TAK_CHAIN_TIMEOUT_MASK", (1 << rtl.value("TAK_CHAIN_TIMEOUT_W")) - 1,
+        "TAK_CHAIN_TIMEOUT_W")
+    field("TAK_CHAIN_STATUS_ACTIVE", "TAK_CHS_ACTIVE")
+    for name in ["LOST", "JOINED", "OPEN"]:
+        add(f"TAK_CHAIN_STATUS_{name}", rtl.bit(f"TAK_CHS_{name}"), f"TAK_CHS_{name}")
+    field("TAK_CHAIN_LEVEL_LOCAL", "TAK_CHL_LOCAL")
+    field("TAK_CHAIN_LEVEL_UP", "TAK_CHL_UP")
+    add("TAK_CHAIN_LOCAL_DEPTH", rtl.value("TAK_CHAIN_LOCAL_DEPTH"), "TAK_CHAIN_LOCAL_DEPTH")
+    add("TAK_CHAIN_UP_DEPTH", rtl.value("TAK_CHAIN_UP_DEPTH"), "TAK_CHAIN_UP_DEPTH")
+    for name in faults:
+        add(f"TAK_CHAIN_FAULT_{name}", rtl.value(f"TAK_CF_{name}"), f"TAK_CF_{name}")
+    add("TAK_CHAIN_FAULTS", rtl.value("TAK_CHAIN_FAULTS"), "TAK_CHAIN_FAULTS")
+
+    # Counters
+    add("TAK_COUNTERS", rtl.value("TAK_COUNTERS"), "TAK_COUNTERS")
+    for name in ["DROPPED", "IDLE_DROPS", "ROADS"]:
+        add(f"TAK_CNT_CHAIN_{name}", rtl.value(f"TAK_C_CHAIN_{name}"), f"TAK_C_CHAIN_{name}")
+    for fault in range(rtl.value("TAK_CHAIN_FAULTS")):
+        add(f"TAK_CNT_FLAG_CHAIN({fault})", rtl.value("TAK_C_CHAIN_FLAG0") + fault,
+            "TAK_C_CHAIN_FLAG0")
 
     # COMMIT, TIMEOUT, check-pattern and spy
     field("TAK_COMMIT_TAG", "TAK_CMT_TAG")
@@ -240,14 +272,20 @@ def pairs(rtl):
     field("TAK_MON_TYPE", "TAK_MON_TYPE")
     for name in ["ROAD", "BITMAP", "END"]:
         add(f"TAK_MON_TYPE_{name}", rtl.value(f"TAK_MON_T_{name}"), f"TAK_MON_T_{name}")
+    add("TAK_MON_PARITY", rtl.bit("TAK_MON_PARITY"), "TAK_MON_PARITY")
     add("TAK_MON_ROAD_MASK", rtl.mask("TAK_MR_ROAD"), "TAK_MR_ROAD")
     add("TAK_MON_DROPPED", rtl.bit("TAK_MR_DROPPED"), "TAK_MR_DROPPED")
     field("TAK_MON_ROAD_TAG", "TAK_MR_TAG")
+    field("TAK_MON_ROAD_CHIP", "TAK_MR_CHIP")
+    add("TAK_MON_BITMAP_FOLLOWS", rtl.bit("TAK_MR_BITMAP_FOLLOWS"), "TAK_MR_BITMAP_FOLLOWS")
     add("TAK_MON_BITMAP_MASK", rtl.mask("TAK_MB_BITMAP"), "TAK_MB_BITMAP")
+    field("TAK_MON_BITMAP_TAG", "TAK_MB_TAG")
     add("TAK_MON_END_TAG_MASK", rtl.mask("TAK_ME_TAG"), "TAK_ME_TAG")
     field("TAK_MON_END_ROADS", "TAK_ME_ROADS")
     add("TAK_MON_END_FLUSHED", rtl.bit("TAK_ME_FLUSHED"), "TAK_ME_FLUSHED")
     add("TAK_MON_END_ERROR", rtl.bit("TAK_ME_ERROR"), "TAK_ME_ERROR")
+    add("TAK_MON_END_CHAIN_ERROR", rtl.bit("TAK_ME_CHAIN_ERROR"), "TAK_ME_CHAIN_ERROR")
+    field("TAK_MON_END_FAULTS", "TAK_ME_FAULTS")
     return checks
 
 
@@ -255,7 +293,7 @@ def pairs(rtl):
 UNCOMPARED = re.compile(r"TAK_(REGS_H|ID_\w+_SHIFT|BUILD_\w+|STATUS_\w+|COMMIT_(PENDING|TAKEN\w*)|"
                         r"CHECK_STATUS_\w+|CHECK_RESULT_VALID|CHECK_RESULTS|SPY_TAP\w*|"
                         r"SPY_CTRL_(WRAPPED|WRPOS_\w+)|SPY_STATUS_\w+|SPY_LAST|SPY_TAG_MASK|"
-                        r"CNT_\w+|COUNTERS|PATTERNS_MAX|WORD|SHIFT)")
+                        r"CNT_\w+|PATTERNS_MAX|WORD|SHIFT)")
 
 
 def main():
