@@ -63,9 +63,18 @@ module tak_chain_out (
     end
   end
 
+  // tlast is reset with tvalid, so every control output is known from the first cycle after reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tlast_reg <= 1'b0;
+    end else if (load) begin
+      tlast_reg <= buffer_reg[rd_reg][32];
+    end
+  end
+
   always @(posedge clk) begin
     if (load) begin
-      {upstream_reg, tlast_reg, tdata_reg} <= buffer_reg[rd_reg];
+      {upstream_reg, tdata_reg} <= {buffer_reg[rd_reg][33], buffer_reg[rd_reg][31:0]};
     end
   end
 
