@@ -23,7 +23,7 @@ mkdir -p "$out"
 netlist=$out/netlist
 
 # Register values of the one-bank build, from the register map
-expect_id=54414b11
+expect_id=54414b12
 expect_sizes=10010008
 
 # Cell models. Verilator takes our flop instead of the UDP model of the library.

@@ -40,7 +40,7 @@ module tb_reset_x #(
   localparam COUNTERS = 23;
 
   // expected register values
-  localparam [31:0] ID_VALUE = 32'h5441_4B11;
+  localparam [31:0] ID_VALUE = 32'h5441_4B12;
   localparam [31:0] BUILD_VALUE = (BANK_PATTERNS << 8) | NUM_BANKS;
   localparam [31:0] SIZES_VALUE = (256 << 20) | (256 << 8) | 8;
   localparam [31:0] UPSTREAM_FLAG = 32'h0000_0040;
