@@ -27,6 +27,7 @@ PART_TOP_group = tak_bank_group
 # The product front end whole, 476,038 cells, too large to lay out here
 PART_TOP_fitprod = tak_fit_prod
 PART_TOP_trkfifo = tak_fit_trkfifo
+PART_TOP_chain = tak_chain
 # The product front end is laid out as one hit place (tak_fit_prod_hit, 20,678 cells) and the
 # rest, cut out by syn/pnr_cut.tcl at a reduced store depth (CUT_PARAMS_tak_fit_prod in the
 # Makefile).
