@@ -52,7 +52,8 @@ module tak_ingress #(
     output wire [           `TAK_KIND_W-1:0] ig_kind,
     output wire [           `TAK_LAYERS-1:0] ig_lane_valid,
     output wire [ `TAK_LAYERS*`TAK_IL_W-1:0] ig_data,
-    output wire                              idle
+    output wire                              idle,
+    output wire                              events_idle
 );
 
   localparam LAYERS = `TAK_LAYERS;
@@ -73,6 +74,7 @@ module tak_ingress #(
   wire [    LAYERS*WORD_W-1:0] head_word;
   wire [           LAYERS-1:0] pop;
   wire [           LAYERS-1:0] port_empty;
+  wire [           LAYERS-1:0] port_queued;
   wire [       `TAK_TAG_W-1:0] stop_tag;
   wire                         stop_valid;
   wire                         event_idle;
@@ -110,7 +112,8 @@ module tak_ingress #(
           .head_word (head_word[WORD_W*g+:WORD_W]),
           .pop       (pop[g]),
           .popped    (tap_valid[g]),
-          .empty     (port_empty[g])
+          .empty     (port_empty[g]),
+          .queued    (port_queued[g])
       );
 
       wire [WORD_W-1:0] word = head_word[WORD_W*g+:WORD_W];
@@ -206,7 +209,8 @@ module tak_ingress #(
       .pop_first    (tap_first)
   );
 
-  assign idle_drops = idle_drops_reg;
-  assign idle       = (&port_empty) && event_idle;
+  assign idle_drops  = idle_drops_reg;
+  assign idle        = (&port_empty) && event_idle;
+  assign events_idle = !(|port_queued) && event_idle;
 
 endmodule

@@ -34,7 +34,8 @@ module tak_ingress_port #(
     output wire [    WORD_W-1:0] head_word,
     input  wire                  pop,
     output wire                  popped,
-    output wire                  empty
+    output wire                  empty,
+    output wire                  queued
 );
 
   // FIFO word
@@ -212,6 +213,8 @@ module tak_ingress_port #(
   );
 
   assign empty     = fifo_empty && !in_valid_reg;
+  // A word of an event is in the FIFO or being pushed, so a word that is being dropped is not
+  assign queued    = !fifo_empty || push_word;
   assign popped    = pop_taken;
   assign push_mode = push_mode_reg;
 

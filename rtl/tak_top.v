@@ -138,6 +138,7 @@ module tak_top #(
 
   // Unit idle bits
   wire ingress_idle;
+  wire ingress_events_idle;
   wire ssmap_idle;
   wire hitbuf_idle;
   wire bank_idle;
@@ -153,7 +154,8 @@ module tak_top #(
   wire block_idle = dp_idle && chain_idle;
 
   // No local event on its way from the ingress to the monitor formatter
-  wire datapath_empty = ingress_idle && ssmap_idle && bank_idle && penc_idle && rw_idle && mon_idle;
+  wire datapath_empty = ingress_events_idle && ssmap_idle && bank_idle && penc_idle && rw_idle &&
+      mon_idle;
 
   // Load ports
   wire load_allow;
@@ -419,7 +421,8 @@ module tak_top #(
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),
       .ig_data      (ig_data),
-      .idle         (ingress_idle)
+      .idle         (ingress_idle),
+      .events_idle  (ingress_events_idle)
   );
 
   tak_ssmap u_ssmap (
