@@ -392,6 +392,7 @@ module tb_tak_chain;
   longint    upstream_roads_seen = 0;
   longint    local_roads_seen = 0;
   longint    link_flushed_ends = 0;
+  int        mon_errors;
 
   // Latency on chip 1, from the last word of a tag taken on s_hit to its
   // end-event word on m_track
@@ -527,7 +528,8 @@ module tb_tak_chain;
           reset_request[c] = 0;
         end
       end
-    end else
+    end else begin
+      tak_model_cycle(cycle);
       for (int c = 0; c < CHIPS; c++) begin
         use_chip(c);
 
@@ -562,7 +564,7 @@ module tb_tak_chain;
 
         // Upstream words
         if (s_chain_tvalid[c] && s_chain_tready[c] && rst_n[c]) begin
-          tak_model_chain_word(s_chain_tdata[c], int'(s_chain_tlast[c]));
+          tak_model_chain_word(s_chain_tdata[c], int'(s_chain_tlast[c]), cycle);
           if (chain_first_accept[c] < 0) chain_first_accept[c] = cycle;
           if (c == 0) head_valid <= 1'b0;
           else begin
@@ -693,7 +695,10 @@ module tb_tak_chain;
             if (sb[c].first_out[tag] < 0) sb[c].first_out[tag] = cycle;
           end
           frame_word(c, w, m_mon_tlast[c]);
+          mon_errors = sb[c].errors;
           sb[c].mon_word(w, m_mon_tlast[c], cycle);
+          if (sb[c].errors > mon_errors && tak_model_chain_message() != "")
+            $display("  chip %0d model: %s", c, tak_model_chain_message());
           if (c == 0 && m_mon_tlast[c] && w[`TAK_ME_FLUSHED]) link_flushed_ends++;
           if (m_mon_tlast[c]) begin
             mon_open_words[c] = 0;
@@ -739,6 +744,7 @@ module tb_tak_chain;
           reset_request[c] = 0;
         end
       end
+    end
   end
 
   // ------------------------------------------------------------------
@@ -1099,8 +1105,11 @@ module tb_tak_chain;
       void'($value$plusargs("report_limit=%d", sb[c].report_limit));
       for (int k = 0; k < CHAIN_COUNTERS; k++) counter_mask[c][k] = 32'hFFFF_FFFF;
       for (int t = 0; t < 256; t++) tag_last_input[c][t] = 0;
+      // Every commit under traffic names the tag of an event not yet sent,
+      // and an untagged one is written with run clear, so the model can take
+      // each at the start of its event
       use_chip(c);
-      tak_model_resolve_external(1);
+      tak_model_resolve_external(0);
       tak_model_init(NUM_BANKS, BANK_PATTERNS);
       sb[c].port_reset();
     end
