@@ -316,6 +316,7 @@ typedef struct {
   mon_entry flush_local;
 
   uint32_t dropped, idle_drops, either_drops, roads;
+  uint32_t clear_slack;
 } merge_state;
 
 typedef struct {
@@ -1671,17 +1672,26 @@ static size_t up_total(void)
 }
 
 /* An event in the datapath before the merge, or run with the upstream enable set */
-static int datapath_busy(void)
+static int events_waiting(void)
 {
   int l;
-  if (busy_up_now())
-    return 2;
   if (m->event.started)
-    return (m->event.chain & CHAIN_UP) ? 2 : 1;
+    return 1;
   for (l = 0; l < LAYERS; l++)
     if (QUEUE_COUNT(&m->layer[l].fifo) > 0)
-      return (m->active_chain & CHAIN_UP) ? 2 : 1;
+      return 1;
   return 0;
+}
+
+static int datapath_busy(void)
+{
+  if (busy_up_now())
+    return 2;
+  if (!events_waiting())
+    return 0;
+  if (m->event.started)
+    return (m->event.chain & CHAIN_UP) ? 2 : 1;
+  return (m->active_chain & CHAIN_UP) ? 2 : 1;
 }
 
 /* Outcomes */
@@ -2004,28 +2014,40 @@ static int packet_ready(const merge_state *h, int64_t limit, up_item *item)
   return peek_item(h, item) && item->kind == ITEM_PACKET && item->tag == h->tag && item->done_cycle < limit;
 }
 
-/* The upstream side was idle at some cycle between the previous merged end-event word and the
-   first input word of this event, which empties the queue */
-static int idle_between(const merge_state *h, const mon_entry *e)
+/* The newest cycle between the previous merged end-event word and the first input word of this
+   event in which the upstream side was idle, or NEVER. The queue was emptied then. */
+static int64_t idle_between(const merge_state *h, const mon_entry *e)
 {
-  int64_t from = h->last_end + IDLE_SLACK + 1, to = e->born - 1;
+  int64_t from = h->last_end + IDLE_SLACK + 1, to = e->born - 1, newest = NEVER;
   int i;
-  if (from > to)
-    return 0;
-  if (!history_at(m->busy_up, m->busy_up_count, from, 0))
-    return 1;
-  for (i = 0; i < m->busy_up_count; i++)
-    if (m->busy_up[i].cycle + 1 > from && m->busy_up[i].cycle + 1 <= to && !m->busy_up[i].value)
-      return 1;
-  return 0;
+  for (i = -1; i < m->busy_up_count; i++) {
+    int64_t start = i < 0 ? NEVER : m->busy_up[i].cycle + 1;
+    int64_t stop = i + 1 < m->busy_up_count ? m->busy_up[i + 1].cycle : LATER;
+    uint32_t value = i < 0 ? 0 : m->busy_up[i].value;
+    if (!value && later_of(start, from) <= earlier_of(stop, to))
+      newest = earlier_of(stop, to);
+  }
+  return newest;
+}
+
+/* Queued words accepted up to a cycle are dropped */
+static void drop_queued_until(merge_state *h, int64_t cycle)
+{
+  size_t first = h->up_next;
+  while (h->up_next < h->up_queued && up_at(h->up_next)->cycle <= cycle)
+    h->up_next++;
+  if (h->up_next != first) {
+    h->dropped += (uint32_t)(h->up_next - first);
+    reset_frame(h);
+  }
 }
 
 static int open_event(merge_state *h, const mon_entry *e, int64_t cycle)
 {
   if (!e)
     return 0;
-  if (!h->flushing && idle_between(h, e))
-    empty_queue(h);
+  if (!h->flushing)
+    drop_queued_until(h, idle_between(h, e));
   h->open = 1;
   h->tag = mon_tag(e->word);
   h->chain = e->chain;
@@ -2109,7 +2131,8 @@ static int64_t next_item_of(const merge_state *h, int ahead_too)
 static uint32_t merged_end(const merge_state *h, uint32_t local_end, uint32_t faults)
 {
   uint32_t count = saturate(h->local_roads + h->up_roads, 13);
-  uint32_t word = (2u << 30) | (uint32_t)h->tag | (count << 8) | (local_end & (BIT(MON_FLUSHED) | BIT(MON_ERROR)));
+  uint32_t word = (2u << 30) | (uint32_t)h->tag | (count << 8);
+  word |= local_end & (BIT(MON_FLUSHED) | BIT(MON_ERROR));
   if (!(h->chain & CHAIN_UP))
     return local_end;
   if (h->up_end_valid)
@@ -2134,13 +2157,10 @@ static void close_event(merge_state *h, int64_t cycle)
    accepted before the given cycle */
 static int64_t next_word_cycle(const merge_state *s, int64_t before)
 {
-  size_t index;
-  for (index = s->up_next; index < up_total(); index++) {
-    const up_word *w = up_at(index);
-    if (w->cycle >= s->limit)
-      return w->cycle < before ? w->cycle : LATER;
-  }
-  return LATER;
+  const up_word *w = up_at(s->up_queued);
+  if (!w || (s->flushing && s->up_queued >= s->flush_up_total))
+    return LATER;
+  return w->cycle < before ? w->cycle : LATER;
 }
 
 /* The merged end-event word of t, against every way the upstream side of t can have ended by then.
@@ -2200,8 +2220,7 @@ static void judge_end(const merge_state *h, const mon_entry *e, uint32_t got, in
     /* closed at once as lost */
     if (s.lost && got == merged_end(&s, e->word, s.faults | BIT(CF_LOST))) {
       int64_t from = later_of(local_end, s.taken_cycle);
-      int64_t to = earlier_of(earlier_of(local_late, next_cycle),
-                              next_item_of(&s, h->local_packets));
+      int64_t to = earlier_of(local_late, next_item_of(&s, h->local_packets));
       if (from <= to) {
         option = s;
         option.faults |= BIT(CF_LOST);
@@ -2245,7 +2264,27 @@ static void judge_local(const merge_state *h, const mon_entry *e, uint32_t got, 
   add_outcome(next, &option);
 }
 
-static void judge_upstream(const merge_state *h, uint32_t got, int last, int64_t cycle, merge_set *next)
+/* An upstream packet taken once the local end-event word has certainly reached the merge: a
+   timeout or a lost close must have come first when it came too late */
+static int packet_too_late(const merge_state *h, const mon_entry *e, const up_item *item)
+{
+  const up_word *before = up_at(h->up_next - 1);
+  int64_t local_late, gap_from;
+  uint32_t timeout;
+  if (!e || !e->last || !h->local_packets)
+    return 0;
+  local_late = h->last_local_cycle + END_HOP;
+  if (h->lost_at_open && h->lost_cleared > local_late + MUST_SLACK)
+    return 1;
+  gap_from = later_of(local_late, h->last_up_cycle + END_HOP);
+  if (h->up_next > 0 && before)
+    gap_from = later_of(gap_from, before->cycle);
+  timeout = timeout_at(item->first_cycle);
+  return timeout > 0 && item->first_cycle - gap_from > (int64_t)timeout + MUST_SLACK;
+}
+
+static void judge_upstream(const merge_state *h, const mon_entry *e, uint32_t got, int last, int64_t cycle,
+                           merge_set *next)
 {
   merge_state option = *h;
   up_item item;
@@ -2264,7 +2303,7 @@ static void judge_upstream(const merge_state *h, uint32_t got, int last, int64_t
     return;
   }
   merge_upstream(&option, limit);
-  if (!packet_ready(&option, limit, &item) || got != item.first)
+  if (!packet_ready(&option, limit, &item) || got != item.first || packet_too_late(&option, e, &item))
     return;
   consume(&option, &item);
   option.up_roads++;
@@ -2322,7 +2361,7 @@ static void judge_word(const merge_state *h, uint32_t got, int last, int64_t cyc
   }
 
   judge_local(&start, e, got, last, cycle, into);
-  judge_upstream(&start, got, last, cycle, into);
+  judge_upstream(&start, e, got, last, cycle, into);
   if (last && start.packet == 0 && e && e->last)
     judge_end(&start, e, got, cycle, into);
 
@@ -2400,12 +2439,37 @@ static void expected_word(const merge_state *h, int64_t cycle, uint32_t *expecte
   }
 }
 
+/* The fields of a refused end-event word that differ from those the first outcome expects */
+static void end_note(uint32_t got, uint32_t expected)
+{
+  static const char *const names[] = {"tag", "count", "flushed", "error", "chain error", "CHAIN_FORM",
+                                      "CHAIN_TAG", "CHAIN_TIMEOUT", "CHAIN_COUNT", "CHAIN_LOST", "parity"};
+  static const int lsb[] = {0, 8, 21, 22, 23, 24, 25, 26, 27, 28, 29};
+  static const int width[] = {8, 13, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  size_t used;
+  int i;
+  if (chain_message[0])
+    return;
+  snprintf(chain_message, sizeof chain_message,
+           "end-event word %08x allowed by no outcome of the merge, the first of which differs in",
+           (unsigned)got);
+  for (i = 0; i < 11; i++) {
+    uint32_t mask = (1u << width[i]) - 1;
+    uint32_t seen = (got >> lsb[i]) & mask, want = (expected >> lsb[i]) & mask;
+    used = strlen(chain_message);
+    if (seen != want)
+      snprintf(chain_message + used, sizeof chain_message - used, " %s %u (expected %u)", names[i],
+               (unsigned)seen, (unsigned)want);
+  }
+}
+
 /* One m_mon word against the outcomes of the working instance. Returns how many stay. */
 static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
 {
   merge_set next = {NULL, 0, 0};
   int i;
 
+  now = later_of(now, cycle);
   if (m->outcomes.count == 0)
     start_outcomes();
   expected_word(&m->outcomes.items[0], cycle, expected, expected_last);
@@ -2415,6 +2479,8 @@ static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, 
     free(next.items);
     if (!local_word(m->outcomes.items[0].local_next) && !m->outcomes.items[0].flushing)
       chain_note("m_mon word %08x with no local word left in the model", got, 0);
+    else if (mon_kind(got) == 2 && mon_kind(*expected) == 2)
+      end_note(got, *expected);
     else
       chain_note("m_mon word %08x is allowed by no outcome of the merge, expected %08x", got, *expected);
     return 0;
@@ -2441,6 +2507,7 @@ static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, 
 static void take_chain_word(uint32_t word, int last, int64_t cycle)
 {
   up_word w;
+  now = later_of(now, cycle);
   memset(&w, 0, sizeof w);
   w.word = word;
   w.last = last;
@@ -2546,9 +2613,16 @@ static void pop_local(uint32_t *word, int *last)
     return;
   }
   pop_mon(word, last);
-  for (i = 0; i < m->outcomes.count; i++)
-    if (m->outcomes.items[i].local_next < m->mon_popped)
-      m->outcomes.items[i].local_next = m->mon_popped;
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    if (h->local_next >= m->mon_popped)
+      continue;
+    h->local_next = m->mon_popped;
+    if (*last) {
+      h->open = 0;
+      h->packet = 0;
+    }
+  }
 }
 
 /* Outcomes after the words up to a read: the idle side drops its queue once no local event is
@@ -2580,7 +2654,8 @@ static uint32_t chain_value(const merge_state *s, uint32_t addr)
 {
   switch (addr & 0xFFC) {
   case 0x048:
-    return m->active_chain | ((uint32_t)s->lost << 16) | ((uint32_t)s->joined << 17) | ((uint32_t)m->frame_open << 18);
+    return m->active_chain | ((uint32_t)s->lost << 16) | ((uint32_t)s->joined << 17) |
+           ((uint32_t)m->frame_open << 18);
   case 0x04C:
     return 0;
   case 0x100 + 4 * C_CHAIN_DROPPED:
@@ -2606,7 +2681,7 @@ static uint32_t chain_read(uint32_t addr)
 static int chain_allows(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)
 {
   int i, allowed = 0;
-  int busy = datapath_busy() != 0 || QUEUE_COUNT(&m->mon) > 0;
+  int busy = events_waiting() || QUEUE_COUNT(&m->mon) > 0;
   for (i = 0; i < m->outcomes.count; i++) {
     merge_state low, high;
     uint32_t floor, ceiling, queued;
@@ -2616,6 +2691,8 @@ static int chain_allows(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *
     floor = chain_value(&low, addr);
     if (i == 0)
       *expected = floor;
+    if ((addr & 0xFFC) != 0x048 && (addr & 0xFFC) != 0x04C)
+      floor = floor > low.clear_slack ? floor - low.clear_slack : 0;
     queued = (uint32_t)(up_total() - high.up_next);
     switch (addr & 0xFFC) {
     case 0x048: {
@@ -2654,7 +2731,8 @@ static int take_seen_commit(int gen, int tag)
 {
   int i;
   for (i = 0; i < m->waiting_count; i++)
-    if (m->waiting[i].mode.gen == (gen & 0xFF) && (!m->waiting[i].by_tag || m->waiting[i].tag == (tag & 0xFF))) {
+    if (m->waiting[i].mode.gen == (gen & 0xFF) &&
+        (!m->waiting[i].by_tag || m->waiting[i].tag == (tag & 0xFF))) {
       int expected = m->expected_tag;
       m->expected_tag = tag & 0xFF;
       apply_commit(i);
@@ -2685,9 +2763,17 @@ static int resolve_event(int gen)
   return result;
 }
 
+/* The chain counters restart as well. Words accepted before the clear that the outcomes have not
+   yet taken may have been counted before it, so they widen the range that a read allows. */
 static void clear_counters(void)
 {
+  int i;
   memset(m->counter, 0, sizeof m->counter);
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    h->dropped = h->idle_drops = h->either_drops = h->roads = 0;
+    h->clear_slack = (uint32_t)(up_total() - h->up_next);
+  }
 }
 
 static void write_register(uint32_t addr, uint32_t data, int keep_tag)
@@ -3212,7 +3298,7 @@ static void add_instance(void)
   QUEUE_COPY(&copy->mon, &m->mon, mon_entry);
   QUEUE_COPY(&copy->st.records, &m->st.records, selftest_record);
   QUEUE_COPY(&copy->upstream, &m->upstream, up_word);
-  copy->outcomes.size = copy->outcomes.count;
+  copy->outcomes.size = copy->outcomes.count + 1;
   copy->outcomes.items = (merge_state *)malloc((size_t)(m->outcomes.count + 1) * sizeof(merge_state));
   memcpy(copy->outcomes.items, m->outcomes.items, (size_t)m->outcomes.count * sizeof(merge_state));
   chip->spares++;
@@ -3536,9 +3622,11 @@ static int merge_pending(void)
   int i;
   if (datapath_busy() == 2)
     return 1;
-  for (i = 0; i < m->outcomes.count; i++)
-    if (m->outcomes.items[i].flushing || (m->outcomes.items[i].open && (m->outcomes.items[i].chain & CHAIN_UP)))
+  for (i = 0; i < m->outcomes.count; i++) {
+    const merge_state *h = &m->outcomes.items[i];
+    if (h->flushing || (h->open && (h->chain & CHAIN_UP)))
       return 1;
+  }
   for (i = 0; i < (int)QUEUE_COUNT(&m->mon); i++)
     if (m->mon.items[m->mon.head + (size_t)i].chain & CHAIN_UP)
       return 1;
@@ -3593,11 +3681,12 @@ int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignor
   return keep_matched(keep, matched);
 }
 
-/* An instance stays while one of its outcomes of the merge allows the word */
-int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
+/* An instance stays while one of its outcomes of the merge allows the word. Returns the instances
+   that stay, and their outcomes. */
+static int check_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last, int *outcomes)
 {
   int keep[INSTANCES];
-  int index, matched = 0, shown = 0, outcomes = 0;
+  int index, matched = 0, shown = 0;
 
   chain_message[0] = 0;
   *expected = 0;
@@ -3613,17 +3702,24 @@ int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *e
       shown = 1;
     }
     if (keep[index])
-      outcomes += m->outcomes.count;
+      *outcomes += m->outcomes.count;
     swap_instance(index);
     matched += keep[index];
   }
-  keep_matched(keep, matched);
+  return keep_matched(keep, matched);
+}
+
+int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
+{
+  int outcomes = 0;
+  check_mon(got, last, cycle, expected, expected_last, &outcomes);
   return outcomes;
 }
 
 int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last)
 {
-  return tak_model_mon_check_chain(got, last, now, expected, expected_last);
+  int outcomes = 0;
+  return check_mon(got, last, now, expected, expected_last, &outcomes);
 }
 
 int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)
