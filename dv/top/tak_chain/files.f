@@ -23,6 +23,7 @@ dv/check/tak_rw_chk.sv
 dv/check/tak_spy_chk.sv
 dv/check/tak_spy_tap_chk.sv
 dv/check/tak_ssmap_chk.sv
+dv/check/tak_chain_chk.sv
 dv/check/tak_top_chk.sv
 +incdir+dv/top/tak_chain
 dv/top/tak_top/tak_tb_pkg.sv

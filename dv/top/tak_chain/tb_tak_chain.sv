@@ -10,9 +10,9 @@ module tb_tak_chain;
 
 `include "tak_model_dpi.svh"
 
+  parameter int NUM_BANKS = 1;
+  parameter int BANK_PATTERNS = 512;
   localparam int CHIPS = 2;
-  localparam int NUM_BANKS = 1;
-  localparam int BANK_PATTERNS = 512;
   localparam int PATTERNS = NUM_BANKS * BANK_PATTERNS;
   localparam int CHAIN_COUNTERS = `TAK_COUNTERS;
 
@@ -345,6 +345,7 @@ module tb_tak_chain;
   int     track_stall_left[CHIPS];
   int     mon_stall_left = 0;
   bit     mon_hold = 0;
+  bit     track_hold[CHIPS];
   bit     track_pending[CHIPS];
   bit [255:0] track_pending_data[CHIPS];
   bit     track_pending_last[CHIPS];
@@ -362,7 +363,7 @@ module tb_tak_chain;
   bit [31:0] shadow0[CHIPS];
   bit [31:0] shadow1[CHIPS];
   bit        tb_run[CHIPS];
-  bit        flush_prefix[CHIPS];
+  bit        flush_exact[CHIPS];
   bit        write_deferred[CHIPS];
   bit        clear_deferred[CHIPS];
   bit        run_deferred[CHIPS];
@@ -412,7 +413,10 @@ module tb_tak_chain;
     case (address & 12'hFFC)
       `TAK_R_CTRL: begin
         tb_run[c] = data[0];
-        if (data[1] && flush_prefix[c]) sb[c].flush_window = 1;
+        if (data[1] && verbose)
+          $display("cycle %0d: chip %0d flush with m_track %0s and m_mon %0s", cycle, c,
+                   m_track_tvalid[c] ? "holding a beat" : "empty", m_mon_tvalid[c] ? "holding a beat" : "empty");
+        if (data[1] && flush_exact[c]) tak_model_flush_held(int'(m_track_tvalid[c]), int'(m_mon_tvalid[c]));
         else if (data[1]) begin
           tak_model_flush();
           sb[c].enter_skip(track_open_words[c], track_open_tag[c], mon_open_words[c], mon_open_roads[c],
@@ -464,7 +468,7 @@ module tb_tak_chain;
   // ------------------------------------------------------------------
   // Monitor framing, independent of the model
   // ------------------------------------------------------------------
-  function automatic void frame_word(int c, bit [31:0] w, bit last);
+  function automatic void frame_word(int c, bit [31:0] w, bit last); /*verilator no_inline_task*/
     bit [7:0] tag;
     bit [15:0] ids = chip_ids[c] | (c == 1 ? chip_ids[0] : 16'h0);
     int roads = 0;
@@ -715,7 +719,8 @@ module tb_tak_chain;
         end
 
         // Sink readiness for the next cycle
-        if (track_stall_left[c] > 0) begin
+        if (track_hold[c]) track_ready[c] <= 1'b0;
+        else if (track_stall_left[c] > 0) begin
           track_stall_left[c]--;
           track_ready[c] <= 1'b0;
         end else if (m_track_tvalid[c] && m_track_tlast[c] && !track_pending[c] && chance(boundary_stall_percent)) begin
@@ -944,22 +949,30 @@ module tb_tak_chain;
   // Tables and events. Both chips share the module tables and constants,
   // and each has a bank of its own.
   // ------------------------------------------------------------------
-  function automatic void chain_tables(int overlap);
+  // Whole-array copies are written as loops, because Verilator unrolls them
+  function automatic void share_tables(); /*verilator no_inline_task*/
+    tables[1].modules_per_layer = tables[0].modules_per_layer;
+    for (int i = 0; i < 2048; i++) begin
+      tables[1].module_entry[i] = tables[0].module_entry[i];
+      tables[1].module_loaded[i] = tables[0].module_loaded[i];
+    end
+    for (int i = 0; i < 256; i++) tables[1].cset[i] = tables[0].cset[i];
+    tables[1].sectors_used = tables[0].sectors_used;
+  endfunction
+
+  function automatic void chain_tables(int overlap); /*verilator no_inline_task*/
     tables[0].random_modules(16, 4000);
     tables[0].random_bank(PATTERNS, 5, 30, 25);
     tables[0].random_sectors(PATTERNS, 8);
     tables[0].random_csets(8, 11);
-    tables[1].modules_per_layer = tables[0].modules_per_layer;
-    tables[1].module_entry = tables[0].module_entry;
-    tables[1].module_loaded = tables[0].module_loaded;
-    tables[1].cset = tables[0].cset;
-    tables[1].sectors_used = tables[0].sectors_used;
+    share_tables();
     tables[1].random_bank(PATTERNS, 5, 30, 25);
     tables[1].random_sectors(PATTERNS, 8);
     for (int i = 0; i < overlap; i++) tables[1].pattern[urange(0, PATTERNS - 1)] = tables[0].pattern[urange(0, PATTERNS - 1)];
   endfunction
 
-  function automatic tak_event chain_event(bit [7:0] tag, int planted0, int planted1, bit [15:0] dcw0, bit [15:0] dcw1);
+  function automatic tak_event chain_event(bit [7:0] tag, int planted0, int planted1, bit [15:0] dcw0,
+                                           bit [15:0] dcw1); /*verilator no_inline_task*/
     tak_event ev = gen[0].random_event(tag, planted0, dcw0);
     for (int p = 0; p < planted1; p++) begin
       int address = urange(0, PATTERNS - 1);
@@ -1002,11 +1015,6 @@ module tb_tak_chain;
   // End-of-run checks
   // ------------------------------------------------------------------
   bit [31:0] counter_mask[CHIPS][CHAIN_COUNTERS];
-
-  // Upstream words queued when the upstream side turns idle are counted in
-  // CHAIN_DROPPED and later ones in CHAIN_IDLE_DROPS. When a run leaves that
-  // moment to timing, only the sum of the two is compared.
-  bit        split_drops[CHIPS];
   bit [31:0] chain_status_mask[CHIPS] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF};
 
   task automatic check_chip(int c); /*verilator no_inline_task*/
@@ -1015,26 +1023,13 @@ module tb_tak_chain;
     bit [31:0] level;
     use_chip(c);
     check_reg(c, `TAK_R_STICKY, ~sb[c].sticky_ignore, "STICKY");
-    if (sb[c].counters_valid) begin
-      for (int k = 0; k < CHAIN_COUNTERS; k++) begin
-        bit [31:0] mask = counter_mask[c][k];
-        if (split_drops[c] && (k == `TAK_C_CHAIN_DROPPED || k == `TAK_C_CHAIN_IDLE_DROPS)) mask = 0;
-        check_reg(c, 12'(`TAK_R_COUNTER0 + 4 * k), mask, $sformatf("COUNTER%0d", k));
-      end
-      if (split_drops[c]) begin
-        bit [31:0] dropped;
-        bit [31:0] idle;
-        bit [31:0] expected;
-        reg_read(c, 12'(`TAK_R_COUNTER0 + 4 * `TAK_C_CHAIN_DROPPED), dropped);
-        reg_read(c, 12'(`TAK_R_COUNTER0 + 4 * `TAK_C_CHAIN_IDLE_DROPS), idle);
-        use_chip(c);
-        expected = tak_model_reg_read(32'(`TAK_R_COUNTER0 + 4 * `TAK_C_CHAIN_DROPPED)) +
-                   tak_model_reg_read(32'(`TAK_R_COUNTER0 + 4 * `TAK_C_CHAIN_IDLE_DROPS));
-        if (dropped + idle != expected)
-          error($sformatf("chip %0d CHAIN_DROPPED %0d and CHAIN_IDLE_DROPS %0d, the model drops %0d upstream words in all", c,
-                          dropped, idle, expected));
-      end
-    end
+    // The model takes for the chain counters and CHAIN_STATUS[18:16] every
+    // value that the cycles of the run allow, such as the split of upstream
+    // drops between CHAIN_DROPPED and CHAIN_IDLE_DROPS when the upstream side
+    // turns idle with words queued
+    if (sb[c].counters_valid)
+      for (int k = 0; k < CHAIN_COUNTERS; k++)
+        check_reg(c, 12'(`TAK_R_COUNTER0 + 4 * k), counter_mask[c][k], $sformatf("COUNTER%0d", k));
     reg_read(c, `TAK_R_STATUS, value);
     use_chip(c);
     model_status = tak_model_reg_read({20'h0, `TAK_R_STATUS});
