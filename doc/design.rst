@@ -289,10 +289,15 @@ either output stalls, the whole road path stalls.
 tak_mon
 ~~~~~~~
 
-The monitor formatter turns RM into m_mon words. It uses the monitor and bitmap enables of the
-descriptor and computes the error bit from the trailer flags as they leave rw (PARITY to SS_RANGE).
-tlast of m_mon is reset together with tvalid, so every control output is known from the first
-cycle after reset. tak_dedup does the same for m_track.
+The monitor formatter turns RM into monitor words for tak_chain, which owns the m_mon port. It
+uses the monitor and bitmap enables and the chain setting of the descriptor, and computes the error
+bit from the trailer flags as they leave rw (PARITY to SS_RANGE). Every word gets its parity bit,
+road words get the chip ID and bitmap-follows, and bitmap words get the event tag. An event whose
+setting has the upstream enable or the downstream bit set always gets an end-event word, even with
+its monitor enable clear. On a flush the formatter drops the word it holds, because its output is
+internal now and the frame on the port is closed by tak_chain. tak_dedup resets tlast of m_track
+together with tvalid, and tak_chain does the same for m_mon, so every control output is known from
+the first cycle after reset.
 
 tak_hitbuf
 ~~~~~~~~~~
@@ -466,14 +471,16 @@ tak_spy
 ~~~~~~~
 
 The spy keeps a circular buffer per tap (the words popped by the ingress on each layer, the m_mon
-words and the m_track words) and freezes them all when the end-event word of a flagged event
-leaves the block. Every tap word first goes through one register stage, so no datapath signal
+words, the m_track words and the ``s_chain`` words) and freezes them all when the end-event word of
+a flagged event leaves the block. On m_mon that is a merged end-event word whose chain fault bits
+meet FREEZE_MASK[24:20]. Every tap word first goes through one register stage, so no datapath signal
 drives a RAM enable or an event list directly, and the whole spy runs one cycle behind the ports.
 The freeze is decoded on the port beat (tlast, type bit, and flags AND FREEZE_MASK) and delayed by
 the same stage, as is ``spy_release``, so a release and a freezing word of one port cycle still
 meet inside the spy, where the release wins.
 
-An event begins in m_mon and m_track at the word after a tlast. A layer tap cannot use tlast,
+An event begins in m_mon, ``s_chain`` and m_track at the word after a tlast, and every word of
+those taps names its event, the bitmap words included. A layer tap cannot use tlast,
 because a lost tlast or a late word popped between events would put words in the wrong event. It
 starts an event at the layer's first pop in a current event, or at a word popped with no event
 current whose tag differs from the event tag of the word before. For example, with event 10
@@ -489,7 +496,7 @@ in a shift register, newest first, each with its tag, start position and a lappe
 bit is set when the tap writes the event's start position again, which is exactly the
 depth-th write after the start, so we need no counter per event. Every cycle the failing tag is
 compared with the 16 entries, the newest match is found by isolating the lowest set bit, and the
-result (found, start, lapped) is registered in the tap. The top only picks one of ten registered
+result (found, start, lapped) is registered in the tap. The top only picks one of eleven registered
 results for SPY_STATUS, so the search and the tap select never share a path.
 
 .. list-table:: Spy timing, for a word accepted at a port in cycle t
@@ -557,10 +564,11 @@ ingress empties its FIFOs and leaves push mode on every layer, and the event cou
 contexts and pages starts again at 0. The in-event bits on the write side are kept, so a layer that
 was cut mid-event drops its words up to the tlast before it joins again.
 
-tak_mon and tak_dedup keep their output stage. A beat already valid is held until accepted, and a
+tak_chain and tak_dedup keep their output stage. A beat already valid is held until accepted, and a
 frame that has started is closed with a flushed end-event word. Each raises its flush-busy output
 until that is done, and the csr reports the flush as busy until both are low and every unit is
-idle.
+idle. tak_chain also empties both of its queues and holds ``s_chain_tready`` low from the cycle of
+the flush pulse.
 
 Bank self-test
 --------------
@@ -1479,6 +1487,149 @@ build the reading given with each, and propose to put it into the interface.
        whole run, because STATUS[3] is judged before that cycle. Its data beats wait while busy, so
        no table is written, but the interface gives no outcome for it. Check-pattern meets the same
        case today.
+
+Road chaining
+-------------
+
+tak_chain sits between tak_mon and the m_mon port and merges the chip's own monitor words with
+those of the chip before it on ``s_chain``. Every chip of a chain sees the same events, so the
+merge simply follows the local event sequence: the head of the local queue names the event t
+being merged, and the merge forwards the packets of t from both sources and then one end-event
+word. Nothing of the chain reaches m_track, so the fitter and its latency do not depend on the
+upstream chip unless the local queue fills.
+
+Structure
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - tak_chain
+     - the two queues, the occupancy peaks and the unit's idle
+   * - tak_chain_up
+     - upstream write side: word check, packet pairing, frame and tag tracking, the write-side
+       frame bit, the drop after a flush, idle drops and the drop count
+   * - tak_chain_queue
+     - a queue over ``tak_ram_1r1w`` with a small prefetch that shows its first two words, and
+       commit and discard of the newest word
+   * - tak_chain_merge
+     - the per-event merge, the timeout, the lost mark, joining, the fault bits, the merged
+       end-event word and the flush close
+   * - tak_chain_out
+     - a four-word buffer that takes a whole packet at a time, and the m_mon register
+
+The upstream side checks each word as it arrives and writes only whole items into its queue. A
+road word with bitmap-follows set is written at once but committed only with its bitmap word, so a
+broken packet is discarded from the queue tail and never becomes visible to the merge. Each
+queued word keeps a few flags beside it: the first word of a frame, a form fault seen in the
+frame before it, and whether an end word was good. So a fault is charged to the frame that holds
+it, and through it to the event that merges or drops that frame.
+
+The local queue keeps the event's upstream enable in the parity bit of each word and recomputes
+parity at the head. It is then 32 bits wide and takes half the register-file macros of a 33-bit
+queue.
+
+Pipeline
+~~~~~~~~
+
+A word reaches ``m_mon_tvalid`` five cycles after its handshake with empty queues: it is written
+into the RAM in its handshake cycle, read in the next one, lands in the prefetch, is pushed by
+the merge into the output buffer and is then loaded into the m_mon register. The queues issue
+their RAM reads from registered counts, and the output buffer's room is registered, so
+``m_mon_tready`` reaches no decision of the merge.
+
+In every cycle the merge pushes one whole packet (one or two words) from one source, alternating
+between the sources when both have one, or the merged end-event word. In the same cycle the other
+source may do something that sends nothing: the local end-event word is taken, or an upstream
+item is dropped, consumed or found to be a cut. With both sources full the merge forwards 0.998
+words per cycle in the unit testbench. The cycle that is lost is the one in which the last end
+word of an event is taken.
+
+Timeout and lost
+~~~~~~~~~~~~~~~~
+
+The timeout counter starts in the cycle after the local end-event word is taken from the head. It
+counts while the upstream queue holds no committed word, restarts on every word accepted on
+``s_chain`` and when it fires, and does not count while the upstream is marked lost, because a
+lost event closes at once anyway.
+
+Queues
+~~~~~~
+
+We sized the two queues with a queue model of the rate case (dv/top/tak_chain/queue_sim.py). Every
+chip of the chain sees the same Poisson events, sends the monitor words of an event at one word per
+cycle once its roads start, and starts the roads of an event only after the fit of the event two
+before it has ended (256 to 300 cycles per fit). The words of each chip reach the upstream queue of
+the next chip two cycles after they leave it, and each merge sends one word per cycle, event by
+event in local order. The queues have no limit in the model, so a cycle at the depth or above is a
+cycle in which the road path would stall (local queue) or ``s_chain_tready`` would be low
+(upstream queue). The model steps from one rate change to the next rather than cycle by cycle.
+With ``--check`` it is compared with a cycle model that keeps packets whole, and the two agreed to
+within two words on 2,000 events.
+
+The figures below come from ``python3 dv/top/tak_chain/queue_sim.py`` with 300,000 events and seed
+1, for the last chip of each chain with the upstream queue served first.
+
+.. list-table:: Queue occupancy in words
+   :header-rows: 1
+
+   * - Chain
+     - Last link
+     - Local p99
+     - Local max
+     - Upstream p99
+     - Upstream max
+   * - two chips with bitmaps
+     - 513 words per event, 57.3%
+     - 993
+     - 2,827
+     - 815
+     - 2,601
+   * - four chips without bitmaps
+     - 513 words per event, 57.3%
+     - 516
+     - 1,419
+     - 894
+     - 3,466
+   * - three chips with bitmaps (outside the rule)
+     - 769 words per event, 85.9%
+     - 4,112
+     - 11,051
+     - 7,344
+     - 21,393
+
+The upstream queue carries as much of the backlog as the local one. While the merge works on event
+t, the words of later events from both chips can only wait in their own queues, so the total
+backlog is the same for every merge policy, and the policy only moves about one event's words
+between the two queues (2,827 and 2,601 words at most with upstream first, 2,603 and 2,827 with
+local first, 2,715 and 2,714 alternating). The merge alternates. A 512-word upstream queue, our
+first choice, is full in 4.3% of the cycles of the two-chip case, so both queues hold 2,048 words.
+Each is then full in at most 0.03% of the cycles of this run. The backlog falls off by about 500
+words for every tenfold drop in probability, so at Poisson rates a depth only makes a full queue
+rarer and never rules it out. Depths of 2,828 (local) and 3,467 (upstream) would have held every
+backlog of this run. Three chips with bitmaps use 85.9% of the last link, and their queues are full
+for long stretches, which is why the rule keeps a chain at or below 57% of the link.
+
+Changes around the merge
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The descriptor grew to 72 bits to carry the chain setting (chip ID, upstream enable, downstream
+bit). tak_csr_chain holds CHAIN, CHAIN_TIMEOUT, the active setting copied when a CTRL write sets
+run, CHAIN_STATUS and CHAIN_LEVEL, and it counts the chain counters and sets STICKY[24:20] from the
+m_mon handshake: a merged end-event word accepted on the port gives its fault bits, and an
+accepted word that tak_chain marks as upstream counts in CHAIN_ROADS. The ingress passes the
+active setting into every descriptor, and check-pattern and the self-test put 0 there.
+
+tak_chain needs to know when no local event is left between the ingress and tak_mon, because only
+then may a stopped chip drop its upstream words as idle. The top builds that from the idle outputs
+of ssmap, bank, penc, rw and tak_mon and from the ingress's new ``events_idle``, which is set
+when no event is open and no layer holds or pushes a word in its FIFO. The ingress's own idle also
+counts the word in each port's input register, and a stopped chip keeps accepting and dropping hit
+words there, so it cannot be used. We found this with the two-chip testbench, where the
+downstream chip under traffic with run clear counted 97 of 266 upstream words as dropped by the
+merge instead of as idle drops.
 
 Rate budget
 -----------
