@@ -1558,7 +1558,7 @@ lost event closes at once anyway.
 Queues
 ~~~~~~
 
-We sized the two queues with a queue model of the rate case (dv/top/tak_chain/queue_sim.py). Every
+We sized the two queues with a queue model of the rate case (dv/top/tak_pair/queue_sim.py). Every
 chip of the chain sees the same Poisson events, sends the monitor words of an event at one word per
 cycle once its roads start, and starts the roads of an event only after the fit of the event two
 before it has ended (256 to 300 cycles per fit). The words of each chip reach the upstream queue of
@@ -1569,7 +1569,7 @@ cycle in which the road path would stall (local queue) or ``s_chain_tready`` wou
 With ``--check`` it is compared with a cycle model that keeps packets whole, and the two agreed to
 within two words on 2,000 events.
 
-The figures below come from ``python3 dv/top/tak_chain/queue_sim.py`` with 300,000 events and seed
+The figures below come from ``python3 dv/top/tak_pair/queue_sim.py`` with 300,000 events and seed
 1, for the last chip of each chain with the upstream queue served first.
 
 .. list-table:: Queue occupancy in words

@@ -25,9 +25,9 @@ dv/check/tak_spy_tap_chk.sv
 dv/check/tak_ssmap_chk.sv
 dv/check/tak_chain_chk.sv
 dv/check/tak_top_chk.sv
-+incdir+dv/top/tak_chain
++incdir+dv/top/tak_pair
 dv/top/tak_top/tak_tb_pkg.sv
-dv/top/tak_chain/tb_tak_chain.sv
+dv/top/tak_pair/tb_tak_pair.sv
 dv/model/tak_fit_ref.c
 dv/model/tak_model.c
 dv/model/tak_dpi.c

@@ -1,4 +1,4 @@
-// Runs of tb_tak_chain, selected by +test=NAME
+// Runs of tb_tak_pair, selected by +test=NAME
 
   bit [7:0] next_tag = 0;
   bit [7:0] commit_tag[CHIPS];

@@ -1,7 +1,7 @@
 // Two one-bank tak_top chips in a chain, each checked against its own model chip
 `include "tak_defs.vh"
 
-module tb_tak_chain;
+module tb_tak_pair;
   import tak_tb_pkg::*;
 
   // As in tb_tak_top, the run tasks and the busiest helpers carry no_inline_task so that each
@@ -1081,7 +1081,7 @@ module tb_tak_chain;
     $finish;
   endtask
 
-`include "tak_chain_tests.svh"
+`include "tak_pair_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "chain_random";
