@@ -271,3 +271,97 @@ they are in its runs list, which CI runs, and on the full build in runs.selftest
      - A CTRL write that sets run aborts the self-test as a flush does, within 16 cycles.
      - selftest_run_sweep: run set at points swept across a self-test under rate-case
        traffic, with no backpressure and every event matching the model
+
+Road chaining
+-------------
+
+Road chaining, the second addition, was reviewed in the same way from its plan, working chains of
+two and three chips through it. Each row below is a case that broke the plan, with the fix now in
+the interface specification (Tacking-AM interface, section Road chaining). The covering runs are
+in dv/top/tak_pair, two one-bank chips in a chain, and in dv/top/tak_top, one chip with an
+upstream driven by the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 10 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - Upstream event 7 is late and closed by the timeout. Its road words arrive afterwards, and a
+       bitmap word carried no tag, so the merge could not place them ahead of their end-event
+       word and they left inside merged event 8. A missing upstream event and a frame cut by an
+       upstream port reset did the same.
+     - misattribution
+     - Every monitor word names its event (the bitmap word carries the tag), the tag rules act on
+       whole packets, and a tag change without tlast ends a cut frame with chain error.
+     - chain_tag_behind, chain_tag_missing, chain_tag_repeated and chain_tag_cut (one chip), chain_late and chain_upstream_reset (two chips), each checked word by word
+   * - 30
+     - Three chips with bitmaps at the rate case put 769 words of every event on the last link,
+       85% of it, and about 12,300 cycles of backlog at the 99th percentile. Four chips exceed
+       the link. The road path stalls and ``s_hit_tready`` drops.
+     - target miss
+     - The budget is two chips with bitmaps or four without, the specification gives the rule for
+       longer chains, and both queues hold 2,048 words, sized by the queue model of the rate case.
+     - chain_rate: two chips with bitmaps at the rate case, with the m_track latency, ``s_hit`` and ``s_chain`` tready and the queue peaks; the queue model of the rate case
+   * - 31
+     - The first chip has its monitor enable cleared between events and sends no end-event words.
+       The next chip waits for every upstream event, forever with a timeout of 0. Its road path,
+       contexts and input FIFOs fill and m_track stops.
+     - hang
+     - A chip with the upstream enable or the downstream bit set sends an end-event word for every
+       event, whatever its monitor enable.
+     - chain_mon_toggle: monitor and bitmap enables toggled between events on the first chip only
+   * - 32
+     - The upstream chip is held in reset. The next chip closes one event per timeout, which must
+       be a few thousand cycles to spare a slow upstream, while events arrive every 900 cycles, so
+       its queues fill and ``s_hit_tready`` drops.
+     - target miss
+     - The timeout counts idle cycles since the last upstream word. When it fires the upstream is
+       marked lost, and later events close at once until the upstream rejoins by tag.
+     - chain_upstream_reset: the first chip held in reset under rate-case traffic and released; chain_timeout_lost (one chip)
+   * - 33
+     - A flipped bitmap-follows bit made the merge forward a bitmap word as a road. A bad bitmap
+       word after a road word that had already left could not be dropped with its packet. An
+       end-event word with a flipped tag bit realigned the upstream to a far tag and lost or
+       stalled 63 events.
+     - data corruption, hang
+     - A packet leaves only when it is whole and checked (parity, kinds, tags, bitmap presence),
+       bad packets and orphan bitmap words are dropped, and a bad end word ends the upstream event
+       in progress without its fields being used.
+     - chain_parity_road, chain_parity_bitmap, chain_parity_end and chain_parity_follows (one chip), each with its merged stream
+   * - 34
+     - A flush between frames made the upstream side drop the whole next upstream event, with a
+       false chain error.
+     - minor
+     - A write-side frame bit on ``s_chain``, cleared only by the port reset, limits the drop to a
+       frame that the flush cut.
+     - chain_flush (one chip) and chain_downstream_flush (two chips), between frames and mid-frame
+   * - 35
+     - Run set on the downstream chip before the upstream had sent its first events flagged them.
+       Run cleared and set again while an event drained changed the upstream enable mid-frame.
+     - minor
+     - CHAIN is carried in each event's descriptor, and after run set or a flush missing and
+       behind upstream events are not flagged until the first tag match.
+     - chain_start_order: chips started in either order, and CHAIN rewritten between a stop and a restart with an event in flight
+   * - 36
+     - The count of a flushed upstream end-event word might not match the words received, which
+       would give a false count error.
+     - minor
+     - None needed: the count is of words sent, flushed or not, and the check applies.
+     - chain_upstream_flush (two chips) and chain_count (one chip)
+   * - 37
+     - A bad upstream word was dropped before any spy buffer saw it, so the failing event could
+       not be diagnosed.
+     - minor
+     - A spy tap on ``s_chain`` records the words before the parity check.
+     - chain_spy: a parity fault on ``s_chain`` frozen in tap 10 and read back
+   * - 38
+     - With run clear on the downstream chip, ``s_chain`` behaviour was not stated. Holding tready
+       low would stall the running upstream chip.
+     - minor
+     - With run clear and no local event left, ``s_chain`` words are accepted, dropped and counted.
+     - chain_downstream_stopped (two chips) and chain_stopped (one chip)
