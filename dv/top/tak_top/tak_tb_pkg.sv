@@ -41,9 +41,15 @@ package tak_tb_pkg;
                                                   output int unsigned expected, output int expected_last);
   import "DPI-C" function int tak_model_reg_check(input int unsigned addr, input int unsigned value,
                                                   input int unsigned mask, output int unsigned expected);
+  import "DPI-C" function void tak_model_chip(input int chip);
+  import "DPI-C" function void tak_model_cycle(input longint cycle);
+  import "DPI-C" function void tak_model_chain_word(input int unsigned word, input int last, input longint cycle);
+  import "DPI-C" function int tak_model_mon_check_chain(input int unsigned got, input int last, input longint cycle,
+                                                        output int unsigned expected, output int expected_last);
+  import "DPI-C" function string tak_model_chain_message();
 
   localparam int LAYERS = 8;
-  localparam int COUNTERS = 23;
+  localparam int COUNTERS = `TAK_COUNTERS;
 
   typedef struct {
     bit [31:0] data;
@@ -71,6 +77,14 @@ package tak_tb_pkg;
     longint    cycle;
   } mon_beat_t;
 
+  // s_chain beat: gap is the idle cycles before it, not_before an absolute cycle
+  typedef struct {
+    bit [31:0] data;
+    bit        last;
+    int        gap;
+    longint    not_before;
+  } chain_beat_t;
+
   typedef struct {
     longint   cycle;
     bit       by_tag;
@@ -89,6 +103,44 @@ package tak_tb_pkg;
   function automatic bit [31:0] with_parity(bit [31:0] word);
     word[31] = ^word[30:0];
     return word;
+  endfunction
+
+  // Monitor words, with even parity over all 32 bits in bit 29
+  function automatic bit [31:0] mon_parity(bit [31:0] word);
+    word[`TAK_MON_PARITY] = 1'b0;
+    word[`TAK_MON_PARITY] = ^word;
+    return word;
+  endfunction
+
+  function automatic bit [31:0] mon_road(int road, bit dropped, bit [7:0] tag, int chip, bit follows);
+    bit [31:0] word = 0;
+    word[11:0] = road[11:0];
+    word[12] = dropped;
+    word[20:13] = tag;
+    word[`TAK_MR_CHIP] = chip[3:0];
+    word[`TAK_MR_BITMAP_FOLLOWS] = follows;
+    return mon_parity(word);
+  endfunction
+
+  function automatic bit [31:0] mon_bitmap(bit [7:0] bitmap, bit [7:0] tag);
+    bit [31:0] word = 0;
+    word[31:30] = 2'd1;
+    word[7:0] = bitmap;
+    word[`TAK_MB_TAG] = tag;
+    return mon_parity(word);
+  endfunction
+
+  function automatic bit [31:0] mon_end(bit [7:0] tag, int roads, bit flushed, bit error, bit chain_error,
+                                        bit [4:0] faults);
+    bit [31:0] word = 0;
+    word[31:30] = 2'd2;
+    word[7:0] = tag;
+    word[`TAK_ME_ROADS] = roads > 13'h1FFF ? 13'h1FFF : 13'(roads);
+    word[`TAK_ME_FLUSHED] = flushed;
+    word[`TAK_ME_ERROR] = error;
+    word[`TAK_ME_CHAIN_ERROR] = chain_error;
+    word[`TAK_ME_FAULTS] = faults;
+    return mon_parity(word);
   endfunction
 
   function automatic int urange(int low, int high);
@@ -651,12 +703,13 @@ package tak_tb_pkg;
     endfunction
 
     function string mon_fields(bit [31:0] w);
+      string parity = ^w ? " bad parity" : "";
       case (w[31:30])
-        2'd0: return $sformatf("road %0d dropped %0d tag %0d rest %h", w[11:0], w[12], w[20:13],
-                               w[29:21]);
-        2'd1: return $sformatf("bitmap %02x rest %h", w[7:0], w[29:8]);
-        2'd2: return $sformatf("end tag %0d roads %0d flushed %0d error %0d rest %h", w[7:0],
-                               w[20:8], w[21], w[22], w[29:23]);
+        2'd0: return $sformatf("road %0d dropped %0d tag %0d chip %0d follows %0d rest %h%s", w[11:0], w[12],
+                               w[20:13], w[24:21], w[25], w[28:26], parity);
+        2'd1: return $sformatf("bitmap %02x tag %0d rest %h%s", w[7:0], w[20:13], {w[28:21], w[12:8]}, parity);
+        2'd2: return $sformatf("end tag %0d roads %0d flushed %0d error %0d chain error %0d faults %05b%s",
+                               w[7:0], w[20:8], w[21], w[22], w[23], w[28:24], parity);
         default: return $sformatf("bad type %h", w);
       endcase
     endfunction
@@ -730,10 +783,10 @@ package tak_tb_pkg;
       int outcomes = tak_model_instances();
       if (flushed_mon_end(got)) void'(tak_model_flush_close_mon());
       if (got[31:30] == 2'd2 && got[21]) flushed_mon_ends++;
-      if (tak_model_mon_check(got, int'(last), exp, exp_last) == 0)
-        error($sformatf("cycle %0d: m_mon word differs%s\n  seen     %s\n  expected %s", cycle,
+      if (tak_model_mon_check_chain(got, int'(last), cycle, exp, exp_last) == 0)
+        error($sformatf("cycle %0d: m_mon word differs%s (%s)\n  seen     %s\n  expected %s", cycle,
                         outcomes > 1 ? $sformatf(" from all %0d outcomes", outcomes) : "",
-                        mon_fields(got), mon_fields(exp)));
+                        tak_model_chain_message(), mon_fields(got), mon_fields(exp)));
     endfunction
 
     function void track_word(bit [255:0] got, bit last, longint cycle);

@@ -3,7 +3,8 @@
   import "DPI-C" function int tak_model_check(input bit [143:0] words, input int mask);
   import "DPI-C" function int tak_model_check_address(input int index);
 
-  localparam int SPY_TAPS = 10;
+  localparam int SPY_TAPS = 11;
+  localparam int CHAIN_TAP = 10;
   localparam int SPY_DEPTH = 256;
   localparam int SPY_KEPT_EVENTS = 16;
   localparam bit [11:0] UNMAPPED = 12'h0FC;
@@ -21,6 +22,7 @@
   bit         freeze_seen = 0;
   bit [7:0]   freeze_tag;
   longint     freeze_cycle;
+  int         freeze_tap;
   int         freeze_index;
   int         outside_mask_events = 0;
 
@@ -60,7 +62,9 @@
   always @(posedge clk) begin
     spy_entry_t entry;
     bit [12:0]  flags;
+    bit [4:0]   faults;
     bit [7:0]   name;
+    bit         mon_freezes;
     if (!rst_n) record_clear();
     else begin
       for (int l = 0; l < 8; l++)
@@ -79,12 +83,23 @@
           record_cycle[l].push_back(cycle);
           record_event[l].push_back(name);
         end
+      if (s_chain_tvalid && s_chain_tready) begin
+        entry = 0;
+        entry[31:0] = s_chain_tdata;
+        entry[40] = s_chain_tlast;
+        record_entry[CHAIN_TAP].push_back(entry);
+        record_cycle[CHAIN_TAP].push_back(cycle);
+      end
+      mon_freezes = 0;
       if (m_mon_tvalid && mon_ready) begin
         entry = 0;
         entry[31:0] = m_mon_tdata;
         entry[40] = m_mon_tlast;
         record_entry[8].push_back(entry);
         record_cycle[8].push_back(cycle);
+        faults = m_mon_tdata[`TAK_ME_FAULTS];
+        mon_freezes = m_mon_tlast && m_mon_tdata[31:30] == 2'd2 && !freeze_seen &&
+                      (faults & freeze_mask[`TAK_F_CHAIN]) != 0;
       end
       if (m_track_tvalid && track_ready) begin
         entry = 0;
@@ -98,26 +113,37 @@
             freeze_seen = 1;
             freeze_tag = m_track_tdata[7:0];
             freeze_cycle = cycle;
+            freeze_tap = 9;
             freeze_index = record_entry[9].size() - 1;
             $display("cycle %0d: end-event word of tag %0d with flags %04x freezes the spy", cycle,
                      freeze_tag, flags);
           end else if (flags != 0) outside_mask_events++;
         end
       end
+
+      // m_track names the failing event when both ports freeze in one cycle
+      if (mon_freezes && !freeze_seen) begin
+        freeze_seen = 1;
+        freeze_tag = m_mon_tdata[7:0];
+        freeze_cycle = cycle;
+        freeze_tap = 8;
+        freeze_index = record_entry[8].size() - 1;
+        $display("cycle %0d: merged end-event word of tag %0d with chain faults %05b freezes the spy", cycle,
+                 freeze_tag, m_mon_tdata[`TAK_ME_FAULTS]);
+      end
     end
   end
 
   function automatic bit entry_last(int tap, spy_entry_t entry);
-    if (tap < 8) return entry[40];
-    if (tap == 8) return entry[40];
-    return entry[264];
+    if (tap == 9) return entry[264];
+    return entry[40];
   endfunction
 
   // Tag that names an event beginning at this entry
   function automatic bit [7:0] entry_tag(int tap, spy_entry_t entry);
     if (tap < 8) return entry[39:32];
-    if (tap == 8) return entry[31:30] == 2'd2 ? entry[7:0] : entry[20:13];
-    return entry[255] ? entry[7:0] : entry[`TAK_TK_TAG];
+    if (tap == 9) return entry[255] ? entry[7:0] : entry[`TAK_TK_TAG];
+    return entry[31:30] == 2'd2 ? entry[7:0] : entry[20:13];
   endfunction
 
   // Event of a recorded word, and whether an event begins at it: in a layer
@@ -139,8 +165,8 @@
 
   function automatic string entry_text(int tap, spy_entry_t entry);
     if (tap < 8) return $sformatf("%08x tag %0d last %0d", entry[31:0], entry[39:32], entry[40]);
-    if (tap == 8) return $sformatf("%08x last %0d", entry[31:0], entry[40]);
-    return $sformatf("%064x last %0d", entry[255:0], entry[264]);
+    if (tap == 9) return $sformatf("%064x last %0d", entry[255:0], entry[264]);
+    return $sformatf("%08x last %0d", entry[31:0], entry[40]);
   endfunction
 
   // ------------------------------------------------------------------
@@ -827,7 +853,7 @@
     tap_start[tap] = -1;
     tap_stop[tap] = -1;
     while (accepted < record_entry[tap].size() && record_cycle[tap][accepted] <= freeze_cycle) accepted++;
-    if (tap == 9) accepted = freeze_index + 1;
+    if (tap == freeze_tap) accepted = freeze_index + 1;
     if (tap >= 8) candidates.push_back(accepted - base);
     else if (!wrapped) candidates.push_back(position);
     else
@@ -860,8 +886,8 @@
     end
     if (tap >= 8 && (wrapped != (popped >= SPY_DEPTH) || position != popped % SPY_DEPTH))
       sb.error($sformatf("spy tap %0d: SPY_CTRL %08x after %0d words", tap, tap_control[tap], popped));
-    if (tap == 9 && count > 0 && tap_entries[tap][count - 1] != record_entry[9][freeze_index])
-      sb.error("spy tap 9: the last entry is not the end-event word that froze the spy");
+    if (tap == freeze_tap && count > 0 && tap_entries[tap][count - 1] != record_entry[tap][freeze_index])
+      sb.error($sformatf("spy tap %0d: the last entry is not the end-event word that froze the spy", tap));
 
     // Newest of the last kept events with the failing tag
     for (int i = base; i < base + popped; i++)
@@ -887,7 +913,7 @@
       while (stop < base + popped && !record_begins(tap, stop, base)) stop++;
       length = stop - start - 1;
       tap_stop[tap] = stop;
-      if (tap < 8 && stop >= base + popped && !entry_last(tap, record_entry[tap][stop - 1]) &&
+      if (tap < 8 && stop >= base + popped && !entry_last(tap, record_entry[tap][stop - 1]) && freeze_tap == 9 &&
           (record_entry[9][freeze_index][16 +: 13] & cut) == 0)
         sb.error($sformatf("spy tap %0d: the failing event had not ended at the freeze", tap));
       if (status[2:1] != {1'b0, overwritten} || int'(status[31:16]) != (start - base) % SPY_DEPTH)
@@ -2881,7 +2907,7 @@
   endtask
 
   // ID and SIZES as the register table gives them, the same on every build
-  localparam bit [31:0] ID_RELEASE = 32'h5441_4B11;
+  localparam bit [31:0] ID_RELEASE = 32'h5441_4B12;
   localparam bit [31:0] SIZES_VALUE = {12'd256, 12'd256, 8'd8};
 
   task automatic check_version(string when);
@@ -2901,8 +2927,8 @@
 
   task automatic test_diag_version(); /*verilator no_inline_task*/
     max_cycles = 1000000;
-    if (ID_RELEASE[31:8] != {"T", "A", "K"} || ID_RELEASE[7:4] != 4'd1 || ID_RELEASE[3:0] != 4'd1)
-      $fatal(1, "TEST FAILED: the testbench's ID value does not spell TAK release 1.1");
+    if (ID_RELEASE[31:8] != {"T", "A", "K"} || ID_RELEASE[7:4] != 4'd1 || ID_RELEASE[3:0] != 4'd2)
+      $fatal(1, "TEST FAILED: the testbench's ID value does not spell TAK release 1.2");
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 8000);
     check_version("after the port reset");

@@ -25,8 +25,9 @@ module tb_tak_top;
 
   always @(posedge clk)
     if (cycle >= max_cycles)
-      $fatal(1, "TEST FAILED: watchdog at %0d cycles (%0d m_track and %0d m_mon words expected, %0d hit words queued, %0d load beats queued, AXI state %0d)",
-             cycle, tak_model_track_avail(), tak_model_mon_avail(), queued_words(), load_queue.size(), axi_state);
+      $fatal(1, "TEST FAILED: watchdog at %0d cycles (%0d m_track and %0d m_mon words expected, %0d hit words queued, %0d load beats queued, %0d s_chain beats queued, AXI state %0d)",
+             cycle, tak_model_track_avail(), tak_model_mon_avail(), queued_words(), load_queue.size(),
+             chain_queue.size(), axi_state);
 
   // Ports
   logic [255:0] s_hit_tdata;
@@ -42,6 +43,10 @@ module tb_tak_top;
   logic         m_mon_tlast;
   logic         m_mon_tvalid;
   logic         m_mon_tready;
+  logic [31:0]  s_chain_tdata;
+  logic         s_chain_tlast;
+  logic         s_chain_tvalid;
+  logic         s_chain_tready;
   logic [63:0]  s_load_tdata;
   logic         s_load_tlast;
   logic         s_load_tvalid;
@@ -89,6 +94,10 @@ module tb_tak_top;
     .m_mon_tlast(m_mon_tlast),
     .m_mon_tvalid(m_mon_tvalid),
     .m_mon_tready(m_mon_tready),
+    .s_chain_tdata(s_chain_tdata),
+    .s_chain_tlast(s_chain_tlast),
+    .s_chain_tvalid(s_chain_tvalid),
+    .s_chain_tready(s_chain_tready),
     .s_load_tdata(s_load_tdata),
     .s_load_tlast(s_load_tlast),
     .s_load_tvalid(s_load_tvalid),
@@ -181,6 +190,37 @@ module tb_tak_top;
         load_data <= beat.data;
         load_last <= beat.last;
       end else load_valid <= 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // s_chain driver, quiet unless a test queues beats
+  // ------------------------------------------------------------------
+  chain_beat_t chain_queue[$];
+  bit [31:0]   chain_data;
+  bit          chain_last;
+  bit          chain_valid = 0;
+  int          chain_idle;
+  bit          chain_hold = 0;
+  int          chain_gap_percent = 0;
+  int          chain_gap_max = 0;
+
+  assign s_chain_tdata = chain_data;
+  assign s_chain_tlast = chain_last;
+  assign s_chain_tvalid = chain_valid;
+
+  always @(posedge clk) begin
+    if (!chain_valid || s_chain_tready) begin
+      if (chain_valid) chain_idle = 0;
+      else chain_idle = chain_idle + 1;
+      if (chain_queue.size() > 0 && !chain_hold && chain_idle >= chain_queue[0].gap &&
+          cycle >= chain_queue[0].not_before) begin
+        chain_beat_t beat;
+        beat = chain_queue.pop_front();
+        chain_valid <= 1'b1;
+        chain_data <= beat.data;
+        chain_last <= beat.last;
+      end else chain_valid <= 1'b0;
     end
   end
 
@@ -320,6 +360,12 @@ module tb_tak_top;
   longint    reset_start_cycle = 0;
   bit        powered = 0;
   int        road_log[$];
+  longint    chain_accepted = 0;
+  longint    chain_accept_cycle = -1;
+
+  // Words of the open m_mon frame, and a road word whose bitmap word is due
+  bit [31:0] mon_frame_words[$];
+  bit        mon_packet_open = 0;
 
   // Run sets at which the model began a second outcome
   int        model_forks = 0;
@@ -397,6 +443,32 @@ module tb_tak_top;
     mon_open_roads = 0;
     lane_in_event = '{default: 1'b0};
     last_road = -1;
+    mon_frame_words.delete();
+    mon_packet_open = 0;
+  endfunction
+
+  // Every m_mon word has even parity and names its event, and a packet is never split
+  function automatic void mon_frame_check(bit [31:0] word, bit last);
+    bit [1:0] kind = word[31:30];
+    if (^word) sb.error($sformatf("cycle %0d: m_mon word %08x with odd parity", cycle, word));
+    if (kind == 2'd3) sb.error($sformatf("cycle %0d: m_mon word %08x of kind 3", cycle, word));
+    if (mon_packet_open && (kind != 2'd1 || word[`TAK_MB_TAG] != mon_frame_words[$][20:13]))
+      sb.error($sformatf("cycle %0d: m_mon word %08x where the bitmap word of road word %08x is due", cycle, word,
+                         mon_frame_words[$]));
+    if (kind == 2'd1 && !mon_packet_open)
+      sb.error($sformatf("cycle %0d: m_mon bitmap word %08x without its road word", cycle, word));
+    mon_packet_open = kind == 2'd0 && word[`TAK_MR_BITMAP_FOLLOWS];
+    if (!last) begin
+      mon_frame_words.push_back(word);
+      return;
+    end
+    foreach (mon_frame_words[i])
+      if (mon_frame_words[i][20:13] != word[7:0]) begin
+        sb.error($sformatf("cycle %0d: m_mon word %08x of event %0d in the frame of event %0d", cycle,
+                           mon_frame_words[i], mon_frame_words[i][20:13], word[7:0]));
+        break;
+      end
+    mon_frame_words.delete();
   endfunction
 
   // Central sampling: every handshake of the cycle that just ended goes to
@@ -414,6 +486,7 @@ module tb_tak_top;
         reset_request = 0;
       end
     end else begin
+      tak_model_cycle(cycle);
 
       // Counter clear and run of the cycle, ahead of the words they judge
       if (!rst_n) clear_deferred = 0;
@@ -454,6 +527,15 @@ module tb_tak_top;
           if (sb.skip) sb.leave_skip();
         end
         if (hit_valid[l] && !s_hit_tready[l] && rst_n && count_backpressure) hit_backpressure++;
+      end
+
+      // Upstream words
+      if (!rst_n && s_chain_tready) sb.error($sformatf("cycle %0d: s_chain tready high with rst_n low", cycle));
+      if (chain_valid && s_chain_tready && rst_n) begin
+        tak_model_chain_word(chain_data, int'(chain_last), cycle);
+        chain_accepted++;
+        chain_accept_cycle = cycle;
+        if (verbose) $display("cycle %0d: s_chain %08x%s", cycle, chain_data, chain_last ? " last" : "");
       end
 
       // Load beats
@@ -630,6 +712,7 @@ module tb_tak_top;
       if (rst_n && mon_pending && (!m_mon_tvalid || m_mon_tdata !== mon_pending_data ||
                                    m_mon_tlast !== mon_pending_last))
         sb.error($sformatf("cycle %0d: m_mon beat changed or dropped while stalled", cycle));
+      if (rst_n && m_mon_tvalid && mon_ready) mon_frame_check(m_mon_tdata, m_mon_tlast);
       mon_pending = rst_n && m_mon_tvalid && !mon_ready;
       mon_pending_data = m_mon_tdata;
       mon_pending_last = m_mon_tlast;
@@ -1111,6 +1194,11 @@ module tb_tak_top;
     check_reg(`TAK_R_MODE0, 32'hFFFF_FFFF, "MODE0");
     check_reg(`TAK_R_MODE1, 32'hFFFF_FFFF, "MODE1");
     check_reg(`TAK_R_CTRL, 32'h7, "CTRL");
+    check_reg(`TAK_R_CHAIN, 32'hFFFF_FFFF, "CHAIN");
+    check_reg(`TAK_R_CHAIN_TIMEOUT, 32'hFFFF_FFFF, "CHAIN_TIMEOUT");
+    check_reg(`TAK_R_CHAIN_STATUS, 32'hFFFF_FFFF, "CHAIN_STATUS");
+    // CHAIN_LEVEL is not compared, since the peak queue levels follow the cycle timing inside the
+    // block, which the model does not know. The chain runs bound it where the stimulus fixes it.
 
     // irq follows the masked sticky flags
     reg_write(`TAK_R_IRQ_MASK, 32'hFFFF_FFFF);
