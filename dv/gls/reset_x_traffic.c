@@ -22,7 +22,7 @@
 #define MARK_LOAD 64
 #define MARK_CHECK 72
 #define MARK_SNAPSHOT 96
-#define SNAPSHOT_WORDS 32
+#define SNAPSHOT_WORDS 34
 #define SNAPSHOTS 3
 #define MARKS (MARK_SNAPSHOT + SNAPSHOTS * SNAPSHOT_WORDS)
 #define MAGIC 0x54414B58u
@@ -35,13 +35,13 @@
 #define COMMIT 0x028
 #define ACT_MODE0 0x038
 #define COUNTER0 0x100
-#define COUNTERS 23
+#define COUNTERS 31
 
 /* Mode words of the bursts after the first */
 #define MODE0_SHARE 0x0710F007u
 #define MODE0_WIDE 0x0010F007u
 #define UPSTREAM 0x40u
-#define STICKY_ALL 0x00071FFFu
+#define STICKY_ALL 0x01FF1FFFu
 
 /* Tables */
 #define SUPERSTRIP_BASE 0x100

@@ -37,14 +37,14 @@ module tb_reset_x #(
   localparam [11:0] CHECK_STATUS_OFFSET = 12'h0A4;
   localparam [11:0] CHECK_RESULT_OFFSET = 12'h0A8;
   localparam [11:0] COUNTER_OFFSET = 12'h100;
-  localparam COUNTERS = 23;
+  localparam COUNTERS = 31;
 
   // expected register values
-  localparam [31:0] ID_VALUE = 32'h5441_4B11;
+  localparam [31:0] ID_VALUE = 32'h5441_4B12;
   localparam [31:0] BUILD_VALUE = (BANK_PATTERNS << 8) | NUM_BANKS;
   localparam [31:0] SIZES_VALUE = (256 << 20) | (256 << 8) | 8;
   localparam [31:0] UPSTREAM_FLAG = 32'h0000_0040;
-  localparam [31:0] STICKY_ALL = 32'h000F_1FFF;
+  localparam [31:0] STICKY_ALL = 32'h01FF_1FFF;
   localparam [31:0] FLUSHED_FLAG = 32'h0000_1000;
   localparam [31:0] CHECK_REFUSED = 32'h0004_0000;
   localparam [31:0] CHECK_DONE = 32'h0002_0000;
@@ -72,7 +72,7 @@ module tb_reset_x #(
   localparam MARK_LOAD = 64;
   localparam MARK_CHECK = 72;
   localparam MARK_SNAPSHOT = 96;
-  localparam SNAPSHOT_WORDS = 32;
+  localparam SNAPSHOT_WORDS = 34;
   localparam MARKS = MARK_SNAPSHOT + 3 * SNAPSHOT_WORDS;
   localparam [31:0] MAGIC = 32'h5441_4B58;
 
@@ -99,6 +99,10 @@ module tb_reset_x #(
   wire m_mon_tlast;
   wire m_mon_tvalid;
   reg m_mon_tready = 1'b1;
+  reg [31:0] s_chain_tdata = 0;
+  reg s_chain_tlast = 1'b0;
+  reg s_chain_tvalid = 1'b0;
+  wire s_chain_tready;
   reg [63:0] s_load_tdata = 0;
   reg s_load_tlast = 1'b0;
   reg s_load_tvalid = 1'b0;
@@ -138,6 +142,10 @@ module tb_reset_x #(
       .m_mon_tlast   (m_mon_tlast),
       .m_mon_tvalid  (m_mon_tvalid),
       .m_mon_tready  (m_mon_tready),
+      .s_chain_tdata (s_chain_tdata),
+      .s_chain_tlast (s_chain_tlast),
+      .s_chain_tvalid(s_chain_tvalid),
+      .s_chain_tready(s_chain_tready),
       .s_load_tdata  (s_load_tdata),
       .s_load_tlast  (s_load_tlast),
       .s_load_tvalid (s_load_tvalid),
@@ -208,7 +216,7 @@ module tb_reset_x #(
 
   // Control outputs, checked for 0 or 1 on every cycle from the end of reset:
   //   s_hit_tready[7:0], m_track_tvalid, m_track_tlast, m_mon_tvalid, m_mon_tlast,
-  //   s_load_tready, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
+  //   s_chain_tready, s_load_tready, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
   //   s_axil_rvalid, irq
   // Data outputs, left out because they may be X while their valid is low:
   //   m_track_tdata, m_mon_tdata, s_axil_rdata, s_axil_bresp, s_axil_rresp
@@ -222,6 +230,7 @@ module tb_reset_x #(
       check_known("m_track_tlast", m_track_tlast);
       check_known("m_mon_tvalid", m_mon_tvalid);
       check_known("m_mon_tlast", m_mon_tlast);
+      check_known("s_chain_tready", s_chain_tready);
       check_known("s_load_tready", s_load_tready);
       check_known("s_axil_awready", s_axil_awready);
       check_known("s_axil_wready", s_axil_wready);
@@ -242,6 +251,7 @@ module tb_reset_x #(
         check_low("s_hit_tready", s_hit_tready);
         check_low("m_track_tvalid", m_track_tvalid);
         check_low("m_mon_tvalid", m_mon_tvalid);
+        check_low("s_chain_tready", s_chain_tready);
         check_low("s_load_tready", s_load_tready);
         check_low("s_axil_awready", s_axil_awready);
         check_low("s_axil_wready", s_axil_wready);
@@ -539,6 +549,7 @@ module tb_reset_x #(
     end
     if (rst_n && m_mon_tvalid === 1'b1 && m_mon_tready) begin
       closing_mon = {2'd2, 8'd0, 1'b1, mon_open_roads[12:0], mon_open_tag};
+      closing_mon[29] = ^closing_mon;
       if (mon_index >= mon_limit) begin
         $sformat(monitor_text, "m_mon word %h beyond the %0d expected, cycle %0d", m_mon_tdata,
                  mon_limit, cycle);
