@@ -89,6 +89,45 @@
     }
   endgroup
 
+  // Chain faults of the merged end-event words on m_mon, and the merge state
+  covergroup cg_chain_fault with function sample(int fault);
+    cp_fault: coverpoint fault {
+      bins form = {`TAK_CF_FORM};
+      bins tag = {`TAK_CF_TAG};
+      bins timeout = {`TAK_CF_TIMEOUT};
+      bins count = {`TAK_CF_COUNT};
+      bins lost = {`TAK_CF_LOST};
+      bins upstream_chain_error = {5};
+    }
+  endgroup
+
+  covergroup cg_chain_state with function sample(int change);
+    cp_change: coverpoint change {
+      bins joined = {0};
+      bins lost = {1};
+      bins rejoin = {2};
+      bins idle_drop = {3};
+      bins merge_drop = {4};
+      bins flush_open_frame = {5};
+    }
+  endgroup
+
+  // Defects of the words accepted on s_chain, as the port sees them
+  covergroup cg_chain_word with function sample(int defect);
+    cp_defect: coverpoint defect {
+      bins parity_road = {0};
+      bins parity_bitmap = {1};
+      bins parity_end = {2};
+      bins bad_kind = {3};
+      bins end_without_tlast = {4};
+      bins orphan_bitmap = {5};
+      bins broken_packet = {6};
+      bins tlast_on_other_kind = {7};
+      bins saturated_count = {8};
+      bins flushed_end = {9};
+    }
+  endgroup
+
   cg_event_mode   cov_event_mode = new;
   cg_event_end    cov_event_end = new;
   cg_comb_cap     cov_comb_cap = new;
@@ -96,8 +135,47 @@
   cg_commit       cov_commit = new;
   cg_interrupt    cov_interrupt = new;
   cg_output_stall cov_output_stall = new;
+  cg_chain_fault  cov_chain_fault = new;
+  cg_chain_state  cov_chain_state = new;
+  cg_chain_word   cov_chain_word = new;
 
   bit cov_rst_n_before = 1'b0;
+  bit cov_joined_before;
+  bit cov_lost_before;
+  bit cov_up_road_open;
+  bit [7:0] cov_up_road_tag;
+
+  // A road word with bitmap follows set opens a packet that only a good bitmap word of its tag closes
+  function automatic void cov_chain_sample(bit [31:0] word, bit last);
+    bit good = !(^word) && word[31:30] != 2'd3;
+    bit [1:0] kind = word[31:30];
+    if (kind == 2'd3) cov_chain_word.sample(3);
+    else if (^word) cov_chain_word.sample(int'(kind));
+    if (last) begin
+      if (good && kind != 2'd2) cov_chain_word.sample(7);
+      if (good && kind == 2'd2 && word[`TAK_ME_ROADS] == 13'h1FFF) cov_chain_word.sample(8);
+      if (good && kind == 2'd2 && word[`TAK_ME_FLUSHED]) cov_chain_word.sample(9);
+      if (cov_up_road_open) cov_chain_word.sample(6);
+      cov_up_road_open = 0;
+      return;
+    end
+    if (!good) begin
+      if (cov_up_road_open) cov_chain_word.sample(6);
+      cov_up_road_open = 0;
+    end else if (kind == 2'd2) begin
+      cov_chain_word.sample(4);
+      if (cov_up_road_open) cov_chain_word.sample(6);
+      cov_up_road_open = 0;
+    end else if (kind == 2'd1) begin
+      if (!cov_up_road_open) cov_chain_word.sample(5);
+      else if (word[`TAK_MB_TAG] != cov_up_road_tag) cov_chain_word.sample(6);
+      cov_up_road_open = 0;
+    end else begin
+      if (cov_up_road_open) cov_chain_word.sample(6);
+      cov_up_road_open = word[`TAK_MR_BITMAP_FOLLOWS];
+      cov_up_road_tag = word[20:13];
+    end
+  endfunction
 
   function automatic int cov_widest(bit [15:0] dcw, bit eight);
     int widest = 0;
@@ -121,6 +199,7 @@
     if (powered && !rst_n && cov_rst_n_before)
       for (int u = 0; u < 10; u++) if (busy[u]) cov_interrupt.sample(u, 1'b1);
     cov_rst_n_before = rst_n;
+    if (!rst_n) cov_up_road_open = 0;
 
     if (rst_n) begin
       if (dut.dp_flush)
@@ -160,6 +239,22 @@
       end
 
       if (m_mon_tvalid && !m_mon_tready) cov_output_stall.sample(m_mon_tlast ? 3 : 2);
+
+      // Chain
+      if (s_chain_tvalid && s_chain_tready) cov_chain_sample(s_chain_tdata, s_chain_tlast);
+      if (m_mon_tvalid && m_mon_tready && m_mon_tlast && m_mon_tdata[31:30] == 2'd2) begin
+        for (int c = 0; c < `TAK_CHAIN_FAULTS; c++) if (m_mon_tdata[24 + c]) cov_chain_fault.sample(c);
+        if (m_mon_tdata[`TAK_ME_CHAIN_ERROR] && m_mon_tdata[`TAK_ME_FAULTS] == 0) cov_chain_fault.sample(5);
+      end
+      if (dut.u_chain.joined && !cov_joined_before) cov_chain_state.sample(0);
+      if (dut.u_chain.lost && !cov_lost_before) cov_chain_state.sample(1);
+      if (!dut.u_chain.lost && cov_lost_before && !dut.u_chain.dp_flush && !dut.u_chain.flushing)
+        cov_chain_state.sample(2);
+      if (dut.u_chain.idle_drop) cov_chain_state.sample(3);
+      if (dut.u_chain.drop_count != 0) cov_chain_state.sample(4);
+      if (dut.u_chain.dp_flush && dut.u_chain.frame_open) cov_chain_state.sample(5);
     end
+    cov_joined_before = rst_n && dut.u_chain.joined;
+    cov_lost_before = rst_n && dut.u_chain.lost;
   end
 `endif
