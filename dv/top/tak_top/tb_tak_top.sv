@@ -1230,6 +1230,7 @@ module tb_tak_top;
 `include "tak_tests_run.svh"
 `include "tak_tests_stress2.svh"
 `include "tak_tests_selftest.svh"
+`include "tak_tests_chain.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1262,6 +1263,7 @@ module tb_tak_top;
     else if (reset_test(test_name)) run_reset_test(test_name);
     else if (run_test_name(test_name)) run_run_test(test_name);
     else if (selftest_test(test_name)) run_selftest_test(test_name);
+    else if (chain_test(test_name)) run_chain_test(test_name);
     else run_test(test_name);
     end_checks();
     finish_test();
