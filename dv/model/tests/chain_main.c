@@ -42,7 +42,8 @@ static uint32_t mon_parity(uint32_t w)
 
 static uint32_t road(int address, int tag, int chip, int follows)
 {
-  return mon_parity((uint32_t)address | ((uint32_t)tag << 13) | ((uint32_t)chip << 21) | ((uint32_t)follows << 25));
+  return mon_parity((uint32_t)address | ((uint32_t)tag << 13) | ((uint32_t)chip << 21) |
+                    ((uint32_t)follows << 25));
 }
 
 static uint32_t bitmap(int layers, int tag)
@@ -158,7 +159,8 @@ static void accept(const char *name, uint32_t word, int last, int64_t cycle)
 static void refuse(const char *name, uint32_t word, int last, int64_t cycle, const char *why)
 {
   char what[300];
-  snprintf(what, sizeof what, "m_mon %08x/%d at %lld allowed, %s", (unsigned)word, last, (long long)cycle, why);
+  snprintf(what, sizeof what, "m_mon %08x/%d at %lld allowed, %s", (unsigned)word, last, (long long)cycle,
+           why);
   check(name, offer(word, last, cycle) == 0, what);
 }
 
@@ -362,13 +364,17 @@ static void test_merge(void)
   accept(name, end(7, 2, ERROR | CHAIN_ERROR), 1, 27);
 }
 
-/* Refusals in a merge of event 7 with two upstream packets U(7) and road 10 of chip 1 */
+/* Refusals in a merge of event 7 with two upstream packets, U V and road 10 of chip 1 with bitmap
+   0x3F, then W(7,2). The stream R B U V, road 10, bitmap, E(7,3) is accepted, and every word that
+   would split a packet, reorder a source, move a word to event 8, or send the end word early, late
+   or with a wrong field is refused where it is offered. */
 static void test_refusals(void)
 {
   const char *name = "refusals";
   uint32_t second = road(10, 7, 1, 1), second_bitmap = bitmap(0x3F, 7);
-  uint32_t wrong[] = {end(7, 3, 0), end(8, 3, 0), end(7, 3, FLUSHED), end(7, 3, ERROR), end(7, 3, CHAIN_ERROR),
-                      end(7, 3, FORM), end(7, 3, TAG), end(7, 3, TIMEOUT), end(7, 3, COUNT), end(7, 3, LOST)};
+  uint32_t wrong[] = {end(7, 3, 0), end(8, 3, 0), end(7, 3, FLUSHED), end(7, 3, ERROR),
+                      end(7, 3, CHAIN_ERROR), end(7, 3, FORM), end(7, 3, TAG), end(7, 3, TIMEOUT),
+                      end(7, 3, COUNT), end(7, 3, LOST)};
   unsigned i;
 
   chained();
@@ -475,7 +481,8 @@ static void test_parity(void)
   expect_counts(name, 1, 0, 1, 0x00001, 40);
 }
 
-/* Broken packets, an orphan bitmap and words of a bad kind */
+/* Broken packets, an orphan bitmap and words of a bad kind before W(7,n). The words that complete a
+   packet are forwarded, the rest are dropped and counted, and the end word has CHAIN_FORM. */
 static void test_form(void)
 {
   const char *name = "form faults";
@@ -529,7 +536,8 @@ static void test_form(void)
 
 /* Tags */
 
-/* Events 6 and 7. Upstream frame 6 merges, then frame 6 is repeated (behind), then frame 7. */
+/* Events 6 and 7. Upstream frame 6 merges, then frame 6 is repeated (behind), then frame 7. The
+   stream is R B U V E(6,2), then R B U V of 7 and E(7,2) with CHAIN_TAG for the dropped frame. */
 static void test_repeated(void)
 {
   const char *name = "repeated frame";
@@ -634,7 +642,8 @@ static void test_cut(void)
   accept(name, end(9, 2, TAG), 1, 54);
 }
 
-/* Counts */
+/* Counts. Upstream U V and an end word whose count is wrong, saturated or flushed. The merged word
+   counts both sources, and only an unsaturated count that differs gives CHAIN_COUNT. */
 static void test_counts(void)
 {
   const char *name = "count check";
@@ -690,9 +699,10 @@ static void test_counts(void)
   accept(name, end(7, 2, FLUSHED | COUNT), 1, 34);
 }
 
-/* Timeout, lost and rejoin, CHAIN_TIMEOUT = 100. Event 7's last local word leaves at 30, so its
-   local end word is at the merge from 28 on at the earliest and from 34 on at the latest. With no
-   s_chain word the timeout can fire from 127 on and must have fired by 142. */
+/* Timeout, lost and rejoin, CHAIN_TIMEOUT = 100. Event 7 is produced at 10 and its last local word
+   leaves m_mon at 30, so its local end word is at the merge from 10 on at the earliest and from 34
+   on at the latest. With no s_chain word the timeout can fire from 109 on and must have fired by
+   142. */
 static void test_timeout(void)
 {
   const char *name = "timeout and lost";
@@ -704,7 +714,7 @@ static void test_timeout(void)
   local_event(9, 12);
   accept(name, R(7), 0, 29);
   accept(name, B(7), 0, 30);
-  refuse(name, end(7, 1, TIMEOUT), 1, 120, "timeout before 127");
+  refuse(name, end(7, 1, TIMEOUT), 1, 100, "timeout before 109");
   refuse(name, end(7, 1, 0), 1, 130, "end word without its upstream side");
   refuse(name, end(7, 1, LOST), 1, 130, "lost before a timeout");
   accept(name, end(7, 1, TIMEOUT), 1, 130);
@@ -757,6 +767,20 @@ static void test_timeout(void)
   up(W(7, 0), 1, 330);
   refuse(name, end(7, 1, 0), 1, 331, "timeout that must have fired missing");
   accept(name, end(7, 1, TIMEOUT), 1, 331);
+
+  /* m_mon stalled: the local words of 7 wait in the output stage while the timeout runs, so a
+     TIMEOUT end word right after them is allowed */
+  chained();
+  tak_model_reg_write(0x044, 100);
+  local_event(6, 10);
+  up(W(6, 0), 1, 12);
+  accept(name, R(6), 0, 20);
+  accept(name, B(6), 0, 21);
+  accept(name, end(6, 1, 0), 1, 22);
+  local_event(7, 30);
+  accept(name, R(7), 0, 500);
+  accept(name, B(7), 0, 501);
+  accept(name, end(7, 1, TIMEOUT), 1, 502);
 
   /* a timeout of 0 never fires */
   chained();
@@ -822,7 +846,9 @@ static void test_joining(void)
   refuse_reg(name, 0x048, 0x102, 100);
 }
 
-/* Idle drops: run clear, and a chip with both enables clear */
+/* Idle drops. With run clear, and on a chip with both enables clear, U V W are dropped as idle
+   and m_mon is the local stream alone. Words queued while running with no event are dropped from
+   the queue when run is cleared. */
 static void test_idle(void)
 {
   const char *name = "idle drops";
@@ -898,6 +924,288 @@ static void test_flush(void)
   accept(name, end(8, 1, 0), 1, 62);
 }
 
+/* A run set while event 7 waits for its upstream side: the missing frame found after it is not
+   flagged, because joining has started */
+static void test_run_set_waiting(void)
+{
+  const char *name = "run set while waiting";
+
+  chained();
+  local_event(6, 5);
+  up(W(6, 0), 1, 8);
+  accept(name, R(6), 0, 9);
+  accept(name, B(6), 0, 10);
+  accept(name, end(6, 1, 0), 1, 11);
+  local_event(7, 12);
+  local_event(8, 13);
+  accept(name, R(7), 0, 20);
+  accept(name, B(7), 0, 21);
+  tak_model_cycle(base + 40);
+  tak_model_reg_write(0x008, 0);
+  tak_model_cycle(base + 41);
+  tak_model_reg_write(0x008, 1);
+  up(W(8, 0), 1, 50);
+  refuse(name, end(7, 1, TAG), 1, 51, "CHAIN_TAG after the run set");
+  accept(name, end(7, 1, 0), 1, 51);
+  accept(name, R(8), 0, 52);
+  accept(name, B(8), 0, 53);
+  accept(name, end(8, 1, 0), 1, 54);
+  expect_reg(name, 0x048, 0x102 | (1u << 17), 60);
+}
+
+/* Lost, then event 8 without local packets (monitor off) while frame 9 is already queued: 8 closes
+   as lost, or frame 9 is taken first and 8 is missing */
+static void test_lost_ahead(void)
+{
+  const char *name = "lost with a frame ahead";
+
+  chip_setup(0, 0x102, 0x00101008);
+  tak_model_reg_write(0x044, 100);
+  local_event(7, 10);
+  refuse(name, end(7, 0, TIMEOUT), 1, 100, "timeout before 109");
+  accept(name, end(7, 0, TIMEOUT), 1, 110);
+  up(W(9, 0), 1, 210);
+  local_event(8, 220);
+  accept(name, end(8, 0, LOST), 1, 230);
+  local_event(9, 240);
+  accept(name, end(9, 0, 0), 1, 250);
+
+  chip_setup(0, 0x102, 0x00101008);
+  tak_model_reg_write(0x044, 100);
+  local_event(7, 10);
+  accept(name, end(7, 0, TIMEOUT), 1, 110);
+  up(W(9, 0), 1, 210);
+  local_event(8, 220);
+  accept(name, end(8, 0, 0), 1, 230);
+  expect_reg(name, 0x048, 0x102, 240);
+}
+
+/* Chips 1 and 2 both with ID 1 and the same road: the words of the two sources are equal, and
+   both orders are kept until the end word */
+static void test_same_words(void)
+{
+  const char *name = "equal words";
+
+  chip_setup(0, 0x101, 0x0010B008);
+  local_event(7, 10);
+  up(road(5, 7, 1, 1), 0, 20);
+  up(bitmap(0xFF, 7), 0, 21);
+  up(W(7, 1), 1, 22);
+  accept(name, road(5, 7, 1, 1), 0, 30);
+  accept(name, bitmap(0xFF, 7), 0, 31);
+  accept(name, road(5, 7, 1, 1), 0, 32);
+  accept(name, bitmap(0xFF, 7), 0, 33);
+  accept(name, end(7, 2, 0), 1, 34);
+  expect_counts(name, 0, 0, 1, 0, 40);
+}
+
+/* A downstream-only chip: the two s_chain words accepted while event 7 is in the datapath are
+   dropped, as idle or from the queue, so either counter may hold them, and the word after the
+   event is an idle drop */
+static void test_downstream_only(void)
+{
+  const char *name = "downstream only";
+  int l;
+
+  chip_setup(0, 0x201, 0x0010B008);
+  tak_model_cycle(base + 10);
+  for (l = 0; l < 8; l++)
+    tak_model_hit(l, hit_word(10 + l), 7, 0);
+  for (l = 0; l < 7; l++)
+    tak_model_hit(l, 0, 7, 1);
+  up(U(7), 0, 11);
+  up(V(7), 0, 12);
+  tak_model_cycle(base + 13);
+  tak_model_hit(7, 0, 7, 1);
+  accept(name, road(5, 7, 1, 1), 0, 20);
+  accept(name, bitmap(0xFF, 7), 0, 21);
+  accept(name, end(7, 1, 0), 1, 22);
+  up(W(7, 1), 1, 40);
+  expect_done(name);
+  expect_reg(name, 0x15C, 0, 50);
+  expect_reg(name, 0x15C, 2, 50);
+  refuse_reg(name, 0x15C, 3, 50);
+  expect_reg(name, 0x160, 3, 50);
+  expect_reg(name, 0x160, 1, 50);
+  refuse_reg(name, 0x160, 0, 50);
+}
+
+/* While lost, a frame that comes long after the local end-event word of its event is late: the
+   event must have closed as lost, and the frame is dropped in the next event */
+static void test_lost_late(void)
+{
+  const char *name = "lost and late";
+
+  chained();
+  tak_model_reg_write(0x044, 100);
+  local_event(7, 10);
+  local_event(8, 11);
+  accept(name, R(7), 0, 29);
+  accept(name, B(7), 0, 30);
+  accept(name, end(7, 1, TIMEOUT), 1, 130);
+  accept(name, R(8), 0, 140);
+  accept(name, B(8), 0, 141);
+  up(U(8), 0, 200);
+  up(V(8), 0, 201);
+  up(W(8, 1), 1, 202);
+  refuse(name, U(8), 0, 210, "frame 8 taken 60 cycles after the local end-event word while lost");
+  accept(name, end(8, 1, LOST), 1, 210);
+}
+
+/* The closing word of a frame cut by a flush under traffic, as the testbench asks for it when it
+   sees a flushed end-event word */
+static void test_flush_close(void)
+{
+  const char *name = "flush close";
+
+  chained();
+  local_event(7, 10);
+  up(U(7), 0, 20);
+  up(V(7), 0, 21);
+  accept(name, R(7), 0, 30);
+  accept(name, B(7), 0, 31);
+  accept(name, U(7), 0, 32);
+  accept(name, V(7), 0, 33);
+  tak_model_cycle(base + 34);
+  check(name, tak_model_flush_close_mon() == 1, "closing word owed");
+  refuse(name, end(7, 2, 0), 1, 40, "end word without flushed");
+  accept(name, end(7, 2, FLUSHED), 1, 40);
+  expect_done(name);
+}
+
+/* A counter clear restarts the chain counters */
+static void test_counter_clear(void)
+{
+  const char *name = "counter clear";
+
+  chained();
+  local_event(7, 10);
+  up(U(6), 0, 20);
+  up(V(6), 0, 21);
+  up(U(7), 0, 22);
+  up(V(7), 0, 23);
+  up(W(7, 1), 1, 24);
+  accept(name, R(7), 0, 30);
+  accept(name, B(7), 0, 31);
+  accept(name, U(7), 0, 32);
+  accept(name, V(7), 0, 33);
+  accept(name, end(7, 2, 0), 1, 34);
+  expect_counts(name, 2, 0, 1, 0, 40);
+  tak_model_cycle(base + 41);
+  tak_model_reg_write(0x008, 5);
+  expect_counts(name, 0, 0, 0, 0, 50);
+  refuse_reg(name, 0x164, 1, 50);
+}
+
+/* Random merges without faults: every interleaving that keeps each source in order and packets
+   whole is accepted, and a word whose tag is changed is refused where it appears */
+static uint32_t random_state;
+
+static uint32_t random_below(uint32_t n)
+{
+  random_state = random_state * 1103515245u + 12345u;
+  return (random_state >> 8) % n;
+}
+
+typedef struct {
+  uint32_t word[8];
+  int64_t ready[8];
+  int words;
+} packet_list;
+
+static void load_copies(int copies)
+{
+  int address, l;
+  for (address = 5; address < 5 + copies; address++) {
+    uint32_t bits[5] = {0, 0, 0, 0, 0};
+    for (l = 0; l < 8; l++) {
+      unsigned lsb = 18 * (unsigned)l, b;
+      for (b = 0; b < 18; b++)
+        if (((uint32_t)(10 + l) >> b) & 1)
+          bits[(lsb + b) / 32] |= 1u << ((lsb + b) % 32);
+    }
+    tak_model_load_beat(0 | ((uint64_t)address << 16) | (UINT64_C(1) << 32), 0);
+    tak_model_load_beat(bits[0] | ((uint64_t)bits[1] << 32), 0);
+    tak_model_load_beat(bits[2] | ((uint64_t)bits[3] << 32), 0);
+    tak_model_load_beat(bits[4] & 0xFFFF, 1);
+  }
+}
+
+/* Returns 1 when the run went as expected */
+static int random_run(uint32_t seed, int events, int mutate_at)
+{
+  const int copies = 3;
+  int64_t cycle = 10;
+  int t, index = 0, ok = 1;
+
+  random_state = seed;
+  chained();
+  load_copies(copies);
+  for (t = 0; t < events && ok; t++) {
+    int tag = t & 0xFF, i, up_packets = (int)random_below(4), local_next = 0, up_next = 0;
+    uint32_t local[2 * 3], upstream[2 * 4];
+    int64_t up_ready[2 * 4];
+    int local_words = 0, up_words = 0;
+
+    local_event(tag, cycle);
+    for (i = 0; i < copies; i++) {
+      local[local_words++] = mon_parity(road(5 + i, tag, 2, 1) | (i > 0 ? 1u << 12 : 0));
+      local[local_words++] = B(tag);
+    }
+    for (i = 0; i < up_packets; i++) {
+      int follows = (int)random_below(2);
+      upstream[up_words] = road((int)random_below(4096), tag, 1, follows);
+      up(upstream[up_words], 0, ++cycle);
+      up_ready[up_words++] = cycle;
+      if (follows) {
+        upstream[up_words] = bitmap((int)random_below(256), tag);
+        up(upstream[up_words], 0, ++cycle);
+        up_ready[up_words++] = cycle;
+      }
+    }
+    up(W(tag, up_packets), 1, ++cycle);
+    cycle += 1 + random_below(3);
+
+    /* one packet at a time from either source, upstream packets not before they are whole */
+    while (local_next < local_words || up_next < up_words) {
+      int from_local = up_next >= up_words || (local_next < local_words && random_below(2));
+      uint32_t *list = from_local ? local : upstream;
+      int *next = from_local ? &local_next : &up_next;
+      int words = from_local ? 2 : ((list[*next] >> 25) & 1) + 1;
+      if (!from_local && up_ready[up_next + words - 1] >= cycle)
+        cycle = up_ready[up_next + words - 1] + 1;
+      for (i = 0; i < words; i++) {
+        uint32_t word = list[(*next)++];
+        if (index == mutate_at)
+          word = mon_parity(word ^ (1u << 20));
+        if ((offer(word, 0, cycle) > 0) != (index != mutate_at))
+          ok = 0;
+        if (index++ == mutate_at)
+          return ok;
+        cycle += 1 + random_below(2);
+      }
+    }
+    ok &= offer(end(tag, copies + up_packets, 0), 1, cycle) > 0;
+    cycle += 1 + random_below(3);
+  }
+  return ok;
+}
+
+static void test_random(void)
+{
+  const char *name = "random merges";
+  char what[100];
+  uint32_t seed;
+  for (seed = 1; seed <= 20; seed++) {
+    snprintf(what, sizeof what, "seed %u refused a legal interleaving", (unsigned)seed);
+    check(name, random_run(seed, 300, -1), what);
+  }
+  for (seed = 1; seed <= 20; seed++) {
+    snprintf(what, sizeof what, "seed %u accepted a word of another tag", (unsigned)seed);
+    check(name, random_run(seed, 300, (int)(seed * 37)), what);
+  }
+}
+
 int main(void)
 {
   test_registers();
@@ -915,6 +1223,14 @@ int main(void)
   test_joining();
   test_idle();
   test_flush();
+  test_run_set_waiting();
+  test_lost_ahead();
+  test_same_words();
+  test_downstream_only();
+  test_counter_clear();
+  test_lost_late();
+  test_flush_close();
+  test_random();
   printf("chain merge: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
 }
