@@ -638,6 +638,7 @@ package tak_tb_pkg;
     int        flushed_mon_ends = 0;
     bit        any_end = 0;
     int        bank_limit = 512;
+    int        local_chip = -1;
 
     // Words held while the model waits to learn which set an event took
     track_beat_t track_held[$];
@@ -807,7 +808,7 @@ package tak_tb_pkg;
     function void mon_word(bit [31:0] got, bit last, longint cycle);
       mon_beat_t beat;
       mon_words++;
-      if (got[31:30] == 2'd0 && int'(got[11:0]) >= bank_limit)
+      if (got[31:30] == 2'd0 && int'(got[11:0]) >= bank_limit && (local_chip < 0 || int'(got[24:21]) == local_chip))
         error($sformatf("cycle %0d: road %0d in an address hole", cycle, got[11:0]));
       if (last != (got[31:30] == 2'd2)) error($sformatf("m_mon tlast %0d on %s", last, mon_fields(got)));
       if (skip) begin

@@ -363,6 +363,10 @@ module tb_tak_top;
   longint    chain_accepted = 0;
   longint    chain_accept_cycle = -1;
 
+  // CHAIN as written and as taken at the last run set
+  bit [`TAK_CH_W-1:0] chain_shadow = 0;
+  bit [`TAK_CH_W-1:0] chain_active = 0;
+
   // Words of the open m_mon frame, and a road word whose bitmap word is due
   bit [31:0] mon_frame_words[$];
   bit        mon_packet_open = 0;
@@ -391,7 +395,11 @@ module tb_tak_top;
         if (data[1] && tak_model_instances() > 1)
           sb.error($sformatf("cycle %0d: flush while the model runs %0d outcomes, which is not judged", cycle,
                              tak_model_instances()));
-        if (data[0] && !tb_run) run_set_cycle = cycle;
+        if (data[0] && !tb_run) begin
+          run_set_cycle = cycle;
+          chain_active = chain_shadow;
+          sb.local_chip = chain_active[`TAK_CH_UP] ? int'(chain_active[`TAK_CH_ID]) : -1;
+        end
         tb_run = data[0];
         if (data[1] && flush_exact) tak_model_flush_held(int'(m_track_tvalid), int'(m_mon_tvalid));
         else if (data[1] && flush_prefix) sb.flush_window = 1;
@@ -404,6 +412,7 @@ module tb_tak_top;
       `TAK_R_COMMIT: sb.note_commit(cycle, data, shadow0);
       `TAK_R_MODE0: shadow0 = data;
       `TAK_R_MODE1: shadow1 = data;
+      `TAK_R_CHAIN: chain_shadow = data[`TAK_CH_W-1:0] & 10'h30F;
       default: ;
     endcase
   endfunction
@@ -445,6 +454,16 @@ module tb_tak_top;
     last_road = -1;
     mon_frame_words.delete();
     mon_packet_open = 0;
+    chain_shadow = 0;
+    chain_active = 0;
+    sb.local_chip = -1;
+  endfunction
+
+  // With the upstream enable set, road words of other chips come from s_chain and keep their own
+  // order and addresses. An event in flight over a run set may still carry the old chip ID, and is
+  // then left out of these checks.
+  function automatic bit local_road(bit [31:0] word);
+    return !chain_active[`TAK_CH_UP] || word[`TAK_MR_CHIP] == chain_active[`TAK_CH_ID];
   endfunction
 
   // Every m_mon word has even parity and names its event, and a packet is never split
@@ -727,7 +746,7 @@ module tb_tak_top;
           mon_hide_after = -1;
           mon_hidden++;
         end else sb.mon_word(m_mon_tdata, m_mon_tlast, cycle);
-        if (m_mon_tdata[31:30] == 2'd0) begin
+        if (m_mon_tdata[31:30] == 2'd0 && local_road(m_mon_tdata)) begin
           road_log.push_back(int'(m_mon_tdata[11:0]));
           if (last_road >= 0 && m_mon_tdata[20:13] == last_road_tag && int'(m_mon_tdata[11:0]) <= last_road)
             sb.error($sformatf("cycle %0d: road %0d of event %0d follows road %0d", cycle, m_mon_tdata[11:0],
