@@ -191,8 +191,12 @@
 
   // ------------------------------------------------------------------
   // The upstream chip in the model: chip 1, with the same tables and
-  // mode, CHAIN = downstream with ID 1, fed every event the test sends it
+  // mode, CHAIN = downstream with ID 1. It is fed every local event in
+  // order, also those whose upstream frame the test builds itself, since a
+  // skipped tag would give it a frame of its own for the missing event.
   // ------------------------------------------------------------------
+  bit up_fed[256];
+
   function automatic void up_model_setup(bit [31:0] m0, bit [31:0] m1);
     load_beat_t beats[$];
     tak_model_chip(1);
@@ -212,6 +216,8 @@
     bit [255:0] track;
     int unsigned word;
     int last;
+    if (up_fed[ev.tag]) $fatal(1, "TEST FAILED: event %0d fed twice to the upstream model chip", ev.tag);
+    up_fed[ev.tag] = 1;
     tak_model_chip(1);
     for (int l = 0; l < 8; l++) begin
       foreach (ev.hits[l][h]) tak_model_hit(l, ev.hits[l][h], int'(ev.tag), 0);
@@ -231,8 +237,9 @@
     bit [31:0] words[$];
     bit lasts[$];
     up_model_frame(ev, words, lasts);
-    if (words.size() == 0 || !lasts[words.size() - 1] || words[words.size() - 1][7:0] != ev.tag)
-      $fatal(1, "TEST FAILED: the upstream model chip gave %0d words for event %0d without its end-event word",
+    if (words.size() == 0 || !lasts[words.size() - 1] || words[words.size() - 1][7:0] != ev.tag ||
+        lasts.sum() with (int'(item)) != 1)
+      $fatal(1, "TEST FAILED: the upstream model chip gave %0d words for event %0d, not one frame of it",
              words.size(), ev.tag);
     if (planned) plan_open(ev.tag);
     foreach (words[i]) begin
@@ -249,6 +256,12 @@
   endfunction
 
   task automatic local_send(tak_event ev, longint not_before = 0);
+    if (!up_fed[ev.tag]) begin
+      bit [31:0] words[$];
+      bit lasts[$];
+      up_model_frame(ev, words, lasts);
+    end
+    up_fed[ev.tag] = 0;
     mon_end_cycle[ev.tag] = -1;
     track_end_cycle[ev.tag] = -1;
     local_end_cycle[ev.tag] = -1;
@@ -380,7 +393,7 @@
     tak_event ev = chain_event(tag);
     plan_open(tag);
     plan_fault(tag, `TAK_CF_FORM);
-    up_packets(tag, 1, tag);
+    if (fault != "end_alone") up_packets(tag, 1, tag);
     case (fault)
       // Road word with bitmap follows set, then a road word: both dropped, and the bitmap word
       // of the second packet is an orphan
@@ -424,6 +437,12 @@
         up_packets(tag, 2, tag);
         up_end(tag);
       end
+      // A bad end word in a frame without a packet has no tag, and ends the upstream side of the
+      // event being merged
+      "end_alone": begin
+        up_word(flip_bit(mon_end(tag, 0, 0, 0, 0, 0), urange(0, 20)), 1);
+        frame_roads = 0;
+      end
       // A good road word with tlast is a bad end word, so its fields are not used
       "last_on_road": begin
         up_packets(tag, 2, tag);
@@ -442,7 +461,7 @@
     case (kind)
       "road": extra = '{"broken_road"};
       "bitmap": extra = '{"orphan", "broken_tag"};
-      "end": extra = '{"broken_end", "end_no_last", "last_on_road"};
+      "end": extra = '{"broken_end", "end_no_last", "last_on_road", "end_alone"};
       default: extra = '{"kind3"};
     endcase
     chain_bring_up(CHAIN_MERGE);
@@ -543,7 +562,7 @@
     local_send(ev);
   endtask
 
-  // A frame cut by a tag change without tlast, as after an upstream port reset mid-frame
+  // A frame cut by a packet of another tag without tlast, as after an upstream port reset mid-frame
   task automatic tag_cut(int round);
     bit [7:0] tag = next_tag;
     tak_event ev = chain_event(tag);
@@ -554,8 +573,10 @@
     local_send(ev);
     case (round)
       0: up_frame(tag + 8'd1, urange(1, 3));
+      // A good end word of another tag ends the frame without its fields, so the next event
+      // finds its frame missing when the following frame arrives
       1: begin
-        plan_open(tag + 8'd1);
+        plan_open(tag + 8'd1, 5'h1 << `TAK_CF_TAG);
         up_end(tag + 8'd1, 0);
       end
       // The next frame comes after both local events have ended
@@ -699,7 +720,9 @@
     expect_chain_status(32'h2_0000, 32'h3_0000, "after the rejoin");
     chain_clean();
 
-    // A frame that stops: its packets are merged and the timeout closes it. The rest arrives late.
+    // A frame that stops: its packets are merged and the timeout closes it. The rest arrives late,
+    // and is dropped as behind. An item ahead of the next event while the upstream is lost closes
+    // that event with CHAIN_LOST, and its own event merges as usual.
     tag = next_tag;
     ev = chain_event(tag);
     plan_open(tag, 5'h1 << `TAK_CF_TIMEOUT);
@@ -709,15 +732,16 @@
     wait_mon_end(tag);
     up_packets(tag, 2, -1);
     up_end(tag);
-    up_send();
-    ev = chain_event(next_tag);
-    up_model_beats(ev);
+    up_frame(tag + 8'd2, 2);
     up_send();
     wait_up_sent();
     clocks(50);
-    local_send(ev);
+    plan_open(tag + 8'd1, 5'h1 << `TAK_CF_LOST);
+    local_send(chain_event(tag + 8'd1));
+    local_send(chain_event(tag + 8'd2));
     chain_clean();
     wait_drained(50);
+    expect_chain_status(32'h2_0000, 32'h3_0000, "after an item ahead while lost");
 
     // Late by hundreds of cycles under a larger timeout, then with the timeout disabled
     reg_write(`TAK_R_CHAIN_TIMEOUT, 4000);
@@ -851,16 +875,15 @@
         up_send();
         local_send(ev);
       end else begin
+        up_model_beats(ev);
         local_send(ev);
         clocks(100);
-        up_send();
-        up_model_beats(ev);
         up_send();
       end
       chain_clean();
       wait_drained(50);
       reg_read(12'(`TAK_R_COUNTER0 + 4 * `TAK_C_CHAIN_DROPPED), dropped_after);
-      if (dropped_after - dropped_before < rest)
+      if (dropped_after - dropped_before != rest)
         sb.error($sformatf("CHAIN_DROPPED rose by %0d over the flush, %0d words of the open frame came after it",
                            dropped_after - dropped_before, rest));
       expect_chain_status(32'h2_0000, 32'h7_0000, "after the open frame ended");
@@ -912,7 +935,7 @@
     up_frame(tag + 8'd1, 3, 0);
     queued = frame_beats.size();
     up_send();
-    local_send(chain_event(tag));
+    local_send(ev);
     wait_up_sent();
     reg_read(12'(`TAK_R_COUNTER0 + 4 * `TAK_C_CHAIN_DROPPED), dropped_before);
     set_run_quiet(0);
@@ -1432,6 +1455,7 @@
     longint flush;
     bit [31:0] status;
     bit [31:0] sticky;
+    reg_write(`TAK_R_STICKY, CHAIN_STICKY);
     local_send(ev);
     wait_local_end(tag);
     start = local_end_cycle[tag] + 40;
