@@ -1653,7 +1653,7 @@
       sb.error($sformatf("failing end-event word flags %04x, expected TAG_AHEAD, TAG_BAD and TAG_BEHIND without PARITY",
                          record_entry[9][freeze_index][16 +: 13]));
     spy_check_all();
-    for (int tap = 0; tap < SPY_TAPS; tap++) spy_check_failing(tap, tap < 8 ? sent[tap] : -1);
+    for (int tap = 0; tap < CHAIN_TAP; tap++) spy_check_failing(tap, tap < 8 ? sent[tap] : -1);
     random_events(3, 5, 0, 40);
     wait_drained(50);
     spy_check_unchanged("after more traffic");
