@@ -687,6 +687,15 @@
   // Timeout, the lost upstream and the rejoin; a late upstream under a
   // larger timeout and with the timeout disabled
   // ------------------------------------------------------------------
+  // Cycles from the local end-event word reaching tak_chain to the merged end-event word. The
+  // timeout counts from the cycle that word reaches the merge, which is that cycle or later.
+  function automatic void expect_close(bit [7:0] tag, int low, int high, string what);
+    longint delay = mon_end_cycle[tag] - local_end_cycle[tag];
+    if (local_end_cycle[tag] < 0 || delay < low || delay > high)
+      sb.error($sformatf("event %0d %s: its merged end-event word left %0d cycles after its local one reached tak_chain, expected %0d to %0d",
+                         tag, what, delay, low, high));
+  endfunction
+
   task automatic test_chain_timeout_lost(); /*verilator no_inline_task*/
     bit [7:0] tag;
     tak_event ev;
@@ -705,6 +714,11 @@
       local_send(chain_event(tag + 8'(k)));
     end
     wait_drained(50);
+`ifndef TAK_GLS
+    expect_close(tag, 300 - 1, 300 + 40, "closed by the timeout");
+    expect_close(tag + 8'd1, 0, 40, "closed at once while lost");
+    expect_close(tag + 8'd2, 0, 40, "closed at once while lost");
+`endif
 
     // Late frames of the closed events are behind and dropped without CHAIN_TAG, and the frame of
     // the next event rejoins
@@ -1246,7 +1260,7 @@
     wait_up_sent();
     clocks(10);
     reg_read(`TAK_R_CHAIN_LEVEL, level);
-    // A word may be held outside the queue proper on its way in, so two fewer are accepted
+    // A word on its way into the queue may not be counted yet, so two fewer are accepted
     if (int'(level[`TAK_CHL_UP]) > words || int'(level[`TAK_CHL_UP]) < words - 2 || level[`TAK_CHL_LOCAL] != 0)
       sb.error($sformatf("CHAIN_LEVEL %08x with %0d upstream words waiting and no local event", level, words));
     local_send(ev);
