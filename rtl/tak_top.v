@@ -153,9 +153,6 @@ module tak_top #(
       mon_idle && comb_idle && fit_idle && dedup_idle;
   wire block_idle = dp_idle && chain_idle;
 
-  // No local event on its way from the ingress to the monitor formatter
-  wire datapath_empty = ingress_events_idle && ssmap_idle && bank_idle && penc_idle && rw_idle &&
-      mon_idle;
 
   // Load ports
   wire load_allow;
@@ -226,6 +223,24 @@ module tak_top #(
   wire rm_valid;
   wire rm_ready;
   wire [`TAK_KIND_W-1:0] rm_kind;
+
+  // Local events from the ingress to the monitor formatter. Check-pattern, the self-test and
+  // pattern writes also keep the bank and penc busy, but they send no monitor word, so a stopped
+  // chip counts the events it started instead of looking at the idle outputs of those units.
+  localparam EVENTS_W = 3;
+  reg [EVENTS_W-1:0] events_reg;
+  wire event_in = ig_valid && (ig_kind == `TAK_K_HDR);
+  wire event_out = rm_valid && rm_ready && (rm_kind == `TAK_K_TRL);
+  wire datapath_empty = ingress_events_idle && (events_reg == {EVENTS_W{1'b0}}) && mon_idle;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) begin
+      events_reg <= {EVENTS_W{1'b0}};
+    end else begin
+      events_reg <= events_reg + {{(EVENTS_W - 1) {1'b0}}, event_in} -
+          {{(EVENTS_W - 1) {1'b0}}, event_out};
+    end
+  end
   wire [`TAK_ROAD_ITEM_W-1:0] rm_data;
 
   // Local monitor words, tak_mon to the merge
