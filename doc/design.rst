@@ -1623,13 +1623,15 @@ accepted word that tak_chain marks as upstream counts in CHAIN_ROADS. The ingres
 active setting into every descriptor, and check-pattern and the self-test put 0 there.
 
 tak_chain needs to know when no local event is left between the ingress and tak_mon, because only
-then may a stopped chip drop its upstream words as idle. The top builds that from the idle outputs
-of ssmap, bank, penc, rw and tak_mon and from the ingress's new ``events_idle``, which is set
-when no event is open and no layer holds or pushes a word in its FIFO. The ingress's own idle also
-counts the word in each port's input register, and a stopped chip keeps accepting and dropping hit
-words there, so it cannot be used. We found this with the two-chip testbench, where the
-downstream chip under traffic with run clear counted 97 of 266 upstream words as dropped by the
-merge instead of as idle drops.
+then may a stopped chip drop its upstream words as idle. The top counts the events that the
+ingress has started and tak_mon has not yet ended (up by the header on the ingress output, down by
+the trailer that tak_mon takes, cleared by a flush), and adds the ingress's new ``events_idle``,
+which is set when no event is open and no layer holds or pushes a word in its FIFO, and the idle of
+tak_mon. We first used the idle outputs of the units, and the two-chip testbench showed why that
+does not work. A stopped chip keeps accepting and dropping hit words, which the ingress's own idle
+counts, and loads, check-pattern and the self-test keep the bank and penc busy without any event.
+The downstream chip under traffic with run clear then counted 97 of 266 upstream words as dropped
+by the merge instead of as idle drops.
 
 Rate budget
 -----------
