@@ -1232,7 +1232,10 @@ more cycles after a word was accepted sees it.
    * - 23
      - 0x15C
      - CHAIN_DROPPED
-     - upstream words dropped by the merge, as they are dropped
+     - upstream words dropped by the merge, as they are dropped: words with a form fault, the
+       words of behind frames including their end words, the words of a frame cut by a flush up
+       to its tlast, and queued words when the upstream side turns idle. Words emptied by a flush
+       are not counted.
    * - 24
      - 0x160
      - CHAIN_IDLE_DROPS
@@ -1695,11 +1698,12 @@ not followed by a good bitmap word of its tag (the road word is dropped with the
 the packet, unless that word has tlast, which then ends the frame as above). A packet is taken by
 the merge only when it is whole, so a bad word never leaves and a packet is never split.
 
-A frame is the items of one upstream event. It ends at an end word, or it is cut when a packet or
-a good end word arrives whose tag differs from the tag of the frame's earlier packets. The tag of
-a frame is the tag of its first packet, or of its end word when it has no packet. A good end word
-whose tag differs from the frame's tag, or a bad end word, ends the frame without giving its
-fields. A cut frame has no end word.
+A frame is the items of one upstream event. It ends at an end word, or it is cut when a packet
+arrives whose tag differs from the tag of the frame's earlier packets, and that packet begins the
+next frame. The tag of a frame is the tag of its first packet, or of its end word when it has no
+packet. A good end word whose tag differs from the tag of the frame's packets, or a bad end word,
+ends the frame without giving its fields. A bad end word of a frame with no packet has no tag, so
+it ends the upstream side of the event being merged. A cut frame has no end word.
 
 Tags are compared modulo 256 against the tag t of the local event being merged: an upstream tag u
 is equal, ahead when (u - t) mod 256 is 1 to 127, and behind when it is 128 to 255.
@@ -1797,7 +1801,9 @@ CHAIN_TIMEOUT (cycles, 0 disables it), the upstream side of t is closed with CHA
 word reaches the merge with no upstream item of its tag to take, with CHAIN_LOST, so a lost
 upstream costs nothing in rate. Behind frames are still dropped while the upstream is lost, without
 CHAIN_TAG, since they are the late words of the events that were closed. The mark clears when the
-merge takes an upstream item of tag t or ahead of it, and the events from there on merge as usual.
+merge meets an upstream item of tag t or ahead of it. An item of tag t is merged as usual, and an
+item ahead of t closes t with CHAIN_LOST (not CHAIN_TAG) and waits for its own local event, which
+then merges as usual.
 Late words of a closed tag are behind, so they are dropped.
 
 Joining
@@ -1823,8 +1829,8 @@ the local queue until its merged end-event word has left the merge.
 Flow control and capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``s_chain_tready`` is low while ``rst_n`` is low, while a flush is busy (STATUS[2]) and while the
-upstream queue is full, and high otherwise. The local monitor words wait in a local queue of 2,048
+``s_chain_tready`` is low while ``rst_n`` is low, while a flush is busy (STATUS[2]) from the cycle
+in which it takes effect, and while the upstream queue is full, and high otherwise. The local monitor words wait in a local queue of 2,048
 words in front of the merge, so a merge that waits for its upstream does not stall the road path
 until that queue is full. Beyond that the road path stalls, as it does for a stalled m_mon sink,
 and no word is ever lost. CHAIN_LEVEL reports the largest occupancy of both queues.

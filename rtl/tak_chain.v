@@ -51,6 +51,14 @@ module tak_chain #(
   localparam UP_ADDR_W = $clog2(UP_DEPTH);
   localparam UP_COUNT_W = UP_ADDR_W + 1;
 
+  // A two-word packet must fit in the upstream queue beside nothing else, so a depth below 2
+  // names a module that does not exist
+  generate
+    if (UP_DEPTH < 2 || LOCAL_DEPTH < 2) begin : g_depth_check
+      tak_chain_depth_must_be_two_or_more u_depth_check ();
+    end
+  endgenerate
+
   // Only the upstream enable of the active setting matters here
   wire unused_setting = ^{active_setting[`TAK_CH_DOWN], active_setting[`TAK_CH_UP-1:0]};
 
@@ -71,16 +79,16 @@ module tak_chain #(
   wire up_idle;
   wire up_clear;
   wire up_push;
-  wire [36:0] up_push_data;
+  wire [31:0] up_push_data;
   wire up_discard;
   wire up_commit;
   wire up_full;
   wire [UP_COUNT_W-1:0] up_count;
   wire up_visible_empty;
   wire up_head_valid;
-  wire [36:0] up_head;
+  wire [31:0] up_head;
   wire up_next_valid;
-  wire [36:0] up_next;
+  wire [31:0] up_next;
   wire up_pop_one;
   wire up_pop_two;
   wire [1:0] merge_drops;
@@ -108,15 +116,32 @@ module tak_chain #(
   wire lost_close;
   wire up_missing;
   wire up_cut;
+  wire up_end_taken;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The local words of a flushed event are dropped with the queue
-  wire unused_local = ^{local_visible_empty, local_next[32], up_next[36:32]};
+  wire unused_local = ^{local_visible_empty, local_next[32]};
 
   assign local_ready = rst_n && !local_full;
 
+  // A local word keeps local_up in its parity slot, and the parity is made again at the head.
+  // The queue is then 32 bits wide, so two words share a macro line and it takes half the macros.
+  function [32:0] unpack;
+    input [31:0] word;
+    begin
+      unpack = {word[`TAK_MON_PARITY], word[31:30], ^{word[31:30], word[28:0]}, word[28:0]};
+    end
+  endfunction
+
+  wire [31:0] local_packed = {local_data[31:30], local_up, local_data[28:0]};
+  wire unused_local_parity = local_data[`TAK_MON_PARITY];
+  wire [31:0] local_head_packed;
+  wire [31:0] local_next_packed;
+  assign local_head = unpack(local_head_packed);
+  assign local_next = unpack(local_next_packed);
+
   tak_chain_queue #(
-      .WIDTH  (33),
+      .WIDTH  (32),
       .DEPTH  (LOCAL_DEPTH),
       .ADDR_W (LOCAL_ADDR_W),
       .COUNT_W(LOCAL_COUNT_W)
@@ -125,16 +150,16 @@ module tak_chain #(
       .rst_n        (rst_n),
       .clear        (dp_flush),
       .push         (local_push),
-      .push_data    ({local_up, local_data}),
+      .push_data    (local_packed),
       .discard      (1'b0),
       .commit       (1'b1),
       .full         (local_full),
       .count        (local_count),
       .visible_empty(local_visible_empty),
       .head_valid   (local_head_valid),
-      .head_data    (local_head),
+      .head_data    (local_head_packed),
       .next_valid   (local_next_valid),
-      .next_data    (local_next),
+      .next_data    (local_next_packed),
       .pop_one      (local_pop_one),
       .pop_two      (local_pop_two)
   );
@@ -166,7 +191,7 @@ module tak_chain #(
   );
 
   tak_chain_queue #(
-      .WIDTH  (37),
+      .WIDTH  (32),
       .DEPTH  (UP_DEPTH),
       .ADDR_W (UP_ADDR_W),
       .COUNT_W(UP_COUNT_W)
@@ -212,7 +237,7 @@ module tak_chain #(
       .up_head_valid   (up_head_valid),
       .up_head         (up_head),
       .up_next_valid   (up_next_valid),
-      .up_next_word    (up_next[31:0]),
+      .up_next         (up_next),
       .up_visible_empty(up_visible_empty),
       .up_pop_one      (up_pop_one),
       .up_pop_two      (up_pop_two),
@@ -238,7 +263,8 @@ module tak_chain #(
       .timeout_fire    (timeout_fire),
       .lost_close      (lost_close),
       .up_missing      (up_missing),
-      .up_cut          (up_cut)
+      .up_cut          (up_cut),
+      .up_end_taken    (up_end_taken)
   );
 
   tak_chain_out u_out (

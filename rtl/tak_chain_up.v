@@ -2,10 +2,11 @@
 
 // Upstream write side. Every word accepted on s_chain is checked here, a road word with
 // bitmap-follows is written at once but committed only with its bitmap word, and a broken
-// packet is discarded again. The queue then holds whole items only, each with flags for the
-// form faults seen since the item before, a frame cut and the state of an end word.
+// packet is discarded again. The queue then holds whole items only, each packed into 32 bits
+// with flags for the form faults seen since the item before, a frame cut and the state of an
+// end word.
 module tak_chain_up #(
-    parameter COUNT_W = 10
+    parameter COUNT_W = $clog2(`TAK_CHAIN_UP_DEPTH) + 1
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -21,7 +22,7 @@ module tak_chain_up #(
     // Upstream queue
     output wire               queue_clear,
     output wire               push,
-    output wire [       36:0] push_data,
+    output wire [       31:0] push_data,
     output wire               discard,
     output wire               commit,
     input  wire               queue_full,
@@ -33,12 +34,19 @@ module tak_chain_up #(
     output wire               idle_drop
 );
 
-  // Entry flags above the word
-  localparam E_END = 32;
-  localparam E_FORM = 33;
-  localparam E_CUT = 34;
-  localparam E_GOOD = 35;
-  localparam E_MISMATCH = 36;
+  // Entries are packed into 32 bits so that the queue takes half the macros. A packet word
+  // always has bit 31 clear and even parity, so a road entry carries its flags there and the
+  // merge makes the parity again. An end entry keeps its flags in the chain fault bits, which the
+  // merge never reads from an upstream end word.
+  //
+  //   road    [31] form  [30] 0  [29] cut  [28:0] word
+  //   bitmap  [31] 0     [30] 1  [29] 0    [28:0] word
+  //   end     [31] form  [30] 1  [29] 1    [25] mismatch  [24] good  [23:0] word
+  localparam E_FORM = 31;
+  localparam E_KIND = 30;
+  localparam E_CUT_END = 29;
+  localparam E_MISMATCH = 25;
+  localparam E_GOOD = 24;
 
   localparam PENDING_W = COUNT_W + 2;
 
@@ -49,11 +57,14 @@ module tak_chain_up #(
   reg frame_reg;
   reg [`TAK_TAG_W-1:0] frame_tag_reg;
   reg form_reg;
+  reg [2:0] new_drops_reg;
   reg [PENDING_W-1:0] pending_drops_reg;
   reg [1:0] drop_count_reg;
   reg idle_drop_reg;
 
-  assign s_chain_tready = rst_n && !flushing && !queue_full;
+  // A word is never taken in the flush cycle itself, so it cannot fall between the queue clear
+  // and the frame tail
+  assign s_chain_tready = rst_n && !flushing && !dp_flush && !queue_full;
   assign accept = s_chain_tvalid && s_chain_tready;
   assign queue_clear = dp_flush || up_idle;
 
@@ -65,8 +76,8 @@ module tak_chain_up #(
   wire follows = s_chain_tdata[`TAK_MR_BITMAP_FOLLOWS];
 
   wire idle_word = accept && up_idle;
-  wire lost_word = accept && !up_idle && (tail_reg || dp_flush);
-  wire checked = accept && !up_idle && !tail_reg && !dp_flush;
+  wire lost_word = accept && !up_idle && tail_reg;
+  wire checked = accept && !up_idle && !tail_reg;
 
   wire end_word = checked && s_chain_tlast;
   wire end_good = good && (kind == `TAK_MON_T_END);
@@ -78,17 +89,20 @@ module tak_chain_up #(
   wire cut = frame_reg && (word_tag != frame_tag_reg);
 
   // Queue writes
-  reg [36:0] entry;
+  reg [31:0] entry;
   always @(*) begin
-    entry = {5'd0, s_chain_tdata};
+    entry = s_chain_tdata;
     if (end_word) begin
-      entry[E_END] = 1'b1;
       entry[E_FORM] = form_reg || hold_reg || !end_good;
-      entry[E_GOOD] = end_good;
+      entry[E_KIND] = 1'b1;
+      entry[E_CUT_END] = 1'b1;
       entry[E_MISMATCH] = end_mismatch;
+      entry[E_GOOD] = end_good;
     end else if (road_word) begin
       entry[E_FORM] = form_reg;
-      entry[E_CUT]  = cut;
+      entry[E_CUT_END] = cut;
+    end else begin
+      entry[E_CUT_END] = 1'b0;
     end
   end
 
@@ -140,7 +154,7 @@ module tak_chain_up #(
         open_reg <= !s_chain_tlast;
       end
       if (dp_flush) begin
-        tail_reg <= accept ? !s_chain_tlast : open_reg;
+        tail_reg <= open_reg;
       end else if (accept && s_chain_tlast) begin
         tail_reg <= 1'b0;
       end
@@ -148,20 +162,23 @@ module tak_chain_up #(
   end
 
   // Dropped words, at most three reported per cycle. An idle clear can drop a whole queue at
-  // once, so the rest waits in pending_drops_reg.
+  // once, so the rest waits in pending_drops_reg. The drops of this cycle are registered first
+  // to keep the merge decision off the adder.
   wire [1:0] write_drops = {1'b0, lost_word} + {1'b0, form_word} + {1'b0, discard};
   wire [PENDING_W-1:0] cleared = (up_idle && !dp_flush) ?
       {{(PENDING_W - COUNT_W) {1'b0}}, queue_count} : {PENDING_W{1'b0}};
   wire [PENDING_W-1:0] drops_total = pending_drops_reg + cleared +
-      {{(PENDING_W - 2) {1'b0}}, write_drops} + {{(PENDING_W - 2) {1'b0}}, merge_drops};
+      {{(PENDING_W - 3) {1'b0}}, new_drops_reg};
   wire [1:0] drops_now = (drops_total > 3) ? 2'd3 : drops_total[1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      new_drops_reg <= 3'd0;
       pending_drops_reg <= {PENDING_W{1'b0}};
       drop_count_reg <= 2'd0;
       idle_drop_reg <= 1'b0;
     end else begin
+      new_drops_reg <= {1'b0, write_drops} + {1'b0, merge_drops};
       pending_drops_reg <= drops_total - {{(PENDING_W - 2) {1'b0}}, drops_now};
       drop_count_reg <= drops_now;
       idle_drop_reg <= idle_word;

@@ -40,7 +40,34 @@
 #define MODE0_RESET 0x00109008u
 #define MODE1_RESET 0x01000000u
 #define TIMEOUT_RESET 1024u
-#define ID_VALUE 0x54414B11u
+#define ID_VALUE 0x54414B12u
+
+#define CHAIN_ID 0xFu
+#define CHAIN_UP BIT(8)
+#define CHAIN_DOWN BIT(9)
+#define CHAIN_MASK (CHAIN_ID | CHAIN_UP | CHAIN_DOWN)
+#define CHAIN_TIMEOUT_RESET 4096u
+#define CHAIN_TIMEOUT_MASK 0xFFFFFu
+#define CHAIN_FAULTS 5
+#define CF_FORM 0
+#define CF_TAG 1
+#define CF_TIMEOUT 2
+#define CF_COUNT 3
+#define CF_LOST 4
+#define F_CHAIN_LSB 20
+#define C_CHAIN_DROPPED 23
+#define C_CHAIN_IDLE_DROPS 24
+#define C_CHAIN_ROADS 25
+#define C_CHAIN_FLAG 26
+#define COUNTERS 31
+#define MON_ROADS_MAX 0x1FFFu
+#define MON_PARITY 29
+#define MON_CHIP_LSB 21
+#define MON_BITMAP_FOLLOWS 25
+#define MON_FLUSHED 21
+#define MON_ERROR 22
+#define MON_CHAIN_ERROR 23
+#define MON_FAULTS_LSB 24
 
 #define SELFTEST_FIFO 16
 #define SELFTEST_COUNT_MAX 0xFFFFu
@@ -53,6 +80,7 @@ typedef struct {
   uint32_t data;
   int tag;
   int last;
+  int64_t cycle;
 } in_word;
 
 typedef struct {
@@ -73,9 +101,14 @@ typedef struct {
   size_t head, tail, size;
 } track_queue;
 
+/* Local monitor words, each with the chain setting of its event, the cycle in which its event's
+   first input word was pushed and the cycle in which the model produced the event */
 typedef struct {
   uint32_t word;
   int last;
+  int chain;
+  int64_t born;
+  int64_t ready;
 } mon_entry;
 
 typedef struct {
@@ -146,6 +179,8 @@ typedef struct {
   int started;
   int tag;
   mode_set mode;
+  int chain;
+  int64_t born;
   unsigned active;
   unsigned finished;
   unsigned inactive_done;
@@ -197,8 +232,9 @@ typedef struct {
   int drained;
 } selftest_state;
 
-/* Tables are written only by load packets and upsets, so every model instance shares them */
-static struct {
+/* Tables are written only by load packets and upsets, so every model instance of a chip shares
+   them */
+typedef struct {
   /* The bank matches with pattern and enabled, rw and comb read the copy. A load writes both, and
      only an injected upset makes them differ. */
   uint32_t pattern[PATTERNS][LAYERS];
@@ -207,7 +243,88 @@ static struct {
   uint64_t module_entry[LAYERS][MODULES];
   uint8_t sector_table[PATTERNS];
   uint64_t constants[SECTORS][24];
-} tables;
+} table_set;
+
+/* Road chaining */
+
+#define HYPOTHESES 64
+#define HISTORY 16
+#define OUT_DEPTH 2
+#define NEVER (-(INT64_C(1) << 60))
+#define LATER (INT64_C(1) << 60)
+
+/* A word accepted on s_chain, with what the model knew in its cycle: a frame left open at a flush
+   drops it, and busy is 2 while run and the upstream enable of the active setting are set or an
+   event whose setting has the upstream enable set is in the datapath, 1 while only an event
+   without it is there, and 0 otherwise */
+typedef struct {
+  uint32_t word;
+  int last;
+  int flush_drop;
+  int busy;
+  size_t local_total;
+  int64_t cycle;
+} up_word;
+
+typedef struct {
+  up_word *items;
+  size_t head, tail, size;
+} up_queue;
+
+typedef struct {
+  int64_t cycle;
+  uint32_t value;
+} history_entry;
+
+/* One way the merge can have gone so far. Upstream words below up_queued have been classified,
+   and the merge has taken those below up_next. */
+typedef struct {
+  size_t up_next, up_queued;
+  int64_t last_accept;
+  int64_t limit;
+
+  /* the open upstream frame: its tag or -1, dropped as behind, and form faults seen before its tag
+     was known */
+  int frame_tag;
+  int dropping, drop_flag;
+  int frame_form;
+
+  int joined, lost;
+  int64_t run_set_seen;
+
+  /* the local event at the merge */
+  int open, tag, chain;
+  int64_t born, ready;
+  int up_done, up_end_valid;
+  uint32_t up_end;
+  int64_t end_first, end_previous, taken_cycle, lost_cleared;
+  int lost_at_open;
+  uint32_t faults;
+  uint32_t local_roads, up_roads;
+  int packet;
+  uint32_t pending_bitmap;
+  int local_packets;
+  int64_t last_local_cycle, last_up_cycle, local_floor;
+  int64_t recent[OUT_DEPTH + 1];
+  size_t local_next;
+  int64_t last_end;
+  int last_end_up;
+
+  /* a flush: 1 the held beat and then the closing word, 2 the closing word */
+  int flushing;
+  int64_t flush_cycle;
+  size_t flush_up_total;
+  int flush_local_valid;
+  mon_entry flush_local;
+
+  uint32_t dropped, idle_drops, either_drops, roads;
+  uint32_t clear_slack;
+} merge_state;
+
+typedef struct {
+  merge_state *items;
+  int count, size;
+} merge_set;
 
 typedef struct {
   int num_banks, bank_patterns;
@@ -228,7 +345,24 @@ typedef struct {
   int waiting_count;
   int blocked, blocked_tag;
   int decision;
-  uint32_t counter[10 + EVENT_FLAG_COUNT];
+  uint32_t counter[COUNTERS];
+
+  /* chain registers */
+  uint32_t chain, active_chain, chain_timeout;
+
+  /* merge judge: s_chain words kept, the local words popped so far, the write-side frame bit,
+     the register history that timing needs and the open outcomes */
+  up_queue upstream;
+  size_t up_popped, mon_popped;
+  int frame_open, flush_drop;
+  int64_t last_chain_word;
+  history_entry timeouts[HISTORY];
+  int timeout_count;
+  history_entry run_sets[HISTORY];
+  int run_set_count;
+  history_entry busy_up[HISTORY];
+  int busy_up_count;
+  merge_set outcomes;
 
   /* ingress */
   layer_state layer[LAYERS];
@@ -251,7 +385,8 @@ typedef struct {
   track_queue tracks;
   mon_queue mon;
   int track_open, track_open_tag, track_open_gen;
-  int mon_open, mon_open_tag, mon_open_roads;
+  int mon_open, mon_open_tag, mon_open_roads, mon_open_chain;
+  int64_t mon_open_born;
 
   /* per instance, because a start is judged on the instance's own idle state */
   selftest_state st;
@@ -260,9 +395,32 @@ typedef struct {
   int kept_tags;
 } model_state;
 
-static model_state m;
+#define INSTANCES 4
+#define CHIPS 4
 
-static int resolve_external;
+/* Each chip of a chain keeps its own tables and instances */
+typedef struct {
+  table_set tables;
+  model_state state;
+  model_state spare[INSTANCES - 1];
+  int spares;
+  int fork_at_run;
+  int forks_refused;
+  int merges;
+  int resolve_external;
+  int initialised;
+
+  /* s_chain words and flushes by cycle, and a word accepted in the cycle a flush took effect */
+  int64_t chain_word_cycle, flush_cycle, flush_word_cycle;
+} chip_state;
+
+static chip_state chips[CHIPS];
+static chip_state *chip = &chips[0];
+static model_state *m = &chips[0].state;
+static table_set *tables = &chips[0].tables;
+
+/* Cycle of the calls, from tak_model_cycle */
+static int64_t now;
 
 static road roads[PATTERNS];
 static track *tracks;
@@ -325,18 +483,29 @@ static int layer_matches(uint32_t word, uint16_t ss, int dcw)
 
 static int pattern_hole(uint32_t address)
 {
-  return address >= (uint32_t)(m.num_banks * 512) ||
-         (address % 512) >= (uint32_t)m.bank_patterns;
+  return address >= (uint32_t)(m->num_banks * 512) ||
+         (address % 512) >= (uint32_t)m->bank_patterns;
 }
 
 /* Outputs */
 
-static void emit_mon(uint32_t word, int last)
+/* Bit 29 makes the XOR of the word 0 */
+static uint32_t mon_parity(uint32_t word)
+{
+  word &= ~BIT(MON_PARITY);
+  return parity_ok(word) ? word : word | BIT(MON_PARITY);
+}
+
+static void emit_mon(uint32_t word, int last, int chain, int64_t born)
 {
   mon_entry entry;
-  entry.word = word;
+  memset(&entry, 0, sizeof entry);
+  entry.word = mon_parity(word);
   entry.last = last;
-  QUEUE_PUSH(&m.mon, mon_entry, entry);
+  entry.chain = chain;
+  entry.born = born;
+  entry.ready = now;
+  QUEUE_PUSH(&m->mon, mon_entry, entry);
 }
 
 static void emit_track(const track *t, int gen)
@@ -346,7 +515,7 @@ static void emit_track(const track *t, int gen)
   memcpy(entry.word, t->word, sizeof entry.word);
   entry.tag = (int)((t->word[7] >> 2) & 0xFF);
   entry.gen = gen;
-  QUEUE_PUSH(&m.tracks, track_entry, entry);
+  QUEUE_PUSH(&m->tracks, track_entry, entry);
 }
 
 static void emit_end(int tag, int gen, uint32_t flags, const uint32_t counts[8])
@@ -370,7 +539,7 @@ static void emit_end(int tag, int gen, uint32_t flags, const uint32_t counts[8])
   set_bits(entry.word, 159, 16, counts[6]);
   set_bits(entry.word, 175, 16, counts[7]);
   set_bits(entry.word, 255, 1, 1);
-  QUEUE_PUSH(&m.tracks, track_entry, entry);
+  QUEUE_PUSH(&m->tracks, track_entry, entry);
 }
 
 /* Event processing after the ingress */
@@ -404,7 +573,7 @@ static void process_event(const event_state *ev)
   for (l = 0; l < LAYERS; l++) {
     stored_count[l] = 0;
     for (i = 0; i < ev->kept_count[l]; i++) {
-      uint64_t entry = tables.module_entry[l][ev->kept[l][i].module];
+      uint64_t entry = tables->module_entry[l][ev->kept[l][i].module];
       int32_t origin = (int16_t)(entry & 0xFFFF);
       int shift = (int)((entry >> 16) & 0xF);
       uint32_t base = (uint32_t)((entry >> 20) & 0xFFFF);
@@ -432,13 +601,13 @@ static void process_event(const event_state *ev)
   /* fired patterns in ascending address */
   for (address = 0; address < PATTERNS; address++) {
     unsigned bitmap = 0;
-    if (!tables.enabled[address])
+    if (!tables->enabled[address])
       continue;
     for (l = 0; l < LAYERS; l++) {
       if (!(active & BIT(l)))
         continue;
       for (i = 0; i < stored_count[l]; i++)
-        if (layer_matches(tables.pattern[address][l], stored[l][i].ss, dcw[l])) {
+        if (layer_matches(tables->pattern[address][l], stored[l][i].ss, dcw[l])) {
           bitmap |= BIT(l);
           break;
         }
@@ -459,7 +628,7 @@ static void process_event(const event_state *ev)
       if (j == i || (bi & ~bj))
         continue;
       for (l = 0; l < LAYERS && subset; l++)
-        if ((bi & BIT(l)) && tables.copy[roads[i].road][l] != tables.copy[roads[j].road][l])
+        if ((bi & BIT(l)) && tables->copy[roads[i].road][l] != tables->copy[roads[j].road][l])
           subset = 0;
       if (subset && (bi != bj || j < i)) {
         roads[i].dropped = 1;
@@ -470,17 +639,20 @@ static void process_event(const event_state *ev)
       kept_roads++;
   }
 
-  /* monitor stream */
+  /* monitor stream, with an end-event word for every event of a chain */
   if (monitor) {
     for (i = 0; i < road_count; i++) {
-      emit_mon((uint32_t)roads[i].road | ((uint32_t)roads[i].dropped << 12) |
-               ((uint32_t)ev->tag << 13), 0);
+      emit_mon((uint32_t)roads[i].road | ((uint32_t)roads[i].dropped << 12) | ((uint32_t)ev->tag << 13) |
+                   ((ev->chain & CHAIN_ID) << MON_CHIP_LSB) | (bitmap_on ? BIT(MON_BITMAP_FOLLOWS) : 0),
+               0, ev->chain, ev->born);
       if (bitmap_on)
-        emit_mon((1u << 30) | roads[i].bitmap, 0);
+        emit_mon((1u << 30) | roads[i].bitmap | ((uint32_t)ev->tag << 13), 0, ev->chain, ev->born);
     }
-    emit_mon((2u << 30) | (uint32_t)ev->tag | ((uint32_t)road_count << 8) |
-             ((flags & RW_FLAGS) ? BIT(22) : 0), 1);
   }
+  if (monitor || (ev->chain & (CHAIN_UP | CHAIN_DOWN)))
+    emit_mon((2u << 30) | (uint32_t)ev->tag | (saturate(monitor ? (uint32_t)road_count : 0, 13) << 8) |
+                 ((flags & RW_FLAGS) ? BIT(MON_ERROR) : 0),
+             1, ev->chain, ev->born);
 
   /* combinations and fits */
   for (i = 0; i < road_count; i++) {
@@ -503,7 +675,7 @@ static void process_event(const event_state *ev)
       unfit++;
       continue;
     }
-    sector = tables.sector_table[roads[i].road];
+    sector = tables->sector_table[roads[i].road];
 
     /* hit fetch, newest first, with the per-road limits */
     {
@@ -513,7 +685,7 @@ static void process_event(const event_state *ev)
         if (!(bitmap & BIT(l)))
           continue;
         for (k = stored_count[l] - 1; k >= 0; k--)
-          if (layer_matches(tables.copy[roads[i].road][l], stored[l][k].ss, dcw[l])) {
+          if (layer_matches(tables->copy[roads[i].road][l], stored[l][k].ss, dcw[l])) {
             if (n[l] == ROAD_LAYER_HITS) {
               road_flags |= BIT(F_ROAD_HITS);
               break;
@@ -568,7 +740,7 @@ static void process_event(const event_state *ev)
         rest /= n[l];
         x[l] = stored[l][hit_list[l][digit[l]]].coord;
       }
-      tak_fit_ref(tables.constants[sector], x, bitmap, majority, missing, &fit);
+      tak_fit_ref(tables->constants[sector], x, bitmap, majority, missing, &fit);
 
       memset(t, 0, sizeof *t);
       t->bitmap = bitmap;
@@ -636,21 +808,21 @@ static void process_event(const event_state *ev)
 
 static int commit_eligible(int index)
 {
-  return !m.waiting[index].by_tag || m.waiting[index].tag == m.expected_tag;
+  return !m->waiting[index].by_tag || m->waiting[index].tag == m->expected_tag;
 }
 
 static void apply_commit(int index)
 {
   int i;
-  m.active = m.waiting[index].mode;
-  if (index == m.waiting_count - 1) {
-    m.last_commit_taken = 1;
-    m.last_commit_taken_tag = m.expected_tag;
+  m->active = m->waiting[index].mode;
+  if (index == m->waiting_count - 1) {
+    m->last_commit_taken = 1;
+    m->last_commit_taken_tag = m->expected_tag;
   }
-  for (i = index + 1; i < m.waiting_count; i++)
-    m.waiting[i - index - 1] = m.waiting[i];
-  m.waiting_count -= index + 1;
-  m.pending_valid = m.waiting_count > 0;
+  for (i = index + 1; i < m->waiting_count; i++)
+    m->waiting[i - index - 1] = m->waiting[i];
+  m->waiting_count -= index + 1;
+  m->pending_valid = m->waiting_count > 0;
 }
 
 /* Mode set of the event about to start. Returns 0 while the event waits for a decision. */
@@ -658,65 +830,73 @@ static int take_commit(void)
 {
   int i, eligible = 0;
 
-  for (i = 0; i < m.waiting_count; i++)
+  for (i = 0; i < m->waiting_count; i++)
     if (commit_eligible(i))
       eligible = 1;
-  if (!eligible && resolve_external < 2)
+  if (!eligible && chip->resolve_external < 2)
     return 1;
 
   /* Alone, the newest commit applies as soon as the event can start */
-  if (resolve_external == 0) {
-    if (commit_eligible(m.waiting_count - 1))
-      apply_commit(m.waiting_count - 1);
+  if (chip->resolve_external == 0) {
+    if (commit_eligible(m->waiting_count - 1))
+      apply_commit(m->waiting_count - 1);
     return 1;
   }
 
-  if (m.decision == -2) {
-    m.blocked = 1;
-    m.blocked_tag = m.expected_tag;
+  if (m->decision == -2) {
+    m->blocked = 1;
+    m->blocked_tag = m->expected_tag;
     return 0;
   }
-  if (m.decision >= 0)
-    apply_commit(m.decision);
-  m.decision = -2;
-  m.blocked = 0;
+  if (m->decision >= 0)
+    apply_commit(m->decision);
+  m->decision = -2;
+  m->blocked = 0;
   return 1;
 }
 
 static int try_start(void)
 {
-  unsigned active = active_layers(m.active.mode0);
+  unsigned active = active_layers(m->active.mode0);
   int l, tag = -1;
-  event_state *ev = &m.event;
+  int64_t born;
+  event_state *ev = &m->event;
 
   for (l = 0; l < LAYERS; l++)
-    if ((active & BIT(l)) && QUEUE_COUNT(&m.layer[l].fifo) > 0) {
-      layer_state *ls = &m.layer[l];
+    if ((active & BIT(l)) && QUEUE_COUNT(&m->layer[l].fifo) > 0) {
+      layer_state *ls = &m->layer[l];
       tag = ls->fifo.items[ls->fifo.head].tag;
       break;
     }
   if (tag < 0)
     return 0;
-  if (!m.expected_valid) {
-    m.expected_valid = 1;
-    m.expected_tag = tag;
+  if (!m->expected_valid) {
+    m->expected_valid = 1;
+    m->expected_tag = tag;
   }
 
   if (!take_commit())
     return 0;
 
+  born = now;
+  for (l = 0; l < LAYERS; l++)
+    if (QUEUE_COUNT(&m->layer[l].fifo) > 0 && m->layer[l].fifo.items[m->layer[l].fifo.head].cycle < born)
+      born = m->layer[l].fifo.items[m->layer[l].fifo.head].cycle;
+
   memset(ev, 0, sizeof *ev);
   ev->started = 1;
-  ev->tag = m.expected_tag;
-  ev->mode = m.active;
-  ev->active = active_layers(m.active.mode0);
-  if (m.join_drops) {
+  ev->tag = m->expected_tag;
+  ev->mode = m->active;
+  ev->chain = (int)m->active_chain;
+  ev->born = born;
+  ev->active = active_layers(m->active.mode0);
+  if (m->join_drops) {
     ev->flags |= BIT(F_JOIN_DROP);
-    ev->dropped += m.join_drops;
-    m.join_drops = 0;
+    ev->dropped += m->join_drops;
+    m->join_drops = 0;
   }
-  ev->dropped += m.late_drops;
-  m.late_drops = 0;
+  ev->dropped += m->late_drops;
+  m->late_drops = 0;
   return 1;
 }
 
@@ -760,9 +940,9 @@ static void drop_idle_leftovers(void)
 {
   int l;
   for (l = 0; l < LAYERS; l++) {
-    layer_state *ls = &m.layer[l];
+    layer_state *ls = &m->layer[l];
     while (QUEUE_COUNT(&ls->fifo) > 0 &&
-           drop_leftover(ls, &ls->fifo.items[ls->fifo.head], &m.late_drops))
+           drop_leftover(ls, &ls->fifo.items[ls->fifo.head], &m->late_drops))
       ;
   }
 }
@@ -770,8 +950,8 @@ static void drop_idle_leftovers(void)
 static int cut_find(int layer, int tag)
 {
   int i;
-  for (i = 0; i < m.cut_count; i++)
-    if (m.cuts[i].layer == layer && m.cuts[i].tag == tag)
+  for (i = 0; i < m->cut_count; i++)
+    if (m->cuts[i].layer == layer && m->cuts[i].tag == tag)
       return i;
   return -1;
 }
@@ -779,25 +959,25 @@ static int cut_find(int layer, int tag)
 static void cut_remove(int index)
 {
   int i;
-  for (i = index + 1; i < m.cut_count; i++)
-    m.cuts[i - 1] = m.cuts[i];
-  m.cut_count--;
+  for (i = index + 1; i < m->cut_count; i++)
+    m->cuts[i - 1] = m->cuts[i];
+  m->cut_count--;
 }
 
 static void close_layer(int l)
 {
-  event_state *ev = &m.event;
+  event_state *ev = &m->event;
   ev->finished |= BIT(l);
   ev->flags |= BIT(F_TIMEOUT);
-  m.layer[l].late = 1;
-  m.layer[l].late_tag = ev->tag;
-  m.layer[l].quiet_count = 0;
+  m->layer[l].late = 1;
+  m->layer[l].late_tag = ev->tag;
+  m->layer[l].quiet_count = 0;
 }
 
 static void consume_active(int l)
 {
-  event_state *ev = &m.event;
-  layer_state *ls = &m.layer[l];
+  event_state *ev = &m->event;
+  layer_state *ls = &m->layer[l];
   int hit_cap = (int)((ev->mode.mode1 >> 16) & 0x1FF);
 
   if (hit_cap > HITS_PER_LAYER)
@@ -809,7 +989,7 @@ static void consume_active(int l)
 
     if (ev->finished & BIT(l))
       break;
-    if (cut >= 0 && ev->popped[l] >= m.cuts[cut].words) {
+    if (cut >= 0 && ev->popped[l] >= m->cuts[cut].words) {
       cut_remove(cut);
       close_layer(l);
       break;
@@ -860,8 +1040,8 @@ static void consume_active(int l)
 
 static void consume_inactive(int l)
 {
-  event_state *ev = &m.event;
-  layer_state *ls = &m.layer[l];
+  event_state *ev = &m->event;
+  layer_state *ls = &m->layer[l];
 
   while (QUEUE_COUNT(&ls->fifo) > 0) {
     in_word w = ls->fifo.items[ls->fifo.head];
@@ -884,31 +1064,31 @@ static void advance(void)
 {
   for (;;) {
     int l;
-    if (!m.event.started) {
+    if (!m->event.started) {
       drop_idle_leftovers();
       if (!try_start())
         return;
     }
     for (l = 0; l < LAYERS; l++) {
-      if (m.event.active & BIT(l))
+      if (m->event.active & BIT(l))
         consume_active(l);
       else
         consume_inactive(l);
     }
-    if ((m.event.finished & m.event.active) != m.event.active)
+    if ((m->event.finished & m->event.active) != m->event.active)
       return;
     for (l = 0; l < LAYERS; l++)
-      if (!(m.event.active & BIT(l)) && !(m.event.inactive_done & BIT(l))) {
-        layer_state *ls = &m.layer[l];
-        if (ls->quiet_count > 0 && m.event.tag == ((ls->quiet_newest + 1) & 0xFF))
+      if (!(m->event.active & BIT(l)) && !(m->event.inactive_done & BIT(l))) {
+        layer_state *ls = &m->layer[l];
+        if (ls->quiet_count > 0 && m->event.tag == ((ls->quiet_newest + 1) & 0xFF))
           ls->quiet_count = ls->quiet_count < 127 ? ls->quiet_count + 1 : 127;
         else
           ls->quiet_count = 1;
-        ls->quiet_newest = m.event.tag;
+        ls->quiet_newest = m->event.tag;
       }
-    m.event.started = 0;
-    m.expected_tag = (m.expected_tag + 1) & 0xFF;
-    process_event(&m.event);
+    m->event.started = 0;
+    m->expected_tag = (m->expected_tag + 1) & 0xFF;
+    process_event(&m->event);
   }
 }
 
@@ -916,10 +1096,10 @@ static void advance(void)
 static int stop_drained(void)
 {
   int l;
-  if (m.event.started)
+  if (m->event.started)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    if (m.layer[l].push || QUEUE_COUNT(&m.layer[l].fifo) > 0)
+    if (m->layer[l].push || QUEUE_COUNT(&m->layer[l].fifo) > 0)
       return 0;
   return 1;
 }
@@ -930,26 +1110,26 @@ static void stop_run(void)
   int l, reference = -1, best = -1000;
 
   for (l = 0; l < LAYERS; l++)
-    if (m.layer[l].pushed_any && reference < 0)
-      reference = m.expected_valid ? m.expected_tag : m.layer[l].last_tag;
+    if (m->layer[l].pushed_any && reference < 0)
+      reference = m->expected_valid ? m->expected_tag : m->layer[l].last_tag;
   if (reference < 0) {
     for (l = 0; l < LAYERS; l++)
-      m.layer[l].push = 0;
+      m->layer[l].push = 0;
     return;
   }
   for (l = 0; l < LAYERS; l++)
-    if (m.layer[l].pushed_any) {
-      int d = (int)(int8_t)(uint8_t)((m.layer[l].last_tag - reference) & 0xFF);
+    if (m->layer[l].pushed_any) {
+      int d = (int)(int8_t)(uint8_t)((m->layer[l].last_tag - reference) & 0xFF);
       if (d > best)
         best = d;
     }
-  m.stop_tag = (reference + best) & 0xFF;
+  m->stop_tag = (reference + best) & 0xFF;
 
   for (l = 0; l < LAYERS; l++) {
-    layer_state *ls = &m.layer[l];
+    layer_state *ls = &m->layer[l];
     if (!ls->push)
       continue;
-    if (!ls->in_event && ls->pushed_any && ls->last_tag == m.stop_tag)
+    if (!ls->in_event && ls->pushed_any && ls->last_tag == m->stop_tag)
       ls->push = 0;
     else
       ls->stopping = 1;
@@ -960,14 +1140,14 @@ static void stop_run(void)
 
 static void load_entry(void)
 {
-  uint32_t address = m.load_address;
+  uint32_t address = m->load_address;
   int hole = 0, l;
 
-  switch (m.load_target) {
+  switch (m->load_target) {
   case 0:
     hole = pattern_hole(address);
     if (!hole) {
-      uint64_t low = m.load_buffer[0], mid = m.load_buffer[1], high = m.load_buffer[2] & 0xFFFF;
+      uint64_t low = m->load_buffer[0], mid = m->load_buffer[1], high = m->load_buffer[2] & 0xFFFF;
       for (l = 0; l < LAYERS; l++) {
         unsigned lsb = 18 * (unsigned)l;
         uint32_t word = 0;
@@ -977,22 +1157,22 @@ static void load_entry(void)
           uint64_t v = bit < 64 ? low >> bit : bit < 128 ? mid >> (bit - 64) : high >> (bit - 128);
           word |= (uint32_t)(v & 1) << b;
         }
-        tables.pattern[address][l] = word;
-        tables.copy[address][l] = word;
+        tables->pattern[address][l] = word;
+        tables->copy[address][l] = word;
       }
-      tables.enabled[address] = (low | mid | high) != 0;
+      tables->enabled[address] = (low | mid | high) != 0;
     }
     break;
   case 1:
     hole = address >= 2048;
     if (!hole)
-      tables.module_entry[address / MODULES][address % MODULES] =
-          m.load_buffer[0] & ((UINT64_C(1) << 54) - 1);
+      tables->module_entry[address / MODULES][address % MODULES] =
+          m->load_buffer[0] & ((UINT64_C(1) << 54) - 1);
     break;
   case 2:
     hole = address >= PATTERNS;
     if (!hole)
-      tables.sector_table[address] = (uint8_t)(m.load_buffer[0] & 0xFF);
+      tables->sector_table[address] = (uint8_t)(m->load_buffer[0] & 0xFF);
     break;
   default:
     /* Constant sets are written beat by beat as they arrive */
@@ -1000,60 +1180,60 @@ static void load_entry(void)
     break;
   }
   if (hole)
-    m.sticky |= BIT(F_LOAD_HOLE);
-  m.load_address = (m.load_address + 1) & 0xFFFF;
+    m->sticky |= BIT(F_LOAD_HOLE);
+  m->load_address = (m->load_address + 1) & 0xFFFF;
 }
 
 static void take_load_beat(uint64_t data, int last)
 {
   static const int beats_per_entry[4] = {3, 1, 1, 24};
 
-  if (m.load_state == 2) {
+  if (m->load_state == 2) {
     if (last)
-      m.load_state = 0;
+      m->load_state = 0;
     return;
   }
-  if (m.load_state == 0) {
-    m.load_target = (int)(data & 0xFF);
-    m.load_address = (uint32_t)((data >> 16) & 0xFFFF);
-    m.load_remaining = (uint32_t)((data >> 32) & 0xFFFF);
-    m.load_beat = 0;
-    if (m.load_target > 3) {
-      m.sticky |= BIT(F_LOAD_FORMAT);
-      m.load_state = last ? 0 : 2;
-    } else if (m.load_remaining == 0) {
+  if (m->load_state == 0) {
+    m->load_target = (int)(data & 0xFF);
+    m->load_address = (uint32_t)((data >> 16) & 0xFFFF);
+    m->load_remaining = (uint32_t)((data >> 32) & 0xFFFF);
+    m->load_beat = 0;
+    if (m->load_target > 3) {
+      m->sticky |= BIT(F_LOAD_FORMAT);
+      m->load_state = last ? 0 : 2;
+    } else if (m->load_remaining == 0) {
       if (!last) {
-        m.sticky |= BIT(F_LOAD_FORMAT);
-        m.load_state = 2;
+        m->sticky |= BIT(F_LOAD_FORMAT);
+        m->load_state = 2;
       }
     } else if (last) {
-      m.sticky |= BIT(F_LOAD_FORMAT);
+      m->sticky |= BIT(F_LOAD_FORMAT);
     } else {
-      m.load_state = 1;
+      m->load_state = 1;
     }
     return;
   }
 
-  if (m.load_target == 3 && m.load_address < SECTORS)
-    tables.constants[m.load_address][m.load_beat] = data;
-  m.load_buffer[m.load_beat++] = data;
-  if (m.load_beat == beats_per_entry[m.load_target]) {
+  if (m->load_target == 3 && m->load_address < SECTORS)
+    tables->constants[m->load_address][m->load_beat] = data;
+  m->load_buffer[m->load_beat++] = data;
+  if (m->load_beat == beats_per_entry[m->load_target]) {
     load_entry();
-    m.load_beat = 0;
-    m.load_remaining--;
-    if (m.load_remaining == 0) {
+    m->load_beat = 0;
+    m->load_remaining--;
+    if (m->load_remaining == 0) {
       if (last) {
-        m.load_state = 0;
+        m->load_state = 0;
       } else {
-        m.sticky |= BIT(F_LOAD_FORMAT);
-        m.load_state = 2;
+        m->sticky |= BIT(F_LOAD_FORMAT);
+        m->load_state = 2;
       }
       return;
     }
   }
   if (last) {
-    m.sticky |= BIT(F_LOAD_FORMAT);
-    m.load_state = 0;
+    m->sticky |= BIT(F_LOAD_FORMAT);
+    m->load_state = 0;
   }
 }
 
@@ -1063,14 +1243,14 @@ static char selftest_message[400];
 
 static int built_patterns(void)
 {
-  return m.num_banks * m.bank_patterns;
+  return m->num_banks * m->bank_patterns;
 }
 
 static int copy_zero(int address)
 {
   int l;
   for (l = 0; l < LAYERS; l++)
-    if (tables.copy[address][l] & 0x3FFFFu)
+    if (tables->copy[address][l] & 0x3FFFFu)
       return 0;
   return 1;
 }
@@ -1080,7 +1260,7 @@ static int bank_equals_copy(int b, int a)
 {
   int l;
   for (l = 0; l < LAYERS; l++)
-    if ((tables.pattern[b][l] & 0xFFFFu) != (tables.copy[a][l] & 0xFFFFu))
+    if ((tables->pattern[b][l] & 0xFFFFu) != (tables->copy[a][l] & 0xFFFFu))
       return 0;
   return 1;
 }
@@ -1091,7 +1271,7 @@ static int copy_duplicate(int b, int a)
   if (copy_zero(b))
     return 0;
   for (l = 0; l < LAYERS; l++)
-    if ((tables.copy[b][l] & 0xFFFFu) != (tables.copy[a][l] & 0xFFFFu))
+    if ((tables->copy[b][l] & 0xFFFFu) != (tables->copy[a][l] & 0xFFFFu))
       return 0;
   return 1;
 }
@@ -1102,7 +1282,7 @@ static void selftest_push(int a, int b, int kind)
   record.a = a;
   record.b = b;
   record.kind = kind;
-  QUEUE_PUSH(&m.st.records, selftest_record, record);
+  QUEUE_PUSH(&m->st.records, selftest_record, record);
 }
 
 /* Records of the whole range, check after check. Within a check they go in ascending order of
@@ -1113,23 +1293,23 @@ static void selftest_compute(void)
   uint32_t a;
   int b;
 
-  m.st.records.head = m.st.records.tail = 0;
-  m.st.checks = 0;
-  m.st.skips = 0;
-  m.st.fired_others = 0;
-  for (a = m.st.run_first; a < m.st.run_first + m.st.run_count; a++) {
+  m->st.records.head = m->st.records.tail = 0;
+  m->st.checks = 0;
+  m->st.skips = 0;
+  m->st.fired_others = 0;
+  for (a = m->st.run_first; a < m->st.run_first + m->st.run_count; a++) {
     if (copy_zero((int)a)) {
-      m.st.skips++;
+      m->st.skips++;
       continue;
     }
-    m.st.checks++;
+    m->st.checks++;
     for (b = 0; b < n; b++) {
-      int fires = tables.enabled[b] && bank_equals_copy(b, (int)a);
+      int fires = tables->enabled[b] && bank_equals_copy(b, (int)a);
       if (b == (int)a) {
         if (!fires)
           selftest_push((int)a, 0, 1);
       } else if (fires) {
-        m.st.fired_others++;
+        m->st.fired_others++;
         if (!copy_duplicate(b, (int)a))
           selftest_push((int)a, b, 2);
       }
@@ -1146,7 +1326,7 @@ static uint32_t selftest_word(const selftest_record *r)
 static size_t selftest_before(uint32_t address)
 {
   size_t count = 0;
-  while (count < QUEUE_COUNT(&m.st.records) && (uint32_t)m.st.records.items[count].a < address)
+  while (count < QUEUE_COUNT(&m->st.records) && (uint32_t)m->st.records.items[count].a < address)
     count++;
   return count;
 }
@@ -1160,10 +1340,10 @@ static uint32_t selftest_saturate(size_t count)
 static int model_idle(void)
 {
   int l;
-  if (m.event.started || m.load_state != 0)
+  if (m->event.started || m->load_state != 0)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    if (QUEUE_COUNT(&m.layer[l].fifo) > 0)
+    if (QUEUE_COUNT(&m->layer[l].fifo) > 0)
       return 0;
   return 1;
 }
@@ -1174,48 +1354,48 @@ static void selftest_write(uint32_t data)
   int accepted;
 
   if (!(data & BIT(31))) {
-    m.st.first = first;
-    m.st.count = count;
+    m->st.first = first;
+    m->st.count = count;
     return;
   }
-  accepted = !m.run && model_idle() && !m.st.busy && !m.st.hold && count >= 1 &&
+  accepted = !m->run && model_idle() && !m->st.busy && !m->st.hold && count >= 1 &&
              first + count <= (uint32_t)built_patterns();
-  m.st.done = 0;
-  m.st.pass = 0;
-  m.st.aborted = 0;
+  m->st.done = 0;
+  m->st.pass = 0;
+  m->st.aborted = 0;
   if (!accepted) {
-    m.st.refused = 1;
-    m.st.refused_busy |= m.st.busy;
+    m->st.refused = 1;
+    m->st.refused_busy |= m->st.busy;
     return;
   }
-  m.st.refused = 0;
-  m.st.refused_busy = 0;
-  m.st.busy = 1;
-  m.st.lost = 0;
-  m.st.errors = 0;
-  m.st.first = first;
-  m.st.count = count;
-  m.st.current = first;
-  m.st.started = 1;
-  m.st.run_first = first;
-  m.st.run_count = count;
-  m.st.abort_requested = 0;
-  m.st.ended_total = 0;
-  m.st.next_read = 0;
-  m.st.reads_running = 0;
-  m.st.drained = 0;
+  m->st.refused = 0;
+  m->st.refused_busy = 0;
+  m->st.busy = 1;
+  m->st.lost = 0;
+  m->st.errors = 0;
+  m->st.first = first;
+  m->st.count = count;
+  m->st.current = first;
+  m->st.started = 1;
+  m->st.run_first = first;
+  m->st.run_count = count;
+  m->st.abort_requested = 0;
+  m->st.ended_total = 0;
+  m->st.next_read = 0;
+  m->st.reads_running = 0;
+  m->st.drained = 0;
   selftest_compute();
 }
 
 static void selftest_abort(void)
 {
-  if (m.st.busy)
-    m.st.abort_requested = 1;
+  if (m->st.busy)
+    m->st.abort_requested = 1;
 }
 
 static void hold_selftest(int hold)
 {
-  m.st.hold = hold != 0;
+  m->st.hold = hold != 0;
 }
 
 /* A reason for rejecting a value, appended to the message. The expected value is shown only where
@@ -1246,9 +1426,9 @@ static int end_selftest(uint32_t status, uint32_t errors)
   size_t kept;
 
   selftest_message[0] = 0;
-  if (!m.st.busy)
+  if (!m->st.busy)
     return selftest_note("no self-test was started in the model");
-  end = m.st.run_first + m.st.run_count;
+  end = m->st.run_first + m->st.run_count;
   if (busy)
     ok = selftest_note("busy still set");
   if (status & 0xFFC0E000u)
@@ -1256,45 +1436,45 @@ static int end_selftest(uint32_t status, uint32_t errors)
 
   /* A start refused while busy may take effect after the end and clear done, pass and aborted.
      The current address then tells the two ends apart, since an abort leaves it below F + K. */
-  cleared = m.st.refused_busy && refused && !done && !aborted && !pass;
+  cleared = m->st.refused_busy && refused && !done && !aborted && !pass;
   if (cleared) {
     done = current == end;
     aborted = !done;
   } else if (done == aborted)
     ok = selftest_note("not exactly one of done and aborted set");
-  if (aborted && !m.st.abort_requested)
+  if (aborted && !m->st.abort_requested)
     ok = selftest_note("aborted with no flush or run write");
   if (done && current != end)
     ok = selftest_fail("current address after done", current, end);
-  if (aborted && (current < m.st.run_first || current >= end))
+  if (aborted && (current < m->st.run_first || current >= end))
     ok = selftest_note("current address after an abort outside the range");
-  if (current < m.st.run_first || current > end)
-    current = done ? end : m.st.run_first;
+  if (current < m->st.run_first || current > end)
+    current = done ? end : m->st.run_first;
   kept = selftest_before(done ? end : current);
   if (errors != selftest_saturate(kept))
     ok = selftest_fail("error count", errors, selftest_saturate(kept));
   if (!cleared && pass != (done && kept == 0))
     ok = selftest_fail("pass", (uint32_t)pass, (uint32_t)(done && kept == 0));
-  if (refused != m.st.refused)
-    ok = selftest_fail("refused", (uint32_t)refused, (uint32_t)m.st.refused);
-  if (m.st.next_read > kept)
+  if (refused != m->st.refused)
+    ok = selftest_fail("refused", (uint32_t)refused, (uint32_t)m->st.refused);
+  if (m->st.next_read > kept)
     ok = selftest_fail("records read while busy, beyond the records below the current address",
-                       (uint32_t)m.st.next_read, (uint32_t)kept);
-  if (m.st.reads_running == 0 || kept <= SELFTEST_FIFO) {
+                       (uint32_t)m->st.next_read, (uint32_t)kept);
+  if (m->st.reads_running == 0 || kept <= SELFTEST_FIFO) {
     if (lost != (kept > SELFTEST_FIFO))
       ok = selftest_fail("lost", (uint32_t)lost, (uint32_t)(kept > SELFTEST_FIFO));
   }
 
-  m.st.busy = 0;
-  m.st.done = done && !cleared;
-  m.st.aborted = !done && !cleared;
-  m.st.pass = done && kept == 0 && !cleared;
-  m.st.current = done ? end : current;
-  m.st.errors = selftest_saturate(kept);
-  m.st.lost = lost;
-  m.st.ended_total = kept;
+  m->st.busy = 0;
+  m->st.done = done && !cleared;
+  m->st.aborted = !done && !cleared;
+  m->st.pass = done && kept == 0 && !cleared;
+  m->st.current = done ? end : current;
+  m->st.errors = selftest_saturate(kept);
+  m->st.lost = lost;
+  m->st.ended_total = kept;
   if (kept > 0)
-    m.sticky |= BIT(F_SELFTEST_ERR);
+    m->sticky |= BIT(F_SELFTEST_ERR);
   return ok;
 }
 
@@ -1309,33 +1489,33 @@ static int read_record(uint32_t value)
   selftest_message[0] = 0;
   if (valid && (value & 0x7C000000u))
     return selftest_note("reserved bits set");
-  if (!m.st.started || m.st.drained) {
+  if (!m->st.started || m->st.drained) {
     if (value != 0)
-      return selftest_note(m.st.started ? "a record after the FIFO read empty" : "a record with no run");
+      return selftest_note(m->st.started ? "a record after the FIFO read empty" : "a record with no run");
     return 1;
   }
   if (!valid) {
-    size_t least = m.st.ended_total < SELFTEST_FIFO ? m.st.ended_total : SELFTEST_FIFO;
+    size_t least = m->st.ended_total < SELFTEST_FIFO ? m->st.ended_total : SELFTEST_FIFO;
     int ok = 1;
     if (value != 0)
       return selftest_note("bit 31 clear but the word is not 0");
-    if (m.st.busy)
+    if (m->st.busy)
       return 1;
-    m.st.drained = 1;
-    if (m.st.next_read < least)
-      ok = selftest_fail("records kept", (uint32_t)m.st.next_read, (uint32_t)least);
-    if (m.st.lost != (m.st.next_read < m.st.ended_total))
-      ok = selftest_fail("lost against the records kept", (uint32_t)m.st.lost,
-                         (uint32_t)(m.st.next_read < m.st.ended_total));
+    m->st.drained = 1;
+    if (m->st.next_read < least)
+      ok = selftest_fail("records kept", (uint32_t)m->st.next_read, (uint32_t)least);
+    if (m->st.lost != (m->st.next_read < m->st.ended_total))
+      ok = selftest_fail("lost against the records kept", (uint32_t)m->st.lost,
+                         (uint32_t)(m->st.next_read < m->st.ended_total));
     return ok;
   }
-  if (m.st.next_read >= QUEUE_COUNT(&m.st.records))
+  if (m->st.next_read >= QUEUE_COUNT(&m->st.records))
     return selftest_note("a record beyond every record of the range");
-  expected = selftest_word(&m.st.records.items[m.st.next_read]);
-  if (!m.st.busy) {
-    if (m.st.next_read >= m.st.ended_total)
+  expected = selftest_word(&m->st.records.items[m->st.next_read]);
+  if (!m->st.busy) {
+    if (m->st.next_read >= m->st.ended_total)
       return selftest_note("a record of an address at or above the current address");
-    if (m.st.next_read >= m.st.reads_running + SELFTEST_FIFO)
+    if (m->st.next_read >= m->st.reads_running + SELFTEST_FIFO)
       return selftest_note("more records kept than reads while busy and the FIFO allow");
   }
   if (value != expected) {
@@ -1343,10 +1523,1222 @@ static int read_record(uint32_t value)
     snprintf(line, sizeof line, "record %08x, expected %08x", (unsigned)value, (unsigned)expected);
     return selftest_note(line);
   }
-  m.st.next_read++;
-  if (m.st.busy)
-    m.st.reads_running++;
+  m->st.next_read++;
+  if (m->st.busy)
+    m->st.reads_running++;
   return 1;
+}
+
+static void pop_mon(uint32_t *word, int *last);
+
+/* Road chaining: the merge judge
+
+   The block merges its local monitor words with the words accepted on s_chain, and how far each
+   source has come depends on timing that the model does not see. So the model keeps every way the
+   merge can have gone (an outcome, merge_state) that agrees with the m_mon words and the cycles
+   reported so far, and a word on m_mon keeps the outcomes that allow it. Timing enters through
+   bounds in cycles:
+
+   * an s_chain word reaches m_mon at the earliest in the cycle after it was accepted,
+   * the m_mon output holds at most OUT_DEPTH words, so a word left the merge no earlier than the
+     m_mon word OUT_DEPTH places before it was accepted,
+   * the local end-event word of event t reaches the merge no earlier than L, the later of the
+     cycle the model produced t and the cycle its last local word (or, without one, the previous
+     merged end-event word) left the merge by that bound,
+   * and no later than U, the last local word of t on m_mon plus END_HOP, which is known only when
+     t has local words.
+
+   A CHAIN_TIMEOUT close of t at cycle f needs a nonzero timeout T in f, no s_chain word accepted
+   from f - T + 1 to f, f at or after L + T - 1 and at or before the merged end-event word, and
+   every upstream item accepted before f taken. A lost close at cycle p needs the lost mark, p from
+   L to U and no item of t (with local words, nor an item ahead of t) accepted before p. A close by
+   an upstream item is refused when a timeout or a lost close must have come first, that is when
+   the gap before the item, counted from U, exceeds T by more than MUST_SLACK, or the item that
+   cleared the lost mark came more than MUST_SLACK after U. */
+
+#define UP_LATENCY 1
+#define IDLE_SLACK 2
+#define END_HOP 4
+#define MUST_SLACK 8
+#define STATUS_SLACK 2
+
+enum { UP_QUEUED, UP_IDLE, UP_EITHER, UP_DROP };
+enum { ITEM_PACKET, ITEM_END, ITEM_FORM };
+
+typedef struct {
+  int kind;
+  int words;
+  int tag;
+  int good;
+  uint32_t first, second;
+  int64_t first_cycle, done_cycle;
+} up_item;
+
+static char chain_message[400];
+
+static int mon_kind(uint32_t word)
+{
+  return (int)((word >> 30) & 3);
+}
+
+static int mon_tag(uint32_t word)
+{
+  return mon_kind(word) == 2 ? (int)(word & 0xFF) : (int)((word >> 13) & 0xFF);
+}
+
+static int word_good(uint32_t word)
+{
+  return parity_ok(word) && mon_kind(word) != 3;
+}
+
+static int64_t later_of(int64_t a, int64_t b)
+{
+  return a > b ? a : b;
+}
+
+static int64_t earlier_of(int64_t a, int64_t b)
+{
+  return a < b ? a : b;
+}
+
+static void chain_note(const char *format, uint32_t a, uint32_t b)
+{
+  if (!chain_message[0])
+    snprintf(chain_message, sizeof chain_message, format, (unsigned)a, (unsigned)b);
+}
+
+/* Register history */
+
+static void history_add(history_entry *list, int *count, int64_t cycle, uint32_t value)
+{
+  if (*count == HISTORY) {
+    memmove(list, list + 1, (HISTORY - 1) * sizeof list[0]);
+    (*count)--;
+  }
+  list[*count].cycle = cycle;
+  list[*count].value = value;
+  (*count)++;
+}
+
+/* Value in force in a cycle: a change takes effect in the cycle after it is written */
+static uint32_t history_at(const history_entry *list, int count, int64_t cycle, uint32_t before)
+{
+  int i;
+  uint32_t value = before;
+  for (i = 0; i < count && list[i].cycle < cycle; i++)
+    value = list[i].value;
+  return value;
+}
+
+static uint32_t busy_up_now(void)
+{
+  return m->run && (m->active_chain & CHAIN_UP);
+}
+
+static void note_busy_up(void)
+{
+  uint32_t value = busy_up_now();
+  if (m->busy_up_count == 0 || m->busy_up[m->busy_up_count - 1].value != value)
+    history_add(m->busy_up, &m->busy_up_count, now, value);
+}
+
+/* Local and upstream words by their index since the port reset */
+
+static const mon_entry *local_word(size_t index)
+{
+  size_t offset;
+  if (index < m->mon_popped)
+    return NULL;
+  offset = index - m->mon_popped;
+  if (offset >= QUEUE_COUNT(&m->mon))
+    return NULL;
+  return &m->mon.items[m->mon.head + offset];
+}
+
+static size_t local_total(void)
+{
+  return m->mon_popped + QUEUE_COUNT(&m->mon);
+}
+
+static const up_word *up_at(size_t index)
+{
+  size_t offset;
+  if (index < m->up_popped)
+    return NULL;
+  offset = index - m->up_popped;
+  if (offset >= QUEUE_COUNT(&m->upstream))
+    return NULL;
+  return &m->upstream.items[m->upstream.head + offset];
+}
+
+static size_t up_total(void)
+{
+  return m->up_popped + QUEUE_COUNT(&m->upstream);
+}
+
+/* An event in the datapath before the merge, or run with the upstream enable set */
+static int events_waiting(void)
+{
+  int l;
+  if (m->event.started)
+    return 1;
+  for (l = 0; l < LAYERS; l++)
+    if (QUEUE_COUNT(&m->layer[l].fifo) > 0)
+      return 1;
+  return 0;
+}
+
+static int datapath_busy(void)
+{
+  if (busy_up_now())
+    return 2;
+  if (!events_waiting())
+    return 0;
+  if (m->event.started)
+    return (m->event.chain & CHAIN_UP) ? 2 : 1;
+  return (m->active_chain & CHAIN_UP) ? 2 : 1;
+}
+
+/* Outcomes */
+
+static void reset_frame(merge_state *h)
+{
+  h->frame_tag = -1;
+  h->dropping = 0;
+  h->drop_flag = 0;
+  h->frame_form = 0;
+}
+
+static void start_outcomes(void)
+{
+  merge_state *h;
+  int i;
+  m->outcomes.count = 0;
+  if (m->outcomes.size == 0) {
+    m->outcomes.size = 8;
+    m->outcomes.items = (merge_state *)malloc((size_t)m->outcomes.size * sizeof(merge_state));
+  }
+  h = &m->outcomes.items[0];
+  memset(h, 0, sizeof *h);
+  reset_frame(h);
+  h->last_accept = NEVER;
+  h->limit = NEVER;
+  h->run_set_seen = NEVER;
+  h->last_end = NEVER;
+  for (i = 0; i <= OUT_DEPTH; i++)
+    h->recent[i] = NEVER;
+  h->local_next = m->mon_popped;
+  h->up_next = h->up_queued = m->up_popped;
+  m->outcomes.count = 1;
+}
+
+static void add_outcome(merge_set *set, const merge_state *h)
+{
+  int i;
+  for (i = 0; i < set->count; i++)
+    if (memcmp(&set->items[i], h, sizeof *h) == 0)
+      return;
+  if (set->count == HYPOTHESES) {
+    chain_note("more than %u outcomes of the merge, the rest are dropped", HYPOTHESES, 0);
+    return;
+  }
+  if (set->count == set->size) {
+    set->size = set->size ? 2 * set->size : 8;
+    set->items = (merge_state *)realloc(set->items, (size_t)set->size * sizeof(merge_state));
+  }
+  set->items[set->count++] = *h;
+}
+
+/* Run sets restart joining */
+static void apply_run_sets(merge_state *h, int64_t cycle)
+{
+  int i;
+  for (i = 0; i < m->run_set_count; i++)
+    if (m->run_sets[i].cycle > h->run_set_seen && m->run_sets[i].cycle <= cycle) {
+      h->joined = 0;
+      h->run_set_seen = m->run_sets[i].cycle;
+    }
+}
+
+/* Idle side: an s_chain word dropped at once while the upstream side is idle. EITHER is a word that
+   is dropped whatever the timing, either at once or later from the queue. */
+static int classify(const merge_state *h, const up_word *w)
+{
+  int idle;
+  if (h->open) {
+    idle = (h->chain & CHAIN_UP) ? 0 : 1;
+  } else if (h->local_next < w->local_total) {
+    const mon_entry *next = local_word(h->local_next);
+    idle = next && (next->chain & CHAIN_UP) ? 0 : 2;
+  } else if (w->busy == 2) {
+    idle = 0;
+  } else if (w->busy == 1) {
+    idle = 2;
+  } else if (!h->last_end_up || w->cycle > h->last_end + IDLE_SLACK) {
+    idle = 1;
+  } else {
+    idle = 2;
+  }
+  if (idle == 1)
+    return UP_IDLE;
+  if (idle == 2)
+    return UP_EITHER;
+  return w->flush_drop ? UP_DROP : UP_QUEUED;
+}
+
+static void empty_queue(merge_state *h)
+{
+  h->dropped += (uint32_t)(h->up_queued - h->up_next);
+  h->up_next = h->up_queued;
+  reset_frame(h);
+}
+
+static void classify_words(merge_state *h, int64_t limit)
+{
+  size_t end = up_total();
+  if (h->flushing)
+    end = h->flush_up_total;
+  while (h->up_queued < end) {
+    const up_word *w = up_at(h->up_queued);
+    int kind;
+    if (w->cycle >= limit)
+      break;
+    kind = classify(h, w);
+    h->last_accept = w->cycle;
+    if (kind == UP_QUEUED) {
+      h->up_queued++;
+      continue;
+    }
+    empty_queue(h);
+    h->up_queued++;
+    h->up_next = h->up_queued;
+    if (kind == UP_IDLE)
+      h->idle_drops++;
+    else if (kind == UP_EITHER)
+      h->either_drops++;
+    else
+      h->dropped++;
+  }
+}
+
+/* The next item of the queue, or 0 while it is not complete */
+static int peek_item(const merge_state *h, up_item *item)
+{
+  const up_word *first, *second;
+  memset(item, 0, sizeof *item);
+  if (h->up_next >= h->up_queued)
+    return 0;
+  first = up_at(h->up_next);
+  item->first = first->word;
+  item->first_cycle = item->done_cycle = first->cycle;
+  item->words = 1;
+  item->tag = mon_tag(first->word);
+  item->kind = ITEM_FORM;
+  if (first->last) {
+    item->kind = ITEM_END;
+    item->good = word_good(first->word) && mon_kind(first->word) == 2;
+    return 1;
+  }
+  if (!word_good(first->word) || mon_kind(first->word) != 0)
+    return 1;
+  if (!(first->word & BIT(MON_BITMAP_FOLLOWS))) {
+    item->kind = ITEM_PACKET;
+    return 1;
+  }
+  if (h->up_next + 1 >= h->up_queued)
+    return 0;
+  second = up_at(h->up_next + 1);
+  if (second->last)
+    return 1;
+  item->words = 2;
+  item->second = second->word;
+  item->done_cycle = second->cycle;
+  if (word_good(second->word) && mon_kind(second->word) == 1 && mon_tag(second->word) == item->tag)
+    item->kind = ITEM_PACKET;
+  return 1;
+}
+
+static void consume(merge_state *h, const up_item *item)
+{
+  h->up_next += (size_t)item->words;
+  h->taken_cycle = item->done_cycle;
+}
+
+static void clear_lost(merge_state *h, int64_t cycle)
+{
+  if (h->lost) {
+    h->lost = 0;
+    h->lost_cleared = cycle;
+  }
+}
+
+static void end_upstream(merge_state *h, const up_item *item)
+{
+  const up_word *before = up_at(h->up_next - 1);
+  h->up_done = 1;
+  h->end_first = item->first_cycle;
+  h->end_previous = h->up_next > 0 && before ? before->cycle : NEVER;
+}
+
+/* Form faults of a frame whose tag was not known yet go to the event that merges or drops it */
+static void settle_frame_form(merge_state *h)
+{
+  if (h->frame_form)
+    h->faults |= BIT(CF_FORM);
+  h->frame_form = 0;
+}
+
+/* One item for the event at the merge. Returns 1 when the merge took it and goes on, 0 when it
+   stops: a packet of t waits to be sent, or the upstream side of t has ended. */
+static int take_item(merge_state *h, const up_item *item)
+{
+  int t = h->tag;
+  int d;
+
+  apply_run_sets(h, item->done_cycle);
+
+  if (item->kind == ITEM_FORM) {
+    h->dropped += (uint32_t)item->words;
+    if (h->dropping || h->frame_tag == t)
+      h->faults |= BIT(CF_FORM);
+    else
+      h->frame_form = 1;
+    consume(h, item);
+    return 1;
+  }
+
+  /* a packet of another tag cuts the open frame, and an end word always ends it */
+  if (item->kind == ITEM_PACKET && h->frame_tag >= 0 && item->tag != h->frame_tag) {
+    if (h->dropping) {
+      reset_frame(h);
+    } else {
+      if (h->joined)
+        h->faults |= BIT(CF_TAG);
+      h->frame_tag = -1;
+      end_upstream(h, item);
+      return 0;
+    }
+  }
+
+  if (item->kind == ITEM_END) {
+    if (h->dropping) {
+      h->dropped++;
+      if (!item->good)
+        h->faults |= BIT(CF_FORM);
+      consume(h, item);
+      reset_frame(h);
+      return 1;
+    }
+    if (h->frame_tag == t || !item->good) {
+      /* the end of the frame of t, or a tagless bad end word of a frame without packets */
+      settle_frame_form(h);
+      if (!item->good) {
+        h->faults |= BIT(CF_FORM);
+        h->dropped++;
+      } else if (item->tag != t) {
+        h->faults |= BIT(CF_TAG);
+      } else {
+        uint32_t count = (item->first >> 8) & MON_ROADS_MAX;
+        h->up_end_valid = 1;
+        h->up_end = item->first;
+        if (count != MON_ROADS_MAX && count != h->up_roads)
+          h->faults |= BIT(CF_COUNT);
+      }
+      end_upstream(h, item);
+      consume(h, item);
+      reset_frame(h);
+      return 0;
+    }
+  }
+
+  if (h->frame_tag < 0) {
+    d = (item->tag - t) & 0xFF;
+    if (d == 0) {
+      h->joined = 1;
+      clear_lost(h, item->done_cycle);
+      settle_frame_form(h);
+      if (item->kind == ITEM_END) {
+        h->up_end_valid = 1;
+        h->up_end = item->first;
+        if (((item->first >> 8) & MON_ROADS_MAX) != MON_ROADS_MAX &&
+            ((item->first >> 8) & MON_ROADS_MAX) != h->up_roads)
+          h->faults |= BIT(CF_COUNT);
+        end_upstream(h, item);
+        consume(h, item);
+        reset_frame(h);
+        return 0;
+      }
+      h->frame_tag = t;
+      return 0;
+    }
+    if (d < 128) {
+      /* ahead, so t is missing and the item waits for its own event */
+      if (h->lost)
+        h->faults |= BIT(CF_LOST);
+      else if (h->joined)
+        h->faults |= BIT(CF_TAG);
+      clear_lost(h, item->done_cycle);
+      end_upstream(h, item);
+      return 0;
+    }
+    h->frame_tag = item->tag;
+    h->dropping = 1;
+    h->drop_flag = 1;
+    settle_frame_form(h);
+    if (item->kind == ITEM_END)
+      h->frame_tag = -1;
+  }
+
+  if (h->dropping || item->kind == ITEM_END) {
+    if (h->drop_flag && h->joined && !h->lost)
+      h->faults |= BIT(CF_TAG);
+    h->drop_flag = 0;
+    h->dropped += (uint32_t)item->words;
+    consume(h, item);
+    if (item->kind == ITEM_END)
+      reset_frame(h);
+    return 1;
+  }
+  return 0;
+}
+
+/* The merge takes upstream items completed before the limit, until a packet of t waits or the
+   upstream side of t has ended */
+static void merge_upstream(merge_state *h, int64_t limit)
+{
+  up_item item;
+  classify_words(h, limit);
+  if (limit > h->limit)
+    h->limit = limit;
+  if (!h->open || !(h->chain & CHAIN_UP))
+    return;
+  while (!h->up_done && peek_item(h, &item) && item.done_cycle < limit)
+    if (!take_item(h, &item))
+      break;
+}
+
+/* A packet of the frame of t, complete before the limit, that the merge can send */
+static int packet_ready(const merge_state *h, int64_t limit, up_item *item)
+{
+  if (!h->open || !(h->chain & CHAIN_UP) || h->up_done || h->dropping || h->frame_tag != h->tag)
+    return 0;
+  return peek_item(h, item) && item->kind == ITEM_PACKET && item->tag == h->tag && item->done_cycle < limit;
+}
+
+/* The newest cycle between the previous merged end-event word and the first input word of this
+   event in which the upstream side was idle, or NEVER. The queue was emptied then. */
+static int64_t idle_between(const merge_state *h, const mon_entry *e)
+{
+  int64_t from = h->last_end + IDLE_SLACK + 1, to = e->born - 1, newest = NEVER;
+  int i;
+  for (i = -1; i < m->busy_up_count; i++) {
+    int64_t start = i < 0 ? NEVER : m->busy_up[i].cycle + 1;
+    int64_t stop = i + 1 < m->busy_up_count ? m->busy_up[i + 1].cycle : LATER;
+    uint32_t value = i < 0 ? 0 : m->busy_up[i].value;
+    if (!value && later_of(start, from) <= earlier_of(stop, to))
+      newest = earlier_of(stop, to);
+  }
+  return newest;
+}
+
+/* Queued words accepted up to a cycle are dropped */
+static void drop_queued_until(merge_state *h, int64_t cycle)
+{
+  size_t first = h->up_next;
+  while (h->up_next < h->up_queued && up_at(h->up_next)->cycle <= cycle)
+    h->up_next++;
+  if (h->up_next != first) {
+    h->dropped += (uint32_t)(h->up_next - first);
+    reset_frame(h);
+  }
+}
+
+static int open_event(merge_state *h, const mon_entry *e, int64_t cycle)
+{
+  if (!e)
+    return 0;
+  if (!h->flushing)
+    drop_queued_until(h, idle_between(h, e));
+  h->open = 1;
+  h->tag = mon_tag(e->word);
+  h->chain = e->chain;
+  h->born = e->born;
+  h->ready = e->ready;
+  h->up_done = !(e->chain & CHAIN_UP);
+  h->up_end_valid = 0;
+  h->up_end = 0;
+  h->faults = 0;
+  h->local_roads = 0;
+  h->up_roads = 0;
+  h->packet = 0;
+  h->local_packets = 0;
+  h->last_local_cycle = NEVER;
+  h->local_floor = h->recent[OUT_DEPTH];
+  h->last_up_cycle = NEVER;
+  h->end_first = NEVER;
+  h->end_previous = NEVER;
+  h->taken_cycle = NEVER;
+  h->lost_cleared = NEVER;
+  h->lost_at_open = h->lost;
+  apply_run_sets(h, cycle);
+  if (!(e->chain & CHAIN_UP)) {
+    empty_queue(h);
+  } else if (h->frame_tag >= 0 && h->frame_tag != h->tag) {
+    h->dropping = 1;
+    h->drop_flag = 1;
+  } else if (h->dropping) {
+    h->drop_flag = 1;
+  }
+  return 1;
+}
+
+/* Timeout in force in a cycle */
+static uint32_t timeout_at(int64_t cycle)
+{
+  return history_at(m->timeouts, m->timeout_count, cycle, CHAIN_TIMEOUT_RESET);
+}
+
+/* A CHAIN_TIMEOUT close at some cycle up to last, with the newest s_chain word accepted at
+   quiet_from and the local end-event word at the merge from local_end on */
+static int timeout_fits(int64_t quiet_from, int64_t local_end, int64_t last)
+{
+  int i;
+  for (i = -1; i < m->timeout_count; i++) {
+    int64_t from = i < 0 ? NEVER : m->timeouts[i].cycle + 1;
+    int64_t to = i + 1 < m->timeout_count ? m->timeouts[i + 1].cycle : LATER;
+    uint32_t value = i < 0 ? CHAIN_TIMEOUT_RESET : m->timeouts[i].value;
+    int64_t first, final;
+    if (value == 0)
+      continue;
+    first = later_of(later_of(quiet_from + (int64_t)value, local_end + (int64_t)value - 1), from);
+    final = earlier_of(last, to);
+    if (first <= final)
+      return 1;
+  }
+  return 0;
+}
+
+/* Cycle of the first s_chain word after the outcome's queue that starts an item of t, or with
+   local packets an item ahead of t */
+static int64_t next_item_of(const merge_state *h, int ahead_too)
+{
+  size_t index;
+  for (index = h->up_next; index < up_total(); index++) {
+    const up_word *w = up_at(index);
+    int d;
+    if (!word_good(w->word) || mon_kind(w->word) == 1 || (mon_kind(w->word) == 2 && !w->last))
+      continue;
+    d = (mon_tag(w->word) - h->tag) & 0xFF;
+    if (d == 0 || (ahead_too && d < 128)) {
+      const up_word *next = up_at(index + 1);
+      if (!w->last && (w->word & BIT(MON_BITMAP_FOLLOWS)) && next)
+        return next->cycle;
+      return w->cycle;
+    }
+  }
+  return LATER;
+}
+
+/* Merged end-event word of an outcome whose upstream side of t has ended */
+static uint32_t merged_end(const merge_state *h, uint32_t local_end, uint32_t faults)
+{
+  uint32_t count = saturate(h->local_roads + h->up_roads, 13);
+  uint32_t word = (2u << 30) | (uint32_t)h->tag | (count << 8);
+  word |= local_end & (BIT(MON_FLUSHED) | BIT(MON_ERROR));
+  if (!(h->chain & CHAIN_UP))
+    return local_end;
+  if (h->up_end_valid)
+    word |= h->up_end & (BIT(MON_FLUSHED) | BIT(MON_ERROR) | BIT(MON_CHAIN_ERROR));
+  word |= faults << MON_FAULTS_LSB;
+  if (faults)
+    word |= BIT(MON_CHAIN_ERROR);
+  return mon_parity(word);
+}
+
+static void close_event(merge_state *h, int64_t cycle)
+{
+  h->open = 0;
+  if (!h->flushing)
+    h->local_next++;
+  h->last_end = cycle;
+  h->last_end_up = (h->chain & CHAIN_UP) != 0;
+  h->packet = 0;
+}
+
+/* Cycle of the first s_chain word that the outcome has not yet taken into account, if it was
+   accepted before the given cycle */
+static int64_t next_word_cycle(const merge_state *s, int64_t before)
+{
+  const up_word *w = up_at(s->up_queued);
+  if (!w || (s->flushing && s->up_queued >= s->flush_up_total))
+    return LATER;
+  return w->cycle < before ? w->cycle : LATER;
+}
+
+/* The merged end-event word of t, against every way the upstream side of t can have ended by then.
+   The enumeration takes the upstream words one cycle at a time, so that a timeout or a lost close
+   can come between any two of them. */
+static void judge_end(const merge_state *h, const mon_entry *e, uint32_t got, int64_t cycle, merge_set *next)
+{
+  merge_state s = *h, option;
+  int64_t local_end, local_late;
+
+  if (!(h->chain & CHAIN_UP)) {
+    if (got == e->word) {
+      option = *h;
+      close_event(&option, cycle);
+      add_outcome(next, &option);
+    }
+    return;
+  }
+
+  local_end = later_of(e->ready, h->local_floor);
+  local_late = h->local_packets ? earlier_of(h->last_local_cycle + END_HOP, cycle) : cycle;
+
+  merge_upstream(&s, s.limit);
+  for (;;) {
+    up_item item;
+    int64_t next_cycle;
+
+    if (packet_ready(&s, s.limit, &item))
+      return;
+
+    if (s.up_done) {
+      int64_t gap_from = later_of(local_late, later_of(s.end_previous, s.last_up_cycle + END_HOP));
+      int64_t took = s.lost ? s.end_first : s.lost_cleared;
+      uint32_t timeout = timeout_at(s.end_first);
+      int forced = h->local_packets && timeout > 0 && s.end_first - gap_from > (int64_t)timeout + MUST_SLACK;
+      int lost_late = h->local_packets && s.lost_at_open && took > local_late + MUST_SLACK;
+      if (!forced && !lost_late && got == merged_end(&s, e->word, s.faults)) {
+        option = s;
+        close_event(&option, cycle);
+        add_outcome(next, &option);
+      }
+      return;
+    }
+
+    next_cycle = next_word_cycle(&s, cycle);
+
+    /* closed by the timeout before the next word */
+    if (got == merged_end(&s, e->word, s.faults | BIT(CF_TIMEOUT)) &&
+        timeout_fits(s.last_accept, local_end, earlier_of(next_cycle - 1, cycle))) {
+      option = s;
+      option.faults |= BIT(CF_TIMEOUT);
+      option.lost = 1;
+      close_event(&option, cycle);
+      add_outcome(next, &option);
+    }
+
+    /* closed at once as lost */
+    if (s.lost && got == merged_end(&s, e->word, s.faults | BIT(CF_LOST))) {
+      int64_t from = later_of(local_end, s.taken_cycle);
+      int64_t to = earlier_of(local_late, next_item_of(&s, h->local_packets));
+      if (from <= to) {
+        option = s;
+        option.faults |= BIT(CF_LOST);
+        close_event(&option, cycle);
+        add_outcome(next, &option);
+      }
+    }
+
+    if (next_cycle == LATER) {
+      if (s.limit >= cycle)
+        return;
+      merge_upstream(&s, cycle);
+    } else {
+      merge_upstream(&s, next_cycle + 1);
+    }
+  }
+}
+
+static void judge_local(const merge_state *h, const mon_entry *e, uint32_t got, int last, int64_t cycle,
+                        merge_set *next)
+{
+  merge_state option;
+  if (!e || e->last || last || h->packet == 2 || got != e->word)
+    return;
+  if (h->packet == 1 && mon_kind(e->word) != 1)
+    return;
+  option = *h;
+  merge_upstream(&option, cycle);
+  if (option.flushing)
+    option.flush_local_valid = 0;
+  else
+    option.local_next++;
+  option.last_local_cycle = cycle;
+  option.local_floor = h->recent[OUT_DEPTH - 1];
+  option.local_packets = 1;
+  if (mon_kind(e->word) == 0) {
+    option.local_roads++;
+    option.packet = (e->word & BIT(MON_BITMAP_FOLLOWS)) ? 1 : 0;
+  } else {
+    option.packet = 0;
+  }
+  add_outcome(next, &option);
+}
+
+/* An upstream packet taken once the local end-event word has certainly reached the merge: a
+   timeout or a lost close must have come first when it came too late */
+static int packet_too_late(const merge_state *h, const mon_entry *e, const up_item *item)
+{
+  const up_word *before = up_at(h->up_next - 1);
+  int64_t local_late, gap_from;
+  uint32_t timeout;
+  if (!e || !e->last || !h->local_packets)
+    return 0;
+  local_late = h->last_local_cycle + END_HOP;
+  if (h->lost_at_open && h->lost_cleared > local_late + MUST_SLACK)
+    return 1;
+  gap_from = later_of(local_late, h->last_up_cycle + END_HOP);
+  if (h->up_next > 0 && before)
+    gap_from = later_of(gap_from, before->cycle);
+  timeout = timeout_at(item->first_cycle);
+  return timeout > 0 && item->first_cycle - gap_from > (int64_t)timeout + MUST_SLACK;
+}
+
+static void judge_upstream(const merge_state *h, const mon_entry *e, uint32_t got, int last, int64_t cycle,
+                           merge_set *next)
+{
+  merge_state option = *h;
+  up_item item;
+  int64_t limit = cycle - UP_LATENCY + 1;
+  if (last || h->packet == 1)
+    return;
+  if (h->flushing && limit > h->flush_cycle)
+    limit = h->flush_cycle;
+  if (h->packet == 2) {
+    if (got != h->pending_bitmap)
+      return;
+    merge_upstream(&option, limit);
+    option.packet = 0;
+    option.last_up_cycle = cycle;
+    add_outcome(next, &option);
+    return;
+  }
+  merge_upstream(&option, limit);
+  if (!packet_ready(&option, limit, &item) || got != item.first || packet_too_late(&option, e, &item))
+    return;
+  consume(&option, &item);
+  option.up_roads++;
+  option.roads++;
+  option.last_up_cycle = cycle;
+  if (item.words == 2) {
+    option.packet = 2;
+    option.pending_bitmap = item.second;
+  }
+  add_outcome(next, &option);
+}
+
+/* Closing word of a merged frame cut by a flush, then the merge starts over */
+static void flush_reset(merge_state *h)
+{
+  h->flushing = 0;
+  h->flush_local_valid = 0;
+  h->open = 0;
+  h->packet = 0;
+  h->up_next = h->up_queued = h->flush_up_total;
+  reset_frame(h);
+  h->joined = 0;
+  h->lost = 0;
+  h->local_next = later_of((int64_t)h->local_next, (int64_t)local_total());
+}
+
+static uint32_t closing_word(const merge_state *h)
+{
+  return mon_parity((2u << 30) | (uint32_t)h->tag | (saturate(h->local_roads + h->up_roads, 13) << 8) |
+                    BIT(MON_FLUSHED));
+}
+
+static void judge_word(const merge_state *h, uint32_t got, int last, int64_t cycle, merge_set *next)
+{
+  merge_state start = *h;
+  const mon_entry *e = start.flushing ? (start.flush_local_valid ? &start.flush_local : NULL)
+                                      : local_word(start.local_next);
+  merge_set held = {NULL, 0, 0};
+  merge_set *into = start.flushing == 1 ? &held : next;
+  int i;
+
+  if (start.flushing == 2) {
+    if (start.open && last && got == closing_word(&start)) {
+      flush_reset(&start);
+      start.last_end = cycle;
+      add_outcome(next, &start);
+    }
+    return;
+  }
+
+  if (!start.open) {
+    classify_words(&start, cycle - UP_LATENCY + 1);
+    if (!open_event(&start, e, cycle))
+      return;
+  }
+
+  judge_local(&start, e, got, last, cycle, into);
+  judge_upstream(&start, e, got, last, cycle, into);
+  if (last && start.packet == 0 && e && e->last)
+    judge_end(&start, e, got, cycle, into);
+
+  /* the held beat of a flush, then the closing word of a frame left open */
+  for (i = 0; i < held.count; i++) {
+    merge_state *option = &held.items[i];
+    if (option->open) {
+      option->flushing = 2;
+    } else {
+      flush_reset(option);
+      option->last_end = cycle;
+    }
+    add_outcome(next, option);
+  }
+  free(held.items);
+}
+
+/* Local words that every outcome has passed leave the queue, and so do upstream words */
+static void trim_queues(void)
+{
+  size_t local_min = local_total(), up_min = up_total();
+  int i;
+  for (i = 0; i < m->outcomes.count; i++) {
+    if (m->outcomes.items[i].local_next < local_min)
+      local_min = m->outcomes.items[i].local_next;
+    if (m->outcomes.items[i].up_next < up_min)
+      up_min = m->outcomes.items[i].up_next;
+    if (m->outcomes.items[i].flushing && m->outcomes.items[i].flush_up_total < up_min)
+      up_min = m->outcomes.items[i].flush_up_total;
+  }
+  while (m->mon_popped < local_min && QUEUE_COUNT(&m->mon) > 0) {
+    uint32_t word;
+    int last;
+    pop_mon(&word, &last);
+  }
+  while (m->up_popped < up_min && QUEUE_COUNT(&m->upstream) > 0) {
+    m->upstream.head++;
+    m->up_popped++;
+  }
+}
+
+/* What the first outcome would send next, for the message of a refusal */
+static void expected_word(const merge_state *h, int64_t cycle, uint32_t *expected, int *expected_last)
+{
+  merge_state s = *h;
+  const mon_entry *e;
+  up_item item;
+  *expected = 0;
+  *expected_last = 0;
+  if (s.flushing == 2) {
+    *expected = closing_word(&s);
+    *expected_last = 1;
+    return;
+  }
+  if (s.packet == 2) {
+    *expected = s.pending_bitmap;
+    return;
+  }
+  e = s.flushing ? (s.flush_local_valid ? &s.flush_local : NULL) : local_word(s.local_next);
+  if (!s.open && !open_event(&s, e, cycle))
+    return;
+  if (e && (!e->last || !(s.chain & CHAIN_UP))) {
+    *expected = e->word;
+    *expected_last = e->last;
+    return;
+  }
+  merge_upstream(&s, cycle);
+  if (packet_ready(&s, cycle, &item)) {
+    *expected = item.first;
+    return;
+  }
+  if (e) {
+    *expected = merged_end(&s, e->word, s.faults);
+    *expected_last = 1;
+  }
+}
+
+/* The fields of a refused end-event word that differ from those the first outcome expects */
+static void end_note(uint32_t got, uint32_t expected)
+{
+  static const char *const names[] = {"tag", "count", "flushed", "error", "chain error", "CHAIN_FORM",
+                                      "CHAIN_TAG", "CHAIN_TIMEOUT", "CHAIN_COUNT", "CHAIN_LOST", "parity"};
+  static const int lsb[] = {0, 8, 21, 22, 23, 24, 25, 26, 27, 28, 29};
+  static const int width[] = {8, 13, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  size_t used;
+  int i;
+  if (chain_message[0])
+    return;
+  snprintf(chain_message, sizeof chain_message,
+           "end-event word %08x allowed by no outcome of the merge, the first of which differs in",
+           (unsigned)got);
+  for (i = 0; i < 11; i++) {
+    uint32_t mask = (1u << width[i]) - 1;
+    uint32_t seen = (got >> lsb[i]) & mask, want = (expected >> lsb[i]) & mask;
+    used = strlen(chain_message);
+    if (seen != want)
+      snprintf(chain_message + used, sizeof chain_message - used, " %s %u (expected %u)", names[i],
+               (unsigned)seen, (unsigned)want);
+  }
+}
+
+/* One m_mon word against the outcomes of the working instance. Returns how many stay. */
+static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
+{
+  merge_set next = {NULL, 0, 0};
+  int i;
+
+  now = later_of(now, cycle);
+  if (m->outcomes.count == 0)
+    start_outcomes();
+  expected_word(&m->outcomes.items[0], cycle, expected, expected_last);
+  for (i = 0; i < m->outcomes.count; i++)
+    judge_word(&m->outcomes.items[i], got, last, cycle, &next);
+  if (next.count == 0) {
+    free(next.items);
+    if (!local_word(m->outcomes.items[0].local_next) && !m->outcomes.items[0].flushing)
+      chain_note("m_mon word %08x with no local word left in the model", got, 0);
+    else if (mon_kind(got) == 2 && mon_kind(*expected) == 2)
+      end_note(got, *expected);
+    else
+      chain_note("m_mon word %08x is allowed by no outcome of the merge, expected %08x", got, *expected);
+    return 0;
+  }
+  free(m->outcomes.items);
+  m->outcomes = next;
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    memmove(h->recent + 1, h->recent, OUT_DEPTH * sizeof h->recent[0]);
+    h->recent[0] = cycle;
+  }
+
+  /* a merged end-event word sets the chain flags */
+  if (last && mon_kind(got) == 2) {
+    uint32_t faults = (got >> MON_FAULTS_LSB) & 0x1F;
+    int c;
+    m->sticky |= faults << F_CHAIN_LSB;
+    for (c = 0; c < CHAIN_FAULTS; c++)
+      if (faults & BIT(c))
+        m->counter[C_CHAIN_FLAG + c]++;
+  }
+  trim_queues();
+  return m->outcomes.count;
+}
+
+/* A word accepted on s_chain */
+static void take_chain_word(uint32_t word, int last, int64_t cycle)
+{
+  up_word w;
+  now = later_of(now, cycle);
+  memset(&w, 0, sizeof w);
+  w.word = word;
+  w.last = last;
+  w.cycle = cycle;
+  w.busy = datapath_busy();
+  w.local_total = local_total();
+  w.flush_drop = m->flush_drop;
+  if (last)
+    m->flush_drop = 0;
+  m->frame_open = !last;
+  m->last_chain_word = cycle;
+  if (m->outcomes.count == 0)
+    start_outcomes();
+  QUEUE_PUSH(&m->upstream, up_word, w);
+}
+
+/* The merge has a frame open, or takes the next local event */
+static int merging(void)
+{
+  int i;
+  for (i = 0; i < m->outcomes.count; i++) {
+    const merge_state *h = &m->outcomes.items[i];
+    const mon_entry *e = local_word(h->local_next);
+    if (h->flushing || (h->open && (h->chain & CHAIN_UP)) || (!h->open && e && (e->chain & CHAIN_UP)))
+      return 1;
+  }
+  return 0;
+}
+
+/* A flush while the merge is in use. Every outcome with a frame open closes it, after the beat
+   held on m_mon when there is one, the local queue and the upstream words so far are dropped, and
+   joining starts. Returns 1 when some outcome has a closing word to send. */
+static int flush_merge(int mon_held, int closing_only)
+{
+  int i, closing = 0;
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    const mon_entry *e = local_word(h->local_next);
+    if (h->flushing)
+      continue;
+    h->flush_up_total = up_total();
+    h->flush_cycle = now;
+    h->flush_local_valid = mon_held && e != NULL;
+    if (e)
+      h->flush_local = *e;
+    h->flushing = mon_held ? 1 : (h->open ? 2 : 0);
+    if (closing_only && !h->open)
+      h->flushing = 0;
+    closing |= h->flushing != 0;
+    if (!h->flushing)
+      flush_reset(h);
+  }
+  m->mon.tail = m->mon.head;
+  m->mon_open = 0;
+  for (i = 0; i < m->outcomes.count; i++)
+    m->outcomes.items[i].local_next = local_total();
+  m->flush_drop = m->frame_open;
+  return closing;
+}
+
+/* A flush of a chip whose merge is not in use: the local queue closes the frame as for a chip on
+   its own, and the merge starts over */
+static void flush_plain(void)
+{
+  int i;
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    h->flush_up_total = up_total();
+    h->up_next = h->up_queued = h->flush_up_total;
+    reset_frame(h);
+    h->joined = 0;
+    h->lost = 0;
+  }
+  m->flush_drop = m->frame_open;
+}
+
+static int chain_flushing(void)
+{
+  int i;
+  for (i = 0; i < m->outcomes.count; i++)
+    if (m->outcomes.items[i].flushing)
+      return 1;
+  return 0;
+}
+
+/* A pop outside the judge, which the outcomes follow. After a flush it gives the closing word that
+   the merge owes. */
+static void pop_local(uint32_t *word, int *last)
+{
+  int i, closed = 0;
+  if (QUEUE_COUNT(&m->mon) == 0 && chain_flushing()) {
+    for (i = 0; i < m->outcomes.count; i++) {
+      merge_state *h = &m->outcomes.items[i];
+      if (!h->flushing)
+        continue;
+      if (!closed) {
+        *word = closing_word(h);
+        *last = 1;
+        closed = 1;
+      }
+      flush_reset(h);
+    }
+    return;
+  }
+  pop_mon(word, last);
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    if (h->local_next >= m->mon_popped)
+      continue;
+    h->local_next = m->mon_popped;
+    if (*last) {
+      h->open = 0;
+      h->packet = 0;
+    }
+  }
+}
+
+/* Outcomes after the words up to a read: the idle side drops its queue once no local event is
+   left */
+static void settle_outcome(merge_state *h, int64_t limit)
+{
+  merge_upstream(h, limit);
+  if (!h->open && !h->flushing && h->local_next >= local_total() && !datapath_busy() &&
+      limit > h->last_end + IDLE_SLACK + 1)
+    empty_queue(h);
+}
+
+static int chain_register(uint32_t addr)
+{
+  addr &= 0xFFC;
+  return addr == 0x048 || addr == 0x04C || addr == 0x100 + 4 * C_CHAIN_DROPPED ||
+         addr == 0x100 + 4 * C_CHAIN_IDLE_DROPS || addr == 0x100 + 4 * C_CHAIN_ROADS;
+}
+
+/* A read sees the words accepted three or more cycles before it */
+static void settled(merge_state *s, const merge_state *h, int64_t limit)
+{
+  *s = *h;
+  apply_run_sets(s, limit);
+  settle_outcome(s, limit);
+}
+
+static uint32_t chain_value(const merge_state *s, uint32_t addr)
+{
+  switch (addr & 0xFFC) {
+  case 0x048:
+    return m->active_chain | ((uint32_t)s->lost << 16) | ((uint32_t)s->joined << 17) |
+           ((uint32_t)m->frame_open << 18);
+  case 0x04C:
+    return 0;
+  case 0x100 + 4 * C_CHAIN_DROPPED:
+    return s->dropped;
+  case 0x100 + 4 * C_CHAIN_IDLE_DROPS:
+    return s->idle_drops;
+  default:
+    return s->roads;
+  }
+}
+
+/* CHAIN_LEVEL is not modelled and reads 0 */
+static uint32_t chain_read(uint32_t addr)
+{
+  merge_state s;
+  settled(&s, &m->outcomes.items[0], now - 2);
+  return chain_value(&s, addr);
+}
+
+/* Some outcome allows the value within what the timing leaves open: the counters anywhere from
+   what is certain at the read to what may have happened by then, and CHAIN_STATUS[17:16] while a
+   merge may be in progress, [18] just after a word. Returns the lowest expected value. */
+static int chain_allows(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)
+{
+  int i, allowed = 0;
+  int busy = events_waiting() || QUEUE_COUNT(&m->mon) > 0;
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state low, high;
+    uint32_t floor, ceiling, queued;
+    settled(&low, &m->outcomes.items[i], now - 2);
+    settled(&high, &m->outcomes.items[i], now + 1);
+    busy |= high.open || high.flushing;
+    floor = chain_value(&low, addr);
+    if (i == 0)
+      *expected = floor;
+    if ((addr & 0xFFC) != 0x048 && (addr & 0xFFC) != 0x04C)
+      floor = floor > low.clear_slack ? floor - low.clear_slack : 0;
+    queued = (uint32_t)(up_total() - high.up_next);
+    switch (addr & 0xFFC) {
+    case 0x048: {
+      uint32_t care = mask;
+      if (busy)
+        care &= ~(BIT(16) | BIT(17));
+      if (now - m->last_chain_word <= STATUS_SLACK)
+        care &= ~BIT(18);
+      allowed |= ((chain_value(&high, addr) ^ value) & care) == 0;
+      continue;
+    }
+    case 0x04C:
+      allowed |= ((floor ^ value) & mask) == 0;
+      continue;
+    case 0x100 + 4 * C_CHAIN_DROPPED:
+      ceiling = high.dropped + high.either_drops + queued;
+      break;
+    case 0x100 + 4 * C_CHAIN_IDLE_DROPS:
+      ceiling = high.idle_drops + high.either_drops + queued;
+      break;
+    default:
+      ceiling = high.roads + queued;
+      break;
+    }
+    if (mask != 0xFFFFFFFFu)
+      allowed |= ((floor ^ value) & mask) == 0;
+    else
+      allowed |= value >= floor && value <= ceiling;
+  }
+  return allowed;
 }
 
 /* Calls on the working instance */
@@ -1354,12 +2746,13 @@ static int read_record(uint32_t value)
 static int take_seen_commit(int gen, int tag)
 {
   int i;
-  for (i = 0; i < m.waiting_count; i++)
-    if (m.waiting[i].mode.gen == (gen & 0xFF) && (!m.waiting[i].by_tag || m.waiting[i].tag == (tag & 0xFF))) {
-      int expected = m.expected_tag;
-      m.expected_tag = tag & 0xFF;
+  for (i = 0; i < m->waiting_count; i++)
+    if (m->waiting[i].mode.gen == (gen & 0xFF) &&
+        (!m->waiting[i].by_tag || m->waiting[i].tag == (tag & 0xFF))) {
+      int expected = m->expected_tag;
+      m->expected_tag = tag & 0xFF;
       apply_commit(i);
-      m.expected_tag = expected;
+      m->expected_tag = expected;
       return 1;
     }
   return 0;
@@ -1369,26 +2762,34 @@ static int resolve_event(int gen)
 {
   int i, result = -1;
 
-  if (!m.blocked)
+  if (!m->blocked)
     return -2;
-  m.decision = -1;
-  if ((gen & 0xFF) == m.active.gen) {
+  m->decision = -1;
+  if ((gen & 0xFF) == m->active.gen) {
     result = 0;
   } else {
-    for (i = 0; i < m.waiting_count; i++)
-      if (commit_eligible(i) && m.waiting[i].mode.gen == (gen & 0xFF)) {
-        m.decision = i;
+    for (i = 0; i < m->waiting_count; i++)
+      if (commit_eligible(i) && m->waiting[i].mode.gen == (gen & 0xFF)) {
+        m->decision = i;
         result = 1;
       }
   }
-  m.blocked = 0;
+  m->blocked = 0;
   advance();
   return result;
 }
 
+/* The chain counters restart as well. Words accepted before the clear that the outcomes have not
+   yet taken may have been counted before it, so they widen the range that a read allows. */
 static void clear_counters(void)
 {
-  memset(m.counter, 0, sizeof m.counter);
+  int i;
+  memset(m->counter, 0, sizeof m->counter);
+  for (i = 0; i < m->outcomes.count; i++) {
+    merge_state *h = &m->outcomes.items[i];
+    h->dropped = h->idle_drops = h->either_drops = h->roads = 0;
+    h->clear_slack = (uint32_t)(up_total() - h->up_next);
+  }
 }
 
 static void write_register(uint32_t addr, uint32_t data, int keep_tag)
@@ -1397,21 +2798,24 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
   case 0x008: {
     int run = (int)(data & 1);
     int l;
-    if (m.run && !run)
+    if (m->run && !run)
       stop_run();
-    if (!m.run && run) {
+    if (!m->run && run) {
+      m->active_chain = m->chain;
+      history_add(m->run_sets, &m->run_set_count, now, 0);
       /* A stop that drained every layer forgets the expected tag, and the copy made for the
          block that has not yet reached that state keeps it */
       if (stop_drained()) {
         if (keep_tag)
-          m.kept_tags++;
+          m->kept_tags++;
         else
-          m.expected_valid = 0;
+          m->expected_valid = 0;
       }
       for (l = 0; l < LAYERS; l++)
-        m.layer[l].stopping = 0;
+        m->layer[l].stopping = 0;
     }
-    m.run = run;
+    m->run = run;
+    note_busy_up();
     if (data & 3)
       selftest_abort();
     if (data & 4)
@@ -1419,49 +2823,56 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
     break;
   }
   case 0x010:
-    m.sticky &= ~data;
+    m->sticky &= ~data;
     break;
   case 0x014:
-    m.irq_mask = data;
+    m->irq_mask = data;
+    break;
+  case 0x040:
+    m->chain = data & CHAIN_MASK;
+    break;
+  case 0x044:
+    m->chain_timeout = data & CHAIN_TIMEOUT_MASK;
+    history_add(m->timeouts, &m->timeout_count, now, m->chain_timeout);
     break;
   case 0x018:
-    m.freeze_mask = data;
+    m->freeze_mask = data;
     break;
   case 0x01C:
-    m.timeout = data & 0xFFFF;
+    m->timeout = data & 0xFFFF;
     break;
   case 0x020:
-    m.shadow0 = data & 0x0FFFFFFFu;
+    m->shadow0 = data & 0x0FFFFFFFu;
     break;
   case 0x024:
-    m.shadow1 = data & 0x01FFFFFFu;
+    m->shadow1 = data & 0x01FFFFFFu;
     break;
   case 0x0E0:
     selftest_write(data);
     break;
   case 0x028: {
     commit_entry entry;
-    m.generation = (m.generation + 1) & 0xFF;
-    m.pending.mode0 = m.shadow0;
-    m.pending.mode1 = m.shadow1;
-    m.pending.gen = m.generation;
-    m.pending_valid = 1;
-    m.pending_by_tag = (int)((data >> 8) & 1);
-    m.pending_tag = (int)(data & 0xFF);
-    m.last_commit_by_tag = m.pending_by_tag;
-    m.last_commit_tag = m.pending_tag;
-    m.last_commit_taken = 0;
-    entry.mode = m.pending;
-    entry.by_tag = m.pending_by_tag;
-    entry.tag = m.pending_tag;
+    m->generation = (m->generation + 1) & 0xFF;
+    m->pending.mode0 = m->shadow0;
+    m->pending.mode1 = m->shadow1;
+    m->pending.gen = m->generation;
+    m->pending_valid = 1;
+    m->pending_by_tag = (int)((data >> 8) & 1);
+    m->pending_tag = (int)(data & 0xFF);
+    m->last_commit_by_tag = m->pending_by_tag;
+    m->last_commit_tag = m->pending_tag;
+    m->last_commit_taken = 0;
+    entry.mode = m->pending;
+    entry.by_tag = m->pending_by_tag;
+    entry.tag = m->pending_tag;
     /* Alone, a new commit replaces the pending one at once */
-    if (!resolve_external)
-      m.waiting_count = 0;
-    if (m.waiting_count == COMMIT_QUEUE) {
-      memmove(m.waiting, m.waiting + 1, (COMMIT_QUEUE - 1) * sizeof m.waiting[0]);
-      m.waiting_count--;
+    if (!chip->resolve_external)
+      m->waiting_count = 0;
+    if (m->waiting_count == COMMIT_QUEUE) {
+      memmove(m->waiting, m->waiting + 1, (COMMIT_QUEUE - 1) * sizeof m->waiting[0]);
+      m->waiting_count--;
     }
-    m.waiting[m.waiting_count++] = entry;
+    m->waiting[m->waiting_count++] = entry;
     break;
   }
   default:
@@ -1472,7 +2883,7 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
 
 static void take_hit(int layer, uint32_t data, int tag, int last)
 {
-  layer_state *ls = &m.layer[layer & 7];
+  layer_state *ls = &m->layer[layer & 7];
   int boundary = !ls->in_event;
   int push = 0;
   in_word w;
@@ -1482,7 +2893,7 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
 
   if (ls->push) {
     if (ls->stopping) {
-      int d = (tag - m.stop_tag) & 0xFF;
+      int d = (tag - m->stop_tag) & 0xFF;
       if (d == 0 || d >= 128) {
         push = 1;
         if (last && d == 0) {
@@ -1496,22 +2907,24 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
     } else {
       push = 1;
     }
-  } else if (m.run && boundary) {
+  } else if (m->run && boundary) {
     ls->push = 1;
     push = 1;
   }
 
   if (!push) {
-    if (m.run)
-      m.join_drops++;
+    if (m->run)
+      m->join_drops++;
     else
-      m.counter[9]++;
+      m->counter[9]++;
     return;
   }
 
+  memset(&w, 0, sizeof w);
   w.data = data;
   w.tag = tag;
   w.last = last;
+  w.cycle = now;
   QUEUE_PUSH(&ls->fifo, in_word, w);
   ls->pushed_any = 1;
   ls->last_tag = tag;
@@ -1520,7 +2933,7 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
 
 static void close_by_timeout(int layer)
 {
-  event_state *ev = &m.event;
+  event_state *ev = &m->event;
   layer &= 7;
   if (!ev->started || !(ev->active & BIT(layer)) || (ev->finished & BIT(layer)))
     return;
@@ -1537,20 +2950,20 @@ static void plan_cut(int layer, int tag, int words)
   index = cut_find(layer, tag);
   if (index >= 0)
     cut_remove(index);
-  if (m.cut_count == CUT_QUEUE)
+  if (m->cut_count == CUT_QUEUE)
     cut_remove(0);
   entry.layer = layer;
   entry.tag = tag;
   entry.words = words;
-  m.cuts[m.cut_count++] = entry;
+  m->cuts[m->cut_count++] = entry;
   advance();
 }
 
 static int cancel_cuts(int tag)
 {
   int i, removed = 0;
-  for (i = m.cut_count - 1; i >= 0; i--)
-    if (m.cuts[i].tag == (tag & 0xFF)) {
+  for (i = m->cut_count - 1; i >= 0; i--)
+    if (m->cuts[i].tag == (tag & 0xFF)) {
       cut_remove(i);
       removed++;
     }
@@ -1559,16 +2972,16 @@ static int cancel_cuts(int tag)
 
 static void flush_stream_track(int held)
 {
-  int open = m.track_open, tag = m.track_open_tag, gen = m.track_open_gen;
+  int open = m->track_open, tag = m->track_open_tag, gen = m->track_open_gen;
   size_t keep = 0;
-  if (held && QUEUE_COUNT(&m.tracks) > 0) {
-    track_entry *e = &m.tracks.items[m.tracks.head];
+  if (held && QUEUE_COUNT(&m->tracks) > 0) {
+    track_entry *e = &m->tracks.items[m->tracks.head];
     keep = 1;
     open = !e->last;
     tag = e->tag;
     gen = e->gen;
   }
-  m.tracks.tail = m.tracks.head + keep;
+  m->tracks.tail = m->tracks.head + keep;
   if (open) {
     uint32_t zero[8] = {0, 0, 0, 0, 0, 0, 0, 0};
     emit_end(tag, gen, BIT(F_FLUSHED), zero);
@@ -1577,26 +2990,30 @@ static void flush_stream_track(int held)
 
 static void flush_stream_mon(int held)
 {
-  int open = m.mon_open, tag = m.mon_open_tag, sent = m.mon_open_roads;
+  int open = m->mon_open, tag = m->mon_open_tag, sent = m->mon_open_roads, chain = m->mon_open_chain;
+  int64_t born = m->mon_open_born;
   size_t keep = 0;
-  if (held && QUEUE_COUNT(&m.mon) > 0) {
-    mon_entry *e = &m.mon.items[m.mon.head];
+  if (held && QUEUE_COUNT(&m->mon) > 0) {
+    mon_entry *e = &m->mon.items[m->mon.head];
     keep = 1;
     if (e->last) {
       open = 0;
     } else {
       int road_word = ((e->word >> 30) & 3) == 0;
-      if (!m.mon_open) {
+      if (!m->mon_open) {
         sent = 0;
-        tag = road_word ? (int)((e->word >> 13) & 0xFF) : tag;
+        tag = (int)((e->word >> 13) & 0xFF);
+        chain = e->chain;
+        born = e->born;
       }
       sent += road_word;
       open = 1;
     }
   }
-  m.mon.tail = m.mon.head + keep;
+  m->mon.tail = m->mon.head + keep;
   if (open)
-    emit_mon((2u << 30) | (uint32_t)tag | ((uint32_t)sent << 8) | BIT(21), 1);
+    emit_mon((2u << 30) | (uint32_t)tag | (saturate((uint32_t)sent, 13) << 8) | BIT(MON_FLUSHED), 1, chain,
+             born);
 }
 
 static void flush_ingress(int track_held, int mon_held)
@@ -1605,10 +3022,15 @@ static void flush_ingress(int track_held, int mon_held)
 
   selftest_abort();
   flush_stream_track(track_held);
-  flush_stream_mon(mon_held);
+  if (merging()) {
+    flush_merge(mon_held, 0);
+  } else {
+    flush_stream_mon(mon_held);
+    flush_plain();
+  }
 
   for (l = 0; l < LAYERS; l++) {
-    layer_state *ls = &m.layer[l];
+    layer_state *ls = &m->layer[l];
     ls->fifo.head = ls->fifo.tail = 0;
     ls->push = 0;
     ls->stopping = 0;
@@ -1616,40 +3038,42 @@ static void flush_ingress(int track_held, int mon_held)
     ls->late = 0;
     ls->quiet_count = 0;
   }
-  memset(&m.event, 0, sizeof m.event);
-  m.expected_valid = 0;
-  m.join_drops = 0;
-  m.late_drops = 0;
-  m.cut_count = 0;
-  m.blocked = 0;
-  m.decision = -2;
+  memset(&m->event, 0, sizeof m->event);
+  m->expected_valid = 0;
+  m->join_drops = 0;
+  m->late_drops = 0;
+  m->cut_count = 0;
+  m->blocked = 0;
+  m->decision = -2;
 }
 
 static int close_track_frame(void)
 {
   flush_stream_track(0);
-  return QUEUE_COUNT(&m.tracks) > 0;
+  return QUEUE_COUNT(&m->tracks) > 0;
 }
 
 static int close_mon_frame(void)
 {
+  if (merging())
+    return flush_merge(0, 1);
   flush_stream_mon(0);
-  return QUEUE_COUNT(&m.mon) > 0;
+  return QUEUE_COUNT(&m->mon) > 0;
 }
 
 static int sync_after_flush(int active_gen, uint32_t commit_read)
 {
   int i, result = -1;
   active_gen &= 0xFF;
-  if (active_gen == m.active.gen)
+  if (active_gen == m->active.gen)
     result = 0;
-  for (i = 0; i < m.waiting_count && result < 0; i++)
-    if (m.waiting[i].mode.gen == active_gen) {
+  for (i = 0; i < m->waiting_count && result < 0; i++)
+    if (m->waiting[i].mode.gen == active_gen) {
       apply_commit(i);
       result = 1;
     }
-  if (result == 1 && m.last_commit_taken && ((commit_read >> 10) & 1))
-    m.last_commit_taken_tag = (int)((commit_read >> 24) & 0xFF);
+  if (result == 1 && m->last_commit_taken && ((commit_read >> 10) & 1))
+    m->last_commit_taken_tag = (int)((commit_read >> 24) & 0xFF);
   return result;
 }
 
@@ -1658,28 +3082,28 @@ static void pop_track(uint32_t word[8], int *last)
   track_entry *e;
   int f;
 
-  if (QUEUE_COUNT(&m.tracks) == 0) {
+  if (QUEUE_COUNT(&m->tracks) == 0) {
     memset(word, 0, 8 * sizeof word[0]);
     *last = 0;
     return;
   }
-  e = &m.tracks.items[m.tracks.head++];
+  e = &m->tracks.items[m->tracks.head++];
   if (e->last) {
-    m.sticky |= e->flags;
-    set_bits(e->word, 48, 32, m.sticky);
-    m.counter[0]++;
+    m->sticky |= e->flags;
+    set_bits(e->word, 48, 32, m->sticky);
+    m->counter[0]++;
     for (f = 0; f < 8; f++)
-      m.counter[1 + f] += e->counts[f];
+      m->counter[1 + f] += e->counts[f];
     for (f = 0; f < EVENT_FLAG_COUNT; f++)
       if (e->flags & BIT(f))
-        m.counter[10 + f]++;
-    m.track_open = 0;
+        m->counter[10 + f]++;
+    m->track_open = 0;
   } else {
-    if (!m.track_open) {
-      m.track_open_tag = e->tag;
-      m.track_open_gen = e->gen;
+    if (!m->track_open) {
+      m->track_open_tag = e->tag;
+      m->track_open_gen = e->gen;
     }
-    m.track_open = 1;
+    m->track_open = 1;
   }
   memcpy(word, e->word, 8 * sizeof word[0]);
   *last = e->last;
@@ -1688,22 +3112,25 @@ static void pop_track(uint32_t word[8], int *last)
 static void pop_mon(uint32_t *word, int *last)
 {
   mon_entry *e;
-  if (QUEUE_COUNT(&m.mon) == 0) {
+  if (QUEUE_COUNT(&m->mon) == 0) {
     *word = 0;
     *last = 0;
     return;
   }
-  e = &m.mon.items[m.mon.head++];
+  e = &m->mon.items[m->mon.head++];
+  m->mon_popped++;
   if (e->last) {
-    m.mon_open = 0;
+    m->mon_open = 0;
   } else {
-    if (!m.mon_open) {
-      m.mon_open_roads = 0;
-      m.mon_open_tag = (int)((e->word >> 13) & 0xFF);
+    if (!m->mon_open) {
+      m->mon_open_roads = 0;
+      m->mon_open_tag = (int)((e->word >> 13) & 0xFF);
+      m->mon_open_chain = e->chain;
+      m->mon_open_born = e->born;
     }
     if (((e->word >> 30) & 3) == 0)
-      m.mon_open_roads++;
-    m.mon_open = 1;
+      m->mon_open_roads++;
+    m->mon_open = 1;
   }
   *word = e->word;
   *last = e->last;
@@ -1712,58 +3139,68 @@ static void pop_mon(uint32_t *word, int *last)
 static uint32_t read_register(uint32_t addr)
 {
   addr &= 0xFFC;
-  if (addr >= 0x100 && addr < 0x100 + 4 * (10 + EVENT_FLAG_COUNT))
-    return m.counter[(addr - 0x100) / 4];
+  if (addr >= 0x100 && addr < 0x100 + 4 * COUNTERS && !chain_register(addr))
+    return m->counter[(addr - 0x100) / 4];
   switch (addr) {
   case 0x000:
     return ID_VALUE;
   case 0x004:
-    return (uint32_t)m.num_banks | ((uint32_t)m.bank_patterns << 8);
+    return (uint32_t)m->num_banks | ((uint32_t)m->bank_patterns << 8);
   case 0x008:
-    return (uint32_t)m.run;
+    return (uint32_t)m->run;
   case 0x00C: {
     /* E reads 0 while it is not known, and a drained stop has already forgotten it */
-    int known = m.expected_valid && (m.run || !stop_drained());
-    return ((uint32_t)m.pending_valid << 1) | ((uint32_t)m.st.busy << 7) | ((uint32_t)m.active.gen << 8) |
-           ((uint32_t)m.generation << 16) | ((uint32_t)(known ? m.expected_tag : 0) << 24);
+    int known = m->expected_valid && (m->run || !stop_drained());
+    return ((uint32_t)m->pending_valid << 1) | ((uint32_t)m->st.busy << 7) | ((uint32_t)m->active.gen << 8) |
+           ((uint32_t)m->generation << 16) | ((uint32_t)(known ? m->expected_tag : 0) << 24);
   }
   case 0x010:
-    return m.sticky;
+    return m->sticky;
   case 0x014:
-    return m.irq_mask;
+    return m->irq_mask;
   case 0x018:
-    return m.freeze_mask;
+    return m->freeze_mask;
   case 0x01C:
-    return m.timeout;
+    return m->timeout;
   case 0x020:
-    return m.shadow0;
+    return m->shadow0;
   case 0x024:
-    return m.shadow1;
+    return m->shadow1;
   case 0x028:
-    return (uint32_t)m.last_commit_tag | ((uint32_t)m.last_commit_by_tag << 8) |
-           ((uint32_t)m.pending_valid << 9) | ((uint32_t)m.last_commit_taken << 10) |
-           (m.last_commit_taken ? (uint32_t)m.last_commit_taken_tag << 24 : 0);
+    return (uint32_t)m->last_commit_tag | ((uint32_t)m->last_commit_by_tag << 8) |
+           ((uint32_t)m->pending_valid << 9) | ((uint32_t)m->last_commit_taken << 10) |
+           (m->last_commit_taken ? (uint32_t)m->last_commit_taken_tag << 24 : 0);
   case 0x030:
-    return m.pending.mode0;
+    return m->pending.mode0;
   case 0x034:
-    return m.pending.mode1;
+    return m->pending.mode1;
   case 0x038:
-    return m.active.mode0;
+    return m->active.mode0;
   case 0x03C:
-    return m.active.mode1;
+    return m->active.mode1;
+  case 0x040:
+    return m->chain;
+  case 0x044:
+    return m->chain_timeout;
+  case 0x048:
+  case 0x04C:
+  case 0x15C:
+  case 0x160:
+  case 0x164:
+    return chain_read(addr);
   case 0x0E0:
-    return m.st.first | (m.st.count << 16);
+    return m->st.first | (m->st.count << 16);
   case 0x0E4:
-    return m.st.current | ((uint32_t)m.st.busy << 16) | ((uint32_t)m.st.done << 17) |
-           ((uint32_t)m.st.pass << 18) | ((uint32_t)m.st.refused << 19) | ((uint32_t)m.st.aborted << 20) |
-           ((uint32_t)m.st.lost << 21);
+    return m->st.current | ((uint32_t)m->st.busy << 16) | ((uint32_t)m->st.done << 17) |
+           ((uint32_t)m->st.pass << 18) | ((uint32_t)m->st.refused << 19) | ((uint32_t)m->st.aborted << 20) |
+           ((uint32_t)m->st.lost << 21);
   case 0x0E8:
-    return m.st.errors;
+    return m->st.errors;
   case 0x0EC:
     /* the next record only when it must still be kept */
-    if (m.st.started && !m.st.busy && !m.st.drained && m.st.next_read < m.st.ended_total &&
-        m.st.next_read < SELFTEST_FIFO)
-      return selftest_word(&m.st.records.items[m.st.next_read]);
+    if (m->st.started && !m->st.busy && !m->st.drained && m->st.next_read < m->st.ended_total &&
+        m->st.next_read < SELFTEST_FIFO)
+      return selftest_word(&m->st.records.items[m->st.next_read]);
     return 0;
   default:
     return 0;
@@ -1772,7 +3209,7 @@ static uint32_t read_register(uint32_t addr)
 
 static int irq_line(void)
 {
-  return (m.sticky & m.irq_mask) != 0;
+  return (m->sticky & m->irq_mask) != 0;
 }
 
 /* Pattern bank as loaded and upset, for the check-pattern reference */
@@ -1783,8 +3220,8 @@ int tak_model_pattern(int address, uint32_t words[8])
   if (address < 0 || address >= PATTERNS)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    words[l] = tables.pattern[address][l];
-  return tables.enabled[address];
+    words[l] = tables->pattern[address][l];
+  return tables->enabled[address];
 }
 
 /* Model instances
@@ -1796,18 +3233,16 @@ int tak_model_pattern(int address, uint32_t words[8])
    on every live instance, and a word or register that the block shows drops the instances that
    predicted something else. */
 
-#define INSTANCES 4
-
-static model_state spare[INSTANCES - 1];
 static model_state swap_space;
-static int instance_count = 1;
-static int fork_at_run;
-static int forks_refused;
-static int merges;
+
+static int instance_total(void)
+{
+  return chip->spares + 1;
+}
 
 static model_state *instance(int index)
 {
-  return index == 0 ? &m : &spare[index - 1];
+  return index == 0 ? m : &chip->spare[index - 1];
 }
 
 /* Exchanges an instance with the working state, so a second call undoes the first */
@@ -1815,9 +3250,9 @@ static void swap_instance(int index)
 {
   if (index == 0)
     return;
-  memcpy(&swap_space, &m, sizeof m);
-  memcpy(&m, &spare[index - 1], sizeof m);
-  memcpy(&spare[index - 1], &swap_space, sizeof m);
+  memcpy(&swap_space, m, sizeof *m);
+  memcpy(m, &chip->spare[index - 1], sizeof *m);
+  memcpy(&chip->spare[index - 1], &swap_space, sizeof *m);
 }
 
 /* Runs the statement on every live instance, instance 0 last, so a value that the statement
@@ -1825,7 +3260,7 @@ static void swap_instance(int index)
 #define EVERY_INSTANCE(statement)                                                    \
   do {                                                                               \
     int instance_index;                                                              \
-    for (instance_index = instance_count - 1; instance_index >= 0; instance_index--) { \
+    for (instance_index = instance_total() - 1; instance_index >= 0; instance_index--) { \
       swap_instance(instance_index);                                                 \
       statement;                                                                     \
       swap_instance(instance_index);                                                 \
@@ -1857,6 +3292,8 @@ static void free_queues(model_state *state)
   free(state->tracks.items);
   free(state->mon.items);
   free(state->st.records.items);
+  free(state->upstream.items);
+  free(state->outcomes.items);
 }
 
 /* A copy of the working state with queues of its own */
@@ -1865,18 +3302,22 @@ static void add_instance(void)
   model_state *copy;
   int l;
 
-  if (instance_count == INSTANCES) {
-    forks_refused++;
+  if (instance_total() == INSTANCES) {
+    chip->forks_refused++;
     return;
   }
-  copy = &spare[instance_count - 1];
-  memcpy(copy, &m, sizeof m);
+  copy = &chip->spare[instance_total() - 1];
+  memcpy(copy, m, sizeof *m);
   for (l = 0; l < LAYERS; l++)
-    QUEUE_COPY(&copy->layer[l].fifo, &m.layer[l].fifo, in_word);
-  QUEUE_COPY(&copy->tracks, &m.tracks, track_entry);
-  QUEUE_COPY(&copy->mon, &m.mon, mon_entry);
-  QUEUE_COPY(&copy->st.records, &m.st.records, selftest_record);
-  instance_count++;
+    QUEUE_COPY(&copy->layer[l].fifo, &m->layer[l].fifo, in_word);
+  QUEUE_COPY(&copy->tracks, &m->tracks, track_entry);
+  QUEUE_COPY(&copy->mon, &m->mon, mon_entry);
+  QUEUE_COPY(&copy->st.records, &m->st.records, selftest_record);
+  QUEUE_COPY(&copy->upstream, &m->upstream, up_word);
+  copy->outcomes.size = copy->outcomes.count + 1;
+  copy->outcomes.items = (merge_state *)malloc((size_t)(m->outcomes.count + 1) * sizeof(merge_state));
+  memcpy(copy->outcomes.items, m->outcomes.items, (size_t)m->outcomes.count * sizeof(merge_state));
+  chip->spares++;
 }
 
 /* The last instance takes the freed slot. Instance 0 goes only while another is live. */
@@ -1886,17 +3327,17 @@ static void drop_instance(int index)
     swap_instance(1);
     index = 1;
   }
-  free_queues(&spare[index - 1]);
-  if (index < instance_count - 1)
-    memcpy(&spare[index - 1], &spare[instance_count - 2], sizeof m);
-  instance_count--;
+  free_queues(&chip->spare[index - 1]);
+  if (index < instance_total() - 1)
+    memcpy(&chip->spare[index - 1], &chip->spare[instance_total() - 2], sizeof *m);
+  chip->spares--;
 }
 
 /* Highest first, so a slot refilled by the last instance is never looked at again */
 static void keep_instances(const int keep[INSTANCES])
 {
   int index;
-  for (index = instance_count - 1; index >= 0; index--)
+  for (index = instance_total() - 1; index >= 0; index--)
     if (!keep[index])
       drop_instance(index);
 }
@@ -1909,6 +3350,8 @@ static void clear_queue_fields(model_state *state)
   memset(&state->tracks, 0, sizeof state->tracks);
   memset(&state->mon, 0, sizeof state->mon);
   memset(&state->st.records, 0, sizeof state->st.records);
+  memset(&state->upstream, 0, sizeof state->upstream);
+  memset(&state->outcomes, 0, sizeof state->outcomes);
   state->kept_tags = 0;
 }
 
@@ -1922,7 +3365,10 @@ static int same_state(const model_state *a, const model_state *b)
     if (!QUEUE_SAME(&a->layer[l].fifo, &b->layer[l].fifo, in_word))
       return 0;
   if (!QUEUE_SAME(&a->tracks, &b->tracks, track_entry) || !QUEUE_SAME(&a->mon, &b->mon, mon_entry) ||
-      !QUEUE_SAME(&a->st.records, &b->st.records, selftest_record))
+      !QUEUE_SAME(&a->st.records, &b->st.records, selftest_record) ||
+      !QUEUE_SAME(&a->upstream, &b->upstream, up_word) || a->outcomes.count != b->outcomes.count ||
+      (a->outcomes.count > 0 &&
+       memcmp(a->outcomes.items, b->outcomes.items, (size_t)a->outcomes.count * sizeof(merge_state)) != 0))
     return 0;
   memcpy(&left, a, sizeof left);
   memcpy(&right, b, sizeof right);
@@ -1934,66 +3380,70 @@ static int same_state(const model_state *a, const model_state *b)
 static void merge_instances(void)
 {
   int first, second;
-  for (first = 0; first < instance_count; first++)
-    for (second = instance_count - 1; second > first; second--)
+  for (first = 0; first < instance_total(); first++)
+    for (second = instance_total() - 1; second > first; second--)
       if (same_state(instance(first), instance(second))) {
         drop_instance(second);
-        merges++;
+        chip->merges++;
       }
 }
 
 void tak_model_init(int num_banks, int bank_patterns)
 {
-  static int initialised;
-  if (initialised) {
-    while (instance_count > 1)
-      drop_instance(instance_count - 1);
-    free_queues(&m);
+  if (chip->initialised) {
+    while (instance_total() > 1)
+      drop_instance(instance_total() - 1);
+    free_queues(m);
   }
-  initialised = 1;
-  forks_refused = 0;
-  merges = 0;
-  memset(&tables, 0, sizeof tables);
-  memset(&m, 0, sizeof m);
-  m.num_banks = num_banks;
-  m.bank_patterns = bank_patterns;
-  m.timeout = TIMEOUT_RESET;
-  m.shadow0 = MODE0_RESET;
-  m.shadow1 = MODE1_RESET;
-  m.active.mode0 = MODE0_RESET;
-  m.active.mode1 = MODE1_RESET;
-  m.pending = m.active;
-  m.decision = -2;
+  chip->initialised = 1;
+  chip->forks_refused = 0;
+  chip->merges = 0;
+  memset(tables, 0, sizeof *tables);
+  memset(m, 0, sizeof *m);
+  m->num_banks = num_banks;
+  m->bank_patterns = bank_patterns;
+  m->timeout = TIMEOUT_RESET;
+  m->chain_timeout = CHAIN_TIMEOUT_RESET;
+  m->shadow0 = MODE0_RESET;
+  m->shadow1 = MODE1_RESET;
+  m->active.mode0 = MODE0_RESET;
+  m->active.mode1 = MODE1_RESET;
+  m->pending = m->active;
+  m->decision = -2;
+  start_outcomes();
+  chip->chain_word_cycle = NEVER;
+  chip->flush_cycle = NEVER;
+  chip->flush_word_cycle = NEVER;
 }
 
 void tak_model_resolve_external(int mode)
 {
-  resolve_external = mode;
+  chip->resolve_external = mode;
 }
 
 void tak_model_fork_at_run(int enable)
 {
-  fork_at_run = enable;
+  chip->fork_at_run = enable;
 }
 
 int tak_model_instances(void)
 {
-  return instance_count;
+  return instance_total();
 }
 
 int tak_model_forks_refused(void)
 {
-  return forks_refused;
+  return chip->forks_refused;
 }
 
 int tak_model_kept_tags(void)
 {
-  return m.kept_tags;
+  return m->kept_tags;
 }
 
 int tak_model_merges(void)
 {
-  return merges;
+  return chip->merges;
 }
 
 void tak_model_load_beat(uint64_t data, int last)
@@ -2003,16 +3453,16 @@ void tak_model_load_beat(uint64_t data, int last)
 
 void tak_model_reg_write(uint32_t addr, uint32_t data)
 {
-  int count = instance_count, index;
+  int count = instance_total(), index;
 
-  if (fork_at_run && (addr & 0xFFC) == 0x008 && (data & 1))
+  if (chip->fork_at_run && (addr & 0xFFC) == 0x008 && (data & 1))
     for (index = 0; index < count; index++) {
       swap_instance(index);
-      if (!m.run && m.expected_valid && stop_drained())
+      if (!m->run && m->expected_valid && stop_drained())
         add_instance();
       swap_instance(index);
     }
-  for (index = instance_count - 1; index >= 0; index--) {
+  for (index = instance_total() - 1; index >= 0; index--) {
     swap_instance(index);
     write_register(addr, data, index >= count);
     swap_instance(index);
@@ -2049,6 +3499,9 @@ int tak_model_timeout_cancel(int tag)
 
 void tak_model_flush_held(int track_held, int mon_held)
 {
+  chip->flush_cycle = now;
+  if (chip->chain_word_cycle == now)
+    chip->flush_word_cycle = now;
   EVERY_INSTANCE(flush_ingress(track_held, mon_held));
 }
 
@@ -2099,7 +3552,7 @@ void tak_model_track_pop(uint32_t word[8], int *last)
 
 void tak_model_mon_pop(uint32_t *word, int *last)
 {
-  EVERY_INSTANCE(pop_mon(word, last));
+  EVERY_INSTANCE(pop_local(word, last));
 }
 
 static size_t tracks_queued(const model_state *state)
@@ -2107,8 +3560,13 @@ static size_t tracks_queued(const model_state *state)
   return QUEUE_COUNT(&state->tracks);
 }
 
+/* A closing word that the merge owes after a flush counts as queued */
 static size_t mon_queued(const model_state *state)
 {
+  int i;
+  for (i = 0; i < state->outcomes.count; i++)
+    if (state->outcomes.items[i].flushing)
+      return QUEUE_COUNT(&state->mon) + 1;
   return QUEUE_COUNT(&state->mon);
 }
 
@@ -2116,7 +3574,7 @@ static size_t mon_queued(const model_state *state)
 static int most_queued(size_t (*queued)(const model_state *))
 {
   int index, most = 0;
-  for (index = 0; index < instance_count; index++)
+  for (index = 0; index < instance_total(); index++)
     if ((int)queued(instance(index)) > most)
       most = (int)queued(instance(index));
   return most;
@@ -2135,7 +3593,7 @@ int tak_model_mon_avail(void)
 int tak_model_blocked(void)
 {
   int index;
-  for (index = 0; index < instance_count; index++)
+  for (index = 0; index < instance_total(); index++)
     if (instance(index)->blocked)
       return instance(index)->blocked_tag;
   return -1;
@@ -2144,9 +3602,9 @@ int tak_model_blocked(void)
 int tak_model_idle(void)
 {
   int index;
-  for (index = 0; index < instance_count; index++) {
+  for (index = 0; index < instance_total(); index++) {
     model_state *state = instance(index);
-    if (!QUEUE_COUNT(&state->tracks) && !QUEUE_COUNT(&state->mon) && !state->blocked)
+    if (!QUEUE_COUNT(&state->tracks) && !mon_queued(state) && !state->blocked)
       return 1;
   }
   return 0;
@@ -2173,6 +3631,30 @@ static int keep_matched(const int keep[INSTANCES], int matched)
   return matched;
 }
 
+#define CHAIN_STICKY (0x1Fu << F_CHAIN_LSB)
+
+static uint32_t sticky_field(const uint32_t word[8])
+{
+  return (word[1] >> 16) | (word[2] << 16);
+}
+
+/* A merge of this chip may still set a chain flag */
+static int merge_pending(void)
+{
+  int i;
+  if (datapath_busy() == 2)
+    return 1;
+  for (i = 0; i < m->outcomes.count; i++) {
+    const merge_state *h = &m->outcomes.items[i];
+    if (h->flushing || (h->open && (h->chain & CHAIN_UP)))
+      return 1;
+  }
+  for (i = 0; i < (int)QUEUE_COUNT(&m->mon); i++)
+    if (m->mon.items[m->mon.head + (size_t)i].chain & CHAIN_UP)
+      return 1;
+  return 0;
+}
+
 static void clear_sticky(uint32_t word[8], uint32_t mask)
 {
   int bit;
@@ -2189,20 +3671,26 @@ int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignor
 
   memset(expected, 0, 8 * sizeof expected[0]);
   *expected_last = 0;
-  for (index = 0; index < instance_count; index++) {
+  for (index = 0; index < instance_total(); index++) {
     uint32_t word[8], seen[8], shown_word[8];
-    int word_last;
+    int word_last, chain_ok;
     keep[index] = 0;
     swap_instance(index);
-    if (QUEUE_COUNT(&m.tracks) > 0) {
+    if (QUEUE_COUNT(&m->tracks) > 0) {
       pop_track(word, &word_last);
       memcpy(seen, got, sizeof seen);
       memcpy(shown_word, word, sizeof word);
+      chain_ok = 1;
       if (word[7] >> 31) {
-        clear_sticky(word, sticky_ignore);
-        clear_sticky(seen, sticky_ignore);
+        /* Chain flags reach STICKY when the merged end-event word leaves m_mon, which the model
+           learns only from m_mon, so a chain flag may be missing and one that a merge in progress
+           can set may be present */
+        uint32_t allowed = (sticky_field(word) & CHAIN_STICKY) | (merge_pending() ? CHAIN_STICKY : 0);
+        chain_ok = (sticky_field(seen) & CHAIN_STICKY & ~allowed) == 0;
+        clear_sticky(word, sticky_ignore | CHAIN_STICKY);
+        clear_sticky(seen, sticky_ignore | CHAIN_STICKY);
       }
-      keep[index] = memcmp(seen, word, sizeof word) == 0 && (last != 0) == (word_last != 0);
+      keep[index] = chain_ok && memcmp(seen, word, sizeof word) == 0 && (last != 0) == (word_last != 0);
       if (!shown || (keep[index] && !matched)) {
         memcpy(expected, shown_word, sizeof shown_word);
         *expected_last = word_last;
@@ -2215,31 +3703,61 @@ int tak_model_track_check(const uint32_t got[8], int last, uint32_t sticky_ignor
   return keep_matched(keep, matched);
 }
 
-int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last)
+/* An instance stays while one of its outcomes of the merge allows the word. Returns the instances
+   that stay, and their outcomes. */
+static int check_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last, int *outcomes)
 {
   int keep[INSTANCES];
   int index, matched = 0, shown = 0;
 
+  chain_message[0] = 0;
   *expected = 0;
   *expected_last = 0;
-  for (index = 0; index < instance_count; index++) {
+  for (index = 0; index < instance_total(); index++) {
     uint32_t word;
     int word_last;
-    keep[index] = 0;
     swap_instance(index);
-    if (QUEUE_COUNT(&m.mon) > 0) {
-      pop_mon(&word, &word_last);
-      keep[index] = word == got && (last != 0) == (word_last != 0);
-      if (!shown || (keep[index] && !matched)) {
-        *expected = word;
-        *expected_last = word_last;
-        shown = 1;
-      }
+    keep[index] = judge_mon(got, last != 0, cycle, &word, &word_last) > 0;
+    if (!shown || (keep[index] && !matched)) {
+      *expected = word;
+      *expected_last = word_last;
+      shown = 1;
     }
+    if (keep[index])
+      *outcomes += m->outcomes.count;
     swap_instance(index);
     matched += keep[index];
   }
   return keep_matched(keep, matched);
+}
+
+/* The block takes no s_chain word in the cycle a flush takes effect. Such a word fails the next
+   m_mon check once, and the merge keeps the word judged there, so that one error is reported
+   rather than every word after it. */
+static int flush_word_refused(int result)
+{
+  char reason[2 * sizeof chain_message];
+  if (chip->flush_word_cycle == NEVER)
+    return result;
+  snprintf(reason, sizeof reason, "s_chain word accepted in cycle %lld, in which a flush took effect%s%s",
+           (long long)chip->flush_word_cycle, chain_message[0] ? ", and " : "", chain_message);
+  memcpy(chain_message, reason, sizeof chain_message - 1);
+  chain_message[sizeof chain_message - 1] = 0;
+  chip->flush_word_cycle = NEVER;
+  return 0;
+}
+
+int tak_model_mon_check_chain(uint32_t got, int last, int64_t cycle, uint32_t *expected, int *expected_last)
+{
+  int outcomes = 0;
+  check_mon(got, last, cycle, expected, expected_last, &outcomes);
+  return flush_word_refused(outcomes);
+}
+
+int tak_model_mon_check(uint32_t got, int last, uint32_t *expected, int *expected_last)
+{
+  int outcomes = 0;
+  return flush_word_refused(check_mon(got, last, now, expected, expected_last, &outcomes));
 }
 
 int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *expected)
@@ -2247,14 +3765,18 @@ int tak_model_reg_check(uint32_t addr, uint32_t value, uint32_t mask, uint32_t *
   int keep[INSTANCES];
   int index, matched = 0;
 
-  for (index = 0; index < instance_count; index++) {
+  for (index = 0; index < instance_total(); index++) {
     uint32_t model_value;
     swap_instance(index);
-    model_value = read_register(addr);
+    if (chain_register(addr)) {
+      keep[index] = chain_allows(addr, value, mask, &model_value);
+    } else {
+      model_value = read_register(addr);
+      keep[index] = ((model_value ^ value) & mask) == 0;
+    }
     swap_instance(index);
     if (index == 0)
       *expected = model_value;
-    keep[index] = ((model_value ^ value) & mask) == 0;
     matched += keep[index];
   }
   if (matched > 0)
@@ -2270,8 +3792,8 @@ void tak_model_set_pattern(int address, const uint32_t words[8], int enable)
   if (address < 0 || address >= PATTERNS)
     return;
   for (l = 0; l < LAYERS; l++)
-    tables.pattern[address][l] = words[l] & 0x3FFFFu;
-  tables.enabled[address] = enable != 0;
+    tables->pattern[address][l] = words[l] & 0x3FFFFu;
+  tables->enabled[address] = enable != 0;
 }
 
 void tak_model_set_copy(int address, const uint32_t words[8])
@@ -2280,7 +3802,7 @@ void tak_model_set_copy(int address, const uint32_t words[8])
   if (address < 0 || address >= PATTERNS)
     return;
   for (l = 0; l < LAYERS; l++)
-    tables.copy[address][l] = words[l] & 0x3FFFFu;
+    tables->copy[address][l] = words[l] & 0x3FFFFu;
 }
 
 int tak_model_copy(int address, uint32_t words[8])
@@ -2289,7 +3811,7 @@ int tak_model_copy(int address, uint32_t words[8])
   if (address < 0 || address >= PATTERNS)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    words[l] = tables.copy[address][l];
+    words[l] = tables->copy[address][l];
   return !copy_zero(address);
 }
 
@@ -2302,39 +3824,39 @@ void tak_model_selftest_hold(int hold)
 
 int tak_model_selftest_busy(void)
 {
-  return m.st.busy;
+  return m->st.busy;
 }
 
 int tak_model_selftest_total(void)
 {
-  return m.st.started ? (int)QUEUE_COUNT(&m.st.records) : 0;
+  return m->st.started ? (int)QUEUE_COUNT(&m->st.records) : 0;
 }
 
 int tak_model_selftest_checks(void)
 {
-  return m.st.started ? m.st.checks : 0;
+  return m->st.started ? m->st.checks : 0;
 }
 
 int tak_model_selftest_skips(void)
 {
-  return m.st.started ? m.st.skips : 0;
+  return m->st.started ? m->st.skips : 0;
 }
 
 int tak_model_selftest_fired_others(void)
 {
-  return m.st.started ? m.st.fired_others : 0;
+  return m->st.started ? m->st.fired_others : 0;
 }
 
 int tak_model_selftest_before(int address)
 {
-  return m.st.started && address >= 0 ? (int)selftest_before((uint32_t)address) : 0;
+  return m->st.started && address >= 0 ? (int)selftest_before((uint32_t)address) : 0;
 }
 
 uint32_t tak_model_selftest_record_word(int index)
 {
-  if (!m.st.started || index < 0 || (size_t)index >= QUEUE_COUNT(&m.st.records))
+  if (!m->st.started || index < 0 || (size_t)index >= QUEUE_COUNT(&m->st.records))
     return 0;
-  return selftest_word(&m.st.records.items[index]);
+  return selftest_word(&m->st.records.items[index]);
 }
 
 const char *tak_model_selftest_message(void)
@@ -2348,7 +3870,7 @@ static int selftest_check(int (*check)(uint32_t, uint32_t), uint32_t first, uint
   int keep[INSTANCES];
   int index, matched = 0;
 
-  for (index = instance_count - 1; index >= 0; index--) {
+  for (index = instance_total() - 1; index >= 0; index--) {
     swap_instance(index);
     keep[index] = check(first, second);
     swap_instance(index);
@@ -2371,4 +3893,33 @@ int tak_model_selftest_end(uint32_t status, uint32_t errors)
 int tak_model_selftest_record(uint32_t value)
 {
   return selftest_check(record_check, value, 0);
+}
+
+/* Road chaining */
+
+void tak_model_chip(int index)
+{
+  if (index < 0 || index >= CHIPS)
+    return;
+  chip = &chips[index];
+  m = &chip->state;
+  tables = &chip->tables;
+}
+
+void tak_model_cycle(int64_t cycle)
+{
+  now = cycle;
+}
+
+void tak_model_chain_word(uint32_t word, int last, int64_t cycle)
+{
+  chip->chain_word_cycle = cycle;
+  if (cycle == chip->flush_cycle)
+    chip->flush_word_cycle = cycle;
+  EVERY_INSTANCE(take_chain_word(word, last != 0, cycle));
+}
+
+const char *tak_model_chain_message(void)
+{
+  return chain_message;
 }

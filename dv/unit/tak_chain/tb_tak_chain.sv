@@ -47,7 +47,7 @@ module tb_tak_chain;
   logic [1:0] drop_count;
   int local_depth, up_depth;
 
-  logic [31:0] o_tdata [2];
+  logic [31:0] o_tdata[2];
   logic o_tlast[2], o_tvalid[2], o_upstream[2], o_local_ready[2], o_tready[2];
   logic o_idle[2], o_flush_busy[2], o_lost[2], o_joined[2], o_open[2], o_idle_drop[2];
   logic [15:0] o_local_peak[2], o_up_peak[2];
@@ -227,8 +227,8 @@ module tb_tak_chain;
         up_beat_t beat;
         beat = up_queue.pop_front();
         s_chain_tvalid <= 1'b1;
-        s_chain_tlast <= beat.last;
-        s_chain_tdata <= beat.data;
+        s_chain_tlast  <= beat.last;
+        s_chain_tdata  <= beat.data;
       end else begin
         s_chain_tvalid <= 1'b0;
       end
@@ -400,7 +400,7 @@ module tb_tak_chain;
 
   // One step of the upstream side of the current event, 1 when something was done
   function automatic bit ref_upstream_step(logic [7:0] tag);
-    int forms = 0;
+    int  forms = 0;
     Item item;
     while (forms < items.size() && items[forms].kind == E_FORM) forms++;
     if (forms == items.size()) return 0;
@@ -411,10 +411,12 @@ module tb_tak_chain;
           take_forms(forms);
           void'(items.pop_front());
         end else if (item.kind == E_END && !item.good) begin
+          // A bad end word of a frame without packets has no tag, so it ends t
           take_forms(forms);
           void'(items.pop_front());
           fault(`TAK_CF_FORM);
           ref_drops++;
+          ref_up_done = 1;
         end else begin
           int rel = relation(item.tag, tag);
           if (rel == 0) begin
@@ -456,6 +458,7 @@ module tb_tak_chain;
           ref_joined = 1;
         end else begin
           take_end(item);
+          if (!item.good) ref_drops++;
           ref_joined = 1;
           ref_mode   = BOUNDARY;
         end
@@ -489,17 +492,21 @@ module tb_tak_chain;
 
   function automatic void ref_close(LocalEvent event_now);
     Frame frame = new;
-    int roads = ref_up_roads;
+    int   roads = ref_up_roads;
     frame.tag = event_now.tag;
     foreach (event_now.words[i]) begin
       frame.local_words.push_back(event_now.words[i]);
       if (is_road(event_now.words[i])) roads++;
     end
     frame.up_words = ref_up_words;
-    frame.last_word = end_word(event_now.tag, roads,
-                               event_now.last_word[`TAK_ME_FLUSHED] || ref_up_flushed,
-                               event_now.last_word[`TAK_ME_ERROR] || ref_up_error,
-                               ref_up_chain_error, ref_faults);
+    frame.last_word = end_word(
+        event_now.tag,
+        roads,
+        event_now.last_word[`TAK_ME_FLUSHED] || ref_up_flushed,
+        event_now.last_word[`TAK_ME_ERROR] || ref_up_error,
+        ref_up_chain_error,
+        ref_faults
+    );
     expected.push_back(frame);
     void'(events.pop_front());
     ref_new_event();
@@ -520,8 +527,7 @@ module tb_tak_chain;
 
   function automatic bit ref_up_idle();
     if (events.size() > 0) return !events[0].up;
-    return !local_valid && local_queue.size() == 0 &&
-        (!run || !active_setting[`TAK_CH_UP]);
+    return !local_valid && local_queue.size() == 0 && (!run || !active_setting[`TAK_CH_UP]);
   endfunction
 
   // Timeout and the lost close, counted as the unit counts them
@@ -620,8 +626,12 @@ module tb_tak_chain;
     for (int c = 0; c < 5; c++) if (last[24+c]) fault_seen[c]++;
     if (fault_expect.exists(int'(last[7:0]))) begin
       if (last[28:24] !== fault_expect[int'(last[7:0])][4:0])
-        report($sformatf("tag %0d: faults %b, expected %b", last[7:0], last[28:24],
-                         fault_expect[int'(last[7:0])][4:0]));
+        report($sformatf(
+               "tag %0d: faults %b, expected %b",
+               last[7:0],
+               last[28:24],
+               fault_expect[int'(last[7:0])][4:0]
+               ));
       explicit_checks++;
       fault_expect.delete(int'(last[7:0]));
     end
@@ -631,17 +641,28 @@ module tb_tak_chain;
         report($sformatf("frame %h after the flush close", last));
       end else begin
         frame = flush_list.pop_front();
-        if (!frame.partial && last === frame.last_word && same(local_words, frame.local_words) &&
-            same(up_words, frame.up_words)) begin
+        if (!frame.partial && last === frame.last_word && same(
+                local_words, frame.local_words
+            ) && same(
+                up_words, frame.up_words
+            )) begin
           frames_matched++;
-        end else if (last === end_word(frame.tag, roads, 1, 0, 0, 0) &&
-                     prefix_of(local_words, frame.local_words) &&
-                     prefix_of(up_words, frame.up_words)) begin
+        end else if (last === end_word(
+                frame.tag, roads, 1, 0, 0, 0
+            ) && prefix_of(
+                local_words, frame.local_words
+            ) && prefix_of(
+                up_words, frame.up_words
+            )) begin
           flushed_closes++;
           flush_list.delete();
         end else begin
-          report($sformatf("frame ending %h at the flush, expected %h or a close of tag %0d", last,
-                           frame.last_word, frame.tag));
+          report($sformatf(
+                 "frame ending %h at the flush, expected %h or a close of tag %0d",
+                 last,
+                 frame.last_word,
+                 frame.tag
+                 ));
         end
       end
     end else if (expected.size() == 0) begin
@@ -651,11 +672,19 @@ module tb_tak_chain;
       if (last !== frame.last_word)
         report($sformatf("end-event word %h, expected %h", last, frame.last_word));
       if (!same(local_words, frame.local_words))
-        report($sformatf("tag %0d: %0d local words differ from the %0d expected", frame.tag,
-                         local_words.size(), frame.local_words.size()));
+        report($sformatf(
+               "tag %0d: %0d local words differ from the %0d expected",
+               frame.tag,
+               local_words.size(),
+               frame.local_words.size()
+               ));
       if (!same(up_words, frame.up_words))
-        report($sformatf("tag %0d: %0d upstream words differ from the %0d expected", frame.tag,
-                         up_words.size(), frame.up_words.size()));
+        report($sformatf(
+               "tag %0d: %0d upstream words differ from the %0d expected",
+               frame.tag,
+               up_words.size(),
+               frame.up_words.size()
+               ));
       frames_matched++;
     end
     rx_words.delete();
@@ -672,7 +701,7 @@ module tb_tak_chain;
   function automatic void compare_held();
     while (held.size() > 0 && (flush_mode || expected.size() > 0)) begin
       Received frame = held.pop_front();
-      rx_words = frame.words;
+      rx_words   = frame.words;
       rx_sources = frame.sources;
       frame_done();
     end
@@ -687,7 +716,7 @@ module tb_tak_chain;
       frame.tag = events[0].tag;
       foreach (events[0].words[i]) frame.local_words.push_back(events[0].words[i]);
       frame.up_words = ref_up_words;
-      frame.partial = 1;
+      frame.partial  = 1;
       flush_list.push_back(frame);
     end
     flush_mode = 1;
@@ -699,6 +728,15 @@ module tb_tak_chain;
   longint first_word_cycle = -1;
   longint last_word_cycle = 0;
   longint words_out = 0;
+
+  // Latency of an empty unit
+  bit probe = 0;
+  longint probe_local = -1;
+  longint probe_mon = -1;
+  always @(posedge clk) begin
+    if (probe && local_valid && local_ready && probe_local < 0) probe_local = cycle;
+    if (probe && m_mon_tvalid && probe_mon < 0) probe_mon = cycle;
+  end
 
   // Sampling of both ports, reference and scoreboard, once per cycle
   always @(posedge clk) begin
@@ -721,12 +759,12 @@ module tb_tak_chain;
 
       // Upstream words, with the idle state as it was in this cycle
       if (!dp_flush && ref_up_idle()) ref_clear_items(1);
+      if (up_accept && dp_flush) report("s_chain word accepted in the flush cycle");
       if (up_accept) begin
         if (ref_up_idle()) ref_idle_drops++;
-        else if (ref_tail || dp_flush) ref_drops++;
+        else if (ref_tail) ref_drops++;
         else ref_upstream_word(s_chain_tdata, s_chain_tlast);
-        if (dp_flush) ref_tail = !s_chain_tlast;
-        else if (s_chain_tlast) ref_tail = 0;
+        if (s_chain_tlast) ref_tail = 0;
         ref_open = !s_chain_tlast;
       end
 
@@ -836,6 +874,7 @@ module tb_tak_chain;
     F_ROAD_PARITY,
     F_BITMAP_PARITY,
     F_END_PARITY,
+    F_END_BAD_KIND,
     F_FOLLOWS_FLIP,
     F_BAD_KIND,
     F_END_KIND,
@@ -856,8 +895,10 @@ module tb_tak_chain;
     int spot = (roads > 0) ? $urandom_range(0, roads - 1) : 0;
     int count = roads;
     bit flags = (kind == F_FLAGS);
+    // Without packets, an end word of another tag would be a frame far ahead
     if (roads == 0 && kind inside {F_ROAD_PARITY, F_BITMAP_PARITY, F_FOLLOWS_FLIP,
-                                   F_BROKEN_BY_ROAD, F_BROKEN_BY_END, F_FOLLOWS_CLEAR, F_CUT})
+                                   F_BROKEN_BY_ROAD, F_BROKEN_BY_END, F_FOLLOWS_CLEAR, F_CUT,
+                                   F_END_TAG})
       kind = F_BAD_KIND;
     for (int i = 0; i < roads; i++) begin
       logic [31:0] road = road_word(tag, 12'($urandom), 4'd1, bitmap);
@@ -865,8 +906,9 @@ module tb_tak_chain;
       if (i == spot) begin
         case (kind)
           F_ROAD_PARITY: road[3] = !road[3];
-          F_BITMAP_PARITY: if (bitmap) bits[5] = !bits[5];
-                           else road[9] = !road[9];
+          F_BITMAP_PARITY:
+          if (bitmap) bits[5] = !bits[5];
+          else road[9] = !road[9];
           F_FOLLOWS_FLIP: road[`TAK_MR_BITMAP_FOLLOWS] = !road[`TAK_MR_BITMAP_FOLLOWS];
           F_FOLLOWS_CLEAR: road = with_parity(road ^ (32'd1 << `TAK_MR_BITMAP_FOLLOWS));
           F_BAD_KIND: push_up(with_parity(32'hC000_0000 | 32'($urandom_range(0, 255))), 0);
@@ -892,9 +934,18 @@ module tb_tak_chain;
     if (kind == F_COUNT) count = count + 1 + $urandom_range(0, 3);
     if (kind == F_COUNT_MAX) count = 8191;
     begin
-      logic [31:0] last = end_word(kind == F_END_TAG ? tag + 8'd77 : tag, count, flags,
-                                   flags || $urandom_range(0, 3) == 0, flags, 0);
+      logic [31:0] last = end_word(
+          kind == F_END_TAG ? tag + 8'd77 : tag,
+          count,
+          flags,
+          flags || $urandom_range(
+              0, 3
+          ) == 0,
+          flags,
+          0
+      );
       if (kind == F_END_PARITY) last[1] = !last[1];
+      if (kind == F_END_BAD_KIND) last = with_parity(last | 32'hC000_0000);
       push_up(last, 1);
     end
   endfunction
@@ -916,8 +967,12 @@ module tb_tak_chain;
              !m_mon_tvalid)) begin
       @(posedge clk);
       if (++waited > 200000) begin
-        report($sformatf("not quiet: %0d events, %0d frames expected, idle %0d", events.size(),
-                         expected.size(), idle));
+        report($sformatf(
+               "not quiet: %0d events, %0d frames expected, idle %0d",
+               events.size(),
+               expected.size(),
+               idle
+               ));
         $fatal(1, "TEST FAILED: %0d errors", errors);
       end
     end
@@ -941,14 +996,17 @@ module tb_tak_chain;
     run_start <= 1'b0;
   endtask
 
-  task automatic do_flush();
+  // With late set, STATUS[2] follows the flush pulse a cycle later, so only the pulse itself
+  // keeps an upstream word out in the flush cycle
+  task automatic do_flush(bit late = 0);
     int waited = 0;
     @(posedge clk);
     dp_flush <= 1'b1;
-    flushing <= 1'b1;
+    flushing <= !late;
     local_queue.delete();
     @(posedge clk);
     dp_flush <= 1'b0;
+    flushing <= 1'b1;
     repeat ($urandom_range(1, 40)) @(posedge clk);
     hold_ready = 0;
     while (flush_busy) begin
@@ -965,7 +1023,7 @@ module tb_tak_chain;
     local_queue.delete();
     repeat ($urandom_range(2, 6)) @(posedge clk);
     rst_n <= 1'b1;
-    run <= 1'b0;
+    run   <= 1'b0;
   endtask
 
   task automatic expect_faults(logic [7:0] tag, logic [4:0] faults);
@@ -982,13 +1040,12 @@ module tb_tak_chain;
     // counted words that the unit still held and then emptied without counting
     if (flushes > 0 && test == "random") begin
       if (dut_drops > ref_drops)
-        report($sformatf("%s: %0d words dropped, at most %0d expected", where, dut_drops,
-                         ref_drops));
+        report($sformatf("%s: %0d words dropped, at most %0d expected", where, dut_drops, ref_drops
+               ));
     end else if (ref_drops != dut_drops)
       report($sformatf("%s: %0d words dropped, expected %0d", where, dut_drops, ref_drops));
     if (ref_idle_drops != dut_idle_drops)
-      report($sformatf("%s: %0d idle drops, expected %0d", where, dut_idle_drops,
-                       ref_idle_drops));
+      report($sformatf("%s: %0d idle drops, expected %0d", where, dut_idle_drops, ref_idle_drops));
   endtask
 
   task automatic start_chain();
@@ -998,10 +1055,24 @@ module tb_tak_chain;
 
   // Random traffic with faults, stalls on both sides and optional flushes and resets
   task automatic random_run();
-    frame_kind_t kinds[$] = '{F_ROAD_PARITY, F_BITMAP_PARITY, F_END_PARITY, F_FOLLOWS_FLIP,
-                              F_BAD_KIND, F_END_KIND, F_STRAY_BITMAP, F_BROKEN_BY_ROAD,
-                              F_BROKEN_BY_END, F_CUT, F_END_TAG, F_COUNT, F_COUNT_MAX, F_FLAGS,
-                              F_FOLLOWS_CLEAR};
+    frame_kind_t kinds[$] = '{
+        F_ROAD_PARITY,
+        F_BITMAP_PARITY,
+        F_END_PARITY,
+        F_END_BAD_KIND,
+        F_FOLLOWS_FLIP,
+        F_BAD_KIND,
+        F_END_KIND,
+        F_STRAY_BITMAP,
+        F_BROKEN_BY_ROAD,
+        F_BROKEN_BY_END,
+        F_CUT,
+        F_END_TAG,
+        F_COUNT,
+        F_COUNT_MAX,
+        F_FLAGS,
+        F_FOLLOWS_CLEAR
+    };
     int flush_every = (flushes > 0) ? num_events / (flushes + 1) : 0;
     int reset_every = (resets > 0) ? num_events / (resets + 1) : 0;
     start_chain();
@@ -1013,13 +1084,14 @@ module tb_tak_chain;
       bit up_bitmap = $urandom_range(0, 99) < bitmap_pct;
       int pick = $urandom_range(0, 99);
       // A flush drops the local words still waiting here, so flush runs keep this short
-      while (local_queue.size() > (flushes > 0 ? 60 : 400) || up_queue.size() > 400)
-        @(posedge clk);
+      while (local_queue.size() > (flushes > 0 ? 60 : 400) || up_queue.size() > 400) @(posedge clk);
       local_event(tag, roads, bitmap, 1, $urandom_range(0, 4) == 0);
       if (e + 2 >= num_events || pick >= fault_pct) begin
         up_frame(tag, up_roads, up_bitmap, F_GOOD);
       end else if (pick % 4 == 0) begin
-        case ($urandom_range(0, 2))
+        case ($urandom_range(
+            0, 2
+        ))
           0: ;
           1: begin
             up_frame(tag, up_roads, up_bitmap, F_GOOD);
@@ -1031,7 +1103,7 @@ module tb_tak_chain;
           end
         endcase
       end else begin
-        up_frame(tag, up_roads, up_bitmap, kinds[$urandom_range(0, kinds.size() - 1)]);
+        up_frame(tag, up_roads, up_bitmap, kinds[$urandom_range(0, kinds.size()-1)]);
       end
       if (flush_every > 0 && e % flush_every == flush_every / 2 && e > 0) begin
         settle($urandom_range(0, 200));
@@ -1133,6 +1205,25 @@ module tb_tak_chain;
     up_frame(19, 0, 0, F_GOOD);
     expect_faults(19, 0);
     quiesce();
+
+    // Bad end words of frames without packets end the event being merged, and the next event
+    // merges as usual
+    local_event(20, 2, 0);
+    up_frame(20, 0, 0, F_END_PARITY);
+    expect_faults(20, form);
+    local_event(21, 1, 1);
+    up_frame(21, 2, 1, F_GOOD);
+    expect_faults(21, 0);
+    local_event(22, 1, 0);
+    up_frame(22, 0, 0, F_END_BAD_KIND);
+    expect_faults(22, form);
+    local_event(23, 1, 0);
+    up_frame(23, 2, 1, F_END_BAD_KIND);
+    expect_faults(23, form);
+    local_event(24, 1, 0);
+    up_frame(24, 1, 0, F_GOOD);
+    expect_faults(24, 0);
+    quiesce();
     check_counts("fault kinds");
   endtask
 
@@ -1197,6 +1288,7 @@ module tb_tak_chain;
     expect_faults(26, lost_fault);
     expect_faults(27, 0);
     quiesce();
+    if (lost) report("still lost after a frame ahead of the local tag");
 
     // Words that keep arriving restart the counter, so no timeout
     local_event(28, 1, 0);
@@ -1209,6 +1301,30 @@ module tb_tak_chain;
     up_frame(28, 1, 0, F_GOOD);
     expect_faults(28, tag_fault);
     quiesce();
+
+    // A bad end word without packets while lost ends its event with a form fault and leaves
+    // the mark set, since it has no tag
+    local_event(29, 1, 0);
+    expect_faults(29, timeout_fault);
+    drain();
+    settle(600);
+    up_frame(29, 0, 0, F_END_PARITY);
+    drain();
+    settle(40);
+    local_event(30, 1, 0);
+    expect_faults(30, bit_of(`TAK_CF_FORM));
+    quiesce();
+    if (!lost) report("lost mark cleared by a bad end word");
+    local_event(31, 1, 0);
+    expect_faults(31, lost_fault);
+    quiesce();
+    up_frame(32, 1, 0, F_GOOD);
+    drain();
+    settle(40);
+    local_event(32, 1, 0);
+    expect_faults(32, 0);
+    quiesce();
+    if (lost) report("still lost after a frame of the local tag");
     check_counts("lost run");
   endtask
 
@@ -1238,6 +1354,17 @@ module tb_tak_chain;
     up_frame(43, 2, 0, F_ROAD_PARITY);
     expect_faults(43, form | count);
     quiesce();
+
+    // Run set while an event waits for its upstream: the event goes on, joining
+    local_event(44, 1, 0);
+    drain();
+    settle(50);
+    pulse_run_start();
+    up_frame(42, 1, 0, F_GOOD);
+    up_frame(44, 1, 0, F_GOOD);
+    expect_faults(44, 0);
+    quiesce();
+    if (!joined) report("not joined after the frame of the waiting event");
     check_counts("join run");
   endtask
 
@@ -1280,7 +1407,40 @@ module tb_tak_chain;
     expect_faults(53, 0);
     quiesce();
     if (!joined) report("not joined after a flush between frames");
+
+    // Upstream words offered in the flush cycle itself
+    up_valid_pct = 100;
+    local_event(54, 2, 0);
+    up_frame(54, 12, 0, F_GOOD);
+    settle(6);
+    do_flush(1);
+    pulse_run_start();
+    local_event(55, 2, 0);
+    up_frame(55, 2, 0, F_GOOD);
+    expect_faults(55, 0);
+    quiesce();
     check_counts("flush run");
+  endtask
+
+  // m_mon held until the local queue is full, then released
+  task automatic full_run();
+    int waited = 0;
+    start_chain();
+    hold_ready = 1;
+    for (int e = 0; e < num_events; e++) begin
+      local_event(8'(e), 60, 1);
+      up_frame(8'(e), 10, 1, F_GOOD);
+    end
+    while (local_ready || local_peak < local_depth) begin
+      @(posedge clk);
+      if (++waited > 100000) $fatal(1, "local queue never full");
+    end
+    settle(100);
+    hold_ready = 0;
+    quiesce();
+    if (local_peak != local_depth || up_peak == 0)
+      report($sformatf("peaks %0d and %0d", local_peak, up_peak));
+    check_counts("full run");
   endtask
 
   // The upstream side idle: run clear, a stopped chip and events without the upstream enable
@@ -1302,7 +1462,8 @@ module tb_tak_chain;
     if (up_peak == 0) report("upstream queue peak not seen");
     run <= 0;
     settle(50);
-    if (dut_drops - count_base != 4) report($sformatf("%0d queued words dropped", dut_drops - count_base));
+    if (dut_drops - count_base != 4)
+      report($sformatf("%0d queued words dropped", dut_drops - count_base));
 
     // Events without the upstream enable pass as they are
     start_chain();
@@ -1342,7 +1503,7 @@ module tb_tak_chain;
     push_up(end_word(1, 0, 0, 0, 0, 0), 1);
     settle(2);
     rst_n <= 1;
-    run <= 0;
+    run   <= 0;
     @(posedge clk);
     @(posedge clk);
     settle(3);
@@ -1365,11 +1526,15 @@ module tb_tak_chain;
     ready_pct = 100;
     stall_pct = 0;
     start_chain();
-    local_event(80, 1, 0);
+    probe = 1;
+    local_event(79, 1, 0, 0);
+    quiesce();
+    $display("latency from the local word to m_mon valid: %0d cycles", probe_mon - probe_local);
+    probe = 0;
     up_frame(80, 1, 0, F_GOOD);
     quiesce();
     check_pairs = 1;
-    drive_stop = 1;
+    drive_stop  = 1;
     for (int e = 0; e < num_events; e++) begin
       local_event(8'd81 + 8'(e), 40, e % 2);
       up_frame(8'd81 + 8'(e), 40, (e / 2) % 2, F_GOOD);
@@ -1377,7 +1542,7 @@ module tb_tak_chain;
     settle(2);
     start_words = words_out;
     start_cycle = cycle;
-    drive_stop = 0;
+    drive_stop  = 0;
     drain();
     quiesce();
     begin
@@ -1410,23 +1575,25 @@ module tb_tak_chain;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    timeout <= 0;
+    if (!$value$plusargs("timeout=%d", timeout)) timeout <= 0;
     settle(2);
 
     case (test)
       "random": random_run();
       "faults": faults_run();
-      "lost": lost_run();
-      "join": join_run();
-      "flush": flush_run();
-      "idle": idle_run();
-      "reset": reset_run();
-      "rate": rate_run();
-      default: $fatal(1, "unknown test %s", test);
+      "lost":   lost_run();
+      "join":   join_run();
+      "flush":  flush_run();
+      "idle":   idle_run();
+      "reset":  reset_run();
+      "rate":   rate_run();
+      "full":   full_run();
+      default:  $fatal(1, "unknown test %s", test);
     endcase
 
     if (local_peak > local_depth || up_peak > up_depth) report("queue peak above the depth");
-    if (fault_expect.size() != 0) report($sformatf("%0d checked tags never seen", fault_expect.size()));
+    if (fault_expect.size() != 0)
+      report($sformatf("%0d checked tags never seen", fault_expect.size()));
     $display("%s: %0d frames matched, %0d flushed closes, %0d tags checked by hand", test,
              frames_matched, flushed_closes, explicit_checks);
     $display("faults seen: form %0d, tag %0d, timeout %0d, count %0d, lost %0d", fault_seen[0],
