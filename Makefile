@@ -132,7 +132,7 @@ rate-full: | $(BUILD_DIR)
 # covers, which take hours, and the self-test's BMC with the real bank, and stays outside CI.
 FORMAL_PROOFS := tak_fifo tak_ingress_fifo tak_fit_credit tak_fit_trkfifo tak_bank_pattern tak_bank_leaf tak_bank:bmc \
   tak_bank_readout:prove tak_bank_readout:cover tak_bank_readout:swap tak_bank_fired:prove \
-  tak_bank_fired:cover tak_selftest:prove tak_selftest:cover
+  tak_bank_fired:cover tak_selftest:prove tak_selftest:cover tak_chain:prove tak_chain:cover
 FORMAL_DEEP := tak_bank:deep tak_bank:cover tak_selftest:wired
 FORMAL_JOBS ?= 2
 define run_proofs
@@ -156,7 +156,8 @@ FORMAL_SIM_SEED ?= 1
 FORMAL_SIM_FILES := dv/formal/sim/tb_formal_sim.vlt rtl/lib/tak_fifo.v rtl/tak_ingress_fifo.v rtl/lib/tak_ram_1r1w.v \
   rtl/lib/tak_ram_1r1w_model.v rtl/lib/tak_macro_model.v rtl/lib/fakeregfile_128x64.v rtl/lib/fakeregfile_32x46.v \
   rtl/tak_bank_pattern.v rtl/tak_bank_leaf.v rtl/tak_bank_group.v rtl/tak_bank_slice.v \
-  rtl/tak_bank_stage.v rtl/tak_bank.v rtl/tak_penc.v rtl/tak_csr_selftest.v dv/check/tak_fifo_chk.sv \
+  rtl/tak_bank_stage.v rtl/tak_bank.v rtl/tak_penc.v rtl/tak_csr_selftest.v rtl/tak_chain_queue.v \
+  rtl/tak_chain_up.v rtl/tak_chain_merge.v rtl/tak_chain_out.v rtl/tak_chain.v dv/check/tak_fifo_chk.sv \
   dv/check/tak_ingress_fifo_ref_chk.sv dv/check/tak_bank_leaf_ref_chk.sv \
   dv/check/tak_bank_pattern_ref_chk.sv dv/check/tak_bank_road_chk.sv \
   dv/check/tak_bank_fired_ref_chk.sv \
@@ -164,6 +165,7 @@ FORMAL_SIM_FILES := dv/formal/sim/tb_formal_sim.vlt rtl/lib/tak_fifo.v rtl/tak_i
   dv/formal/tak_bank_leaf/tak_bank_leaf_fv.sv dv/formal/tak_bank_pattern/tak_bank_pattern_fv.sv \
   dv/formal/lib/tak_bank_penc_fv.sv dv/formal/tak_bank/tak_bank_fv.sv \
   dv/formal/tak_bank_fired/tak_bank_fired_fv.sv dv/formal/tak_selftest/tak_selftest_fv.sv \
+  dv/check/tak_chain_chk.sv dv/formal/tak_chain/tak_chain_fv.sv \
   dv/formal/sim/tb_formal_sim.sv
 
 formal: | $(BUILD_DIR)

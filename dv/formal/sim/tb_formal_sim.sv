@@ -1,7 +1,7 @@
 // Runs the formal harnesses and the concurrent form of their checkers in Verilator: random
-// stimulus within each harness's assumptions for the FIFOs, the leaf, the pattern and the fired
-// set at the leaf load, and two events in both contexts and a check through the bank and penc
-// harness.
+// stimulus within each harness's assumptions for the FIFOs, the leaf, the pattern, the fired set
+// at the leaf load and the chain merge, and two events in both contexts and a check through the
+// bank and penc harness.
 `include "tak_defs.vh"
 
 module tb_formal_sim;
@@ -411,6 +411,213 @@ module tb_formal_sim;
              st_done_runs, st_commits, st_records);
     $display("tb_formal_sim: self-test harness ran %0d runs to done, %0d commits, %0d records",
              st_done_runs, st_commits, st_records);
+  end
+
+  // Chain merge harness: a local stream of random events, and an upstream chip that sends the
+  // frames of the same events with faults, skipped and repeated frames, and quiet spells that
+  // run into the timeout, within the harness's assumptions
+  logic        chain_rst_n = 1'b0;
+  logic        chain_flush = 1'b0;
+  logic        chain_flushing = 1'b0;
+  logic        chain_run = 1'b0;
+  logic        chain_run_start = 1'b0;
+  logic        chain_active_up = 1'b0;
+  logic [19:0] chain_timeout = '0;
+  logic        chain_empty = 1'b1;
+  logic        chain_local_valid = 1'b0;
+  logic [31:0] chain_local_data = '0;
+  logic        chain_local_up = 1'b0;
+  logic [31:0] chain_up_data = '0;
+  logic        chain_up_last = 1'b0;
+  logic        chain_up_valid = 1'b0;
+  logic        chain_mon_ready = 1'b0;
+  logic        chain_pick_local = 1'b0;
+  logic        chain_pick_up = 1'b0;
+  logic        chain_pick_out = 1'b0;
+  logic        chain_pick_second = 1'b0;
+
+  tak_chain_fv u_chain (
+      .clk           (clk),
+      .rst_n         (chain_rst_n),
+      .dp_flush      (chain_flush),
+      .flushing      (chain_flushing),
+      .run           (chain_run),
+      .run_start     (chain_run_start),
+      .active_up     (chain_active_up),
+      .timeout       (chain_timeout),
+      .level_clear   (1'b0),
+      .datapath_empty(chain_empty),
+      .local_valid   (chain_local_valid),
+      .local_data    (chain_local_data),
+      .local_up      (chain_local_up),
+      .s_chain_tdata (chain_up_data),
+      .s_chain_tlast (chain_up_last),
+      .s_chain_tvalid(chain_up_valid),
+      .m_mon_tready  (chain_mon_ready),
+      .pick_local    (chain_pick_local),
+      .pick_up       (chain_pick_up),
+      .pick_out      (chain_pick_out),
+      .pick_second   (chain_pick_second)
+  );
+
+  // Monitor word with a tag of 0 to 3 and even parity, or odd parity when bad is set
+  function automatic logic [31:0] chain_word(logic [1:0] kind, logic [1:0] tag, logic follows,
+                                             logic [31:0] payload, logic bad);
+    logic [31:0] word = payload;
+    word[31:29] = {kind, 1'b0};
+    if (kind == `TAK_MON_T_END) begin
+      word[`TAK_ME_TAG] = {6'd0, tag};
+    end else begin
+      word[`TAK_MR_TAG] = {6'd0, tag};
+      if (kind == `TAK_MON_T_ROAD) word[`TAK_MR_BITMAP_FOLLOWS] = follows;
+    end
+    word[`TAK_MON_PARITY] = ^word ^ bad;
+    return word;
+  endfunction
+
+  // Tags of the local events as they start, for the upstream chip to follow
+  int chain_tags[$];
+  logic [1:0] chain_next_tag = 2'd0;
+  always @(posedge clk) begin
+    if (u_chain.event_start) begin
+      chain_tags.push_back(int'(u_chain.local_tag));
+      chain_next_tag <= chain_next_tag + (($urandom % 10 == 0) ? 2'd2 : 2'd1);
+    end
+  end
+
+  int chain_events;
+  int chain_fires;
+  int chain_rejoins;
+  always @(posedge clk) begin
+    if (u_chain.mon_end && u_chain.mon_local_reg && u_chain.mon_up_reg) chain_events <= chain_events + 1;
+    if (chain_rst_n && u_chain.fire) chain_fires <= chain_fires + 1;
+    if (chain_rst_n && u_chain.lost_prev_reg && !u_chain.lost && !chain_flush) chain_rejoins <= chain_rejoins + 1;
+  end
+
+  initial begin
+    logic [1:0] frame_tag;
+    int roads_left;
+    int roads_sent;
+    int quiet;
+    bit in_frame;
+    bit bitmap_due;
+    bit hold;
+    chain_events = 0;
+    chain_fires = 0;
+    chain_rejoins = 0;
+    frame_tag = 2'd0;
+    roads_left = 0;
+    roads_sent = 0;
+    quiet = 0;
+    in_frame = 1'b0;
+    bitmap_due = 1'b0;
+    @(posedge clk);
+    #1 chain_rst_n = 1'b1;
+    repeat (CYCLES - 10) begin
+      hold = chain_up_valid && !u_chain.s_chain_tready;
+      @(posedge clk);
+      #1;
+      chain_rst_n = ($urandom % 4000) != 0;
+
+      // Flush pulses as tak_csr gives them
+      chain_run_start = 1'b0;
+      if (!u_chain.rst_n_prev_reg || !chain_rst_n) begin
+        chain_flush = 1'b0;
+        chain_flushing = 1'b0;
+      end else if (!chain_flushing) begin
+        chain_flush = ($urandom % 1500) == 0;
+        chain_flushing = chain_flush;
+      end else begin
+        chain_flush = 1'b0;
+        chain_flushing = u_chain.flush_busy_prev_reg || ($urandom % 3 == 0);
+      end
+      if ($urandom % 3000 == 0) begin
+        chain_run = !chain_run;
+        chain_run_start = chain_run;
+      end
+      if ($urandom % 5000 == 0) chain_active_up = !chain_active_up;
+      else if ($urandom % 500 == 0) chain_active_up = 1'b1;
+      if ($urandom % 200 == 0) chain_timeout = 20'($urandom % 64);
+      chain_empty = 1'($urandom);
+      chain_mon_ready = ($urandom % 4) != 0;
+      chain_pick_local = ($urandom % 16) == 0;
+      chain_pick_up = ($urandom % 8) == 0;
+      chain_pick_out = ($urandom % 4) == 0;
+      chain_pick_second = 1'($urandom);
+
+      // Local words follow the stream state of the harness, so every word is a legal next one
+      chain_local_valid = ($urandom % 10) < 7;
+      if (u_chain.stream_bitmap_reg) begin
+        chain_local_data = chain_word(`TAK_MON_T_BITMAP, u_chain.stream_tag_reg[1:0], 1'b0, $urandom, 1'b0);
+        chain_local_up = u_chain.stream_up_reg;
+      end else if (u_chain.stream_open_reg && ($urandom % 4 != 0)) begin
+        chain_local_data = chain_word(`TAK_MON_T_ROAD, u_chain.stream_tag_reg[1:0], 1'($urandom % 3 == 0),
+                                      $urandom, 1'b0);
+        chain_local_up = u_chain.stream_up_reg;
+      end else if (u_chain.stream_open_reg) begin
+        chain_local_data = chain_word(`TAK_MON_T_END, u_chain.stream_tag_reg[1:0], 1'b0,
+                                      $urandom & (($urandom % 8 == 0) ? 32'h007F_FF00 : 32'h001F_FF00), 1'b0);
+        chain_local_up = u_chain.stream_up_reg;
+      end else begin
+        chain_local_data = ($urandom % 6 != 0) ?
+            chain_word(`TAK_MON_T_ROAD, chain_next_tag, 1'($urandom % 3 == 0), $urandom, 1'b0) :
+            chain_word(`TAK_MON_T_END, chain_next_tag, 1'b0, $urandom & 32'h001F_FF00, 1'b0);
+        chain_local_up = ($urandom % 10) != 0;
+      end
+
+      // Upstream chip: the frames of the local events, held until accepted. A frame is now and
+      // then skipped or sent twice, and a word has a wrong tag or bad parity.
+      if (!hold) begin
+        chain_up_valid = 1'b0;
+        chain_up_last = 1'b0;
+        if (quiet > 0) begin
+          quiet = quiet - 1;
+        end else if ($urandom % 800 == 0) begin
+          quiet = 20 + $urandom % 150;
+        end else if ($urandom % 5 != 0) begin
+          chain_up_valid = 1'b1;
+          if (!in_frame && chain_tags.size() != 0) begin
+            frame_tag = 2'(chain_tags.pop_front());
+            if ($urandom % 25 == 0 && chain_tags.size() != 0) frame_tag = 2'(chain_tags.pop_front());
+            else if ($urandom % 25 == 0) chain_tags.push_front(int'(frame_tag));
+            in_frame = 1'b1;
+            roads_left = $urandom % 4;
+            roads_sent = 0;
+          end
+          if (!in_frame) begin
+            chain_up_valid = ($urandom % 40) == 0;
+            chain_up_data = chain_word(2'($urandom), 2'($urandom), 1'($urandom), $urandom, 1'($urandom));
+            chain_up_last = 1'($urandom);
+          end else if (bitmap_due) begin
+            chain_up_data = chain_word(`TAK_MON_T_BITMAP, frame_tag + 2'(($urandom % 30) == 0), 1'b0,
+                                       $urandom, 1'($urandom % 50 == 0));
+            bitmap_due = 1'b0;
+          end else if (roads_left > 0) begin
+            chain_up_data = chain_word(`TAK_MON_T_ROAD, frame_tag + 2'(($urandom % 40) == 0), 1'($urandom),
+                                       $urandom, 1'($urandom % 50 == 0));
+            bitmap_due = chain_up_data[`TAK_MR_BITMAP_FOLLOWS];
+            roads_left = roads_left - 1;
+            roads_sent = roads_sent + 1;
+          end else begin
+            chain_up_data = chain_word(`TAK_MON_T_END, frame_tag + 2'(($urandom % 30) == 0), 1'b0,
+                                       {8'd0, 3'($urandom), ($urandom % 20 == 0) ? 13'($urandom % 4) : 13'(roads_sent),
+                                        8'd0}, 1'($urandom % 50 == 0));
+            chain_up_last = 1'b1;
+            in_frame = 1'b0;
+          end
+        end
+      end
+    end
+    @(posedge clk);
+    #1;
+    chain_local_valid = 1'b0;
+    chain_up_valid = 1'b0;
+    chain_flush = 1'b0;
+    if (chain_events < 500 || chain_fires < 5 || chain_rejoins < 2)
+      $fatal(1, "tb_formal_sim: chain harness merged %0d events with words of both chips, %0d timeouts, %0d rejoins",
+             chain_events, chain_fires, chain_rejoins);
+    $display("tb_formal_sim: chain harness merged %0d events with words of both chips, %0d timeouts, %0d rejoins",
+             chain_events, chain_fires, chain_rejoins);
   end
 
 endmodule
