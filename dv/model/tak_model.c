@@ -310,12 +310,13 @@ typedef struct {
   int64_t last_end;
   int last_end_up;
 
-  /* a flush: 1 the held beat and then the closing word, 2 the closing word */
-  int flushing;
+  /* After a flush the outcome may go on sending words of the events in flight, whole packets of
+     local words below flush_limit and of s_chain words below flush_up_total, as the merge had them
+     before flush_cycle, and then closes a frame left open. flush_held is set while the beat held
+     on m_mon at the flush has not been sent, and the outcome resumes at local word flush_resume. */
+  int flushing, flush_held;
   int64_t flush_cycle;
-  size_t flush_up_total;
-  int flush_local_valid;
-  mon_entry flush_local;
+  size_t flush_up_total, flush_limit, flush_resume;
 
   uint32_t dropped, idle_drops, either_drops, roads;
   uint32_t clear_slack;
@@ -350,10 +351,13 @@ typedef struct {
   /* chain registers */
   uint32_t chain, active_chain, chain_timeout;
 
-  /* merge judge: s_chain words kept, the local words popped so far, the write-side frame bit,
-     the register history that timing needs and the open outcomes */
+  /* merge judge: s_chain words kept, the local words popped so far, the local words that flushes
+     dropped while an outcome may still send them (the first has index flushed_first), the
+     write-side frame bit, the register history that timing needs and the open outcomes */
   up_queue upstream;
   size_t up_popped, mon_popped;
+  mon_queue flushed;
+  size_t flushed_first;
   int frame_open, flush_drop;
   int64_t last_chain_word;
   history_entry timeouts[HISTORY];
@@ -385,8 +389,6 @@ typedef struct {
   track_queue tracks;
   mon_queue mon;
   int track_open, track_open_tag, track_open_gen;
-  int mon_open, mon_open_tag, mon_open_roads, mon_open_chain;
-  int64_t mon_open_born;
 
   /* per instance, because a start is judged on the instance's own idle state */
   selftest_state st;
@@ -1554,7 +1556,13 @@ static void pop_mon(uint32_t *word, int *last);
    L to U and no item of t (with local words, nor an item ahead of t) accepted before p. A close by
    an upstream item is refused when a timeout or a lost close must have come first, that is when
    the gap before the item, counted from U, exceeds T by more than MUST_SLACK, or the item that
-   cleared the lost mark came more than MUST_SLACK after U. */
+   cleared the lost mark came more than MUST_SLACK after U.
+
+   A flush does not reset the output stage, so words that left the merge before it can still come.
+   An outcome with a frame open or a beat held at the flush therefore goes on with the local words
+   that the flush dropped and the s_chain words taken before it, judged as at the flush cycle,
+   until it sends the closing word between two packets or ends the frame with its own end-event
+   word. */
 
 #define UP_LATENCY 1
 #define IDLE_SLACK 2
@@ -1658,6 +1666,20 @@ static const mon_entry *local_word(size_t index)
 static size_t local_total(void)
 {
   return m->mon_popped + QUEUE_COUNT(&m->mon);
+}
+
+/* A flushing outcome reads the words that the flush dropped, up to its own limit */
+static const mon_entry *outcome_word(const merge_state *h, size_t index)
+{
+  size_t offset;
+  if (!h->flushing)
+    return local_word(index);
+  if (index < m->flushed_first || index >= h->flush_limit)
+    return NULL;
+  offset = index - m->flushed_first;
+  if (offset >= QUEUE_COUNT(&m->flushed))
+    return NULL;
+  return &m->flushed.items[m->flushed.head + offset];
 }
 
 static const up_word *up_at(size_t index)
@@ -1768,7 +1790,7 @@ static int classify(const merge_state *h, const up_word *w)
   if (h->open) {
     idle = (h->chain & CHAIN_UP) ? 0 : 1;
   } else if (h->local_next < w->local_total) {
-    const mon_entry *next = local_word(h->local_next);
+    const mon_entry *next = outcome_word(h, h->local_next);
     idle = next && (next->chain & CHAIN_UP) ? 0 : 2;
   } else if (w->busy == 2) {
     idle = 0;
@@ -2158,8 +2180,7 @@ static uint32_t merged_end(const merge_state *h, uint32_t local_end, uint32_t fa
 static void close_event(merge_state *h, int64_t cycle)
 {
   h->open = 0;
-  if (!h->flushing)
-    h->local_next++;
+  h->local_next++;
   h->last_end = cycle;
   h->last_end_up = (h->chain & CHAIN_UP) != 0;
   h->packet = 0;
@@ -2261,10 +2282,7 @@ static void judge_local(const merge_state *h, const mon_entry *e, uint32_t got, 
     return;
   option = *h;
   merge_upstream(&option, cycle);
-  if (option.flushing)
-    option.flush_local_valid = 0;
-  else
-    option.local_next++;
+  option.local_next++;
   option.last_local_cycle = cycle;
   option.local_floor = h->recent[OUT_DEPTH - 1];
   option.local_packets = 1;
@@ -2329,18 +2347,33 @@ static void judge_upstream(const merge_state *h, const mon_entry *e, uint32_t go
   add_outcome(next, &option);
 }
 
-/* Closing word of a merged frame cut by a flush, then the merge starts over */
+/* End of a flush: the local words dropped by it are passed, and the merge starts over */
 static void flush_reset(merge_state *h)
 {
   h->flushing = 0;
-  h->flush_local_valid = 0;
+  h->flush_held = 0;
   h->open = 0;
   h->packet = 0;
   h->up_next = h->up_queued = h->flush_up_total;
   reset_frame(h);
   h->joined = 0;
   h->lost = 0;
-  h->local_next = later_of((int64_t)h->local_next, (int64_t)local_total());
+  h->local_next = h->flush_resume;
+}
+
+/* Some word is still owed after a flush: the held beat, the rest of a packet or the closing word */
+static int flush_owes(const merge_state *h)
+{
+  return h->flushing && (h->flush_held || h->open);
+}
+
+static int chain_flushing(void)
+{
+  int i;
+  for (i = 0; i < m->outcomes.count; i++)
+    if (m->outcomes.items[i].flushing)
+      return 1;
+  return 0;
 }
 
 static uint32_t closing_word(const merge_state *h)
@@ -2349,47 +2382,60 @@ static uint32_t closing_word(const merge_state *h)
                     BIT(MON_FLUSHED));
 }
 
-static void judge_word(const merge_state *h, uint32_t got, int last, int64_t cycle, merge_set *next)
+/* One word through the merge as it stood at the given cycle */
+static void judge_merge(const merge_state *h, const mon_entry *e, uint32_t got, int last, int64_t cycle,
+                        merge_set *next)
 {
   merge_state start = *h;
-  const mon_entry *e = start.flushing ? (start.flush_local_valid ? &start.flush_local : NULL)
-                                      : local_word(start.local_next);
-  merge_set held = {NULL, 0, 0};
-  merge_set *into = start.flushing == 1 ? &held : next;
-  int i;
-
-  if (start.flushing == 2) {
-    if (start.open && last && got == closing_word(&start)) {
-      flush_reset(&start);
-      start.last_end = cycle;
-      add_outcome(next, &start);
-    }
-    return;
-  }
-
   if (!start.open) {
     classify_words(&start, cycle - UP_LATENCY + 1);
     if (!open_event(&start, e, cycle))
       return;
   }
-
-  judge_local(&start, e, got, last, cycle, into);
-  judge_upstream(&start, e, got, last, cycle, into);
+  judge_local(&start, e, got, last, cycle, next);
+  judge_upstream(&start, e, got, last, cycle, next);
   if (last && start.packet == 0 && e && e->last)
-    judge_end(&start, e, got, cycle, into);
+    judge_end(&start, e, got, cycle, next);
+}
 
-  /* the held beat of a flush, then the closing word of a frame left open */
-  for (i = 0; i < held.count; i++) {
-    merge_state *option = &held.items[i];
-    if (option->open) {
-      option->flushing = 2;
-    } else {
-      flush_reset(option);
-      option->last_end = cycle;
+/* After a flush: the closing word of an open frame between packets, or a word that the merge had
+   sent by the flush cycle. A frame that such a word closes leaves two outcomes, one that has ended
+   the flush and one that may still send words of the next event in flight. */
+static void judge_flushed(const merge_state *h, uint32_t got, int last, int64_t cycle, merge_set *next)
+{
+  merge_set sent = {NULL, 0, 0};
+  int i;
+
+  if (h->open && h->packet == 0 && !h->flush_held && last && got == closing_word(h)) {
+    merge_state option = *h;
+    flush_reset(&option);
+    option.last_end = cycle;
+    add_outcome(next, &option);
+  }
+
+  judge_merge(h, outcome_word(h, h->local_next), got, last, earlier_of(cycle, h->flush_cycle), &sent);
+  for (i = 0; i < sent.count; i++) {
+    merge_state *option = &sent.items[i];
+    option->flush_held = 0;
+    if (!option->open) {
+      merge_state ended = *option;
+      flush_reset(&ended);
+      ended.last_end = cycle;
+      add_outcome(next, &ended);
+      if (!outcome_word(option, option->local_next))
+        continue;
     }
     add_outcome(next, option);
   }
-  free(held.items);
+  free(sent.items);
+}
+
+static void judge_word(const merge_state *h, uint32_t got, int last, int64_t cycle, merge_set *next)
+{
+  if (h->flushing)
+    judge_flushed(h, got, last, cycle, next);
+  else
+    judge_merge(h, local_word(h->local_next), got, last, cycle, next);
 }
 
 /* Local words that every outcome has passed leave the queue, and so do upstream words */
@@ -2414,9 +2460,12 @@ static void trim_queues(void)
     m->upstream.head++;
     m->up_popped++;
   }
+  if (!chain_flushing())
+    m->flushed.head = m->flushed.tail = 0;
 }
 
-/* What the first outcome would send next, for the message of a refusal */
+/* What the outcome would send next, for the message of a refusal and for a pop after a flush. A
+   flushing outcome that owes nothing expects no word. */
 static void expected_word(const merge_state *h, int64_t cycle, uint32_t *expected, int *expected_last)
 {
   merge_state s = *h;
@@ -2424,16 +2473,21 @@ static void expected_word(const merge_state *h, int64_t cycle, uint32_t *expecte
   up_item item;
   *expected = 0;
   *expected_last = 0;
-  if (s.flushing == 2) {
-    *expected = closing_word(&s);
-    *expected_last = 1;
-    return;
+  if (s.flushing) {
+    if (!flush_owes(&s))
+      return;
+    if (s.open && s.packet == 0 && !s.flush_held) {
+      *expected = closing_word(&s);
+      *expected_last = 1;
+      return;
+    }
+    cycle = earlier_of(cycle, s.flush_cycle);
   }
   if (s.packet == 2) {
     *expected = s.pending_bitmap;
     return;
   }
-  e = s.flushing ? (s.flush_local_valid ? &s.flush_local : NULL) : local_word(s.local_next);
+  e = outcome_word(&s, s.local_next);
   if (!s.open && !open_event(&s, e, cycle))
     return;
   if (e && (!e->last || !(s.chain & CHAIN_UP))) {
@@ -2492,6 +2546,8 @@ static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, 
     free(next.items);
     if (!local_word(m->outcomes.items[0].local_next) && !m->outcomes.items[0].flushing)
       chain_note("m_mon word %08x with no local word left in the model", got, 0);
+    else if (m->outcomes.items[0].flushing && m->outcomes.items[0].packet != 0 && mon_kind(got) == 2)
+      chain_note("end-event word %08x after a flush splits a packet, expected %08x", got, *expected);
     else if (mon_kind(got) == 2 && mon_kind(*expected) == 2)
       end_note(got, *expected);
     else
@@ -2500,8 +2556,12 @@ static int judge_mon(uint32_t got, int last, int64_t cycle, uint32_t *expected, 
   }
   free(m->outcomes.items);
   m->outcomes = next;
+
+  /* A word sent after a flush left the merge before it, so it gives no bound on later words */
   for (i = 0; i < m->outcomes.count; i++) {
     merge_state *h = &m->outcomes.items[i];
+    if (h->flushing)
+      continue;
     memmove(h->recent + 1, h->recent, OUT_DEPTH * sizeof h->recent[0]);
     h->recent[0] = cycle;
   }
@@ -2540,94 +2600,99 @@ static void take_chain_word(uint32_t word, int last, int64_t cycle)
   QUEUE_PUSH(&m->upstream, up_word, w);
 }
 
-/* The merge has a frame open, or takes the next local event */
-static int merging(void)
+/* A flush empties the local queue and drops the s_chain words so far. The dropped local words are
+   kept for the outcomes that go on after the flush, which are those with a frame open or a beat
+   held on m_mon, and every other outcome starts over at once. An outcome still sending the words
+   of an earlier flush goes on with them. With closing_only the port has already sent what it
+   would, so an open frame can only be closed. Returns 1 when some outcome owes a word. */
+static int flush_monitor(int mon_held, int closing_only)
 {
-  int i;
-  for (i = 0; i < m->outcomes.count; i++) {
-    const merge_state *h = &m->outcomes.items[i];
-    const mon_entry *e = local_word(h->local_next);
-    if (h->flushing || (h->open && (h->chain & CHAIN_UP)) || (!h->open && e && (e->chain & CHAIN_UP)))
-      return 1;
-  }
-  return 0;
-}
+  int i, owed = 0;
+  size_t end;
 
-/* A flush while the merge is in use. Every outcome with a frame open closes it, after the beat
-   held on m_mon when there is one, the local queue and the upstream words so far are dropped, and
-   joining starts. Returns 1 when some outcome has a closing word to send. */
-static int flush_merge(int mon_held, int closing_only)
-{
-  int i, closing = 0;
+  if (!chain_flushing() || m->flushed_first + QUEUE_COUNT(&m->flushed) != m->mon_popped) {
+    m->flushed.head = m->flushed.tail = 0;
+    m->flushed_first = m->mon_popped;
+  }
+  while (QUEUE_COUNT(&m->mon) > 0) {
+    QUEUE_PUSH(&m->flushed, mon_entry, m->mon.items[m->mon.head]);
+    m->mon.head++;
+    m->mon_popped++;
+  }
+  end = m->mon_popped;
+
   for (i = 0; i < m->outcomes.count; i++) {
     merge_state *h = &m->outcomes.items[i];
-    const mon_entry *e = local_word(h->local_next);
-    if (h->flushing)
+    if (flush_owes(h)) {
+      h->flush_resume = end;
+      owed = 1;
       continue;
-    h->flush_up_total = up_total();
+    }
+    if (h->flushing)
+      flush_reset(h);
+    h->flush_held = mon_held && !closing_only;
     h->flush_cycle = now;
-    h->flush_local_valid = mon_held && e != NULL;
-    if (e)
-      h->flush_local = *e;
-    h->flushing = mon_held ? 1 : (h->open ? 2 : 0);
-    if (closing_only && !h->open)
-      h->flushing = 0;
-    closing |= h->flushing != 0;
+    h->flush_up_total = up_total();
+    h->flush_limit = closing_only ? h->local_next : end;
+    h->flush_resume = end;
+    h->flushing = h->flush_held || h->open;
+    owed |= h->flushing;
     if (!h->flushing)
       flush_reset(h);
   }
-  m->mon.tail = m->mon.head;
-  m->mon_open = 0;
-  for (i = 0; i < m->outcomes.count; i++)
-    m->outcomes.items[i].local_next = local_total();
   m->flush_drop = m->frame_open;
-  return closing;
+  return owed;
 }
 
-/* A flush of a chip whose merge is not in use: the local queue closes the frame as for a chip on
-   its own, and the merge starts over */
-static void flush_plain(void)
+/* A pop after a flush takes the shortest way through the words owed: the held beat, the rest of
+   its packet and the closing word. When no outcome allows that word, every flush ends. */
+static void pop_flushed(const merge_state *owing, uint32_t *word, int *last)
 {
+  merge_set next = {NULL, 0, 0}, kept = {NULL, 0, 0};
   int i;
-  for (i = 0; i < m->outcomes.count; i++) {
-    merge_state *h = &m->outcomes.items[i];
-    h->flush_up_total = up_total();
-    h->up_next = h->up_queued = h->flush_up_total;
-    reset_frame(h);
-    h->joined = 0;
-    h->lost = 0;
-  }
-  m->flush_drop = m->frame_open;
-}
 
-static int chain_flushing(void)
-{
-  int i;
+  expected_word(owing, now, word, last);
   for (i = 0; i < m->outcomes.count; i++)
-    if (m->outcomes.items[i].flushing)
-      return 1;
-  return 0;
-}
-
-/* A pop outside the judge, which the outcomes follow. After a flush it gives the closing word that
-   the merge owes. */
-static void pop_local(uint32_t *word, int *last)
-{
-  int i, closed = 0;
-  if (QUEUE_COUNT(&m->mon) == 0 && chain_flushing()) {
-    for (i = 0; i < m->outcomes.count; i++) {
-      merge_state *h = &m->outcomes.items[i];
-      if (!h->flushing)
-        continue;
-      if (!closed) {
-        *word = closing_word(h);
-        *last = 1;
-        closed = 1;
-      }
-      flush_reset(h);
-    }
+    judge_word(&m->outcomes.items[i], *word, *last, now, &next);
+  if (next.count == 0) {
+    for (i = 0; i < m->outcomes.count; i++)
+      if (m->outcomes.items[i].flushing)
+        flush_reset(&m->outcomes.items[i]);
+    free(next.items);
     return;
   }
+
+  /* a pop leaves no word for an outcome that owes nothing */
+  for (i = 0; i < next.count; i++) {
+    if (next.items[i].flushing && !flush_owes(&next.items[i]))
+      flush_reset(&next.items[i]);
+    add_outcome(&kept, &next.items[i]);
+  }
+  free(next.items);
+  free(m->outcomes.items);
+  m->outcomes = kept;
+}
+
+/* A pop outside the judge, which the outcomes follow, frame by frame. After a flush it gives the
+   words owed first. */
+static void pop_local(uint32_t *word, int *last)
+{
+  const mon_entry *e = local_word(m->mon_popped);
+  int chain = e ? e->chain : 0;
+  int i;
+
+  for (i = 0; i < m->outcomes.count; i++)
+    if (flush_owes(&m->outcomes.items[i])) {
+      pop_flushed(&m->outcomes.items[i], word, last);
+      if (!chain_flushing())
+        m->flushed.head = m->flushed.tail = 0;
+      return;
+    }
+  for (i = 0; i < m->outcomes.count; i++)
+    if (m->outcomes.items[i].flushing)
+      flush_reset(&m->outcomes.items[i]);
+  m->flushed.head = m->flushed.tail = 0;
+
   pop_mon(word, last);
   for (i = 0; i < m->outcomes.count; i++) {
     merge_state *h = &m->outcomes.items[i];
@@ -2637,6 +2702,19 @@ static void pop_local(uint32_t *word, int *last)
     if (*last) {
       h->open = 0;
       h->packet = 0;
+      continue;
+    }
+    if (!h->open) {
+      h->open = 1;
+      h->tag = mon_tag(*word);
+      h->chain = chain;
+      h->local_roads = 0;
+      h->up_roads = 0;
+    }
+    h->packet = 0;
+    if (mon_kind(*word) == 0) {
+      h->local_roads++;
+      h->packet = (*word & BIT(MON_BITMAP_FOLLOWS)) ? 1 : 0;
     }
   }
 }
@@ -2988,46 +3066,13 @@ static void flush_stream_track(int held)
   }
 }
 
-static void flush_stream_mon(int held)
-{
-  int open = m->mon_open, tag = m->mon_open_tag, sent = m->mon_open_roads, chain = m->mon_open_chain;
-  int64_t born = m->mon_open_born;
-  size_t keep = 0;
-  if (held && QUEUE_COUNT(&m->mon) > 0) {
-    mon_entry *e = &m->mon.items[m->mon.head];
-    keep = 1;
-    if (e->last) {
-      open = 0;
-    } else {
-      int road_word = ((e->word >> 30) & 3) == 0;
-      if (!m->mon_open) {
-        sent = 0;
-        tag = (int)((e->word >> 13) & 0xFF);
-        chain = e->chain;
-        born = e->born;
-      }
-      sent += road_word;
-      open = 1;
-    }
-  }
-  m->mon.tail = m->mon.head + keep;
-  if (open)
-    emit_mon((2u << 30) | (uint32_t)tag | (saturate((uint32_t)sent, 13) << 8) | BIT(MON_FLUSHED), 1, chain,
-             born);
-}
-
 static void flush_ingress(int track_held, int mon_held)
 {
   int l;
 
   selftest_abort();
   flush_stream_track(track_held);
-  if (merging()) {
-    flush_merge(mon_held, 0);
-  } else {
-    flush_stream_mon(mon_held);
-    flush_plain();
-  }
+  flush_monitor(mon_held, 0);
 
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
@@ -3055,10 +3100,7 @@ static int close_track_frame(void)
 
 static int close_mon_frame(void)
 {
-  if (merging())
-    return flush_merge(0, 1);
-  flush_stream_mon(0);
-  return QUEUE_COUNT(&m->mon) > 0;
+  return flush_monitor(0, 1);
 }
 
 static int sync_after_flush(int active_gen, uint32_t commit_read)
@@ -3119,19 +3161,6 @@ static void pop_mon(uint32_t *word, int *last)
   }
   e = &m->mon.items[m->mon.head++];
   m->mon_popped++;
-  if (e->last) {
-    m->mon_open = 0;
-  } else {
-    if (!m->mon_open) {
-      m->mon_open_roads = 0;
-      m->mon_open_tag = (int)((e->word >> 13) & 0xFF);
-      m->mon_open_chain = e->chain;
-      m->mon_open_born = e->born;
-    }
-    if (((e->word >> 30) & 3) == 0)
-      m->mon_open_roads++;
-    m->mon_open = 1;
-  }
   *word = e->word;
   *last = e->last;
 }
@@ -3293,6 +3322,7 @@ static void free_queues(model_state *state)
   free(state->mon.items);
   free(state->st.records.items);
   free(state->upstream.items);
+  free(state->flushed.items);
   free(state->outcomes.items);
 }
 
@@ -3314,6 +3344,7 @@ static void add_instance(void)
   QUEUE_COPY(&copy->mon, &m->mon, mon_entry);
   QUEUE_COPY(&copy->st.records, &m->st.records, selftest_record);
   QUEUE_COPY(&copy->upstream, &m->upstream, up_word);
+  QUEUE_COPY(&copy->flushed, &m->flushed, mon_entry);
   copy->outcomes.size = copy->outcomes.count + 1;
   copy->outcomes.items = (merge_state *)malloc((size_t)(m->outcomes.count + 1) * sizeof(merge_state));
   memcpy(copy->outcomes.items, m->outcomes.items, (size_t)m->outcomes.count * sizeof(merge_state));
@@ -3351,6 +3382,7 @@ static void clear_queue_fields(model_state *state)
   memset(&state->mon, 0, sizeof state->mon);
   memset(&state->st.records, 0, sizeof state->st.records);
   memset(&state->upstream, 0, sizeof state->upstream);
+  memset(&state->flushed, 0, sizeof state->flushed);
   memset(&state->outcomes, 0, sizeof state->outcomes);
   state->kept_tags = 0;
 }
@@ -3366,7 +3398,8 @@ static int same_state(const model_state *a, const model_state *b)
       return 0;
   if (!QUEUE_SAME(&a->tracks, &b->tracks, track_entry) || !QUEUE_SAME(&a->mon, &b->mon, mon_entry) ||
       !QUEUE_SAME(&a->st.records, &b->st.records, selftest_record) ||
-      !QUEUE_SAME(&a->upstream, &b->upstream, up_word) || a->outcomes.count != b->outcomes.count ||
+      !QUEUE_SAME(&a->upstream, &b->upstream, up_word) || !QUEUE_SAME(&a->flushed, &b->flushed, mon_entry) ||
+      a->outcomes.count != b->outcomes.count ||
       (a->outcomes.count > 0 &&
        memcmp(a->outcomes.items, b->outcomes.items, (size_t)a->outcomes.count * sizeof(merge_state)) != 0))
     return 0;
@@ -3560,7 +3593,7 @@ static size_t tracks_queued(const model_state *state)
   return QUEUE_COUNT(&state->tracks);
 }
 
-/* A closing word that the merge owes after a flush counts as queued */
+/* An outcome that may still send words after a flush counts one word */
 static size_t mon_queued(const model_state *state)
 {
   int i;
@@ -3568,6 +3601,16 @@ static size_t mon_queued(const model_state *state)
     if (state->outcomes.items[i].flushing)
       return QUEUE_COUNT(&state->mon) + 1;
   return QUEUE_COUNT(&state->mon);
+}
+
+/* Only words that every outcome must still send keep the port busy */
+static size_t mon_owed(const model_state *state)
+{
+  int i;
+  for (i = 0; i < state->outcomes.count; i++)
+    if (!flush_owes(&state->outcomes.items[i]))
+      return QUEUE_COUNT(&state->mon);
+  return QUEUE_COUNT(&state->mon) + (state->outcomes.count > 0);
 }
 
 /* Largest count over the instances */
@@ -3604,7 +3647,7 @@ int tak_model_idle(void)
   int index;
   for (index = 0; index < instance_total(); index++) {
     model_state *state = instance(index);
-    if (!QUEUE_COUNT(&state->tracks) && !mon_queued(state) && !state->blocked)
+    if (!QUEUE_COUNT(&state->tracks) && !mon_owed(state) && !state->blocked)
       return 1;
   }
   return 0;

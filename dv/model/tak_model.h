@@ -46,7 +46,11 @@ void tak_model_track_pop(uint32_t word[8], int *last);
 int  tak_model_mon_avail(void);
 void tak_model_mon_pop(uint32_t *word, int *last);
 
-/* Flush with the beat each m_ port holds valid at the flush write (1 = held) */
+/* Flush with the beat each m_ port holds valid at the flush write (1 = held). After it m_mon may
+   send more words of the events in flight, whole packets in an order the merge allows, before
+   the closing word of a frame left open, and the m_mon checks accept every such continuation.
+   tak_model_mon_pop gives the shortest one: the held beat, the rest of its packet and the closing
+   word. */
 void tak_model_flush_held(int track_held, int mon_held);
 /* Flush in traffic. The ports send a prefix of the words the model predicts, and the closing word
    of a cut frame is predicted by these, which drop every queued word of the port and return 1
@@ -154,10 +158,10 @@ int tak_model_selftest_fired_others(void);
 
    An event takes the active setting when the model starts it, which is as soon as its first input
    word is pushed, so a testbench that rewrites CHAIN should let the events pushed before the CTRL
-   write that sets run start in the block first. A flush of a chip whose merge has a frame open
-   leaves the closing word to the merge, which counts the road words of both sources.
-   tak_model_mon_avail counts a closing word owed in this way, and tak_model_mon_pop gives it. The
-   flush calls also drop the s_chain words accepted so far and start joining, so they belong in the
+   write that sets run start in the block first. After a flush the closing word counts the road
+   words of both sources. tak_model_mon_avail counts one word while an outcome may still send
+   words of the events in flight, and tak_model_idle is 1 once some outcome owes none. The flush
+   calls also drop the s_chain words accepted so far and start joining, so they belong in the
    cycle the flush takes effect. The block accepts no s_chain word in that cycle. A word reported
    in it makes the next m_mon check return 0 with the reason, and that check alone takes its m_mon
    word although it returns 0, so the error is reported once. */

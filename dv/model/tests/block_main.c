@@ -595,11 +595,13 @@ static void test_flush(void)
   commit(0x0010B008, 0x01000000, 0, 0);
   tak_model_reg_write(0x008, 1);
 
-  /* m_mon cut after its road word, m_track not started */
+  /* m_mon cut after its road word, m_track not started. The bitmap word completes the packet
+     before the closing word. */
   send_simple(7, straight, 0xFF);
   tak_model_mon_pop(&word, &last);
   check(name, word == 0x0200E005, "first road word");
   tak_model_flush();
+  expect_mon(name, 0x4000E0FF, 0);
   expect_mon(name, 0x80200107, 1);
   expect_idle(name);
 
@@ -611,6 +613,7 @@ static void test_flush(void)
   tak_model_flush_held(0, 1);
   expect_end(name, 8, 1, 1u << 12, 1u << 12, zero);
   expect_mon(name, 0x02010005, 0);
+  expect_mon(name, 0x400100FF, 0);
   expect_mon(name, 0x80200108, 1);
   expect_idle(name);
 

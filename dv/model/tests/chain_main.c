@@ -99,6 +99,25 @@ static void load_road_pattern(void)
   tak_model_load_beat(bits[4] & 0xFFFF, 1);
 }
 
+/* Copies of the road pattern at addresses 5 and on, so an event finds one road per copy */
+static void load_copies(int copies)
+{
+  int address, l;
+  for (address = 5; address < 5 + copies; address++) {
+    uint32_t bits[5] = {0, 0, 0, 0, 0};
+    for (l = 0; l < 8; l++) {
+      unsigned lsb = 18 * (unsigned)l, b;
+      for (b = 0; b < 18; b++)
+        if (((uint32_t)(10 + l) >> b) & 1)
+          bits[(lsb + b) / 32] |= 1u << ((lsb + b) % 32);
+    }
+    tak_model_load_beat(0 | ((uint64_t)address << 16) | (UINT64_C(1) << 32), 0);
+    tak_model_load_beat(bits[0] | ((uint64_t)bits[1] << 32), 0);
+    tak_model_load_beat(bits[2] | ((uint64_t)bits[3] << 32), 0);
+    tak_model_load_beat(bits[4] & 0xFFFF, 1);
+  }
+}
+
 /* One chip, run set at the base cycle with the given CHAIN and MODE0 */
 static void chip_setup(int chip, uint32_t chain, uint32_t mode0)
 {
@@ -932,13 +951,33 @@ static void test_idle(void)
   expect_counts(name, 2, 1, 0, 0, 50);
 }
 
-/* A flush while the merge has frame 7 open after R B U on m_mon: the beat held on m_mon is V, then
-   the closing word counts the two road words sent. W(7,1), queued at the flush, is emptied and not
-   counted in CHAIN_DROPPED. */
+/* A flush while the merge has frame 7 open after R B U on m_mon and frame 7 of s_chain has no end
+   word yet: the beat held on m_mon is V, then the closing word counts the two road words sent */
 static void test_flush(void)
 {
   const char *name = "flush";
 
+  chained();
+  local_event(7, 10);
+  up(U(7), 0, 20);
+  up(V(7), 0, 21);
+  accept(name, R(7), 0, 30);
+  accept(name, B(7), 0, 31);
+  accept(name, U(7), 0, 32);
+  tak_model_cycle(base + 33);
+  tak_model_flush_held(0, 1);
+  check(name, tak_model_mon_avail() > 0, "closing word owed");
+  refuse(name, end(7, 2, FLUSHED), 1, 40, "closing word ahead of the held beat");
+  accept(name, V(7), 0, 40);
+  refuse(name, end(7, 2, 0), 1, 41, "closing word without flushed");
+  refuse(name, end(7, 1, FLUSHED), 1, 41, "closing word counting the local roads only");
+  refuse(name, end(7, 2, FLUSHED | ERROR), 1, 41, "closing word with the error bit");
+  accept(name, end(7, 2, FLUSHED), 1, 41);
+  refuse(name, end(7, 2, FLUSHED), 1, 42, "second closing word");
+  expect_done(name);
+  expect_counts(name, 0, 0, 1, 0, 50);
+
+  /* the upstream end word came before the flush, so the merge may have closed the event */
   chained();
   local_event(7, 10);
   up(U(7), 0, 20);
@@ -949,28 +988,160 @@ static void test_flush(void)
   accept(name, U(7), 0, 32);
   tak_model_cycle(base + 33);
   tak_model_flush_held(0, 1);
-  check(name, tak_model_mon_avail() > 0, "closing word owed");
   accept(name, V(7), 0, 40);
-  refuse(name, end(7, 2, 0), 1, 41, "closing word without flushed");
-  refuse(name, end(7, 1, FLUSHED), 1, 41, "closing word counting the local roads only");
-  accept(name, end(7, 2, FLUSHED), 1, 41);
+  accept(name, end(7, 2, 0), 1, 41);
+  refuse(name, end(7, 2, FLUSHED), 1, 42, "closing word of a frame already ended");
   expect_done(name);
-  expect_counts(name, 0, 0, 1, 0, 50);
 
-  /* no beat held: the closing word at once */
+  /* no beat held, but the packet of R is whole only with B */
   chained();
   local_event(7, 10);
   accept(name, R(7), 0, 30);
   tak_model_cycle(base + 31);
   tak_model_flush_held(0, 0);
-  refuse(name, B(7), 0, 40, "word after the flush");
-  accept(name, end(7, 1, FLUSHED), 1, 40);
+  refuse(name, end(7, 1, FLUSHED), 1, 40, "closing word splits the packet");
+  check(name, strstr(tak_model_chain_message(), "splits a packet") != NULL, tak_model_chain_message());
+  accept(name, B(7), 0, 40);
+  accept(name, end(7, 1, FLUSHED), 1, 41);
   expect_done(name);
   local_event(8, 50);
   up(W(8, 0), 1, 55);
   accept(name, R(8), 0, 60);
   accept(name, B(8), 0, 61);
   accept(name, end(8, 1, 0), 1, 62);
+
+  /* frame closed and nothing held: no word at all */
+  chained();
+  local_event(7, 10);
+  up(W(7, 0), 1, 20);
+  accept(name, R(7), 0, 30);
+  accept(name, B(7), 0, 31);
+  accept(name, end(7, 1, 0), 1, 32);
+  tak_model_cycle(base + 33);
+  tak_model_flush_held(0, 0);
+  expect_done(name);
+  refuse(name, end(7, 1, FLUSHED), 1, 40, "closing word of a closed frame");
+}
+
+/* A chip that feeds another finds roads 5, 6 and 7 in event 7 and road 5 in event 8. P(r) and
+   Q(r) are the road and bitmap words of road r of event 7, and m_mon holds the beat P(6) at the
+   flush, whose bitmap follows. The block may send the rest of the event in flight by whole
+   packets before the closing word, which counts every road word of the frame. */
+#define P(r) mon_parity(road(r, 7, 1, 1) | ((r) > 5 ? 1u << 12 : 0))
+#define Q(r) bitmap(0xFF, 7)
+
+static void test_flush_continued(void)
+{
+  const char *name = "flush continued";
+
+  chip_setup(0, 0x201, 0x0010B008);
+  load_copies(3);
+  local_event(7, 10);
+  accept(name, P(5), 0, 30);
+  accept(name, Q(5), 0, 31);
+  tak_model_cycle(base + 32);
+  tak_model_flush_held(0, 1);
+  refuse(name, end(7, 1, FLUSHED), 1, 40, "closing word ahead of the held beat");
+  accept(name, P(6), 0, 40);
+  refuse(name, end(7, 2, FLUSHED), 1, 41, "closing word between a road word and its bitmap");
+  accept(name, Q(6), 0, 41);
+  refuse(name, road(9, 7, 1, 0), 0, 42, "road word that no event in flight has");
+  refuse(name, Q(7), 0, 42, "bitmap word without its road word");
+  accept(name, P(7), 0, 42);
+  accept(name, Q(7), 0, 43);
+  refuse(name, end(7, 2, FLUSHED), 1, 44, "closing word that leaves out the last packet");
+  refuse(name, end(8, 3, FLUSHED), 1, 44, "closing word with another tag");
+  accept(name, end(7, 3, FLUSHED), 1, 44);
+  refuse(name, end(7, 3, FLUSHED), 1, 45, "second closing word");
+  expect_done(name);
+  local_event(8, 60);
+  accept(name, mon_parity(road(5, 8, 1, 1)), 0, 70);
+  accept(name, bitmap(0xFF, 8), 0, 71);
+  accept(name, mon_parity(road(6, 8, 1, 1) | 1u << 12), 0, 72);
+  accept(name, bitmap(0xFF, 8), 0, 73);
+  accept(name, mon_parity(road(7, 8, 1, 1) | 1u << 12), 0, 74);
+  accept(name, bitmap(0xFF, 8), 0, 75);
+  accept(name, end(8, 3, 0), 1, 76);
+  expect_done(name);
+
+  /* the rest of event 7, then part of event 8 and its closing word */
+  chip_setup(0, 0x201, 0x0010B008);
+  local_event(7, 10);
+  local_event(8, 11);
+  accept(name, road(5, 7, 1, 1), 0, 30);
+  tak_model_cycle(base + 31);
+  tak_model_flush_held(0, 1);
+  accept(name, bitmap(0xFF, 7), 0, 40);
+  accept(name, end(7, 1, 0), 1, 41);
+  check(name, tak_model_idle() == 1, "nothing owed once event 7 has ended");
+  check(name, tak_model_mon_avail() > 0, "words of event 8 still allowed");
+  refuse(name, end(7, 1, FLUSHED), 1, 42, "closing word of a frame already ended");
+  accept(name, road(5, 8, 1, 1), 0, 42);
+  check(name, tak_model_idle() == 0, "closing word of event 8 owed");
+  refuse(name, end(8, 1, FLUSHED), 1, 43, "closing word splits the packet");
+  accept(name, bitmap(0xFF, 8), 0, 43);
+  refuse(name, end(8, 2, FLUSHED), 1, 44, "closing word counting event 7 too");
+  accept(name, end(8, 1, FLUSHED), 1, 44);
+  expect_done(name);
+
+  /* the rest of event 7 sent whole, then the next event after the flush */
+  chip_setup(0, 0x201, 0x0010B008);
+  local_event(7, 10);
+  local_event(8, 11);
+  accept(name, road(5, 7, 1, 1), 0, 30);
+  tak_model_cycle(base + 31);
+  tak_model_flush_held(0, 1);
+  accept(name, bitmap(0xFF, 7), 0, 40);
+  accept(name, end(7, 1, 0), 1, 41);
+  local_event(9, 50);
+  accept(name, road(5, 9, 1, 1), 0, 60);
+  accept(name, bitmap(0xFF, 9), 0, 61);
+  accept(name, end(9, 1, 0), 1, 62);
+  expect_done(name);
+}
+
+/* The merge of chip 2 after a flush: U V of frame 7 and S, road 11 without a bitmap, were accepted
+   on s_chain before the flush, and m_mon holds V after U. The merge may go on with the local packet
+   and S in either order, but not with T, road 12, which came after the flush. */
+#define S(t) road(11, t, 1, 0)
+#define T(t) road(12, t, 1, 0)
+
+static void test_flush_merged(void)
+{
+  const char *name = "flush merged";
+
+  chained();
+  local_event(7, 10);
+  up(U(7), 0, 20);
+  up(V(7), 0, 21);
+  up(S(7), 0, 22);
+  accept(name, U(7), 0, 30);
+  tak_model_cycle(base + 31);
+  tak_model_flush_held(0, 1);
+  up(T(7), 0, 35);
+  accept(name, V(7), 0, 40);
+  accept(name, R(7), 0, 41);
+  refuse(name, S(7), 0, 42, "upstream packet inside the local packet");
+  accept(name, B(7), 0, 42);
+  refuse(name, T(7), 0, 43, "upstream word accepted after the flush");
+  accept(name, S(7), 0, 43);
+  refuse(name, end(7, 3, 0), 1, 44, "merged end-event word with frame 7 of s_chain still open");
+  refuse(name, end(7, 2, FLUSHED), 1, 44, "closing word that leaves out S");
+  accept(name, end(7, 3, FLUSHED), 1, 44);
+  expect_done(name);
+
+  /* the closing word straight after the held beat is allowed too */
+  chained();
+  local_event(7, 10);
+  up(U(7), 0, 20);
+  up(V(7), 0, 21);
+  up(S(7), 0, 22);
+  accept(name, U(7), 0, 30);
+  tak_model_cycle(base + 31);
+  tak_model_flush_held(0, 1);
+  accept(name, V(7), 0, 40);
+  accept(name, end(7, 1, FLUSHED), 1, 41);
+  expect_done(name);
 }
 
 /* The block takes no s_chain word in the cycle a flush takes effect. U(7) at 20, flush at 21 and
@@ -1231,24 +1402,6 @@ typedef struct {
   int words;
 } packet_list;
 
-static void load_copies(int copies)
-{
-  int address, l;
-  for (address = 5; address < 5 + copies; address++) {
-    uint32_t bits[5] = {0, 0, 0, 0, 0};
-    for (l = 0; l < 8; l++) {
-      unsigned lsb = 18 * (unsigned)l, b;
-      for (b = 0; b < 18; b++)
-        if (((uint32_t)(10 + l) >> b) & 1)
-          bits[(lsb + b) / 32] |= 1u << ((lsb + b) % 32);
-    }
-    tak_model_load_beat(0 | ((uint64_t)address << 16) | (UINT64_C(1) << 32), 0);
-    tak_model_load_beat(bits[0] | ((uint64_t)bits[1] << 32), 0);
-    tak_model_load_beat(bits[2] | ((uint64_t)bits[3] << 32), 0);
-    tak_model_load_beat(bits[4] & 0xFFFF, 1);
-  }
-}
-
 /* Returns 1 when the run went as expected */
 static int random_run(uint32_t seed, int events, int mutate_at)
 {
@@ -1341,6 +1494,8 @@ int main(void)
   test_joining();
   test_idle();
   test_flush();
+  test_flush_continued();
+  test_flush_merged();
   test_run_set_waiting();
   test_lost_ahead();
   test_tagless_end();
