@@ -323,7 +323,7 @@ module tak_bank_fv #(
   wire       pc = u_dut.u_penc.rd_ctx_reg;
   wire [1:0] pstate = u_dut.u_penc.state_reg;
   wire       reading = (pstate != 2'd0);
-  wire [63:0] desc_of [0:1];
+  wire [`TAK_DESC_W-1:0] desc_of[0:1];
   assign desc_of[0] = u_dut.u_bank.desc0_reg;
   assign desc_of[1] = u_dut.u_bank.desc1_reg;
 
@@ -377,7 +377,7 @@ module tak_bank_fv #(
         if (!alive[replay_ctx]) replay_ok = 1'b0;
         case (item[`TAK_ROAD_ITEM_W+:`TAK_KIND_W])
           `TAK_K_HDR: begin
-            if (replay_open || item[63:0] != u_chk.desc_reg[replay_ctx]) replay_ok = 1'b0;
+            if (replay_open || item[`TAK_DESC_W-1:0] != u_chk.desc_reg[replay_ctx]) replay_ok = 1'b0;
             replay_open  = 1'b1;
             replay_taken = {BANK_PATTERNS{1'b0}};
             replay_any   = 1'b0;
