@@ -7,8 +7,7 @@ shift 2
 parts=("$@")
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cells=${FLOW_HOME:?}/platforms/asap7/verilog/stdcell
-test=${GLS_TEST:-diag_version}
-seed=${GLS_SEED:-98}
+run=${GLS_TEST:-diag_version}
 jobs=${GLS_JOBS:-3}
 steps=${GLS_STEPS:-test reset_x}
 rtl_parts=${GLS_RTL:-}
@@ -21,6 +20,18 @@ reset_lengths=${GLS_RESET_CYCLES:-1}
 cd "$root" || exit 1
 mkdir -p "$out"
 netlist=$out/netlist
+
+# A run of the one-bank lists brings its own seed and plusargs, as in the RTL runs. Any other name
+# is taken as a test.
+listed=$(awk -v run="$run" '$1 == run {print; exit}' dv/top/tak_top/runs dv/top/tak_top/runs.selftest)
+if [ -n "$listed" ]; then
+  read -r _ listed_seed plusargs <<<"$listed"
+  read -ra plusargs <<<"$plusargs"
+else
+  plusargs=("+test=$run")
+fi
+seed=${GLS_SEED:-${listed_seed:-98}}
+test=$(printf '%s\n' "${plusargs[@]}" | sed -n 's/^+test=//p' | tail -n 1)
 
 # Register values of the one-bank build, from the register map
 expect_id=54414b11
@@ -164,19 +175,20 @@ top_test() {
   rc=$?
   verilator_failed "verilator build" "$out/verilator.log" $rc && return
 
-  step "test $test seed $seed" "$out/$test.log" \
-    "$out/verilator/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" "+seed=$seed" "+test=$test"
+  step "run $run seed $seed" "$out/$run.log" \
+    "$out/verilator/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" "+seed=$seed" "${plusargs[@]}"
   rc=$?
-  grep -E "^(TEST|%Error|%Fatal)" "$out/$test.log" | head -n 5
-  if [ $rc != 0 ] || ! grep -q "^TEST PASSED $test\$" "$out/$test.log"; then
-    check "test $test" "exit $rc"
+  grep -E "^(TEST|%Error|%Fatal)" "$out/$run.log" | head -n 5
+  if [ $rc != 0 ] || ! grep -q "^TEST PASSED $test\$" "$out/$run.log"; then
+    check "run $run" "exit $rc"
   fi
 
-  # Version registers against the register map
+  # Version registers against the register map. Only diag_version must read both.
   for register in ID SIZES; do
     expect=expect_$(echo $register | tr 'A-Z' 'a-z')
-    values=$(sed -n "s/^gls read $register //p" "$out/$test.log" | sort -u | tr '\n' ' ')
+    values=$(sed -n "s/^gls read $register //p" "$out/$run.log" | sort -u | tr '\n' ' ')
     echo "gls $register read ${values:-nothing}, expected ${!expect}"
+    [ -z "$values" ] && [ "$test" != diag_version ] && continue
     [ "$values" = "${!expect} " ] || check "$register" "read ${values:-nothing}"
   done
 }
