@@ -107,7 +107,8 @@ check() {
 
 verilator_options=(--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style
   -Wno-SPECIFYIGN --timescale 1ns/1ps --verilate-jobs 1 --output-split 20000
-  --output-split-cfuncs 20000 "${combinational[@]}" dv/gls/tak_gls_dff.v "${macros[@]}")
+  --output-split-cfuncs 20000 "${combinational[@]}" dv/gls/tak_gls_dff.v "${macros[@]}"
+  dv/gls/tak_gls_copy_port.sv)
 optimize=(-f "$root/dv/gls/opt.mk" OPT_FAST=-O1 OPT_SLOW=-O0)
 
 verilator_failed() {
@@ -170,6 +171,7 @@ top_test() {
     +incdir+dv/top/tak_top "${wrappers[@]}" "$netlist/$design.v" "${search[@]}" \
     dv/top/tak_top/tak_tb_pkg.sv dv/top/tak_top/tb_tak_top.sv dv/gls/tak_gls_reads.sv \
     dv/model/tak_fit_ref.c dv/model/tak_model.c dv/model/tak_dpi.c dv/model/tak_pattern_dpi.c dv/model/tak_check_ref.c \
+    dv/gls/tak_gls_copy.c \
     "${libraries[@]}" -CFLAGS "-I$root/dv/model" --top-module tb_tak_top -Mdir "$out/verilator" \
     -o sim --build-jobs "$jobs" -MAKEFLAGS "${optimize[*]}"
   rc=$?

@@ -3,6 +3,11 @@
   import "DPI-C" function void tak_dpi_set_pattern(input int address, input bit [143:0] word, input int enable);
   import "DPI-C" function void tak_dpi_set_copy(input int address, input bit [143:0] word);
   import "DPI-C" function int tak_dpi_copy(input int address, output bit [143:0] word);
+`ifdef TAK_GLS
+  import "DPI-C" function void tak_gls_copy_ask(input int address, input int deposit, input bit [143:0] word);
+  import "DPI-C" function int tak_gls_copy_take(output bit [143:0] word);
+  import "DPI-C" function int tak_gls_copy_macros();
+`endif
 
   // The 4096 x 144 copy is tiled from fakeram7_2048x39 macros: two rows of 2,048 lines and four
   // columns, the last one padded with 12 zero bits
@@ -113,18 +118,31 @@
   // read back after it to prove that the path reaches the flops
   task automatic upset_access(bit copy, int address, bit deposit, output bit [143:0] word, output bit enable);
 `ifdef TAK_GLS
-    $fatal(1, "TEST FAILED: upsets need the RTL hierarchy, not a netlist");
+    int answers;
+    if (!copy) $fatal(1, "TEST FAILED: bank upsets need the RTL hierarchy, not a netlist");
 `endif
     if (address < 0 || address >= PATTERNS) $fatal(1, "TEST FAILED: upset at address %0d outside the bank", address);
     @(posedge clk);
     upset_in_copy = copy;
     upset_address = address;
     upset_request = deposit;
+`ifdef TAK_GLS
+    tak_gls_copy_ask(address, int'(deposit), upset_word);
+`endif
     @(negedge clk);
     @(posedge clk);
     upset_request = 0;
+`ifdef TAK_GLS
+    // The macros of the copy answer through the module bound into them
+    answers = tak_gls_copy_take(word);
+    if (answers != COPY_COLUMNS)
+      $fatal(1, "TEST FAILED: %0d of the %0d copy macros of address %0d answered, %0d copy macros found in the netlist",
+             answers, COPY_COLUMNS, address, tak_gls_copy_macros());
+    enable = 1'b0;
+`else
     word = copy ? copy_word_now(address) : pattern_words[address];
     enable = copy ? 1'b0 : pattern_enables[address];
+`endif
   endtask
 
     // A pattern of the bank with the given layer words and enable, in the block and in the model
