@@ -219,7 +219,8 @@ FIT_PERIOD = 1500
 SYNTH_JOBS ?= 4
 SYNTH_FROM ?=
 # SYNTH_BUILD=one synthesizes the one-bank build of the top in a work folder of its own. Its linked
-# parts take their defaults as in the full build, so their netlists are the same. The formal build
+# parts take their defaults as in the full build, so their netlists are the same, apart from rw,
+# which takes the bank count of the build (SYNTH_BUILD_PARAMS in syn/parts.mk). The formal build
 # cannot be linked this way, because its bank slice has 16 patterns.
 export SYNTH_BUILD ?=
 SYNTH_WORK = $(BUILD_DIR)/synth$(if $(SYNTH_BUILD),_$(SYNTH_BUILD))
@@ -285,10 +286,12 @@ synth-fit-chip:
 # needs more than GLS_PROCESS_GB (6) of memory. A part whose netlist and command are unchanged is
 # not built again. With SYNTH_FROM, every linked part whose netlist there is newer than ours is
 # copied instead of synthesized, which is how a new fitter netlist from make synth-fit comes in.
-# The top is never copied, because its netlist differs per build.
+# The top and rw are never copied, because their netlists differ per build. dv/gls/link.py stops
+# the run when a part was synthesized with other parameters than its instance passes.
 GLS_WORK = $(BUILD_DIR)/synth_one
 GLS_PARTS = $(call SYNTH_TREE,tak_top)
-GLS_LINKED = $(sort $(filter-out tak_top,$(GLS_PARTS)))
+GLS_PER_BUILD = tak_top $(foreach part,$(GLS_PARTS),$(if $(SYNTH_BUILD_PARAMS_$(part)),$(part)))
+GLS_LINKED = $(sort $(filter-out $(GLS_PER_BUILD),$(GLS_PARTS)))
 
 .PHONY: gls
 gls:

@@ -87,6 +87,12 @@ include $(SYN_ROOT)/syn/parts.mk
 ifeq ($(SYNTH_TOP),tak_top)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(RTL_LIST))))
 endif
+ifneq ($(SYNTH_BUILD),)
+ifneq ($(SYNTH_BUILD_PARAMS_$(SYNTH_TOP)),)
+BUILD_PARAMS := $(filter $(foreach name,$(SYNTH_BUILD_PARAMS_$(SYNTH_TOP)),-G$(name)=%),$(RTL_LIST))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(BUILD_PARAMS)))
+endif
+endif
 ifneq ($(PART_PARAMS_$(PART)),)
 export VERILOG_TOP_PARAMS = $(PART_PARAMS_$(PART))
 endif
@@ -107,6 +113,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
+
+# The top parameters of each read go into its log, where dv/gls/link.py finds those of a linked part
+export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/log_params.tcl
 
 # Every synchronous reset or set is kept as the last gate ahead of its flop, so that a netlist
 # leaves reset from X in simulation too. The map replaces the platform's latch map, which is the
