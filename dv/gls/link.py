@@ -13,6 +13,13 @@ MODULE = re.compile(r"^module\s+(\S+)\s*\(", re.M)
 INSTANCE = re.compile(r"^([ \t]+)([A-Za-z0-9]+_ASAP7_75t_R)\s+(\\\S+\s|\S+)\s*\((.*?)\);[ \t]*\n",
                       re.M | re.S)
 
+# Parameters of a part, in its RTL header, its synthesis log and its instances
+PARAMETER = re.compile(r"^\s*parameter\s+(?:integer\s+)?(\w+)\s*=\s*(.+?)\s*,?\s*$", re.M)
+DEFINE = re.compile(r"^`define\s+(\w+)\s+(.*?)\s*$", re.M)
+CONNECTION = re.compile(r"\.(\w+)\(([^()]*)\)")
+LITERAL = re.compile(r"(\d+)'s?([bdh])([0-9a-fA-F_]+)")
+RTL = Path(__file__).resolve().parents[2] / "rtl"
+
 # Library models
 LIBRARY_MODULE = re.compile(r"^module\s+(\w+)\s*\(.*?\);(.*?)^endmodule", re.M | re.S)
 DECLARATION = re.compile(r"^\s*(input|output|wire)\s+([\w\s,]+)$")
@@ -141,6 +148,56 @@ def split_module(text, path):
     return rtl_name, rename.sub(rtl_name, "".join(kept)), rename.sub(rtl_name, "".join(moved))
 
 
+def literal(text):
+    """Value of a parameter as the netlist writes it"""
+    match = LITERAL.fullmatch(text.strip())
+    if not match:
+        return int(text)
+    return int(match.group(3).replace("_", ""), {"b": 2, "d": 10, "h": 16}[match.group(2)])
+
+
+def defines():
+    """Text macros of tak_defs.vh, expanded"""
+    macros = dict(DEFINE.findall(re.sub(r"//[^\n]*", "", (RTL / "tak_defs.vh").read_text())))
+    def expand(use):
+        return f"({macros.get(use.group(1), use.group(0))})"
+
+    for _ in range(8):
+        for name, value in macros.items():
+            macros[name] = re.sub(r"`(\w+)", expand, value)
+    return macros
+
+
+def declared(part):
+    """Parameters in the header of a part's RTL module, in order, with their defaults"""
+    text = re.sub(r"//[^\n]*", "", (RTL / f"{part}.v").read_text())
+    header = re.search(rf"^module\s+{re.escape(part)}\s*#\((.*?)^\)\s*\(", text, re.M | re.S)
+    return PARAMETER.findall(header.group(1)) if header else []
+
+
+def synthesized(work, part, macros):
+    """Parameters a part was synthesized with. Those given to the read are in its log and the rest
+    are defaults. A log without the line comes from a flow that gave a linked part no parameters."""
+    log = Path(work) / "logs/asap7" / part / "base/1_1_yosys_canonicalize.log"
+    if not log.is_file():
+        raise ValueError(f"no synthesis log of {part} ({log})")
+    lines = re.findall(rf"^Top parameters of {re.escape(part)}: (.*)$", log.read_text(), re.M)
+    given = lines[-1].split() if lines and lines[-1] != "none" else []
+    values = {name: int(value) for name, value in zip(given[::2], given[1::2])}
+
+    for name, default in declared(part):
+        if name in values:
+            continue
+        expression = re.sub(r"`(\w+)", lambda use: f"({macros[use.group(1)]})", default)
+        expression = expression.replace("$clog2", "clog2").replace("/", "//")
+        try:
+            values[name] = int(eval(expression, {"__builtins__": {}},
+                                    {"clog2": lambda value: (value - 1).bit_length(), **values}))
+        except Exception as error:
+            raise ValueError(f"{part}: default {name} = {default} not evaluated ({error})")
+    return values
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work")
@@ -153,10 +210,29 @@ def main():
                         help="library models whose combinational cells become assigns")
     args = parser.parse_args()
 
-    # A linked part keeps the parameters of its instances, which the part's own netlist no longer
-    # has. They are its defaults, because the part was synthesized with them, so they are dropped.
+    # An instance of a linked part lists its parameters and localparams, which the part's own
+    # netlist no longer has. They are dropped, so every declared parameter must have the value the
+    # part was synthesized with. A part left to its RTL keeps its declared parameters.
     linked = "|".join(re.escape(part) for part in args.parts)
-    parameters = re.compile(rf"\n(\s*)({linked}) #\([^;]*?\) ")
+    parameters = re.compile(rf"\n(\s*)({linked}) #\(([^;]*?)\) (\\\S+\s|\S+)")
+    text_macros = defines()
+    built = {}
+
+    def link(part, match):
+        indent, inner, block, name = match.groups()
+        passed = dict(CONNECTION.findall(block))
+        if inner in args.rtl:
+            kept = ", ".join(f".{key}({passed[key]})" for key, _ in declared(inner)
+                             if key in passed)
+            return f"\n{indent}{inner} {f'#({kept}) ' if kept else ''}{name}"
+        if inner not in built:
+            built[inner] = synthesized(args.work, inner, text_macros)
+        for key, value in built[inner].items():
+            if key not in passed or literal(passed[key]) != value:
+                raise ValueError(f"{name.strip()} in {part} passes {key} "
+                                 f"{literal(passed[key]) if key in passed else 'nothing'} to "
+                                 f"{inner}, whose netlist was synthesized with {value}")
+        return f"\n{indent}{inner} {name}"
 
     functions = cell_functions(args.assign)
     if args.assign and not functions:
@@ -181,7 +257,11 @@ def main():
         if not path.is_file():
             print(f"gls: no netlist of {part} ({path})")
             return 1
-        text = parameters.sub(r"\n\1\2 ", path.read_text())
+        try:
+            text = parameters.sub(lambda match: link(part, match), path.read_text())
+        except ValueError as error:
+            print(f"gls: {error}")
+            return 1
         for module in MODULE.findall(text):
             if module in defined:
                 print(f"gls: module {module} is in the netlists of {defined[module]} and {part}")
