@@ -46,11 +46,13 @@ Layouts
 * Only dedup has its reset paths timed at sign-off (+300 ps setup at WC, +178 ps hold at BC). Every
   other layout with a reset was made with the false path from rst_n that sign-off now removes
   (``make pnr``).
-* The csrload layout of this tree (with the self-test) was stopped when the tree landed, to leave
-  the machine to CI, after the first iteration of detail routing left 735 violations (2 h 30 min
-  after its start on four threads beside builds and the CI run). After global routing it had +190
-  ps of setup at WC, no hold violation and 37,222 cells. Its netlist check was not run
-  (``make pnr PART=csrload``).
+* The csrload layout of release 1.1 routed to 0 DRC violations (37,596 cells, 2 h 45 min, 12.1 GB)
+  but has -73 ps of setup at WC on a reset path, so ``make pnr PART=csrload`` fails at sign-off.
+  Its netlist check was started after it and has no result yet.
+* The ingress, combrest, fitprodrest and bankrest layouts of release 1.1 were not run again,
+  because csrload took 2 h 45 min of the working time and one layout runs at a time.
+* The chain layout (``make pnr PART=chain``, tak_chain whole) was in detail routing when the tree
+  landed, so road chaining has no layout figure.
 * pencmon is possibly older than the reset of tlast in tak_mon, because the sources of its run were not
   recorded (``make pnr``, ``make netlist-check``).
 * Every layout but fitprodhit and spy was synthesized before synthesis kept each synchronous reset
@@ -91,6 +93,11 @@ Timing
 
 Gate-level runs
 ---------------
+
+* Reset from X was not run on the release 1.1 netlist. Its memory guard stopped it while Icarus
+  compiled, with 3 GB left beside the csrload layout (``make gls GLS_STEPS=reset_x``).
+* The self-test run on the netlist is selftest_lost, with copy upsets only, because the bank-flop
+  upsets of selftest_upset_single need the RTL hierarchy (``make gls GLS_TEST=selftest_lost``).
 
 * The netlist runs one top-level test only, diag_version with 12 events in 5,138 cycles, which
   passed on the one-bank netlist of this tree. The random, rate and reset runs were not tried on
@@ -137,8 +144,8 @@ Targets not met
 Continuous integration
 ----------------------
 
-* CI was not run on a machine of two cores. The closing ``.ci/run`` took 114.9 core-minutes of CPU
-  and 22 min 13 s on 8 slots beside a layout (``make ci``), so two cores would need about an hour.
+* CI was not run on a machine of two cores. ``make ci`` took 148.6 core-minutes of CPU and 32 min
+  on 6 slots beside a layout, so two cores would need about 75 minutes.
 * The mutant rows on tak_csr (m196 to m198) need tb_tak_top, whose build costs about 18
   core-minutes, so they run in ``make mutants`` only, and the whole table was not run on this tree
   (``make mutants``).
@@ -151,6 +158,29 @@ Continuous integration
 * ``make mutants-check`` shows that each row reads its old text at its number, not that the number
   is still the drawn line, so an edit that moves a line of the same text onto the number passes.
   dv/mutants/follow.py follows the numbers across edits but is run by hand, not in CI.
+
+Road chaining
+-------------
+
+* The chain queues hold 2,048 words each, and the queue model of the rate case still finds each
+  full in up to 0.03% of cycles over 300,000 Poisson events, so ``s_chain_tready`` or the road path
+  can stall rarely at the rate case. The 300-event rate run saw no stall (``make ci``, tak_pair
+  chain_rate).
+* CHAIN_LEVEL is not modelled by the C model, so the testbenches bound it but never compare it.
+* tak_chain reports ``drop_count`` and ``idle_drop`` one and two cycles after the drop, so a counter
+  clear that meets them may keep or lose those words. The model accepts either.
+* The same-cycle meeting of an upstream and a local end-event word cannot be seen at the ports.
+  chain_meets sweeps the upstream word from 7 cycles before to 8 after, and every outcome was the
+  same (``make ci``).
+* The tak_chain proof runs at queues of 4 words with tags 0 to 3 and does not check the FORM and TAG
+  fault bits of the merged end-event word (``make formal``).
+* Mutant row m213 is waived as equivalent, the first waiver of the table, because a Yosys
+  equiv_induct could not hold the output buffer's count invariant. Rows m217 to m219 on tak_csr
+  need tb_tak_top and were not run (``make mutants``).
+* The whole design was synthesized on the tree before the chain's local event count in tak_top and
+  the ingress's queued-word output, which are a few gates (``make synth``).
+* CI took 148.6 core-minutes in ``make ci`` on this tree, close to the budget of 150, and
+  ``.ci/run`` was not run on the landed tree before it landed.
 
 Design weaknesses
 -----------------

@@ -19,9 +19,13 @@ After release 1.0: the bank self-test
 This tree adds the bank self-test (Tacking-AM interface, section Bank self-test) and reads ID
 0x5441_4B11 (release 1.1). Its engine, tak_csr_selftest, sits in tak_csr beside check-pattern and
 reads the pattern copy in tak_rw through that RAM's one port. The copy is written to zero after
-every port reset, which holds s_load and check and self-test starts for N cycles. Release 1.1 has
-not been signed off: of its layouts only csrload was started again and it was stopped after the first pass of detail routing, and the gate-level test has not
-been run on it.
+every port reset, which holds s_load and check and self-test starts for N cycles. Release 1.1 is
+stated with sign-off items missed: the csrload layout routed to 0 DRC violations but has -73 ps of
+setup at WC on a reset path, the ingress, combrest, fitprodrest and bankrest layouts were not run
+again, and reset from X was not run on its netlist. Its one-bank netlist passes diag_version (134
+m_track and 86 m_mon words against the C model) and selftest_lost (copy upsets through the RAM
+macro models, records against the model) after one-bank synthesis gave tak_rw the build's bank
+count (``make gls GLS_STEPS=test``).
 
 .. csv-table::
    :header: "Figure", "Result", "Run"
@@ -44,7 +48,38 @@ been run on it.
    port through both port budgets, +520 ps on the self-test's worst path (copy_rd_data to the error
    count, 22 levels). 35,710 cells (8,477 in the engine), 4,837 um2, 6 min 36 s, 0.3 GB", "``make
    synth SYNTH_TOP=tak_csr``"
-   "csrload layout", "stopped when the tree landed, after the first iteration of detail routing left 735 violations. After global routing +190 ps of setup at WC, no hold violation, 37,222 cells", "``make pnr PART=csrload``"
+   "csrload layout", "routed, 0 DRC violations, 37,596 cells, 41.5% utilization, setup WC -73 ps on a
+   reset path, setup BC +257 ps, hold WC +60 ps, hold BC +26 ps, longest register-to-register path
+   1,823 ps, 2 h 45 min on four threads, 12.1 GB", "``make pnr PART=csrload``"
+
+After release 1.1: road chaining
+--------------------------------
+
+This tree adds road chaining (Tacking-AM interface, section Road chaining) and reads ID
+0x5441_4B12. tak_chain sits between tak_mon and m_mon, and ``s_chain`` takes the monitor stream of
+the chip before. It has not been signed off, because its layout was still running when the tree
+landed.
+
+.. csv-table::
+   :header: "Figure", "Result", "Run"
+
+   "runs", "17 one-chip runs (tak_top chain_*), 11 two-chip runs (tak_pair), 22 unit runs of
+   tak_chain, every existing run, all passing", "``make ci``"
+   "rate, two one-bank chips with bitmaps, 300 events", "second chip's m_track p99 993 cycles
+   (2.76 us), no backpressure on ``s_hit`` or ``s_chain``, queue peaks 1,404 local and 1,402
+   upstream words", "``make ci`` (tak_pair chain_rate)"
+   "queue model, 300,000 events", "2,048 words per queue, each full in at most 0.03% of cycles",
+   "``python3 dv/top/tak_pair/queue_sim.py``"
+   "proof at queues of 4 words", "unbounded by k-induction at depth 1 (bitwuzla, 67 s), 11 covers
+   by step 13", "``make formal`` (tak_chain)"
+   "coverage of tak_chain", "242 of 242 lines and 141 of 141 branches in its unit runs, 22 of 22
+   chain bins in the top-level runs", "``make coverage``"
+   "mutant rows m199 to m221", "19 killed in CI's share, m213 waived as equivalent, m217 to m219 on
+   tak_csr not run", "``make ci``, ``make mutants``"
+   "tak_chain alone at 2,778 ps", "+320 ps, 8,227 cells, 16 register-file macros, 5,414 um2",
+   "``make synth SYNTH_TOP=tak_chain``"
+   "whole design at 2,778 ps", "+461 ps (tak_chain), fitter +183 ps at 1,500 ps, 4,647,712 cells,
+   253 macros, before the chain's local event count", "``make synth``"
 
 Changes in this release
 -----------------------

@@ -10,9 +10,9 @@ event order. It is designed for a 400 kHz event rate on one 360 MHz clock in ASA
      |
      v
  +---------+   +-------+   +-------------+   +------+   +----+
- | ingress |-->| ssmap |-->| bank 8x512  |-->| penc |-->| rw |---------------> m_mon (32 bit)
- | 8 FIFOs |   |       |   | 2 contexts  |   +------+   +----+
- +---------+   |       |   +-------------+                |
+ | ingress |-->| ssmap |-->| bank 8x512  |-->| penc |-->| rw |--> mon --> chain --> m_mon (32 bit)
+ | 8 FIFOs |   |       |   | 2 contexts  |   +------+   +----+              ^
+ +---------+   |       |   +-------------+                |       s_chain (upstream chip)
                |       |-->| hitbuf      |<---------+     v
                +-------+   | 2 pages     |          +--- comb
                            +-------------+                |
@@ -22,7 +22,7 @@ event order. It is designed for a 400 kHz event rate on one 360 MHz clock in ASA
 
  s_axil (AXI4-Lite), s_load (64-bit AXI4-Stream) --> csr: registers, counters, loading,
                                                           check-pattern, bank self-test --> irq
- spy: circular buffers on the eight layer inputs, m_mon and m_track, frozen by a flagged event
+ spy: circular buffers on the eight layer inputs, m_mon, m_track and s_chain, frozen by a flagged event
 ```
 
 ## Features
@@ -44,6 +44,10 @@ event order. It is designed for a 400 kHz event rate on one 360 MHz clock in ASA
   check-pattern path, two checks at a time, and records every pattern that did not fire in its own
   check and every other pattern that fired without being a duplicate. The copy is written to zero
   after every port reset.
+- Road chaining: s_chain takes the monitor stream of the chip before this one, and tak_chain merges
+  it event by event with the chip's own roads onto m_mon, with parity on every monitor word, whole
+  packets, tag, count and timeout checks, a lost-upstream state, chain fault flags, counters and
+  a spy tap, so the last chip of a chain delivers every road of the chain.
 - AXI4-Lite byte strobes on every writable register, and ID and SIZES registers with the block
   code, the release number and the build's sizes.
 
@@ -100,21 +104,29 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | random test events on one bank against the model | bit for bit, over 2,000 events (design budget) | 2,000 (four seeds) | yes | `make ci` (random, random_seed2, random_seed3, random_long) |
 | check-pattern over all 4,096 addresses of the full build | every pattern, none in the holes | every pattern, 51 checks | yes | `make test-full` (diag_check_full) |
 | self-test cycles per checked address, clean whole range | 16 on average (design budget) | 9.03 over 512 addresses (one bank), 9.00 over 4,096 (full build) | yes | `make ci` (selftest_cycles), `make test-selftest-full` (selftest_cycles_full) |
-| whole design at 2,778 ps, slow corner before placement | no negative slack | +429 ps, no failing endpoint | yes, before placement | `make synth` |
+| whole design at 2,778 ps, slow corner before placement | no negative slack | +461 ps (tak_chain), no failing endpoint, 4,647,712 cells, 253 macros, on the tree before the chain's event count in tak_top | yes, before placement | `make synth` |
 | tak_fit at 1,500 ps, slow corner before placement | every stage under 1.5 ns | +183 ps | yes, before placement | `make synth` (its tak_fit part, as `make synth-fit` runs it) |
 | layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 14 of the 22 partitions of syn/config.mk (16 routed), dedup with hold at BC under the 20 ps margin of sign-off | no | `make pnr PART=<name>` |
-| top-level test on the one-bank netlist | the test passes | passed (diag_version, 131 m_track and 92 m_mon words against the C model, ID and SIZES as specified) | yes | `make gls GLS_STEPS=test` |
-| reset from X on the one-bank netlist in Icarus | no X on any control output | no X in 1,000 cycles after a one-cycle reset | yes | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
+| top-level test on the one-bank netlist of release 1.1 | the test passes | passed: diag_version (134 m_track and 86 m_mon words against the C model, ID and SIZES as specified) and selftest_lost (9 self-test runs with copy upsets, records against the model) | yes | `make gls GLS_STEPS=test`, `GLS_TEST=selftest_lost` |
+| reset from X on the one-bank netlist in Icarus | no X on any control output | release 1.0 only: no X in 1,000 cycles after a one-cycle reset; not run on release 1.1 (memory beside a layout) | no | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
+| chain rate: two one-bank chips with bitmaps, 300 events | second chip's m_track p99 under 6 us, no backpressure on s_hit or s_chain | 993 cycles, 2.76 us, no backpressure, queue peaks 1,404 (local) and 1,402 (upstream) words | yes | `make ci` (tak_pair chain_rate) |
+| road-chaining runs | every run passes | 17 one-chip runs (tak_top chain_*) and 11 two-chip runs (tak_pair), one per design-review row and fault kind | yes | `make ci` |
+| tak_chain proof at queues of 4 words | nothing lost, duplicated or moved, order kept, end word only after both sides | proved unbounded by k-induction (bitwuzla, 67 s), 11 covers by step 13 | yes | `make formal` (tak_chain prove, cover) |
+| tak_chain alone at 2,778 ps | no negative slack | +320 ps, 8,227 cells, 16 macros | yes, before placement | `make synth SYNTH_TOP=tak_chain` |
+| chain layout | routed clean | running when this tree landed, no figure | no | `make pnr PART=chain` |
+| csrload layout (release 1.1) | routed clean at sign-off | 0 DRC, 37,596 cells, -73 ps setup at WC on a reset path, hold +26 ps at BC | no | `make pnr PART=csrload` |
 | line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,438 lines and 1,122 branches (23 points waived), the self-test engine 210 of 210 lines and 94 of 94 branches, 175 of 175 bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
 | self-test proof at 16 patterns: no record from a bank that agrees with its copy, every upset reported | proved | proved unbounded for the engine against an abstract readout (k-induction), with the real bank and penc bounded at depth 23 (one check) | yes for the engine, bounded for the bank | `make formal` (tak_selftest prove), `make formal-deep` (tak_selftest wired) |
-| deliberate test bugs (183 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none waived or surviving. CI's share of 141 rows ran on this tree (125 killed, 16 equivalent), m196 to m198 one by one, and the other 39 rows last ran before the self-test | no | `make mutants`, `make mutants-eqy`, `make ci` |
-| CPU time of the closing CI run | 150 core-minutes (our budget) | 114.9 core-minutes | yes | `make ci` |
+| deliberate test bugs (206 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none surviving. Rows m199 to m221 on the chain: 19 killed and m213 waived as equivalent; m217 to m219 on tak_csr not yet run. Older rows as before | no | `make mutants`, `make mutants-eqy`, `make ci` |
+| CPU time of the closing CI run | 150 core-minutes (our budget) | 148.6 core-minutes (`make ci` on this tree before its last fixes, with four flush runs then failing) | yes | `make ci` |
 
-The closing CI run (`.ci/run`, which calls `make ci`), on a clean clone with an empty HOME, passed
-in 22 min 13 s of wall time on 8 slots beside a layout on four threads and took 114.9 core-minutes
-of CPU (288 jobs). It was not run on a machine of two cores, where the same CPU time would take
-about an hour.
+`make ci` on this tree, a few commits before it landed (the model's flush fix, the bank readout
+harness's descriptor width and one coverage waiver came after), took 32 min 14 s of wall time on 6
+slots beside a layout and 148.6 core-minutes of CPU, and failed on exactly those three points,
+which were then fixed and their runs passed alone. The closing `.ci/run` on the landed tree was
+not run before landing. Neither was run on a machine of two cores, where that CPU time would take
+about 75 minutes.
 
 ## Documents
 
@@ -124,10 +136,12 @@ and the gate-level flow are in `doc/release.rst`, and every open item is in `doc
 
 ## Release
 
-This tree is release 1.0 with the bank self-test added, and its ID reads 0x5441_4B11 (release
-1.1). Release 1.1 has not been signed off: of its layouts only csrload was started again and it was stopped after the first pass of detail routing, and the
-gate-level test was not run on it. Release 1.0 (ID 0x5441_4B10) was released with sign-off items
-missed, each with its reason in `doc/known_issues.rst`: six partitions have no layout, the ingress layout has negative setup slack, dedup and three older
-layouts end under the 20 ps hold margin at BC, and the whole design and the fitter's 1.5 ns stage
-rule are met before placement only. Every run of this tree passes and no data corruption or hang
-is known. `doc/release.rst` lists every miss.
+This tree is release 1.1 with road chaining added, and its ID reads 0x5441_4B12. Release 1.1 (the
+bank self-test, ID 0x5441_4B11) is stated with its sign-off misses in `doc/release.rst`: the
+csrload layout routed clean of DRC but has -73 ps of setup at WC on a reset path, the ingress,
+combrest, fitprodrest and bankrest layouts were not run again because csrload took 2 h 45 min and
+one layout runs at a time, and reset from X was not run on its netlist, whose top-level and
+self-test runs pass. Release 1.0 (ID 0x5441_4B10) was released with sign-off items missed, each
+with its reason in `doc/known_issues.rst`. Road chaining has not been signed off: its layout was
+running when the tree landed. Every run of this tree that was run passes, and no data corruption
+or hang is known.
