@@ -242,19 +242,25 @@ behind (d >= 128 below) and any word with a bad tag (d from 5 to 127). Words tha
 queued, and the event never waits for an inactive layer. Words of a 6-layer event's tag that
 reach the head of layer 6 or 7 after that event has ended are still dropped, up to their tlast,
 without count or flag. Layers 6 and 7 each remember the 6-layer events that ended in a row without
-that layer's tlast, at most the last 127, so the rule holds for every one of them. A tlast of one of
-them forgets it and the older ones, a word 1 to 127 tags after the newest of them forgets them all,
-and so does a cut of the layer by the timeout, whose late words follow `Timeout`_. A 6-layer event
-that does not follow the remembered ones directly replaces them. For example, after the 6-layer
-events 10 and 11 end with nothing on layer 6, and event 12 runs with eight layers, the late words
-of tags 10 and 11 on layer 6 are dropped silently, while words of tag 9 are behind.
+that layer's tlast, at most the last 127. A tlast of one of them forgets it and the older ones, a
+word 1 to 127 tags after the newest of them forgets them all, and so does a cut of the layer by the
+timeout, whose late words follow `Timeout`_. The rule thus holds only for events less than 129 tags
+before the newest remembered one. A word of an older one lies 1 to 127 tags after the newest modulo
+256, so it forgets them all, and every word of those events is then judged by the tag rule (bad or
+behind, counted and flagged). For example, after 135 such events in a row, the first word of the
+oldest forgets all 127. A 6-layer event that does not follow the remembered ones directly replaces
+them. As an example of the normal case, after the 6-layer events 10 and 11 end with nothing on layer
+6, and event 12 runs with eight layers, the late words of tags 10 and 11 on layer 6 are dropped
+silently, while words of tag 9 are behind.
 
 Event tags
 ~~~~~~~~~~
 
-While the event with expected tag E is current, the word at the head of each active layer's FIFO
-is classified by d = (tag - E) mod 256. The tag rule is applied before the parity check, so parity
-is checked only for words of the current event.
+While the event with expected tag E is current, the word at the head of each unfinished active
+layer's FIFO is classified by d = (tag - E) mod 256. The tag rule is applied before the parity
+check, so parity is checked only for words of the current event. The head of a layer that has
+finished the event waits for the next one, so a bad-tag word there is dropped and counted in the
+next event.
 
 .. list-table::
    :header-rows: 1
@@ -267,7 +273,8 @@ is checked only for words of the current event.
      - the word belongs to the event
    * - 1 to 4
      - ahead
-     - the word stays at the head, the layer contributes no hits and counts as finished, TAG_AHEAD
+     - the word stays at the head and contributes no hit, the layer counts as finished, TAG_AHEAD.
+       Hits that the layer delivered earlier in the event stay in it
    * - 5 to 127
      - bad tag
      - the word is popped, dropped and counted, TAG_BAD, and the layer goes on with its next word
@@ -598,8 +605,8 @@ With F_act = bitmap & A, a road is
 * unfit otherwise.
 
 Majority roads are fitted only with recovery enable set. A majority road with recovery off, and
-every unfit road, gives no combinations and is counted in ROADS_UNFIT. Such roads set neither
-ROAD_HITS nor COMB_CAP.
+every unfit road, gives no combinations and is counted in ROADS_UNFIT. Such roads, and roads dropped
+by the road warrior, set neither ROAD_HITS nor COMB_CAP.
 
 Order and cap
 ~~~~~~~~~~~~~
@@ -788,7 +795,9 @@ any of their words was sent on m_track.
    * - [47:16]
      - event flags
    * - [79:48]
-     - sticky flags, the STICKY register OR this event's flags
+     - sticky flags: STICKY as a read accepted in the cycle before the word is first offered on
+       m_track would return it, with the flags of an end-event word accepted in that cycle, OR this
+       event's flags
    * - [190:80]
      - trailer counts
    * - [255]
@@ -2071,7 +2080,8 @@ count, and those words are then counted in no event.
 Interrupt
 ---------
 
-``irq`` is high while STICKY & IRQ_MASK is nonzero.
+``irq`` is STICKY & IRQ_MASK nonzero, registered, so it rises and falls one cycle after the AND
+changes (after an end-event word sets a flag, a W1C of STICKY or an IRQ_MASK write).
 
 Port reset
 ----------
