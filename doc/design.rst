@@ -464,6 +464,12 @@ anyway. An address is written one cycle after penc gives it and can be read in t
 penc gives the last address no later than ``chk_done``, so done is raised two cycles after
 ``chk_done``. A full build takes about 4,100 cycles for a check that fires every pattern.
 
+The first address that finds the FIFO full sets ``dropping_reg``, and from then on no address of
+that check is written, even after CHECK_RESULT reads have made room. Without it a slow reader
+could find a gap in the ascending list, an address that was only counted followed by a later one
+that was stored. The register clears at the next start and at a flush, and what software reads is
+always a prefix of the result.
+
 SIZES is a constant made from the layer, sector and hit-buffer sizes in rtl/tak_defs.vh, so it
 follows the build without a parameter of its own.
 

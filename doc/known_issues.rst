@@ -250,9 +250,10 @@ Test weaknesses
   fail it (``make ci``).
 * No port shows when the fitter's output store is full, so the cycle in which the track FIFO and
   dedup's store fill was not observed in the track runs (``make ci``).
-* tak_csr has no unit test. Its byte strobes, COMMIT fields, check-pattern, spy registers and SIZES
-  are exercised by the top-level tests with the csr, check-pattern and spy checkers bound
-  (``make ci``).
+* tak_csr has no unit test. Its byte strobes, COMMIT fields, check-pattern start, spy registers and
+  SIZES are exercised by the top-level tests with the csr, check-pattern and spy checkers bound
+  (``make ci``). The check-pattern sequencer and result FIFO (tak_csr_check) have a unit
+  testbench of their own, dv/unit/tak_csr_check.
 * The top-level testbench does not see when the ingress pops a word or which event is current at a
   pop, so the spy tests match each layer tap against every write count that fits and name a layer
   word by its own tag (``make ci``).

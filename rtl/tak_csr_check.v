@@ -183,13 +183,15 @@ module tak_csr_check (
   end
 
   // Result FIFO. An address that finds it full is counted only, and a pop in the same cycle
-  // does not make room for it.
+  // does not make room for it. From then on every later address of the check is counted only as
+  // well, even once reads have made room, so the FIFO always holds a prefix of the result.
   reg overflow_reg;
+  reg dropping_reg;
 
   wire fifo_clear = start && (state_reg == S_IDLE);
   wire [FIFO_COUNT_W-1:0] fifo_count;
   wire full = (fifo_count == RESULTS[FIFO_COUNT_W-1:0]);
-  wire write = in_valid_reg && busy_reg && !full;
+  wire write = in_valid_reg && busy_reg && !full && !dropping_reg;
   // Full comes from the count, and the ready is left to the checker
   wire unused_fifo_ready;
   wire pop = result_pop && result_valid;
@@ -203,6 +205,14 @@ module tak_csr_check (
         count_reg <= count_reg + 1'b1;
       end
       overflow_reg <= in_valid_reg && busy_reg && full;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || fifo_clear || dp_flush) begin
+      dropping_reg <= 1'b0;
+    end else if (in_valid_reg && busy_reg && full) begin
+      dropping_reg <= 1'b1;
     end
   end
 

@@ -18,7 +18,8 @@ module tak_csr_check_chk (
     input logic                   result_valid,
     input logic [            8:0] fifo_count,
     input logic                   unused_fifo_ready,
-    input logic [           12:0] count_reg
+    input logic [           12:0] count_reg,
+    input logic                   fifo_clear
 );
 
   default clocking cb @(posedge clk);
@@ -50,6 +51,17 @@ module tak_csr_check_chk (
   assert property (result_valid == (fifo_count != 9'd0));
   a_count_bound :
   assert property (count_reg <= 13'd4096 && 13'(fifo_count) <= count_reg);
+
+  // Stored addresses are a prefix of the counted ones. An address is stored only when every
+  // address counted before it in the check was stored too.
+  logic [12:0] stored_count;
+  always_ff @(posedge clk) begin
+    if (!rst_n || fifo_clear) stored_count <= '0;
+    else if (write) stored_count <= stored_count + 1'b1;
+  end
+
+  a_prefix :
+  assert property (write |-> stored_count == count_reg);
 
   // Every address is stored by the time done is set. The fired stream is shared with the
   // self-test, so roads after done are checked in tak_csr_chk instead.
