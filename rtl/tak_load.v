@@ -38,11 +38,12 @@ module tak_load #(
   localparam ST_DATA = 2'd1;
   localparam ST_DRAIN = 2'd2;
 
-  localparam ADDR_W = 17;
+  // Entry address, wrapping from 0xFFFF to 0 like the header field
+  localparam ADDR_W = 16;
   localparam MODULE_ENTRIES = 2048;
   localparam SECTOR_ENTRIES = 4096;
   localparam CONST_ENTRIES = 256;
-  localparam [7:0] BANK_LIMIT = NUM_BANKS[7:0];
+  localparam [ADDR_W-`TAK_LOAD_BANK_LSB-1:0] BANK_LIMIT = NUM_BANKS[ADDR_W-`TAK_LOAD_BANK_LSB-1:0];
   localparam [9:0] PATTERN_LIMIT = BANK_PATTERNS[9:0];
 
   reg [1:0] state_reg;
@@ -107,7 +108,7 @@ module tak_load #(
         ST_HEADER: begin
           if (beat) begin
             target_reg    <= header_target;
-            addr_reg      <= {1'b0, header_addr};
+            addr_reg      <= header_addr;
             remaining_reg <= header_count;
             beat_reg      <= 5'd0;
             if (!header_target_ok) begin
