@@ -154,10 +154,10 @@ module tak_csr #(
   reg [3:0] w_strb_reg;
   reg bvalid_reg;
 
-  // No transfer is taken while the port reset is asserted
+  // No transfer is taken or offered while the port reset is asserted, from its first cycle on
   assign s_axil_awready = !aw_full_reg && rst_n;
   assign s_axil_wready  = !w_full_reg && rst_n;
-  assign s_axil_bvalid  = bvalid_reg;
+  assign s_axil_bvalid  = bvalid_reg && rst_n;
   assign s_axil_bresp   = 2'b00;
 
   wire write_fire = aw_full_reg && w_full_reg && !bvalid_reg;
@@ -674,7 +674,7 @@ module tak_csr #(
   wire spy_read = read_fire && (read_addr == `TAK_R_SPY_DATA);
 
   assign s_axil_arready = !rvalid_reg && !spy_wait_reg && rst_n;
-  assign s_axil_rvalid  = rvalid_reg;
+  assign s_axil_rvalid  = rvalid_reg && rst_n;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = 2'b00;
 

@@ -1,4 +1,5 @@
-// Top-level checker: the bank and penc around the bank self-test, and the chain ports
+// Top-level checker: the bank and penc around the bank self-test, the chain ports and the ports in
+// the reset
 
 module tak_top_chk (
     input logic clk,
@@ -10,7 +11,15 @@ module tak_top_chk (
     input logic sm_valid,
     input logic flush_busy,
     input logic s_chain_tready,
-    input logic m_mon_tvalid
+    input logic m_mon_tvalid,
+    input logic [7:0] s_hit_tready,
+    input logic s_load_tready,
+    input logic m_track_tvalid,
+    input logic s_axil_awready,
+    input logic s_axil_wready,
+    input logic s_axil_arready,
+    input logic s_axil_bvalid,
+    input logic s_axil_rvalid
 );
 
   default clocking cb @(posedge clk);
@@ -30,6 +39,13 @@ module tak_top_chk (
   assert property (flush_busy |-> !s_chain_tready);
   a_chain_reset :
   assert property (disable iff (1'b0) !rst_n |-> !s_chain_tready && !m_mon_tvalid);
+
+  // Every other handshake output is quiet in every cycle with rst_n low, the first one included,
+  // before an edge has sampled the reset
+  a_ports_reset :
+  assert property (disable iff (1'b0) !rst_n |-> s_hit_tready == '0 && !s_load_tready &&
+      !m_track_tvalid && !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+      !s_axil_rvalid);
 
 endmodule
 
