@@ -85,11 +85,13 @@ module tak_csr_chk (
   assert property (spy_wait_reg && spy_rd_valid |=> s_axil_rvalid && !spy_wait_reg);
 
 
-  // The active setting changes only where a run starts, which is where run rises
+  // The active setting changes only where a run starts, which is where run rises. At the first
+  // edge after a reset $stable would compare with the state from before it, so the setting is
+  // checked from the second edge on.
   a_run_start :
   assert property (run_start <-> run_reg && !$past(run_reg));
   a_setting_still :
-  assert property (!run_start |-> $stable(chain_setting));
+  assert property ($past(rst_n) && !run_start |-> $stable(chain_setting));
 
   // A chain fault of a merged end-event word accepted on m_mon sets its sticky flag, and nothing
   // else sets one
