@@ -77,6 +77,7 @@ module tak_ingress #(
   wire [           LAYERS-1:0] port_queued;
   wire [       `TAK_TAG_W-1:0] stop_tag;
   wire                         stop_valid;
+  wire                         forgetting;
   wire                         event_idle;
 
   reg  [           LAYERS-1:0] join_drop_reg;
@@ -123,10 +124,12 @@ module tak_ingress #(
     end
   endgenerate
 
+  // The newest tag is forgotten with the expected tag. A pushed tag moves it only when it lies 0 to
+  // 127 tags ahead, so a restart at an unrelated tag would otherwise keep the old run's stop tag.
   tak_ingress_newest u_newest (
       .clk         (clk),
       .rst_n       (rst_n),
-      .clear       (dp_flush),
+      .clear       (dp_flush || forgetting),
       .push        (push),
       .push_tags   (push_tags),
       .newest_tag  (stop_tag),
@@ -179,6 +182,7 @@ module tak_ingress #(
       .dp_flush     (dp_flush),
       .timeout      (timeout),
       .tag_forget   (tag_forget),
+      .forgetting   (forgetting),
       .bank_held    (bank_held),
       .head_valid   (head_valid),
       .head_word    (head_word),

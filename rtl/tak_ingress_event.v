@@ -13,6 +13,7 @@ module tak_ingress_event #(
     input  wire                              dp_flush,
     input  wire [                      15:0] timeout,
     input  wire                              tag_forget,
+    output wire                              forgetting,
     // check-pattern or the self-test holds the bank
     input  wire                              bank_held,
     // layer heads
@@ -544,6 +545,7 @@ module tak_ingress_event #(
   assign ig_lane_valid = out_lane_valid_reg;
   assign ig_data       = out_data_reg;
   assign event_idle    = !ev_open_reg && !out_valid_reg;
+  assign forgetting    = !ev_open_reg && tag_forget;
 
   // A pop belongs to the current event, or to the event of its own tag when none is current
   genvar g;

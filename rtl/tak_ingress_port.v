@@ -1,7 +1,8 @@
 // Write side of one input layer. An accepted word is registered, checked for
 // parity and then pushed into the layer FIFO or dropped by the joining rules:
-// a layer pushes only in push mode, enters it at an event boundary while run is
-// set, and after run is cleared leaves it once the stop tag's tlast has passed.
+// a layer pushes only in push mode and enters it at an event boundary. After
+// run is cleared every layer pushes up to the stop tag's tlast, joining at a
+// boundary if it was out, and then leaves push mode.
 // The occupancy count covers the input register too, so tready falls only when
 // every place is taken. The FIFO keeps the whole word for the spy, and the read
 // side only looks at the low 24 bits, the parity result, the tag and tlast.
@@ -58,6 +59,7 @@ module tak_ingress_port #(
   reg                   push_mode_next;
   reg                   last_valid_reg;
   reg  [`TAK_TAG_W-1:0] last_tag_reg;
+  reg                   stop_passed_reg;
 
   // Occupancy
   reg  [   COUNT_W-1:0] count_reg;
@@ -105,6 +107,13 @@ module tak_ingress_port #(
       (!stop_valid || (last_valid_reg && (last_tag_reg == stop_tag)));
   wire live_push_mode = push_mode_reg && !stopped_at_boundary;
 
+  // A layer outside push mode still owes its words up to the tlast of the stop tag, so it joins
+  // at its next boundary unless it has already passed that tlast. The passed bit is kept rather
+  // than judged from the tag, because the tags of the dropped traffic come round to at or before
+  // the stop tag again after 128 events.
+  wire stop_join = !word_run && stop_valid && !stop_passed_reg && !flush_busy && !in_event_reg &&
+      at_or_before_stop;
+
   always @(*) begin
     push_word      = 1'b0;
     drop_word      = 1'b0;
@@ -127,6 +136,9 @@ module tak_ingress_port #(
       end else if (word_run && !flush_busy && !in_event_reg) begin
         push_word      = 1'b1;
         push_mode_next = 1'b1;
+      end else if (stop_join) begin
+        push_word      = 1'b1;
+        push_mode_next = !stop_tlast;
       end else begin
         drop_word = 1'b1;
       end
@@ -161,6 +173,17 @@ module tak_ingress_port #(
         last_valid_reg <= 1'b1;
         last_tag_reg   <= in_tag_reg;
       end
+    end
+  end
+
+  // Stop tag passed
+  wire passing = in_valid_reg && stop_valid && (stop_tlast || !at_or_before_stop);
+
+  always @(posedge clk) begin
+    if (!rst_n || word_run) begin
+      stop_passed_reg <= 1'b0;
+    end else if (passing || (push_mode_reg && stopped_at_boundary)) begin
+      stop_passed_reg <= 1'b1;
     end
   end
 
