@@ -1582,6 +1582,238 @@ module tb_tak_ingress;
     $display("flushes with layers cut mid-event: %0d of %0d", join_checked, count);
   endtask
 
+  // Stops with layers outside push mode. There is no timeout, so an event that misses the words
+  // of a layer owed up to the stop tag never ends.
+  function automatic Event stop_event(int idx, int hits = 3);
+    Event ev;
+    ev = make_event(idx, tag_of(idx), `TAK_M0_RESET, `TAK_M1_RESET, max_hits, 0, 0, hits);
+    compute(ev);
+    return ev;
+  endfunction
+
+  task automatic send_words(Event ev, int l, int from = 0, int upto = -1);
+    if (upto < 0) upto = ev.words[l].size();
+    for (int w = from; w < upto; w++) source[l].push_back(ev.words[l][w]);
+  endtask
+
+  task automatic stop_clear();
+    wait_sources_empty();
+    repeat (5) @(negedge clk);
+    run = 1'b0;
+    repeat (5) @(negedge clk);
+  endtask
+
+  task automatic stop_jump(int first, bit [7:0] offset);
+    base_tag = tag_of(first) + offset;
+    base_tag_idx = first;
+    next_idx = first;
+  endtask
+
+  task automatic scenario_stop(string name);
+    Event ev[$];
+    int k;
+    int drops;
+    timeout = 16'd0;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    next_idx = 0;
+    k = $urandom_range(LAYERS - 1);
+    drops = 0;
+    case (name)
+      // Layer k sends nothing until run is cleared, then events 0 and 1 and the next one
+      "unjoined": begin
+        for (int i = 0; i < 3; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          if (l == k) continue;
+          send_words(ev[0], l);
+          send_words(ev[1], l);
+        end
+        stop_clear();
+        for (int i = 0; i < 3; i++) send_words(ev[i], k);
+        drops = ev[2].words[k].size();
+      end
+      // Layer k takes the first words of event 0 while run is clear and is still inside it when
+      // run is set and cleared again. It drops the rest of event 0 and pushes event 1, so event 0
+      // finds layer k ahead.
+      "mid_drop": begin
+        for (int i = 0; i < 3; i++) ev.push_back(stop_event(i, 4));
+        run = 1'b0;
+        repeat (5) @(negedge clk);
+        send_words(ev[0], k, 0, 2);
+        wait_sources_empty();
+        repeat (5) @(negedge clk);
+        run = 1'b1;
+        for (int l = 0; l < LAYERS; l++) begin
+          if (l == k) continue;
+          send_words(ev[0], l);
+          send_words(ev[1], l);
+        end
+        stop_clear();
+        send_words(ev[0], k, 2);
+        send_words(ev[1], k);
+        send_words(ev[2], k);
+        drops = ev[0].words[k].size() + ev[2].words[k].size();
+        ev[0].words[k].delete();
+        compute(ev[0]);
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+      end
+      // Layer k passes the first stop tag, run is set and cleared again one event later, and
+      // layer k then owes that event too
+      "rerun": begin
+        for (int i = 0; i < 4; i++) ev.push_back(stop_event(i));
+        for (int i = 0; i < 3; i++) expected[i] = ev[i];
+        for (int l = 0; l < LAYERS; l++) begin
+          if (l == k) continue;
+          send_words(ev[0], l);
+          send_words(ev[1], l);
+        end
+        stop_clear();
+        send_words(ev[0], k);
+        send_words(ev[1], k);
+        wait_sources_empty();
+        repeat (30) @(negedge clk);
+        run = 1'b1;
+        for (int l = 0; l < LAYERS; l++) if (l != k) send_words(ev[2], l);
+        stop_clear();
+        send_words(ev[2], k);
+        send_words(ev[3], k);
+        drops = ev[3].words[k].size();
+      end
+      // Layer j holds back the tlast of the stop tag, so the stop stays. Layer k has passed it,
+      // and its next 130 events come round to at or before the stop tag, but are still dropped.
+      "passed": begin
+        int j;
+        j = (k + 1 + $urandom_range(LAYERS - 2)) % LAYERS;
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          send_words(ev[1], l, 0, (l == j) ? ev[1].words[l].size() - 1 : -1);
+        end
+        stop_clear();
+        for (int i = 2; i < 132; i++) begin
+          Event later;
+          later = stop_event(i, 0);
+          send_words(later, k);
+          drops += later.words[k].size();
+        end
+        wait_sources_empty();
+        repeat (20) @(negedge clk);
+        source[j].push_back(ev[1].words[j][$]);
+      end
+      // Once the stop is forgotten and nothing has been pushed since, a stop takes no word, not
+      // even one at or before the old stop tag
+      "no_push": begin
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          send_words(ev[1], l);
+        end
+        stop_clear();
+        edge_idle_drops("first stop", 0);
+        check_tag(0, "once forgotten after the first stop");
+        @(negedge clk);
+        run = 1'b1;
+        repeat (5) @(negedge clk);
+        run = 1'b0;
+        repeat (5) @(negedge clk);
+        stop_jump(2, 8'd128 + 8'($urandom_range(127)));
+        ev.push_back(stop_event(2));
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[2], l);
+          drops += ev[2].words[l].size();
+        end
+      end
+      // A flush after the stop forgets the stop tag, so layer k pushes nothing
+      "flush": begin
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        for (int l = 0; l < LAYERS; l++) begin
+          if (l == k) continue;
+          send_words(ev[0], l);
+          send_words(ev[1], l);
+        end
+        stop_clear();
+        @(negedge clk);
+        dp_flush   = 1'b1;
+        flush_busy = 1'b1;
+        @(negedge clk);
+        dp_flush = 1'b0;
+        restart_model(0);
+        repeat (4) @(negedge clk);
+        flush_busy = 1'b0;
+        send_words(ev[0], k);
+        send_words(ev[1], k);
+        drops = ev[0].words[k].size() + ev[1].words[k].size();
+      end
+      default: $fatal(1, "unknown stop case %s", name);
+    endcase
+    edge_idle_drops(name, drops);
+    check_tag(0, "once forgotten after the stop");
+
+    // Traffic resumes at an unrelated tag
+    @(negedge clk);
+    run = 1'b1;
+    stop_jump(200, 8'($urandom_range(30, 220)));
+    plain_events(200, 3, 3);
+    edge_idle_drops("resumed", 0);
+  endtask
+
+  // Stops after restarts 128 to 255 tags after the stop tag of the traffic before. Every layer
+  // is held at a word boundary somewhere in the six events of a round when run is cleared, and
+  // the next event on every layer is dropped.
+  task automatic scenario_restart_far();
+    int first;
+    int lead[4];
+    lead = '{0, 128, 255, $urandom_range(129, 254)};
+    timeout = 16'd0;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    next_idx = 0;
+    first = 0;
+    for (int r = 0; r < 4; r++) begin
+      Event ev[$];
+      word_t rest[LAYERS][$];
+      int drops;
+      if (r > 0) stop_jump(first, tag_of(first - 2) + 8'(lead[r]) - tag_of(first));
+      @(negedge clk);
+      run = 1'b1;
+      for (int i = 0; i < 7; i++) begin
+        ev.push_back(stop_event(first + i, -1));
+        if (i < 6) expected[first+i] = ev[i];
+      end
+      for (int l = 0; l < LAYERS; l++) begin
+        int cut;
+        for (int i = 0; i < 6; i++) foreach (ev[i].words[l][w]) rest[l].push_back(ev[i].words[l][w]);
+        cut = (l == r % LAYERS) ? rest[l].size() : $urandom_range(1, rest[l].size());
+        repeat (cut) source[l].push_back(rest[l].pop_front());
+      end
+      stop_clear();
+      drops = 0;
+      for (int l = 0; l < LAYERS; l++) begin
+        foreach (rest[l][w]) source[l].push_back(rest[l][w]);
+        send_words(ev[6], l);
+        drops += ev[6].words[l].size();
+      end
+      $display("round %0d: events from tag %0d, stop tag %0d", r, tag_of(first), tag_of(first + 5));
+      edge_idle_drops($sformatf("round %0d", r), drops);
+      check_tag(0, $sformatf("once forgotten after round %0d", r));
+      first += 7;
+    end
+
+    // Traffic resumes at an unrelated tag
+    @(negedge clk);
+    run = 1'b1;
+    stop_jump(first, 8'($urandom_range(30, 220)));
+    plain_events(first, 3, 3);
+    edge_idle_drops("resumed", 0);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1640,6 +1872,13 @@ module tb_tak_ingress;
       "run_clear": scenario_run_clear(0);
       "run_clear_lag": scenario_run_clear(1);
       "run_edge": scenario_run_edge();
+      "stop_unjoined": scenario_stop("unjoined");
+      "stop_mid_drop": scenario_stop("mid_drop");
+      "stop_rerun": scenario_stop("rerun");
+      "stop_passed": scenario_stop("passed");
+      "stop_no_push": scenario_stop("no_push");
+      "stop_flush": scenario_stop("flush");
+      "restart_far": scenario_restart_far();
       "reset": scenario_reset(4);
       "flush": scenario_flush(6);
       // Every hit word with bad parity, 8,200 per layer, so DROPPED saturates
