@@ -6,8 +6,16 @@ module tak_ingress_chk (
     input logic                              rst_n,
     input logic                              dp_flush,
     input logic                              flush_busy,
+    input logic                              run,
     input logic [           `TAK_LAYERS-1:0] s_hit_tvalid,
     input logic [           `TAK_LAYERS-1:0] s_hit_tready,
+    input logic [`TAK_LAYERS*`TAK_TAG_W-1:0] s_hit_tuser,
+    input logic [           `TAK_LAYERS-1:0] s_hit_tlast,
+    input logic [           `TAK_LAYERS-1:0] push,
+    input logic [           `TAK_LAYERS-1:0] push_mode,
+    input logic [            `TAK_TAG_W-1:0] stop_tag,
+    input logic                              stop_valid,
+    input logic                              forgetting,
     input logic                              pend_valid,
     input logic                              pend_taken,
     input logic [                       3:0] idle_drops,
@@ -106,6 +114,59 @@ module tak_ingress_chk (
     assert property (disable iff (!rst_n)
         last_valid_reg[l] |-> last_first_reg[l] == (pop_current && !popped_reg[l]));
   end
+
+  // Stop at the common boundary. Each word is judged in the cycle after it is taken, with run as
+  // it was when it was taken. A layer owes its words at or before the stop tag until it has taken
+  // the stop tag's tlast or a later word, whether it was in push mode or not.
+  logic [`TAK_LAYERS-1:0] judged_reg;
+  logic [`TAK_LAYERS*`TAK_TAG_W-1:0] judged_tag_reg;
+  logic [`TAK_LAYERS-1:0] judged_last_reg;
+  logic run_seen_reg;
+  logic [`TAK_LAYERS-1:0] inside_reg;
+  logic [`TAK_LAYERS-1:0] stop_done_reg;
+
+  always_ff @(posedge clk) begin
+    judged_reg      <= rst_n ? (s_hit_tvalid & s_hit_tready) : '0;
+    judged_tag_reg  <= s_hit_tuser;
+    judged_last_reg <= s_hit_tlast;
+    run_seen_reg    <= rst_n && run;
+  end
+
+  for (genvar l = 0; l < `TAK_LAYERS; l++) begin : g_stop
+    wire [`TAK_TAG_W-1:0] tag = judged_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W];
+    wire [`TAK_TAG_W-1:0] distance = tag - stop_tag;
+    wire at_or_before = (distance == '0) || distance[`TAK_TAG_W-1];
+    wire stopping = judged_reg[l] && !run_seen_reg && stop_valid;
+    wire stop_last = judged_last_reg[l] && (tag == stop_tag);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        inside_reg[l]    <= 1'b0;
+        stop_done_reg[l] <= 1'b0;
+      end else begin
+        if (judged_reg[l]) inside_reg[l] <= !judged_last_reg[l];
+        if (run_seen_reg) stop_done_reg[l] <= 1'b0;
+        else if (stopping && (stop_last || !at_or_before)) stop_done_reg[l] <= 1'b1;
+      end
+    end
+
+    a_stop_owed :
+    assert property (disable iff (!rst_n)
+        stopping && at_or_before && !stop_done_reg[l] && (!inside_reg[l] || push_mode[l]) &&
+        !flush_busy && !dp_flush |-> push[l]);
+    a_stop_later :
+    assert property (disable iff (!rst_n)
+        judged_reg[l] && !run_seen_reg && (!stop_valid || stop_done_reg[l] || !at_or_before) |->
+        !push[l]);
+    a_stop_leaves :
+    assert property (disable iff (!rst_n) stopping && push[l] && stop_last |=> !push_mode[l]);
+  end
+
+  // The stop tag is forgotten with the expected tag and taken again only from a push
+  a_newest_forgotten :
+  assert property (disable iff (!rst_n) forgetting |=> !stop_valid);
+  a_newest_push :
+  assert property (disable iff (!rst_n) stop_valid && !$past(stop_valid) |-> $past(|push));
 
 endmodule
 
