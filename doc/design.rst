@@ -151,6 +151,12 @@ A word is judged in the cycle after the port takes it, with run as it was in the
 which the port registers beside the word. A CTRL write that changes run therefore applies to the
 words taken from the cycle in which it takes effect, and the stop at a boundary and the forgetting
 of the expected tag see run a cycle late as well.
+The stop tag is the newest tag pushed by any layer. A pushed tag moves it only when it lies 0 to
+127 tags ahead, so the register is cleared with the expected tag, and a restart at an unrelated
+tag starts without a stop tag. A layer that is out of push mode when run is cleared joins at its
+next boundary to push its words up to the stop tag's tlast. Each port keeps a bit that says it has
+passed the stop tag, because the tags of the words it drops afterwards come round to at or before
+the stop tag after 128 events. The bit clears while run is set.
 The expected tag is forgotten only when no port is in push mode, every input register and FIFO is
 empty and no event is open, so the last words of a stop must first pass the FIFO and close their
 event. For example, in run_resume_at the tag was still kept when run was set again 8 cycles after

@@ -300,11 +300,16 @@ clear, and that word is pushed. A word accepted while the layer is not in push m
 * while run is clear, it is counted in the IDLE_DROPS counter only.
 
 Clearing run takes effect at a common event boundary. When run goes from 1 to 0 the stop tag S is
-the newest tag for which any layer has pushed a word, newest relative to the expected tag. Each
-layer goes on pushing words whose tag is at or before S (``(tag - S) mod 256`` is 0 or at least
-128) up to and including the tlast of tag S, and then leaves push mode. Words with later tags are
-dropped and counted in IDLE_DROPS. If no word was ever pushed, every layer leaves push mode at once.
-If run is set again before a layer has reached the tlast of S, that layer stays in push mode, and
+the newest tag for which any layer has pushed a word since the port reset, the last flush or the
+last time the expected tag was forgotten, newest relative to the expected tag. Each layer goes on
+pushing words whose tag is at or before S (``(tag - S) mod 256`` is 0 or at least 128) up to and
+including the tlast of tag S, and then leaves push mode. A layer that is not in push mode when run
+is cleared, for example one that has sent nothing yet in this run, enters it at its next event
+boundary if that word is at or before S and it has not yet taken the tlast of S or a later word.
+Words with later tags are dropped and counted in IDLE_DROPS, and so are the words of a layer that
+has taken the tlast of S, even when their tags come round to at or before S again. If no word has
+been pushed since the port reset, the last flush or the last time the expected tag was forgotten,
+no layer pushes. If run is set again before a layer has reached the tlast of S, that layer stays in push mode, and
 layers that have already left rejoin at their next event boundary. Events already pushed are
 processed normally whether run is set or not.
 
