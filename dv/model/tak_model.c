@@ -1094,14 +1094,14 @@ static void advance(void)
   }
 }
 
-/* Run clear with no layer pushing, every FIFO empty and no event open */
+/* Run clear with no layer pushing or due to push, every FIFO empty and no event open */
 static int stop_drained(void)
 {
   int l;
   if (m->event.started)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    if (m->layer[l].push || QUEUE_COUNT(&m->layer[l].fifo) > 0)
+    if (m->layer[l].push || m->layer[l].stopping || QUEUE_COUNT(&m->layer[l].fifo) > 0)
       return 0;
   return 1;
 }
@@ -1127,10 +1127,10 @@ static void stop_run(void)
     }
   m->stop_tag = (reference + best) & 0xFF;
 
+  /* A layer that has not joined yet is stopping as well. It has pushed nothing of the words up to
+     S, so it joins at its next event boundary to deliver them (see take_hit). */
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
-    if (!ls->push)
-      continue;
     if (!ls->in_event && ls->pushed_any && ls->last_tag == m->stop_tag)
       ls->push = 0;
     else
@@ -2882,12 +2882,16 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
       m->active_chain = m->chain;
       history_add(m->run_sets, &m->run_set_count, now, 0);
       /* A stop that drained every layer forgets the expected tag, and the copy made for the
-         block that has not yet reached that state keeps it */
+         block that has not yet reached that state keeps it. The tags pushed before are forgotten
+         with it, so that the next stop tag is taken from the new run's words only. */
       if (stop_drained()) {
-        if (keep_tag)
+        if (keep_tag) {
           m->kept_tags++;
-        else
+        } else {
           m->expected_valid = 0;
+          for (l = 0; l < LAYERS; l++)
+            m->layer[l].pushed_any = 0;
+        }
       }
       for (l = 0; l < LAYERS; l++)
         m->layer[l].stopping = 0;
@@ -2968,6 +2972,9 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
 
   ls->in_event = !last;
   tag &= 0xFF;
+
+  if (!ls->push && ls->stopping && boundary)
+    ls->push = 1;
 
   if (ls->push) {
     if (ls->stopping) {

@@ -667,6 +667,95 @@ static void test_run_stop(void)
   expect_idle(name);
 }
 
+/* A layer that has sent nothing when run is cleared still delivers its words up to the stop tag,
+   at once or after a pause, and the words after the stop tag are idle drops */
+static void test_run_stop_unjoined(void)
+{
+  const char *name = "run stop, layer not joined";
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  static const int one[1] = {10};
+  int l, late;
+
+  for (late = 0; late < 8; late += 7) {
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++)
+      if (l != late) {
+        send_layer(l, 20, one, NULL, 1, 0);
+        send_layer(l, 21, NULL, NULL, 0, 0);
+      }
+    tak_model_reg_write(0x008, 0);
+    check(name, !tak_model_track_avail(), "event 20 waits for the late layer");
+    send_layer(late, 20, one, NULL, 1, 0);
+    expect_end(name, 20, 1, 0, 0, counts_full);
+    expect_reg(name, 0x00C, (20u + 1u) << 24 | (1u << 16) | (1u << 8));
+    send_layer(late, 21, NULL, NULL, 0, 0);
+    send_layer(late, 22, NULL, NULL, 0, 0);
+    expect_end(name, 21, 1, 0, 0, counts_empty);
+    expect_idle(name);
+    expect_reg(name, 0x124, 1);
+    expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+  }
+
+  /* run set again before the late layer comes: it joins as usual */
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 1; l < 8; l++)
+    send_layer(l, 30, NULL, NULL, 0, 0);
+  tak_model_reg_write(0x008, 0);
+  tak_model_reg_write(0x008, 1);
+  send_layer(0, 30, NULL, NULL, 0, 0);
+  expect_end(name, 30, 1, 0, 0, counts_empty);
+  expect_idle(name);
+  expect_reg(name, 0x124, 0);
+}
+
+/* Tags pushed before a drained stop are forgotten with the expected tag. Run 1 ends at tag 101 and
+   run 2 starts at tag 40, so a stale 101 would make the stop tag 101 and push event 41. */
+static void test_run_stop_stale(void)
+{
+  const char *name = "run stop after a restart";
+  static const int counts_one[8] = {0, 1, 0, 0, 0, 0, 0, 0};
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  static const int one[1] = {10};
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 100, NULL, NULL, 0, 0);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 101, NULL, NULL, 0, 0);
+  tak_model_reg_write(0x008, 0);
+  expect_end(name, 100, 1, 0, 0, counts_empty);
+  expect_end(name, 101, 1, 0, 0, counts_empty);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 7; l++)
+    send_layer(l, 40, NULL, NULL, 0, 0);
+  tak_model_reg_write(0x008, 0);
+  for (l = 0; l < 7; l++)
+    send_layer(l, 41, NULL, NULL, 0, 0);
+  send_layer(7, 40, one, NULL, 1, 0);
+  send_layer(7, 41, NULL, NULL, 0, 0);
+  expect_end(name, 40, 1, 0, 0, counts_one);
+  expect_idle(name);
+  expect_reg(name, 0x124, 8);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+
+  /* and the next run is taken at its own tag */
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 200, NULL, NULL, 0, 0);
+  expect_end(name, 200, 1, 0, 0, counts_empty);
+  expect_idle(name);
+}
+
 /* Timeout closes a layer; its late words are dropped and counted in the next event */
 static void test_timeout(void)
 {
@@ -1264,6 +1353,8 @@ int main(void)
   test_loads();
   test_flush();
   test_run_stop();
+  test_run_stop_unjoined();
+  test_run_stop_stale();
   test_timeout();
   test_timeout_cut();
   test_six_leftovers();

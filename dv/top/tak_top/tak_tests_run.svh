@@ -134,10 +134,8 @@
           end else begin
             stop_tag = reference + 8'(newest);
             for (int k = 0; k < 8; k++)
-              if (push[k]) begin
-                if (!in_event[k] && pushed[k] && last_tag[k] == stop_tag) push[k] = 0;
-                else stopping[k] = 1;
-              end
+              if (!in_event[k] && pushed[k] && last_tag[k] == stop_tag) push[k] = 0;
+              else stopping[k] = 1;
           end
         end else if (!run && data[0]) stopping = '{default: 1'b0};
         run = data[0];
@@ -149,6 +147,7 @@
       l = run_words[i].layer;
       boundary = !in_event[l];
       in_event[l] = !run_words[i].last;
+      if (stopping[l] && boundary) push[l] = 1;
       if (push[l] && stopping[l]) begin
         bit [7:0] d = run_words[i].tag - stop_tag;
         if (d == 0 || d >= 128) begin
