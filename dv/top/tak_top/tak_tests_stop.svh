@@ -218,7 +218,8 @@
   // layer sends U to U+5 and is held at its own place, run is cleared, and
   // the layers send the rest. Events up to the stop tag S come out, later
   // words are idle drops, and once drained E reads 0, so that the next
-  // restart is taken at its own tag with its by-tag commit.
+  // restart is taken at its own tag with its by-tag commit. The sweep
+  // takes every offset from 1 to 255 in rising order.
   // ------------------------------------------------------------------
   localparam int RESTART_EVENTS = 6;
 
@@ -334,11 +335,9 @@
     void'($value$plusargs("offsets=%s", sweep));
     if (sweep == "far") begin
       offsets.push_back(137);
-      repeat (9) offsets.push_back(urange(128, 255));
-    end else begin
-      offsets = '{1, 2, 5, 31, 64, 96, 120, 126, 127, 128, 129, 140, 170, 200, 230, 253, 254, 255};
-      for (int i = 0; i < 6; i++) offsets.insert(urange(0, 8), urange(1, 127));
-    end
+      repeat (19) offsets.push_back(urange(128, 255));
+    end else
+      for (int offset = 1; offset < 256; offset++) offsets.push_back(offset);
     max_cycles = 100000 + offsets.size() * 40000;
     random_tables();
     bring_up(PATTERNS, mode0(6, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 0);
