@@ -1094,14 +1094,14 @@ static void advance(void)
   }
 }
 
-/* Run clear with no layer pushing or due to push, every FIFO empty and no event open */
+/* Run clear with no layer pushing, every FIFO empty and no event open */
 static int stop_drained(void)
 {
   int l;
   if (m->event.started)
     return 0;
   for (l = 0; l < LAYERS; l++)
-    if (m->layer[l].push || m->layer[l].stopping || QUEUE_COUNT(&m->layer[l].fifo) > 0)
+    if (m->layer[l].push || QUEUE_COUNT(&m->layer[l].fifo) > 0)
       return 0;
   return 1;
 }
@@ -1127,8 +1127,8 @@ static void stop_run(void)
     }
   m->stop_tag = (reference + best) & 0xFF;
 
-  /* A layer that has not joined yet is stopping as well. It has pushed nothing of the words up to
-     S, so it joins at its next event boundary to deliver them (see take_hit). */
+  /* A layer out of push mode is stopping as well, and joins at its next event boundary for the
+     words up to S (see take_hit) */
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
     if (!ls->in_event && ls->pushed_any && ls->last_tag == m->stop_tag)
@@ -2973,8 +2973,20 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   ls->in_event = !last;
   tag &= 0xFF;
 
-  if (!ls->push && ls->stopping && boundary)
-    ls->push = 1;
+  /* A layer out of push mode at the stop joins for a word at or before S. The tlast of S or a
+     later word taken without it ends that, and so does the drained stop, which forgets S. */
+  if (!ls->push && ls->stopping) {
+    int d = (tag - m->stop_tag) & 0xFF;
+    if (stop_drained()) {
+      int k;
+      for (k = 0; k < LAYERS; k++)
+        m->layer[k].stopping = 0;
+    } else if (boundary && (d == 0 || d >= 128)) {
+      ls->push = 1;
+    } else if (d == 0 ? last : d < 128) {
+      ls->stopping = 0;
+    }
+  }
 
   if (ls->push) {
     if (ls->stopping) {

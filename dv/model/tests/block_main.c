@@ -711,6 +711,21 @@ static void test_run_stop_unjoined(void)
   expect_end(name, 30, 1, 0, 0, counts_empty);
   expect_idle(name);
   expect_reg(name, 0x124, 0);
+
+  /* with six layers the events end without layer 6, so the stop drains and forgets S before
+     layer 6 comes, and its words are idle drops */
+  setup();
+  commit(0x00100008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    if (l != 6)
+      send_layer(l, 40, NULL, NULL, 0, 0);
+  tak_model_reg_write(0x008, 0);
+  expect_end(name, 40, 1, 0, 0, counts_empty);
+  send_layer(6, 40, one, NULL, 1, 0);
+  expect_idle(name);
+  expect_reg(name, 0x124, 2);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
 }
 
 /* Tags pushed before a drained stop are forgotten with the expected tag. Run 1 ends at tag 101 and
