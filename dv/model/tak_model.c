@@ -1127,10 +1127,10 @@ static void stop_run(void)
     }
   m->stop_tag = (reference + best) & 0xFF;
 
+  /* A layer out of push mode is stopping as well, and joins at its next event boundary for the
+     words up to S (see take_hit) */
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
-    if (!ls->push)
-      continue;
     if (!ls->in_event && ls->pushed_any && ls->last_tag == m->stop_tag)
       ls->push = 0;
     else
@@ -2882,12 +2882,16 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
       m->active_chain = m->chain;
       history_add(m->run_sets, &m->run_set_count, now, 0);
       /* A stop that drained every layer forgets the expected tag, and the copy made for the
-         block that has not yet reached that state keeps it */
+         block that has not yet reached that state keeps it. The tags pushed before are forgotten
+         with it, so that the next stop tag is taken from the new run's words only. */
       if (stop_drained()) {
-        if (keep_tag)
+        if (keep_tag) {
           m->kept_tags++;
-        else
+        } else {
           m->expected_valid = 0;
+          for (l = 0; l < LAYERS; l++)
+            m->layer[l].pushed_any = 0;
+        }
       }
       for (l = 0; l < LAYERS; l++)
         m->layer[l].stopping = 0;
@@ -2968,6 +2972,21 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
 
   ls->in_event = !last;
   tag &= 0xFF;
+
+  /* A layer out of push mode at the stop joins for a word at or before S. The tlast of S or a
+     later word taken without it ends that, and so does the drained stop, which forgets S. */
+  if (!ls->push && ls->stopping) {
+    int d = (tag - m->stop_tag) & 0xFF;
+    if (stop_drained()) {
+      int k;
+      for (k = 0; k < LAYERS; k++)
+        m->layer[k].stopping = 0;
+    } else if (boundary && (d == 0 || d >= 128)) {
+      ls->push = 1;
+    } else if (d == 0 ? last : d < 128) {
+      ls->stopping = 0;
+    }
+  }
 
   if (ls->push) {
     if (ls->stopping) {
