@@ -328,24 +328,43 @@ PNR_CUT = $(addprefix $(PNR_WORK)/cut/,$(if $(filter hitrest,$(PART)),tak_hitbuf
   $(if $(filter fitrest,$(PART)),tak_fit_rest.v) \
   $(if $(filter toprest,$(PART)),tak_top_rest.v))
 PNR_SOURCES = $(PNR_SPLIT) $(PNR_CUT)
+
+# The fitter's partitions. Their runs also write each port's part of the stages it cuts
+# (syn/pnr_ports.tcl), from which syn/pnr_stage.py gives the stage figure over every path. That
+# took 17 minutes on the floorplan of fitrest, so other partitions leave it out.
+FIT_PARTS = fitfront fitback fitprodhit fitprodrest fitprod trkfifo fitrest
+PNR_FIT = $(filter $(FIT_PARTS),$(PART))
 PNR_PRINT = $(PNR_ORFS) --no-print-directory print-$(1) | sed -n 's/^$(1): //p'
 
-.PHONY: pnr pnr-floorplan netlist-check netlist-sim lint-syn
+.PHONY: pnr pnr-floorplan pnr-stage netlist-check netlist-sim lint-syn
 pnr: $(PNR_SOURCES)
 	@test -n "$(PART)" || { echo "pnr: give PART=<name>"; exit 1; }
 	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v \
 	  $(PNR_RESULTS)/6_final.sdc
-	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta >/dev/null
-	HOLD_SLACK_MARGIN=$$($(call PNR_PRINT,HOLD_SLACK_MARGIN)) python3 syn/pnr_report.py $(PNR_WORK) $(PART)
+	rm -f $(PNR_WORK)/reports/asap7/$(PART)/base/pnr_ports_final.txt
+	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta \
+	  PNR_PORTS=$(if $(PNR_FIT),1,0) >/dev/null
+	HOLD_SLACK_MARGIN=$$($(call PNR_PRINT,HOLD_SLACK_MARGIN)) FIT_PERIOD=$(FIT_PERIOD) \
+	  python3 syn/pnr_report.py $(PNR_WORK) $(PART)
 
 # Synthesis and floorplan of a partition, and its pins placed on the floorplan, without placing or
 # routing any cell (outside CI). The time and peak memory of each step are at the end of its log.
+# A fitter partition also writes its port figures for make pnr-stage on the floorplan.
 pnr-floorplan: $(PNR_SOURCES)
 	@test -n "$(PART)" || { echo "pnr-floorplan: give PART=<name>"; exit 1; }
 	$(PNR_ORFS) $(PNR_RESULTS)/2_floorplan.odb $(PNR_RESULTS)/2_floorplan.sdc
 	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_pins.tcl RUN_LOG_NAME_STEM=pnr_pins >/dev/null
+	rm -f $(PNR_WORK)/reports/asap7/$(PART)/base/pnr_ports_floorplan.txt
+	$(if $(PNR_FIT),$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_ports.tcl RUN_LOG_NAME_STEM=pnr_ports >/dev/null)
 	cd $(PNR_WORK)/logs/asap7/$(PART)/base && grep -H 'Elapsed time' [12]_*.log && \
 	  grep -h 'PPL-000[12]\|^pnr_pins:' pnr_pins.log && grep -q '^pnr_pins:' pnr_pins.log
+	$(if $(PNR_FIT),test -s $(PNR_WORK)/reports/asap7/$(PART)/base/pnr_ports_floorplan.txt)
+
+# The stage figure of a fitter partition over every path before placement, from the floorplans of
+# that partition and of every fitter partition it shares a stage with (make pnr-floorplan)
+pnr-stage:
+	@test -n "$(PART)" || { echo "pnr-stage: give PART=<name>"; exit 1; }
+	FIT_PERIOD=$(FIT_PERIOD) python3 syn/pnr_stage.py $(PNR_WORK) floorplan $(PART)
 
 # The two halves of a fitter slot, cut from the RTL by Yosys
 $(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell cat rtl/tak_full.f))

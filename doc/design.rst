@@ -2183,9 +2183,43 @@ syn/pnr_report.py prints cells, area, utilization, worst and total negative setu
 at both corners, the worst register-to-register path at WC, DRC count, run time and peak memory.
 It fails on a missing or unparsed figure, an unrouted net, a router DRC violation or negative
 slack. The register-to-register figure gives the data delay and the clock period that path needs
-(period less slack). The 1.5 ns stage rule of the fitter is read off the period of the fitter
-partitions (fitfront, fitback, fitprodhit, fitprodrest and trkfifo), and ``make synth-fit``
-checks it before placement.
+(period less slack).
+
+The fitter must keep each stage under 1.5 ns (FIT_PERIOD in the Makefile), and ``make synth-fit``
+checks that before placement on the fitter whole. Its layout partitions are cut through pipeline
+stages, so a register-to-register figure of a fitter partition leaves out every stage that
+crosses one of its ports. For example, the first stage of fitback starts at x_rest_s15_reg and
+rest_sat_s15_reg, which stay in fitfront, and the row sum of a hit place runs from f4_low_reg and
+f4_high_reg of fitprodhit through its products port into the product store of fitprodrest.
+syn/pnr_ports.tcl times each partition once more with every port at zero delay on the ideal clock
+edge and writes the partition's own part of each stage that a port bit cuts:
+
+.. list-table:: Port figures of a partition
+   :header-rows: 1
+
+   * - Figure
+     - Path
+   * - in
+     - input port to the first register or macro pin, setup included
+   * - out
+     - clock pin of the last register or macro to an output port
+   * - thru
+     - input port straight through to an output port, with every input that reaches it
+
+syn/pnr_stage.py adds the figures of the two sides of each cut, and the through delay of a rest
+between them, along the connections of the fitter: fitrest with the product front end, the two
+slot halves and trkfifo, and fitprodrest with its hit places. The stage figure of a fitter
+partition is the worse of its register-to-register paths and every path through one of its ports.
+``make pnr`` prints it from the routed runs and fails the rule at 1.5 ns or more. ``make pnr-stage
+PART=<name>`` prints it from the floorplans of ``make pnr-floorplan``. Either fails when a
+partition on the far side of a cut has no run at that step, and names the run it needs.
+
+The sum assumes that the clock reaches the clk port of every partition at the same time, and the
+driving cell and load of the SDC stand in for the cells on the far side of a port. On the
+floorplans of fitprodhit and fitprodrest, linked by hand in OpenSTA, the same stages came out 11 ps
+(products) and 47 ps (advance) below the sums. Paths through the ports of tak_fit itself, and
+from rst_n, are shared with the units around the fitter and stay on the port budgets. fitprodrest
+keeps two hit places at its reduced store, and those two stand for all eight.
 
 A whole combination slot (62,453 cells and 7 register-file macros in ``make synth-fit``) needs
 more memory than a layout here has, so the layout cuts it in two at its stage 15 registers.

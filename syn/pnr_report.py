@@ -6,6 +6,8 @@ import re
 import sys
 from pathlib import Path
 
+import pnr_stage
+
 work, parts = Path(sys.argv[1]), sys.argv[2:]
 if not parts:
     parts = sorted(p.name for p in (work / "logs/asap7").glob("*") if p.is_dir())
@@ -102,6 +104,17 @@ for part in parts:
         print(f"{part:<10} no rst_n port")
     else:
         print(f"{part:<10} rst_n paths: setup WC {reset['setup', 'WC']:.0f}, hold BC {reset['hold', 'BC']:.0f}")
+
+    # Stage rule of the fitter over every path, the neighbours' sides of its cut stages included
+    if part in pnr_stage.PARTS:
+        try:
+            lines, met = pnr_stage.report(work, "final", part)
+        except pnr_stage.Fail as error:
+            failures.append(f"{part} has no stage figure over every path: {error}")
+        else:
+            print("\n".join(lines))
+            if not met:
+                failures.append(f"{part} breaks the fitter's stage rule")
 
     # Sign-off: every net routed, no router DRC, no negative slack
     if not routed:

@@ -28,9 +28,9 @@ foreach check {setup hold} flag {-max -min} {
   }
 }
 
-# Worst register-to-register path at WC. The stage rule of the fitter is read off the period it
-# needs (clock period less slack). The data delay runs from the launching clock pin to the
-# capturing data pin, so it leaves out the setup time and clock skew that the period includes.
+# Worst register-to-register path at WC and the period it needs (clock period less slack). The
+# data delay runs from the launching clock pin to the capturing data pin, so it leaves out the
+# setup time and clock skew that the period includes.
 set paths [find_timing_paths -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -path_delay max -corner WC -group_path_count 1]
 if {[llength $paths] != 1} {
@@ -55,4 +55,10 @@ foreach corner {WC BC} {
     > $::env(REPORTS_DIR)/pnr_setup_$corner.rpt
   report_checks -path_delay min -corner $corner -group_path_count 5 -digits 0 \
     > $::env(REPORTS_DIR)/pnr_hold_$corner.rpt
+}
+
+# Each port's own part of the stages it cuts, for the stage figure of a fitter partition
+if {$::env(PNR_PORTS)} {
+  set port_step final
+  source [file dirname [info script]]/pnr_ports.tcl
 }
