@@ -331,7 +331,7 @@ PNR_SOURCES = $(PNR_SPLIT) $(PNR_CUT)
 
 # The fitter's partitions. Their runs also write each port's part of the stages it cuts
 # (syn/pnr_ports.tcl), from which syn/pnr_stage.py gives the stage figure over every path. That
-# took 17 minutes on the floorplan of fitrest, so other partitions leave it out.
+# took 10 to 17 minutes on the floorplan of fitrest, so other partitions leave it out.
 FIT_PARTS = fitfront fitback fitprodhit fitprodrest fitprod trkfifo fitrest
 PNR_FIT = $(filter $(FIT_PARTS),$(PART))
 PNR_PRINT = $(PNR_ORFS) --no-print-directory print-$(1) | sed -n 's/^$(1): //p'

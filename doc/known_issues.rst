@@ -75,8 +75,14 @@ Timing
   ps at 2,778 ps (``make synth``). The linked parts enter the top's run as timing models, so a path
   across a part's boundary is timed on the model's arcs.
 * The fitter meets its 1.5 ns stage rule only before placement, with +183 ps at 1,500 ps
-  (``make synth``, its tak_fit part). After routing the longest fitback path needs a period of
-  1,373 ps (``make pnr PART=fitback``), and the rest of the front end (fitprodrest) has no layout.
+  (``make synth``, its tak_fit part). The routed figure of 1,373 ps for fitback (``make pnr
+  PART=fitback``) covers register-to-register paths only, so it is a lower bound. The stages cut
+  by the partition ports were timed only against the 40% port budgets. Over every path, the stages
+  across the cuts included, the worst stage before placement is 1,289 ps in fitback, 1,246 ps in
+  fitfront and 1,178 ps in fitprodhit (``make pnr-stage PART=<name>``). The figure over every
+  path after routing is not measured until the fitter partitions are laid out again, and ``make
+  pnr`` of a fitter partition fails until every partition across its cuts is routed, which
+  includes fitprodrest and fitrest. Neither has a layout.
 * tak_comb alone misses by 32 ps from the hb_hit_rd_data port to the hb_hit_rd_page port under the
   40% port budgets (``make synth SYNTH_TOP=tak_comb``). Linked with the tak_hitbuf netlist as in
   tak_top the walk has +1,751 ps, so the RTL was left unchanged, but that link was made by hand.

@@ -511,7 +511,8 @@ one endpoint of the partial-product stage (coefficient to low_part, the next end
 14 ps from the cst_wr_en port under the 40% port budget, with 479,575 cells, 24 macros and 67,952
 um2. That run has not been repeated on this tree. We have not shown which part of the change gave
 the 859 ps, and ABC's mapping of a large module varied by tens of picoseconds between runs before.
-After routing, the fitter partitions give the stage rule's figures under Layouts.
+Under Layouts, the fitter partitions give their register-to-register figures after routing and
+their figures over every path before placement.
 
 In ``make synth SYNTH_TOP=tak_comb`` the chain walk of a fetch unit misses, because the run charges
 40% of the period to each port. Inside tak_top the data come from the registered read of the hit
@@ -563,8 +564,8 @@ Layout runs one partition at a time, because of memory.
 
 In the table, slack is worst and total negative slack in ps. Register to register gives the data
 delay of the longest path at WC, from the launching clock pin to the capturing data pin, so it
-leaves out setup time and clock skew. The fitter's stage rule is read off the period that path
-needs (period less slack), which ``make pnr`` prints beside it. For fitback that is 1,373 ps.
+leaves out setup time and clock skew. ``make pnr`` prints beside it the period that path needs
+(period less slack), 1,373 ps for fitback.
 
 .. csv-table::
    :header: "PART", "contents", "cells", "macros", "util", "setup WC", "setup BC", "hold WC",
@@ -616,6 +617,25 @@ needs (period less slack), which ``make pnr`` prints beside it. For fitback that
    ps", "0", "18.4 GB", "see below"
    "ingress", "tak_ingress", "26,204", "32", "42.0%", "-245/-1,591", "+275/0", "+99/0", "+31/0", "2,154
    ps", "0", "13.8 GB", "dprove undecided after 254 s, netlist-sim 0 mismatches"
+
+The period of 1,373 ps for fitback was given as the fitter's stage figure, but it covers
+register-to-register paths only and is a lower bound. The fitter partitions are cut through
+pipeline stages, so each stage across a cut is a port path on both sides, and those paths were
+timed only against the 40% port budgets. The table below gives the stage figures over every path,
+with both sides of each cut added up, before placement (``make pnr-stage PART=<name>`` on the
+floorplans that ``make pnr-floorplan`` made of fitfront, fitback, fitprodhit, fitprodrest, fitrest
+and trkfifo). They are timed at WC without wires. The figure over every path after routing is not
+measured until the fitter partitions are laid out again.
+
+.. csv-table::
+   :header: "PART", "every path", "register to register", "stage that sets it"
+
+   "fitback", "1,289 ps", "1,228 ps", "from the register of fitrest that drives column_s15 (the
+   column delay line) through that port to cx_part_s16_reg (partial products of the correction)"
+   "fitfront", "1,246 ps", "1,190 ps", "from x_rest_s15_reg through its port to cx_hh_s16_reg of
+   fitback"
+   "fitprodhit", "1,178 ps", "1,178 ps", "from f3_coord_reg to f4_high_reg (partial products). The
+   row sum from f4_high_reg through the products port into the store of fitprodrest needs 1,141 ps"
 
 The layouts made before fitback took 4 to 36 minutes each on 6 cores, and fitback, laid out last,
 routed in 1 h 48 min on six threads. Peak memory reached 17.5 GB for rw and 23.2 GB for hitrest,
