@@ -1250,6 +1250,7 @@ module tb_tak_top;
 `include "tak_tests_stress2.svh"
 `include "tak_tests_selftest.svh"
 `include "tak_tests_chain.svh"
+`include "tak_tests_ports.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1283,6 +1284,7 @@ module tb_tak_top;
     else if (run_test_name(test_name)) run_run_test(test_name);
     else if (selftest_test(test_name)) run_selftest_test(test_name);
     else if (chain_test(test_name)) run_chain_test(test_name);
+    else if (ports_test(test_name)) run_ports_test(test_name);
     else run_test(test_name);
     end_checks();
     finish_test();
