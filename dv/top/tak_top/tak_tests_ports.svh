@@ -410,7 +410,7 @@
     track_ready_percent = urange(40, 100);
     mon_ready_percent = urange(40, 100);
     repeat (urange(2, 5)) send_next(road_heavy_event(next_tag), cycle + urange(0, 60));
-    clocks(urange(10, 1500));
+    clocks(urange(10, 600));
     wait_axi_idle();
     $display("round %0d: one-edge port reset at cycle %0d, active chain setting %03x, %0d hit words queued", round, cycle,
              chain_active, queued_words());
