@@ -1251,6 +1251,7 @@ module tb_tak_top;
 `include "tak_tests_selftest.svh"
 `include "tak_tests_chain.svh"
 `include "tak_tests_stop.svh"
+`include "tak_tests_ports.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1285,6 +1286,7 @@ module tb_tak_top;
     else if (selftest_test(test_name)) run_selftest_test(test_name);
     else if (chain_test(test_name)) run_chain_test(test_name);
     else if (stop_test(test_name)) run_stop_test(test_name);
+    else if (ports_test(test_name)) run_ports_test(test_name);
     else run_test(test_name);
     end_checks();
     finish_test();
