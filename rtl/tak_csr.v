@@ -31,9 +31,9 @@ module tak_csr #(
     output wire                             s_axil_rvalid,
     input  wire                             s_axil_rready,
     output wire                             irq,
-    output wire                             run,
-    output wire                             dp_flush,
-    output wire                             flush_busy,
+    output wire                             run_next,
+    output wire                             dp_flush_next,
+    output wire                             flush_busy_next,
     output wire [                     15:0] timeout,
     output wire                             pend_valid,
     output wire                             pend_by_tag,
@@ -110,10 +110,11 @@ module tak_csr #(
     input  wire                             mon_upstream
 );
 
-  localparam FL_IDLE = 2'd0;
-  localparam FL_PULSE = 2'd1;
-  localparam FL_SETTLE = 2'd2;
-  localparam FL_WAIT = 2'd3;
+  localparam FL_IDLE = 3'd0;
+  localparam FL_PULSE = 3'd1;
+  localparam FL_SETTLE = 3'd2;
+  localparam FL_WAIT = 3'd3;
+  localparam FL_END = 3'd4;
 
   localparam COUNTERS = `TAK_COUNTERS;
   localparam C_EVENTS = 0;
@@ -145,6 +146,10 @@ module tak_csr #(
   localparam [31:0] HITS_VALUE = `TAK_HITS_PER_LAYER;
 
   integer i;
+
+  // Run and the flush as seen here
+  wire dp_flush;
+  wire flush_busy;
 
   // AXI4-Lite write channel
   reg aw_full_reg;
@@ -254,7 +259,6 @@ module tak_csr #(
     end
   end
 
-  assign run = run_reg;
   assign timeout = timeout_reg;
 
   // Both pulse in the cycle a CTRL write that sets run takes effect, run_start only when run was
@@ -498,8 +502,10 @@ module tak_csr #(
   assign pend_mode1 = pend_mode1_reg;
   assign pend_gen = gen_reg;
 
-  // Flush sequencer
-  reg [1:0] flush_state_reg;
+  // Flush sequencer. The end state keeps flush_busy for one more cycle after the wait, so that
+  // its next value depends on our own flops only and every unit can register its copy.
+  reg  [2:0] flush_state_reg;
+  wire       flush_write = write_ctrl && w_data_reg[`TAK_CTRL_FLUSH];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -507,24 +513,33 @@ module tak_csr #(
     end else begin
       case (flush_state_reg)
         FL_IDLE: begin
-          if (write_ctrl && w_data_reg[`TAK_CTRL_FLUSH]) begin
+          if (flush_write) begin
             flush_state_reg <= FL_PULSE;
           end
         end
         FL_PULSE:  flush_state_reg <= FL_SETTLE;
         FL_SETTLE: flush_state_reg <= FL_WAIT;
-        default: begin
+        FL_WAIT: begin
           if (!mon_flush_busy && !trk_flush_busy && !selftest_busy) begin
-            flush_state_reg <= FL_IDLE;
+            flush_state_reg <= FL_END;
           end
         end
+        default:   flush_state_reg <= FL_IDLE;
       endcase
     end
   end
 
-  assign dp_flush   = (flush_state_reg == FL_PULSE);
+  assign dp_flush = (flush_state_reg == FL_PULSE);
   assign flush_busy = (flush_state_reg != FL_IDLE);
   assign load_allow = !run_reg && status_idle && !copy_walk_busy;
+
+  // Next values of run, dp_flush and flush_busy, from our own flops only. Every unit registers
+  // them into its own copy, which then equals run_reg and the flush state decode in every cycle,
+  // and the wire to a unit in another partition gets the whole cycle. The port reset is left
+  // out, as every copy has its own.
+  assign run_next = write_ctrl ? w_data_reg[`TAK_CTRL_RUN] : run_reg;
+  assign dp_flush_next = (flush_state_reg == FL_IDLE) && flush_write;
+  assign flush_busy_next = (flush_state_reg == FL_IDLE) ? flush_write : (flush_state_reg != FL_END);
 
   // Chain registers
   wire [31:0] chain_value;
