@@ -9,9 +9,9 @@ module tak_ingress #(
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
-    input  wire                              dp_flush,
-    input  wire                              flush_busy,
-    input  wire                              run,
+    input  wire                              dp_flush_next,
+    input  wire                              flush_busy_next,
+    input  wire                              run_next,
     input  wire [                      15:0] timeout,
     // s_hit
     input  wire [        `TAK_LAYERS*32-1:0] s_hit_tdata,
@@ -64,6 +64,27 @@ module tak_ingress #(
   localparam W_HIGH_LSB = 34;
   localparam ADDR_W = $clog2(FIFO_DEPTH);
   localparam COUNT_W = ADDR_W + 1;
+
+  // Copies of run and the flush, registered here from their next values
+  reg run_reg;
+  reg dp_flush_reg;
+  reg flush_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg        <= 1'b0;
+      dp_flush_reg   <= 1'b0;
+      flush_busy_reg <= 1'b0;
+    end else begin
+      run_reg        <= run_next;
+      dp_flush_reg   <= dp_flush_next;
+      flush_busy_reg <= flush_busy_next;
+    end
+  end
+
+  wire                         run = run_reg;
+  wire                         dp_flush = dp_flush_reg;
+  wire                         flush_busy = flush_busy_reg;
 
   wire [           LAYERS-1:0] push;
   wire [LAYERS*`TAK_TAG_W-1:0] push_tags;
