@@ -31,15 +31,6 @@ set_output_delay -clock clk {*}$reference -min 0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3.898 [all_outputs]
 
-# run, flush_busy and dp_flush come from the run register and the flush state register of tak_csr
-# through at most one compare, so a unit that takes them as inputs gets 20% of the period there
-# instead of 40%. In the ingress they feed the newest-tag logic through about 40 levels.
-foreach port [get_ports -quiet {run flush_busy dp_flush}] {
-  if {[get_property $port direction] eq "input"} {
-    set_input_delay -clock clk {*}$reference -max [expr {0.2 * $clk_period}] $port
-  }
-}
-
 # The synchronous reset reaches every flop unbuffered until the reset tree is built in
 # placement, so its paths are excluded in synthesis and in the flow's repair steps. Sign-off of a
 # routed partition (syn/pnr_sta.tcl) removes the exception and times them. The back half of a
