@@ -21,9 +21,9 @@ module tb_tak_ingress;
   always #1.389 clk = ~clk;
 
   logic rst_n = 1'b0;
-  logic dp_flush = 1'b0;
-  logic flush_busy = 1'b0;
-  logic run = 1'b1;
+  logic dp_flush_next = 1'b0;
+  logic flush_busy_next = 1'b0;
+  logic run_next = 1'b1;
   logic [15:0] timeout = 16'd1024;
   logic [LAYERS*32-1:0] s_hit_tdata = '0;
   logic [LAYERS*8-1:0] s_hit_tuser = '0;
@@ -55,9 +55,9 @@ module tb_tak_ingress;
   tak_ingress dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
-      .flush_busy   (flush_busy),
-      .run          (run),
+      .dp_flush_next  (dp_flush_next),
+      .flush_busy_next(flush_busy_next),
+      .run_next       (run_next),
       .timeout      (timeout),
       .s_hit_tdata  (s_hit_tdata),
       .s_hit_tuser  (s_hit_tuser),
@@ -90,6 +90,16 @@ module tb_tak_ingress;
   function automatic int now();
     return int'($floor(($realtime + 0.5) / PERIOD));
   endfunction
+
+  // The ingress registers run and the flush from their next values, so they are driven a cycle
+  // ahead of the cycle they take effect in, and the checks use copies registered here
+  logic dp_flush = 1'b0;
+  logic flush_busy = 1'b0;
+
+  always @(posedge clk) begin
+    dp_flush   <= rst_n && dp_flush_next;
+    flush_busy <= rst_n && flush_busy_next;
+  end
 
   int errors = 0;
   int max_cycles;
@@ -1244,8 +1254,9 @@ module tb_tak_ingress;
         end
     end
     wait_sources_empty();
-    repeat (2) @(negedge clk);
-    run = 1'b0;
+    @(negedge clk);
+    run_next = 1'b0;
+    @(negedge clk);
     idle_drop_total = 0;
     // The rest of the traffic
     for (int l = 0; l < LAYERS; l++) begin
@@ -1278,8 +1289,9 @@ module tb_tak_ingress;
     // Run again: layers join at the next boundary and the tag is learned again. A busy
     // check-pattern holds the start, so the words wait while the tag is still forgotten.
     @(negedge clk);
+    run_next = 1'b1;
+    @(negedge clk);
     bank_held = 1'b1;
-    run = 1'b1;
     next_idx = n + 3;
     base_tag_idx = n + 3;
     base_tag = tag_of(n + 3) + 8'd40;
@@ -1312,14 +1324,15 @@ module tb_tak_ingress;
 
   // Events of hits + 1 words on every layer, queued so that every layer takes them in lock-step.
   // Only the events in keep are expected. A lag holds the last layer back by that many cycles
-  // ahead of the second event.
-  task automatic edge_events(int first, int n, int hits, bit keep[$], int lag = 0);
+  // ahead of the second event, and a lead holds every layer back ahead of the first.
+  task automatic edge_events(int first, int n, int hits, bit keep[$], int lag = 0, int lead = 0);
     @(posedge clk);
     #0.2;
     for (int l = 0; l < LAYERS; l++) taken_at[l].delete();
     for (int i = first; i < first + n; i++) begin
       Event ev;
       ev = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, hits);
+      if (i == first) for (int l = 0; l < LAYERS; l++) ev.words[l][0].pause = lead;
       if (i == first + 1) ev.words[LAYERS-1][0].pause = lag;
       compute(ev);
       enqueue(ev, keep[i-first]);
@@ -1327,12 +1340,13 @@ module tb_tak_ingress;
   endtask
 
   // Change run next to word k, which is taken in the cycle before the change when early is set
-  // and in the cycle of the change otherwise
+  // and in the cycle of the change otherwise. run_next is set a word ahead, as the change takes
+  // effect a cycle later, so word 0 in the cycle of the change needs a lead of one cycle.
   task automatic edge_run(int k, bit value, bit early, int layers = LAYERS);
     int change;
-    do @(negedge clk); while (taken_at[0].size() < (early ? k + 1 : k));
-    run = value;
-    change = now();
+    do @(negedge clk); while (taken_at[0].size() < (early ? k : k - 1));
+    run_next = value;
+    change = now() + 1;
     while (taken_at[0].size() <= k) @(posedge clk);
     for (int l = 0; l < layers; l++)
       if (taken_at[l][k] != change - (early ? 1 : 0))
@@ -1368,8 +1382,8 @@ module tb_tak_ingress;
     base_tag = $urandom();
     base_tag_idx = 0;
     @(negedge clk);
-    run = 1'b0;
-    repeat (4) @(negedge clk);
+    run_next = 1'b0;
+    repeat (5) @(negedge clk);
     idle_drop_total = 0;
 
     // 0 to 1, first word taken before: it is an idle drop, the layers stay out and the rest of
@@ -1383,10 +1397,10 @@ module tb_tak_ingress;
 
     // The same with the first word taken in the cycle of the set: both events are pushed
     @(negedge clk);
-    run = 1'b0;
-    repeat (10) @(negedge clk);
+    run_next = 1'b0;
+    repeat (11) @(negedge clk);
     edge_jump(2);
-    edge_events(2, 2, hits, '{1, 1});
+    edge_events(2, 2, hits, '{1, 1}, 0, 1);
     edge_run(0, 1'b1, 0);
     edge_idle_drops("set, word in the cycle", 0);
 
@@ -1398,8 +1412,8 @@ module tb_tak_ingress;
 
     // The same with that word taken in the cycle of the clear: the stop tag is the first event's
     @(negedge clk);
-    run = 1'b1;
-    repeat (4) @(negedge clk);
+    run_next = 1'b1;
+    repeat (5) @(negedge clk);
     edge_jump(7);
     edge_events(7, 3, hits, '{1, 0, 0});
     edge_run(words, 1'b0, 0);
@@ -1408,8 +1422,8 @@ module tb_tak_ingress;
     // The first clear again with the last layer idle when it takes effect. The others push the
     // next event's first word, so that layer must push the event too.
     @(negedge clk);
-    run = 1'b1;
-    repeat (4) @(negedge clk);
+    run_next = 1'b1;
+    repeat (5) @(negedge clk);
     edge_jump(10);
     edge_events(10, 3, hits, '{1, 1, 0}, 4);
     edge_run(words, 1'b0, 1, LAYERS - 1);
@@ -1418,15 +1432,16 @@ module tb_tak_ingress;
     // Clear and set again two cycles later with every layer stopped and empty: the expected tag
     // is forgotten in between, so traffic resumes at any tag
     @(negedge clk);
-    run = 1'b1;
+    run_next = 1'b1;
+    @(negedge clk);
     edge_jump(13);
     plain_events(13, 3, hits);
     wait_idle(5000);
     repeat (10) @(negedge clk);
-    run = 1'b0;
+    run_next = 1'b0;
     repeat (2) @(negedge clk);
-    run = 1'b1;
-    repeat (4) @(negedge clk);
+    run_next = 1'b1;
+    repeat (5) @(negedge clk);
     check_tag(0, "once forgotten, before traffic resumes");
     edge_jump(16);
     plain_events(16, 3, hits);
@@ -1450,7 +1465,8 @@ module tb_tak_ingress;
       clear_sources();
       rst_n = 1'b0;
       repeat (3) @(negedge clk);
-      // First word of the next traffic is on the bus when the reset ends
+      // Every layer is ready in the first cycle after the reset. run takes effect in the next,
+      // and the first word of the next traffic is on the bus then.
       restart_model(1);
       for (int i = first; i < first + n; i++) if (expected.exists(i)) expected[i].optional = 1;
       first += n;
@@ -1458,14 +1474,19 @@ module tb_tak_ingress;
       base_tag_idx = first;
       resync = 1;
       resync_limit = first;
+      source_hold = '1;
       plain_events(first, 4);
+      rst_n = 1'b1;
+      #0.1;
+      if (s_hit_tready !== '1) fail($sformatf("s_hit_tready %b in the first cycle after reset", s_hit_tready));
+      @(negedge clk);
       for (int l = 0; l < LAYERS; l++) begin
         s_hit_tvalid[l] = 1'b1;
         s_hit_tdata[l*32+:32] = source[l][0].data;
         s_hit_tuser[l*8+:8] = source[l][0].tag;
         s_hit_tlast[l] = source[l][0].last;
       end
-      rst_n = 1'b1;
+      source_hold = '0;
       first_cycle = now();
       @(posedge clk);
       #0.5;
@@ -1502,8 +1523,10 @@ module tb_tak_ingress;
       repeat ($urandom_range(5, 80)) @(posedge clk);
       // Where each layer stands: the first event it will push after the flush
       @(negedge clk);
-      dp_flush = 1'b1;
-      flush_busy = 1'b1;
+      dp_flush_next   = 1'b1;
+      flush_busy_next = 1'b1;
+      @(negedge clk);
+      dp_flush_next = 1'b0;
       low = first + n;
       high = first;
       join_words = 0;
@@ -1533,7 +1556,6 @@ module tb_tak_ingress;
         if (resume[l] > high) high = resume[l];
       end
       @(negedge clk);
-      dp_flush = 1'b0;
       $display("flush at cycle %0d: events %0d to %0d queued, layers resume at %0d to %0d", now(),
                first, first + n - 1, low, high);
       restart_model(0);
@@ -1553,7 +1575,8 @@ module tb_tak_ingress;
       resync = 1;
       resync_limit = high;
       repeat ($urandom_range(2, 12)) @(negedge clk);
-      flush_busy  = 1'b0;
+      flush_busy_next = 1'b0;
+      @(negedge clk);
       first_cycle = now();
       // Sources keep their words; every layer with a word waiting transfers now
       @(posedge clk);
@@ -1614,6 +1637,8 @@ module tb_tak_ingress;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    // run takes effect a cycle after the reset
+    @(negedge clk);
 
     case (test_name)
       "random": begin
