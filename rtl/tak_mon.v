@@ -8,7 +8,7 @@
 module tak_mon (
     input  wire                        clk,
     input  wire                        rst_n,
-    input  wire                        dp_flush,
+    input  wire                        dp_flush_next,
     output wire                        idle,
     // Roads from rw
     input  wire                        rm_valid,
@@ -21,6 +21,19 @@ module tak_mon (
     output wire [                31:0] local_data,
     output wire                        local_up
 );
+
+  // Copy of dp_flush, registered here from its next value
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
+  wire dp_flush = dp_flush_reg;
 
   localparam COUNT_W = `TAK_ME_ROADS_W;
 

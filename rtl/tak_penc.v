@@ -17,7 +17,7 @@ module tak_penc #(
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
-    input  wire                               dp_flush,
+    input  wire                               dp_flush_next,
     output wire                               idle,
     // Self-test run and its abort by run
     input  wire                               selftest_busy,
@@ -47,6 +47,19 @@ module tak_penc #(
     output wire                               chk_done,
     output wire [                        1:0] chk_release
 );
+
+  // Copy of dp_flush, registered here from its next value
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
+  wire dp_flush = dp_flush_reg;
 
   localparam BANK_STRIDE_W = 9;
   localparam BANK_SEL_W = `TAK_ROAD_W - BANK_STRIDE_W;

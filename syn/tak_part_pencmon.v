@@ -8,7 +8,7 @@ module tak_part_pencmon #(
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
-    input  wire                               dp_flush,
+    input  wire                               dp_flush_next,
     output wire                               penc_idle,
     output wire                               mon_idle,
     // Self-test run and its abort by run
@@ -56,7 +56,7 @@ module tak_part_pencmon #(
   ) u_penc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .selftest_busy (selftest_busy),
       .selftest_clear(selftest_clear),
       .idle          (penc_idle),
@@ -83,18 +83,18 @@ module tak_part_pencmon #(
   );
 
   tak_mon u_mon (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .dp_flush   (dp_flush),
-      .idle       (mon_idle),
-      .rm_valid   (rm_valid),
-      .rm_ready   (rm_ready),
-      .rm_kind    (rm_kind),
-      .rm_data    (rm_data),
-      .local_valid(local_valid),
-      .local_ready(local_ready),
-      .local_data (local_data),
-      .local_up   (local_up)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush_next(dp_flush_next),
+      .idle         (mon_idle),
+      .rm_valid     (rm_valid),
+      .rm_ready     (rm_ready),
+      .rm_kind      (rm_kind),
+      .rm_data      (rm_data),
+      .local_valid  (local_valid),
+      .local_ready  (local_ready),
+      .local_data   (local_data),
+      .local_up     (local_up)
   );
 
 endmodule

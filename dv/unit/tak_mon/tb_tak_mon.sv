@@ -10,7 +10,7 @@ module tb_tak_mon;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic dp_flush = 1'b0;
+  logic dp_flush_next = 1'b0;
   logic idle;
   logic rm_valid = 1'b0;
   logic rm_ready;
@@ -24,7 +24,7 @@ module tb_tak_mon;
   tak_mon dut (
       .clk        (clk),
       .rst_n      (rst_n),
-      .dp_flush   (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .idle       (idle),
       .rm_valid   (rm_valid),
       .rm_ready   (rm_ready),
@@ -35,6 +35,10 @@ module tb_tak_mon;
       .local_data (local_data),
       .local_up   (local_up)
   );
+
+  // The formatter registers the flush from its next value, and the checks use this copy
+  logic dp_flush = 1'b0;
+  always @(posedge clk) dp_flush <= rst_n && dp_flush_next;
 
   // Output as the shared reset and flush tasks see it. The formatter drops its word at a flush,
   // so nothing is held once the flush cycle has passed.
@@ -215,12 +219,13 @@ module tb_tak_mon;
   bit reset_clear = 0;
   int reset_left = 0;
   always @(posedge clk) begin
-    if (dp_flush) begin
-      dp_flush <= 1'b0;
+    if (dp_flush_next) begin
+      dp_flush_next <= 1'b0;
+    end else if (dp_flush) begin
       flush_done = 1;
     end else if (flush_req) begin
       flush_req = 0;
-      dp_flush <= 1'b1;
+      dp_flush_next <= 1'b1;
       rm_valid <= 1'b0;
     end else if (reset_req) begin
       reset_req = 0;
