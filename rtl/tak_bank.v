@@ -15,7 +15,7 @@ module tak_bank #(
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
-    input  wire                               dp_flush,
+    input  wire                               dp_flush_next,
     input  wire                               selftest_clear,
     output wire                               idle,
     // SM stream
@@ -42,6 +42,19 @@ module tak_bank #(
     input  wire                               leaf_load,
     input  wire [              NUM_BANKS-1:0] leaf_take
 );
+
+  // Copy of dp_flush, registered here from its next value
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
+  wire dp_flush = dp_flush_reg;
 
   localparam BANK_STRIDE_W = 9;
   localparam BANK_SEL_W = `TAK_ROAD_W - BANK_STRIDE_W;
@@ -226,24 +239,25 @@ module tak_bank #(
           .BANK_PATTERNS (BANK_PATTERNS),
           .GROUP_PATTERNS(GROUP_PATTERNS)
       ) u_slice (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .dp_flush    (clear),
-          .in_hit      (top_hit_reg),
-          .in_init     (top_init_reg),
-          .in_wr       (top_wr_reg && (top_bank_reg == BANK_ID)),
-          .in_ctx      (top_ctx_reg),
-          .in_addr     (top_addr_reg),
-          .in_payload  (top_payload_reg),
-          .in_rd_ctx   (rd_ctx_reg),
-          .in_threshold(rd_threshold_reg),
-          .in_required (rd_required_reg),
-          .in_active   (rd_active_reg),
-          .leaf_load   (leaf_load),
-          .head_take   (leaf_take[b]),
-          .head_valid  (cand_valid[b]),
-          .head_index  (cand_index[b*ADDR_W+:ADDR_W]),
-          .head_bitmap (cand_bitmap[b*`TAK_BITMAP_W+:`TAK_BITMAP_W])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .dp_flush_next (dp_flush_next),
+          .selftest_clear(selftest_clear),
+          .in_hit        (top_hit_reg),
+          .in_init       (top_init_reg),
+          .in_wr         (top_wr_reg && (top_bank_reg == BANK_ID)),
+          .in_ctx        (top_ctx_reg),
+          .in_addr       (top_addr_reg),
+          .in_payload    (top_payload_reg),
+          .in_rd_ctx     (rd_ctx_reg),
+          .in_threshold  (rd_threshold_reg),
+          .in_required   (rd_required_reg),
+          .in_active     (rd_active_reg),
+          .leaf_load     (leaf_load),
+          .head_take     (leaf_take[b]),
+          .head_valid    (cand_valid[b]),
+          .head_index    (cand_index[b*ADDR_W+:ADDR_W]),
+          .head_bitmap   (cand_bitmap[b*`TAK_BITMAP_W+:`TAK_BITMAP_W])
       );
     end
   endgenerate

@@ -7,7 +7,8 @@ module tak_bank_group #(
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
-    input  wire                      dp_flush,
+    input  wire                      dp_flush_next,
+    input  wire                      selftest_clear,
     // Tree input from the bank stage
     input  wire [   `TAK_LAYERS-1:0] in_hit,
     input  wire                      in_init,
@@ -27,6 +28,20 @@ module tak_bank_group #(
     output wire [       INDEX_W-1:0] cand_index,
     output wire [ `TAK_BITMAP_W-1:0] cand_bitmap
 );
+
+  // Copy of dp_flush, registered here from its next value. A self-test abort by run clears what
+  // a flush clears.
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
+  wire                           dp_flush = dp_flush_reg || selftest_clear;
 
   wire [        `TAK_LAYERS-1:0] stage_hit;
   wire                           stage_init;

@@ -15,7 +15,8 @@ module tak_bank_slice #(
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
-    input  wire                      dp_flush,
+    input  wire                      dp_flush_next,
+    input  wire                      selftest_clear,
     // Tree input from the top stage
     input  wire [   `TAK_LAYERS-1:0] in_hit,
     input  wire                      in_init,
@@ -34,6 +35,20 @@ module tak_bank_slice #(
     output wire [        ADDR_W-1:0] head_index,
     output wire [ `TAK_BITMAP_W-1:0] head_bitmap
 );
+
+  // Copy of dp_flush, registered here from its next value. A self-test abort by run clears what
+  // a flush clears.
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
+  wire                            dp_flush = dp_flush_reg || selftest_clear;
 
   wire [         `TAK_LAYERS-1:0] stage_hit;
   wire                            stage_init;
@@ -117,24 +132,25 @@ module tak_bank_slice #(
           .WIDTH  (GROUP_PATTERNS),
           .INDEX_W(INDEX_W)
       ) u_group (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .dp_flush    (dp_flush),
-          .in_hit      (stage_hit),
-          .in_init     (stage_init),
-          .in_wr       (group_wr),
-          .in_ctx      (stage_ctx),
-          .in_addr     (stage_addr[INDEX_W-1:0]),
-          .in_payload  (stage_payload),
-          .in_rd_ctx   (stage_rd_ctx),
-          .in_threshold(stage_threshold),
-          .in_required (stage_required),
-          .in_active   (stage_active),
-          .leaf_load   (load_reg),
-          .leaf_take   (group_take[g]),
-          .cand_valid  (group_valid[g]),
-          .cand_index  (group_index[g*INDEX_W+:INDEX_W]),
-          .cand_bitmap (group_bitmap[g*`TAK_BITMAP_W+:`TAK_BITMAP_W])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .dp_flush_next (dp_flush_next),
+          .selftest_clear(selftest_clear),
+          .in_hit        (stage_hit),
+          .in_init       (stage_init),
+          .in_wr         (group_wr),
+          .in_ctx        (stage_ctx),
+          .in_addr       (stage_addr[INDEX_W-1:0]),
+          .in_payload    (stage_payload),
+          .in_rd_ctx     (stage_rd_ctx),
+          .in_threshold  (stage_threshold),
+          .in_required   (stage_required),
+          .in_active     (stage_active),
+          .leaf_load     (load_reg),
+          .leaf_take     (group_take[g]),
+          .cand_valid    (group_valid[g]),
+          .cand_index    (group_index[g*INDEX_W+:INDEX_W]),
+          .cand_bitmap   (group_bitmap[g*`TAK_BITMAP_W+:`TAK_BITMAP_W])
       );
     end
   endgenerate

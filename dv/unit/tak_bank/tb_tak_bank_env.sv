@@ -21,7 +21,7 @@ module tb_tak_bank_env #(
 
   // DUT
   logic                                rst_n = 1'b0;
-  logic                                dp_flush = 1'b0;
+  logic                                dp_flush_next = 1'b0;
   logic                                sm_valid = 1'b0;
   logic [             `TAK_KIND_W-1:0] sm_kind = '0;
   logic [             `TAK_LAYERS-1:0] sm_lane_valid = '0;
@@ -61,7 +61,7 @@ module tb_tak_bank_env #(
   ) u_bank (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .selftest_clear(1'b0),
       .idle          (bank_idle),
       .sm_valid      (sm_valid),
@@ -91,7 +91,7 @@ module tb_tak_bank_env #(
   ) u_penc (
       .clk        (clk),
       .rst_n      (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .selftest_busy (1'b0),
       .selftest_clear(1'b0),
       .idle          (penc_idle),
@@ -126,7 +126,7 @@ module tb_tak_bank_env #(
       ) u_ref (
           .clk          (clk),
           .rst_n        (rst_n),
-          .dp_flush     (dp_flush),
+          .dp_flush     (dp_flush_copy),
           .sm_valid     (sm_valid),
           .sm_kind      (sm_kind),
           .sm_lane_valid(sm_lane_valid),
@@ -410,7 +410,17 @@ module tb_tak_bank_env #(
   logic [1:0] release_expected;
   logic [1:0] trl_ctx_q[$];
 
-  // The tasks drive rst_n and dp_flush with nonblocking writes, so this block sees at every
+  // The bank and penc register the flush from dp_flush_next, so a flush set at one negedge
+  // applies at the second edge after it. dp_flush is the value applied at the edge just passed.
+  logic dp_flush_copy = 1'b0;
+  logic dp_flush = 1'b0;
+
+  always @(posedge clk) begin
+    dp_flush_copy <= rst_n && dp_flush_next;
+    dp_flush <= dp_flush_copy;
+  end
+
+  // The tasks drive rst_n and dp_flush_next with nonblocking writes, so this block sees at every
   // negedge the values of the posedge just passed, whatever the order of the processes.
   always @(negedge clk) begin
     if (enable) begin
@@ -496,8 +506,9 @@ module tb_tak_bank_env #(
         end
       end
 
-      // Cut at the next edge, which the waiting task starts at once. leaf_take and ctx_read are
-      // the penc's take of a road and end of a context in that edge, and both are settled here.
+      // Cut at the next edge, which the waiting task starts at once, and a flush at the edge after
+      // it. leaf_take and ctx_read are the penc's take of a road and end of a context in that
+      // edge, and both are settled here.
       if (cut_at != AT_NONE && !cut_fired) begin
         bit due;
         case (cut_at)
@@ -546,7 +557,9 @@ module tb_tak_bank_env #(
       repeat (length - 1) @(negedge clk);
       rst_n <= 1'b1;
     end else begin
-      dp_flush <= 1'b0;
+      // The monitor checks the edge before the flush edge in full
+      dp_flush_next <= 1'b0;
+      @(negedge clk);
     end
     forget_traffic(reset);
   endtask
@@ -555,7 +568,7 @@ module tb_tak_bank_env #(
   task automatic flush_now();
     @(negedge clk);
     sm_valid = 1'b0;
-    dp_flush <= 1'b1;
+    dp_flush_next <= 1'b1;
     finish_cut(0, 1);
   endtask
 
@@ -660,7 +673,7 @@ module tb_tak_bank_env #(
     cut_at = AT_NONE;
     if (cut_fired) begin
       if (reset) rst_n <= 1'b0;
-      else dp_flush <= 1'b1;
+      else dp_flush_next <= 1'b1;
       finish_cut(reset, length);
       cuts_done[at]++;
     end
@@ -674,7 +687,7 @@ module tb_tak_bank_env #(
     join_any
     disable fork;
     if (reset) rst_n <= 1'b0;
-    else dp_flush <= 1'b1;
+    else dp_flush_next <= 1'b1;
     finish_cut(reset, length);
     cuts_done[AT_LOAD]++;
   endtask
