@@ -15,7 +15,7 @@ module tak_rw #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
-    input  wire                        dp_flush,
+    input  wire                        dp_flush_next,
     output wire                        idle,
     output wire                        walk_busy,
     // Pattern copy write port
@@ -42,6 +42,19 @@ module tak_rw #(
     output wire [     `TAK_KIND_W-1:0] rm_kind,
     output wire [`TAK_ROAD_ITEM_W-1:0] rm_data
 );
+
+  // Copy of dp_flush, registered here from its next value
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
+  wire dp_flush = dp_flush_reg;
 
   localparam ITEM_W = `TAK_KIND_W + `TAK_ROAD_ITEM_W;
   localparam IN_W = `TAK_KIND_W + `TAK_INFO_W;

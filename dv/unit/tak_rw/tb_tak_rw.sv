@@ -12,7 +12,11 @@ module tb_tak_rw;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic dp_flush_next = 1'b0;
+
+  // rw registers the flush from its next value, and the checks use this copy
   logic dp_flush = 1'b0;
+  always @(posedge clk) dp_flush <= rst_n && dp_flush_next;
   logic idle;
   logic pat_wr_en = 1'b0;
   logic [`TAK_ROAD_W-1:0] pat_wr_addr = '0;
@@ -47,7 +51,7 @@ module tb_tak_rw;
   tak_rw dut (
       .clk        (clk),
       .rst_n      (rst_n),
-      .dp_flush   (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .idle       (dut_idle[0]),
       .walk_busy  (dut_walk_busy[0]),
       .pat_wr_en  (pat_wr_en),
@@ -76,7 +80,7 @@ module tb_tak_rw;
   ) dut_reduced (
       .clk        (clk),
       .rst_n      (rst_n),
-      .dp_flush   (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .idle       (dut_idle[1]),
       .walk_busy  (dut_walk_busy[1]),
       .pat_wr_en  (pat_wr_en),
@@ -131,7 +135,7 @@ module tb_tak_rw;
   ) dut_one_bank (
       .clk         (clk),
       .rst_n       (rst_n),
-      .dp_flush    (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .idle        (one_idle),
       .walk_busy   (one_walk_busy),
       .pat_wr_en   (1'b0),
@@ -465,8 +469,9 @@ module tb_tak_rw;
         errors++;
       end
     end
-    if (dp_flush) begin
-      dp_flush <= 1'b0;
+    if (dp_flush_next) begin
+      dp_flush_next <= 1'b0;
+    end else if (dp_flush) begin
       in_q.delete();
       rc_q.delete();
       rm_q.delete();
@@ -474,7 +479,7 @@ module tb_tak_rw;
       check_idle <= 1;
     end else if (flush_req) begin
       flush_req = 0;
-      dp_flush <= 1'b1;
+      dp_flush_next <= 1'b1;
       pe_valid <= 1'b0;
     end else if (reset_req) begin
       // Port reset in the middle of traffic
