@@ -10,9 +10,9 @@ module tak_chain #(
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
-    input  wire                            dp_flush,
-    input  wire                            flushing,
-    input  wire                            run,
+    input  wire                            dp_flush_next,
+    input  wire                            flush_busy_next,
+    input  wire                            run_next,
     input  wire                            run_start,
     input  wire [           `TAK_CH_W-1:0] active_setting,
     input  wire [`TAK_CHAIN_TIMEOUT_W-1:0] timeout,
@@ -45,6 +45,27 @@ module tak_chain #(
     output wire [                     1:0] drop_count,
     output wire                            idle_drop
 );
+
+  // Copies of run and the flush, registered here from their next values
+  reg run_reg;
+  reg dp_flush_reg;
+  reg flush_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg        <= 1'b0;
+      dp_flush_reg   <= 1'b0;
+      flush_busy_reg <= 1'b0;
+    end else begin
+      run_reg        <= run_next;
+      dp_flush_reg   <= dp_flush_next;
+      flush_busy_reg <= flush_busy_next;
+    end
+  end
+
+  wire run = run_reg;
+  wire dp_flush = dp_flush_reg;
+  wire flushing = flush_busy_reg;
 
   localparam LOCAL_ADDR_W = $clog2(LOCAL_DEPTH);
   localparam LOCAL_COUNT_W = LOCAL_ADDR_W + 1;

@@ -21,9 +21,21 @@ module tb_tak_chain;
   always #1 clk = ~clk;
 
   logic rst_n = 1'b0;
+  logic dp_flush_next = 1'b0;
+  logic flush_busy_next = 1'b0;
+  logic run_next = 1'b0;
+
+  // The chain registers run and the flush from their next values, and the checks use these
+  // copies
   logic dp_flush = 1'b0;
   logic flushing = 1'b0;
   logic run = 1'b0;
+
+  always @(posedge clk) begin
+    dp_flush <= rst_n && dp_flush_next;
+    flushing <= rst_n && flush_busy_next;
+    run      <= rst_n && run_next;
+  end
   logic run_start = 1'b0;
   logic [`TAK_CH_W-1:0] active_setting = '0;
   logic [`TAK_CHAIN_TIMEOUT_W-1:0] timeout = '0;
@@ -56,9 +68,9 @@ module tb_tak_chain;
   tak_chain dut (
       .clk           (clk),
       .rst_n         (rst_n && !small_build),
-      .dp_flush      (dp_flush),
-      .flushing      (flushing),
-      .run           (run),
+      .dp_flush_next  (dp_flush_next),
+      .flush_busy_next(flush_busy_next),
+      .run_next       (run_next),
       .run_start     (run_start),
       .active_setting(active_setting),
       .timeout       (timeout),
@@ -94,9 +106,9 @@ module tb_tak_chain;
   ) dut_small (
       .clk           (clk),
       .rst_n         (rst_n && small_build),
-      .dp_flush      (dp_flush),
-      .flushing      (flushing),
-      .run           (run),
+      .dp_flush_next  (dp_flush_next),
+      .flush_busy_next(flush_busy_next),
+      .run_next       (run_next),
       .run_start     (run_start),
       .active_setting(active_setting),
       .timeout       (timeout),
@@ -990,7 +1002,8 @@ module tb_tak_chain;
 
   task automatic pulse_run_start();
     @(posedge clk);
-    run <= 1'b1;
+    run_next <= 1'b1;
+    @(posedge clk);
     run_start <= 1'b1;
     @(posedge clk);
     run_start <= 1'b0;
@@ -1001,12 +1014,12 @@ module tb_tak_chain;
   task automatic do_flush(bit late = 0);
     int waited = 0;
     @(posedge clk);
-    dp_flush <= 1'b1;
-    flushing <= !late;
-    local_queue.delete();
+    dp_flush_next   <= 1'b1;
+    flush_busy_next <= !late;
     @(posedge clk);
-    dp_flush <= 1'b0;
-    flushing <= 1'b1;
+    local_queue.delete();
+    dp_flush_next   <= 1'b0;
+    flush_busy_next <= 1'b1;
     repeat ($urandom_range(1, 40)) @(posedge clk);
     hold_ready = 0;
     while (flush_busy) begin
@@ -1014,7 +1027,7 @@ module tb_tak_chain;
       if (++waited > 5000) $fatal(1, "flush busy for 5000 cycles");
     end
     repeat ($urandom_range(0, 10)) @(posedge clk);
-    flushing <= 1'b0;
+    flush_busy_next <= 1'b0;
   endtask
 
   task automatic do_reset();
@@ -1023,7 +1036,7 @@ module tb_tak_chain;
     local_queue.delete();
     repeat ($urandom_range(2, 6)) @(posedge clk);
     rst_n <= 1'b1;
-    run   <= 1'b0;
+    run_next <= 1'b0;
   endtask
 
   task automatic expect_faults(logic [7:0] tag, logic [4:0] faults);
@@ -1120,7 +1133,7 @@ module tb_tak_chain;
     end
     // Upstream words of flushed events can be left over, so the chip is stopped at the end
     wait_local();
-    run <= 0;
+    run_next <= 0;
     quiesce();
     check_counts("random run");
   endtask
@@ -1446,7 +1459,7 @@ module tb_tak_chain;
   // The upstream side idle: run clear, a stopped chip and events without the upstream enable
   task automatic idle_run();
     longint count_base;
-    run <= 0;
+    run_next <= 0;
     settle(5);
     count_base = dut_idle_drops;
     up_frame(60, 4, 1, F_GOOD);
@@ -1460,7 +1473,7 @@ module tb_tak_chain;
     drain();
     settle(20);
     if (up_peak == 0) report("upstream queue peak not seen");
-    run <= 0;
+    run_next <= 0;
     settle(50);
     if (dut_drops - count_base != 4)
       report($sformatf("%0d queued words dropped", dut_drops - count_base));
@@ -1503,7 +1516,7 @@ module tb_tak_chain;
     push_up(end_word(1, 0, 0, 0, 0, 0), 1);
     settle(2);
     rst_n <= 1;
-    run   <= 0;
+    run_next <= 0;
     @(posedge clk);
     @(posedge clk);
     settle(3);
