@@ -6,7 +6,7 @@ module tak_bank_penc_fv #(
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
-    input  wire                             dp_flush,
+    input  wire                             dp_flush_next,
     input  wire                             selftest_busy,
     input  wire                             selftest_clear,
     output wire                             bank_idle,
@@ -55,7 +55,7 @@ module tak_bank_penc_fv #(
   ) u_bank (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .selftest_clear(selftest_clear),
       .idle          (bank_idle),
       .sm_valid      (sm_valid),
@@ -85,7 +85,7 @@ module tak_bank_penc_fv #(
   ) u_penc (
       .clk        (clk),
       .rst_n      (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .selftest_busy (selftest_busy),
       .selftest_clear(selftest_clear),
       .idle          (penc_idle),
@@ -110,5 +110,22 @@ module tak_bank_penc_fv #(
       .chk_done   (chk_done),
       .chk_release(chk_release)
   );
+
+
+`ifdef FORMAL
+  // Every copy of the flush loads the same input a step after the start, which the induction
+  // must be told
+  reg copies_loaded_reg = 1'b0;
+  always @(posedge clk) copies_loaded_reg <= 1'b1;
+
+  always @* begin
+    if (copies_loaded_reg) begin
+      copy_penc : assert (u_penc.dp_flush_reg == u_bank.dp_flush_reg);
+      copy_slice : assert (u_bank.g_bank[0].u_slice.dp_flush_reg == u_bank.dp_flush_reg);
+      copy_group :
+      assert (u_bank.g_bank[0].u_slice.g_group[0].u_group.dp_flush_reg == u_bank.dp_flush_reg);
+    end
+  end
+`endif
 
 endmodule

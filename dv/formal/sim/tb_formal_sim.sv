@@ -141,7 +141,7 @@ module tb_formal_sim;
   tak_bank_fv u_bank (
       .clk             (clk),
       .rst_n           (bank_rst_n),
-      .dp_flush        (1'b0),
+      .dp_flush_next   (1'b0),
       .sm_valid_in     (sm_valid_in),
       .sm_kind_in      (sm_kind_in),
       .sm_lane_valid_in(sm_lane_valid_in),
@@ -235,7 +235,7 @@ module tb_formal_sim;
   tak_bank_fired_fv u_fired (
       .clk             (clk),
       .rst_n           (fired_rst_n),
-      .dp_flush        (fired_flush),
+      .dp_flush_next   (fired_flush),
       .sm_valid_in     (fired_sm_valid),
       .sm_kind_in      (fired_sm_kind),
       .sm_lane_valid_in(fired_lane_valid),
@@ -284,7 +284,7 @@ module tb_formal_sim;
 
       // Headers into a free context, then hits and the trailer; checks and pattern writes
       // only between events
-      if (fired_rst_n && !fired_flush) begin
+      if (fired_rst_n && !u_fired.dp_flush) begin
         if (!u_fired.check_busy) begin
           if (!u_fired.open_reg && !u_fired.busy_reg[u_fired.next_ctx_reg] && ($urandom % 6 == 0)) begin
             fired_sm_valid = 1'b1;
@@ -338,7 +338,7 @@ module tb_formal_sim;
   tak_selftest_fv u_selftest (
       .clk          (clk),
       .rst_n        (st_rst_n),
-      .dp_flush     (st_flush),
+      .dp_flush_next(st_flush),
       .run_set      (st_run_set),
       .start_allow  (st_start_allow),
       .next_ctx     (st_next_ctx),
@@ -421,6 +421,7 @@ module tb_formal_sim;
   logic        chain_flushing = 1'b0;
   logic        chain_run = 1'b0;
   logic        chain_run_start = 1'b0;
+  logic        chain_start_due = 1'b0;
   logic        chain_active_up = 1'b0;
   logic [19:0] chain_timeout = '0;
   logic        chain_empty = 1'b1;
@@ -439,9 +440,9 @@ module tb_formal_sim;
   tak_chain_fv u_chain (
       .clk           (clk),
       .rst_n         (chain_rst_n),
-      .dp_flush      (chain_flush),
-      .flushing      (chain_flushing),
-      .run           (chain_run),
+      .dp_flush_next  (chain_flush),
+      .flush_busy_next(chain_flushing),
+      .run_next       (chain_run),
       .run_start     (chain_run_start),
       .active_up     (chain_active_up),
       .timeout       (chain_timeout),
@@ -491,7 +492,7 @@ module tb_formal_sim;
   always @(posedge clk) begin
     if (u_chain.mon_end && u_chain.mon_local_reg && u_chain.mon_up_reg) chain_events <= chain_events + 1;
     if (chain_rst_n && u_chain.fire) chain_fires <= chain_fires + 1;
-    if (chain_rst_n && u_chain.lost_prev_reg && !u_chain.lost && !chain_flush) chain_rejoins <= chain_rejoins + 1;
+    if (chain_rst_n && u_chain.lost_prev_reg && !u_chain.lost && !u_chain.dp_flush) chain_rejoins <= chain_rejoins + 1;
   end
 
   initial begin
@@ -519,21 +520,23 @@ module tb_formal_sim;
       #1;
       chain_rst_n = ($urandom % 4000) != 0;
 
-      // Flush pulses as tak_csr gives them
-      chain_run_start = 1'b0;
-      if (!u_chain.rst_n_prev_reg || !chain_rst_n) begin
+      // Next values of the flush and run as tak_csr gives them, a cycle ahead of the copies. The
+      // run_start pulse follows a cycle after run_next, when the copy of run rises.
+      chain_run_start = chain_start_due;
+      chain_start_due = 1'b0;
+      if (!chain_rst_n || !u_chain.rst_n_prev_reg) begin
         chain_flush = 1'b0;
         chain_flushing = 1'b0;
-      end else if (!chain_flushing) begin
+      end else if (!u_chain.flushing) begin
         chain_flush = ($urandom % 1500) == 0;
         chain_flushing = chain_flush;
       end else begin
         chain_flush = 1'b0;
-        chain_flushing = u_chain.flush_busy_prev_reg || ($urandom % 3 == 0);
+        chain_flushing = u_chain.flush_busy || ($urandom % 3 == 0);
       end
       if ($urandom % 3000 == 0) begin
         chain_run = !chain_run;
-        chain_run_start = chain_run;
+        chain_start_due = chain_run;
       end
       if ($urandom % 5000 == 0) chain_active_up = !chain_active_up;
       else if ($urandom % 500 == 0) chain_active_up = 1'b1;

@@ -8,7 +8,7 @@ module tak_bank_fv #(
 ) (
     input wire        clk,
     input wire        rst_n,
-    input wire        dp_flush,
+    input wire        dp_flush_next,
     // SM stream
     input wire        sm_valid_in,
     input wire [ 1:0] sm_kind_in,
@@ -31,6 +31,11 @@ module tak_bank_fv #(
     // Fired set of an event, taken at its header when the group is abstract
     input wire [15:0] given_set
 );
+
+  // The bank and penc register the flush from dp_flush_next, and the harness keeps the same copy
+  reg  dp_flush_reg;
+  always @(posedge clk) dp_flush_reg <= rst_n && dp_flush_next;
+  wire dp_flush = dp_flush_reg;
 
   localparam NUM_BANKS = 1;
   // Largest event: header, two hit beats and the trailer
@@ -197,7 +202,7 @@ module tak_bank_fv #(
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .selftest_busy(1'b0),
       .selftest_clear(1'b0),
       .bank_idle    (bank_idle),
@@ -628,5 +633,12 @@ module tak_bank_fv #(
 `endif
     end
   end
+
+
+`ifdef FORMAL
+  always @* begin
+    if (!first_reg) copy_bank : assert (dp_flush == u_dut.u_bank.dp_flush_reg);
+  end
+`endif
 
 endmodule

@@ -9,7 +9,7 @@ module tak_bank_fired_fv #(
 ) (
     input wire        clk,
     input wire        rst_n,
-    input wire        dp_flush,
+    input wire        dp_flush_next,
     // SM stream
     input wire        sm_valid_in,
     input wire [ 1:0] sm_kind_in,
@@ -29,6 +29,11 @@ module tak_bank_fired_fv #(
     input wire [31:0] pat_wr_fields,
     input wire        pe_ready
 );
+
+  // The bank and penc register the flush from dp_flush_next, and the harness keeps the same copy
+  reg  dp_flush_reg;
+  always @(posedge clk) dp_flush_reg <= rst_n && dp_flush_next;
+  wire dp_flush = dp_flush_reg;
 
   localparam CAND_W = $clog2(BANK_PATTERNS);
 
@@ -188,7 +193,7 @@ module tak_bank_fired_fv #(
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .selftest_busy(1'b0),
       .selftest_clear(1'b0),
       .bank_idle    (bank_idle),
@@ -620,5 +625,12 @@ module tak_bank_fired_fv #(
     cover (fired_load && flushed_reg);
     cover (fired_load && item_at[!rd_ctx] != 3'b000);
   end
+
+
+`ifdef FORMAL
+  always @* begin
+    if (!first_reg) copy_bank : assert (dp_flush == u_dut.u_bank.dp_flush_reg);
+  end
+`endif
 
 endmodule

@@ -14,9 +14,9 @@
 module tak_chain_fv (
     input wire                            clk,
     input wire                            rst_n,
-    input wire                            dp_flush,
-    input wire                            flushing,
-    input wire                            run,
+    input wire                            dp_flush_next,
+    input wire                            flush_busy_next,
+    input wire                            run_next,
     input wire                            run_start,
     input wire                            active_up,
     input wire [`TAK_CHAIN_TIMEOUT_W-1:0] timeout,
@@ -35,6 +35,22 @@ module tak_chain_fv (
     input wire                            pick_out,
     input wire                            pick_second
 );
+
+  // The chain registers run and the flush from their next values, and the harness keeps the
+  // same copies
+  reg dp_flush_reg;
+  reg flushing_reg;
+  reg run_reg;
+
+  always @(posedge clk) begin
+    dp_flush_reg <= rst_n && dp_flush_next;
+    flushing_reg <= rst_n && flush_busy_next;
+    run_reg      <= rst_n && run_next;
+  end
+
+  wire dp_flush = dp_flush_reg;
+  wire flushing = flushing_reg;
+  wire run = run_reg;
 
   localparam LOCAL_DEPTH = 4;
   localparam UP_DEPTH = 4;
@@ -116,9 +132,9 @@ module tak_chain_fv (
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
-      .dp_flush      (dp_flush),
-      .flushing      (flushing),
-      .run           (run),
+      .dp_flush_next  (dp_flush_next),
+      .flush_busy_next(flush_busy_next),
+      .run_next       (run_next),
       .run_start     (run_start),
       .active_setting({1'b0, active_up, 8'd0}),
       .timeout       (timeout),
@@ -183,6 +199,14 @@ module tak_chain_fv (
     flushing_prev_reg <= flushing;
     flush_busy_prev_reg <= flush_busy;
     rst_n_prev_reg <= rst_n;
+  end
+
+  `CHECK_NOW begin
+    if (!first_reg) begin
+      copy_flush : assert (dp_flush == u_dut.dp_flush_reg);
+      copy_busy : assert (flushing == u_dut.flush_busy_reg);
+      copy_run : assert (run == u_dut.run_reg);
+    end
   end
 
   // Flush sequence of tak_csr. A pulse comes only while the busy flag is down, and the flag stays

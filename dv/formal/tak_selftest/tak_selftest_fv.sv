@@ -13,7 +13,7 @@
 module tak_selftest_fv (
     input wire        clk,
     input wire        rst_n,
-    input wire        dp_flush,
+    input wire        dp_flush_next,
     input wire        run_set,
     input wire        start_allow,
     input wire        next_ctx,
@@ -36,6 +36,11 @@ module tak_selftest_fv (
     input wire [11:0] other_road,
     input wire        other_done
 );
+
+  // The bank and penc register the flush from dp_flush_next, and the harness keeps the same copy
+  reg  dp_flush_reg;
+  always @(posedge clk) dp_flush_reg <= rst_n && dp_flush_next;
+  wire dp_flush = dp_flush_reg;
 
   localparam NUM_BANKS = 1;
   localparam BANK_PATTERNS = 16;
@@ -212,7 +217,7 @@ module tak_selftest_fv (
   ) u_bank (
       .clk           (clk),
       .rst_n         (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .selftest_busy (busy),
       .selftest_clear(clear),
       .bank_idle     (bank_idle),
@@ -841,6 +846,13 @@ module tak_selftest_fv (
 `endif
     end
   end
+
+
+`ifdef FORMAL
+  always @* begin
+    if (!first_reg) copy_bank : assert (dp_flush == u_bank.u_bank.dp_flush_reg);
+  end
+`endif
 
 endmodule
 

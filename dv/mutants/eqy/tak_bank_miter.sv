@@ -7,7 +7,7 @@ module tak_bank_miter #(
 ) (
     input wire                             clk,
     input wire                             rst_n,
-    input wire                             dp_flush,
+    input wire                             dp_flush_next,
     input wire                             sm_valid,
     input wire [          `TAK_KIND_W-1:0] sm_kind,
     input wire [          `TAK_LAYERS-1:0] sm_lane_valid,
@@ -17,6 +17,11 @@ module tak_bank_miter #(
     input wire [       `TAK_PATTERN_W-1:0] pat_wr_data,
     input wire                             pe_ready
 );
+
+  // Both sides register the flush from dp_flush_next, and the environment follows the same copy
+  reg  dp_flush_reg;
+  always @(posedge clk) dp_flush_reg <= rst_n && dp_flush_next;
+  wire dp_flush = dp_flush_reg;
 
   localparam PL = BANK_PATTERNS * `TAK_LAYERS;
 
@@ -55,7 +60,7 @@ module tak_bank_miter #(
   gold_side u_gold (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .sm_valid     (sm_valid),
       .sm_kind      (sm_kind),
       .sm_lane_valid(sm_lane_valid),
@@ -117,7 +122,7 @@ module tak_bank_miter #(
   gate_side u_gate (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .sm_valid     (sm_valid),
       .sm_kind      (sm_kind),
       .sm_lane_valid(sm_lane_valid),

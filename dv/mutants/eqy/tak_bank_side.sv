@@ -7,7 +7,7 @@ module tak_bank_side #(
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
-    input  wire                                 dp_flush,
+    input  wire                                 dp_flush_next,
     input  wire                                 sm_valid,
     input  wire [              `TAK_KIND_W-1:0] sm_kind,
     input  wire [              `TAK_LAYERS-1:0] sm_lane_valid,
@@ -77,7 +77,7 @@ module tak_bank_side #(
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .selftest_busy(1'b0),
       .selftest_clear(1'b0),
       .bank_idle    (bank_idle),

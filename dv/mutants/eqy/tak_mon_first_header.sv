@@ -4,7 +4,7 @@
 module tak_mon_first_header (
     input  wire                        clk,
     input  wire                        rst_n,
-    input  wire                        dp_flush,
+    input  wire                        dp_flush_next,
     output wire                        idle,
     input  wire                        rm_valid,
     output wire                        rm_ready,
@@ -32,7 +32,7 @@ module tak_mon_first_header (
   tak_mon u_mon (
       .clk        (clk),
       .rst_n      (rst_n),
-      .dp_flush   (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .idle       (idle),
       .rm_valid   (rm_valid),
       .rm_ready   (rm_ready),
