@@ -53,10 +53,10 @@ module tak_top #(
     output wire                      irq
 );
 
-  // Control
-  wire run;
-  wire dp_flush;
-  wire flush_busy;
+  // Control. Every unit registers its own copy of run and the flush from these.
+  wire run_next;
+  wire dp_flush_next;
+  wire flush_busy_next;
   wire [15:0] timeout;
   wire pend_valid;
   wire pend_by_tag;
@@ -233,8 +233,19 @@ module tak_top #(
   wire event_out = rm_valid && rm_ready && (rm_kind == `TAK_K_TRL);
   wire datapath_empty = ingress_events_idle && (events_reg == {EVENTS_W{1'b0}}) && mon_idle;
 
+  // Copy of dp_flush for the count
+  reg dp_flush_reg;
+
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush_reg) begin
       events_reg <= {EVENTS_W{1'b0}};
     end else begin
       events_reg <= events_reg + {{(EVENTS_W - 1) {1'b0}}, event_in} -
@@ -292,9 +303,9 @@ module tak_top #(
       .s_axil_rvalid      (s_axil_rvalid),
       .s_axil_rready      (s_axil_rready),
       .irq                (irq),
-      .run                (run),
-      .dp_flush           (dp_flush),
-      .flush_busy         (flush_busy),
+      .run_next           (run_next),
+      .dp_flush_next      (dp_flush_next),
+      .flush_busy_next    (flush_busy_next),
       .timeout            (timeout),
       .pend_valid         (pend_valid),
       .pend_by_tag        (pend_by_tag),
@@ -397,53 +408,53 @@ module tak_top #(
 
   // Event path
   tak_ingress u_ingress (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
-      .flush_busy   (flush_busy),
-      .run          (run),
-      .timeout      (timeout),
-      .s_hit_tdata  (s_hit_tdata),
-      .s_hit_tuser  (s_hit_tuser),
-      .s_hit_tlast  (s_hit_tlast),
-      .s_hit_tvalid (s_hit_tvalid),
-      .s_hit_tready (s_hit_tready),
-      .pend_valid   (pend_valid),
-      .pend_by_tag  (pend_by_tag),
-      .pend_tag     (pend_tag),
-      .pend_mode0   (pend_mode0),
-      .pend_mode1   (pend_mode1),
-      .pend_gen     (pend_gen),
-      .pend_taken   (pend_taken),
-      .taken_tag    (taken_tag),
-      .act_mode0    (act_mode0),
-      .act_mode1    (act_mode1),
-      .act_gen      (act_gen),
-      .expected_tag (expected_tag),
-      .chain_setting(chain_setting),
-      .ctx_release  (ctx_release),
-      .page_release (page_release),
-      .idle_drops   (idle_drops),
-      .bank_held    (bank_held),
-      .next_ctx     (next_ctx),
-      .tap_valid    (tap_valid),
-      .tap_data     (tap_data),
-      .tap_tag      (tap_tag),
-      .tap_last     (tap_last),
-      .tap_event    (tap_event),
-      .tap_first    (tap_first),
-      .ig_valid     (ig_valid),
-      .ig_kind      (ig_kind),
-      .ig_lane_valid(ig_lane_valid),
-      .ig_data      (ig_data),
-      .idle         (ingress_idle),
-      .events_idle  (ingress_events_idle)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_flush_next  (dp_flush_next),
+      .flush_busy_next(flush_busy_next),
+      .run_next       (run_next),
+      .timeout        (timeout),
+      .s_hit_tdata    (s_hit_tdata),
+      .s_hit_tuser    (s_hit_tuser),
+      .s_hit_tlast    (s_hit_tlast),
+      .s_hit_tvalid   (s_hit_tvalid),
+      .s_hit_tready   (s_hit_tready),
+      .pend_valid     (pend_valid),
+      .pend_by_tag    (pend_by_tag),
+      .pend_tag       (pend_tag),
+      .pend_mode0     (pend_mode0),
+      .pend_mode1     (pend_mode1),
+      .pend_gen       (pend_gen),
+      .pend_taken     (pend_taken),
+      .taken_tag      (taken_tag),
+      .act_mode0      (act_mode0),
+      .act_mode1      (act_mode1),
+      .act_gen        (act_gen),
+      .expected_tag   (expected_tag),
+      .chain_setting  (chain_setting),
+      .ctx_release    (ctx_release),
+      .page_release   (page_release),
+      .idle_drops     (idle_drops),
+      .bank_held      (bank_held),
+      .next_ctx       (next_ctx),
+      .tap_valid      (tap_valid),
+      .tap_data       (tap_data),
+      .tap_tag        (tap_tag),
+      .tap_last       (tap_last),
+      .tap_event      (tap_event),
+      .tap_first      (tap_first),
+      .ig_valid       (ig_valid),
+      .ig_kind        (ig_kind),
+      .ig_lane_valid  (ig_lane_valid),
+      .ig_data        (ig_data),
+      .idle           (ingress_idle),
+      .events_idle    (ingress_events_idle)
   );
 
   tak_ssmap u_ssmap (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .ig_valid     (ig_valid),
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),
@@ -461,7 +472,7 @@ module tak_top #(
   tak_hitbuf u_hitbuf (
       .clk              (clk),
       .rst_n            (rst_n),
-      .dp_flush         (dp_flush),
+      .dp_flush_next    (dp_flush_next),
       .sm_valid         (sm_valid),
       .sm_kind          (sm_kind),
       .sm_lane_valid    (sm_lane_valid),
@@ -491,7 +502,7 @@ module tak_top #(
   ) u_bank (
       .clk           (clk),
       .rst_n         (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .selftest_clear(selftest_clear),
       .idle          (bank_idle),
       .sm_valid      (bank_valid),
@@ -521,7 +532,7 @@ module tak_top #(
   ) u_penc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .selftest_busy (selftest_busy),
       .selftest_clear(selftest_clear),
       .idle          (penc_idle),
@@ -551,86 +562,86 @@ module tak_top #(
       .NUM_BANKS    (NUM_BANKS),
       .BANK_PATTERNS(BANK_PATTERNS)
   ) u_rw (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .dp_flush    (dp_flush),
-      .idle        (rw_idle),
-      .walk_busy   (copy_walk_busy),
-      .pat_wr_en   (pat_wr_en),
-      .pat_wr_addr (pat_wr_addr),
-      .pat_wr_data (pat_wr_data),
-      .copy_rd_en  (copy_rd_en),
-      .copy_rd_addr(copy_rd_addr),
-      .copy_rd_data(copy_rd_data),
-      .pe_valid    (pe_valid),
-      .pe_ready    (pe_ready),
-      .pe_kind     (pe_kind),
-      .pe_data     (pe_data),
-      .rc_valid    (rc_valid),
-      .rc_ready    (rc_ready),
-      .rc_kind     (rc_kind),
-      .rc_data     (rc_data),
-      .rm_valid    (rm_valid),
-      .rm_ready    (rm_ready),
-      .rm_kind     (rm_kind),
-      .rm_data     (rm_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush_next(dp_flush_next),
+      .idle         (rw_idle),
+      .walk_busy    (copy_walk_busy),
+      .pat_wr_en    (pat_wr_en),
+      .pat_wr_addr  (pat_wr_addr),
+      .pat_wr_data  (pat_wr_data),
+      .copy_rd_en   (copy_rd_en),
+      .copy_rd_addr (copy_rd_addr),
+      .copy_rd_data (copy_rd_data),
+      .pe_valid     (pe_valid),
+      .pe_ready     (pe_ready),
+      .pe_kind      (pe_kind),
+      .pe_data      (pe_data),
+      .rc_valid     (rc_valid),
+      .rc_ready     (rc_ready),
+      .rc_kind      (rc_kind),
+      .rc_data      (rc_data),
+      .rm_valid     (rm_valid),
+      .rm_ready     (rm_ready),
+      .rm_kind      (rm_kind),
+      .rm_data      (rm_data)
   );
 
   tak_mon u_mon (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .dp_flush   (dp_flush),
-      .idle       (mon_idle),
-      .rm_valid   (rm_valid),
-      .rm_ready   (rm_ready),
-      .rm_kind    (rm_kind),
-      .rm_data    (rm_data),
-      .local_valid(local_valid),
-      .local_ready(local_ready),
-      .local_data (local_data),
-      .local_up   (local_up)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush_next(dp_flush_next),
+      .idle         (mon_idle),
+      .rm_valid     (rm_valid),
+      .rm_ready     (rm_ready),
+      .rm_kind      (rm_kind),
+      .rm_data      (rm_data),
+      .local_valid  (local_valid),
+      .local_ready  (local_ready),
+      .local_data   (local_data),
+      .local_up     (local_up)
   );
 
   // Merge with the upstream chip
   tak_chain u_chain (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .dp_flush      (dp_flush),
-      .flushing      (flush_busy),
-      .run           (run),
-      .run_start     (run_start),
-      .active_setting(chain_setting),
-      .timeout       (chain_timeout),
-      .level_clear   (level_clear),
-      .datapath_empty(datapath_empty),
-      .local_valid   (local_valid),
-      .local_ready   (local_ready),
-      .local_data    (local_data),
-      .local_up      (local_up),
-      .s_chain_tdata (s_chain_tdata),
-      .s_chain_tlast (s_chain_tlast),
-      .s_chain_tvalid(s_chain_tvalid),
-      .s_chain_tready(s_chain_tready),
-      .m_mon_tdata   (m_mon_tdata),
-      .m_mon_tlast   (m_mon_tlast),
-      .m_mon_tvalid  (m_mon_tvalid),
-      .m_mon_tready  (m_mon_tready),
-      .m_mon_upstream(m_mon_upstream),
-      .idle          (chain_idle),
-      .flush_busy    (chain_flush_busy),
-      .lost          (chain_lost),
-      .joined        (chain_joined),
-      .frame_open    (chain_frame_open),
-      .local_peak    (chain_local_peak),
-      .up_peak       (chain_up_peak),
-      .drop_count    (chain_drop_count),
-      .idle_drop     (chain_idle_drop)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_flush_next  (dp_flush_next),
+      .flush_busy_next(flush_busy_next),
+      .run_next       (run_next),
+      .run_start      (run_start),
+      .active_setting (chain_setting),
+      .timeout        (chain_timeout),
+      .level_clear    (level_clear),
+      .datapath_empty (datapath_empty),
+      .local_valid    (local_valid),
+      .local_ready    (local_ready),
+      .local_data     (local_data),
+      .local_up       (local_up),
+      .s_chain_tdata  (s_chain_tdata),
+      .s_chain_tlast  (s_chain_tlast),
+      .s_chain_tvalid (s_chain_tvalid),
+      .s_chain_tready (s_chain_tready),
+      .m_mon_tdata    (m_mon_tdata),
+      .m_mon_tlast    (m_mon_tlast),
+      .m_mon_tvalid   (m_mon_tvalid),
+      .m_mon_tready   (m_mon_tready),
+      .m_mon_upstream (m_mon_upstream),
+      .idle           (chain_idle),
+      .flush_busy     (chain_flush_busy),
+      .lost           (chain_lost),
+      .joined         (chain_joined),
+      .frame_open     (chain_frame_open),
+      .local_peak     (chain_local_peak),
+      .up_peak        (chain_up_peak),
+      .drop_count     (chain_drop_count),
+      .idle_drop      (chain_idle_drop)
   );
 
   tak_comb u_comb (
       .clk              (clk),
       .rst_n            (rst_n),
-      .dp_flush         (dp_flush),
+      .dp_flush_next    (dp_flush_next),
       .rc_valid         (rc_valid),
       .rc_ready         (rc_ready),
       .rc_kind          (rc_kind),
@@ -662,35 +673,35 @@ module tak_top #(
   );
 
   tak_fit u_fit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .dp_flush    (dp_flush),
-      .idle        (fit_idle),
-      .ch_valid    (ch_valid),
-      .ch_ready    (ch_ready),
-      .ch_first    (ch_first),
-      .ch_last     (ch_last),
-      .ch_road     (ch_road),
-      .ch_hit_valid(ch_hit_valid),
-      .ch_hit      (ch_hit),
-      .cc_valid    (cc_valid),
-      .cc_ready    (cc_ready),
-      .cc_kind     (cc_kind),
-      .cc_data     (cc_data),
-      .cst_wr_en   (cst_wr_en),
-      .cst_wr_addr (cst_wr_addr),
-      .cst_wr_word (cst_wr_word),
-      .cst_wr_data (cst_wr_data),
-      .fd_valid    (fd_valid),
-      .fd_ready    (fd_ready),
-      .fd_kind     (fd_kind),
-      .fd_data     (fd_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush_next(dp_flush_next),
+      .idle         (fit_idle),
+      .ch_valid     (ch_valid),
+      .ch_ready     (ch_ready),
+      .ch_first     (ch_first),
+      .ch_last      (ch_last),
+      .ch_road      (ch_road),
+      .ch_hit_valid (ch_hit_valid),
+      .ch_hit       (ch_hit),
+      .cc_valid     (cc_valid),
+      .cc_ready     (cc_ready),
+      .cc_kind      (cc_kind),
+      .cc_data      (cc_data),
+      .cst_wr_en    (cst_wr_en),
+      .cst_wr_addr  (cst_wr_addr),
+      .cst_wr_word  (cst_wr_word),
+      .cst_wr_data  (cst_wr_data),
+      .fd_valid     (fd_valid),
+      .fd_ready     (fd_ready),
+      .fd_kind      (fd_kind),
+      .fd_data      (fd_data)
   );
 
   tak_dedup u_dedup (
       .clk           (clk),
       .rst_n         (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .idle          (dedup_idle),
       .fd_valid      (fd_valid),
       .fd_ready      (fd_ready),

@@ -202,7 +202,7 @@
     if (!rst_n) cov_up_road_open = 0;
 
     if (rst_n) begin
-      if (dut.dp_flush)
+      if (dut.u_csr.dp_flush)
         for (int u = 0; u < 10; u++) if (busy[u]) cov_interrupt.sample(u, 1'b0);
 
       // Event start
