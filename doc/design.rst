@@ -570,6 +570,20 @@ until that is done, and the csr reports the flush as busy until both are low and
 idle. tak_chain also empties both of its queues and holds ``s_chain_tready`` low from the cycle of
 the flush pulse.
 
+Run and the flush reach the units as next values. tak_csr drives ``run_next``, ``dp_flush_next``
+and ``flush_busy_next``, the values that its run register and flush state take at the next edge,
+formed from its own flops only. Every unit registers them at its top into ``run_reg``,
+``dp_flush_reg`` and ``flush_busy_reg`` (only those it uses), and so do the bank slices and groups,
+which are laid out as partitions of their own, and the glue of tak_top. Each copy equals the
+register in tak_csr in every cycle, so the units behave as if they took the register directly. We
+do this for timing. The wire from tak_csr to a unit in another partition gets the whole cycle, and
+the unit's own logic starts at its own flop. The ingress, for example, feeds run and the flush into
+the newest-tag logic through about 40 levels, and the first ingress layout failed on them.
+
+For ``flush_busy_next`` not to depend on the other units, the sequencer leaves FL_WAIT for FL_END
+once tak_chain, tak_dedup and the self-test are no longer busy, and goes idle from there. A flush
+is therefore busy (CTRL[1], STATUS[2]) for one cycle more than the units need.
+
 Bank self-test
 --------------
 
@@ -1012,7 +1026,9 @@ tak_csr
   ``wire start_allow = !run_reg && status_idle && !load_open && !copy_walk_busy``. ``check_allow``
   becomes ``start_allow``, and ``load_allow`` becomes
   ``!run_reg && status_idle && !copy_walk_busy``.
-* The flush sequencer leaves FL_WAIT on ``!mon_flush_busy && !trk_flush_busy && !selftest_busy``.
+* The flush sequencer leaves FL_WAIT for FL_END on
+  ``!mon_flush_busy && !trk_flush_busy && !selftest_busy``, and FL_END for FL_IDLE in the next
+  cycle.
 * ``sticky_set[`TAK_F_SELFTEST_ERR] = selftest_error``.
 * STATUS takes ``selftest_busy`` as bit 7 and ``copy_walk_busy`` as bit 6 in place of the two zero
   bits, and ``status_idle`` as bit 0. ID reads 0x5441_4B11 through ``TAK_ID_VALUE``.
@@ -1156,7 +1172,7 @@ which the CTRL write takes effect, one cycle after its ``write_fire``.
      - idle. ``flip_reg`` 0. penc event pointer unchanged by a run write, 0 after a flush
      - may start an event after a run write
    * - A + 2
-     - FL_WAIT until m_track and m_mon are closed
+     - FL_WAIT until m_track and m_mon are closed, then FL_END for one cycle
      -
      -
      -
