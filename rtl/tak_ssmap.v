@@ -9,7 +9,7 @@
 module tak_ssmap (
     input  wire                             clk,
     input  wire                             rst_n,
-    input  wire                             dp_flush,
+    input  wire                             dp_flush_next,
     // IG stream
     input  wire                             ig_valid,
     input  wire [          `TAK_KIND_W-1:0] ig_kind,
@@ -94,6 +94,18 @@ module tak_ssmap (
   integer                      l;
   genvar g;
 
+  // Flush copy, taken from the next-state value of the control register so that the broadcast
+  // has a whole cycle to reach this unit
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
   // Table write and read
   wire [2:0] wr_layer = mt_wr_addr[10:8];
   wire [MODULE_W-1:0] wr_module = mt_wr_addr[7:0];
@@ -131,7 +143,7 @@ module tak_ssmap (
 
   // Stage 1
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       s1_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= ig_valid;
@@ -171,7 +183,7 @@ module tak_ssmap (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       s2_valid_reg <= 1'b0;
     end else begin
       s2_valid_reg <= s1_valid_reg;
@@ -206,7 +218,7 @@ module tak_ssmap (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       s3_valid_reg <= 1'b0;
     end else begin
       s3_valid_reg <= s2_valid_reg;
@@ -238,7 +250,7 @@ module tak_ssmap (
   wire s3_header = s3_valid_reg && (s3_kind_reg == `TAK_K_HDR);
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush || s3_header) begin
+    if (!rst_n || dp_flush_reg || s3_header) begin
       hits_reg       <= {COUNT_W{1'b0}};
       out_sector_reg <= {COUNT_W{1'b0}};
       ss_range_reg   <= 1'b0;
@@ -259,7 +271,7 @@ module tak_ssmap (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       out_valid_reg <= 1'b0;
       out_lane_reg  <= {LAYERS{1'b0}};
     end else begin

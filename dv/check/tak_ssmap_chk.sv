@@ -4,7 +4,7 @@
 module tak_ssmap_chk (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   dp_flush,
+    input logic                   dp_flush_reg,
     input logic                   ig_valid,
     input logic [`TAK_KIND_W-1:0] ig_kind,
     input logic [`TAK_LAYERS-1:0] ig_lane_valid,
@@ -19,7 +19,7 @@ module tak_ssmap_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || dp_flush);
+  default disable iff (!rst_n || dp_flush_reg);
 
   // Table writes only while nothing is in flight
   a_write_idle :
@@ -42,7 +42,7 @@ module tak_ssmap_chk (
   // Idle exactly when no item is inside the pipeline
   logic [LATENCY-1:0] flight_reg;
   always_ff @(posedge clk) begin
-    if (!rst_n || dp_flush) flight_reg <= '0;
+    if (!rst_n || dp_flush_reg) flight_reg <= '0;
     else flight_reg <= {flight_reg[LATENCY-2:0], ig_valid};
   end
   a_idle_empty :
@@ -51,7 +51,7 @@ module tak_ssmap_chk (
   // Framing on the output
   logic open_reg;
   always_ff @(posedge clk) begin
-    if (!rst_n || dp_flush) open_reg <= 1'b0;
+    if (!rst_n || dp_flush_reg) open_reg <= 1'b0;
     else if (sm_valid && sm_kind == `TAK_K_HDR) open_reg <= 1'b1;
     else if (sm_valid && sm_kind == `TAK_K_TRL) open_reg <= 1'b0;
   end

@@ -11,6 +11,7 @@ module tb_tak_ssmap;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic dp_flush_next = 1'b0;
   logic dp_flush = 1'b0;
   logic ig_valid = 1'b0;
   logic [1:0] ig_kind = '0;
@@ -30,7 +31,7 @@ module tb_tak_ssmap;
   tak_ssmap dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
+      .dp_flush_next(dp_flush_next),
       .ig_valid     (ig_valid),
       .ig_kind      (ig_kind),
       .ig_lane_valid(ig_lane_valid),
@@ -176,18 +177,21 @@ module tb_tak_ssmap;
     int outcome;
     if (flushed) return;
     if (flush_request) begin
-      // This item and the ones still inside are discarded
+      // The unit sees the flush one cycle after dp_flush_next. This item, held for a second cycle
+      // so that it is also on the input in the flush cycle, and the ones still inside are
+      // discarded.
       @(negedge clk);
       ig_valid = 1'b1;
       ig_kind = kind;
       ig_lane_valid = (kind == `TAK_K_DATA) ? lanes : 8'h00;
       ig_data = data;
-      dp_flush = 1'b1;
-      while (expected.size() > 0 && expected[$].in_cycle >= now() - LATENCY) begin
+      dp_flush_next = 1'b1;
+      while (expected.size() > 0 && expected[$].in_cycle >= now() - LATENCY + 1) begin
         void'(expected.pop_back());
       end
       @(negedge clk);
-      dp_flush = 1'b0;
+      dp_flush_next = 1'b0;
+      @(negedge clk);
       ig_valid = 1'b0;
       ig_lane_valid = '0;
       flush_request = 0;
@@ -280,6 +284,9 @@ module tb_tak_ssmap;
     send(`TAK_K_TRL, 8'h00, d);
     idle_bus();
   endtask
+
+  // The unit's flush, one cycle after its input
+  always @(posedge clk) dp_flush <= rst_n && dp_flush_next;
 
   // Output check at the fixed latency
   always @(posedge clk) begin
