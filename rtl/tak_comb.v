@@ -8,7 +8,7 @@
 module tak_comb (
     input  wire                                   clk,
     input  wire                                   rst_n,
-    input  wire                                   dp_flush,
+    input  wire                                   dp_flush_next,
     // RC stream
     input  wire                                   rc_valid,
     output wire                                   rc_ready,
@@ -52,6 +52,19 @@ module tak_comb (
   localparam CCQ_W = `TAK_COMB_CCQ_W;
   localparam UNFIT_W = 13;
 
+  // Flush copy, taken from the next-state value of the control register so that the broadcast
+  // has a whole cycle to reach this unit. Each fetch engine registers its own copy, as it is a
+  // partition of its own.
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
   // Dispatch stage
   reg                         disp_valid_reg;
   reg  [     `TAK_KIND_W-1:0] disp_kind_reg;
@@ -63,7 +76,7 @@ module tak_comb (
   wire rc_take = rc_valid && rc_ready;
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       disp_valid_reg <= 1'b0;
     end else if (rc_ready) begin
       disp_valid_reg <= rc_valid;
@@ -105,7 +118,7 @@ module tak_comb (
   wire               disp_trl = disp_valid_reg && (disp_kind_reg == `TAK_K_TRL);
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       event_page_reg     <= 1'b0;
       event_eight_reg    <= 1'b1;
       event_recovery_reg <= 1'b0;
@@ -158,7 +171,7 @@ module tak_comb (
   // Unfit roads of the event, written into its trailer
   reg [UNFIT_W-1:0] unfit_reg;
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       unfit_reg <= {UNFIT_W{1'b0}};
     end else if (disp_trl && disp_leave) begin
       unfit_reg <= {UNFIT_W{1'b0}};
@@ -210,7 +223,7 @@ module tak_comb (
       tak_comb_fetch u_fetch (
           .clk           (clk),
           .rst_n         (rst_n),
-          .clear         (dp_flush),
+          .clear_next    (dp_flush_next),
           .req_valid     (send_requests),
           .req_ready     (req_ready[g]),
           .req_fire      (fired[g]),
@@ -254,7 +267,7 @@ module tak_comb (
   ) u_info (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(dp_flush),
+      .clear(dp_flush_reg),
       .s_valid(send_info),
       .s_ready(info_space),
       .s_data({
@@ -279,7 +292,7 @@ module tak_comb (
   ) u_frame (
       .clk    (clk),
       .rst_n  (rst_n),
-      .clear  (dp_flush),
+      .clear  (dp_flush_reg),
       .s_valid(send_frame),
       .s_ready(frame_space),
       .s_data (frame_in),
@@ -301,7 +314,7 @@ module tak_comb (
   tak_comb_gather u_gather (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (dp_flush),
+      .clear        (dp_flush_reg),
       .info_valid   (info_valid),
       .info_ready   (info_ready),
       .info_kind    (info_data[`TAK_CI_KIND]),
@@ -338,7 +351,7 @@ module tak_comb (
   ) u_chq (
       .clk    (clk),
       .rst_n  (rst_n),
-      .clear  (dp_flush),
+      .clear  (dp_flush_reg),
       .s_valid(chq_push),
       .s_ready(chq_space),
       .s_data (chq_in),
@@ -360,7 +373,7 @@ module tak_comb (
   ) u_ccq (
       .clk    (clk),
       .rst_n  (rst_n),
-      .clear  (dp_flush),
+      .clear  (dp_flush_reg),
       .s_valid(ccq_push),
       .s_ready(ccq_space),
       .s_data (ccq_in),
@@ -376,7 +389,7 @@ module tak_comb (
   tak_comb_emit u_emit (
       .clk         (clk),
       .rst_n       (rst_n),
-      .clear       (dp_flush),
+      .clear       (dp_flush_reg),
       .chq_valid   (chq_valid),
       .chq_pop     (chq_pop),
       .chq_entry   (chq_entry),

@@ -8,7 +8,7 @@
 module tak_comb_fetch (
     input  wire                         clk,
     input  wire                         rst_n,
-    input  wire                         clear,
+    input  wire                         clear_next,
     // road requests
     input  wire                         req_valid,
     output wire                         req_ready,
@@ -61,6 +61,17 @@ module tak_comb_fetch (
   localparam W_NEXT_LSB = 32;
   localparam W_NEXT_V = 40;
 
+  // Registered clear
+  reg clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_reg <= 1'b0;
+    end else begin
+      clear_reg <= clear_next;
+    end
+  end
+
   // Request queue
   wire             queue_valid;
   wire             queue_pop;
@@ -74,7 +85,7 @@ module tak_comb_fetch (
   ) u_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .clear  (clear),
+      .clear  (clear_reg),
       .s_valid(req_valid),
       .s_ready(req_ready),
       .s_data ({req_fire, req_page, req_bucket, req_ss, req_mask}),
@@ -144,7 +155,7 @@ module tak_comb_fetch (
   wire head_v1 = head_fire && head_rd_data[`TAK_HB_V1];
 
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_reg) begin
       head_valid_reg <= 1'b0;
     end else if (queue_pop) begin
       head_valid_reg <= 1'b1;
@@ -184,7 +195,7 @@ module tak_comb_fetch (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_reg) begin
       walk_active_reg <= 1'b0;
       walk_pend_a_reg <= 1'b0;
       walk_pend_b_reg <= 1'b0;
@@ -237,7 +248,7 @@ module tak_comb_fetch (
   ) u_result (
       .clk    (clk),
       .rst_n  (rst_n),
-      .clear  (clear),
+      .clear  (clear_reg),
       .s_valid(res_push),
       .s_ready(res_in_ready),
       .s_data (res_in_data),

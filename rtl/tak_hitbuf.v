@@ -8,7 +8,7 @@
 module tak_hitbuf (
     input  wire                                   clk,
     input  wire                                   rst_n,
-    input  wire                                   dp_flush,
+    input  wire                                   dp_flush_next,
     // SM stream
     input  wire                                   sm_valid,
     input  wire [                `TAK_KIND_W-1:0] sm_kind,
@@ -32,6 +32,19 @@ module tak_hitbuf (
   localparam HIT_W = `TAK_HB_HIT_W;
   localparam COUNT_W = `TAK_HIDX_W + 1;
 
+  // Flush copy, taken from the next-state value of the control register so that the broadcast
+  // has a whole cycle to reach this unit. Each layer registers its own copy, as it is a
+  // partition of its own.
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
   // Event state
   reg                             page_reg;
   reg  [             `TAK_M1_DCW] dcw_reg;
@@ -52,7 +65,7 @@ module tak_hitbuf (
 
   // Header: page and widths of the new event
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       page_reg <= 1'b0;
       dcw_reg  <= {16{1'b0}};
     end else if (sm_hdr) begin
@@ -62,7 +75,7 @@ module tak_hitbuf (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       page_busy_reg <= 2'b00;
     end else begin
       page_busy_reg <= (page_busy_reg & ~page_release) | hdr_page;
@@ -87,7 +100,7 @@ module tak_hitbuf (
       // The ingress caps a layer at 256 stored hits, so the count never wraps.
       wire store = sm_data_beat && sm_lane_valid[l];
       always @(posedge clk) begin
-        if (!rst_n || dp_flush) begin
+        if (!rst_n || dp_flush_reg) begin
           count_reg[l] <= {COUNT_W{1'b0}};
         end else if (sm_hdr) begin
           count_reg[l] <= {COUNT_W{1'b0}};
@@ -97,7 +110,7 @@ module tak_hitbuf (
       end
 
       always @(posedge clk) begin
-        if (!rst_n || dp_flush) begin
+        if (!rst_n || dp_flush_reg) begin
           s0_valid_reg[l] <= 1'b0;
         end else begin
           s0_valid_reg[l] <= store && !count_reg[l][COUNT_W-1];
@@ -124,7 +137,7 @@ module tak_hitbuf (
       tak_hitbuf_layer u_layer (
           .clk           (clk),
           .rst_n         (rst_n),
-          .clear         (dp_flush),
+          .clear_next    (dp_flush_next),
           .wr_valid      (s0_valid_reg[l]),
           .wr_page       (s0_page_reg),
           .wr_bucket     (s0_bucket_reg[`TAK_BUCKET_W*l+:`TAK_BUCKET_W]),

@@ -8,7 +8,7 @@
 module tak_hitbuf_layer (
     input  wire                      clk,
     input  wire                      rst_n,
-    input  wire                      clear,
+    input  wire                      clear_next,
     // insertion, one hit per cycle
     input  wire                      wr_valid,
     input  wire                      wr_page,
@@ -46,6 +46,17 @@ module tak_hitbuf_layer (
   localparam H_V0 = 8;
   localparam H_PTR1_LSB = 9;
   localparam H_V1 = 17;
+
+  // Registered clear
+  reg clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_reg <= 1'b0;
+    end else begin
+      clear_reg <= clear_next;
+    end
+  end
 
   // Stage 1 of insertion (head data returned)
   reg s1_valid_reg;
@@ -94,7 +105,7 @@ module tak_hitbuf_layer (
 
   // Insertion pipeline
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_reg) begin
       s1_valid_reg   <= 1'b0;
       last_valid_reg <= 1'b0;
     end else begin
@@ -118,7 +129,7 @@ module tak_hitbuf_layer (
 
   // Bucket valid bits, cleared in one cycle at page release
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_reg) begin
       bucket_valid_reg[0] <= {BUCKETS{1'b0}};
       bucket_valid_reg[1] <= {BUCKETS{1'b0}};
     end else begin

@@ -4,7 +4,7 @@
 module tak_comb_chk (
     input logic         clk,
     input logic         rst_n,
-    input logic         dp_flush,
+    input logic         dp_flush_reg,
     input logic         rc_valid,
     input logic         rc_ready,
     input logic [  1:0] rc_kind,
@@ -36,7 +36,7 @@ module tak_comb_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || dp_flush);
+  default disable iff (!rst_n || dp_flush_reg);
 
   // Input and output handshakes hold until accepted
   a_rc_hold :

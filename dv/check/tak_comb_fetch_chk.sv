@@ -2,7 +2,7 @@
 module tak_comb_fetch_chk (
     input logic       clk,
     input logic       rst_n,
-    input logic       clear,
+    input logic       clear_reg,
     input logic       res_push,
     input logic       res_in_ready,
     input logic       walk_active_reg,
@@ -18,7 +18,7 @@ module tak_comb_fetch_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || clear);
+  default disable iff (!rst_n || clear_reg);
 
   // Room for a result was reserved when the road was taken
   a_result_room :

@@ -4,7 +4,7 @@
 module tak_hitbuf_chk (
     input logic         clk,
     input logic         rst_n,
-    input logic         dp_flush,
+    input logic         dp_flush_reg,
     input logic         sm_valid,
     input logic [  1:0] sm_kind,
     input logic [  7:0] sm_lane_valid,
@@ -19,14 +19,14 @@ module tak_hitbuf_chk (
 
   // A header claims a free page, and only a busy page is released
   property p_header_free_page;
-    @(posedge clk) disable iff (!rst_n || dp_flush)
+    @(posedge clk) disable iff (!rst_n || dp_flush_reg)
         (sm_valid && sm_kind == `TAK_K_HDR) |-> !page_busy_reg[sm_data[`TAK_D_CTX]];
   endproperty
   a_header_free_page :
   assert property (p_header_free_page);
 
   a_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || dp_flush)
+  assert property (@(posedge clk) disable iff (!rst_n || dp_flush_reg)
       (page_release != 2'b00) |-> ((page_release & ~page_busy_reg) == 2'b00));
 
   // Comb never reads a page while hits of that page are still being inserted
@@ -42,7 +42,7 @@ module tak_hitbuf_chk (
   // At most 256 stored hits per layer and event
   int count[8];
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       for (int i = 0; i < 8; i++) count[i] <= 0;
     end else if (sm_valid && sm_kind == `TAK_K_HDR) begin
       for (int i = 0; i < 8; i++) count[i] <= 0;

@@ -11,7 +11,7 @@ module tb_tak_comb;
   always #5 clk = ~clk;
 
   logic   rst_n;
-  logic   dp_flush;
+  logic   dp_flush_next;
   longint cycle = 0;
   longint cycle_limit = 2000000;
   always @(posedge clk) begin
@@ -65,7 +65,7 @@ module tb_tak_comb;
   tak_hitbuf u_hitbuf (
       .clk              (clk),
       .rst_n            (rst_n),
-      .dp_flush         (dp_flush),
+      .dp_flush_next    (dp_flush_next),
       .sm_valid         (sm_valid),
       .sm_kind          (sm_kind),
       .sm_lane_valid    (sm_lane_valid),
@@ -85,7 +85,7 @@ module tb_tak_comb;
   tak_comb u_comb (
       .clk              (clk),
       .rst_n            (rst_n),
-      .dp_flush         (dp_flush),
+      .dp_flush_next    (dp_flush_next),
       .rc_valid         (rc_valid),
       .rc_ready         (rc_ready),
       .rc_kind          (rc_kind),
@@ -910,7 +910,7 @@ module tb_tak_comb;
     void'($urandom(seed));
 
     rst_n = 1'b0;
-    dp_flush = 1'b0;
+    dp_flush_next = 1'b0;
     sm_valid = 1'b0;
     sm_kind = 0;
     sm_lane_valid = 0;
@@ -967,18 +967,19 @@ module tb_tak_comb;
 
       if (cut) begin
         // Cut in mid-traffic: hold the streams, pulse flush or reset, drop
-        // what was in flight, and start the next batch in the next cycle
+        // what was in flight, and start the next batch in the next cycle.
+        // The units take the flush one cycle after dp_flush_next.
         @(negedge clk);
         sm_valid   = 1'b0;
         rc_valid   = 1'b0;
         hold_ready = 1'b1;
         ch_ready   = 1'b0;
         cc_ready   = 1'b0;
-        if (mode == "flush") dp_flush = 1'b1;
+        if (mode == "flush") dp_flush_next = 1'b1;
         else rst_n = 1'b0;
         @(negedge clk);
-        if (mode == "reset") @(negedge clk);
-        dp_flush = 1'b0;
+        dp_flush_next = 1'b0;
+        @(negedge clk);
         rst_n = 1'b1;
         hold_ready = 1'b0;
         cuts++;

@@ -11,7 +11,7 @@ module tb_tak_hitbuf;
   always #5 clk = ~clk;
 
   logic   rst_n;
-  logic   dp_flush;
+  logic   dp_flush_next;
   longint cycle = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -36,7 +36,7 @@ module tb_tak_hitbuf;
   tak_hitbuf u_hitbuf (
       .clk              (clk),
       .rst_n            (rst_n),
-      .dp_flush         (dp_flush),
+      .dp_flush_next    (dp_flush_next),
       .sm_valid         (sm_valid),
       .sm_kind          (sm_kind),
       .sm_lane_valid    (sm_lane_valid),
@@ -229,7 +229,7 @@ module tb_tak_hitbuf;
     if (!$value$plusargs("events=%d", events)) events = 12;
     void'($urandom(seed));
     rst_n = 1'b0;
-    dp_flush = 1'b0;
+    dp_flush_next = 1'b0;
     sm_valid = 1'b0;
     sm_kind = 0;
     sm_lane_valid = 0;
@@ -267,12 +267,14 @@ module tb_tak_hitbuf;
     for (int l = 0; l < LAYERS; l++) hit_count[events%2][l] = 0;
     read_event(events % 2);
 
-    // Flush with a page busy, then a write in the next cycle
+    // Flush with a page busy, then a write in the next cycle. The unit takes the flush one
+    // cycle after dp_flush_next.
     make_event(0);
     write_event(0, 0);
-    dp_flush = 1'b1;
+    dp_flush_next = 1'b1;
     @(negedge clk);
-    dp_flush = 1'b0;
+    dp_flush_next = 1'b0;
+    @(negedge clk);
     if (!idle) begin
       $error("hitbuf not idle after flush");
       errors++;
