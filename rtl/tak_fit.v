@@ -11,7 +11,7 @@
 module tak_fit (
     input  wire                                 clk,
     input  wire                                 rst_n,
-    input  wire                                 dp_flush,
+    input  wire                                 dp_flush_next,
     output wire                                 idle,
     // road hits from comb
     input  wire                                 ch_valid,
@@ -74,6 +74,19 @@ module tak_fit (
   genvar l;
   integer s;
 
+  // Flush copy, taken from the next-state value of the control register so that the broadcast
+  // has a whole cycle to reach this unit. The product front end and the track FIFO register
+  // their own copies, as each is a partition of its own.
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
   // Credits and entry
   reg [COUNT_W-1:0] credit_reg;
   wire [1:0] fifo_pop;
@@ -97,7 +110,7 @@ module tak_fit (
                                      + {{(COUNT_W - 1) {1'b0}}, fifo_pop[1]};
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       credit_reg <= CREDITS;
     end else begin
       credit_reg <= credit_reg - credit_taken + credit_returned;
@@ -109,7 +122,7 @@ module tak_fit (
   reg [KW-1:0] kind_reg[1:LAST_STAGE];
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       for (s = 1; s <= LAST_STAGE; s = s + 1) begin
         items_reg[s] <= 2'b00;
       end
@@ -172,7 +185,7 @@ module tak_fit (
   tak_fit_prod u_prod (
       .clk           (clk),
       .rst_n         (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .idle          (prod_idle),
       .ch_valid      (ch_valid),
       .ch_ready      (ch_ready),
@@ -383,7 +396,7 @@ module tak_fit (
   };
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       event_sat_reg <= 1'b0;
     end else if (items_s23[0] && !data_s23) begin
       event_sat_reg <= 1'b0;
@@ -411,17 +424,17 @@ module tak_fit (
       .PTR_W  (FIFO_PTR_W),
       .COUNT_W(COUNT_W)
   ) u_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (dp_flush),
-      .wr_en   (items_s23),
-      .wr_data0(fifo_in0),
-      .wr_data1(fifo_in1),
-      .rd_valid(fd_valid),
-      .rd_ready(fd_ready),
-      .rd_data0(fifo_out0),
-      .rd_data1(fifo_out1),
-      .count   (fifo_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear_next(dp_flush_next),
+      .wr_en     (items_s23),
+      .wr_data0  (fifo_in0),
+      .wr_data1  (fifo_in1),
+      .rd_valid  (fd_valid),
+      .rd_ready  (fd_ready),
+      .rd_data0  (fifo_out0),
+      .rd_data1  (fifo_out1),
+      .count     (fifo_count)
   );
 
   assign fifo_pop = fd_valid & fd_ready & {fd_ready[0], 1'b1};

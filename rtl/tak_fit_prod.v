@@ -15,7 +15,7 @@ module tak_fit_prod #(
 ) (
     input  wire                                                           clk,
     input  wire                                                           rst_n,
-    input  wire                                                           dp_flush,
+    input  wire                                                           dp_flush_next,
     output wire                                                           idle,
     // road hits
     input  wire                                                           ch_valid,
@@ -100,6 +100,17 @@ module tak_fit_prod #(
   genvar b;
   genvar p;
 
+  // Registered flush
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
+
   // Buffer state
   reg  [             1:0] full_reg;
   reg                     fill_buffer_reg;
@@ -183,7 +194,7 @@ module tak_fit_prod #(
 
   // Stage control
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       f1_valid_reg  <= 1'b0;
       f2_valid_reg  <= 1'b0;
       f3_valid_reg  <= 1'b0;
@@ -318,7 +329,7 @@ module tak_fit_prod #(
   // last beat, and the earliest refill write comes in that same cycle, so the read still
   // sees the old products.
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       full_reg        <= 2'b00;
       fill_buffer_reg <= 1'b0;
       read_buffer_reg <= 1'b0;

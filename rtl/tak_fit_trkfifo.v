@@ -13,7 +13,7 @@ module tak_fit_trkfifo #(
 ) (
     input  wire               clk,
     input  wire               rst_n,
-    input  wire               clear,
+    input  wire               clear_next,
     input  wire [        1:0] wr_en,
     input  wire [  WIDTH-1:0] wr_data0,
     input  wire [  WIDTH-1:0] wr_data1,
@@ -34,6 +34,17 @@ module tak_fit_trkfifo #(
   localparam [BANK_COUNT_W-1:0] ONE = 1;
   localparam [BANK_COUNT_W-1:0] TWO = 2;
   localparam [BANK_COUNT_W-1:0] THREE = 3;
+
+  // Registered clear
+  reg clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_reg <= 1'b0;
+    end else begin
+      clear_reg <= clear_next;
+    end
+  end
 
   reg  [    PTR_W-1:0] wr_ptr_reg;
   reg  [    PTR_W-1:0] rd_ptr_reg;
@@ -126,7 +137,7 @@ module tak_fit_trkfifo #(
       end
 
       always @(posedge clk) begin
-        if (!rst_n || clear) begin
+        if (!rst_n || clear_reg) begin
           next_in_ram_reg <= 1'b0;
         end else begin
           next_in_ram_reg <= pop_one && has_third;
@@ -137,7 +148,7 @@ module tak_fit_trkfifo #(
 
   // Pointers and count
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_reg) begin
       wr_ptr_reg <= {PTR_W{1'b0}};
       rd_ptr_reg <= {PTR_W{1'b0}};
       count_reg  <= {COUNT_W{1'b0}};

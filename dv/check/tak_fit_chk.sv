@@ -6,7 +6,7 @@ module tak_fit_chk #(
 ) (
     input logic                      clk,
     input logic                      rst_n,
-    input logic                      dp_flush,
+    input logic                      dp_flush_reg,
     input logic                      ch_valid,
     input logic                      ch_ready,
     input logic                      ch_first,
@@ -36,7 +36,7 @@ module tak_fit_chk #(
 
   // Items holding a credit: entered and not yet popped
   always_ff @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       outstanding <= 0;
     end else begin
       outstanding <= outstanding + int'(entered[0]) + int'(entered[1])
@@ -46,7 +46,7 @@ module tak_fit_chk #(
 
   // CH framing as seen at the port
   always_ff @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       in_road <= 1'b0;
     end else if (ch_valid && ch_ready) begin
       in_road <= !ch_last;
@@ -59,7 +59,7 @@ module tak_fit_chk #(
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credit_reg <= 7'(CREDITS));
   a_credit_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n || dp_flush)
+  assert property (@(posedge clk) disable iff (!rst_n || dp_flush_reg)
     int'(credit_reg) + outstanding == CREDITS);
 
   // Track FIFO
@@ -83,7 +83,7 @@ module tak_fit_chk #(
 
   // FD holds an offered item until it is taken
   a_fd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || dp_flush)
+  assert property (@(posedge clk) disable iff (!rst_n || dp_flush_reg)
     fd_valid[0] && !fd_ready[0] |=> fd_valid[0] && $stable(
       fd_data[255:0]
   ) && $stable(
@@ -103,14 +103,14 @@ module tak_fit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     cc_valid && cc_kind == 2'd0 && cc_data[1] |-> cc_data[0]);
   a_cc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || dp_flush)
+  assert property (@(posedge clk) disable iff (!rst_n || dp_flush_reg)
     cc_valid && !cc_ready |=> cc_valid && $stable(
       cc_data
   ) && $stable(
       cc_kind
   ));
   a_ch_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || dp_flush)
+  assert property (@(posedge clk) disable iff (!rst_n || dp_flush_reg)
     ch_valid && !ch_ready |=> ch_valid && $stable(
       ch_road
   ) && $stable(
@@ -119,7 +119,7 @@ module tak_fit_chk #(
       ch_last
   ));
   a_ch_first :
-  assert property (@(posedge clk) disable iff (!rst_n || dp_flush)
+  assert property (@(posedge clk) disable iff (!rst_n || dp_flush_reg)
     ch_valid |-> ch_first == !in_road);
 
 endmodule

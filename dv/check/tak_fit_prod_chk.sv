@@ -3,7 +3,7 @@
 module tak_fit_prod_chk (
     input logic       clk,
     input logic       rst_n,
-    input logic       dp_flush,
+    input logic       dp_flush_reg,
     input logic       ch_take,
     input logic       ch_first,
     input logic       next_beat_reg,
@@ -19,7 +19,7 @@ module tak_fit_prod_chk (
 
   // A road has at most two beats of eight hits
   a_two_beats :
-  assert property (@(posedge clk) disable iff (!rst_n || dp_flush)
+  assert property (@(posedge clk) disable iff (!rst_n || dp_flush_reg)
     ch_take && !ch_first |-> next_beat_reg);
 
   // Constant RAMs see a read or a write, never both

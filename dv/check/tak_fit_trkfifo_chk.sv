@@ -7,7 +7,7 @@ module tak_fit_trkfifo_chk #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   clear,
+    input logic                   clear_reg,
     input logic [            1:0] wr_en,
     input logic [      WIDTH-1:0] wr_data0,
     input logic [      WIDTH-1:0] wr_data1,
@@ -46,7 +46,7 @@ module tak_fit_trkfifo_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_reg) begin
       tail_reg <= '0;
       head_reg <= '0;
       held_reg <= '0;
@@ -75,10 +75,10 @@ module tak_fit_trkfifo_chk #(
 `ifdef FORMAL
   // Reset or clear in the cycle before
   reg cleared_reg = 1'b0;
-  always @(posedge clk) cleared_reg <= !rst_n || clear;
+  always @(posedge clk) cleared_reg <= !rst_n || clear_reg;
 
   always @(posedge clk) begin
-    if (rst_n && !clear) begin
+    if (rst_n && !clear_reg) begin
       assert (write_pair);
       assert (no_overflow);
       assert (count_right);
@@ -92,7 +92,7 @@ module tak_fit_trkfifo_chk #(
 `else
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || clear);
+  default disable iff (!rst_n || clear_reg);
 
   a_write_pair : assert property (write_pair);
   a_no_overflow : assert property (no_overflow);
@@ -102,7 +102,7 @@ module tak_fit_trkfifo_chk #(
   a_order_second : assert property (second_right);
   a_bank_apart : assert property (bank_apart);
   a_cleared : assert property (@(posedge clk) disable iff (1'b0)
-      !rst_n || clear |=> rd_valid == 2'b00 && count == '0);
+      !rst_n || clear_reg |=> rd_valid == 2'b00 && count == '0);
 `endif
 // verilog_format: on
 

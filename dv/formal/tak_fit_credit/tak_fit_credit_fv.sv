@@ -5,7 +5,7 @@
 module tak_fit_credit_fv (
     input wire                                 clk,
     input wire                                 rst_n,
-    input wire                                 dp_flush,
+    input wire                                 dp_flush_next,
     input wire                                 ch_valid,
     input wire                                 ch_first,
     input wire                                 ch_last,
@@ -30,35 +30,35 @@ module tak_fit_credit_fv (
   wire [ 2*`TAK_TRACK_W-1:0] fd_data;
 
   tak_fit u_fit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .dp_flush    (dp_flush),
-      .idle        (idle),
-      .ch_valid    (ch_valid),
-      .ch_ready    (ch_ready),
-      .ch_first    (ch_first),
-      .ch_last     (ch_last),
-      .ch_road     (ch_road),
-      .ch_hit_valid(ch_hit_valid),
-      .ch_hit      (ch_hit),
-      .cc_valid    (cc_valid),
-      .cc_ready    (cc_ready),
-      .cc_kind     (cc_kind),
-      .cc_data     (cc_data),
-      .cst_wr_en   (cst_wr_en),
-      .cst_wr_addr (cst_wr_addr),
-      .cst_wr_word (cst_wr_word),
-      .cst_wr_data (cst_wr_data),
-      .fd_valid    (fd_valid),
-      .fd_ready    (fd_ready),
-      .fd_kind     (fd_kind),
-      .fd_data     (fd_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush_next(dp_flush_next),
+      .idle         (idle),
+      .ch_valid     (ch_valid),
+      .ch_ready     (ch_ready),
+      .ch_first     (ch_first),
+      .ch_last      (ch_last),
+      .ch_road      (ch_road),
+      .ch_hit_valid (ch_hit_valid),
+      .ch_hit       (ch_hit),
+      .cc_valid     (cc_valid),
+      .cc_ready     (cc_ready),
+      .cc_kind      (cc_kind),
+      .cc_data      (cc_data),
+      .cst_wr_en    (cst_wr_en),
+      .cst_wr_addr  (cst_wr_addr),
+      .cst_wr_word  (cst_wr_word),
+      .cst_wr_data  (cst_wr_data),
+      .fd_valid     (fd_valid),
+      .fd_ready     (fd_ready),
+      .fd_kind      (fd_kind),
+      .fd_data      (fd_data)
   );
 
   tak_fit_credit_chk u_chk (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dp_flush     (dp_flush),
+      .dp_flush     (u_fit.dp_flush_reg),
       .cc_valid     (cc_valid),
       .cc_ready     (cc_ready),
       .cc_kind      (cc_kind),
@@ -81,7 +81,7 @@ module tak_fit_credit_fv (
   end
 
   always @(posedge clk) begin
-    if (rst_n && !dp_flush) begin
+    if (rst_n && !u_fit.dp_flush_reg) begin
       assert (u_chk.flight_reg == staged + u_fit.fifo_count);
       for (s = 1; s <= 23; s = s + 1) begin
         if (u_fit.items_reg[s][1]) assert (u_fit.items_reg[s][0]);

@@ -27,6 +27,18 @@ rename -hide w:g_cst_ram*
 opt_clean
 script new/dv/formal/tak_fit_prod_split/hit_places.ys
 
+# The front end now registers its own copy of the flush from dp_flush_next, where the old one took
+# the flush itself. That flop is taken out and its input given the old name, so that the rest is
+# compared as before.
+select -assert-count 1 w:dp_flush_reg %ci1 t:$dff %i
+delete w:dp_flush_reg %ci1 t:$dff %i
+connect -set dp_flush_reg dp_flush_next
+cd tak_fit_prod
+rename dp_flush_next dp_flush
+cd ..
+rename -hide w:dp_flush_reg
+opt_clean
+
 # One partition per matched name, so that every register is a cut point
 [collect *]
 group * \1

@@ -7,7 +7,7 @@ module tak_fit_trkfifo_fv #(
 ) (
     input wire             clk,
     input wire             rst_n,
-    input wire             clear,
+    input wire             clear_next,
     input wire [      1:0] wr_en,
     input wire [WIDTH-1:0] wr_data0,
     input wire [WIDTH-1:0] wr_data1,
@@ -27,17 +27,17 @@ module tak_fit_trkfifo_fv #(
       .PTR_W  (PTR_W),
       .COUNT_W(COUNT_W)
   ) u_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
-      .wr_en   (wr_en),
-      .wr_data0(wr_data0),
-      .wr_data1(wr_data1),
-      .rd_valid(rd_valid),
-      .rd_ready(rd_ready),
-      .rd_data0(rd_data0),
-      .rd_data1(rd_data1),
-      .count   (count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear_next(clear_next),
+      .wr_en     (wr_en),
+      .wr_data0  (wr_data0),
+      .wr_data1  (wr_data1),
+      .rd_valid  (rd_valid),
+      .rd_ready  (rd_ready),
+      .rd_data0  (rd_data0),
+      .rd_data1  (rd_data1),
+      .count     (count)
   );
 
   tak_fit_trkfifo_chk #(
@@ -48,7 +48,7 @@ module tak_fit_trkfifo_fv #(
   ) u_chk (
       .clk         (clk),
       .rst_n       (rst_n),
-      .clear       (clear),
+      .clear_reg   (u_fifo.clear_reg),
       .wr_en       (wr_en),
       .wr_data0    (wr_data0),
       .wr_data1    (wr_data1),
@@ -86,7 +86,7 @@ module tak_fit_trkfifo_fv #(
   integer e;
   reg [PTR_W-1:0] behind;
   always @(posedge clk) begin
-    if (rst_n && !clear) begin
+    if (rst_n && !u_fifo.clear_reg) begin
       assert (u_chk.tail_reg == u_fifo.wr_ptr_reg);
       assert (u_chk.head_reg == u_fifo.rd_ptr_reg);
       assert (u_fifo.wr_ptr_reg == wr_expect);

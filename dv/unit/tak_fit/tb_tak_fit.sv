@@ -23,6 +23,7 @@ module tb_tak_fit;
   // Clock and reset
   logic   clk;
   logic   rst_n;
+  logic   dp_flush_next;
   logic   dp_flush;
   longint cycle;
 
@@ -54,29 +55,29 @@ module tb_tak_fit;
   logic idle;
 
   tak_fit dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .dp_flush    (dp_flush),
-      .idle        (idle),
-      .ch_valid    (ch_valid),
-      .ch_ready    (ch_ready),
-      .ch_first    (ch_first),
-      .ch_last     (ch_last),
-      .ch_road     (ch_road),
-      .ch_hit_valid(ch_hit_valid),
-      .ch_hit      (ch_hit),
-      .cc_valid    (cc_valid),
-      .cc_ready    (cc_ready),
-      .cc_kind     (cc_kind),
-      .cc_data     (cc_data),
-      .cst_wr_en   (cst_wr_en),
-      .cst_wr_addr (cst_wr_addr),
-      .cst_wr_word (cst_wr_word),
-      .cst_wr_data (cst_wr_data),
-      .fd_valid    (fd_valid),
-      .fd_ready    (fd_ready),
-      .fd_kind     (fd_kind),
-      .fd_data     (fd_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_flush_next(dp_flush_next),
+      .idle         (idle),
+      .ch_valid     (ch_valid),
+      .ch_ready     (ch_ready),
+      .ch_first     (ch_first),
+      .ch_last      (ch_last),
+      .ch_road      (ch_road),
+      .ch_hit_valid (ch_hit_valid),
+      .ch_hit       (ch_hit),
+      .cc_valid     (cc_valid),
+      .cc_ready     (cc_ready),
+      .cc_kind      (cc_kind),
+      .cc_data      (cc_data),
+      .cst_wr_en    (cst_wr_en),
+      .cst_wr_addr  (cst_wr_addr),
+      .cst_wr_word  (cst_wr_word),
+      .cst_wr_data  (cst_wr_data),
+      .fd_valid     (fd_valid),
+      .fd_ready     (fd_ready),
+      .fd_kind      (fd_kind),
+      .fd_data      (fd_data)
   );
 
   // Run options
@@ -708,17 +709,21 @@ module tb_tak_fit;
     end
   endtask
 
+  // The fitter's flush, one cycle after its input
+  always @(posedge clk) dp_flush <= rst_n && dp_flush_next;
+
   // Drop everything in flight, as comb and dedup do on a flush or reset
   task automatic abort_traffic(bit use_reset);
     @(posedge clk);
     if (use_reset) rst_n <= 1'b0;
-    else dp_flush <= 1'b1;
+    else dp_flush_next <= 1'b1;
     @(posedge clk);
+    dp_flush_next <= 1'b0;
+    if (!use_reset) @(posedge clk);
     ch_q.delete();
     cc_q.delete();
     exp_q.delete();
     rst_n <= 1'b1;
-    dp_flush <= 1'b0;
     if (use_reset) resets++;
     else flushes++;
     @(posedge clk);
@@ -786,7 +791,7 @@ module tb_tak_fit;
     if (ties_pct > 0) for (int s = TIE_FIRST; s <= TIE_LAST; s++) cset_mem[s] = tie_cset();
 
     rst_n = 1'b0;
-    dp_flush = 1'b0;
+    dp_flush_next = 1'b0;
     cst_wr_en = 1'b0;
     cst_wr_addr = '0;
     cst_wr_word = '0;
