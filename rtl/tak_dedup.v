@@ -10,7 +10,7 @@
 module tak_dedup (
     input  wire                      clk,
     input  wire                      rst_n,
-    input  wire                      dp_flush,
+    input  wire                      dp_flush_next,
     output wire                      idle,
     // Tracks from the fitter, item 0 older
     input  wire [               1:0] fd_valid,
@@ -47,6 +47,18 @@ module tak_dedup (
   localparam OUT_W = 1 + `TAK_GEN_W + `TAK_TAG_W + TRACK_W;
   localparam OUT_DEPTH = 4;
   localparam [SEQ_W-1:0] FINAL_AGE = WIN;
+
+  // Flush copy, taken from the next-state value of the control register so that the broadcast
+  // has a whole cycle to reach this unit
+  reg dp_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_flush_reg <= 1'b0;
+    end else begin
+      dp_flush_reg <= dp_flush_next;
+    end
+  end
 
   // Shared hit count of two tracks
   function [SHARE_W-1:0] shared_hits;
@@ -102,12 +114,12 @@ module tak_dedup (
   wire take_mark = !busy && first_valid && !first_is_track && mark_ready;
   wire take_first = take_track || take_mark;
   wire [1:0] pair_left = take_two ? 2'b00 : take_first ? {1'b0, pair_pend_reg[1]} : pair_pend_reg;
-  wire pair_load = !busy && !dp_flush && (pair_left == 2'b00);
+  wire pair_load = !busy && !dp_flush_reg && (pair_left == 2'b00);
 
   assign fd_ready = {pair_load, pair_load};
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       pair_pend_reg <= 2'b00;
     end else if (pair_load) begin
       pair_pend_reg <= fd_valid & {fd_valid[0], 1'b1};
@@ -207,7 +219,7 @@ module tak_dedup (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       win_open_reg <= {WIN{1'b0}};
     end else if (take_mark && first_is_trl) begin
       win_open_reg <= {WIN{1'b0}};
@@ -265,7 +277,7 @@ module tak_dedup (
   endgenerate
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       wr_seq_reg <= {SEQ_W{1'b0}};
     end else if (take_track) begin
       wr_seq_reg <= wr_seq_reg + {{(SEQ_W - 2) {1'b0}}, take_two ? 2'd2 : 2'd1};
@@ -280,7 +292,7 @@ module tak_dedup (
   ) u_mark_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .clear  (dp_flush),
+      .clear  (dp_flush_reg),
       .s_valid(take_mark),
       .s_ready(mark_ready),
       .s_data ({first_is_trl, wr_seq_reg, first_data[INFO_W-1:0]}),
@@ -341,7 +353,7 @@ module tak_dedup (
   assign read_seq = head_read_second ? head1_seq[STORE_PTR_W-1:0] : rd_seq_reg[STORE_PTR_W-1:0];
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       rd_seq_reg <= {SEQ_W{1'b0}};
     end else begin
       rd_seq_reg <= rd_seq_reg + {{(SEQ_W - 2) {1'b0}}, head_step};
@@ -361,7 +373,7 @@ module tak_dedup (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       track_count_reg <= {COUNT_W{1'b0}};
     end else if (mark_pop) begin
       track_count_reg <= {COUNT_W{1'b0}};
@@ -392,7 +404,7 @@ module tak_dedup (
   reg [`TAK_GEN_W-1:0] q_gen_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       q_valid_reg <= 1'b0;
     end else begin
       q_valid_reg <= head_read || ee_issue;
@@ -428,7 +440,7 @@ module tak_dedup (
   ) u_out_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .clear  (dp_flush),
+      .clear  (dp_flush_reg),
       .s_valid(q_valid_reg),
       .s_ready(out_ready),
       .s_data ({q_ee_reg, q_gen_reg, q_tag_reg, q_data}),
@@ -455,7 +467,7 @@ module tak_dedup (
 
   wire                  port_free = !tvalid_reg || m_track_tready;
   wire                  close_word = flush_busy_reg && close_reg && port_free;
-  wire                  port_load = out_valid && port_free && !dp_flush && !flush_busy_reg;
+  wire                  port_load = out_valid && port_free && !dp_flush_reg && !flush_busy_reg;
 
   assign busy = flush_busy_reg;
   assign out_pop = port_load;
@@ -518,7 +530,7 @@ module tak_dedup (
     if (!rst_n) begin
       flush_busy_reg <= 1'b0;
       close_reg      <= 1'b0;
-    end else if (dp_flush) begin
+    end else if (dp_flush_reg) begin
       flush_busy_reg <= 1'b1;
       close_reg      <= frame_open_reg;
     end else if (flush_busy_reg) begin
@@ -535,7 +547,7 @@ module tak_dedup (
   assign m_track_tvalid = tvalid_reg && rst_n;
   assign m_track_tlast = tlast_reg;
   assign ee_trl = {1'b0, tdata_reg[`TAK_EE_COUNTS], tdata_reg[`TAK_EE_FLAGS]};
-  assign trk_flush_busy = dp_flush || flush_busy_reg;
+  assign trk_flush_busy = dp_flush_reg || flush_busy_reg;
   assign idle = (pair_pend_reg == 2'b00) && (store_count == {SEQ_W{1'b0}}) &&
       (mark_count == 4'd0) && !q_valid_reg && (out_count == 3'd0) && !tvalid_reg &&
       !flush_busy_reg;

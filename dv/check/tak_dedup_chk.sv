@@ -4,7 +4,7 @@
 module tak_dedup_chk (
     input logic                    clk,
     input logic                    rst_n,
-    input logic                    dp_flush,
+    input logic                    dp_flush_reg,
     input logic [             1:0] fd_valid,
     input logic [             1:0] fd_ready,
     input logic [             3:0] fd_kind,
@@ -64,7 +64,7 @@ module tak_dedup_chk (
     if (pair_pend_reg[1] && pair_kind_reg[3:2] == `TAK_K_DATA) pend_tracks += 2'd1;
   end
   always_ff @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
+    if (!rst_n || dp_flush_reg) begin
       fd_tracks <= '0;
     end else begin
       fd_tracks <= fd_tracks + 7'((fd_valid[0] && fd_ready[0] && fd_kind[1:0] == `TAK_K_DATA) +
@@ -72,9 +72,9 @@ module tak_dedup_chk (
     end
   end
   a_positions :
-  assert property (disable iff (!rst_n || dp_flush) fd_tracks == 7'(wr_seq_reg + pend_tracks));
+  assert property (disable iff (!rst_n || dp_flush_reg) fd_tracks == 7'(wr_seq_reg + pend_tracks));
   a_pair_first :
-  assert property (disable iff (!rst_n || dp_flush)
+  assert property (disable iff (!rst_n || dp_flush_reg)
                    take_two |-> pair_pend_reg == 2'b11 && take_track);
 
   // Store and output FIFO bounds
@@ -85,7 +85,7 @@ module tak_dedup_chk (
 
   // A header never waits at the head while tracks are still stored before it
   a_mark_order :
-  assert property (disable iff (!rst_n || dp_flush) mark_valid && !mark_is_trl |-> mark_due);
+  assert property (disable iff (!rst_n || dp_flush_reg) mark_valid && !mark_is_trl |-> mark_due);
 
   a_busy_close :
   assert property (disable iff (!rst_n) close_reg |-> flush_busy_reg);

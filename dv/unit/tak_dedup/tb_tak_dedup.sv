@@ -21,6 +21,7 @@ module tb_tak_dedup;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic dp_flush_next = 1'b0;
   logic dp_flush = 1'b0;
   logic idle;
   logic [1:0] fd_valid = 2'b00;
@@ -39,7 +40,7 @@ module tb_tak_dedup;
   tak_dedup dut (
       .clk           (clk),
       .rst_n         (rst_n),
-      .dp_flush      (dp_flush),
+      .dp_flush_next (dp_flush_next),
       .idle          (idle),
       .fd_valid      (fd_valid),
       .fd_ready      (fd_ready),
@@ -54,6 +55,9 @@ module tb_tak_dedup;
       .ee_trl        (ee_trl),
       .trk_flush_busy(trk_flush_busy)
   );
+
+  // The unit's flush, one cycle after its input
+  always @(posedge clk) dp_flush <= rst_n && dp_flush_next;
 
   // Output port as the shared reset and flush tasks see it
   wire port_valid = m_track_tvalid;
@@ -291,6 +295,20 @@ module tb_tak_dedup;
     end
   end
 
+  // Flush busy rises in the flush cycle and not before
+  bit busy_before = 0;
+  always @(posedge clk) begin
+    if (rst_n && dp_flush && !trk_flush_busy) begin
+      $error("trk_flush_busy low in the flush cycle %0d", cycle);
+      errors++;
+    end
+    if (rst_n && trk_flush_busy && !busy_before && !dp_flush) begin
+      $error("trk_flush_busy raised without a flush at cycle %0d", cycle);
+      errors++;
+    end
+    busy_before = trk_flush_busy;
+  end
+
   // Port readiness, with long stalls on end-event words
   always @(posedge clk) begin
     int s;
@@ -312,12 +330,13 @@ module tb_tak_dedup;
   bit reset_clear = 0;
   int reset_left = 0;
   always @(posedge clk) begin
-    if (dp_flush) begin
-      dp_flush <= 1'b0;
+    if (dp_flush_next) begin
+      dp_flush_next <= 1'b0;
+    end else if (dp_flush) begin
       flush_done = 1;
     end else if (flush_req) begin
       flush_req = 0;
-      dp_flush <= 1'b1;
+      dp_flush_next <= 1'b1;
       fd_valid <= 2'b00;
       offer.delete();
     end else if (reset_req) begin
