@@ -122,8 +122,10 @@ module tak_bank_penc_fv #(
     if (copies_loaded_reg) begin
       copy_penc : assert (u_penc.dp_flush_reg == u_bank.dp_flush_reg);
       copy_slice : assert (u_bank.g_bank[0].u_slice.dp_flush_reg == u_bank.dp_flush_reg);
+`ifndef ABSTRACT_GROUPS
       copy_group :
       assert (u_bank.g_bank[0].u_slice.g_group[0].u_group.dp_flush_reg == u_bank.dp_flush_reg);
+`endif
     end
   end
 `endif

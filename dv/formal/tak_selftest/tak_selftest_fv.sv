@@ -849,9 +849,11 @@ module tak_selftest_fv (
 
 
 `ifdef FORMAL
+`ifdef WIRED
   always @* begin
     if (!first_reg) copy_bank : assert (dp_flush == u_bank.u_bank.dp_flush_reg);
   end
+`endif
 `endif
 
 endmodule
