@@ -533,10 +533,8 @@ module tak_csr #(
   assign flush_busy = (flush_state_reg != FL_IDLE);
   assign load_allow = !run_reg && status_idle && !copy_walk_busy;
 
-  // Next values of run, dp_flush and flush_busy, from our own flops only. Every unit registers
-  // them into its own copy, which then equals run_reg and the flush state decode in every cycle,
-  // and the wire to a unit in another partition gets the whole cycle. The port reset is left
-  // out, as every copy has its own.
+  // Next values of run, dp_flush and flush_busy for the copy that every unit registers, from our
+  // own flops only. The port reset is left out, as every copy has its own.
   assign run_next = write_ctrl ? w_data_reg[`TAK_CTRL_RUN] : run_reg;
   assign dp_flush_next = (flush_state_reg == FL_IDLE) && flush_write;
   assign flush_busy_next = (flush_state_reg == FL_IDLE) ? flush_write : (flush_state_reg != FL_END);
