@@ -4,7 +4,7 @@
 module tak_comb_fetch_chains (
     input  wire                         clk,
     input  wire                         rst_n,
-    input  wire                         clear,
+    input  wire                         clear_next,
     input  wire                         req_valid,
     output wire                         req_ready,
     input  wire                         req_fire,
@@ -51,7 +51,7 @@ module tak_comb_fetch_chains (
   tak_comb_fetch u_fetch (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         (clear),
+      .clear_next    (clear_next),
       .req_valid     (req_valid),
       .req_ready     (req_ready),
       .req_fire      (req_fire),
