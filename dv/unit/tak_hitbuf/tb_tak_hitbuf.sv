@@ -274,6 +274,10 @@ module tb_tak_hitbuf;
     dp_flush_next = 1'b1;
     @(negedge clk);
     dp_flush_next = 1'b0;
+    if (idle) begin
+      $error("hitbuf idle ahead of its flush cycle");
+      errors++;
+    end
     @(negedge clk);
     if (!idle) begin
       $error("hitbuf not idle after flush");
