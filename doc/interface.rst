@@ -316,9 +316,9 @@ boundary if that word is at or before S and it has not yet taken the tlast of S 
 Words with later tags are dropped and counted in IDLE_DROPS, and so are the words of a layer that
 has taken the tlast of S, even when their tags come round to at or before S again. If no word has
 been pushed since the port reset, the last flush or the last time the expected tag was forgotten,
-no layer pushes. If run is set again before a layer has reached the tlast of S, that layer stays in push mode, and
-layers that have already left rejoin at their next event boundary. Events already pushed are
-processed normally whether run is set or not.
+no layer pushes. If run is set again before a layer has reached the tlast of S, that layer stays
+in push mode, and layers that have already left rejoin at their next event boundary. Events
+already pushed are processed normally whether run is set or not.
 
 After the port reset and after a flush the expected tag is taken from the first event started. It
 is the head tag of the lowest-numbered active layer whose FIFO holds a word. From then on E is

@@ -59,8 +59,14 @@ Layouts
   as the last gate ahead of its flop, and fitprodhit with the first version of that map
   (``make pnr``).
 * The group tile was laid out under an older SDC with the port delays on the ideal clock edge, and
-  timed for setup at WC and hold at BC only. pencmon, fitfront and hitlayer hold run, flush_busy and
-  dp_flush to 40% of the period as input delay, where the SDC now gives 20% (``make pnr``).
+  timed for setup at WC and hold at BC only (``make pnr``).
+* Every layout but the ingress predates the copies of run and the flush that each unit now
+  registers at its top from the next values of tak_csr, one to three flops per partition, and
+  csrload predates the check-pattern, load and AXI4-Lite mends as well (``make pnr``).
+* The next values of run and the flush reach the hit-buffer layers, the fetch units, the product
+  front end and the track FIFO through the rest partitions (hitrest, combrest, fitrest) as port to
+  port wires, so that route crosses one more partition boundary, and no run times it end to end,
+  as no run times any wire between partitions (``make pnr``).
 * ``make netlist-check`` left fitfront, the ingress, fitprodhit and fitback undecided (400 s to
   1,200 s). For those, ``make netlist-sim`` found no mismatch in 20,000 random cycles, but that is
   a simulation, not a proof, and random inputs reach little of the ingress's event logic.
@@ -191,6 +197,18 @@ Road chaining
 Design weaknesses
 -----------------
 
+* A layer cut by a flush or port reset in the middle of the stop tag's event S, and still dropping
+  the rest of S when run is cleared, never delivers S, because it joins only at a boundary and its
+  next words are after S. Event S then waits for the timeout, or until a flush with TIMEOUT = 0, as
+  for a layer whose tlast of S never arrives (``make test-unit UNIT=tak_ingress``).
+* The tags of timeout cuts and the 6-layer ranges of layers 6 and 7 are kept when the expected tag
+  is forgotten, as the specification states. Traffic that restarts at a remembered cut tag, or
+  inside a remembered range on layer 6 or 7, has those words dropped as late words or leftovers,
+  although the specification also says that traffic may resume at any tag after a stop.
+* selftest_clear reaches the bank slices and groups as an ordinary port with the 40% budget, ORed
+  there with the local copy of the flush, as tak_penc has always taken it. It is not registered at
+  each partition top as run and the flush are.
+
 * tak_csr has 708 lines with the self-test glue, over the split limit of about 600 lines that the
   design keeps to. The self-test registers already sit in the engine.
 * The beat registers of check-pattern are not 0 while it is idle, as the design's bank path asks of
@@ -229,7 +247,23 @@ Test weaknesses
   (``make test-unit UNIT=tak_ingress``).
 * No planted bug was run against clear_at_drops, clear_at_ends or the run_*_at runs. The clear never
   changes run in the first two, and the run_*_at runs never restart under traffic with the layers at
-  different places in their events (``make ci``).
+  different places in their events, which only stop_restart_far and stop_restart_sweep do
+  (``make ci``).
+* A stop with a layer that comes after the others, in a 6-layer mode on layer 6 or 7 after the stop
+  has drained, is checked in the model's own tests only, and no top-level run sets it up
+  (``make model-test``).
+* The comb testbench cannot tell a flush that takes effect one cycle early, so it would pass if
+  comb cleared on dp_flush_next instead of its copy. The hit-buffer, dedup, ssmap and fitter
+  testbenches do fail on that (``make test-unit UNIT=tak_comb``).
+* The bank testbench's flush cut now lands one edge after its chosen readout point, since the flush
+  takes effect at the second edge after the testbench sets the next value, and the bounded bank
+  proof reaches a flush one step later than before, so it covers flush cases one step shallower
+  (``make test-unit UNIT=tak_bank``, ``make formal``).
+* In reset_one_edge most one-edge resets in traffic come after the input words have been taken, so
+  they meet outputs in flight more often than words queued at the inputs (``make ci``).
+* load_wrap was shown failing on the RTL before the wrap mend on its pattern part only. The module
+  table, sector table and constant-set parts were shown correct on a variant that loads at address
+  0 (``make ci``).
 * The model learns which event took a commit from the generation in the block's end-event words, and
   after a flush the set in force from STATUS and COMMIT, because the block starts an event later
   than the model would (``make ci``).

@@ -81,6 +81,44 @@ landed.
    "whole design at 2,778 ps", "+461 ps (tak_chain), fitter +183 ps at 1,500 ps, 4,647,712 cells,
    253 macros, before the chain's local event count", "``make synth``"
 
+Defects mended after release 1.1
+--------------------------------
+
+Six defects at the ports were found after release 1.1, in releases 1.0 and 1.1 alike, and are
+mended in this tree. Two of them lost events or hung the block after an ordinary stop. Each run
+below failed on the RTL before its mend, and passes now.
+
+.. csv-table::
+   :header: "Run", "Defect", "Mended in"
+   :widths: 28 48 24
+
+   "tak_top/stop_unjoined, stop_unjoined_timeout, stop_unjoined_mixed,
+   stop_unjoined_mixed_timeout, tak_ingress/stop_unjoined, stop_mid_drop, stop_rerun", "a layer
+   that had not joined when run was cleared dropped its words up to the stop tag, so the event
+   waited for it forever, or the timeout closed it without that layer's hits", "tak_ingress_port,
+   and the C model, which had the same fault"
+   "tak_top/stop_restart_far, stop_restart_sweep, tak_ingress/restart_far", "the newest-tag
+   register kept the old run's tag after a stop, so after a restart 128 to 255 tags later no layer
+   left push mode at the next stop and the expected tag was never forgotten again", "tak_ingress
+   and tak_ingress_event, and the C model"
+   "tak_top/check_ovf_prefix and its seeds, tak_csr_check/random, random_b, flush", "check-pattern
+   stored addresses again after its result FIFO had overflowed, leaving a gap in the ascending
+   list", "tak_csr_check"
+   "tak_top/load_wrap and load_wrap_seed2, tak_load/random, stalls, full_rate", "a load packet
+   did not wrap its entry address from 0xFFFF to 0", "tak_load"
+   "tak_top/axil_reset_valid and axil_reset_valid_seed2", "bvalid and rvalid were high in the
+   first cycle of a port reset, before an edge had sampled it", "tak_csr"
+   "tak_top/reset_one_edge, reset_one_edge_seed2, reset_one_edge_traffic", "the checker
+   a_setting_still fired after a port reset of one edge, comparing with the state from before the
+   reset", "tak_csr_chk"
+
+Two timing budgets were also mended. run, flush_busy and dp_flush reached every unit from tak_csr
+and were given 20% of the period as input delay, a budget that nothing on the driving side kept.
+tak_csr now drives their next values, each unit registers its own copy at its top, and every input
+has the same 40% budget (Tacking-AM design, Flush). The flush is busy for one cycle longer than
+before. The fitter's stage figure after routing covered register-to-register paths only, and
+``make pnr`` now adds the stages cut by the partition ports (Layouts).
+
 Changes in this release
 -----------------------
 

@@ -84,6 +84,7 @@ make synth-fit     # tak_fit alone at 1,500 ps (outside CI)
 make synth-fit-chip  # that netlist timed at the chip clock (outside CI)
 make pnr PART=x    # layout of one partition of syn/config.mk (outside CI)
 make pnr-floorplan PART=x  # synthesis, floorplan and pin placement of a partition (outside CI)
+make pnr-stage PART=x      # stage figure of a fitter partition over every path, on the floorplans (outside CI)
 make netlist-check PART=x  # routed netlist against the RTL by ABC dprove (outside CI)
 make netlist-sim PART=x    # routed netlist beside the RTL in Icarus (outside CI)
 make gls           # one-bank netlist under tb_tak_top and the reset testbench (outside CI)
@@ -106,6 +107,7 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | self-test cycles per checked address, clean whole range | 16 on average (design budget) | 9.03 over 512 addresses (one bank), 9.00 over 4,096 (full build) | yes | `make ci` (selftest_cycles), `make test-selftest-full` (selftest_cycles_full) |
 | whole design at 2,778 ps, slow corner before placement | no negative slack | +461 ps (tak_chain), no failing endpoint, 4,647,712 cells, 253 macros, on the tree before the chain's event count in tak_top | yes, before placement | `make synth` |
 | tak_fit at 1,500 ps, slow corner before placement | every stage under 1.5 ns | +183 ps | yes, before placement | `make synth` (its tak_fit part, as `make synth-fit` runs it) |
+| fitter stages over every path, the stages cut by partition ports included, slow corner before placement | every stage under 1.5 ns | 1,289 ps (fitback), 1,246 ps (fitfront), 1,178 ps (fitprodhit); not measured after routing | yes, before placement | `make pnr-stage PART=<name>` after `make pnr-floorplan` of fitfront, fitback, fitprodhit, fitprodrest, fitrest and trkfifo |
 | layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 14 of the 22 partitions of syn/config.mk (16 routed), dedup with hold at BC under the 20 ps margin of sign-off | no | `make pnr PART=<name>` |
 | top-level test on the one-bank netlist of release 1.1 | the test passes | passed: diag_version (134 m_track and 86 m_mon words against the C model, ID and SIZES as specified) and selftest_lost (9 self-test runs with copy upsets, records against the model) | yes | `make gls GLS_STEPS=test`, `GLS_TEST=selftest_lost` |
 | reset from X on the one-bank netlist in Icarus | no X on any control output | release 1.0 only: no X in 1,000 cycles after a one-cycle reset; not run on release 1.1 (memory beside a layout) | no | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
