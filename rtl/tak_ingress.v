@@ -98,6 +98,7 @@ module tak_ingress #(
   wire [           LAYERS-1:0] port_queued;
   wire [       `TAK_TAG_W-1:0] stop_tag;
   wire                         stop_valid;
+  wire                         stop_moved;
   wire                         forgetting;
   wire                         event_idle;
 
@@ -125,6 +126,7 @@ module tak_ingress #(
           .s_tready  (s_hit_tready[g]),
           .stop_tag  (stop_tag),
           .stop_valid(stop_valid),
+          .stop_moved(stop_moved),
           .push      (push[g]),
           .push_tag  (push_tags[`TAK_TAG_W*g+:`TAK_TAG_W]),
           .join_drop (join_drop[g]),
@@ -154,7 +156,8 @@ module tak_ingress #(
       .push        (push),
       .push_tags   (push_tags),
       .newest_tag  (stop_tag),
-      .newest_valid(stop_valid)
+      .newest_valid(stop_valid),
+      .moved       (stop_moved)
   );
 
   // Drop bits for the counters. tak_csr discards two cycles of idle drops at

@@ -11,7 +11,8 @@ module tak_ingress_newest (
     input  wire [           `TAK_LAYERS-1:0] push,
     input  wire [`TAK_LAYERS*`TAK_TAG_W-1:0] push_tags,
     output wire [            `TAK_TAG_W-1:0] newest_tag,
-    output wire                              newest_valid
+    output wire                              newest_valid,
+    output wire                              moved
 );
 
   localparam REL_W = `TAK_TAG_W - 1;
@@ -74,5 +75,6 @@ module tak_ingress_newest (
 
   assign newest_tag   = newest_reg;
   assign newest_valid = valid_reg;
+  assign moved        = clear || ((|push) && (!valid_reg || (lead_max != {REL_W{1'b0}})));
 
 endmodule

@@ -26,6 +26,7 @@ module tak_ingress_port #(
     output wire                  s_tready,
     input  wire [`TAK_TAG_W-1:0] stop_tag,
     input  wire                  stop_valid,
+    input  wire                  stop_moved,
     output wire                  push,
     output wire [`TAK_TAG_W-1:0] push_tag,
     output wire                  join_drop,
@@ -110,7 +111,8 @@ module tak_ingress_port #(
   // A layer outside push mode still owes its words up to the tlast of the stop tag, so it joins
   // at its next boundary unless it has already passed that tlast. The passed bit is kept rather
   // than judged from the tag, because the tags of the dropped traffic come round to at or before
-  // the stop tag again after 128 events.
+  // the stop tag again after 128 events. It is cleared only when the stop tag moves, so that a
+  // run set that pushes nothing leaves a passed layer passed.
   wire stop_join = !word_run && stop_valid && !stop_passed_reg && !flush_busy && !in_event_reg &&
       at_or_before_stop;
 
@@ -180,7 +182,7 @@ module tak_ingress_port #(
   wire passing = in_valid_reg && stop_valid && (stop_tlast || !at_or_before_stop);
 
   always @(posedge clk) begin
-    if (!rst_n || word_run) begin
+    if (!rst_n || stop_moved) begin
       stop_passed_reg <= 1'b0;
     end else if (passing || (push_mode_reg && stopped_at_boundary)) begin
       stop_passed_reg <= 1'b1;

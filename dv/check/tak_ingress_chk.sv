@@ -117,20 +117,28 @@ module tak_ingress_chk (
 
   // Stop at the common boundary. Each word is judged in the cycle after it is taken, with run as
   // it was when it was taken. A layer owes its words at or before the stop tag until it has taken
-  // the stop tag's tlast or a later word, whether it was in push mode or not.
+  // the stop tag's tlast or a later word, whether it was in push mode or not. What a layer has
+  // taken counts from the cycle in which the stop tag last changed, so a run set that pushes
+  // nothing does not wipe it.
   logic [`TAK_LAYERS-1:0] judged_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] judged_tag_reg;
   logic [`TAK_LAYERS-1:0] judged_last_reg;
   logic run_seen_reg;
   logic [`TAK_LAYERS-1:0] inside_reg;
   logic [`TAK_LAYERS-1:0] stop_done_reg;
+  logic [`TAK_TAG_W-1:0] stop_tag_seen_reg;
+  logic stop_valid_seen_reg;
 
   always_ff @(posedge clk) begin
     judged_reg      <= rst_n ? (s_hit_tvalid & s_hit_tready) : '0;
     judged_tag_reg  <= s_hit_tuser;
     judged_last_reg <= s_hit_tlast;
     run_seen_reg    <= rst_n && run;
+    stop_tag_seen_reg   <= stop_tag;
+    stop_valid_seen_reg <= rst_n && stop_valid;
   end
+
+  wire stop_changed = (stop_tag != stop_tag_seen_reg) || (stop_valid != stop_valid_seen_reg);
 
   for (genvar l = 0; l < `TAK_LAYERS; l++) begin : g_stop
     wire [`TAK_TAG_W-1:0] tag = judged_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W];
@@ -138,6 +146,7 @@ module tak_ingress_chk (
     wire at_or_before = (distance == '0) || distance[`TAK_TAG_W-1];
     wire stopping = judged_reg[l] && !run_seen_reg && stop_valid;
     wire stop_last = judged_last_reg[l] && (tag == stop_tag);
+    wire done = stop_done_reg[l] && !stop_changed;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -145,18 +154,18 @@ module tak_ingress_chk (
         stop_done_reg[l] <= 1'b0;
       end else begin
         if (judged_reg[l]) inside_reg[l] <= !judged_last_reg[l];
-        if (run_seen_reg) stop_done_reg[l] <= 1'b0;
-        else if (stopping && (stop_last || !at_or_before)) stop_done_reg[l] <= 1'b1;
+        stop_done_reg[l] <= done ||
+            (judged_reg[l] && stop_valid && (stop_last || !at_or_before));
       end
     end
 
     a_stop_owed :
     assert property (disable iff (!rst_n)
-        stopping && at_or_before && !stop_done_reg[l] && (!inside_reg[l] || push_mode[l]) &&
+        stopping && at_or_before && !done && (!inside_reg[l] || push_mode[l]) &&
         !flush_busy && !dp_flush |-> push[l]);
     a_stop_later :
     assert property (disable iff (!rst_n)
-        judged_reg[l] && !run_seen_reg && (!stop_valid || stop_done_reg[l] || !at_or_before) |->
+        judged_reg[l] && !run_seen_reg && (!stop_valid || done || !at_or_before) |->
         !push[l]);
     a_stop_leaves :
     assert property (disable iff (!rst_n) stopping && push[l] && stop_last |=> !push_mode[l]);
