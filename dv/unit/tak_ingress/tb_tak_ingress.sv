@@ -1622,7 +1622,7 @@ module tb_tak_ingress;
   task automatic stop_clear();
     wait_sources_empty();
     repeat (5) @(negedge clk);
-    run = 1'b0;
+    run_next = 1'b0;
     repeat (5) @(negedge clk);
   endtask
 
@@ -1662,12 +1662,13 @@ module tb_tak_ingress;
       // finds layer k ahead.
       "mid_drop": begin
         for (int i = 0; i < 3; i++) ev.push_back(stop_event(i, 4));
-        run = 1'b0;
+        run_next = 1'b0;
         repeat (5) @(negedge clk);
         send_words(ev[0], k, 0, 2);
         wait_sources_empty();
         repeat (5) @(negedge clk);
-        run = 1'b1;
+        run_next = 1'b1;
+        @(negedge clk);
         for (int l = 0; l < LAYERS; l++) begin
           if (l == k) continue;
           send_words(ev[0], l);
@@ -1698,7 +1699,8 @@ module tb_tak_ingress;
         send_words(ev[1], k);
         wait_sources_empty();
         repeat (30) @(negedge clk);
-        run = 1'b1;
+        run_next = 1'b1;
+        @(negedge clk);
         for (int l = 0; l < LAYERS; l++) if (l != k) send_words(ev[2], l);
         stop_clear();
         send_words(ev[2], k);
@@ -1742,9 +1744,10 @@ module tb_tak_ingress;
         edge_idle_drops("first stop", 0);
         check_tag(0, "once forgotten after the first stop");
         @(negedge clk);
-        run = 1'b1;
+        run_next = 1'b1;
+        @(negedge clk);
         repeat (5) @(negedge clk);
-        run = 1'b0;
+        run_next = 1'b0;
         repeat (5) @(negedge clk);
         stop_jump(2, 8'd128 + 8'($urandom_range(127)));
         ev.push_back(stop_event(2));
@@ -1763,16 +1766,81 @@ module tb_tak_ingress;
         end
         stop_clear();
         @(negedge clk);
-        dp_flush   = 1'b1;
-        flush_busy = 1'b1;
+        dp_flush_next   = 1'b1;
+        flush_busy_next = 1'b1;
         @(negedge clk);
-        dp_flush = 1'b0;
+        dp_flush_next = 1'b0;
         restart_model(0);
         repeat (4) @(negedge clk);
-        flush_busy = 1'b0;
+        flush_busy_next = 1'b0;
         send_words(ev[0], k);
         send_words(ev[1], k);
         drops = ev[0].words[k].size() + ev[1].words[k].size();
+      end
+      // Layer k passes the stop tag and sends 128 more events, all dropped. Run is then set for
+      // pulse cycles with no word taken anywhere and cleared again, so the stop tag stays. The
+      // next two events of layer k lie at or before the stop tag again, and layer k has taken
+      // the tlast of the stop tag and later words, so they are dropped as well.
+      "pulse": begin
+        int j;
+        int pulse;
+        if (!$value$plusargs("pulse=%d", pulse)) pulse = 1;
+        j = (k + 1 + $urandom_range(LAYERS - 2)) % LAYERS;
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          send_words(ev[1], l, 0, (l == j) ? ev[1].words[l].size() - 1 : -1);
+        end
+        stop_clear();
+        for (int i = 2; i < 130; i++) begin
+          Event later;
+          later = stop_event(i, 0);
+          send_words(later, k);
+          drops += later.words[k].size();
+        end
+        wait_sources_empty();
+        repeat (20) @(negedge clk);
+        $display("pulse of %0d cycles, layer %0d passed, layer %0d holds the stop, stop tag %0d",
+                 pulse, k, j, tag_of(1));
+        run_next = 1'b1;
+        repeat (pulse) @(negedge clk);
+        run_next = 1'b0;
+        repeat (10) @(negedge clk);
+        for (int i = 130; i < 132; i++) begin
+          Event later;
+          later = stop_event(i, 2);
+          send_words(later, k);
+          drops += later.words[k].size();
+        end
+        wait_sources_empty();
+        repeat (20) @(negedge clk);
+        source[j].push_back(ev[1].words[j][$]);
+      end
+      // Layer j has finished event 0 and sent nothing of event 1, the stop tag, when run is
+      // cleared. Its next word carries a corrupted tag 20 after the stop tag, and the words of
+      // event 1 follow. The corrupted word is dropped and the layer goes on up to the tlast.
+      "badtag": begin
+        int j;
+        word_t w;
+        j = k;
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          if (l != j) send_words(ev[1], l);
+        end
+        stop_clear();
+        $display("layer %0d behind, stop tag %0d, corrupted tag %0d", j, tag_of(1), tag_of(1) + 8'd20);
+        w.data  = hit_word($urandom(), $urandom(), 0);
+        w.tag   = tag_of(1) + 8'd20;
+        w.last  = 1'b0;
+        w.pause = 0;
+        source[j].push_back(w);
+        send_words(ev[1], j);
+        drops = 1;
       end
       default: $fatal(1, "unknown stop case %s", name);
     endcase
@@ -1781,7 +1849,8 @@ module tb_tak_ingress;
 
     // Traffic resumes at an unrelated tag
     @(negedge clk);
-    run = 1'b1;
+    run_next = 1'b1;
+    @(negedge clk);
     stop_jump(200, 8'($urandom_range(30, 220)));
     plain_events(200, 3, 3);
     edge_idle_drops("resumed", 0);
@@ -1805,7 +1874,8 @@ module tb_tak_ingress;
       int drops;
       if (r > 0) stop_jump(first, tag_of(first - 2) + 8'(lead[r]) - tag_of(first));
       @(negedge clk);
-      run = 1'b1;
+      run_next = 1'b1;
+      @(negedge clk);
       for (int i = 0; i < 7; i++) begin
         ev.push_back(stop_event(first + i, -1));
         if (i < 6) expected[first+i] = ev[i];
@@ -1831,7 +1901,8 @@ module tb_tak_ingress;
 
     // Traffic resumes at an unrelated tag
     @(negedge clk);
-    run = 1'b1;
+    run_next = 1'b1;
+    @(negedge clk);
     stop_jump(first, 8'($urandom_range(30, 220)));
     plain_events(first, 3, 3);
     edge_idle_drops("resumed", 0);
@@ -1903,6 +1974,8 @@ module tb_tak_ingress;
       "stop_passed": scenario_stop("passed");
       "stop_no_push": scenario_stop("no_push");
       "stop_flush": scenario_stop("flush");
+      "stop_pulse": scenario_stop("pulse");
+      "stop_badtag": scenario_stop("badtag");
       "restart_far": scenario_restart_far();
       "reset": scenario_reset(4);
       "flush": scenario_flush(6);
