@@ -32,10 +32,12 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3.898 [all_outputs]
 
 # The synchronous reset reaches every flop unbuffered until the reset tree is built in
-# placement, so its paths are excluded in synthesis and in the flow's repair steps. Sign-off of a
-# routed partition (syn/pnr_sta.tcl) removes the exception and times them. The back half of a
-# fitter slot has no reset.
+# placement, so its paths to registers are excluded in synthesis and in the flow's repair steps.
+# Sign-off of a routed partition (syn/pnr_sta.tcl) removes the exception and times them. Its paths
+# to output ports (the tready and tvalid gates that hold a port quiet in reset) stay timed
+# throughout, so that repair buffers them apart from the tree. The back half of a fitter slot has
+# no reset.
 set reset [get_ports -quiet rst_n]
 if {[llength $reset]} {
-  set_false_path -from $reset
+  set_false_path -from $reset -to [all_registers]
 }

@@ -10,7 +10,11 @@ puts $file "routed [expr {[design_is_routed] ? 1 : 0}]"
 # tree, so sign-off times them with every other path and gives their own worst slack as well.
 set reset [get_ports -quiet rst_n]
 if {[llength $reset]} {
-  unset_path_exceptions -from $reset
+  unset_path_exceptions -from $reset -to [all_registers]
+  if {[llength [find_timing_paths -from $reset -to [all_registers -data_pins] -group_path_count 1]]
+      != 1} {
+    error "pnr_sta: the reset paths to registers are still excluded"
+  }
   foreach check {setup hold} flag {max min} corner {WC BC} {
     set paths [find_timing_paths -from $reset -path_delay $flag -corner $corner -group_path_count 1]
     if {[llength $paths] != 1} {
