@@ -2997,7 +2997,8 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
           ls->push = 0;
           ls->stopping = 0;
         }
-      } else {
+      } else if (boundary) {
+        /* A later word inside an event is dropped, and the layer goes on to the tlast of S */
         ls->push = 0;
         ls->stopping = 0;
       }
