@@ -156,7 +156,9 @@ The stop tag is the newest tag pushed by any layer. A pushed tag moves it only w
 tag starts without a stop tag. A layer that is out of push mode when run is cleared joins at its
 next boundary to push its words up to the stop tag's tlast. Each port keeps a bit that says it has
 passed the stop tag, because the tags of the words it drops afterwards come round to at or before
-the stop tag after 128 events. The bit clears while run is set.
+the stop tag after 128 events. The bit clears only when the stop tag moves, which
+tak_ingress_newest signals with its moved output, so a run set that pushes nothing leaves a passed
+layer passed.
 The expected tag is forgotten only when no port is in push mode, every input register and FIFO is
 empty and no event is open, so the last words of a stop must first pass the FIFO and close their
 event. For example, in run_resume_at the tag was still kept when run was set again 8 cycles after

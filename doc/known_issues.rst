@@ -3,7 +3,7 @@ Known issues
 
 Each entry is an open item of this tree with its reason, its best figure and the make target that
 measured it. A failing run stays in the suite and is listed in dv/known_failures as well as here,
-and no run fails today.
+and one run fails today, tak_ingress/stop_badtag (Design weaknesses).
 The full figures and the history behind each entry are in the release notes (Tacking-AM release
 1.0), and the details of the tests under Test notes there.
 
@@ -21,13 +21,8 @@ Layouts
 * The rest of the product front end (fitprodrest) has not been started, because one layout runs at
   a time and the dedup layout took the working time. It can only be laid out at 2 of its 16 hits per buffer (60,648 cells after synthesis),
   which leaves out most of the fan-out of the constant block (``make pnr PART=fitprodrest``).
-* The ingress layout has -245 ps of setup at WC (total -1,591 ps) from run, flush_busy and dp_flush
-  under the 40% input budget of its first attempt, and it and its netlist simulation predate the
-  last changes of tak_ingress and tak_ingress_port. The second attempt, at 20%, stopped in global
-  routing because four repeaters could not be placed. The third, at 30% with a 5 um macro halo,
-  got through global routing with no negative total setup slack in the flow's report and was
-  stopped after 48 minutes in the first iteration of detail routing (2,041 violations at 70%), to
-  lay out csrload for the self-test while one layout runs at a time (``make pnr PART=ingress``).
+* The ingress layout of this tree meets sign-off, but its netlist was neither proved nor simulated
+  against the RTL (``make netlist-check PART=ingress``, ``make netlist-sim PART=ingress``).
 * The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are
   defined as the partitions bankrest (2,661 port bits on a 190 um die), fitrest (12,775 port bits,
   900 um) and toprest (12,242 port bits, 860 um), and floorplanned with their pins placed
@@ -51,8 +46,12 @@ Layouts
   Its netlist check was started after it and has no result yet.
 * The ingress, combrest, fitprodrest and bankrest layouts of release 1.1 were not run again,
   because csrload took 2 h 45 min of the working time and one layout runs at a time.
-* The chain layout (``make pnr PART=chain``, tak_chain whole) was in detail routing when the tree
-  landed, so road chaining has no layout figure.
+* The chain layout (``make pnr PART=chain``, tak_chain whole) was ended with the session that
+  started it in detail routing, and has not been run again, so road chaining has no layout figure.
+* csrload was not laid out again with the check-pattern, load and AXI4-Lite mends and the next
+  values of run and the flush, because the two ingress layouts took the working time and one
+  layout runs at a time. tak_csr alone has +1,139 ps at its next-value outputs before placement
+  (``make synth SYNTH_TOP=tak_csr``, ``make pnr PART=csrload``).
 * pencmon is possibly older than the reset of tlast in tak_mon, because the sources of its run were not
   recorded (``make pnr``, ``make netlist-check``).
 * Every layout but fitprodhit and spy was synthesized before synthesis kept each synchronous reset
@@ -156,8 +155,11 @@ Targets not met
 Continuous integration
 ----------------------
 
-* CI was not run on a machine of two cores. ``make ci`` took 148.6 core-minutes of CPU and 32 min
-  on 6 slots beside a layout, so two cores would need about 75 minutes.
+* CI takes 156.4 core-minutes of CPU, over our budget of 150. The ingress unit testbench now
+  takes 361 s of gcc for the one C++ file of its inlined initial block, up from 73 s, with the
+  stop runs, and Verilator refuses to leave its scenario tasks out of line because they use
+  variables of the module (``.ci/run``). CI was not run on a machine of two cores, where it would
+  take about 80 minutes.
 * The mutant rows on tak_csr (m196 to m198) need tb_tak_top, whose build costs about 18
   core-minutes, so they run in ``make mutants`` only, and the whole table was not run on this tree
   (``make mutants``).
@@ -191,11 +193,16 @@ Road chaining
   need tb_tak_top and were not run (``make mutants``).
 * The whole design was synthesized on the tree before the chain's local event count in tak_top and
   the ingress's queued-word output, which are a few gates (``make synth``).
-* CI took 148.6 core-minutes in ``make ci`` on this tree, close to the budget of 150, and
-  ``.ci/run`` was not run on the landed tree before it landed.
 
 Design weaknesses
 -----------------
+
+* A word whose tag lies after the stop tag S, taken at an event boundary by a layer that has not
+  yet sent S (a corrupted tag, for example), makes the layer leave push mode, so its words of S
+  are dropped and event S waits for the timeout, or until a flush with TIMEOUT = 0. The
+  specification drops only that word and keeps the layer pushing up to the tlast of S. The C model
+  does as the RTL does, so no top-level run sees it (``make test-unit UNIT=tak_ingress``,
+  stop_badtag, in dv/known_failures).
 
 * A layer cut by a flush or port reset in the middle of the stop tag's event S, and still dropping
   the rest of S when run is cleared, never delivers S, because it joins only at a boundary and its

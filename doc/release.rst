@@ -97,6 +97,10 @@ below failed on the RTL before its mend, and passes now.
    that had not joined when run was cleared dropped its words up to the stop tag, so the event
    waited for it forever, or the timeout closed it without that layer's hits", "tak_ingress_port,
    and the C model, which had the same fault"
+   "tak_ingress/stop_pulse, stop_pulse2, stop_pulse40", "in the first form of that mend, a run set
+   between two clears that pushed nothing made a layer that had passed the stop tag push again once
+   its tags came round to at or before it, so an event reopened and waited", "tak_ingress_port and
+   tak_ingress_newest"
    "tak_top/stop_restart_far, stop_restart_sweep, tak_ingress/restart_far", "the newest-tag
    register kept the old run's tag after a stop, so after a restart 128 to 255 tags later no layer
    left push mode at the next stop and the expected tag was never forgotten again", "tak_ingress
@@ -117,7 +121,8 @@ and were given 20% of the period as input delay, a budget that nothing on the dr
 tak_csr now drives their next values, each unit registers its own copy at its top, and every input
 has the same 40% budget (Tacking-AM design, Flush). The flush is busy for one cycle longer than
 before. The fitter's stage figure after routing covered register-to-register paths only, and
-``make pnr`` now adds the stages cut by the partition ports (Layouts).
+``make pnr`` now adds the stages cut by the partition ports (Layouts). The ingress, laid out again
+on this tree, meets sign-off (Layouts).
 
 Changes in this release
 -----------------------
@@ -653,8 +658,8 @@ leaves out setup time and clock skew. ``make pnr`` prints beside it the period t
    GB", "equivalent (dprove, 27 s)"
    "dedup", "tak_dedup", "48,655", "12", "25.7%", "+300/0", "+436/0", "+94/0", "+10/0", "1,722
    ps", "0", "18.4 GB", "see below"
-   "ingress", "tak_ingress", "26,204", "32", "42.0%", "-245/-1,591", "+275/0", "+99/0", "+31/0", "2,154
-   ps", "0", "13.8 GB", "dprove undecided after 254 s, netlist-sim 0 mismatches"
+   "ingress", "tak_ingress with its copies of run and the flush", "35,910", "32", "32.3%",
+   "+64/0", "+336/0", "+98/0", "+27/0", "2,653 ps", "0", "16.3 GB", "not run"
 
 The period of 1,373 ps for fitback was given as the fitter's stage figure, but it covers
 register-to-register paths only and is a lower bound. The fitter partitions are cut through
@@ -700,14 +705,29 @@ tak_ingress_port and tak_ingress and the port's judging of each word with run as
 rw was laid out with the road-window parameter at ``WINDOW=4``, and fitprodhit is the hit place as
 the cut made it a module.
 
-The ingress row is its first attempt. Its negative setup slack comes from the inputs run,
-flush_busy and dp_flush, which reach the newest-tag register through about 40 levels and had 40%
-of the period as input delay. They come from the run and flush state registers of tak_csr through
-at most one compare, so syn/constraint.sdc now gives these three inputs 20% of the period in every
-unit, with that reason. Every other figure of that attempt was met. The second attempt, with 20%,
-stopped in global routing, where detailed placement after the repair could not place four
-repeaters (DPL-0036), probably between the 32 register-file macros at 42% utilization. syn/config.mk
-now floorplans the ingress at 30% with a 5 um halo around each macro, and that has not been run.
+The first ingress layout had -245 ps of setup at WC from the inputs run, flush_busy and dp_flush,
+which reached the newest-tag register through about 40 levels under the 40% input budget. The SDC
+then gave these three inputs 20% of the period in every unit, a budget that the driving partition
+did not keep. The second attempt stopped in global routing, where four repeaters could not be
+placed between the 32 register-file macros at 42% utilization, and the third, at 30% with a 5 um
+macro halo, was stopped in detail routing to free the machine.
+
+The fourth attempt was made on the RTL in which each unit registers its own copy of run and the
+flush, with every input at 40%, before the fix of the stop's passed bit (``make pnr
+PART=ingress``, 1 h 31 min on four threads, 35,383 cells). It routed to 0 DRC violations, and every
+figure was met but setup at WC, where two port-to-port paths from rst_n to s_hit_tready[7] and [3]
+missed by 232 and 174 ps (total -406 ps). Those are the gates that hold tready low in reset. The
+false path from rst_n in the SDC kept them out of the flow's repair along with the paths to
+registers, so they hung on the reset tree and only sign-off timed them. syn/constraint.sdc now
+excludes only the reset paths to registers.
+
+The ingress row is the fifth attempt, on this tree (1 h 13 min on four threads). It meets
+sign-off: every net routed with no DRC violation, and no negative setup or hold slack at WC or
+BC, with hold at BC above the 20 ps margin. The reset paths have +161 ps of setup at WC and +201 ps
+of hold at BC. The worst setup path at WC ends at the pend_taken output (+64 ps), where the
+ingress's own synthesis had missed by 70 ps, and the longest
+register-to-register path, 2,653 ps, from a port's pushed tag to the newest-tag register. The
+netlist was not checked against the RTL.
 
 syn/constraint.sdc sets a false path from rst_n, because the reset reaches every flop unbuffered
 until placement builds its tree, and every layout of the table but fitback, which has no reset, was
