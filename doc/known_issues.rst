@@ -189,8 +189,10 @@ Road chaining
 * The tak_chain proof runs at queues of 4 words with tags 0 to 3 and does not check the FORM and TAG
   fault bits of the merged end-event word (``make formal``).
 * Mutant row m213 is waived as equivalent, the first waiver of the table, because a Yosys
-  equiv_induct could not hold the output buffer's count invariant. Rows m217 to m219 on tak_csr
-  need tb_tak_top and were not run (``make mutants``).
+  equiv_induct could not hold the output buffer's count invariant. Of rows m217 to m219 on tak_csr, m218 and m219 are killed by
+  tak_top/saturate (CHAIN and CHAIN_TIMEOUT read against the model), and m217 is undecided: 70
+  tak_top runs passed on it before its run was stopped at a 50-minute limit, ahead of the chain
+  runs that count upstream roads (``make mutants``).
 * The whole design was synthesized on the tree before the chain's local event count in tak_top and
   the ingress's queued-word output, which are a few gates (``make synth``).
 

@@ -121,7 +121,7 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,857 lines and 1,333 branches (22 points waived), 197 of 197 bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
 | self-test proof at 16 patterns: no record from a bank that agrees with its copy, every upset reported | proved | proved unbounded for the engine against an abstract readout (k-induction), with the real bank and penc bounded at depth 23 (one check) | yes for the engine, bounded for the bank | `make formal` (tak_selftest prove), `make formal-deep` (tak_selftest wired) |
-| deliberate test bugs (206 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none surviving. Rows m199 to m221 on the chain: 19 killed and m213 waived as equivalent; m217 to m219 on tak_csr not yet run. Older rows as before | no | `make mutants`, `make mutants-eqy`, `make ci` |
+| deliberate test bugs (206 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none surviving. Rows m199 to m221 on the chain: 21 killed, m213 waived as equivalent, m217 undecided (stopped at a 50-minute limit). CI's share on this tree: 141 killed, 16 equivalent, 1 waived of 158. Older rows as before | no | `make mutants`, `make mutants-eqy`, `make ci` |
 | CPU time of the closing CI run | 150 core-minutes (our budget) | 156.4 core-minutes, 26 min 29 s on 8 slots beside a layout | no | `.ci/run` (`make ci`) |
 | port and stop defects of releases 1.0 and 1.1 | each new run fails before its mend and passes after it | 16 top-level runs (stop_*, check_ovf_prefix*, load_wrap*, axil_reset_valid*, reset_one_edge*), 11 ingress unit runs, 6 new unit runs of tak_csr_check and tak_load, all passing but tak_ingress/stop_badtag | no | `make ci` |
 
