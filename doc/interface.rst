@@ -234,24 +234,25 @@ of space.
 Active layers
 ~~~~~~~~~~~~~
 
-An event with eight layers (MODE0[12] set) has active layers A = 0xFF. A 6-layer event has
-A = 0x3F, and layers 6 and 7 are inactive. Only active layers take part in the tag rule, the hit
-cap, matching, combinations and fits. For an inactive layer the ingress pops and drops, without
-count or flag, the words of the current event up to and including their tlast, any word that is
-behind (d >= 128 below) and any word with a bad tag (d from 5 to 127). Words that are ahead stay
-queued, and the event never waits for an inactive layer. Words of a 6-layer event's tag that
-reach the head of layer 6 or 7 after that event has ended are still dropped, up to their tlast,
-without count or flag. Layers 6 and 7 each remember the 6-layer events that ended in a row without
-that layer's tlast, at most the last 127. A tlast of one of them forgets it and the older ones, a
-word 1 to 127 tags after the newest of them forgets them all, and so does a cut of the layer by the
-timeout, whose late words follow `Timeout`_. The rule thus holds only for events less than 129 tags
-before the newest remembered one. A word of an older one lies 1 to 127 tags after the newest modulo
-256, so it forgets them all, and every word of those events is then judged by the tag rule (bad or
-behind, counted and flagged). For example, after 135 such events in a row, the first word of the
-oldest forgets all 127. A 6-layer event that does not follow the remembered ones directly replaces
-them. As an example of the normal case, after the 6-layer events 10 and 11 end with nothing on layer
-6, and event 12 runs with eight layers, the late words of tags 10 and 11 on layer 6 are dropped
-silently, while words of tag 9 are behind.
+An event with eight layers (MODE0[12] set) has active layers A = 0xFF. A 6-layer event has A = 0x3F,
+and layers 6 and 7 are inactive. Only active layers take part in the tag rule, the hit cap,
+matching, combinations and fits. For an inactive layer the ingress pops and drops, without count or
+flag, the words of the current event up to and including their tlast, any word that is behind (d >=
+128 below) and any word with a bad tag (d from 5 to 127). Words that are ahead stay queued, and the
+event never waits for an inactive layer. Words of a 6-layer event's tag that reach the head of layer
+6 or 7 after that event has ended are still dropped, up to their tlast, without count or flag.
+Layers 6 and 7 each remember the 6-layer events that ended in a row without that layer's tlast, at
+most the last 127. A tlast of one of them forgets it and the older ones, a word 1 to 127 tags after
+the newest of them forgets them all, and so does a cut of the layer by the timeout, whose late words
+follow `Timeout`_. The rule thus holds only for events less than 129 tags before the newest
+remembered one. A word of an older one lies 1 to 127 tags after the newest modulo 256, so it forgets
+them all, and every word of those events is then judged by the tag rule (bad or behind, counted and
+flagged). For example, after 135 such events in a row, the first word of the oldest forgets all 127.
+A 6-layer event that does not follow the remembered ones directly replaces them, and every
+remembered event is forgotten with the expected tag (see `Joining, run and the expected tag`_). As
+an example of the normal case, after the 6-layer events 10 and 11 end with nothing on layer 6, and
+event 12 runs with eight layers, the late words of tags 10 and 11 on layer 6 are dropped silently,
+while words of tag 9 are behind.
 
 Event tags
 ~~~~~~~~~~
@@ -308,26 +309,46 @@ clear, and that word is pushed. A word accepted while the layer is not in push m
 
 Clearing run takes effect at a common event boundary. When run goes from 1 to 0 the stop tag S is
 the newest tag for which any layer has pushed a word since the port reset, the last flush or the
-last time the expected tag was forgotten, newest relative to the expected tag. Each layer goes on
-pushing words whose tag is at or before S (``(tag - S) mod 256`` is 0 or at least 128) up to and
-including the tlast of tag S, and then leaves push mode. A layer that is not in push mode when run
-is cleared, for example one that has sent nothing yet in this run, enters it at its next event
-boundary if that word is at or before S and it has not yet taken the tlast of S or a later word.
-Words with later tags are dropped and counted in IDLE_DROPS, and so are the words of a layer that
-has taken the tlast of S, even when their tags come round to at or before S again. If no word has
+last time the expected tag was forgotten, newest relative to the expected tag. Each layer in push
+mode goes on pushing words whose tag is at or before S (``(tag - S) mod 256`` is 0 or at least 128)
+up to and including the tlast of tag S, and then leaves push mode. A word with a later tag that
+such a layer takes before that tlast is dropped and counted in IDLE_DROPS, and the layer stays in
+push mode, so a corrupted tag costs one word here as it does in `Event tags`_. A layer that is not
+in push mode when run is cleared, for example one that has sent nothing yet in this run, enters it
+at its next event boundary if that word is at or before S and it has not yet taken the tlast of S
+or a later word. Such a layer takes a later word as the sign that it has passed S, so one
+corrupted tag at its boundary loses its words of S, and the event ends as described below. Words
+with later tags are dropped and counted in IDLE_DROPS, and so are the words of a layer that has
+taken the tlast of S, even when their tags come round to at or before S again. If no word has
 been pushed since the port reset, the last flush or the last time the expected tag was forgotten,
 no layer pushes. If run is set again before a layer has reached the tlast of S, that layer stays
 in push mode, and layers that have already left rejoin at their next event boundary. Events
 already pushed are processed normally whether run is set or not.
 
-After the port reset and after a flush the expected tag is taken from the first event started. It
-is the head tag of the lowest-numbered active layer whose FIFO holds a word. From then on E is
+While run is clear, no event waits for words of a layer that the port has already dropped. Each
+port remembers the tag of the newest end-event word it has taken, pushed or dropped, and forgets it
+at the port reset, at a flush and when the expected tag is forgotten. An unfinished active layer
+of the current event E is finished at once, and the event is flagged JOIN_DROP, when run is clear,
+the layer is not in push mode, its FIFO and input register hold no word, and its remembered tag is
+at or after E (``(tag - E) mod 256`` below 128). The layer contributes no further hits, and no
+word is counted for it. For example, a layer whose event T was cut by a flush drops the rest of T
+while run is set, the other layers then push T, and run is cleared before that layer sends T+1. S
+is T, and the layer has taken the tlast of T, so event T ends without it, with JOIN_DROP, and
+nothing waits for the timeout. If run is set again first, the layer's next word is pushed and is
+ahead, and T ends with TAG_AHEAD instead, so the flag depends on when run is cleared. A remembered
+tag that lies 129 or more tags before E reads as at or after it, so a layer that has sent no
+end-event word while the others sent 129 events can be finished this way too early.
+
+After the port reset and after a flush the expected tag is taken from the first event started. It is
+the head tag of the lowest-numbered active layer whose FIFO holds a word. From then on E is
 incremented by one per event started. The expected tag is also forgotten, and taken again from the
-next event started, once run is clear, no layer is in push mode, every FIFO is empty and no event
-is open, so traffic may resume at any tag after a stop. No delay is given from an accepted word to
-that state, so when run is set again after the last word of the stop tag S was accepted, E may be
-kept or forgotten. STATUS[31:24] shows E, the tag of the open event if there is one, and 0 while E
-is not known.
+next event started, once run is clear, no layer is in push mode, every FIFO is empty and no event is
+open, so traffic may resume at any tag after a stop. The cut tags of the timeout (see `Timeout`_)
+and the remembered 6-layer events of layers 6 and 7 (see `Active layers`_) are forgotten with it, so
+words that arrive later with those tags are judged as new traffic. No delay is given from an
+accepted word to that state, so when run is set again after the last word of the stop tag S was
+accepted, E may be kept or forgotten. STATUS[31:24] shows E, the tag of the open event if there is
+one, and 0 while E is not known.
 
 Note that a layer whose tlast of the stop tag S never arrives stays in push mode, even after the
 timeout has closed event S, so E is not forgotten. Traffic that then resumes at an unrelated tag
@@ -344,8 +365,9 @@ behind the ingress). The start does not depend on run. At the start the ingress 
 mode set, if it is due (see `Modes`_). The active layers used to decide the start, and to take the
 first tag after a reset or flush, are those of the set in force before that start.
 
-A layer is finished for the event when it has popped the event's tlast, when it is ahead, or when
-it was closed by the timeout. The event ends when every active layer is finished.
+A layer is finished for the event when it has popped the event's tlast, when it is ahead, when it
+was closed by the timeout, or when it is finished at a stop because the port dropped its words
+(see `Joining, run and the expected tag`_). The event ends when every active layer is finished.
 
 Hit cap
 ~~~~~~~
@@ -368,7 +390,8 @@ flag. Each is counted in the dropped words of the event that is current when it 
 the next event started when none is current. A 6-layer event that ends while late words of a cut
 are still due on layer 6 or 7 does not change this. A layer keeps the tag of its newest cut only,
 so when the timeout closes it again before the late words of the earlier cut arrive, those words
-are behind words.
+are behind words. Every cut tag is forgotten with the expected tag (see `Joining, run and the
+expected tag`_).
 
 Dropped words
 ~~~~~~~~~~~~~
@@ -884,8 +907,9 @@ into the flag counters. Flags 16 to 24 are sticky only.
      - none
    * - 7
      - JOIN_DROP
-     - words of a cut event were dropped while run was set
-     - words dropped and counted
+     - words of a cut event were dropped while run was set, or a layer was finished while run was
+       clear because its words of the event had been dropped at the port
+     - words dropped and counted, a finished layer contributes no further hits
    * - 8
      - SS_RANGE
      - invalid module entry or coordinate outside the module
