@@ -299,45 +299,59 @@ accepted word with tlast clear, and cleared by an accepted word with tlast set. 
 change it.
 
 An accepted word is pushed into the FIFO only while the layer is in push mode. Every layer leaves
-push mode at the port reset and at a flush. A layer enters push mode, while run (CTRL[0]) is set
-and no flush is busy, at an event boundary: with the next accepted word whose in-event bit is
-clear, and that word is pushed. A word accepted while the layer is not in push mode is dropped:
+push mode at the port reset and at a flush. A layer enters push mode, while run (CTRL[0]) is set and
+no flush is busy, at an event boundary: with the next accepted word whose in-event bit is clear, and
+that word is pushed. A word accepted while the layer is not in push mode is dropped:
 
 * while run is set (a layer finishing an event that was cut), it sets JOIN_DROP on the next event
   started and is counted in that event's dropped words,
 * while run is clear, it is counted in the IDLE_DROPS counter only.
 
+Every accepted word is judged with run as it was in the cycle in which the word was accepted.
 Clearing run takes effect at a common event boundary. When run goes from 1 to 0 the stop tag S is
 the newest tag for which any layer has pushed a word since the port reset, the last flush or the
-last time the expected tag was forgotten, newest relative to the expected tag. Each layer in push
-mode goes on pushing words whose tag is at or before S (``(tag - S) mod 256`` is 0 or at least 128)
-up to and including the tlast of tag S, and then leaves push mode. A word with a later tag that
-such a layer takes before that tlast is dropped and counted in IDLE_DROPS, and the layer stays in
-push mode, so a corrupted tag costs one word here as it does in `Event tags`_. A layer that is not
-in push mode when run is cleared, for example one that has sent nothing yet in this run, enters it
-at its next event boundary if that word is at or before S and it has not yet taken the tlast of S
-or a later word. Such a layer takes a later word as the sign that it has passed S, so one
-corrupted tag at its boundary loses its words of S, and the event ends as described below. Words
-with later tags are dropped and counted in IDLE_DROPS, and so are the words of a layer that has
-taken the tlast of S, even when their tags come round to at or before S again. If no word has
-been pushed since the port reset, the last flush or the last time the expected tag was forgotten,
-no layer pushes. If run is set again before a layer has reached the tlast of S, that layer stays
-in push mode, and layers that have already left rejoin at their next event boundary. Events
-already pushed are processed normally whether run is set or not.
+last time the expected tag was forgotten, newest relative to the expected tag. The port side of each
+layer also keeps the tag of the first word of its current event. The tlast of S is an end-event word
+with tag S, or one that ends an event whose first word had tag S, so one corrupted tag on either
+word does not hide it.
 
-While run is clear, no event waits for words of a layer that the port has already dropped. Each
-port remembers the tag of the newest end-event word it has taken, pushed or dropped, and forgets it
-at the port reset, at a flush and when the expected tag is forgotten. An unfinished active layer
-of the current event E is finished at once, and the event is flagged JOIN_DROP, when run is clear,
-the layer is not in push mode, its FIFO and input register hold no word, and its remembered tag is
-at or after E (``(tag - E) mod 256`` below 128). The layer contributes no further hits, and no
-word is counted for it. For example, a layer whose event T was cut by a flush drops the rest of T
-while run is set, the other layers then push T, and run is cleared before that layer sends T+1. S
-is T, and the layer has taken the tlast of T, so event T ends without it, with JOIN_DROP, and
-nothing waits for the timeout. If run is set again first, the layer's next word is pushed and is
-ahead, and T ends with TAG_AHEAD instead, so the flag depends on when run is cleared. A remembered
-tag that lies 129 or more tags before E reads as at or after it, so a layer that has sent no
-end-event word while the others sent 129 events can be finished this way too early.
+A layer in push mode whose newest pushed word is the tlast of S leaves push mode when run is
+cleared. Every other layer in push mode goes on pushing words whose tag is at or before S (``(tag -
+S) mod 256`` is 0 or at least 128) up to and including the tlast of S, and then leaves push mode. A
+tlast of S with a later tag is dropped and counted in IDLE_DROPS. Any other word with a later tag
+that such a layer takes is dropped and counted in IDLE_DROPS only, not in the event and with no
+flag, and the layer stays in push mode, so a corrupted tag costs one word.
+
+A layer that is not in push mode when run is cleared, for example one that has sent nothing yet in
+this run, enters push mode at its next event boundary if that word is at or before S and it has not
+taken, while run was clear, the tlast of S or a later word. Such a layer takes a later word as the
+sign that it has passed S, so one corrupted tag at its boundary loses its words of S, and the event
+ends as described below. Words with later tags are dropped and counted in IDLE_DROPS, and so are the
+words of a layer that has taken the tlast of S, even when their tags come round to at or before S
+again. While no word has been pushed since the port reset, the last flush or the last time the
+expected tag was forgotten, no layer pushes until run is set again. If run is set again before a
+layer has reached the tlast of S, that layer stays in push mode, and layers that have already left
+rejoin at their next event boundary. Events already pushed are processed normally whether run is set
+or not.
+
+While run is clear, no event waits for words of a layer that the port has already dropped. Each port
+remembers the tag of the event that the newest end-event word it has taken ends, pushed or dropped:
+the tag of that event's first word. It takes that tag only while run is set or a word has been
+pushed since the port reset, the last flush or the last time the expected tag was forgotten, so idle
+traffic after a stop leaves nothing behind. At the port reset, at a flush and when the expected tag
+is forgotten it holds no tag. An unfinished active layer of the current event E is finished at once,
+and the event is flagged JOIN_DROP, when run is clear, the layer is not in push mode, no word of it
+is in its FIFO or waiting to be judged, and it holds a tag that is at or after E (``(tag - E) mod
+256`` below 128). The layer contributes no further hits, and no word is counted for it. Such a layer
+is never closed by the timeout. When the timeout expires in the same cycle, the other unfinished
+layers are closed and the event is flagged TIMEOUT as well. For example, a layer whose event T was
+cut by a flush drops the rest of T while run is set, the other layers then push T, and run is
+cleared before that layer sends T+1. S is T, and the layer has taken the tlast of T, so event T ends
+without it, with JOIN_DROP, and nothing waits for the timeout. If run is set again first, the
+layer's next word is pushed and is ahead, and T ends with JOIN_DROP and TAG_AHEAD, so TAG_AHEAD
+depends on when run is cleared. A remembered tag that lies 129 or more tags before E reads as at or
+after it, so a layer that has sent no end-event word while the others sent 129 events can be
+finished this way too early.
 
 After the port reset and after a flush the expected tag is taken from the first event started. It is
 the head tag of the lowest-numbered active layer whose FIFO holds a word. From then on E is
@@ -351,9 +365,9 @@ accepted, E may be kept or forgotten. STATUS[31:24] shows E, the tag of the open
 one, and 0 while E is not known.
 
 Note that a layer whose tlast of the stop tag S never arrives stays in push mode, even after the
-timeout has closed event S, so E is not forgotten. Traffic that then resumes at an unrelated tag
-is dropped as bad or behind until the tags come round. Software that restarts after such a stop
-should flush first, which forgets E.
+timeout has closed event S, so E is not forgotten. Traffic that then resumes at an unrelated tag is
+dropped as bad or behind until the tags come round. Software that restarts after such a stop should
+flush first, which forgets E.
 
 Event start and end
 ~~~~~~~~~~~~~~~~~~~
