@@ -311,9 +311,9 @@ Every accepted word is judged with run as it was in the cycle in which the word 
 Clearing run takes effect at a common event boundary. When run goes from 1 to 0 the stop tag S is
 the newest tag for which any layer has pushed a word since the port reset, the last flush or the
 last time the expected tag was forgotten, newest relative to the expected tag. The port side of each
-layer also keeps the tag of the first word of its current event. The tlast of S is an end-event word
-with tag S, or one that ends an event whose first word had tag S, so one corrupted tag on either
-word does not hide it.
+layer also keeps the tag of the first word of its current event, and a flush does not change it
+either. The tlast of S is an end-event word with tag S, or one that ends an event whose first word
+had tag S, so one corrupted tag on either word does not hide it.
 
 A layer in push mode whose newest pushed word is the tlast of S leaves push mode when run is
 cleared. Every other layer in push mode goes on pushing words whose tag is at or before S (``(tag -
@@ -324,15 +324,17 @@ flag, and the layer stays in push mode, so a corrupted tag costs one word.
 
 A layer that is not in push mode when run is cleared, for example one that has sent nothing yet in
 this run, enters push mode at its next event boundary if that word is at or before S and it has not
-taken, while run was clear, the tlast of S or a later word. Such a layer takes a later word as the
-sign that it has passed S, so one corrupted tag at its boundary loses its words of S, and the event
-ends as described below. Words with later tags are dropped and counted in IDLE_DROPS, and so are the
-words of a layer that has taken the tlast of S, even when their tags come round to at or before S
-again. While no word has been pushed since the port reset, the last flush or the last time the
-expected tag was forgotten, no layer pushes until run is set again. If run is set again before a
-layer has reached the tlast of S, that layer stays in push mode, and layers that have already left
-rejoin at their next event boundary. Events already pushed are processed normally whether run is set
-or not.
+passed S. A layer passes S when it leaves push mode at the tlast of S, or when it takes the tlast of
+S or a later word while run is clear. The passed state lasts, across run being set and cleared
+again, until a push makes a newer tag the stop tag, a flush, or the forgetting of the expected tag.
+A layer out of push mode thus takes a later word as the sign that it has passed S, so one corrupted
+tag at its boundary loses its words of S, and the event ends as described below. Words with later
+tags are dropped and counted in IDLE_DROPS, and so are the words of a layer that has passed S, even
+when their tags come round to at or before S again. While no word has been pushed since the port
+reset, the last flush or the last time the expected tag was forgotten, no layer pushes until run is
+set again. If run is set again before a layer has reached the tlast of S, that layer stays in push
+mode, and layers that have already left rejoin at their next event boundary. Events already pushed
+are processed normally whether run is set or not.
 
 While run is clear, no event waits for words of a layer that the port has already dropped. Each port
 remembers the tag of the event that the newest end-event word it has taken ends, pushed or dropped:
