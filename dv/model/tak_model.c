@@ -2991,16 +2991,13 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   if (ls->push) {
     if (ls->stopping) {
       int d = (tag - m->stop_tag) & 0xFF;
+      /* A later word is dropped, and the layer stays in push mode up to the tlast of S */
       if (d == 0 || d >= 128) {
         push = 1;
         if (last && d == 0) {
           ls->push = 0;
           ls->stopping = 0;
         }
-      } else if (boundary) {
-        /* A later word inside an event is dropped, and the layer goes on to the tlast of S */
-        ls->push = 0;
-        ls->stopping = 0;
       }
     } else {
       push = 1;

@@ -771,6 +771,62 @@ static void test_run_stop_stale(void)
   expect_idle(name);
 }
 
+/* A layer in push mode at the stop drops a later word, hit or end-event word, at its boundary or
+   inside the stop event, and goes on to its tlast of S. A layer that was not in push mode takes the
+   later word as having passed S. */
+static void test_stop_later_word(void)
+{
+  const char *name = "stop, later word";
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_ahead[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  static const int one[1] = {10};
+  static const int offsets[3] = {1, 127, 60};
+  int l, k, variant;
+
+  for (variant = 0; variant < 6; variant++) {
+    int tag = 30 + variant, stop = tag + 1, later = (stop + offsets[variant % 3]) & 0xFF;
+    int inside = variant >= 4;
+    uint32_t word = variant & 1 ? end_word(0) : hit_word(99, 0);
+    k = variant % 2 ? 7 : 2;
+
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++) {
+      send_layer(l, tag, one, NULL, 1, 0);
+      if (l != k)
+        send_layer(l, stop, one, NULL, 1, 0);
+    }
+    tak_model_reg_write(0x008, 0);
+    if (inside)
+      tak_model_hit(k, hit_word(10, 0), stop, 0);
+    tak_model_hit(k, word, later, variant & 1);
+    if (!inside)
+      tak_model_hit(k, hit_word(10, 0), stop, 0);
+    tak_model_hit(k, end_word(0), stop, 1);
+    expect_end(name, tag, 1, 0, 0, counts_full);
+    expect_end(name, stop, 1, 0, 0, counts_full);
+    expect_idle(name);
+    expect_reg(name, 0x124, 1);
+    expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+  }
+
+  /* not in push mode: the later word ends joining, and the stop event runs without the layer */
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 7; l++)
+    send_layer(l, 40, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 0);
+  tak_model_hit(7, hit_word(99, 0), 42, 0);
+  send_layer(7, 40, one, NULL, 1, 0);
+  check(name, !tak_model_track_avail(), "event 40 waits for layer 7");
+  tak_model_timeout_layer(7);
+  expect_end(name, 40, 1, 1u << 4, 1u << 4, counts_ahead);
+  expect_idle(name);
+  expect_reg(name, 0x124, 3);
+}
+
 /* Timeout closes a layer; its late words are dropped and counted in the next event */
 static void test_timeout(void)
 {
@@ -1370,6 +1426,7 @@ int main(void)
   test_run_stop();
   test_run_stop_unjoined();
   test_run_stop_stale();
+  test_stop_later_word();
   test_timeout();
   test_timeout_cut();
   test_six_leftovers();
