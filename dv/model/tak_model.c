@@ -2882,15 +2882,19 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
       m->active_chain = m->chain;
       history_add(m->run_sets, &m->run_set_count, now, 0);
       /* A stop that drained every layer forgets the expected tag, and the copy made for the
-         block that has not yet reached that state keeps it. The tags pushed before are forgotten
-         with it, so that the next stop tag is taken from the new run's words only. */
+         block that has not yet reached that state keeps it. The tags pushed before, the cut tags
+         and the six-layer events of layers 6 and 7 are forgotten with it, so that the new run is
+         judged on its own words. */
       if (stop_drained()) {
         if (keep_tag) {
           m->kept_tags++;
         } else {
           m->expected_valid = 0;
-          for (l = 0; l < LAYERS; l++)
+          for (l = 0; l < LAYERS; l++) {
             m->layer[l].pushed_any = 0;
+            m->layer[l].late = 0;
+            m->layer[l].quiet_count = 0;
+          }
         }
       }
       for (l = 0; l < LAYERS; l++)

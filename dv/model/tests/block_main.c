@@ -926,6 +926,56 @@ static void test_six_leftovers(void)
   expect_idle(name);
 }
 
+/* Cut tags and the six-layer events of layers 6 and 7 are forgotten with the expected tag, so a
+   run that restarts at one of those tags after a drained stop is whole. Layer 5 sends nothing and
+   is cut in each event, or layers 6 and 7 send their words of the six-layer events while run is
+   clear, and the new run starts by tag at the last of those events or one or two before it. */
+static void test_stop_forgets_cuts(void)
+{
+  const char *name = "stop forgets cuts";
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  const uint32_t timeout = 1u << 4;
+  int l, n, back, six, tag, first = 60;
+
+  for (six = 0; six < 2; six++)
+    for (n = six ? 2 : 1; n <= (six ? 5 : 3); n++)
+      for (back = 0; back <= 2 && back < n; back++) {
+        int start = first + n - 1 - back;
+
+        setup();
+        commit(six ? 0x00100006 : 0x00101008, 0x01000000, 0, 0);
+        tak_model_reg_write(0x008, 1);
+        for (tag = first; tag < first + n; tag++)
+          for (l = 0; l < (six ? 6 : 8); l++)
+            if (l != 5 || six)
+              send_layer(l, tag, NULL, NULL, 0, 0);
+        tak_model_reg_write(0x008, 0);
+        for (tag = first; tag < first + n; tag++) {
+          if (!six)
+            tak_model_timeout_layer(5);
+          expect_end(name, tag, 1, six ? 0 : timeout, six ? 0 : timeout, counts_empty);
+        }
+        if (six)
+          for (tag = first; tag < first + n; tag++) {
+            send_layer(6, tag, NULL, NULL, 0, 0);
+            send_layer(7, tag, NULL, NULL, 0, 0);
+          }
+        expect_reg(name, 0x124, six ? 2u * (uint32_t)n : 0u);
+
+        tak_model_reg_write(0x010, 0xFFFFFFFFu);
+        commit(0x00101008, 0x01000000, 1, start);
+        tak_model_reg_write(0x008, 1);
+        for (tag = start; tag < start + 4; tag++)
+          for (l = 0; l < 8; l++)
+            send_layer(l, tag, NULL, NULL, 0, 0);
+        for (tag = start; tag < start + 4; tag++)
+          expect_end(name, tag, 2, 0, 0, counts_empty);
+        expect_idle(name);
+        expect_reg(name, 0x100, (uint32_t)n + 4u);
+        expect_reg(name, 0x104, 0);
+      }
+}
+
 /* Late words of a cut behind a word of an older tag, and a second cut of layer 7 before the late
    words of the first. Words of a tag before the cut are behind words and leave the cut in place,
    and a layer keeps its newest cut only. Each 6-layer event drops its layer 7 words without count,
@@ -1430,6 +1480,7 @@ int main(void)
   test_timeout();
   test_timeout_cut();
   test_six_leftovers();
+  test_stop_forgets_cuts();
   test_cut_orders();
   test_road_limits();
   test_dont_care();
