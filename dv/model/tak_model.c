@@ -162,6 +162,11 @@ typedef struct {
   int late_tag;
   int quiet_count;  /* six-layer events in a row, up to quiet_newest, that ended before its tlast */
   int quiet_newest;
+  /* newest end-event word taken, pushed or dropped, and whether it came while the stop was drained,
+     after the block had forgotten E */
+  int end_seen;
+  int end_tag;
+  int end_idle;
   in_queue fifo;
 } layer_state;
 
@@ -1062,6 +1067,30 @@ static void consume_inactive(int l)
   }
 }
 
+/* While run is clear, a layer whose words of the event the port has already dropped is finished
+   at once, without a word counted */
+static void finish_dropped_layers(void)
+{
+  event_state *ev = &m->event;
+  unsigned layers = 0;
+  int l, cut;
+
+  for (l = 0; l < LAYERS; l++) {
+    layer_state *ls = &m->layer[l];
+    if ((ev->active & ~ev->finished & BIT(l)) && !ls->push && QUEUE_COUNT(&ls->fifo) == 0 && ls->end_seen &&
+        ((ls->end_tag - ev->tag) & 0xFF) < 128)
+      layers |= BIT(l);
+  }
+  if (!layers)
+    return;
+
+  ev->finished |= layers;
+  ev->flags |= BIT(F_JOIN_DROP);
+  for (l = 0; l < LAYERS; l++)
+    if ((layers & BIT(l)) && (cut = cut_find(l, ev->tag)) >= 0)
+      cut_remove(cut);
+}
+
 static void advance(void)
 {
   for (;;) {
@@ -1077,6 +1106,8 @@ static void advance(void)
       else
         consume_inactive(l);
     }
+    if (!m->run)
+      finish_dropped_layers();
     if ((m->event.finished & m->event.active) != m->event.active)
       return;
     for (l = 0; l < LAYERS; l++)
@@ -2891,14 +2922,18 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
         } else {
           m->expected_valid = 0;
           for (l = 0; l < LAYERS; l++) {
-            m->layer[l].pushed_any = 0;
-            m->layer[l].late = 0;
-            m->layer[l].quiet_count = 0;
+            layer_state *ls = &m->layer[l];
+            ls->pushed_any = 0;
+            ls->late = 0;
+            ls->quiet_count = 0;
+            ls->end_seen &= ls->end_idle;
           }
         }
       }
-      for (l = 0; l < LAYERS; l++)
+      for (l = 0; l < LAYERS; l++) {
         m->layer[l].stopping = 0;
+        m->layer[l].end_idle = 0;
+      }
     }
     m->run = run;
     note_busy_up();
@@ -2971,17 +3006,23 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
 {
   layer_state *ls = &m->layer[layer & 7];
   int boundary = !ls->in_event;
+  int drained = !m->run && stop_drained();
   int push = 0;
   in_word w;
 
   ls->in_event = !last;
   tag &= 0xFF;
+  if (last) {
+    ls->end_seen = 1;
+    ls->end_tag = tag;
+    ls->end_idle = drained;
+  }
 
   /* A layer out of push mode at the stop joins for a word at or before S. The tlast of S or a
      later word taken without it ends that, and so does the drained stop, which forgets S. */
   if (!ls->push && ls->stopping) {
     int d = (tag - m->stop_tag) & 0xFF;
-    if (stop_drained()) {
+    if (drained) {
       int k;
       for (k = 0; k < LAYERS; k++)
         m->layer[k].stopping = 0;
@@ -3012,10 +3053,13 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   }
 
   if (!push) {
-    if (m->run)
+    if (m->run) {
       m->join_drops++;
-    else
+    } else {
       m->counter[9]++;
+      if (last)
+        advance();
+    }
     return;
   }
 
@@ -3103,6 +3147,8 @@ static void flush_ingress(int track_held, int mon_held)
     ls->pushed_any = 0;
     ls->late = 0;
     ls->quiet_count = 0;
+    ls->end_seen = 0;
+    ls->end_idle = 0;
   }
   memset(&m->event, 0, sizeof m->event);
   m->expected_valid = 0;

@@ -811,7 +811,8 @@ static void test_stop_later_word(void)
     expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
   }
 
-  /* not in push mode: the later word ends joining, and the stop event runs without the layer */
+  /* Not in push mode, the later word ends joining. The event waits for the layer until its tlast
+     of S is dropped, and then ends without it. */
   setup();
   commit(0x00101008, 0x01000000, 0, 0);
   tak_model_reg_write(0x008, 1);
@@ -819,12 +820,158 @@ static void test_stop_later_word(void)
     send_layer(l, 40, one, NULL, 1, 0);
   tak_model_reg_write(0x008, 0);
   tak_model_hit(7, hit_word(99, 0), 42, 0);
-  send_layer(7, 40, one, NULL, 1, 0);
+  tak_model_hit(7, hit_word(10, 0), 40, 0);
   check(name, !tak_model_track_avail(), "event 40 waits for layer 7");
-  tak_model_timeout_layer(7);
-  expect_end(name, 40, 1, 1u << 4, 1u << 4, counts_ahead);
+  tak_model_hit(7, end_word(0), 40, 1);
+  expect_end(name, 40, 1, 1u << 7, 1u << 7, counts_ahead);
   expect_idle(name);
   expect_reg(name, 0x124, 3);
+}
+
+/* A layer whose words of event T were dropped at the port, after an idle drop at its first hit or
+   a flush inside T, is finished once run is clear and the event ends with JOIN_DROP. Run set again
+   first lets its next word in, which is ahead. */
+enum { DROPPED_IDLE, DROPPED_FLUSH, DROPPED_RESUMED, DROPPED_LATE_TLAST };
+
+static void dropped_stimulus(int variant, int k, int tag)
+{
+  static const int one[1] = {10};
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  if (variant != DROPPED_FLUSH)
+    tak_model_hit(k, hit_word(10, 0), tag, 0);
+  tak_model_reg_write(0x008, 1);
+  if (variant == DROPPED_FLUSH) {
+    tak_model_hit(k, hit_word(10, 0), tag, 0);
+    tak_model_flush();
+  }
+  if (variant != DROPPED_LATE_TLAST) {
+    tak_model_hit(k, hit_word(10, 0), tag, 0);
+    tak_model_hit(k, end_word(0), tag, 1);
+  }
+  for (l = 0; l < 8; l++)
+    if (l != k)
+      send_layer(l, tag, one, NULL, 1, 0);
+}
+
+static void test_stop_dropped_layer(void)
+{
+  const char *name = "stop, dropped layer";
+  static const int counts_joined[8] = {2, 7, 0, 0, 0, 0, 0, 0};
+  static const int counts_late[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int one[1] = {10};
+  const uint32_t join = 1u << 7, ahead = 1u << 1;
+  int l, k, after, variant, tag = 90;
+
+  for (variant = DROPPED_IDLE; variant <= DROPPED_FLUSH; variant++)
+    for (k = 0; k < 8; k += 7)
+      for (after = 0; after < 2; after++) {
+        dropped_stimulus(variant, k, tag);
+        check(name, !tak_model_track_avail(), "event waits for the dropped layer while run is set");
+        tak_model_reg_write(0x008, 0);
+        if (after)
+          for (l = 0; l < 8; l++)
+            send_layer(l, tag + 1, one, NULL, 1, 0);
+        expect_end(name, tag, 1, join, join, counts_joined);
+        expect_idle(name);
+        expect_reg(name, 0x124, (variant == DROPPED_IDLE) + (after ? 16u : 0u));
+        expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+      }
+
+  /* run set again before the clear: the layer's next word is pushed and ahead */
+  dropped_stimulus(DROPPED_RESUMED, 3, tag);
+  for (l = 0; l < 8; l++)
+    send_layer(l, tag + 1, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 0);
+  expect_end(name, tag, 1, join | ahead, join | ahead, counts_joined);
+  expect_end(name, tag + 1, 1, 0, join | ahead, counts_full);
+  expect_idle(name);
+
+  /* the tlast comes after the clear, as an idle drop, and finishes the layer then */
+  dropped_stimulus(DROPPED_LATE_TLAST, 5, tag);
+  tak_model_reg_write(0x008, 0);
+  tak_model_hit(5, hit_word(10, 0), tag, 0);
+  check(name, !tak_model_track_avail(), "event waits for the tlast of the dropped layer");
+  tak_model_hit(5, end_word(0), tag, 1);
+  expect_end(name, tag, 1, join, join, counts_late);
+  expect_idle(name);
+  expect_reg(name, 0x124, 3);
+}
+
+/* The remembered tags are forgotten with the expected tag, but a tlast dropped after the stop has
+   drained came after the block forgot E and is kept */
+static void test_stop_dropped_forgotten(void)
+{
+  const char *name = "stop, dropped layer forgotten";
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  const uint32_t join = 1u << 7;
+  int l, idle;
+
+  for (idle = 0; idle < 2; idle++) {
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++) {
+      send_layer(l, 100, NULL, NULL, 0, 0);
+      send_layer(l, 101, NULL, NULL, 0, 0);
+    }
+    tak_model_reg_write(0x008, 0);
+    expect_end(name, 100, 1, 0, 0, counts_empty);
+    expect_end(name, 101, 1, 0, 0, counts_empty);
+    if (idle)
+      send_layer(4, 100, NULL, NULL, 0, 0);
+
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++)
+      if (l != 4)
+        send_layer(l, 100, NULL, NULL, 0, 0);
+    tak_model_reg_write(0x008, 0);
+    if (idle) {
+      expect_end(name, 100, 1, join, join, counts_empty);
+    } else {
+      check(name, !tak_model_track_avail(), "tag 101 of layer 4 is forgotten, so event 100 waits");
+      send_layer(4, 100, NULL, NULL, 0, 0);
+      expect_end(name, 100, 1, 0, 0, counts_empty);
+    }
+    expect_idle(name);
+    expect_reg(name, 0x124, (uint32_t)idle);
+  }
+}
+
+/* A remembered tag 129 tags before E reads as at or after it, and one 128 before does not */
+static void test_stop_dropped_wrap(void)
+{
+  const char *name = "stop, dropped layer wrap";
+  static const int counts_cut[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  const uint32_t join = 1u << 7, timeout = 1u << 4;
+  int l, tag, distance;
+
+  for (distance = 128; distance <= 129; distance++) {
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_hit(2, end_word(0), 0, 1);
+    tak_model_reg_write(0x008, 1);
+    for (tag = 1; tag <= distance; tag++) {
+      for (l = 0; l < 8; l++)
+        if (l != 2)
+          send_layer(l, tag, NULL, NULL, 0, 0);
+      if (tag < distance)
+        tak_model_timeout_layer(2);
+    }
+    tak_model_reg_write(0x008, 0);
+    if (distance == 128) {
+      check(name, tak_model_track_avail() == distance - 1, "128 tags back is behind E, so the event waits");
+      tak_model_timeout_layer(2);
+    }
+    for (tag = 1; tag < distance; tag++)
+      expect_end(name, tag, 1, timeout, timeout, counts_cut);
+    expect_end(name, distance, 1, distance == 129 ? join : timeout,
+               timeout | (distance == 129 ? join : 0), counts_cut);
+    expect_idle(name);
+  }
 }
 
 /* Timeout closes a layer; its late words are dropped and counted in the next event */
@@ -1477,6 +1624,9 @@ int main(void)
   test_run_stop_unjoined();
   test_run_stop_stale();
   test_stop_later_word();
+  test_stop_dropped_layer();
+  test_stop_dropped_forgotten();
+  test_stop_dropped_wrap();
   test_timeout();
   test_timeout_cut();
   test_six_leftovers();
