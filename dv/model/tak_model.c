@@ -37,6 +37,10 @@
 #define COMMIT_QUEUE 64
 #define CUT_QUEUE 64
 
+/* Cycles after a layer is finished at a stop in which a run set may still find it unfinished in
+   the block */
+#define STOP_WINDOW 16
+
 #define MODE0_RESET 0x00109008u
 #define MODE1_RESET 0x01000000u
 #define TIMEOUT_RESET 1024u
@@ -400,6 +404,13 @@ typedef struct {
 
   /* run sets at which this instance kept the expected tag where it could have forgotten it */
   int kept_tags;
+
+  /* An instance for a block that has not yet finished the held layers of event held_tag at a
+     stop. It lasts until run is set, or STOP_WINDOW cycles from provisional_cycle. */
+  int provisional;
+  int64_t provisional_cycle;
+  unsigned held;
+  int held_tag;
 } model_state;
 
 #define INSTANCES 4
@@ -1067,8 +1078,11 @@ static void consume_inactive(int l)
   }
 }
 
+static model_state *add_instance(void);
+
 /* While run is clear, a layer whose words of the event the port has already dropped is finished
-   at once, without a word counted */
+   at once, without a word counted. With forks at run, a copy holds the layer for a block that
+   finishes it a few cycles later, so that a run set in those cycles finds it unfinished. */
 static void finish_dropped_layers(void)
 {
   event_state *ev = &m->event;
@@ -1081,8 +1095,26 @@ static void finish_dropped_layers(void)
         ((ls->end_tag - ev->tag) & 0xFF) < 128)
       layers |= BIT(l);
   }
+  if (m->held_tag != ev->tag)
+    m->held = 0;
+  layers &= ~m->held;
   if (!layers)
     return;
+
+  if (m->provisional) {
+    m->held |= layers;
+    m->held_tag = ev->tag;
+    return;
+  }
+  if (chip->fork_at_run) {
+    model_state *copy = add_instance();
+    if (copy) {
+      copy->provisional = 1;
+      copy->provisional_cycle = now;
+      copy->held = layers;
+      copy->held_tag = ev->tag;
+    }
+  }
 
   ev->finished |= layers;
   ev->flags |= BIT(F_JOIN_DROP);
@@ -2934,6 +2966,8 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
         m->layer[l].stopping = 0;
         m->layer[l].end_idle = 0;
       }
+      m->provisional = 0;
+      m->held = 0;
     }
     m->run = run;
     note_busy_up();
@@ -3151,6 +3185,8 @@ static void flush_ingress(int track_held, int mon_held)
     ls->end_idle = 0;
   }
   memset(&m->event, 0, sizeof m->event);
+  m->provisional = 0;
+  m->held = 0;
   m->expected_valid = 0;
   m->join_drops = 0;
   m->late_drops = 0;
@@ -3393,15 +3429,15 @@ static void free_queues(model_state *state)
   free(state->outcomes.items);
 }
 
-/* A copy of the working state with queues of its own */
-static void add_instance(void)
+/* A copy of the working state with queues of its own, or NULL when no slot is free */
+static model_state *add_instance(void)
 {
   model_state *copy;
   int l;
 
   if (instance_total() == INSTANCES) {
     chip->forks_refused++;
-    return;
+    return NULL;
   }
   copy = &chip->spare[instance_total() - 1];
   memcpy(copy, m, sizeof *m);
@@ -3416,6 +3452,7 @@ static void add_instance(void)
   copy->outcomes.items = (merge_state *)malloc((size_t)(m->outcomes.count + 1) * sizeof(merge_state));
   memcpy(copy->outcomes.items, m->outcomes.items, (size_t)m->outcomes.count * sizeof(merge_state));
   chip->spares++;
+  return copy;
 }
 
 /* The last instance takes the freed slot. Instance 0 goes only while another is live. */
@@ -4016,9 +4053,39 @@ void tak_model_chip(int index)
   tables = &chip->tables;
 }
 
+/* A held layer is finished in the block once its window has passed with run clear, so the
+   instance that holds it goes, or lets it finish when no other instance is left */
+static void settle_stops(void)
+{
+  int index;
+  for (index = instance_total() - 1; index >= 0; index--) {
+    model_state *state = instance(index);
+    if (!state->provisional || now - state->provisional_cycle < STOP_WINDOW)
+      continue;
+    if (instance_total() > 1) {
+      drop_instance(index);
+    } else {
+      m->provisional = 0;
+      m->held = 0;
+      advance();
+    }
+  }
+}
+
 void tak_model_cycle(int64_t cycle)
 {
+  chip_state *selected = chip;
+  int index;
+
   now = cycle;
+  for (index = 0; index < CHIPS; index++)
+    if (chips[index].initialised) {
+      tak_model_chip(index);
+      settle_stops();
+    }
+  chip = selected;
+  m = &chip->state;
+  tables = &chip->tables;
 }
 
 void tak_model_chain_word(uint32_t word, int last, int64_t cycle)

@@ -95,7 +95,12 @@ int tak_model_irq(void);
    matched. The expected value returned is that of the first instance that matched, or when none
    did, that of the first with a value, and every instance then stays. Sticky bits set in
    sticky_ignore are left out of end-event words. At most four instances live, and a fork beyond
-   that is counted as refused. The mode stays across tak_model_init. */
+   that is counted as refused. The mode stays across tak_model_init.
+   In this mode a layer finished while run is clear, because the port dropped its words of the
+   event, also forks an instance in which the layer is not yet finished. If run is set within 16
+   cycles (from tak_model_cycle) the copy stays, and the layer's next word makes it ahead.
+   Otherwise the copy goes when the 16 cycles have passed, or finishes the layer then if no other
+   instance is left. */
 void tak_model_fork_at_run(int enable);
 int tak_model_instances(void);
 int tak_model_forks_refused(void);

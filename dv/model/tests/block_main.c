@@ -1557,6 +1557,71 @@ static void test_resume_outcomes(void)
   tak_model_init(1, 512);
 }
 
+/* Run set again within a few cycles of the clear that finished a dropped layer may find the block
+   without that finish, so the model forks at the finish. The copy goes when the window passes with
+   run clear, and stays for a run set in the window, when the layer's next word gives TAG_AHEAD. */
+static void test_stop_dropped_outcomes(void)
+{
+  const char *name = "stop, dropped layer outcomes";
+  const uint32_t join = 1u << 7, ahead = 1u << 1;
+  const int64_t clear = 1000;
+  uint32_t status = (1u << 16) | (1u << 8);
+  int l, tag = 90, kept;
+
+  /* run set in the window, the block follows either outcome */
+  for (kept = 0; kept < 2; kept++) {
+    tak_model_fork_at_run(1);
+    tak_model_cycle(clear - 10);
+    dropped_stimulus(DROPPED_IDLE, 3, tag);
+    tak_model_cycle(clear);
+    tak_model_reg_write(0x008, 0);
+    check(name, tak_model_instances() == 2, "the finish forks");
+    tak_model_cycle(clear + 15);
+    tak_model_reg_write(0x008, 1);
+    check(name, tak_model_instances() == 3, "the held copy stays at the run set, the other forks for E");
+    for (l = 0; l < 8; l++)
+      send_layer(l, tag + 1, (const int[1]){10}, NULL, 1, 0);
+    tak_model_fork_at_run(0);
+    if (kept) {
+      check(name, offer_end(tag, join | ahead, join | ahead, 2, 7) == 1, "held layer is ahead");
+      check(name, offer_end(tag + 1, 0, join | ahead, 0, 8) == 1, "and the next event is whole");
+    } else {
+      check(name, offer_end(tag, join, join, 2, 7) >= 1 && tak_model_instances() == 1,
+            "layer finished at the clear");
+      check(name, offer_end(tag + 1, 0, join, 0, 8) == 1, "and the next event is whole");
+    }
+    expect_idle(name);
+  }
+
+  /* the window passes with run clear, and the copy goes */
+  tak_model_fork_at_run(1);
+  tak_model_cycle(clear - 10);
+  dropped_stimulus(DROPPED_IDLE, 3, tag);
+  tak_model_cycle(clear);
+  tak_model_reg_write(0x008, 0);
+  tak_model_cycle(clear + 16);
+  check(name, tak_model_instances() == 1, "the held copy goes after 16 cycles");
+  tak_model_reg_write(0x008, 1);
+  tak_model_fork_at_run(0);
+  check(name, offer_end(tag, join | ahead, join | ahead, 2, 7) == 0, "TAG_AHEAD after the window refused");
+
+  /* a block that shows the event still open keeps the copy, which finishes when the window passes */
+  tak_model_fork_at_run(1);
+  tak_model_cycle(clear - 10);
+  dropped_stimulus(DROPPED_IDLE, 3, tag);
+  tak_model_cycle(clear);
+  tak_model_reg_write(0x008, 0);
+  tak_model_fork_at_run(0);
+  check(name, offer_reg(0x00C, status | ((uint32_t)tag << 24)) == 1, "STATUS with E open selects the copy");
+  check(name, !tak_model_track_avail(), "the copy holds the layer");
+  tak_model_cycle(clear + 16);
+  check(name, offer_end(tag, join, join, 2, 7) == 1, "the copy finishes the layer after the window");
+  check(name, offer_reg(0x00C, status) == 1, "and E is forgotten");
+  expect_idle(name);
+  tak_model_cycle(0);
+  tak_model_init(1, 512);
+}
+
 /* Self-test registers and records live in every outcome. A run before the fork is read after it,
    a second run goes on in both, and a flush that makes the outcomes equal merges them. */
 static void test_selftest_outcomes(void)
@@ -1639,6 +1704,7 @@ int main(void)
   test_required_and_order();
   test_commit_resolution();
   test_resume_outcomes();
+  test_stop_dropped_outcomes();
   test_selftest_outcomes();
   printf("whole-block events: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
