@@ -4065,9 +4065,13 @@ static void settle_stops(void)
     if (instance_total() > 1) {
       drop_instance(index);
     } else {
+      /* the layer finishes now, without another copy */
+      int fork = chip->fork_at_run;
       m->provisional = 0;
       m->held = 0;
+      chip->fork_at_run = 0;
       advance();
+      chip->fork_at_run = fork;
     }
   }
 }

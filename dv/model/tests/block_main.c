@@ -1611,10 +1611,11 @@ static void test_stop_dropped_outcomes(void)
   dropped_stimulus(DROPPED_IDLE, 3, tag);
   tak_model_cycle(clear);
   tak_model_reg_write(0x008, 0);
-  tak_model_fork_at_run(0);
   check(name, offer_reg(0x00C, status | ((uint32_t)tag << 24)) == 1, "STATUS with E open selects the copy");
   check(name, !tak_model_track_avail(), "the copy holds the layer");
   tak_model_cycle(clear + 16);
+  tak_model_fork_at_run(0);
+  check(name, tak_model_instances() == 1, "no second copy at the finish");
   check(name, offer_end(tag, join, join, 2, 7) == 1, "the copy finishes the layer after the window");
   check(name, offer_reg(0x00C, status) == 1, "and E is forgotten");
   expect_idle(name);
