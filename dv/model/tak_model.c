@@ -158,16 +158,18 @@ typedef struct {
 
 typedef struct {
   int in_event;
+  int first_tag;  /* first word of the current event, as the port took it */
   int push;
   int stopping;
   int pushed_any;
   int last_tag;
+  int last_first;
   int late;       /* closed by the timeout, late words of late_tag follow */
   int late_tag;
   int quiet_count;  /* six-layer events in a row, up to quiet_newest, that ended before its tlast */
   int quiet_newest;
-  /* newest end-event word taken, pushed or dropped, and whether it came while the stop was drained,
-     after the block had forgotten E */
+  /* first tag of the event that the newest end-event word ended, pushed or dropped, and whether
+     that word came while the stop was drained, after the block had forgotten E */
   int end_seen;
   int end_tag;
   int end_idle;
@@ -1194,7 +1196,7 @@ static void stop_run(void)
      words up to S (see take_hit) */
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
-    if (!ls->in_event && ls->pushed_any && ls->last_tag == m->stop_tag)
+    if (!ls->in_event && ls->pushed_any && (ls->last_tag == m->stop_tag || ls->last_first == m->stop_tag))
       ls->push = 0;
     else
       ls->stopping = 1;
@@ -3041,14 +3043,19 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   layer_state *ls = &m->layer[layer & 7];
   int boundary = !ls->in_event;
   int drained = !m->run && stop_drained();
-  int push = 0;
+  int push = 0, stop_last;
   in_word w;
 
   ls->in_event = !last;
   tag &= 0xFF;
+  if (boundary)
+    ls->first_tag = tag;
+
+  /* The tlast of S carries tag S or ends an event whose first word had tag S */
+  stop_last = last && (tag == m->stop_tag || ls->first_tag == m->stop_tag);
   if (last) {
     ls->end_seen = 1;
-    ls->end_tag = tag;
+    ls->end_tag = ls->first_tag;
     ls->end_idle = drained;
   }
 
@@ -3062,21 +3069,20 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
         m->layer[k].stopping = 0;
     } else if (boundary && (d == 0 || d >= 128)) {
       ls->push = 1;
-    } else if (d == 0 ? last : d < 128) {
+    } else if (stop_last || (d >= 1 && d < 128)) {
       ls->stopping = 0;
     }
   }
 
+  /* A later word is dropped, and the layer stays in push mode up to the tlast of S. That tlast is
+     dropped as well when its own tag is later. */
   if (ls->push) {
     if (ls->stopping) {
       int d = (tag - m->stop_tag) & 0xFF;
-      /* A later word is dropped, and the layer stays in push mode up to the tlast of S */
-      if (d == 0 || d >= 128) {
-        push = 1;
-        if (last && d == 0) {
-          ls->push = 0;
-          ls->stopping = 0;
-        }
+      push = d == 0 || d >= 128;
+      if (stop_last) {
+        ls->push = 0;
+        ls->stopping = 0;
       }
     } else {
       push = 1;
@@ -3105,6 +3111,7 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   QUEUE_PUSH(&ls->fifo, in_word, w);
   ls->pushed_any = 1;
   ls->last_tag = tag;
+  ls->last_first = ls->first_tag;
   advance();
 }
 

@@ -772,8 +772,9 @@ static void test_run_stop_stale(void)
 }
 
 /* A layer in push mode at the stop drops a later word, hit or end-event word, at its boundary or
-   inside the stop event, and goes on to its tlast of S. A layer that was not in push mode takes the
-   later word as having passed S. */
+   inside the stop event, and goes on to its tlast of S. A later end-event word inside the stop
+   event is the tlast of S, so it ends push mode and the layer is finished at the stop. A layer
+   that was not in push mode takes the later word as having passed S. */
 static void test_stop_later_word(void)
 {
   const char *name = "stop, later word";
@@ -805,9 +806,14 @@ static void test_stop_later_word(void)
       tak_model_hit(k, hit_word(10, 0), stop, 0);
     tak_model_hit(k, end_word(0), stop, 1);
     expect_end(name, tag, 1, 0, 0, counts_full);
-    expect_end(name, stop, 1, 0, 0, counts_full);
+    if (inside && (variant & 1)) {
+      expect_end(name, stop, 1, 1u << 7, 1u << 7, counts_full);
+      expect_reg(name, 0x124, 2);
+    } else {
+      expect_end(name, stop, 1, 0, 0, counts_full);
+      expect_reg(name, 0x124, 1);
+    }
     expect_idle(name);
-    expect_reg(name, 0x124, 1);
     expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
   }
 
@@ -826,6 +832,55 @@ static void test_stop_later_word(void)
   expect_end(name, 40, 1, 1u << 7, 1u << 7, counts_ahead);
   expect_idle(name);
   expect_reg(name, 0x124, 3);
+}
+
+/* The tlast of S corrupted to a later or an earlier tag, after the layer's hits of S. It still
+   ends push mode by the first tag of its event, pushed and behind when earlier, dropped at the port
+   when later, and the layer is then finished at the stop. Without a timeout the block goes idle. */
+static void test_stop_corrupted_tlast(void)
+{
+  const char *name = "stop, corrupted tlast";
+  static const int two[2] = {10, 11};
+  static const int one[1] = {10};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  const uint32_t join = 1u << 7, behind = 1u << 3;
+  int l, k, later, stop = 50;
+
+  for (later = 0; later < 2; later++) {
+    int corrupted = later ? stop + 20 : stop - 7;
+    int counts_stop[8] = {0, 9, 0, 0, 0, 0, 0, 0};
+    uint32_t flags = later ? join : join | behind;
+    k = later ? 6 : 1;
+    counts_stop[0] = !later;
+
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x01C, 0);
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++)
+      send_layer(l, stop - 1, one, NULL, 1, 0);
+    for (l = 0; l < 8; l++)
+      if (l != k)
+        send_layer(l, stop, one, NULL, 1, 0);
+    tak_model_hit(k, hit_word(two[0], 0), stop, 0);
+    tak_model_hit(k, hit_word(two[1], 0), stop, 0);
+    tak_model_reg_write(0x008, 0);
+    expect_end(name, stop - 1, 1, 0, 0, counts_full);
+    check(name, !tak_model_track_avail(), "event S waits for its tlast on the layer");
+    tak_model_hit(k, end_word(0), corrupted, 1);
+    expect_end(name, stop, 1, flags, flags, counts_stop);
+    expect_idle(name);
+    expect_reg(name, 0x124, (uint32_t)later);
+    expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+
+    /* no layer is left in push mode, so a restart at another tag is whole */
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++)
+      send_layer(l, 7, NULL, NULL, 0, 0);
+    expect_end(name, 7, 1, 0, flags, counts_empty);
+    expect_idle(name);
+  }
 }
 
 /* A layer whose words of event T were dropped at the port, after an idle drop at its first hit or
@@ -1690,6 +1745,7 @@ int main(void)
   test_run_stop_unjoined();
   test_run_stop_stale();
   test_stop_later_word();
+  test_stop_corrupted_tlast();
   test_stop_dropped_layer();
   test_stop_dropped_forgotten();
   test_stop_dropped_wrap();
