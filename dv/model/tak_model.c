@@ -168,11 +168,9 @@ typedef struct {
   int late_tag;
   int quiet_count;  /* six-layer events in a row, up to quiet_newest, that ended before its tlast */
   int quiet_newest;
-  /* first tag of the event that the newest end-event word ended, pushed or dropped, and whether
-     that word came while the stop was drained, after the block had forgotten E */
+  /* first tag of the event that the newest end-event word ended, pushed or dropped */
   int end_seen;
   int end_tag;
-  int end_idle;
   in_queue fifo;
 } layer_state;
 
@@ -2960,14 +2958,13 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
             ls->pushed_any = 0;
             ls->late = 0;
             ls->quiet_count = 0;
-            ls->end_seen &= ls->end_idle;
+            ls->end_seen = 0;
+            ls->end_tag = 0;
           }
         }
       }
-      for (l = 0; l < LAYERS; l++) {
+      for (l = 0; l < LAYERS; l++)
         m->layer[l].stopping = 0;
-        m->layer[l].end_idle = 0;
-      }
       m->provisional = 0;
       m->held = 0;
     }
@@ -3038,6 +3035,15 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
   advance();
 }
 
+static int pushed_since_forget(void)
+{
+  int l;
+  for (l = 0; l < LAYERS; l++)
+    if (m->layer[l].pushed_any)
+      return 1;
+  return 0;
+}
+
 static void take_hit(int layer, uint32_t data, int tag, int last)
 {
   layer_state *ls = &m->layer[layer & 7];
@@ -3053,10 +3059,11 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
 
   /* The tlast of S carries tag S or ends an event whose first word had tag S */
   stop_last = last && (tag == m->stop_tag || ls->first_tag == m->stop_tag);
-  if (last) {
+  /* Idle traffic after a stop leaves no end tag. The model forgets E only at the next run set, and
+     the end tags taken in between go with it. */
+  if (last && (m->run || pushed_since_forget())) {
     ls->end_seen = 1;
     ls->end_tag = ls->first_tag;
-    ls->end_idle = drained;
   }
 
   /* A layer out of push mode at the stop joins for a word at or before S. The tlast of S or a
@@ -3189,7 +3196,7 @@ static void flush_ingress(int track_held, int mon_held)
     ls->late = 0;
     ls->quiet_count = 0;
     ls->end_seen = 0;
-    ls->end_idle = 0;
+    ls->end_tag = 0;
   }
   memset(&m->event, 0, sizeof m->event);
   m->provisional = 0;

@@ -945,6 +945,22 @@ static void test_stop_dropped_layer(void)
   expect_end(name, tag + 1, 1, 0, join | ahead, counts_full);
   expect_idle(name);
 
+  /* the dropped tlast carries an earlier tag, and the layer remembers its first word's tag */
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  tak_model_hit(4, hit_word(10, 0), tag, 0);
+  tak_model_flush();
+  tak_model_hit(4, hit_word(10, 0), tag, 0);
+  tak_model_hit(4, end_word(0), tag - 5, 1);
+  for (l = 0; l < 8; l++)
+    if (l != 4)
+      send_layer(l, tag, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 0);
+  expect_end(name, tag, 1, join, join, counts_joined);
+  expect_idle(name);
+  expect_reg(name, 0x124, 0);
+
   /* the tlast comes after the clear, as an idle drop, and finishes the layer then */
   dropped_stimulus(DROPPED_LATE_TLAST, 5, tag);
   tak_model_reg_write(0x008, 0);
@@ -956,13 +972,12 @@ static void test_stop_dropped_layer(void)
   expect_reg(name, 0x124, 3);
 }
 
-/* The remembered tags are forgotten with the expected tag, but a tlast dropped after the stop has
-   drained came after the block forgot E and is kept */
+/* The remembered tags are forgotten with the expected tag, and a tlast taken with run clear after
+   the stop has drained leaves none, so event 100 of the new run waits for layer 4 either way */
 static void test_stop_dropped_forgotten(void)
 {
   const char *name = "stop, dropped layer forgotten";
   static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
-  const uint32_t join = 1u << 7;
   int l, idle;
 
   for (idle = 0; idle < 2; idle++) {
@@ -984,31 +999,77 @@ static void test_stop_dropped_forgotten(void)
       if (l != 4)
         send_layer(l, 100, NULL, NULL, 0, 0);
     tak_model_reg_write(0x008, 0);
-    if (idle) {
-      expect_end(name, 100, 1, join, join, counts_empty);
-    } else {
-      check(name, !tak_model_track_avail(), "tag 101 of layer 4 is forgotten, so event 100 waits");
-      send_layer(4, 100, NULL, NULL, 0, 0);
-      expect_end(name, 100, 1, 0, 0, counts_empty);
-    }
+    check(name, !tak_model_track_avail(), "layer 4 holds no tag, so event 100 waits");
+    send_layer(4, 100, NULL, NULL, 0, 0);
+    expect_end(name, 100, 1, 0, 0, counts_empty);
     expect_idle(name);
     expect_reg(name, 0x124, (uint32_t)idle);
   }
 }
 
-/* A remembered tag 129 tags before E reads as at or after it, and one 128 before does not */
+/* Idle traffic after a forget leaves no tag. Layer 6 runs on to tag 110 with run clear, after the
+   forget or before it, and the next run restarts at tag 0. Layer 6 is late for the new run and
+   must still deliver events 0 to 2, which a stale 110 would have finished without it. */
+static void test_stop_stale_end_tag(void)
+{
+  const char *name = "stop, stale end tag";
+  static const int one[1] = {10};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int l, tag, pulse;
+
+  for (pulse = 0; pulse < 2; pulse++) {
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++) {
+      send_layer(l, 100, NULL, NULL, 0, 0);
+      send_layer(l, 101, NULL, NULL, 0, 0);
+    }
+    tak_model_reg_write(0x008, 0);
+    expect_end(name, 100, 1, 0, 0, counts_empty);
+    expect_end(name, 101, 1, 0, 0, counts_empty);
+    if (pulse) {
+      tak_model_reg_write(0x008, 1);
+      tak_model_reg_write(0x008, 0);
+    }
+    for (tag = 102; tag <= 110; tag++)
+      send_layer(6, tag, one, NULL, 1, 0);
+    expect_reg(name, 0x124, 18);
+
+    tak_model_reg_write(0x008, 1);
+    for (tag = 0; tag <= 2; tag++)
+      for (l = 0; l < 8; l++)
+        if (l != 6)
+          send_layer(l, tag, one, NULL, 1, 0);
+    tak_model_reg_write(0x008, 0);
+    check(name, !tak_model_track_avail(), "event 0 waits for layer 6");
+    for (tag = 0; tag <= 2; tag++)
+      send_layer(6, tag, one, NULL, 1, 0);
+    for (tag = 0; tag <= 2; tag++)
+      expect_end(name, tag, 1, 0, 0, counts_full);
+    expect_idle(name);
+    expect_reg(name, 0x124, 18);
+    expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+  }
+}
+
+/* A remembered tag 129 tags before E reads as at or after it, and one 128 before does not. Layer 2
+   takes its tlast of tag 0 while run is set, as a join drop, so that the tag is remembered. */
 static void test_stop_dropped_wrap(void)
 {
   const char *name = "stop, dropped layer wrap";
   static const int counts_cut[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  static const int counts_join[8] = {1, 0, 0, 0, 0, 0, 0, 0};
   const uint32_t join = 1u << 7, timeout = 1u << 4;
   int l, tag, distance;
 
   for (distance = 128; distance <= 129; distance++) {
     setup();
     commit(0x00101008, 0x01000000, 0, 0);
-    tak_model_hit(2, end_word(0), 0, 1);
+    tak_model_hit(2, hit_word(10, 0), 0, 0);
     tak_model_reg_write(0x008, 1);
+    tak_model_hit(2, end_word(0), 0, 1);
     for (tag = 1; tag <= distance; tag++) {
       for (l = 0; l < 8; l++)
         if (l != 2)
@@ -1021,10 +1082,10 @@ static void test_stop_dropped_wrap(void)
       check(name, tak_model_track_avail() == distance - 1, "128 tags back is behind E, so the event waits");
       tak_model_timeout_layer(2);
     }
-    for (tag = 1; tag < distance; tag++)
-      expect_end(name, tag, 1, timeout, timeout, counts_cut);
-    expect_end(name, distance, 1, distance == 129 ? join : timeout,
-               timeout | (distance == 129 ? join : 0), counts_cut);
+    expect_end(name, 1, 1, timeout | join, timeout | join, counts_join);
+    for (tag = 2; tag < distance; tag++)
+      expect_end(name, tag, 1, timeout, timeout | join, counts_cut);
+    expect_end(name, distance, 1, distance == 129 ? join : timeout, timeout | join, counts_cut);
     expect_idle(name);
   }
 }
@@ -1748,6 +1809,7 @@ int main(void)
   test_stop_corrupted_tlast();
   test_stop_dropped_layer();
   test_stop_dropped_forgotten();
+  test_stop_stale_end_tag();
   test_stop_dropped_wrap();
   test_timeout();
   test_timeout_cut();
