@@ -160,9 +160,10 @@ typedef struct {
   int in_event;
   int first_tag;  /* first word of the current event, as the port took it */
   int push;
-  int stopping;
+  int passed;     /* took the tlast of S or a later word while run was clear */
   int pushed_any;
-  int last_tag;
+  int last_tag;   /* newest pushed word, and the first tag of its event */
+  int last_end;
   int last_first;
   int late;       /* closed by the timeout, late words of late_tag follow */
   int late_tag;
@@ -380,7 +381,7 @@ typedef struct {
   /* ingress */
   layer_state layer[LAYERS];
   int expected_valid, expected_tag;
-  int stop_tag;
+  int stop_valid, stop_tag;
   uint32_t join_drops;
   uint32_t late_drops;
   cut_entry cuts[CUT_QUEUE];
@@ -1172,14 +1173,17 @@ static int stop_drained(void)
 /* Run clear stops at the newest pushed tag relative to the expected tag */
 static void stop_run(void)
 {
-  int l, reference = -1, best = -1000;
+  int l, reference = -1, best = -1000, stop;
 
   for (l = 0; l < LAYERS; l++)
     if (m->layer[l].pushed_any && reference < 0)
       reference = m->expected_valid ? m->expected_tag : m->layer[l].last_tag;
   if (reference < 0) {
-    for (l = 0; l < LAYERS; l++)
+    for (l = 0; l < LAYERS; l++) {
       m->layer[l].push = 0;
+      m->layer[l].passed = 0;
+    }
+    m->stop_valid = 0;
     return;
   }
   for (l = 0; l < LAYERS; l++)
@@ -1188,16 +1192,23 @@ static void stop_run(void)
       if (d > best)
         best = d;
     }
-  m->stop_tag = (reference + best) & 0xFF;
+  stop = (reference + best) & 0xFF;
 
-  /* A layer out of push mode is stopping as well, and joins at its next event boundary for the
-     words up to S (see take_hit) */
+  /* passing counts until S moves, so a run pulse that pushes nothing keeps it */
+  if (!m->stop_valid || stop != m->stop_tag)
+    for (l = 0; l < LAYERS; l++)
+      m->layer[l].passed = 0;
+  m->stop_valid = 1;
+  m->stop_tag = stop;
+
+  /* A layer whose newest pushed word is the tlast of S is done. The other layers in push mode go on
+     to that tlast, and those out of it may still join (see take_hit). */
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
-    if (!ls->in_event && ls->pushed_any && (ls->last_tag == m->stop_tag || ls->last_first == m->stop_tag))
+    if (ls->push && ls->last_end && (ls->last_tag == stop || ls->last_first == stop)) {
       ls->push = 0;
-    else
-      ls->stopping = 1;
+      ls->passed = 1;
+    }
   }
 }
 
@@ -2960,11 +2971,11 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
             ls->quiet_count = 0;
             ls->end_seen = 0;
             ls->end_tag = 0;
+            ls->passed = 0;
           }
+          m->stop_valid = 0;
         }
       }
-      for (l = 0; l < LAYERS; l++)
-        m->layer[l].stopping = 0;
       m->provisional = 0;
       m->held = 0;
     }
@@ -3048,8 +3059,8 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
 {
   layer_state *ls = &m->layer[layer & 7];
   int boundary = !ls->in_event;
-  int drained = !m->run && stop_drained();
-  int push = 0, stop_last;
+  int stopped = !m->run && m->stop_valid && !stop_drained();
+  int push = 0;
   in_word w;
 
   ls->in_event = !last;
@@ -3057,8 +3068,6 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   if (boundary)
     ls->first_tag = tag;
 
-  /* The tlast of S carries tag S or ends an event whose first word had tag S */
-  stop_last = last && (tag == m->stop_tag || ls->first_tag == m->stop_tag);
   /* Idle traffic after a stop leaves no end tag. The model forgets E only at the next run set, and
      the end tags taken in between go with it. */
   if (last && (m->run || pushed_since_forget())) {
@@ -3066,37 +3075,30 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
     ls->end_tag = ls->first_tag;
   }
 
-  /* A layer out of push mode at the stop joins for a word at or before S. The tlast of S or a
-     later word taken without it ends that, and so does the drained stop, which forgets S. */
-  if (!ls->push && ls->stopping) {
-    int d = (tag - m->stop_tag) & 0xFF;
-    if (drained) {
-      int k;
-      for (k = 0; k < LAYERS; k++)
-        m->layer[k].stopping = 0;
-    } else if (boundary && (d == 0 || d >= 128)) {
+  if (m->run) {
+    if (boundary)
       ls->push = 1;
-    } else if (stop_last || (d >= 1 && d < 128)) {
-      ls->stopping = 0;
-    }
-  }
+    push = ls->push;
+  } else if (stopped) {
+    int d = (tag - m->stop_tag) & 0xFF;
+    int before = d == 0 || d >= 128;
+    int stop_last = last && (d == 0 || ls->first_tag == m->stop_tag);
 
-  /* A later word is dropped, and the layer stays in push mode up to the tlast of S. That tlast is
-     dropped as well when its own tag is later. */
-  if (ls->push) {
-    if (ls->stopping) {
-      int d = (tag - m->stop_tag) & 0xFF;
-      push = d == 0 || d >= 128;
+    /* A layer out of push mode joins at a boundary word at or before S until it passes S */
+    if (!ls->push && boundary && before && !ls->passed)
+      ls->push = 1;
+
+    /* A later word is dropped, and the layer stays in push mode up to the tlast of S. That tlast is
+       dropped as well when its own tag is later. */
+    if (ls->push) {
+      push = before;
       if (stop_last) {
         ls->push = 0;
-        ls->stopping = 0;
+        ls->passed = 1;
       }
-    } else {
-      push = 1;
+    } else if (stop_last || !before) {
+      ls->passed = 1;
     }
-  } else if (m->run && boundary) {
-    ls->push = 1;
-    push = 1;
   }
 
   if (!push) {
@@ -3110,6 +3112,15 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
     return;
   }
 
+  /* A pushed word after S moves it, which undoes every layer's passing. S is taken again at the
+     next clear. */
+  if (m->stop_valid && ((tag - m->stop_tag) & 0xFF) >= 1 && ((tag - m->stop_tag) & 0xFF) < 128) {
+    int l;
+    for (l = 0; l < LAYERS; l++)
+      m->layer[l].passed = 0;
+    m->stop_valid = 0;
+  }
+
   memset(&w, 0, sizeof w);
   w.data = data;
   w.tag = tag;
@@ -3118,6 +3129,7 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   QUEUE_PUSH(&ls->fifo, in_word, w);
   ls->pushed_any = 1;
   ls->last_tag = tag;
+  ls->last_end = last;
   ls->last_first = ls->first_tag;
   advance();
 }
@@ -3191,7 +3203,7 @@ static void flush_ingress(int track_held, int mon_held)
     layer_state *ls = &m->layer[l];
     ls->fifo.head = ls->fifo.tail = 0;
     ls->push = 0;
-    ls->stopping = 0;
+    ls->passed = 0;
     ls->pushed_any = 0;
     ls->late = 0;
     ls->quiet_count = 0;
@@ -3202,6 +3214,7 @@ static void flush_ingress(int track_held, int mon_held)
   m->provisional = 0;
   m->held = 0;
   m->expected_valid = 0;
+  m->stop_valid = 0;
   m->join_drops = 0;
   m->late_drops = 0;
   m->cut_count = 0;

@@ -883,6 +883,84 @@ static void test_stop_corrupted_tlast(void)
   }
 }
 
+/* Only words taken while run is clear count as passing S. A layer cut by a flush inside event T
+   drops the rest of T, with a hit corrupted to T+9, and run is then cleared with S = T+2. Taken
+   while run is set, that hit does not count, and the layer joins for T+1 and T+2. Taken after the
+   clear, it does, and the layer is finished at the stop in each event instead. */
+static void test_stop_passed(void)
+{
+  const char *name = "stop, passed";
+  static const int one[1] = {10};
+  static const int counts_cut[8] = {3, 7, 0, 0, 0, 0, 0, 0};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_short[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  const uint32_t join = 1u << 7;
+  int l, tag, clear_first, t = 60, k = 5;
+
+  for (clear_first = 0; clear_first < 2; clear_first++) {
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x008, 1);
+    tak_model_hit(k, hit_word(10, 0), t, 0);
+    tak_model_flush();
+    if (!clear_first) {
+      tak_model_hit(k, hit_word(10, 0), t, 0);
+      tak_model_hit(k, hit_word(11, 0), t + 9, 0);
+      tak_model_hit(k, end_word(0), t, 1);
+    }
+    for (tag = t; tag <= t + 2; tag++)
+      for (l = 0; l < 8; l++)
+        if (l != k)
+          send_layer(l, tag, one, NULL, 1, 0);
+    tak_model_reg_write(0x008, 0);
+    if (clear_first) {
+      tak_model_hit(k, hit_word(10, 0), t, 0);
+      tak_model_hit(k, hit_word(11, 0), t + 9, 0);
+      tak_model_hit(k, end_word(0), t, 1);
+    } else {
+      expect_end(name, t, 1, join, join, counts_cut);
+      check(name, !tak_model_track_avail(), "event T+1 waits for the layer");
+    }
+    for (tag = t + 1; tag <= t + 2; tag++)
+      send_layer(k, tag, one, NULL, 1, 0);
+    if (clear_first) {
+      for (tag = t; tag <= t + 2; tag++)
+        expect_end(name, tag, 1, join, join, counts_short);
+      expect_reg(name, 0x124, 7);
+    } else {
+      expect_end(name, t + 1, 1, 0, join, counts_full);
+      expect_end(name, t + 2, 1, 0, join, counts_full);
+      expect_reg(name, 0x124, 0);
+    }
+    expect_idle(name);
+    expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+  }
+
+  /* Passing survives a run pulse that moves nothing. Layer 7 has sent nothing, passes S = 20 and
+     is finished at the stop, layer 0 still owes its tlast of 20, and after the pulse layer 7's word
+     of tag 20 is still an idle drop. */
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 7; l++)
+    send_layer(l, 19, one, NULL, 1, 0);
+  for (l = 1; l < 7; l++)
+    send_layer(l, 20, one, NULL, 1, 0);
+  tak_model_hit(0, hit_word(10, 0), 20, 0);
+  tak_model_reg_write(0x008, 0);
+  send_layer(7, 22, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 1);
+  tak_model_reg_write(0x008, 0);
+  tak_model_hit(7, end_word(0), 20, 1);
+  expect_end(name, 19, 1, join, join, counts_short);
+  check(name, !tak_model_track_avail(), "event 20 waits for layer 0");
+  tak_model_hit(0, end_word(0), 20, 1);
+  expect_end(name, 20, 1, join, join, counts_short);
+  expect_idle(name);
+  expect_reg(name, 0x124, 3);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+}
+
 /* A layer whose words of event T were dropped at the port, after an idle drop at its first hit or
    a flush inside T, is finished once run is clear and the event ends with JOIN_DROP. Run set again
    first lets its next word in, which is ahead. */
@@ -1807,6 +1885,7 @@ int main(void)
   test_run_stop_stale();
   test_stop_later_word();
   test_stop_corrupted_tlast();
+  test_stop_passed();
   test_stop_dropped_layer();
   test_stop_dropped_forgotten();
   test_stop_stale_end_tag();
