@@ -1050,6 +1050,87 @@ static void test_stop_dropped_layer(void)
   expect_reg(name, 0x124, 3);
 }
 
+/* A layer finished at the stop is not closed by a timeout that expires then. Alone it leaves the
+   event with JOIN_DROP only. Beside layer 6, which owes its tlast, the timeout closes layer 6 and
+   the event carries TIMEOUT as well. */
+static void test_stop_dropped_timeout(void)
+{
+  const char *name = "stop, dropped layer and timeout";
+  static const int one[1] = {10};
+  static const int counts_joined[8] = {2, 7, 0, 0, 0, 0, 0, 0};
+  const uint32_t join = 1u << 7, timeout = 1u << 4;
+  int l, tag = 90;
+
+  dropped_stimulus(DROPPED_FLUSH, 3, tag);
+  tak_model_reg_write(0x008, 0);
+  tak_model_timeout_layer(3);
+  expect_end(name, tag, 1, join, join, counts_joined);
+  expect_idle(name);
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  tak_model_hit(3, hit_word(10, 0), tag, 0);
+  tak_model_flush();
+  tak_model_hit(3, hit_word(10, 0), tag, 0);
+  tak_model_hit(3, end_word(0), tag, 1);
+  for (l = 0; l < 8; l++)
+    if (l != 3 && l != 6)
+      send_layer(l, tag, one, NULL, 1, 0);
+  tak_model_hit(6, hit_word(10, 0), tag, 0);
+  tak_model_reg_write(0x008, 0);
+  check(name, !tak_model_track_avail(), "event waits for the tlast of layer 6");
+  tak_model_timeout_layer(3);
+  tak_model_timeout_layer(6);
+  expect_end(name, tag, 1, join | timeout, join | timeout, counts_joined);
+  tak_model_hit(6, end_word(0), tag, 1);
+  expect_idle(name);
+  expect_reg(name, 0x124, 0);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+}
+
+/* While no word has been pushed since a flush or a forget, no layer pushes until run is set. A
+   flush at a stop leaves layer 7's words of S as idle drops, and so does a run pulse after a
+   forget that pushes nothing. */
+static void test_stop_nothing_pushed(void)
+{
+  const char *name = "stop, nothing pushed";
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 7; l++)
+    send_layer(l, 5, NULL, NULL, 0, 0);
+  tak_model_reg_write(0x008, 0);
+  tak_model_flush();
+  send_layer(7, 5, NULL, NULL, 0, 0);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 6, NULL, NULL, 0, 0);
+  expect_idle(name);
+  expect_reg(name, 0x124, 9);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 7, NULL, NULL, 0, 0);
+  tak_model_reg_write(0x008, 0);
+  expect_end(name, 7, 1, 0, 0, counts_empty);
+  tak_model_reg_write(0x008, 1);
+  tak_model_reg_write(0x008, 0);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 8, NULL, NULL, 0, 0);
+  expect_idle(name);
+  expect_reg(name, 0x124, 17);
+
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 9, NULL, NULL, 0, 0);
+  expect_end(name, 9, 1, 0, 0, counts_empty);
+  expect_idle(name);
+}
+
 /* The remembered tags are forgotten with the expected tag, and a tlast taken with run clear after
    the stop has drained leaves none, so event 100 of the new run waits for layer 4 either way */
 static void test_stop_dropped_forgotten(void)
@@ -1887,6 +1968,8 @@ int main(void)
   test_stop_corrupted_tlast();
   test_stop_passed();
   test_stop_dropped_layer();
+  test_stop_dropped_timeout();
+  test_stop_nothing_pushed();
   test_stop_dropped_forgotten();
   test_stop_stale_end_tag();
   test_stop_dropped_wrap();
