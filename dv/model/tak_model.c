@@ -37,6 +37,10 @@
 #define COMMIT_QUEUE 64
 #define CUT_QUEUE 64
 
+/* Cycles after a layer is finished at a stop in which a run set may still find it unfinished in
+   the block */
+#define STOP_WINDOW 16
+
 #define MODE0_RESET 0x00109008u
 #define MODE1_RESET 0x01000000u
 #define TIMEOUT_RESET 1024u
@@ -154,14 +158,20 @@ typedef struct {
 
 typedef struct {
   int in_event;
+  int first_tag;  /* first word of the current event, as the port took it */
   int push;
-  int stopping;
+  int passed;     /* took the tlast of S or a later word while run was clear */
   int pushed_any;
-  int last_tag;
+  int last_tag;   /* newest pushed word, and the first tag of its event */
+  int last_end;
+  int last_first;
   int late;       /* closed by the timeout, late words of late_tag follow */
   int late_tag;
   int quiet_count;  /* six-layer events in a row, up to quiet_newest, that ended before its tlast */
   int quiet_newest;
+  /* first tag of the event that the newest end-event word ended, pushed or dropped */
+  int end_seen;
+  int end_tag;
   in_queue fifo;
 } layer_state;
 
@@ -371,7 +381,7 @@ typedef struct {
   /* ingress */
   layer_state layer[LAYERS];
   int expected_valid, expected_tag;
-  int stop_tag;
+  int stop_valid, stop_tag;
   uint32_t join_drops;
   uint32_t late_drops;
   cut_entry cuts[CUT_QUEUE];
@@ -395,6 +405,13 @@ typedef struct {
 
   /* run sets at which this instance kept the expected tag where it could have forgotten it */
   int kept_tags;
+
+  /* An instance for a block that has not yet finished the held layers of event held_tag at a
+     stop. It lasts until run is set, or STOP_WINDOW cycles from provisional_cycle. */
+  int provisional;
+  int64_t provisional_cycle;
+  unsigned held;
+  int held_tag;
 } model_state;
 
 #define INSTANCES 4
@@ -1062,6 +1079,51 @@ static void consume_inactive(int l)
   }
 }
 
+static model_state *add_instance(void);
+
+/* While run is clear, a layer whose words of the event the port has already dropped is finished
+   at once, without a word counted. With forks at run, a copy holds the layer for a block that
+   finishes it a few cycles later, so that a run set in those cycles finds it unfinished. */
+static void finish_dropped_layers(void)
+{
+  event_state *ev = &m->event;
+  unsigned layers = 0;
+  int l, cut;
+
+  for (l = 0; l < LAYERS; l++) {
+    layer_state *ls = &m->layer[l];
+    if ((ev->active & ~ev->finished & BIT(l)) && !ls->push && QUEUE_COUNT(&ls->fifo) == 0 && ls->end_seen &&
+        ((ls->end_tag - ev->tag) & 0xFF) < 128)
+      layers |= BIT(l);
+  }
+  if (m->held_tag != ev->tag)
+    m->held = 0;
+  layers &= ~m->held;
+  if (!layers)
+    return;
+
+  if (m->provisional) {
+    m->held |= layers;
+    m->held_tag = ev->tag;
+    return;
+  }
+  if (chip->fork_at_run) {
+    model_state *copy = add_instance();
+    if (copy) {
+      copy->provisional = 1;
+      copy->provisional_cycle = now;
+      copy->held = layers;
+      copy->held_tag = ev->tag;
+    }
+  }
+
+  ev->finished |= layers;
+  ev->flags |= BIT(F_JOIN_DROP);
+  for (l = 0; l < LAYERS; l++)
+    if ((layers & BIT(l)) && (cut = cut_find(l, ev->tag)) >= 0)
+      cut_remove(cut);
+}
+
 static void advance(void)
 {
   for (;;) {
@@ -1077,6 +1139,8 @@ static void advance(void)
       else
         consume_inactive(l);
     }
+    if (!m->run)
+      finish_dropped_layers();
     if ((m->event.finished & m->event.active) != m->event.active)
       return;
     for (l = 0; l < LAYERS; l++)
@@ -1109,14 +1173,17 @@ static int stop_drained(void)
 /* Run clear stops at the newest pushed tag relative to the expected tag */
 static void stop_run(void)
 {
-  int l, reference = -1, best = -1000;
+  int l, reference = -1, best = -1000, stop;
 
   for (l = 0; l < LAYERS; l++)
     if (m->layer[l].pushed_any && reference < 0)
       reference = m->expected_valid ? m->expected_tag : m->layer[l].last_tag;
   if (reference < 0) {
-    for (l = 0; l < LAYERS; l++)
+    for (l = 0; l < LAYERS; l++) {
       m->layer[l].push = 0;
+      m->layer[l].passed = 0;
+    }
+    m->stop_valid = 0;
     return;
   }
   for (l = 0; l < LAYERS; l++)
@@ -1125,16 +1192,23 @@ static void stop_run(void)
       if (d > best)
         best = d;
     }
-  m->stop_tag = (reference + best) & 0xFF;
+  stop = (reference + best) & 0xFF;
 
-  /* A layer out of push mode is stopping as well, and joins at its next event boundary for the
-     words up to S (see take_hit) */
+  /* passing counts until S moves, so a run pulse that pushes nothing keeps it */
+  if (!m->stop_valid || stop != m->stop_tag)
+    for (l = 0; l < LAYERS; l++)
+      m->layer[l].passed = 0;
+  m->stop_valid = 1;
+  m->stop_tag = stop;
+
+  /* A layer whose newest pushed word is the tlast of S is done. The other layers in push mode go on
+     to that tlast, and those out of it may still join (see take_hit). */
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
-    if (!ls->in_event && ls->pushed_any && ls->last_tag == m->stop_tag)
+    if (ls->push && ls->last_end && (ls->last_tag == stop || ls->last_first == stop)) {
       ls->push = 0;
-    else
-      ls->stopping = 1;
+      ls->passed = 1;
+    }
   }
 }
 
@@ -2882,19 +2956,28 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
       m->active_chain = m->chain;
       history_add(m->run_sets, &m->run_set_count, now, 0);
       /* A stop that drained every layer forgets the expected tag, and the copy made for the
-         block that has not yet reached that state keeps it. The tags pushed before are forgotten
-         with it, so that the next stop tag is taken from the new run's words only. */
+         block that has not yet reached that state keeps it. The tags pushed before, the cut tags
+         and the six-layer events of layers 6 and 7 are forgotten with it, so that the new run is
+         judged on its own words. */
       if (stop_drained()) {
         if (keep_tag) {
           m->kept_tags++;
         } else {
           m->expected_valid = 0;
-          for (l = 0; l < LAYERS; l++)
-            m->layer[l].pushed_any = 0;
+          for (l = 0; l < LAYERS; l++) {
+            layer_state *ls = &m->layer[l];
+            ls->pushed_any = 0;
+            ls->late = 0;
+            ls->quiet_count = 0;
+            ls->end_seen = 0;
+            ls->end_tag = 0;
+            ls->passed = 0;
+          }
+          m->stop_valid = 0;
         }
       }
-      for (l = 0; l < LAYERS; l++)
-        m->layer[l].stopping = 0;
+      m->provisional = 0;
+      m->held = 0;
     }
     m->run = run;
     note_busy_up();
@@ -2963,59 +3046,79 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
   advance();
 }
 
+static int pushed_since_forget(void)
+{
+  int l;
+  for (l = 0; l < LAYERS; l++)
+    if (m->layer[l].pushed_any)
+      return 1;
+  return 0;
+}
+
 static void take_hit(int layer, uint32_t data, int tag, int last)
 {
   layer_state *ls = &m->layer[layer & 7];
   int boundary = !ls->in_event;
+  int stopped = !m->run && m->stop_valid && !stop_drained();
   int push = 0;
   in_word w;
 
   ls->in_event = !last;
   tag &= 0xFF;
+  if (boundary)
+    ls->first_tag = tag;
 
-  /* A layer out of push mode at the stop joins for a word at or before S. The tlast of S or a
-     later word taken without it ends that, and so does the drained stop, which forgets S. */
-  if (!ls->push && ls->stopping) {
-    int d = (tag - m->stop_tag) & 0xFF;
-    if (stop_drained()) {
-      int k;
-      for (k = 0; k < LAYERS; k++)
-        m->layer[k].stopping = 0;
-    } else if (boundary && (d == 0 || d >= 128)) {
-      ls->push = 1;
-    } else if (d == 0 ? last : d < 128) {
-      ls->stopping = 0;
-    }
+  /* Idle traffic after a stop leaves no end tag. The model forgets E only at the next run set, and
+     the end tags taken in between go with it. */
+  if (last && (m->run || pushed_since_forget())) {
+    ls->end_seen = 1;
+    ls->end_tag = ls->first_tag;
   }
 
-  if (ls->push) {
-    if (ls->stopping) {
-      int d = (tag - m->stop_tag) & 0xFF;
-      if (d == 0 || d >= 128) {
-        push = 1;
-        if (last && d == 0) {
-          ls->push = 0;
-          ls->stopping = 0;
-        }
-      } else if (boundary) {
-        /* A later word inside an event is dropped, and the layer goes on to the tlast of S */
+  if (m->run) {
+    if (boundary)
+      ls->push = 1;
+    push = ls->push;
+  } else if (stopped) {
+    int d = (tag - m->stop_tag) & 0xFF;
+    int before = d == 0 || d >= 128;
+    int stop_last = last && (d == 0 || ls->first_tag == m->stop_tag);
+
+    /* A layer out of push mode joins at a boundary word at or before S until it passes S */
+    if (!ls->push && boundary && before && !ls->passed)
+      ls->push = 1;
+
+    /* A later word is dropped, and the layer stays in push mode up to the tlast of S. That tlast is
+       dropped as well when its own tag is later. */
+    if (ls->push) {
+      push = before;
+      if (stop_last) {
         ls->push = 0;
-        ls->stopping = 0;
+        ls->passed = 1;
       }
-    } else {
-      push = 1;
+    } else if (stop_last || !before) {
+      ls->passed = 1;
     }
-  } else if (m->run && boundary) {
-    ls->push = 1;
-    push = 1;
   }
 
   if (!push) {
-    if (m->run)
+    if (m->run) {
       m->join_drops++;
-    else
+    } else {
       m->counter[9]++;
+      if (last)
+        advance();
+    }
     return;
+  }
+
+  /* A pushed word after S moves it, which undoes every layer's passing. S is taken again at the
+     next clear. */
+  if (m->stop_valid && ((tag - m->stop_tag) & 0xFF) >= 1 && ((tag - m->stop_tag) & 0xFF) < 128) {
+    int l;
+    for (l = 0; l < LAYERS; l++)
+      m->layer[l].passed = 0;
+    m->stop_valid = 0;
   }
 
   memset(&w, 0, sizeof w);
@@ -3026,6 +3129,8 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   QUEUE_PUSH(&ls->fifo, in_word, w);
   ls->pushed_any = 1;
   ls->last_tag = tag;
+  ls->last_end = last;
+  ls->last_first = ls->first_tag;
   advance();
 }
 
@@ -3098,13 +3203,18 @@ static void flush_ingress(int track_held, int mon_held)
     layer_state *ls = &m->layer[l];
     ls->fifo.head = ls->fifo.tail = 0;
     ls->push = 0;
-    ls->stopping = 0;
+    ls->passed = 0;
     ls->pushed_any = 0;
     ls->late = 0;
     ls->quiet_count = 0;
+    ls->end_seen = 0;
+    ls->end_tag = 0;
   }
   memset(&m->event, 0, sizeof m->event);
+  m->provisional = 0;
+  m->held = 0;
   m->expected_valid = 0;
+  m->stop_valid = 0;
   m->join_drops = 0;
   m->late_drops = 0;
   m->cut_count = 0;
@@ -3346,15 +3456,15 @@ static void free_queues(model_state *state)
   free(state->outcomes.items);
 }
 
-/* A copy of the working state with queues of its own */
-static void add_instance(void)
+/* A copy of the working state with queues of its own, or NULL when no slot is free */
+static model_state *add_instance(void)
 {
   model_state *copy;
   int l;
 
   if (instance_total() == INSTANCES) {
     chip->forks_refused++;
-    return;
+    return NULL;
   }
   copy = &chip->spare[instance_total() - 1];
   memcpy(copy, m, sizeof *m);
@@ -3369,6 +3479,7 @@ static void add_instance(void)
   copy->outcomes.items = (merge_state *)malloc((size_t)(m->outcomes.count + 1) * sizeof(merge_state));
   memcpy(copy->outcomes.items, m->outcomes.items, (size_t)m->outcomes.count * sizeof(merge_state));
   chip->spares++;
+  return copy;
 }
 
 /* The last instance takes the freed slot. Instance 0 goes only while another is live. */
@@ -3969,9 +4080,43 @@ void tak_model_chip(int index)
   tables = &chip->tables;
 }
 
+/* A held layer is finished in the block once its window has passed with run clear, so the
+   instance that holds it goes, or lets it finish when no other instance is left */
+static void settle_stops(void)
+{
+  int index;
+  for (index = instance_total() - 1; index >= 0; index--) {
+    model_state *state = instance(index);
+    if (!state->provisional || now - state->provisional_cycle < STOP_WINDOW)
+      continue;
+    if (instance_total() > 1) {
+      drop_instance(index);
+    } else {
+      /* the layer finishes now, without another copy */
+      int fork = chip->fork_at_run;
+      m->provisional = 0;
+      m->held = 0;
+      chip->fork_at_run = 0;
+      advance();
+      chip->fork_at_run = fork;
+    }
+  }
+}
+
 void tak_model_cycle(int64_t cycle)
 {
+  chip_state *selected = chip;
+  int index;
+
   now = cycle;
+  for (index = 0; index < CHIPS; index++)
+    if (chips[index].initialised) {
+      tak_model_chip(index);
+      settle_stops();
+    }
+  chip = selected;
+  m = &chip->state;
+  tables = &chip->tables;
 }
 
 void tak_model_chain_word(uint32_t word, int last, int64_t cycle)

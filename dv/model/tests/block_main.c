@@ -771,6 +771,484 @@ static void test_run_stop_stale(void)
   expect_idle(name);
 }
 
+/* A layer in push mode at the stop drops a later word, hit or end-event word, at its boundary or
+   inside the stop event, and goes on to its tlast of S. A later end-event word inside the stop
+   event is the tlast of S, so it ends push mode and the layer is finished at the stop. A layer
+   that was not in push mode takes the later word as having passed S. */
+static void test_stop_later_word(void)
+{
+  const char *name = "stop, later word";
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_ahead[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  static const int one[1] = {10};
+  static const int offsets[3] = {1, 127, 60};
+  int l, k, variant;
+
+  for (variant = 0; variant < 6; variant++) {
+    int tag = 30 + variant, stop = tag + 1, later = (stop + offsets[variant % 3]) & 0xFF;
+    int inside = variant >= 4;
+    uint32_t word = variant & 1 ? end_word(0) : hit_word(99, 0);
+    k = variant % 2 ? 7 : 2;
+
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++) {
+      send_layer(l, tag, one, NULL, 1, 0);
+      if (l != k)
+        send_layer(l, stop, one, NULL, 1, 0);
+    }
+    tak_model_reg_write(0x008, 0);
+    if (inside)
+      tak_model_hit(k, hit_word(10, 0), stop, 0);
+    tak_model_hit(k, word, later, variant & 1);
+    if (!inside)
+      tak_model_hit(k, hit_word(10, 0), stop, 0);
+    tak_model_hit(k, end_word(0), stop, 1);
+    expect_end(name, tag, 1, 0, 0, counts_full);
+    if (inside && (variant & 1)) {
+      expect_end(name, stop, 1, 1u << 7, 1u << 7, counts_full);
+      expect_reg(name, 0x124, 2);
+    } else {
+      expect_end(name, stop, 1, 0, 0, counts_full);
+      expect_reg(name, 0x124, 1);
+    }
+    expect_idle(name);
+    expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+  }
+
+  /* Not in push mode, the later word ends joining. The event waits for the layer until its tlast
+     of S is dropped, and then ends without it. */
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 7; l++)
+    send_layer(l, 40, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 0);
+  tak_model_hit(7, hit_word(99, 0), 42, 0);
+  tak_model_hit(7, hit_word(10, 0), 40, 0);
+  check(name, !tak_model_track_avail(), "event 40 waits for layer 7");
+  tak_model_hit(7, end_word(0), 40, 1);
+  expect_end(name, 40, 1, 1u << 7, 1u << 7, counts_ahead);
+  expect_idle(name);
+  expect_reg(name, 0x124, 3);
+}
+
+/* The tlast of S corrupted to a later or an earlier tag, after the layer's hits of S. It still
+   ends push mode by the first tag of its event, pushed and behind when earlier, dropped at the port
+   when later, and the layer is then finished at the stop. Without a timeout the block goes idle. */
+static void test_stop_corrupted_tlast(void)
+{
+  const char *name = "stop, corrupted tlast";
+  static const int two[2] = {10, 11};
+  static const int one[1] = {10};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  const uint32_t join = 1u << 7, behind = 1u << 3;
+  int l, k, later, stop = 50;
+
+  for (later = 0; later < 2; later++) {
+    int corrupted = later ? stop + 20 : stop - 7;
+    int counts_stop[8] = {0, 9, 0, 0, 0, 0, 0, 0};
+    uint32_t flags = later ? join : join | behind;
+    k = later ? 6 : 1;
+    counts_stop[0] = !later;
+
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x01C, 0);
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++)
+      send_layer(l, stop - 1, one, NULL, 1, 0);
+    for (l = 0; l < 8; l++)
+      if (l != k)
+        send_layer(l, stop, one, NULL, 1, 0);
+    tak_model_hit(k, hit_word(two[0], 0), stop, 0);
+    tak_model_hit(k, hit_word(two[1], 0), stop, 0);
+    tak_model_reg_write(0x008, 0);
+    expect_end(name, stop - 1, 1, 0, 0, counts_full);
+    check(name, !tak_model_track_avail(), "event S waits for its tlast on the layer");
+    tak_model_hit(k, end_word(0), corrupted, 1);
+    expect_end(name, stop, 1, flags, flags, counts_stop);
+    expect_idle(name);
+    expect_reg(name, 0x124, (uint32_t)later);
+    expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+
+    /* no layer is left in push mode, so a restart at another tag is whole */
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++)
+      send_layer(l, 7, NULL, NULL, 0, 0);
+    expect_end(name, 7, 1, 0, flags, counts_empty);
+    expect_idle(name);
+  }
+}
+
+/* Only words taken while run is clear count as passing S. A layer cut by a flush inside event T
+   drops the rest of T, with a hit corrupted to T+9, and run is then cleared with S = T+2. Taken
+   while run is set, that hit does not count, and the layer joins for T+1 and T+2. Taken after the
+   clear, it does, and the layer is finished at the stop in each event instead. */
+static void test_stop_passed(void)
+{
+  const char *name = "stop, passed";
+  static const int one[1] = {10};
+  static const int counts_cut[8] = {3, 7, 0, 0, 0, 0, 0, 0};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_short[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  const uint32_t join = 1u << 7;
+  int l, tag, clear_first, t = 60, k = 5;
+
+  for (clear_first = 0; clear_first < 2; clear_first++) {
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x008, 1);
+    tak_model_hit(k, hit_word(10, 0), t, 0);
+    tak_model_flush();
+    if (!clear_first) {
+      tak_model_hit(k, hit_word(10, 0), t, 0);
+      tak_model_hit(k, hit_word(11, 0), t + 9, 0);
+      tak_model_hit(k, end_word(0), t, 1);
+    }
+    for (tag = t; tag <= t + 2; tag++)
+      for (l = 0; l < 8; l++)
+        if (l != k)
+          send_layer(l, tag, one, NULL, 1, 0);
+    tak_model_reg_write(0x008, 0);
+    if (clear_first) {
+      tak_model_hit(k, hit_word(10, 0), t, 0);
+      tak_model_hit(k, hit_word(11, 0), t + 9, 0);
+      tak_model_hit(k, end_word(0), t, 1);
+    } else {
+      expect_end(name, t, 1, join, join, counts_cut);
+      check(name, !tak_model_track_avail(), "event T+1 waits for the layer");
+    }
+    for (tag = t + 1; tag <= t + 2; tag++)
+      send_layer(k, tag, one, NULL, 1, 0);
+    if (clear_first) {
+      for (tag = t; tag <= t + 2; tag++)
+        expect_end(name, tag, 1, join, join, counts_short);
+      expect_reg(name, 0x124, 7);
+    } else {
+      expect_end(name, t + 1, 1, 0, join, counts_full);
+      expect_end(name, t + 2, 1, 0, join, counts_full);
+      expect_reg(name, 0x124, 0);
+    }
+    expect_idle(name);
+    expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+  }
+
+  /* Passing survives a run pulse that moves nothing. Layer 7 has sent nothing, passes S = 20 and
+     is finished at the stop, layer 0 still owes its tlast of 20, and after the pulse layer 7's word
+     of tag 20 is still an idle drop. */
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 7; l++)
+    send_layer(l, 19, one, NULL, 1, 0);
+  for (l = 1; l < 7; l++)
+    send_layer(l, 20, one, NULL, 1, 0);
+  tak_model_hit(0, hit_word(10, 0), 20, 0);
+  tak_model_reg_write(0x008, 0);
+  send_layer(7, 22, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 1);
+  tak_model_reg_write(0x008, 0);
+  tak_model_hit(7, end_word(0), 20, 1);
+  expect_end(name, 19, 1, join, join, counts_short);
+  check(name, !tak_model_track_avail(), "event 20 waits for layer 0");
+  tak_model_hit(0, end_word(0), 20, 1);
+  expect_end(name, 20, 1, join, join, counts_short);
+  expect_idle(name);
+  expect_reg(name, 0x124, 3);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+}
+
+/* A layer whose words of event T were dropped at the port, after an idle drop at its first hit or
+   a flush inside T, is finished once run is clear and the event ends with JOIN_DROP. Run set again
+   first lets its next word in, which is ahead. */
+enum { DROPPED_IDLE, DROPPED_FLUSH, DROPPED_RESUMED, DROPPED_LATE_TLAST };
+
+static void dropped_stimulus(int variant, int k, int tag)
+{
+  static const int one[1] = {10};
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  if (variant != DROPPED_FLUSH)
+    tak_model_hit(k, hit_word(10, 0), tag, 0);
+  tak_model_reg_write(0x008, 1);
+  if (variant == DROPPED_FLUSH) {
+    tak_model_hit(k, hit_word(10, 0), tag, 0);
+    tak_model_flush();
+  }
+  if (variant != DROPPED_LATE_TLAST) {
+    tak_model_hit(k, hit_word(10, 0), tag, 0);
+    tak_model_hit(k, end_word(0), tag, 1);
+  }
+  for (l = 0; l < 8; l++)
+    if (l != k)
+      send_layer(l, tag, one, NULL, 1, 0);
+}
+
+static void test_stop_dropped_layer(void)
+{
+  const char *name = "stop, dropped layer";
+  static const int counts_joined[8] = {2, 7, 0, 0, 0, 0, 0, 0};
+  static const int counts_late[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int one[1] = {10};
+  const uint32_t join = 1u << 7, ahead = 1u << 1;
+  int l, k, after, variant, tag = 90;
+
+  for (variant = DROPPED_IDLE; variant <= DROPPED_FLUSH; variant++)
+    for (k = 0; k < 8; k += 7)
+      for (after = 0; after < 2; after++) {
+        dropped_stimulus(variant, k, tag);
+        check(name, !tak_model_track_avail(), "event waits for the dropped layer while run is set");
+        tak_model_reg_write(0x008, 0);
+        if (after)
+          for (l = 0; l < 8; l++)
+            send_layer(l, tag + 1, one, NULL, 1, 0);
+        expect_end(name, tag, 1, join, join, counts_joined);
+        expect_idle(name);
+        expect_reg(name, 0x124, (variant == DROPPED_IDLE) + (after ? 16u : 0u));
+        expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+      }
+
+  /* run set again before the clear: the layer's next word is pushed and ahead */
+  dropped_stimulus(DROPPED_RESUMED, 3, tag);
+  for (l = 0; l < 8; l++)
+    send_layer(l, tag + 1, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 0);
+  expect_end(name, tag, 1, join | ahead, join | ahead, counts_joined);
+  expect_end(name, tag + 1, 1, 0, join | ahead, counts_full);
+  expect_idle(name);
+
+  /* the dropped tlast carries an earlier tag, and the layer remembers its first word's tag */
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  tak_model_hit(4, hit_word(10, 0), tag, 0);
+  tak_model_flush();
+  tak_model_hit(4, hit_word(10, 0), tag, 0);
+  tak_model_hit(4, end_word(0), tag - 5, 1);
+  for (l = 0; l < 8; l++)
+    if (l != 4)
+      send_layer(l, tag, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 0);
+  expect_end(name, tag, 1, join, join, counts_joined);
+  expect_idle(name);
+  expect_reg(name, 0x124, 0);
+
+  /* the tlast comes after the clear, as an idle drop, and finishes the layer then */
+  dropped_stimulus(DROPPED_LATE_TLAST, 5, tag);
+  tak_model_reg_write(0x008, 0);
+  tak_model_hit(5, hit_word(10, 0), tag, 0);
+  check(name, !tak_model_track_avail(), "event waits for the tlast of the dropped layer");
+  tak_model_hit(5, end_word(0), tag, 1);
+  expect_end(name, tag, 1, join, join, counts_late);
+  expect_idle(name);
+  expect_reg(name, 0x124, 3);
+}
+
+/* A layer finished at the stop is not closed by a timeout that expires then. Alone it leaves the
+   event with JOIN_DROP only. Beside layer 6, which owes its tlast, the timeout closes layer 6 and
+   the event carries TIMEOUT as well. */
+static void test_stop_dropped_timeout(void)
+{
+  const char *name = "stop, dropped layer and timeout";
+  static const int one[1] = {10};
+  static const int counts_joined[8] = {2, 7, 0, 0, 0, 0, 0, 0};
+  const uint32_t join = 1u << 7, timeout = 1u << 4;
+  int l, tag = 90;
+
+  dropped_stimulus(DROPPED_FLUSH, 3, tag);
+  tak_model_reg_write(0x008, 0);
+  tak_model_timeout_layer(3);
+  expect_end(name, tag, 1, join, join, counts_joined);
+  expect_idle(name);
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  tak_model_hit(3, hit_word(10, 0), tag, 0);
+  tak_model_flush();
+  tak_model_hit(3, hit_word(10, 0), tag, 0);
+  tak_model_hit(3, end_word(0), tag, 1);
+  for (l = 0; l < 8; l++)
+    if (l != 3 && l != 6)
+      send_layer(l, tag, one, NULL, 1, 0);
+  tak_model_hit(6, hit_word(10, 0), tag, 0);
+  tak_model_reg_write(0x008, 0);
+  check(name, !tak_model_track_avail(), "event waits for the tlast of layer 6");
+  tak_model_timeout_layer(3);
+  tak_model_timeout_layer(6);
+  expect_end(name, tag, 1, join | timeout, join | timeout, counts_joined);
+  tak_model_hit(6, end_word(0), tag, 1);
+  expect_idle(name);
+  expect_reg(name, 0x124, 0);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+}
+
+/* While no word has been pushed since a flush or a forget, no layer pushes until run is set. A
+   flush at a stop leaves layer 7's words of S as idle drops, and so does a run pulse after a
+   forget that pushes nothing. */
+static void test_stop_nothing_pushed(void)
+{
+  const char *name = "stop, nothing pushed";
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 7; l++)
+    send_layer(l, 5, NULL, NULL, 0, 0);
+  tak_model_reg_write(0x008, 0);
+  tak_model_flush();
+  send_layer(7, 5, NULL, NULL, 0, 0);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 6, NULL, NULL, 0, 0);
+  expect_idle(name);
+  expect_reg(name, 0x124, 9);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 7, NULL, NULL, 0, 0);
+  tak_model_reg_write(0x008, 0);
+  expect_end(name, 7, 1, 0, 0, counts_empty);
+  tak_model_reg_write(0x008, 1);
+  tak_model_reg_write(0x008, 0);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 8, NULL, NULL, 0, 0);
+  expect_idle(name);
+  expect_reg(name, 0x124, 17);
+
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 9, NULL, NULL, 0, 0);
+  expect_end(name, 9, 1, 0, 0, counts_empty);
+  expect_idle(name);
+}
+
+/* The remembered tags are forgotten with the expected tag, and a tlast taken with run clear after
+   the stop has drained leaves none, so event 100 of the new run waits for layer 4 either way */
+static void test_stop_dropped_forgotten(void)
+{
+  const char *name = "stop, dropped layer forgotten";
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int l, idle;
+
+  for (idle = 0; idle < 2; idle++) {
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++) {
+      send_layer(l, 100, NULL, NULL, 0, 0);
+      send_layer(l, 101, NULL, NULL, 0, 0);
+    }
+    tak_model_reg_write(0x008, 0);
+    expect_end(name, 100, 1, 0, 0, counts_empty);
+    expect_end(name, 101, 1, 0, 0, counts_empty);
+    if (idle)
+      send_layer(4, 100, NULL, NULL, 0, 0);
+
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++)
+      if (l != 4)
+        send_layer(l, 100, NULL, NULL, 0, 0);
+    tak_model_reg_write(0x008, 0);
+    check(name, !tak_model_track_avail(), "layer 4 holds no tag, so event 100 waits");
+    send_layer(4, 100, NULL, NULL, 0, 0);
+    expect_end(name, 100, 1, 0, 0, counts_empty);
+    expect_idle(name);
+    expect_reg(name, 0x124, (uint32_t)idle);
+  }
+}
+
+/* Idle traffic after a forget leaves no tag. Layer 6 runs on to tag 110 with run clear, after the
+   forget or before it, and the next run restarts at tag 0. Layer 6 is late for the new run and
+   must still deliver events 0 to 2, which a stale 110 would have finished without it. */
+static void test_stop_stale_end_tag(void)
+{
+  const char *name = "stop, stale end tag";
+  static const int one[1] = {10};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int l, tag, pulse;
+
+  for (pulse = 0; pulse < 2; pulse++) {
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x008, 1);
+    for (l = 0; l < 8; l++) {
+      send_layer(l, 100, NULL, NULL, 0, 0);
+      send_layer(l, 101, NULL, NULL, 0, 0);
+    }
+    tak_model_reg_write(0x008, 0);
+    expect_end(name, 100, 1, 0, 0, counts_empty);
+    expect_end(name, 101, 1, 0, 0, counts_empty);
+    if (pulse) {
+      tak_model_reg_write(0x008, 1);
+      tak_model_reg_write(0x008, 0);
+    }
+    for (tag = 102; tag <= 110; tag++)
+      send_layer(6, tag, one, NULL, 1, 0);
+    expect_reg(name, 0x124, 18);
+
+    tak_model_reg_write(0x008, 1);
+    for (tag = 0; tag <= 2; tag++)
+      for (l = 0; l < 8; l++)
+        if (l != 6)
+          send_layer(l, tag, one, NULL, 1, 0);
+    tak_model_reg_write(0x008, 0);
+    check(name, !tak_model_track_avail(), "event 0 waits for layer 6");
+    for (tag = 0; tag <= 2; tag++)
+      send_layer(6, tag, one, NULL, 1, 0);
+    for (tag = 0; tag <= 2; tag++)
+      expect_end(name, tag, 1, 0, 0, counts_full);
+    expect_idle(name);
+    expect_reg(name, 0x124, 18);
+    expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+  }
+}
+
+/* A remembered tag 129 tags before E reads as at or after it, and one 128 before does not. Layer 2
+   takes its tlast of tag 0 while run is set, as a join drop, so that the tag is remembered. */
+static void test_stop_dropped_wrap(void)
+{
+  const char *name = "stop, dropped layer wrap";
+  static const int counts_cut[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  static const int counts_join[8] = {1, 0, 0, 0, 0, 0, 0, 0};
+  const uint32_t join = 1u << 7, timeout = 1u << 4;
+  int l, tag, distance;
+
+  for (distance = 128; distance <= 129; distance++) {
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_hit(2, hit_word(10, 0), 0, 0);
+    tak_model_reg_write(0x008, 1);
+    tak_model_hit(2, end_word(0), 0, 1);
+    for (tag = 1; tag <= distance; tag++) {
+      for (l = 0; l < 8; l++)
+        if (l != 2)
+          send_layer(l, tag, NULL, NULL, 0, 0);
+      if (tag < distance)
+        tak_model_timeout_layer(2);
+    }
+    tak_model_reg_write(0x008, 0);
+    if (distance == 128) {
+      check(name, tak_model_track_avail() == distance - 1, "128 tags back is behind E, so the event waits");
+      tak_model_timeout_layer(2);
+    }
+    expect_end(name, 1, 1, timeout | join, timeout | join, counts_join);
+    for (tag = 2; tag < distance; tag++)
+      expect_end(name, tag, 1, timeout, timeout | join, counts_cut);
+    expect_end(name, distance, 1, distance == 129 ? join : timeout, timeout | join, counts_cut);
+    expect_idle(name);
+  }
+}
+
 /* Timeout closes a layer; its late words are dropped and counted in the next event */
 static void test_timeout(void)
 {
@@ -868,6 +1346,56 @@ static void test_six_leftovers(void)
   expect_end(name, 71, 1, 0, 0, counts6);
   expect_end(name, 72, 2, 0, 0, counts8);
   expect_idle(name);
+}
+
+/* Cut tags and the six-layer events of layers 6 and 7 are forgotten with the expected tag, so a
+   run that restarts at one of those tags after a drained stop is whole. Layer 5 sends nothing and
+   is cut in each event, or layers 6 and 7 send their words of the six-layer events while run is
+   clear, and the new run starts by tag at the last of those events or one or two before it. */
+static void test_stop_forgets_cuts(void)
+{
+  const char *name = "stop forgets cuts";
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  const uint32_t timeout = 1u << 4;
+  int l, n, back, six, tag, first = 60;
+
+  for (six = 0; six < 2; six++)
+    for (n = six ? 2 : 1; n <= (six ? 5 : 3); n++)
+      for (back = 0; back <= 2 && back < n; back++) {
+        int start = first + n - 1 - back;
+
+        setup();
+        commit(six ? 0x00100006 : 0x00101008, 0x01000000, 0, 0);
+        tak_model_reg_write(0x008, 1);
+        for (tag = first; tag < first + n; tag++)
+          for (l = 0; l < (six ? 6 : 8); l++)
+            if (l != 5 || six)
+              send_layer(l, tag, NULL, NULL, 0, 0);
+        tak_model_reg_write(0x008, 0);
+        for (tag = first; tag < first + n; tag++) {
+          if (!six)
+            tak_model_timeout_layer(5);
+          expect_end(name, tag, 1, six ? 0 : timeout, six ? 0 : timeout, counts_empty);
+        }
+        if (six)
+          for (tag = first; tag < first + n; tag++) {
+            send_layer(6, tag, NULL, NULL, 0, 0);
+            send_layer(7, tag, NULL, NULL, 0, 0);
+          }
+        expect_reg(name, 0x124, six ? 2u * (uint32_t)n : 0u);
+
+        tak_model_reg_write(0x010, 0xFFFFFFFFu);
+        commit(0x00101008, 0x01000000, 1, start);
+        tak_model_reg_write(0x008, 1);
+        for (tag = start; tag < start + 4; tag++)
+          for (l = 0; l < 8; l++)
+            send_layer(l, tag, NULL, NULL, 0, 0);
+        for (tag = start; tag < start + 4; tag++)
+          expect_end(name, tag, 2, 0, 0, counts_empty);
+        expect_idle(name);
+        expect_reg(name, 0x100, (uint32_t)n + 4u);
+        expect_reg(name, 0x104, 0);
+      }
 }
 
 /* Late words of a cut behind a word of an older tag, and a second cut of layer 7 before the late
@@ -1304,6 +1832,72 @@ static void test_resume_outcomes(void)
   tak_model_init(1, 512);
 }
 
+/* Run set again within a few cycles of the clear that finished a dropped layer may find the block
+   without that finish, so the model forks at the finish. The copy goes when the window passes with
+   run clear, and stays for a run set in the window, when the layer's next word gives TAG_AHEAD. */
+static void test_stop_dropped_outcomes(void)
+{
+  const char *name = "stop, dropped layer outcomes";
+  const uint32_t join = 1u << 7, ahead = 1u << 1;
+  const int64_t clear = 1000;
+  uint32_t status = (1u << 16) | (1u << 8);
+  int l, tag = 90, kept;
+
+  /* run set in the window, the block follows either outcome */
+  for (kept = 0; kept < 2; kept++) {
+    tak_model_fork_at_run(1);
+    tak_model_cycle(clear - 10);
+    dropped_stimulus(DROPPED_IDLE, 3, tag);
+    tak_model_cycle(clear);
+    tak_model_reg_write(0x008, 0);
+    check(name, tak_model_instances() == 2, "the finish forks");
+    tak_model_cycle(clear + 15);
+    tak_model_reg_write(0x008, 1);
+    check(name, tak_model_instances() == 3, "the held copy stays at the run set, the other forks for E");
+    for (l = 0; l < 8; l++)
+      send_layer(l, tag + 1, (const int[1]){10}, NULL, 1, 0);
+    tak_model_fork_at_run(0);
+    if (kept) {
+      check(name, offer_end(tag, join | ahead, join | ahead, 2, 7) == 1, "held layer is ahead");
+      check(name, offer_end(tag + 1, 0, join | ahead, 0, 8) == 1, "and the next event is whole");
+    } else {
+      check(name, offer_end(tag, join, join, 2, 7) >= 1 && tak_model_instances() == 1,
+            "layer finished at the clear");
+      check(name, offer_end(tag + 1, 0, join, 0, 8) == 1, "and the next event is whole");
+    }
+    expect_idle(name);
+  }
+
+  /* the window passes with run clear, and the copy goes */
+  tak_model_fork_at_run(1);
+  tak_model_cycle(clear - 10);
+  dropped_stimulus(DROPPED_IDLE, 3, tag);
+  tak_model_cycle(clear);
+  tak_model_reg_write(0x008, 0);
+  tak_model_cycle(clear + 16);
+  check(name, tak_model_instances() == 1, "the held copy goes after 16 cycles");
+  tak_model_reg_write(0x008, 1);
+  tak_model_fork_at_run(0);
+  check(name, offer_end(tag, join | ahead, join | ahead, 2, 7) == 0, "TAG_AHEAD after the window refused");
+
+  /* a block that shows the event still open keeps the copy, which finishes when the window passes */
+  tak_model_fork_at_run(1);
+  tak_model_cycle(clear - 10);
+  dropped_stimulus(DROPPED_IDLE, 3, tag);
+  tak_model_cycle(clear);
+  tak_model_reg_write(0x008, 0);
+  check(name, offer_reg(0x00C, status | ((uint32_t)tag << 24)) == 1, "STATUS with E open selects the copy");
+  check(name, !tak_model_track_avail(), "the copy holds the layer");
+  tak_model_cycle(clear + 16);
+  tak_model_fork_at_run(0);
+  check(name, tak_model_instances() == 1, "no second copy at the finish");
+  check(name, offer_end(tag, join, join, 2, 7) == 1, "the copy finishes the layer after the window");
+  check(name, offer_reg(0x00C, status) == 1, "and E is forgotten");
+  expect_idle(name);
+  tak_model_cycle(0);
+  tak_model_init(1, 512);
+}
+
 /* Self-test registers and records live in every outcome. A run before the fork is read after it,
    a second run goes on in both, and a flush that makes the outcomes equal merges them. */
 static void test_selftest_outcomes(void)
@@ -1370,9 +1964,19 @@ int main(void)
   test_run_stop();
   test_run_stop_unjoined();
   test_run_stop_stale();
+  test_stop_later_word();
+  test_stop_corrupted_tlast();
+  test_stop_passed();
+  test_stop_dropped_layer();
+  test_stop_dropped_timeout();
+  test_stop_nothing_pushed();
+  test_stop_dropped_forgotten();
+  test_stop_stale_end_tag();
+  test_stop_dropped_wrap();
   test_timeout();
   test_timeout_cut();
   test_six_leftovers();
+  test_stop_forgets_cuts();
   test_cut_orders();
   test_road_limits();
   test_dont_care();
@@ -1381,6 +1985,7 @@ int main(void)
   test_required_and_order();
   test_commit_resolution();
   test_resume_outcomes();
+  test_stop_dropped_outcomes();
   test_selftest_outcomes();
   printf("whole-block events: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
