@@ -439,6 +439,12 @@ module tak_ingress_event #(
           six_valid_reg[l] <= 1'b0;
         end
       end
+
+      // forgotten with the expected tag
+      if (!ev_open_reg && tag_forget) begin
+        cut_valid_reg <= {LAYERS{1'b0}};
+        six_valid_reg <= {LAYERS{1'b0}};
+      end
     end
   end
 
