@@ -127,6 +127,7 @@ module tak_ingress #(
           .stop_tag  (stop_tag),
           .stop_valid(stop_valid),
           .stop_moved(stop_moved),
+          .forget    (forgetting),
           .push      (push[g]),
           .push_tag  (push_tags[`TAK_TAG_W*g+:`TAK_TAG_W]),
           .join_drop (join_drop[g]),

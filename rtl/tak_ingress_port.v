@@ -2,7 +2,8 @@
 // parity and then pushed into the layer FIFO or dropped by the joining rules:
 // a layer pushes only in push mode and enters it at an event boundary. After
 // run is cleared every layer pushes up to the stop tag's tlast, joining at a
-// boundary if it was out, and then leaves push mode.
+// boundary if it was out, and then leaves push mode. A pushing layer drops a
+// later word on the way and keeps pushing.
 // The occupancy count covers the input register too, so tready falls only when
 // every place is taken. The FIFO keeps the whole word for the spy, and the read
 // side only looks at the low 24 bits, the parity result, the tag and tlast.
@@ -27,6 +28,7 @@ module tak_ingress_port #(
     input  wire [`TAK_TAG_W-1:0] stop_tag,
     input  wire                  stop_valid,
     input  wire                  stop_moved,
+    input  wire                  forget,
     output wire                  push,
     output wire [`TAK_TAG_W-1:0] push_tag,
     output wire                  join_drop,
@@ -58,7 +60,7 @@ module tak_ingress_port #(
   reg                   in_event_reg;
   reg                   push_mode_reg;
   reg                   push_mode_next;
-  reg                   last_valid_reg;
+  reg                   last_end_reg;
   reg  [`TAK_TAG_W-1:0] last_tag_reg;
   reg                   stop_passed_reg;
 
@@ -104,8 +106,10 @@ module tak_ingress_port #(
   wire [`TAK_TAG_W-1:0] stop_distance = in_tag_reg - stop_tag;
   wire at_or_before_stop = (stop_distance == {`TAK_TAG_W{1'b0}}) || stop_distance[`TAK_TAG_W-1];
   wire stop_tlast = in_last_reg && (in_tag_reg == stop_tag);
+  // A layer that pushed the tlast of the stop tag before the stop leaves at once. Only a pushed
+  // tlast counts here, because a later tlast dropped at the stop also clears the in-event bit.
   wire stopped_at_boundary = !word_run && !in_event_reg &&
-      (!stop_valid || (last_valid_reg && (last_tag_reg == stop_tag)));
+      (!stop_valid || (last_end_reg && (last_tag_reg == stop_tag)));
   wire live_push_mode = push_mode_reg && !stopped_at_boundary;
 
   // A layer outside push mode still owes its words up to the tlast of the stop tag, so it joins
@@ -131,9 +135,6 @@ module tak_ingress_port #(
           end
         end else begin
           drop_word = 1'b1;
-          if (!in_event_reg) begin
-            push_mode_next = 1'b0;
-          end
         end
       end else if (word_run && !flush_busy && !in_event_reg) begin
         push_word      = 1'b1;
@@ -160,26 +161,27 @@ module tak_ingress_port #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_event_reg   <= 1'b0;
-      push_mode_reg  <= 1'b0;
-      last_valid_reg <= 1'b0;
-      last_tag_reg   <= {`TAK_TAG_W{1'b0}};
+      in_event_reg  <= 1'b0;
+      push_mode_reg <= 1'b0;
+      last_end_reg  <= 1'b0;
+      last_tag_reg  <= {`TAK_TAG_W{1'b0}};
     end else begin
       if (in_valid_reg) begin
         in_event_reg <= !in_last_reg;
       end
       push_mode_reg <= push_mode_next;
-      if (dp_flush) begin
-        last_valid_reg <= 1'b0;
+      if (dp_flush || forget) begin
+        last_end_reg <= 1'b0;
       end else if (push_word) begin
-        last_valid_reg <= 1'b1;
-        last_tag_reg   <= in_tag_reg;
+        last_end_reg <= in_last_reg;
+        last_tag_reg <= in_tag_reg;
       end
     end
   end
 
-  // Stop tag passed
-  wire passing = in_valid_reg && stop_valid && (stop_tlast || !at_or_before_stop);
+  // Stop tag passed. A later word passes it only for a layer out of push mode.
+  wire passing = in_valid_reg && stop_valid &&
+      (stop_tlast || (!at_or_before_stop && !push_mode_reg));
 
   always @(posedge clk) begin
     if (!rst_n || stop_moved) begin
