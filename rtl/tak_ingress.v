@@ -91,6 +91,8 @@ module tak_ingress #(
   wire [           LAYERS-1:0] join_drop;
   wire [           LAYERS-1:0] idle_drop;
   wire [           LAYERS-1:0] push_mode;
+  wire [           LAYERS-1:0] end_valid;
+  wire [LAYERS*`TAK_TAG_W-1:0] end_tags;
   wire [           LAYERS-1:0] head_valid;
   wire [    LAYERS*WORD_W-1:0] head_word;
   wire [           LAYERS-1:0] pop;
@@ -133,6 +135,8 @@ module tak_ingress #(
           .join_drop (join_drop[g]),
           .idle_drop (idle_drop[g]),
           .push_mode (push_mode[g]),
+          .end_valid (end_valid[g]),
+          .end_tag   (end_tags[`TAK_TAG_W*g+:`TAK_TAG_W]),
           .head_valid(head_valid[g]),
           .head_word (head_word[WORD_W*g+:WORD_W]),
           .pop       (pop[g]),
@@ -213,6 +217,11 @@ module tak_ingress #(
       .head_word    (head_word),
       .pop          (pop),
       .join_drops   (join_drop_reg),
+      .port_run     (port_run_reg),
+      .push_mode    (push_mode),
+      .port_empty   (port_empty),
+      .end_valid    (end_valid),
+      .end_tags     (end_tags),
       .pend_valid   (pend_valid),
       .pend_by_tag  (pend_by_tag),
       .pend_tag     (pend_tag),

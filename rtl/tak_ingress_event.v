@@ -21,6 +21,12 @@ module tak_ingress_event #(
     input  wire [    `TAK_LAYERS*WORD_W-1:0] head_word,
     output reg  [           `TAK_LAYERS-1:0] pop,
     input  wire [           `TAK_LAYERS-1:0] join_drops,
+    // port state for a stop
+    input  wire                              port_run,
+    input  wire [           `TAK_LAYERS-1:0] push_mode,
+    input  wire [           `TAK_LAYERS-1:0] port_empty,
+    input  wire [           `TAK_LAYERS-1:0] end_valid,
+    input  wire [`TAK_LAYERS*`TAK_TAG_W-1:0] end_tags,
     // mode sets
     input  wire                              pend_valid,
     input  wire                              pend_by_tag,
@@ -88,6 +94,7 @@ module tak_ingress_event #(
   reg timer_on_reg;
   reg [TIMER_W-1:0] timer_reg;
   reg [LAYERS-1:0] popped_reg;
+  reg [LAYERS-1:0] stop_ready_reg;
 
   // Late words of a timeout cut, counted
   reg [LAYERS-1:0] cut_valid_reg;
@@ -129,6 +136,8 @@ module tak_ingress_event #(
   reg [DATA_W-1:0] lane_data;
   reg [TAG_W-1:0] distance;
   reg [TAG_W-1:0] cut_distance;
+  reg [TAG_W-1:0] end_distance;
+  reg [LAYERS-1:0] stop_ready;
   reg head_last;
   reg head_perr;
   reg upstream;
@@ -138,6 +147,19 @@ module tak_ingress_event #(
   wire ending = ev_open_reg && all_done;
   wire in_event = ev_open_reg && !all_done;
   wire fire = in_event && timer_on_reg && (timeout != 16'd0) && (timer_reg >= timeout);
+
+  // While run is clear, a layer out of push mode with nothing held, whose port has taken an
+  // end-event word at or after the event's tag, sends no more of the event. The test is
+  // registered, and holds only within one event, because no event starts while one is open.
+  always @(*) begin
+    for (l = 0; l < LAYERS; l = l + 1) begin
+      end_distance = end_tags[l*TAG_W+:TAG_W] - tag_reg;
+      stop_ready[l] = in_event && !port_run && !push_mode[l] && port_empty[l] && end_valid[l] &&
+          !end_distance[TAG_W-1];
+    end
+  end
+
+  wire [LAYERS-1:0] stop_finish = stop_ready_reg & active_reg & ~finished_reg & {LAYERS{in_event}};
 
   always @(*) begin
     pop           = {LAYERS{1'b0}};
@@ -233,6 +255,12 @@ module tak_ingress_event #(
           // A corrupted tag inside this event's words would block the layer
           pop[l] = 1'b1;
         end
+      end
+
+      // finished at a stop, holding no word
+      if (stop_finish[l]) begin
+        finish[l] = 1'b1;
+        new_flags[`TAK_F_JOIN_DROP] = 1'b1;
       end
     end
   end
@@ -357,11 +385,13 @@ module tak_ingress_event #(
       timer_on_reg   <= 1'b0;
       timer_reg      <= {TIMER_W{1'b0}};
       popped_reg     <= {LAYERS{1'b0}};
+      stop_ready_reg <= {LAYERS{1'b0}};
       cut_valid_reg  <= {LAYERS{1'b0}};
       six_valid_reg  <= {LAYERS{1'b0}};
     end else begin
-      ctx_busy_reg  <= ctx_busy_reg & ~ctx_release;
-      page_busy_reg <= page_busy_reg & ~page_release;
+      ctx_busy_reg   <= ctx_busy_reg & ~ctx_release;
+      page_busy_reg  <= page_busy_reg & ~page_release;
+      stop_ready_reg <= stop_ready;
 
       // A late word dropped in the start cycle belongs to the event being started
       if (in_event || start) begin

@@ -34,6 +34,8 @@ module tak_ingress_port #(
     output wire                  join_drop,
     output wire                  idle_drop,
     output wire                  push_mode,
+    output wire                  end_valid,
+    output wire [`TAK_TAG_W-1:0] end_tag,
     output wire                  head_valid,
     output wire [    WORD_W-1:0] head_word,
     input  wire                  pop,
@@ -63,6 +65,10 @@ module tak_ingress_port #(
   reg                   last_end_reg;
   reg  [`TAK_TAG_W-1:0] last_tag_reg;
   reg                   stop_passed_reg;
+
+  // Newest end-event word taken
+  reg                   end_valid_reg;
+  reg  [`TAK_TAG_W-1:0] end_tag_reg;
 
   // Occupancy
   reg  [   COUNT_W-1:0] count_reg;
@@ -165,6 +171,8 @@ module tak_ingress_port #(
       push_mode_reg <= 1'b0;
       last_end_reg  <= 1'b0;
       last_tag_reg  <= {`TAK_TAG_W{1'b0}};
+      end_valid_reg <= 1'b0;
+      end_tag_reg   <= {`TAK_TAG_W{1'b0}};
     end else begin
       if (in_valid_reg) begin
         in_event_reg <= !in_last_reg;
@@ -175,6 +183,12 @@ module tak_ingress_port #(
       end else if (push_word) begin
         last_end_reg <= in_last_reg;
         last_tag_reg <= in_tag_reg;
+      end
+      if (dp_flush || forget) begin
+        end_valid_reg <= 1'b0;
+      end else if (in_valid_reg && in_last_reg) begin
+        end_valid_reg <= 1'b1;
+        end_tag_reg   <= in_tag_reg;
       end
     end
   end
@@ -244,5 +258,7 @@ module tak_ingress_port #(
   assign queued    = !fifo_empty || push_word;
   assign popped    = pop_taken;
   assign push_mode = push_mode_reg;
+  assign end_valid = end_valid_reg;
+  assign end_tag   = end_tag_reg;
 
 endmodule
