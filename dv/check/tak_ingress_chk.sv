@@ -117,15 +117,19 @@ module tak_ingress_chk (
 
   // Stop at the common boundary. Each word is judged in the cycle after it is taken, with run as
   // it was when it was taken. A layer owes its words at or before the stop tag until it has taken
-  // the stop tag's tlast or a later word, whether it was in push mode or not. What a layer has
-  // taken counts from the cycle in which the stop tag last changed, so a run set that pushes
-  // nothing does not wipe it.
+  // the stop tag's tlast, or, while out of push mode, a later word. A later word taken in push
+  // mode is dropped and the layer stays in push mode. What a layer has taken counts from the
+  // cycle in which the stop tag last changed, so a run set that pushes nothing does not wipe it.
+  // A layer whose last pushed word is the stop tag's tlast owes nothing either, as it may have
+  // pushed that tlast before the tag became the stop tag.
   logic [`TAK_LAYERS-1:0] judged_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] judged_tag_reg;
   logic [`TAK_LAYERS-1:0] judged_last_reg;
   logic run_seen_reg;
   logic [`TAK_LAYERS-1:0] inside_reg;
   logic [`TAK_LAYERS-1:0] stop_done_reg;
+  logic [`TAK_LAYERS-1:0] pushed_end_reg;
+  logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_tag_reg;
   logic [`TAK_TAG_W-1:0] stop_tag_seen_reg;
   logic stop_valid_seen_reg;
 
@@ -146,7 +150,10 @@ module tak_ingress_chk (
     wire at_or_before = (distance == '0) || distance[`TAK_TAG_W-1];
     wire stopping = judged_reg[l] && !run_seen_reg && stop_valid;
     wire stop_last = judged_last_reg[l] && (tag == stop_tag);
-    wire done = stop_done_reg[l] && !stop_changed;
+    wire taken_done = stop_done_reg[l] && !stop_changed;
+    wire stop_pushed = pushed_end_reg[l] &&
+        (pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag);
+    wire done = stop_pushed || (taken_done && !push_mode[l]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -154,8 +161,14 @@ module tak_ingress_chk (
         stop_done_reg[l] <= 1'b0;
       end else begin
         if (judged_reg[l]) inside_reg[l] <= !judged_last_reg[l];
-        stop_done_reg[l] <= done ||
-            (judged_reg[l] && stop_valid && (stop_last || !at_or_before));
+        stop_done_reg[l] <= taken_done ||
+            (judged_reg[l] && stop_valid && (stop_last || (!at_or_before && !push_mode[l])));
+      end
+      if (!rst_n || dp_flush || forgetting) begin
+        pushed_end_reg[l] <= 1'b0;
+      end else if (push[l]) begin
+        pushed_end_reg[l] <= judged_last_reg[l];
+        pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= tag;
       end
     end
 
@@ -169,6 +182,10 @@ module tak_ingress_chk (
         !push[l]);
     a_stop_leaves :
     assert property (disable iff (!rst_n) stopping && push[l] && stop_last |=> !push_mode[l]);
+    // A later word costs a pushing layer that word alone
+    a_stop_stays :
+    assert property (disable iff (!rst_n)
+        stopping && !at_or_before && push_mode[l] && !stop_pushed && !dp_flush |=> push_mode[l]);
   end
 
   // The stop tag is forgotten with the expected tag and taken again only from a push

@@ -19,7 +19,14 @@ module tak_ingress_event_chk (
     input logic [`TAK_LAYERS-1:0] keep,
     input logic [`TAK_LAYERS-1:0] active_reg,
     input logic [`TAK_LAYERS-1:0] finished_reg,
-    input logic                   bank_held
+    input logic                   bank_held,
+    input logic                   port_run,
+    input logic [`TAK_LAYERS-1:0] push_mode,
+    input logic [`TAK_LAYERS-1:0] port_empty,
+    input logic [`TAK_LAYERS-1:0] stop_finish,
+    input logic                   forgetting,
+    input logic [`TAK_LAYERS-1:0] cut_valid_reg,
+    input logic [`TAK_LAYERS-1:0] six_valid_reg
 );
 
   default clocking cb @(posedge clk);
@@ -52,6 +59,17 @@ module tak_ingress_event_chk (
   assert property (fire |-> ev_open_reg && !ending);
   a_end_closes :
   assert property (ending |=> !ev_open_reg);
+
+  // A layer is finished at a stop only while run is clear, out of push mode and holding no word,
+  // neither in the cycle it is found so nor in the cycle it is finished
+  a_stop_finish_idle :
+  assert property (stop_finish != '0 |->
+      $past(!port_run) && ((stop_finish & (push_mode | head_valid)) == '0) &&
+      ((stop_finish & ($past(push_mode) | ~$past(port_empty))) == '0));
+
+  // Cut tags and 6-layer leftovers go with the expected tag
+  a_forget_late :
+  assert property (forgetting |=> cut_valid_reg == '0 && six_valid_reg == '0);
 
 endmodule
 
