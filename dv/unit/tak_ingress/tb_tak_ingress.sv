@@ -138,6 +138,7 @@ module tb_tak_ingress;
     bit    [ 7:0] prefix;
     bit           optional;
     bit           loose_hits;
+    bit    [ 7:0] stop_finished;
   endclass
 
   Event expected[int];
@@ -204,7 +205,9 @@ module tb_tak_ingress;
     return ev.mode0[`TAK_M0_EIGHT] || (l < 6);
   endfunction
 
-  // Expected hits, flags and dropped count from the event's own words
+  // Expected hits, flags and dropped count from the event's own words. A layer in stop_finished
+  // was finished while run was clear because its port had dropped the rest of the event: it keeps
+  // the hits of the words it pushed, is not ahead, and flags JOIN_DROP.
   function automatic void compute(Event ev);
     int cap;
     cap = (ev.mode1[`TAK_M1_HIT_CAP] > 256) ? 256 : int'(ev.mode1[`TAK_M1_HIT_CAP]);
@@ -215,8 +218,9 @@ module tb_tak_ingress;
       ev.hits[l].delete();
       if (!layer_active(ev, l)) continue;
       kept = 0;
+      if (ev.stop_finished[l]) ev.flags[F_JOIN] = 1'b1;
       if (ev.words[l].size() == 0) begin
-        ev.flags[F_AHEAD] = 1'b1;
+        if (!ev.stop_finished[l]) ev.flags[F_AHEAD] = 1'b1;
         continue;
       end
       foreach (ev.words[l][i]) begin
@@ -1636,12 +1640,14 @@ module tb_tak_ingress;
     Event ev[$];
     int k;
     int drops;
+    int carried;
     timeout = 16'd0;
     base_tag = $urandom();
     base_tag_idx = 0;
     next_idx = 0;
     k = $urandom_range(LAYERS - 1);
     drops = 0;
+    carried = 0;
     case (name)
       // Layer k sends nothing until run is cleared, then events 0 and 1 and the next one
       "unjoined": begin
@@ -1658,10 +1664,16 @@ module tb_tak_ingress;
         drops = ev[2].words[k].size();
       end
       // Layer k takes the first words of event 0 while run is clear and is still inside it when
-      // run is set and cleared again. It drops the rest of event 0 and pushes event 1, so event 0
-      // finds layer k ahead.
-      "mid_drop": begin
+      // run is set and cleared again. It drops the rest of event 0 and pushes event 1. Its words
+      // come back to back, so its port holds a word in every cycle after the tlast of event 0,
+      // and event 0 finds layer k ahead. With a gap before event 1, the port stands empty after
+      // that tlast, and layer k is finished at the stop instead.
+      "mid_drop", "mid_gap": begin
+        bit gap;
+        gap = (name == "mid_gap");
+        valid_pct[k] = 100;
         for (int i = 0; i < 3; i++) ev.push_back(stop_event(i, 4));
+        if (gap) ev[1].words[k][0].pause = 20;
         run_next = 1'b0;
         repeat (5) @(negedge clk);
         send_words(ev[0], k, 0, 2);
@@ -1680,6 +1692,7 @@ module tb_tak_ingress;
         send_words(ev[2], k);
         drops = ev[0].words[k].size() + ev[2].words[k].size();
         ev[0].words[k].delete();
+        ev[0].stop_finished[k] = gap;
         compute(ev[0]);
         expected[0] = ev[0];
         expected[1] = ev[1];
@@ -1819,9 +1832,10 @@ module tb_tak_ingress;
         source[j].push_back(ev[1].words[j][$]);
       end
       // Layer j has finished event 0 and sent nothing of event 1, the stop tag, when run is
-      // cleared. Its next word carries a corrupted tag 20 after the stop tag, and the words of
-      // event 1 follow. The corrupted word is dropped and the layer goes on up to the tlast.
-      "badtag": begin
+      // cleared. Its next word carries a corrupted tag 20 after the stop tag, a hit word or an
+      // end-event word, and the words of event 1 follow. The corrupted word is dropped and the
+      // layer goes on up to the tlast.
+      "badtag", "badtag_last": begin
         int j;
         word_t w;
         j = k;
@@ -1834,13 +1848,96 @@ module tb_tak_ingress;
         end
         stop_clear();
         $display("layer %0d behind, stop tag %0d, corrupted tag %0d", j, tag_of(1), tag_of(1) + 8'd20);
-        w.data  = hit_word($urandom(), $urandom(), 0);
+        w.last  = (name == "badtag_last");
+        w.data  = w.last ? end_word(0, 0) : hit_word($urandom(), $urandom(), 0);
         w.tag   = tag_of(1) + 8'd20;
-        w.last  = 1'b0;
         w.pause = 0;
         source[j].push_back(w);
         send_words(ev[1], j);
         drops = 1;
+      end
+      // Layer k has pushed the hit words of event 1, the stop tag, when run is cleared, and its
+      // tlast then comes with a corrupted tag 20 later. The layer stays in push mode, so the
+      // timeout closes event 1 on it and the expected tag is kept. The true tlast that follows
+      // is pushed, which ends the stop, and dropped as a late word of the cut, counted in the
+      // next event started.
+      "late_tlast": begin
+        word_t w;
+        word_t true_last;
+        timeout = 16'd200;
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        true_last = ev[1].words[k][$];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          send_words(ev[1], l, 0, (l == k) ? ev[1].words[l].size() - 1 : -1);
+        end
+        void'(ev[1].words[k].pop_back());
+        compute(ev[1]);
+        ev[1].flags[F_TIMEOUT] = 1'b1;
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        stop_clear();
+        w.last  = 1'b1;
+        w.data  = end_word(0, 0);
+        w.tag   = tag_of(1) + 8'd20;
+        w.pause = 0;
+        source[k].push_back(w);
+        wait_idle(5000);
+        repeat (20) @(posedge clk);
+        check_tag(tag_of(2), "while a layer still owes the tlast of the stop tag");
+        source[k].push_back(true_last);
+        drops = 1;
+        carried = 1;
+      end
+      // Layer k takes the first hit word of event 0 while run is clear, so its port is inside
+      // the event when run is set, and drops the rest of event 0 while it joins. The other layers
+      // push event 0, and run is cleared with event 0 waiting for layer k, which has already taken
+      // its tlast. Layer k is finished at the stop, whether it then sends event 1 or nothing.
+      // With flush, layer k pushes two words of event 0 and a flush cuts it there instead.
+      "dropped", "dropped_quiet", "dropped_flush": begin
+        int cut;
+        int joined;
+        cut = (name == "dropped_flush") ? 2 : 1;
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        if (name == "dropped_flush") begin
+          send_words(ev[0], k, 0, cut);
+          wait_sources_empty();
+          repeat (5) @(negedge clk);
+          dp_flush_next   = 1'b1;
+          flush_busy_next = 1'b1;
+          @(negedge clk);
+          dp_flush_next = 1'b0;
+          restart_model(0);
+          repeat (4) @(negedge clk);
+          flush_busy_next = 1'b0;
+          @(negedge clk);
+        end else begin
+          run_next = 1'b0;
+          repeat (5) @(negedge clk);
+          send_words(ev[0], k, 0, cut);
+          wait_sources_empty();
+          repeat (5) @(negedge clk);
+          run_next = 1'b1;
+          repeat (2) @(negedge clk);
+          drops = cut;
+        end
+        send_words(ev[0], k, cut);
+        wait_sources_empty();
+        repeat (5) @(negedge clk);
+        joined = ev[0].words[k].size() - cut;
+        ev[0].words[k].delete();
+        ev[0].stop_finished[k] = 1'b1;
+        compute(ev[0]);
+        // The join drops of layer k flag event 0 as well, and are counted in it
+        ev[0].dropped += joined;
+        expected[0] = ev[0];
+        for (int l = 0; l < LAYERS; l++) if (l != k) send_words(ev[0], l);
+        stop_clear();
+        for (int l = 0; l < LAYERS; l++) begin
+          if (l == k && name == "dropped_quiet") continue;
+          send_words(ev[1], l);
+          drops += ev[1].words[l].size();
+        end
       end
       default: $fatal(1, "unknown stop case %s", name);
     endcase
@@ -1853,6 +1950,7 @@ module tb_tak_ingress;
     @(negedge clk);
     stop_jump(200, 8'($urandom_range(30, 220)));
     plain_events(200, 3, 3);
+    expected[200].dropped += carried;
     edge_idle_drops("resumed", 0);
   endtask
 
@@ -1906,6 +2004,135 @@ module tb_tak_ingress;
     stop_jump(first, 8'($urandom_range(30, 220)));
     plain_events(first, 3, 3);
     edge_idle_drops("resumed", 0);
+  endtask
+
+  // A mode commit for the next event started, or for the event of one tag
+  task automatic commit_mode(bit by_tag, bit [7:0] tag, bit [31:0] mode0);
+    @(negedge clk);
+    gen_counter = (gen_counter + 1) % 256;
+    pend_valid = 1'b1;
+    pend_by_tag = by_tag;
+    pend_tag = tag;
+    pend_mode0 = mode0;
+    pend_mode1 = `TAK_M1_RESET;
+    pend_gen = 8'(gen_counter);
+    fork
+      begin
+        @(posedge clk);
+        while (!pend_taken) @(posedge clk);
+        @(negedge clk);
+        pend_valid = 1'b0;
+      end
+    join_none
+  endtask
+
+  // Run cleared, the stop drained and the expected tag forgotten, then set again with the next
+  // events at an unrelated tag
+  task automatic stop_and_forget(string name, int first);
+    stop_clear();
+    edge_idle_drops(name, 0);
+    check_tag(0, $sformatf("once forgotten after %s", name));
+    @(negedge clk);
+    run_next = 1'b1;
+    @(negedge clk);
+    stop_jump(first, 8'($urandom_range(30, 220)));
+  endtask
+
+  // Every layer but k sends n events, and the timeout closes each of them on layer k. Once run
+  // is cleared and the expected tag forgotten, traffic restarts at the last cut tag or one or
+  // two before it, and layer k's words of the cut tag are new traffic, no late words.
+  task automatic scenario_forget_cut();
+    int first;
+    timeout = 16'd300;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    next_idx = 0;
+    first = 0;
+    for (int n = 1; n <= 3; n++) begin
+      for (int back = 0; back <= 2; back++) begin
+        int k;
+        k = $urandom_range(LAYERS - 1);
+        $display("forget_cut: %0d events from tag %0d cut on layer %0d, restart at tag %0d", n,
+                 tag_of(first), k, tag_of(first + n - 1) - 8'(back));
+        for (int i = first; i < first + n; i++) begin
+          Event ev;
+          ev = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 3);
+          ev.words[k].delete();
+          compute(ev);
+          // closed by the timeout, not ahead
+          ev.flags[F_AHEAD]   = 1'b0;
+          ev.flags[F_TIMEOUT] = 1'b1;
+          enqueue(ev);
+        end
+        wait_idle(5000);
+        stop_clear();
+        edge_idle_drops("cut events", 0);
+        check_tag(0, "once forgotten after the cut events");
+        @(negedge clk);
+        run_next = 1'b1;
+        @(negedge clk);
+        stop_jump(first + n, 8'(-1 - back));
+        plain_events(first + n, 4, 3);
+        wait_idle(5000);
+        stop_and_forget("restart at the cut tag", first + n + 4);
+        first += n + 4;
+      end
+    end
+  endtask
+
+  // Layers 6 and 7 send nothing of n 6-layer events, which therefore end without them. Once run
+  // is cleared and the expected tag forgotten, layers 6 and 7 send their words of those events,
+  // which the ports drop, and traffic restarts with eight layers at one of those tags. The words
+  // of layers 6 and 7 are new traffic, no leftovers.
+  task automatic scenario_forget_six();
+    int first;
+    bit [31:0] six_mode0;
+    timeout = 16'd0;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    next_idx = 0;
+    first = 0;
+    six_mode0 = `TAK_M0_RESET;
+    six_mode0[`TAK_M0_EIGHT] = 1'b0;
+    for (int n = 2; n <= 5; n++) begin
+      for (int at = 0; at < n; at++) begin
+        word_t held[LAYERS][$];
+        int drops;
+        $display("forget_six: %0d 6-layer events from tag %0d, restart at tag %0d", n,
+                 tag_of(first), tag_of(first + at));
+        commit_mode(0, 0, six_mode0);
+        for (int i = first; i < first + n; i++) begin
+          Event ev;
+          ev = make_event(i, tag_of(i), six_mode0, `TAK_M1_RESET, 0, 0, 0, 3);
+          for (int l = 6; l < LAYERS; l++) begin
+            foreach (ev.words[l][w]) held[l].push_back(ev.words[l][w]);
+            ev.words[l].delete();
+          end
+          compute(ev);
+          enqueue(ev);
+        end
+        wait_idle(5000);
+        stop_clear();
+        edge_idle_drops("6-layer events", 0);
+        check_tag(0, "once forgotten after the 6-layer events");
+        drops = 0;
+        for (int l = 6; l < LAYERS; l++) begin
+          foreach (held[l][w]) source[l].push_back(held[l][w]);
+          words_queued += held[l].size();
+          drops += held[l].size();
+        end
+        edge_idle_drops("words of layers 6 and 7 after the stop", drops);
+        stop_jump(first + n, 8'(at - n));
+        commit_mode(1, tag_of(first + n), `TAK_M0_RESET);
+        @(negedge clk);
+        run_next = 1'b1;
+        @(negedge clk);
+        plain_events(first + n, 4, 3);
+        wait_idle(5000);
+        stop_and_forget("restart with eight layers", first + n + 4);
+        first += n + 4;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1976,6 +2203,14 @@ module tb_tak_ingress;
       "stop_flush": scenario_stop("flush");
       "stop_pulse": scenario_stop("pulse");
       "stop_badtag": scenario_stop("badtag");
+      "stop_badtag_last": scenario_stop("badtag_last");
+      "stop_late_tlast": scenario_stop("late_tlast");
+      "stop_mid_gap": scenario_stop("mid_gap");
+      "stop_dropped": scenario_stop("dropped");
+      "stop_dropped_quiet": scenario_stop("dropped_quiet");
+      "stop_dropped_flush": scenario_stop("dropped_flush");
+      "forget_cut": scenario_forget_cut();
+      "forget_six": scenario_forget_six();
       "restart_far": scenario_restart_far();
       "reset": scenario_reset(4);
       "flush": scenario_flush(6);
