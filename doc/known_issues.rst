@@ -3,7 +3,7 @@ Known issues
 
 Each entry is an open item of this tree with its reason, its best figure and the make target that
 measured it. A failing run stays in the suite and is listed in dv/known_failures as well as here,
-and one run fails today, tak_ingress/stop_badtag (Design weaknesses).
+and no run fails today.
 The full figures and the history behind each entry are in the release notes (Tacking-AM release
 1.0), and the details of the tests under Test notes there.
 
@@ -199,21 +199,12 @@ Road chaining
 Design weaknesses
 -----------------
 
-* A word whose tag lies after the stop tag S, taken at an event boundary by a layer that has not
-  yet sent S (a corrupted tag, for example), makes the layer leave push mode, so its words of S
-  are dropped and event S waits for the timeout, or until a flush with TIMEOUT = 0. The
-  specification drops only that word and keeps the layer pushing up to the tlast of S. The C model
-  does as the RTL does, so no top-level run sees it (``make test-unit UNIT=tak_ingress``,
-  stop_badtag, in dv/known_failures).
-
-* A layer cut by a flush or port reset in the middle of the stop tag's event S, and still dropping
-  the rest of S when run is cleared, never delivers S, because it joins only at a boundary and its
-  next words are after S. Event S then waits for the timeout, or until a flush with TIMEOUT = 0, as
-  for a layer whose tlast of S never arrives (``make test-unit UNIT=tak_ingress``).
-* The tags of timeout cuts and the 6-layer ranges of layers 6 and 7 are kept when the expected tag
-  is forgotten, as the specification states. Traffic that restarts at a remembered cut tag, or
-  inside a remembered range on layer 6 or 7, has those words dropped as late words or leftovers,
-  although the specification also says that traffic may resume at any tag after a stop.
+* The C model departs from the specification in three stop cases that the RTL follows. It takes a
+  later word at an event boundary as the end of a pushing layer's stop, it does not finish a layer
+  whose words of the current event were dropped at its port while run is clear, and it keeps the
+  cut tags and 6-layer ranges when the expected tag is forgotten. A top-level run that meets one of
+  these cases disagrees with the model. The top-level runs have not been run on this RTL
+  (``make test-top``).
 * selftest_clear reaches the bank slices and groups as an ordinary port with the 40% budget, ORed
   there with the local copy of the flush, as tak_penc has always taken it. It is not registered at
   each partition top as run and the flush are.
