@@ -4,6 +4,11 @@
 
 module tb_tak_ingress;
 
+  // The scenarios and the busiest helpers carry no_inline_task, so that each becomes a C++
+  // function of its own. Inlined at every call, they made the initial block one function of
+  // 740,000 lines, for which gcc ran out of memory at -O0.
+  // verilator lint_off IMPURE
+
   localparam LAYERS = `TAK_LAYERS;
   localparam real PERIOD = 2.778;
 
@@ -159,7 +164,7 @@ module tb_tak_ingress;
 
   function automatic Event make_event(int idx, bit [7:0] tag, bit [31:0] mode0, bit [31:0] mode1,
                                       int max_hits, int parity_pct, int upstream_pct,
-                                      int fixed_hits = -1);
+                                      int fixed_hits = -1); /*verilator no_inline_task*/
     Event ev = new();
     ev.idx   = idx;
     ev.tag   = tag;
@@ -208,7 +213,7 @@ module tb_tak_ingress;
   // Expected hits, flags and dropped count from the event's own words. A layer in stop_finished
   // was finished while run was clear because its port had dropped the rest of the event: it keeps
   // the hits of the words it pushed, is not ahead, and flags JOIN_DROP.
-  function automatic void compute(Event ev);
+  function automatic void compute(Event ev); /*verilator no_inline_task*/
     int cap;
     cap = (ev.mode1[`TAK_M1_HIT_CAP] > 256) ? 256 : int'(ev.mode1[`TAK_M1_HIT_CAP]);
     ev.flags = '0;
@@ -267,7 +272,7 @@ module tb_tak_ingress;
   int accept_cycle[LAYERS];
   int words_queued = 0;
 
-  task automatic enqueue(Event ev, bit register = 1);
+  task automatic enqueue(Event ev, bit register = 1); /*verilator no_inline_task*/
     if (register) expected[ev.idx] = ev;
     for (int l = 0; l < LAYERS; l++) begin
       foreach (ev.words[l][i]) source[l].push_back(ev.words[l][i]);
@@ -700,7 +705,7 @@ module tb_tak_ingress;
   endfunction
 
   // Random traffic with tag-targeted and next-event commits
-  task automatic scenario_random(int cap_kind);
+  task automatic scenario_random(int cap_kind); /*verilator no_inline_task*/
     int target;
     base_tag = $urandom();
     base_tag_idx = 0;
@@ -749,7 +754,7 @@ module tb_tak_ingress;
   endtask
 
   // Plain traffic of n events from index first, with the reset mode set
-  task automatic plain_events(int first, int n, int hits = -1);
+  task automatic plain_events(int first, int n, int hits = -1); /*verilator no_inline_task*/
     for (int i = first; i < first + n; i++) begin
       Event ev;
       ev = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, max_hits, 0, 0, hits);
@@ -758,7 +763,7 @@ module tb_tak_ingress;
     end
   endtask
 
-  task automatic wait_idle(int limit);
+  task automatic wait_idle(int limit); /*verilator no_inline_task*/
     int start;
     start = now();
     while (!(idle && expected.size() == 0 && sources_empty())) begin
@@ -776,7 +781,7 @@ module tb_tak_ingress;
   endtask
 
   // Tag errors around expected tag 10
-  task automatic scenario_tags();
+  task automatic scenario_tags(); /*verilator no_inline_task*/
     base_tag = 8;
     base_tag_idx = 0;
     for (int i = 0; i < 24; i++) begin
@@ -812,7 +817,7 @@ module tb_tak_ingress;
   endtask
 
   // One layer ends an event late; the others wait for it before the next event
-  task automatic scenario_late(bit cut);
+  task automatic scenario_late(bit cut); /*verilator no_inline_task*/
     int   late_layer;
     int   half;
     Event ev;
@@ -866,7 +871,7 @@ module tb_tak_ingress;
     if (rst_n && dut.u_event.start && (dut.u_event.drop != '0)) late_at_start++;
   end
 
-  task automatic scenario_late_start();
+  task automatic scenario_late_start(); /*verilator no_inline_task*/
     int late_layer;
     int first;
     base_tag = $urandom();
@@ -927,7 +932,7 @@ module tb_tak_ingress;
   endfunction
 
   // One layer with 240 buffered hits, the others with few, under a short timeout
-  task automatic scenario_buffered();
+  task automatic scenario_buffered(); /*verilator no_inline_task*/
     Event ev;
     base_tag = $urandom();
     base_tag_idx = 0;
@@ -950,7 +955,7 @@ module tb_tak_ingress;
   // Layer 3 stops short of its tlast while layer 0 still pops 240 buffered hits when the count
   // reaches the timeout. The timeout must wait for layer 0's tlast and close layer 3 alone, whose
   // late words are counted in the next event.
-  task automatic scenario_timeout_stream();
+  task automatic scenario_timeout_stream(); /*verilator no_inline_task*/
     Event ev;
     Event next;
     word_t late[$];
@@ -980,7 +985,7 @@ module tb_tak_ingress;
   endtask
 
   // Change from 6 to 8 layers while events are queued
-  task automatic scenario_six_to_eight();
+  task automatic scenario_six_to_eight(); /*verilator no_inline_task*/
     commit_t c;
     base_tag = $urandom();
     base_tag_idx = 0;
@@ -1022,7 +1027,7 @@ module tb_tak_ingress;
   // Layers 6 and 7 skip three 6-layer events in a row and send their words once those events
   // have ended, just before or well before an 8-layer event. Every leftover word is dropped
   // without count or flag.
-  task automatic scenario_six_leftover();
+  task automatic scenario_six_leftover(); /*verilator no_inline_task*/
     commit_t c;
     base_tag = $urandom();
     base_tag_idx = 0;
@@ -1080,7 +1085,7 @@ module tb_tak_ingress;
   // last 127 remembered, so they are counted in the 8-layer event that follows and, 129 tags
   // back, flagged as a bad tag. Words of the eleventh and of the newest are dropped without
   // count.
-  task automatic scenario_six_window();
+  task automatic scenario_six_window(); /*verilator no_inline_task*/
     commit_t c;
     Event ev;
     base_tag = $urandom();
@@ -1133,7 +1138,7 @@ module tb_tak_ingress;
   // event current when they go or the next one started, and never flagged, while the words of
   // the 6-layer event on layers 6 and 7 go without count. The next event runs with six or eight
   // layers, and some rounds send part of the late words while the 6-layer event runs.
-  task automatic scenario_cut_six();
+  task automatic scenario_cut_six(); /*verilator no_inline_task*/
     commit_t c;
     int first;
     int round;
@@ -1226,7 +1231,7 @@ module tb_tak_ingress;
   // Run cleared with 30 of 65 words of an event delivered on every layer. With
   // lag set, layer 7 has delivered only part of the event before, so it must
   // keep pushing words older than the stop tag.
-  task automatic scenario_run_clear(bit lag);
+  task automatic scenario_run_clear(bit lag); /*verilator no_inline_task*/
     Event ev[$];
     int n;
     int dropped_words;
@@ -1329,7 +1334,8 @@ module tb_tak_ingress;
   // Events of hits + 1 words on every layer, queued so that every layer takes them in lock-step.
   // Only the events in keep are expected. A lag holds the last layer back by that many cycles
   // ahead of the second event, and a lead holds every layer back ahead of the first.
-  task automatic edge_events(int first, int n, int hits, bit keep[$], int lag = 0, int lead = 0);
+  task automatic edge_events(int first, int n, int hits, bit keep[$], int lag = 0,
+                             int lead = 0); /*verilator no_inline_task*/
     @(posedge clk);
     #0.2;
     for (int l = 0; l < LAYERS; l++) taken_at[l].delete();
@@ -1363,7 +1369,7 @@ module tb_tak_ingress;
              ));
   endtask
 
-  task automatic edge_idle_drops(string name, int expected_drops);
+  task automatic edge_idle_drops(string name, int expected_drops); /*verilator no_inline_task*/
     wait_idle(5000);
     repeat (10) @(posedge clk);
     if (idle_drop_total != expected_drops)
@@ -1379,7 +1385,7 @@ module tb_tak_ingress;
     next_idx = first;
   endtask
 
-  task automatic scenario_run_edge();
+  task automatic scenario_run_edge(); /*verilator no_inline_task*/
     int hits = 5;
     int words = hits + 1;
     for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
@@ -1453,7 +1459,7 @@ module tb_tak_ingress;
   endtask
 
   // Traffic cut by a port reset, resumed at an event boundary with another tag
-  task automatic scenario_reset(int count);
+  task automatic scenario_reset(int count); /*verilator no_inline_task*/
     int first;
     bit [7:0] bases[4] = '{8'd200, 8'd60, 8'd250, 8'd10};
     first = 0;
@@ -1508,7 +1514,7 @@ module tb_tak_ingress;
   endtask
 
   // Flushes in mid-traffic; the next transfer is on the bus when flush busy ends
-  task automatic scenario_flush(int count);
+  task automatic scenario_flush(int count); /*verilator no_inline_task*/
     int first;
     int join_checked = 0;
     base_tag = $urandom();
@@ -1611,14 +1617,14 @@ module tb_tak_ingress;
 
   // Stops with layers outside push mode. There is no timeout, so an event that misses the words
   // of a layer owed up to the stop tag never ends.
-  function automatic Event stop_event(int idx, int hits = 3);
+  function automatic Event stop_event(int idx, int hits = 3); /*verilator no_inline_task*/
     Event ev;
     ev = make_event(idx, tag_of(idx), `TAK_M0_RESET, `TAK_M1_RESET, max_hits, 0, 0, hits);
     compute(ev);
     return ev;
   endfunction
 
-  task automatic send_words(Event ev, int l, int from = 0, int upto = -1);
+  task automatic send_words(Event ev, int l, int from = 0, int upto = -1); /*verilator no_inline_task*/
     if (upto < 0) upto = ev.words[l].size();
     for (int w = from; w < upto; w++) source[l].push_back(ev.words[l][w]);
   endtask
@@ -1636,7 +1642,7 @@ module tb_tak_ingress;
     next_idx = first;
   endtask
 
-  task automatic scenario_stop(string name);
+  task automatic scenario_stop(string name); /*verilator no_inline_task*/
     Event ev[$];
     int k;
     int drops;
@@ -1957,7 +1963,7 @@ module tb_tak_ingress;
   // Stops after restarts 128 to 255 tags after the stop tag of the traffic before. Every layer
   // is held at a word boundary somewhere in the six events of a round when run is cleared, and
   // the next event on every layer is dropped.
-  task automatic scenario_restart_far();
+  task automatic scenario_restart_far(); /*verilator no_inline_task*/
     int first;
     int lead[4];
     lead = '{0, 128, 255, $urandom_range(129, 254)};
@@ -2041,7 +2047,7 @@ module tb_tak_ingress;
   // Every layer but k sends n events, and the timeout closes each of them on layer k. Once run
   // is cleared and the expected tag forgotten, traffic restarts at the last cut tag or one or
   // two before it, and layer k's words of the cut tag are new traffic, no late words.
-  task automatic scenario_forget_cut();
+  task automatic scenario_forget_cut(); /*verilator no_inline_task*/
     int first;
     timeout = 16'd300;
     base_tag = $urandom();
@@ -2084,7 +2090,7 @@ module tb_tak_ingress;
   // is cleared and the expected tag forgotten, layers 6 and 7 send their words of those events,
   // which the ports drop, and traffic restarts with eight layers at one of those tags. The words
   // of layers 6 and 7 are new traffic, no leftovers.
-  task automatic scenario_forget_six();
+  task automatic scenario_forget_six(); /*verilator no_inline_task*/
     int first;
     bit [31:0] six_mode0;
     timeout = 16'd0;
