@@ -3,7 +3,8 @@
 // a layer pushes only in push mode and enters it at an event boundary. After
 // run is cleared every layer pushes up to the stop tag's tlast, joining at a
 // boundary if it was out, and then leaves push mode. A pushing layer drops a
-// later word on the way and keeps pushing.
+// later word on the way and keeps pushing. The tlast of the stop tag is known
+// by its own tag or by the tag of its event's first word.
 // The occupancy count covers the input register too, so tready falls only when
 // every place is taken. The FIFO keeps the whole word for the spy, and the read
 // side only looks at the low 24 bits, the parity result, the tag and tlast.
@@ -64,9 +65,13 @@ module tak_ingress_port #(
   reg                   push_mode_next;
   reg                   last_end_reg;
   reg  [`TAK_TAG_W-1:0] last_tag_reg;
+  reg  [`TAK_TAG_W-1:0] last_first_reg;
   reg                   stop_passed_reg;
 
-  // Newest end-event word taken
+  // Tag of the word taken at the event boundary
+  reg  [`TAK_TAG_W-1:0] first_tag_reg;
+
+  // Event of the newest end-event word taken
   reg                   end_valid_reg;
   reg  [`TAK_TAG_W-1:0] end_tag_reg;
 
@@ -109,14 +114,28 @@ module tak_ingress_port #(
   wire word_run = in_run_reg;
 
   // Stop at the common boundary
+  wire [`TAK_TAG_W-1:0] event_tag = in_event_reg ? first_tag_reg : in_tag_reg;
   wire [`TAK_TAG_W-1:0] stop_distance = in_tag_reg - stop_tag;
   wire at_or_before_stop = (stop_distance == {`TAK_TAG_W{1'b0}}) || stop_distance[`TAK_TAG_W-1];
-  wire stop_tlast = in_last_reg && (in_tag_reg == stop_tag);
+  wire stop_tlast = in_last_reg &&
+      ((in_tag_reg == stop_tag) || (in_event_reg && (first_tag_reg == stop_tag)));
+
   // A layer that pushed the tlast of the stop tag before the stop leaves at once. Only a pushed
   // tlast counts here, because a later tlast dropped at the stop also clears the in-event bit.
+  // The push decision compares one kept tag only, to keep a second compare off the path to the
+  // newest tag. It is the newer of the tlast's own tag and its event's, and the stop tag is at
+  // or after both when the layer pushed both, so it can match only that one. The leaving itself
+  // compares both, for an event whose first word a pushing layer dropped at an earlier stop.
   wire stopped_at_boundary = !word_run && !in_event_reg &&
       (!stop_valid || (last_end_reg && (last_tag_reg == stop_tag)));
+  wire last_stop_tlast = last_end_reg &&
+      ((last_tag_reg == stop_tag) || (last_first_reg == stop_tag));
+  wire stopped_either = !word_run && !in_event_reg && (!stop_valid || last_stop_tlast);
   wire live_push_mode = push_mode_reg && !stopped_at_boundary;
+
+  wire [`TAK_TAG_W-1:0] first_lead = first_tag_reg - in_tag_reg;
+  wire first_newer = in_event_reg && (first_lead != {`TAK_TAG_W{1'b0}}) &&
+      !first_lead[`TAK_TAG_W-1];
 
   // A layer outside push mode still owes its words up to the tlast of the stop tag, so it joins
   // at its next boundary unless it has already passed that tlast. The passed bit is kept rather
@@ -126,21 +145,23 @@ module tak_ingress_port #(
   wire stop_join = !word_run && stop_valid && !stop_passed_reg && !flush_busy && !in_event_reg &&
       at_or_before_stop;
 
+  // At the tlast of the stop tag a pushing layer leaves push mode, and pushes it only if its own
+  // tag is at or before the stop tag
   always @(*) begin
     push_word      = 1'b0;
     drop_word      = 1'b0;
-    push_mode_next = live_push_mode;
+    push_mode_next = push_mode_reg && !stopped_either;
     if (in_valid_reg) begin
       if (live_push_mode) begin
         if (word_run) begin
           push_word = 1'b1;
         end else if (at_or_before_stop) begin
           push_word = 1'b1;
-          if (stop_tlast) begin
-            push_mode_next = 1'b0;
-          end
         end else begin
           drop_word = 1'b1;
+        end
+        if (!word_run && stop_tlast) begin
+          push_mode_next = 1'b0;
         end
       end else if (word_run && !flush_busy && !in_event_reg) begin
         push_word      = 1'b1;
@@ -167,28 +188,34 @@ module tak_ingress_port #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_event_reg  <= 1'b0;
-      push_mode_reg <= 1'b0;
-      last_end_reg  <= 1'b0;
-      last_tag_reg  <= {`TAK_TAG_W{1'b0}};
-      end_valid_reg <= 1'b0;
-      end_tag_reg   <= {`TAK_TAG_W{1'b0}};
+      in_event_reg   <= 1'b0;
+      push_mode_reg  <= 1'b0;
+      last_end_reg   <= 1'b0;
+      last_tag_reg   <= {`TAK_TAG_W{1'b0}};
+      last_first_reg <= {`TAK_TAG_W{1'b0}};
+      first_tag_reg  <= {`TAK_TAG_W{1'b0}};
+      end_valid_reg  <= 1'b0;
+      end_tag_reg    <= {`TAK_TAG_W{1'b0}};
     end else begin
       if (in_valid_reg) begin
         in_event_reg <= !in_last_reg;
+      end
+      if (in_valid_reg && !in_event_reg) begin
+        first_tag_reg <= in_tag_reg;
       end
       push_mode_reg <= push_mode_next;
       if (dp_flush || forget) begin
         last_end_reg <= 1'b0;
       end else if (push_word) begin
-        last_end_reg <= in_last_reg;
-        last_tag_reg <= in_tag_reg;
+        last_end_reg   <= in_last_reg;
+        last_tag_reg   <= first_newer ? first_tag_reg : in_tag_reg;
+        last_first_reg <= event_tag;
       end
       if (dp_flush || forget) begin
         end_valid_reg <= 1'b0;
       end else if (in_valid_reg && in_last_reg) begin
         end_valid_reg <= 1'b1;
-        end_tag_reg   <= in_tag_reg;
+        end_tag_reg   <= event_tag;
       end
     end
   end
@@ -200,7 +227,7 @@ module tak_ingress_port #(
   always @(posedge clk) begin
     if (!rst_n || stop_moved) begin
       stop_passed_reg <= 1'b0;
-    end else if (passing || (push_mode_reg && stopped_at_boundary)) begin
+    end else if (passing || (push_mode_reg && stopped_either)) begin
       stop_passed_reg <= 1'b1;
     end
   end

@@ -116,20 +116,24 @@ module tak_ingress_chk (
   end
 
   // Stop at the common boundary. Each word is judged in the cycle after it is taken, with run as
-  // it was when it was taken. A layer owes its words at or before the stop tag until it has taken
-  // the stop tag's tlast, or, while out of push mode, a later word. A later word taken in push
-  // mode is dropped and the layer stays in push mode. What a layer has taken counts from the
-  // cycle in which the stop tag last changed, so a run set that pushes nothing does not wipe it.
-  // A layer whose last pushed word is the stop tag's tlast owes nothing either, as it may have
-  // pushed that tlast before the tag became the stop tag.
+  // it was when it was taken. The tlast of the stop tag is an end-event word with that tag, or
+  // one that ends an event whose first word had it. A pushing layer leaves push mode at that
+  // tlast, pushed or dropped, and drops any other later word and stays. A layer out of push mode
+  // owes its words at or before the stop tag until it has taken that tlast or a later word.
+  // What a layer has taken counts from the cycle in which the stop tag last
+  // changed, so a run set that pushes nothing does not wipe it. A layer whose last pushed word is
+  // the stop tag's tlast owes nothing either, as it may have pushed that tlast before the tag
+  // became the stop tag.
   logic [`TAK_LAYERS-1:0] judged_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] judged_tag_reg;
   logic [`TAK_LAYERS-1:0] judged_last_reg;
   logic run_seen_reg;
   logic [`TAK_LAYERS-1:0] inside_reg;
+  logic [`TAK_LAYERS*`TAK_TAG_W-1:0] first_reg;
   logic [`TAK_LAYERS-1:0] stop_done_reg;
   logic [`TAK_LAYERS-1:0] pushed_end_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_tag_reg;
+  logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_first_reg;
   logic [`TAK_TAG_W-1:0] stop_tag_seen_reg;
   logic stop_valid_seen_reg;
 
@@ -146,13 +150,15 @@ module tak_ingress_chk (
 
   for (genvar l = 0; l < `TAK_LAYERS; l++) begin : g_stop
     wire [`TAK_TAG_W-1:0] tag = judged_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W];
+    wire [`TAK_TAG_W-1:0] first = inside_reg[l] ? first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] : tag;
     wire [`TAK_TAG_W-1:0] distance = tag - stop_tag;
     wire at_or_before = (distance == '0) || distance[`TAK_TAG_W-1];
     wire stopping = judged_reg[l] && !run_seen_reg && stop_valid;
-    wire stop_last = judged_last_reg[l] && (tag == stop_tag);
+    wire stop_last = judged_last_reg[l] && (tag == stop_tag || first == stop_tag);
     wire taken_done = stop_done_reg[l] && !stop_changed;
     wire stop_pushed = pushed_end_reg[l] &&
-        (pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag);
+        (pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag ||
+         pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag);
     wire done = stop_pushed || (taken_done && !push_mode[l]);
 
     always_ff @(posedge clk) begin
@@ -161,6 +167,7 @@ module tak_ingress_chk (
         stop_done_reg[l] <= 1'b0;
       end else begin
         if (judged_reg[l]) inside_reg[l] <= !judged_last_reg[l];
+        if (judged_reg[l] && !inside_reg[l]) first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= tag;
         stop_done_reg[l] <= taken_done ||
             (judged_reg[l] && stop_valid && (stop_last || (!at_or_before && !push_mode[l])));
       end
@@ -169,6 +176,7 @@ module tak_ingress_chk (
       end else if (push[l]) begin
         pushed_end_reg[l] <= judged_last_reg[l];
         pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= tag;
+        pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= first;
       end
     end
 
@@ -180,12 +188,15 @@ module tak_ingress_chk (
     assert property (disable iff (!rst_n)
         judged_reg[l] && !run_seen_reg && (!stop_valid || done || !at_or_before) |->
         !push[l]);
+    // A pushing layer leaves at the stop tag's tlast, whatever its own tag
     a_stop_leaves :
-    assert property (disable iff (!rst_n) stopping && push[l] && stop_last |=> !push_mode[l]);
-    // A later word costs a pushing layer that word alone
+    assert property (disable iff (!rst_n)
+        stopping && stop_last && (push_mode[l] || push[l]) |=> !push_mode[l]);
+    // Any other later word costs a pushing layer that word alone
     a_stop_stays :
     assert property (disable iff (!rst_n)
-        stopping && !at_or_before && push_mode[l] && !stop_pushed && !dp_flush |=> push_mode[l]);
+        stopping && !at_or_before && !stop_last && push_mode[l] && !stop_pushed && !dp_flush
+        |=> push_mode[l]);
   end
 
   // The stop tag is forgotten with the expected tag and taken again only from a push

@@ -1646,14 +1646,12 @@ module tb_tak_ingress;
     Event ev[$];
     int k;
     int drops;
-    int carried;
     timeout = 16'd0;
     base_tag = $urandom();
     base_tag_idx = 0;
     next_idx = 0;
     k = $urandom_range(LAYERS - 1);
     drops = 0;
-    carried = 0;
     case (name)
       // Layer k sends nothing until run is cleared, then events 0 and 1 and the next one
       "unjoined": begin
@@ -1863,37 +1861,34 @@ module tb_tak_ingress;
         drops = 1;
       end
       // Layer k has pushed the hit words of event 1, the stop tag, when run is cleared, and its
-      // tlast then comes with a corrupted tag 20 later. The layer stays in push mode, so the
-      // timeout closes event 1 on it and the expected tag is kept. The true tlast that follows
-      // is pushed, which ends the stop, and dropped as a late word of the cut, counted in the
-      // next event started.
-      "late_tlast": begin
+      // tlast then comes with a corrupted tag, 20 later or 7 earlier. It ends an event that began
+      // with the stop tag, so it is the tlast of the stop tag all the same and the layer leaves
+      // push mode. The later tlast is dropped at the port, the earlier one is pushed and dropped
+      // as behind. The layer is then finished at the stop, with its hits, and nothing waits for
+      // the timeout.
+      "late_tlast", "early_tlast": begin
         word_t w;
-        word_t true_last;
-        timeout = 16'd200;
+        bit late;
+        late = (name == "late_tlast");
         for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
-        true_last = ev[1].words[k][$];
         for (int l = 0; l < LAYERS; l++) begin
           send_words(ev[0], l);
           send_words(ev[1], l, 0, (l == k) ? ev[1].words[l].size() - 1 : -1);
         end
+        w.last  = 1'b1;
+        w.data  = end_word(0, 0);
+        w.tag   = late ? tag_of(1) + 8'd20 : tag_of(1) - 8'd7;
+        w.pause = 0;
         void'(ev[1].words[k].pop_back());
+        if (!late) ev[1].words[k].push_back(w);
+        ev[1].stop_finished[k] = 1'b1;
         compute(ev[1]);
-        ev[1].flags[F_TIMEOUT] = 1'b1;
         expected[0] = ev[0];
         expected[1] = ev[1];
         stop_clear();
-        w.last  = 1'b1;
-        w.data  = end_word(0, 0);
-        w.tag   = tag_of(1) + 8'd20;
-        w.pause = 0;
+        $display("layer %0d, stop tag %0d, tlast tagged %0d", k, tag_of(1), w.tag);
         source[k].push_back(w);
-        wait_idle(5000);
-        repeat (20) @(posedge clk);
-        check_tag(tag_of(2), "while a layer still owes the tlast of the stop tag");
-        source[k].push_back(true_last);
-        drops = 1;
-        carried = 1;
+        drops = late;
       end
       // Layer k takes the first hit word of event 0 while run is clear, so its port is inside
       // the event when run is set, and drops the rest of event 0 while it joins. The other layers
@@ -1956,7 +1951,6 @@ module tb_tak_ingress;
     @(negedge clk);
     stop_jump(200, 8'($urandom_range(30, 220)));
     plain_events(200, 3, 3);
-    expected[200].dropped += carried;
     edge_idle_drops("resumed", 0);
   endtask
 
@@ -2215,6 +2209,7 @@ module tb_tak_ingress;
       "stop_dropped": scenario_stop("dropped");
       "stop_dropped_quiet": scenario_stop("dropped_quiet");
       "stop_dropped_flush": scenario_stop("dropped_flush");
+      "stop_early_tlast": scenario_stop("early_tlast");
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
       "restart_far": scenario_restart_far();
