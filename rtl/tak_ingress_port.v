@@ -220,8 +220,9 @@ module tak_ingress_port #(
     end
   end
 
-  // Stop tag passed. A later word passes it only for a layer out of push mode.
-  wire passing = in_valid_reg && stop_valid &&
+  // Stop tag passed, only by words taken while run is clear. A later word passes it only for a
+  // layer out of push mode.
+  wire passing = in_valid_reg && !word_run && stop_valid &&
       (stop_tlast || (!at_or_before_stop && !push_mode_reg));
 
   always @(posedge clk) begin

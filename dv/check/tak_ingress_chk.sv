@@ -119,8 +119,8 @@ module tak_ingress_chk (
   // it was when it was taken. The tlast of the stop tag is an end-event word with that tag, or
   // one that ends an event whose first word had it. A pushing layer leaves push mode at that
   // tlast, pushed or dropped, and drops any other later word and stays. A layer out of push mode
-  // owes its words at or before the stop tag until it has taken that tlast or a later word.
-  // What a layer has taken counts from the cycle in which the stop tag last
+  // owes its words at or before the stop tag until it has taken, while run was clear, that tlast
+  // or a later word. What a layer has taken counts from the cycle in which the stop tag last
   // changed, so a run set that pushes nothing does not wipe it. A layer whose last pushed word is
   // the stop tag's tlast owes nothing either, as it may have pushed that tlast before the tag
   // became the stop tag.
@@ -169,7 +169,7 @@ module tak_ingress_chk (
         if (judged_reg[l]) inside_reg[l] <= !judged_last_reg[l];
         if (judged_reg[l] && !inside_reg[l]) first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= tag;
         stop_done_reg[l] <= taken_done ||
-            (judged_reg[l] && stop_valid && (stop_last || (!at_or_before && !push_mode[l])));
+            (stopping && (stop_last || (!at_or_before && !push_mode[l])));
       end
       if (!rst_n || dp_flush || forgetting) begin
         pushed_end_reg[l] <= 1'b0;

@@ -1890,6 +1890,53 @@ module tb_tak_ingress;
         source[k].push_back(w);
         drops = late;
       end
+      // A flush cuts layer k inside event 0. The other layers push events 0 to 2, and layer k then
+      // drops the rest of event 0 while run is set, with a hit word whose tag is corrupted to 9
+      // after event 0's. Run is cleared with event 2 as the stop tag. The later word was taken
+      // while run was set, so layer k has not passed the stop tag. It is finished at the stop in
+      // event 0, and joins at its next boundary to push events 1 and 2. Its join drops come after
+      // event 0 has started, so they flag event 1 and are counted there.
+      "run_later": begin
+        word_t w;
+        int joined;
+        for (int i = 0; i < 3; i++) ev.push_back(stop_event(i));
+        send_words(ev[0], k, 0, 2);
+        wait_sources_empty();
+        repeat (5) @(negedge clk);
+        dp_flush_next   = 1'b1;
+        flush_busy_next = 1'b1;
+        @(negedge clk);
+        dp_flush_next = 1'b0;
+        restart_model(0);
+        repeat (4) @(negedge clk);
+        flush_busy_next = 1'b0;
+        @(negedge clk);
+        for (int l = 0; l < LAYERS; l++) begin
+          if (l == k) continue;
+          for (int i = 0; i < 3; i++) send_words(ev[i], l);
+        end
+        wait_sources_empty();
+        repeat (20) @(negedge clk);
+        w.last  = 1'b0;
+        w.data  = hit_word($urandom(), $urandom(), 0);
+        w.tag   = tag_of(0) + 8'd9;
+        w.pause = 0;
+        send_words(ev[0], k, 2, ev[0].words[k].size() - 1);
+        source[k].push_back(w);
+        send_words(ev[0], k, ev[0].words[k].size() - 1);
+        joined = ev[0].words[k].size() - 1;
+        ev[0].words[k].delete();
+        ev[0].stop_finished[k] = 1'b1;
+        compute(ev[0]);
+        ev[1].flags[F_JOIN] = 1'b1;
+        ev[1].dropped += joined;
+        for (int i = 0; i < 3; i++) expected[i] = ev[i];
+        stop_clear();
+        $display("layer %0d, stop tag %0d, later word %0d taken while run was set", k, tag_of(2),
+                 w.tag);
+        send_words(ev[1], k);
+        send_words(ev[2], k);
+      end
       // Layer k takes the first hit word of event 0 while run is clear, so its port is inside
       // the event when run is set, and drops the rest of event 0 while it joins. The other layers
       // push event 0, and run is cleared with event 0 waiting for layer k, which has already taken
@@ -2210,6 +2257,7 @@ module tb_tak_ingress;
       "stop_dropped_quiet": scenario_stop("dropped_quiet");
       "stop_dropped_flush": scenario_stop("dropped_flush");
       "stop_early_tlast": scenario_stop("early_tlast");
+      "stop_run_later": scenario_stop("run_later");
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
       "restart_far": scenario_restart_far();
