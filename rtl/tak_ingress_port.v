@@ -211,9 +211,11 @@ module tak_ingress_port #(
         last_tag_reg   <= first_newer ? first_tag_reg : in_tag_reg;
         last_first_reg <= event_tag;
       end
+
+      // Idle traffic after a stop leaves no tag
       if (dp_flush || forget) begin
         end_valid_reg <= 1'b0;
-      end else if (in_valid_reg && in_last_reg) begin
+      end else if (in_valid_reg && in_last_reg && (word_run || stop_valid)) begin
         end_valid_reg <= 1'b1;
         end_tag_reg   <= event_tag;
       end

@@ -16,6 +16,8 @@ module tak_ingress_chk (
     input logic [            `TAK_TAG_W-1:0] stop_tag,
     input logic                              stop_valid,
     input logic                              forgetting,
+    input logic [           `TAK_LAYERS-1:0] end_valid,
+    input logic [`TAK_LAYERS*`TAK_TAG_W-1:0] end_tags,
     input logic                              pend_valid,
     input logic                              pend_taken,
     input logic [                       3:0] idle_drops,
@@ -134,6 +136,8 @@ module tak_ingress_chk (
   logic [`TAK_LAYERS-1:0] pushed_end_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_tag_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_first_reg;
+  logic [`TAK_LAYERS-1:0] kept_valid_reg;
+  logic [`TAK_LAYERS*`TAK_TAG_W-1:0] kept_tag_reg;
   logic [`TAK_TAG_W-1:0] stop_tag_seen_reg;
   logic stop_valid_seen_reg;
 
@@ -178,6 +182,13 @@ module tak_ingress_chk (
         pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= tag;
         pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= first;
       end
+      // The remembered end tag, the event's, taken only from live traffic
+      if (!rst_n || dp_flush || forgetting) begin
+        kept_valid_reg[l] <= 1'b0;
+      end else if (judged_reg[l] && judged_last_reg[l] && (run_seen_reg || stop_valid)) begin
+        kept_valid_reg[l] <= 1'b1;
+        kept_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= first;
+      end
     end
 
     a_stop_owed :
@@ -197,6 +208,10 @@ module tak_ingress_chk (
     assert property (disable iff (!rst_n)
         stopping && !at_or_before && !stop_last && push_mode[l] && !stop_pushed && !dp_flush
         |=> push_mode[l]);
+    a_end_tag :
+    assert property (disable iff (!rst_n)
+        end_valid[l] == kept_valid_reg[l] && (!end_valid[l] ||
+        end_tags[l*`TAK_TAG_W+:`TAK_TAG_W] == kept_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W]));
   end
 
   // The stop tag is forgotten with the expected tag and taken again only from a push

@@ -1937,6 +1937,49 @@ module tb_tak_ingress;
         send_words(ev[1], k);
         send_words(ev[2], k);
       end
+      // After a stop that forgets the expected tag, layer 6 sends events up to tag 110 while run
+      // is clear, all dropped, and run is set in the cycle after its last tlast is taken, so that
+      // nothing is forgotten in between. Every layer restarts at tag 0, and every layer but 6
+      // pushes events 0 to 2. Run is cleared before layer 6 sends anything, and layer 6 then sends
+      // events 0 to 2. Its idle traffic left no remembered tag, so it is not finished at the stop,
+      // and it joins for the stop tag, so the events come out whole.
+      "stale_end": begin
+        int idle_words;
+        int change;
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        for (int i = 0; i < 2; i++) expected[i] = ev[i];
+        for (int l = 0; l < LAYERS; l++) for (int i = 0; i < 2; i++) send_words(ev[i], l);
+        stop_clear();
+        edge_idle_drops("first stop", 0);
+        check_tag(0, "once forgotten after the first stop");
+        stop_jump(2, 8'd100 - tag_of(2));
+        valid_pct[6] = 100;
+        taken_at[6].delete();
+        idle_words = 0;
+        for (int i = 2; i <= 12; i++) begin
+          Event idle_event;
+          idle_event = stop_event(i, 2);
+          send_words(idle_event, 6);
+          idle_words += idle_event.words[6].size();
+        end
+        do @(negedge clk); while (taken_at[6].size() < idle_words - 1);
+        run_next = 1'b1;
+        change   = now() + 1;
+        while (taken_at[6].size() < idle_words) @(posedge clk);
+        if (taken_at[6][idle_words-1] != change - 1)
+          fail($sformatf("last idle word taken in cycle %0d, run set in cycle %0d",
+                         taken_at[6][idle_words-1], change));
+        edge_idle_drops("idle traffic on layer 6", idle_words);
+        stop_jump(20, 8'd0 - tag_of(20));
+        ev.delete();
+        for (int i = 0; i < 3; i++) begin
+          ev.push_back(stop_event(20 + i));
+          expected[20+i] = ev[i];
+          for (int l = 0; l < LAYERS; l++) if (l != 6) send_words(ev[i], l);
+        end
+        stop_clear();
+        for (int i = 0; i < 3; i++) send_words(ev[i], 6);
+      end
       // Layer k takes the first hit word of event 0 while run is clear, so its port is inside
       // the event when run is set, and drops the rest of event 0 while it joins. The other layers
       // push event 0, and run is cleared with event 0 waiting for layer k, which has already taken
@@ -2258,6 +2301,7 @@ module tb_tak_ingress;
       "stop_dropped_flush": scenario_stop("dropped_flush");
       "stop_early_tlast": scenario_stop("early_tlast");
       "stop_run_later": scenario_stop("run_later");
+      "stop_stale_end": scenario_stop("stale_end");
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
       "restart_far": scenario_restart_far();
