@@ -267,8 +267,10 @@ module tak_ingress_event #(
 
   // The timeout closes layers only in a cycle in which no unfinished layer pops or holds a word,
   // so a word that reaches the head just as the count runs out is still taken. A layer found
-  // ahead is finished and not closed.
-  wire [LAYERS-1:0] closing = active_reg & ~finished_reg & ~finish;
+  // ahead is finished and not closed, and so is a layer found finished at a stop, whose finish
+  // is still a cycle away in its register.
+  wire [LAYERS-1:0] closing = active_reg & ~finished_reg & ~finish & ~stop_ready;
+  wire stop_at_expire = |(active_reg & ~finished_reg & ~finish & stop_ready);
   wire [LAYERS-1:0] holding = active_reg & ~finished_reg & head_valid & (pop | ~finish);
   wire expire = fire && !(|holding);
 
@@ -438,6 +440,9 @@ module tak_ingress_event #(
         flags_reg <= flags_reg | new_flags;
         if (expire) begin
           flags_reg[`TAK_F_TIMEOUT] <= 1'b1;
+        end
+        if (expire && stop_at_expire) begin
+          flags_reg[`TAK_F_JOIN_DROP] <= 1'b1;
         end
         if (in_event) begin
           popped_reg <= popped_reg | pop;

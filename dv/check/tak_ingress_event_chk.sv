@@ -26,7 +26,12 @@ module tak_ingress_event_chk (
     input logic [`TAK_LAYERS-1:0] stop_finish,
     input logic                   forgetting,
     input logic [`TAK_LAYERS-1:0] cut_valid_reg,
-    input logic [`TAK_LAYERS-1:0] six_valid_reg
+    input logic [`TAK_LAYERS-1:0] six_valid_reg,
+    input logic [`TAK_LAYERS-1:0] end_valid,
+    input logic [`TAK_LAYERS*`TAK_TAG_W-1:0] end_tags,
+    input logic [ `TAK_TAG_W-1:0] tag_reg,
+    input logic                   expire,
+    input logic [            7:0] flags_reg
 );
 
   default clocking cb @(posedge clk);
@@ -66,6 +71,31 @@ module tak_ingress_event_chk (
   assert property (stop_finish != '0 |->
       $past(!port_run) && ((stop_finish & (push_mode | head_valid)) == '0) &&
       ((stop_finish & ($past(push_mode) | ~$past(port_empty))) == '0));
+
+  // A layer that meets the stop finish in the cycle the timeout expires is finished at the stop,
+  // not closed, and the event carries JOIN_DROP and TIMEOUT
+  logic [`TAK_LAYERS-1:0] stop_met;
+  logic [`TAK_LAYERS-1:0] stop_at_expire_reg;
+
+  always_comb begin
+    for (int l = 0; l < `TAK_LAYERS; l++) begin
+      logic [`TAK_TAG_W-1:0] lead;
+      lead = end_tags[l*`TAK_TAG_W+:`TAK_TAG_W] - tag_reg;
+      stop_met[l] = !port_run && !push_mode[l] && port_empty[l] && end_valid[l] &&
+          !lead[`TAK_TAG_W-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stop_at_expire_reg <= (rst_n && expire) ?
+        (stop_met & active_reg & ~finished_reg & ~cut_valid_reg) : '0;
+  end
+
+  a_stop_not_cut :
+  assert property ((stop_at_expire_reg & cut_valid_reg) == '0);
+  a_stop_expire_flags :
+  assert property (stop_at_expire_reg != '0 |->
+      flags_reg[`TAK_F_JOIN_DROP] && flags_reg[`TAK_F_TIMEOUT]);
 
   // Cut tags and 6-layer leftovers go with the expected tag
   a_forget_late :

@@ -2044,6 +2044,100 @@ module tb_tak_ingress;
     edge_idle_drops("resumed", 0);
   endtask
 
+  // The timeout expiring next to a stop finish. Layer k takes the first word of event T while run
+  // is clear, and drops the rest while run is set once the other layers have pushed T and the
+  // timer runs. Run is cleared near the cycle in which the timeout expires, a cycle later in each
+  // round. Layer k is then finished at the stop (JOIN_DROP) or closed by the timeout (TIMEOUT),
+  // and both when the two meet in one cycle, which the sweep must reach. The join drops flag the
+  // next event, a plain one.
+  int stop_expiries = 0;
+  int timer_start = -1;
+  bit timer_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_event.expire &&
+        ((dut.u_event.stop_ready & dut.u_event.active_reg & ~dut.u_event.finished_reg) != '0))
+      stop_expiries++;
+    if (rst_n && dut.u_event.timer_on_reg && !timer_seen) timer_start = now();
+    timer_seen = dut.u_event.timer_on_reg;
+  end
+
+  task automatic scenario_stop_timeout(); /*verilator no_inline_task*/
+    int first;
+    int met;
+    timeout = 16'd40;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    next_idx = 0;
+    first = 0;
+    met = 0;
+    for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
+    for (int offset = -6; offset <= 6; offset++) begin
+      Event ev;
+      Event plain;
+      int k;
+      int joined;
+      int expiries;
+      k = $urandom_range(LAYERS - 1);
+      @(negedge clk);
+      run_next = 1'b0;
+      repeat (5) @(negedge clk);
+      ev = stop_event(first, 3);
+      send_words(ev, k, 0, 1);
+      wait_sources_empty();
+      repeat (5) @(negedge clk);
+      run_next = 1'b1;
+      repeat (2) @(negedge clk);
+      for (int l = 0; l < LAYERS; l++) if (l != k) send_words(ev, l);
+      timer_start = -1;
+      while (timer_start < 0) @(negedge clk);
+      send_words(ev, k, 1);
+      joined = ev.words[k].size() - 1;
+      ev.words[k].delete();
+      ev.stop_finished[k] = 1'b1;
+      compute(ev);
+      ev.flags[F_JOIN] = 1'b0;
+      ev.loose_flags = (1 << F_JOIN) | (1 << F_TIMEOUT);
+      expected[first] = ev;
+      expiries = stop_expiries;
+      while (now() < timer_start + int'(timeout) + offset - 2) @(negedge clk);
+      run_next = 1'b0;
+      edge_idle_drops($sformatf("offset %0d", offset), 1);
+      check_tag(0, "once forgotten after the stop");
+      if (!flags_seen.exists(first)) begin
+        fail($sformatf("offset %0d: no event", offset));
+      end else begin
+        bit [7:0] flags;
+        bit both;
+        flags = flags_seen[first];
+        both  = stop_expiries != expiries;
+        $display("offset %0d: layer %0d, flags %02h, %0s", offset, k, flags,
+                 both ? "stop finish and expiry in one cycle" : "apart");
+        if (both && !(flags[F_JOIN] && flags[F_TIMEOUT]))
+          fail($sformatf("offset %0d: flags %02h at a stop finish in the expiry cycle", offset,
+                         flags));
+        if (!both && (flags[F_JOIN] == flags[F_TIMEOUT]))
+          fail($sformatf("offset %0d: flags %02h, JOIN_DROP or TIMEOUT expected", offset, flags));
+        met += both;
+      end
+
+      // The join drops of layer k go to the next event
+      @(negedge clk);
+      run_next = 1'b1;
+      @(negedge clk);
+      plain = stop_event(first + 1, 3);
+      plain.flags[F_JOIN] = 1'b1;
+      plain.dropped += joined;
+      expected[first+1] = plain;
+      for (int l = 0; l < LAYERS; l++) send_words(plain, l);
+      stop_clear();
+      edge_idle_drops($sformatf("plain event after offset %0d", offset), 0);
+      first += 2;
+    end
+    $display("rounds with a stop finish in the expiry cycle: %0d", met);
+    if (met == 0) fail("no stop finish met the expiry of the timeout");
+  endtask
+
   // Stops after restarts 128 to 255 tags after the stop tag of the traffic before. Every layer
   // is held at a word boundary somewhere in the six events of a round when run is cleared, and
   // the next event on every layer is dropped.
@@ -2302,6 +2396,7 @@ module tb_tak_ingress;
       "stop_early_tlast": scenario_stop("early_tlast");
       "stop_run_later": scenario_stop("run_later");
       "stop_stale_end": scenario_stop("stale_end");
+      "stop_timeout": scenario_stop_timeout();
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
       "restart_far": scenario_restart_far();
