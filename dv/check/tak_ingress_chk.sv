@@ -208,11 +208,19 @@ module tak_ingress_chk (
     assert property (disable iff (!rst_n)
         stopping && !at_or_before && !stop_last && push_mode[l] && !stop_pushed && !dp_flush
         |=> push_mode[l]);
+    // Nothing is pushed for a stop before a word has been pushed since the reset, a flush or the
+    // forgetting of the expected tag
+    a_stop_no_tag :
+    assert property (disable iff (!rst_n) push[l] && !stop_valid |-> run_seen_reg);
     a_end_tag :
     assert property (disable iff (!rst_n)
         end_valid[l] == kept_valid_reg[l] && (!end_valid[l] ||
         end_tags[l*`TAK_TAG_W+:`TAK_TAG_W] == kept_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W]));
   end
+
+  // Push mode only with a stop tag
+  a_push_mode_tag :
+  assert property (disable iff (!rst_n) push_mode != '0 |-> stop_valid);
 
   // The stop tag is forgotten with the expected tag and taken again only from a push
   a_newest_forgotten :
