@@ -158,7 +158,15 @@ next boundary to push its words up to the stop tag's tlast. Each port keeps a bi
 passed the stop tag, because the tags of the words it drops afterwards come round to at or before
 the stop tag after 128 events. The bit clears only when the stop tag moves, which
 tak_ingress_newest signals with its moved output, so a run set that pushes nothing leaves a passed
-layer passed.
+layer passed. Only words taken while run is clear set it.
+Each port also keeps the tag of the first word of its current event, so that a tlast whose own
+tag is corrupted still ends the stop when its event began with the stop tag. The tag of the event
+of the newest end-event word is kept too, taken only while run is set or a word has been pushed
+since the last forgetting, and the read side finishes a layer at a stop with it. That finish is
+registered, so a layer found ready in the cycle in which the timeout expires is left out of the
+timeout's close and flags JOIN_DROP beside TIMEOUT. Deciding a push
+compares a single kept tag with the stop tag, the newer of the last pushed tlast's own tag and its
+event's, so that the second compare stays off the path from the pushed tag to the newest tag.
 The expected tag is forgotten only when no port is in push mode, every input register and FIFO is
 empty and no event is open, so the last words of a stop must first pass the FIFO and close their
 event. For example, in run_resume_at the tag was still kept when run was set again 8 cycles after
