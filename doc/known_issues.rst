@@ -199,11 +199,13 @@ Road chaining
 Design weaknesses
 -----------------
 
-* The C model departs from the specification in three stop cases that the RTL follows. It takes a
-  later word at an event boundary as the end of a pushing layer's stop, it does not finish a layer
-  whose words of the current event were dropped at its port while run is clear, and it keeps the
-  cut tags and 6-layer ranges when the expected tag is forgotten. A top-level run that meets one of
-  these cases disagrees with the model. The top-level runs have not been run on this RTL
+* The C model departs from the specification in four stop cases that the RTL follows. It takes a
+  later word at an event boundary as the end of a pushing layer's stop, it knows the tlast of the
+  stop tag by its own tag only and not by the first tag of its event, it does not finish a layer
+  whose words of the current event were dropped at its port while run is clear (so neither the
+  remembered end tag nor the timeout beside such a finish is modelled), and it keeps the cut tags
+  and 6-layer ranges when the expected tag is forgotten. A top-level run that meets one of these
+  cases disagrees with the model. The top-level runs have not been run on this RTL
   (``make test-top``).
 * selftest_clear reaches the bank slices and groups as an ordinary port with the 40% budget, ORed
   there with the local copy of the flush, as tak_penc has always taken it. It is not registered at
