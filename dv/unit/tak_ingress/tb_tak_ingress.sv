@@ -4,6 +4,11 @@
 
 module tb_tak_ingress;
 
+  // The scenarios and the busiest helpers carry no_inline_task, so that each becomes a C++
+  // function of its own. Inlined at every call, they made the initial block one function of
+  // 740,000 lines, for which gcc ran out of memory at -O0.
+  // verilator lint_off IMPURE
+
   localparam LAYERS = `TAK_LAYERS;
   localparam real PERIOD = 2.778;
 
@@ -138,6 +143,7 @@ module tb_tak_ingress;
     bit    [ 7:0] prefix;
     bit           optional;
     bit           loose_hits;
+    bit    [ 7:0] stop_finished;
   endclass
 
   Event expected[int];
@@ -158,7 +164,7 @@ module tb_tak_ingress;
 
   function automatic Event make_event(int idx, bit [7:0] tag, bit [31:0] mode0, bit [31:0] mode1,
                                       int max_hits, int parity_pct, int upstream_pct,
-                                      int fixed_hits = -1);
+                                      int fixed_hits = -1); /*verilator no_inline_task*/
     Event ev = new();
     ev.idx   = idx;
     ev.tag   = tag;
@@ -204,8 +210,10 @@ module tb_tak_ingress;
     return ev.mode0[`TAK_M0_EIGHT] || (l < 6);
   endfunction
 
-  // Expected hits, flags and dropped count from the event's own words
-  function automatic void compute(Event ev);
+  // Expected hits, flags and dropped count from the event's own words. A layer in stop_finished
+  // was finished while run was clear because its port had dropped the rest of the event: it keeps
+  // the hits of the words it pushed, is not ahead, and flags JOIN_DROP.
+  function automatic void compute(Event ev); /*verilator no_inline_task*/
     int cap;
     cap = (ev.mode1[`TAK_M1_HIT_CAP] > 256) ? 256 : int'(ev.mode1[`TAK_M1_HIT_CAP]);
     ev.flags = '0;
@@ -215,8 +223,9 @@ module tb_tak_ingress;
       ev.hits[l].delete();
       if (!layer_active(ev, l)) continue;
       kept = 0;
+      if (ev.stop_finished[l]) ev.flags[F_JOIN] = 1'b1;
       if (ev.words[l].size() == 0) begin
-        ev.flags[F_AHEAD] = 1'b1;
+        if (!ev.stop_finished[l]) ev.flags[F_AHEAD] = 1'b1;
         continue;
       end
       foreach (ev.words[l][i]) begin
@@ -263,7 +272,7 @@ module tb_tak_ingress;
   int accept_cycle[LAYERS];
   int words_queued = 0;
 
-  task automatic enqueue(Event ev, bit register = 1);
+  task automatic enqueue(Event ev, bit register = 1); /*verilator no_inline_task*/
     if (register) expected[ev.idx] = ev;
     for (int l = 0; l < LAYERS; l++) begin
       foreach (ev.words[l][i]) source[l].push_back(ev.words[l][i]);
@@ -696,7 +705,7 @@ module tb_tak_ingress;
   endfunction
 
   // Random traffic with tag-targeted and next-event commits
-  task automatic scenario_random(int cap_kind);
+  task automatic scenario_random(int cap_kind); /*verilator no_inline_task*/
     int target;
     base_tag = $urandom();
     base_tag_idx = 0;
@@ -745,7 +754,7 @@ module tb_tak_ingress;
   endtask
 
   // Plain traffic of n events from index first, with the reset mode set
-  task automatic plain_events(int first, int n, int hits = -1);
+  task automatic plain_events(int first, int n, int hits = -1); /*verilator no_inline_task*/
     for (int i = first; i < first + n; i++) begin
       Event ev;
       ev = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, max_hits, 0, 0, hits);
@@ -754,7 +763,7 @@ module tb_tak_ingress;
     end
   endtask
 
-  task automatic wait_idle(int limit);
+  task automatic wait_idle(int limit); /*verilator no_inline_task*/
     int start;
     start = now();
     while (!(idle && expected.size() == 0 && sources_empty())) begin
@@ -772,7 +781,7 @@ module tb_tak_ingress;
   endtask
 
   // Tag errors around expected tag 10
-  task automatic scenario_tags();
+  task automatic scenario_tags(); /*verilator no_inline_task*/
     base_tag = 8;
     base_tag_idx = 0;
     for (int i = 0; i < 24; i++) begin
@@ -808,7 +817,7 @@ module tb_tak_ingress;
   endtask
 
   // One layer ends an event late; the others wait for it before the next event
-  task automatic scenario_late(bit cut);
+  task automatic scenario_late(bit cut); /*verilator no_inline_task*/
     int   late_layer;
     int   half;
     Event ev;
@@ -862,7 +871,7 @@ module tb_tak_ingress;
     if (rst_n && dut.u_event.start && (dut.u_event.drop != '0)) late_at_start++;
   end
 
-  task automatic scenario_late_start();
+  task automatic scenario_late_start(); /*verilator no_inline_task*/
     int late_layer;
     int first;
     base_tag = $urandom();
@@ -923,7 +932,7 @@ module tb_tak_ingress;
   endfunction
 
   // One layer with 240 buffered hits, the others with few, under a short timeout
-  task automatic scenario_buffered();
+  task automatic scenario_buffered(); /*verilator no_inline_task*/
     Event ev;
     base_tag = $urandom();
     base_tag_idx = 0;
@@ -946,7 +955,7 @@ module tb_tak_ingress;
   // Layer 3 stops short of its tlast while layer 0 still pops 240 buffered hits when the count
   // reaches the timeout. The timeout must wait for layer 0's tlast and close layer 3 alone, whose
   // late words are counted in the next event.
-  task automatic scenario_timeout_stream();
+  task automatic scenario_timeout_stream(); /*verilator no_inline_task*/
     Event ev;
     Event next;
     word_t late[$];
@@ -976,7 +985,7 @@ module tb_tak_ingress;
   endtask
 
   // Change from 6 to 8 layers while events are queued
-  task automatic scenario_six_to_eight();
+  task automatic scenario_six_to_eight(); /*verilator no_inline_task*/
     commit_t c;
     base_tag = $urandom();
     base_tag_idx = 0;
@@ -1018,7 +1027,7 @@ module tb_tak_ingress;
   // Layers 6 and 7 skip three 6-layer events in a row and send their words once those events
   // have ended, just before or well before an 8-layer event. Every leftover word is dropped
   // without count or flag.
-  task automatic scenario_six_leftover();
+  task automatic scenario_six_leftover(); /*verilator no_inline_task*/
     commit_t c;
     base_tag = $urandom();
     base_tag_idx = 0;
@@ -1076,7 +1085,7 @@ module tb_tak_ingress;
   // last 127 remembered, so they are counted in the 8-layer event that follows and, 129 tags
   // back, flagged as a bad tag. Words of the eleventh and of the newest are dropped without
   // count.
-  task automatic scenario_six_window();
+  task automatic scenario_six_window(); /*verilator no_inline_task*/
     commit_t c;
     Event ev;
     base_tag = $urandom();
@@ -1129,7 +1138,7 @@ module tb_tak_ingress;
   // event current when they go or the next one started, and never flagged, while the words of
   // the 6-layer event on layers 6 and 7 go without count. The next event runs with six or eight
   // layers, and some rounds send part of the late words while the 6-layer event runs.
-  task automatic scenario_cut_six();
+  task automatic scenario_cut_six(); /*verilator no_inline_task*/
     commit_t c;
     int first;
     int round;
@@ -1222,7 +1231,7 @@ module tb_tak_ingress;
   // Run cleared with 30 of 65 words of an event delivered on every layer. With
   // lag set, layer 7 has delivered only part of the event before, so it must
   // keep pushing words older than the stop tag.
-  task automatic scenario_run_clear(bit lag);
+  task automatic scenario_run_clear(bit lag); /*verilator no_inline_task*/
     Event ev[$];
     int n;
     int dropped_words;
@@ -1325,7 +1334,8 @@ module tb_tak_ingress;
   // Events of hits + 1 words on every layer, queued so that every layer takes them in lock-step.
   // Only the events in keep are expected. A lag holds the last layer back by that many cycles
   // ahead of the second event, and a lead holds every layer back ahead of the first.
-  task automatic edge_events(int first, int n, int hits, bit keep[$], int lag = 0, int lead = 0);
+  task automatic edge_events(int first, int n, int hits, bit keep[$], int lag = 0,
+                             int lead = 0); /*verilator no_inline_task*/
     @(posedge clk);
     #0.2;
     for (int l = 0; l < LAYERS; l++) taken_at[l].delete();
@@ -1359,7 +1369,7 @@ module tb_tak_ingress;
              ));
   endtask
 
-  task automatic edge_idle_drops(string name, int expected_drops);
+  task automatic edge_idle_drops(string name, int expected_drops); /*verilator no_inline_task*/
     wait_idle(5000);
     repeat (10) @(posedge clk);
     if (idle_drop_total != expected_drops)
@@ -1375,7 +1385,7 @@ module tb_tak_ingress;
     next_idx = first;
   endtask
 
-  task automatic scenario_run_edge();
+  task automatic scenario_run_edge(); /*verilator no_inline_task*/
     int hits = 5;
     int words = hits + 1;
     for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
@@ -1449,7 +1459,7 @@ module tb_tak_ingress;
   endtask
 
   // Traffic cut by a port reset, resumed at an event boundary with another tag
-  task automatic scenario_reset(int count);
+  task automatic scenario_reset(int count); /*verilator no_inline_task*/
     int first;
     bit [7:0] bases[4] = '{8'd200, 8'd60, 8'd250, 8'd10};
     first = 0;
@@ -1504,7 +1514,7 @@ module tb_tak_ingress;
   endtask
 
   // Flushes in mid-traffic; the next transfer is on the bus when flush busy ends
-  task automatic scenario_flush(int count);
+  task automatic scenario_flush(int count); /*verilator no_inline_task*/
     int first;
     int join_checked = 0;
     base_tag = $urandom();
@@ -1607,14 +1617,14 @@ module tb_tak_ingress;
 
   // Stops with layers outside push mode. There is no timeout, so an event that misses the words
   // of a layer owed up to the stop tag never ends.
-  function automatic Event stop_event(int idx, int hits = 3);
+  function automatic Event stop_event(int idx, int hits = 3); /*verilator no_inline_task*/
     Event ev;
     ev = make_event(idx, tag_of(idx), `TAK_M0_RESET, `TAK_M1_RESET, max_hits, 0, 0, hits);
     compute(ev);
     return ev;
   endfunction
 
-  task automatic send_words(Event ev, int l, int from = 0, int upto = -1);
+  task automatic send_words(Event ev, int l, int from = 0, int upto = -1); /*verilator no_inline_task*/
     if (upto < 0) upto = ev.words[l].size();
     for (int w = from; w < upto; w++) source[l].push_back(ev.words[l][w]);
   endtask
@@ -1632,7 +1642,7 @@ module tb_tak_ingress;
     next_idx = first;
   endtask
 
-  task automatic scenario_stop(string name);
+  task automatic scenario_stop(string name); /*verilator no_inline_task*/
     Event ev[$];
     int k;
     int drops;
@@ -1658,10 +1668,16 @@ module tb_tak_ingress;
         drops = ev[2].words[k].size();
       end
       // Layer k takes the first words of event 0 while run is clear and is still inside it when
-      // run is set and cleared again. It drops the rest of event 0 and pushes event 1, so event 0
-      // finds layer k ahead.
-      "mid_drop": begin
+      // run is set and cleared again. It drops the rest of event 0 and pushes event 1. Its words
+      // come back to back, so its port holds a word in every cycle after the tlast of event 0,
+      // and event 0 finds layer k ahead. With a gap before event 1, the port stands empty after
+      // that tlast, and layer k is finished at the stop instead.
+      "mid_drop", "mid_gap": begin
+        bit gap;
+        gap = (name == "mid_gap");
+        valid_pct[k] = 100;
         for (int i = 0; i < 3; i++) ev.push_back(stop_event(i, 4));
+        if (gap) ev[1].words[k][0].pause = 20;
         run_next = 1'b0;
         repeat (5) @(negedge clk);
         send_words(ev[0], k, 0, 2);
@@ -1680,6 +1696,7 @@ module tb_tak_ingress;
         send_words(ev[2], k);
         drops = ev[0].words[k].size() + ev[2].words[k].size();
         ev[0].words[k].delete();
+        ev[0].stop_finished[k] = gap;
         compute(ev[0]);
         expected[0] = ev[0];
         expected[1] = ev[1];
@@ -1819,9 +1836,10 @@ module tb_tak_ingress;
         source[j].push_back(ev[1].words[j][$]);
       end
       // Layer j has finished event 0 and sent nothing of event 1, the stop tag, when run is
-      // cleared. Its next word carries a corrupted tag 20 after the stop tag, and the words of
-      // event 1 follow. The corrupted word is dropped and the layer goes on up to the tlast.
-      "badtag": begin
+      // cleared. Its next word carries a corrupted tag 20 after the stop tag, a hit word or an
+      // end-event word, and the words of event 1 follow. The corrupted word is dropped and the
+      // layer goes on up to the tlast.
+      "badtag", "badtag_last": begin
         int j;
         word_t w;
         j = k;
@@ -1834,13 +1852,183 @@ module tb_tak_ingress;
         end
         stop_clear();
         $display("layer %0d behind, stop tag %0d, corrupted tag %0d", j, tag_of(1), tag_of(1) + 8'd20);
-        w.data  = hit_word($urandom(), $urandom(), 0);
+        w.last  = (name == "badtag_last");
+        w.data  = w.last ? end_word(0, 0) : hit_word($urandom(), $urandom(), 0);
         w.tag   = tag_of(1) + 8'd20;
-        w.last  = 1'b0;
         w.pause = 0;
         source[j].push_back(w);
         send_words(ev[1], j);
         drops = 1;
+      end
+      // Layer k has pushed the hit words of event 1, the stop tag, when run is cleared, and its
+      // tlast then comes with a corrupted tag, 20 later or 7 earlier. It ends an event that began
+      // with the stop tag, so it is the tlast of the stop tag all the same and the layer leaves
+      // push mode. The later tlast is dropped at the port, the earlier one is pushed and dropped
+      // as behind. The layer is then finished at the stop, with its hits, and nothing waits for
+      // the timeout.
+      "late_tlast", "early_tlast": begin
+        word_t w;
+        bit late;
+        late = (name == "late_tlast");
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          send_words(ev[1], l, 0, (l == k) ? ev[1].words[l].size() - 1 : -1);
+        end
+        w.last  = 1'b1;
+        w.data  = end_word(0, 0);
+        w.tag   = late ? tag_of(1) + 8'd20 : tag_of(1) - 8'd7;
+        w.pause = 0;
+        void'(ev[1].words[k].pop_back());
+        if (!late) ev[1].words[k].push_back(w);
+        ev[1].stop_finished[k] = 1'b1;
+        compute(ev[1]);
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        stop_clear();
+        $display("layer %0d, stop tag %0d, tlast tagged %0d", k, tag_of(1), w.tag);
+        source[k].push_back(w);
+        drops = late;
+      end
+      // A flush cuts layer k inside event 0. The other layers push events 0 to 2, and layer k then
+      // drops the rest of event 0 while run is set, with a hit word whose tag is corrupted to 9
+      // after event 0's. Run is cleared with event 2 as the stop tag. The later word was taken
+      // while run was set, so layer k has not passed the stop tag. It is finished at the stop in
+      // event 0, and joins at its next boundary to push events 1 and 2. Its join drops come after
+      // event 0 has started, so they flag event 1 and are counted there.
+      "run_later": begin
+        word_t w;
+        int joined;
+        for (int i = 0; i < 3; i++) ev.push_back(stop_event(i));
+        send_words(ev[0], k, 0, 2);
+        wait_sources_empty();
+        repeat (5) @(negedge clk);
+        dp_flush_next   = 1'b1;
+        flush_busy_next = 1'b1;
+        @(negedge clk);
+        dp_flush_next = 1'b0;
+        restart_model(0);
+        repeat (4) @(negedge clk);
+        flush_busy_next = 1'b0;
+        @(negedge clk);
+        for (int l = 0; l < LAYERS; l++) begin
+          if (l == k) continue;
+          for (int i = 0; i < 3; i++) send_words(ev[i], l);
+        end
+        wait_sources_empty();
+        repeat (20) @(negedge clk);
+        w.last  = 1'b0;
+        w.data  = hit_word($urandom(), $urandom(), 0);
+        w.tag   = tag_of(0) + 8'd9;
+        w.pause = 0;
+        send_words(ev[0], k, 2, ev[0].words[k].size() - 1);
+        source[k].push_back(w);
+        send_words(ev[0], k, ev[0].words[k].size() - 1);
+        joined = ev[0].words[k].size() - 1;
+        ev[0].words[k].delete();
+        ev[0].stop_finished[k] = 1'b1;
+        compute(ev[0]);
+        ev[1].flags[F_JOIN] = 1'b1;
+        ev[1].dropped += joined;
+        for (int i = 0; i < 3; i++) expected[i] = ev[i];
+        stop_clear();
+        $display("layer %0d, stop tag %0d, later word %0d taken while run was set", k, tag_of(2),
+                 w.tag);
+        send_words(ev[1], k);
+        send_words(ev[2], k);
+      end
+      // After a stop that forgets the expected tag, layer 6 sends events up to tag 110 while run
+      // is clear, all dropped, and run is set in the cycle after its last tlast is taken, so that
+      // nothing is forgotten in between. Every layer restarts at tag 0, and every layer but 6
+      // pushes events 0 to 2. Run is cleared before layer 6 sends anything, and layer 6 then sends
+      // events 0 to 2. Its idle traffic left no remembered tag, so it is not finished at the stop,
+      // and it joins for the stop tag, so the events come out whole.
+      "stale_end": begin
+        int idle_words;
+        int change;
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        for (int i = 0; i < 2; i++) expected[i] = ev[i];
+        for (int l = 0; l < LAYERS; l++) for (int i = 0; i < 2; i++) send_words(ev[i], l);
+        stop_clear();
+        edge_idle_drops("first stop", 0);
+        check_tag(0, "once forgotten after the first stop");
+        stop_jump(2, 8'd100 - tag_of(2));
+        valid_pct[6] = 100;
+        taken_at[6].delete();
+        idle_words = 0;
+        for (int i = 2; i <= 12; i++) begin
+          Event idle_event;
+          idle_event = stop_event(i, 2);
+          send_words(idle_event, 6);
+          idle_words += idle_event.words[6].size();
+        end
+        do @(negedge clk); while (taken_at[6].size() < idle_words - 1);
+        run_next = 1'b1;
+        change   = now() + 1;
+        while (taken_at[6].size() < idle_words) @(posedge clk);
+        if (taken_at[6][idle_words-1] != change - 1)
+          fail($sformatf("last idle word taken in cycle %0d, run set in cycle %0d",
+                         taken_at[6][idle_words-1], change));
+        edge_idle_drops("idle traffic on layer 6", idle_words);
+        stop_jump(20, 8'd0 - tag_of(20));
+        ev.delete();
+        for (int i = 0; i < 3; i++) begin
+          ev.push_back(stop_event(20 + i));
+          expected[20+i] = ev[i];
+          for (int l = 0; l < LAYERS; l++) if (l != 6) send_words(ev[i], l);
+        end
+        stop_clear();
+        for (int i = 0; i < 3; i++) send_words(ev[i], 6);
+      end
+      // Layer k takes the first hit word of event 0 while run is clear, so its port is inside
+      // the event when run is set, and drops the rest of event 0 while it joins. The other layers
+      // push event 0, and run is cleared with event 0 waiting for layer k, which has already taken
+      // its tlast. Layer k is finished at the stop, whether it then sends event 1 or nothing.
+      // With flush, layer k pushes two words of event 0 and a flush cuts it there instead.
+      "dropped", "dropped_quiet", "dropped_flush": begin
+        int cut;
+        int joined;
+        cut = (name == "dropped_flush") ? 2 : 1;
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        if (name == "dropped_flush") begin
+          send_words(ev[0], k, 0, cut);
+          wait_sources_empty();
+          repeat (5) @(negedge clk);
+          dp_flush_next   = 1'b1;
+          flush_busy_next = 1'b1;
+          @(negedge clk);
+          dp_flush_next = 1'b0;
+          restart_model(0);
+          repeat (4) @(negedge clk);
+          flush_busy_next = 1'b0;
+          @(negedge clk);
+        end else begin
+          run_next = 1'b0;
+          repeat (5) @(negedge clk);
+          send_words(ev[0], k, 0, cut);
+          wait_sources_empty();
+          repeat (5) @(negedge clk);
+          run_next = 1'b1;
+          repeat (2) @(negedge clk);
+          drops = cut;
+        end
+        send_words(ev[0], k, cut);
+        wait_sources_empty();
+        repeat (5) @(negedge clk);
+        joined = ev[0].words[k].size() - cut;
+        ev[0].words[k].delete();
+        ev[0].stop_finished[k] = 1'b1;
+        compute(ev[0]);
+        // The join drops of layer k flag event 0 as well, and are counted in it
+        ev[0].dropped += joined;
+        expected[0] = ev[0];
+        for (int l = 0; l < LAYERS; l++) if (l != k) send_words(ev[0], l);
+        stop_clear();
+        for (int l = 0; l < LAYERS; l++) begin
+          if (l == k && name == "dropped_quiet") continue;
+          send_words(ev[1], l);
+          drops += ev[1].words[l].size();
+        end
       end
       default: $fatal(1, "unknown stop case %s", name);
     endcase
@@ -1856,10 +2044,104 @@ module tb_tak_ingress;
     edge_idle_drops("resumed", 0);
   endtask
 
+  // The timeout expiring next to a stop finish. Layer k takes the first word of event T while run
+  // is clear, and drops the rest while run is set once the other layers have pushed T and the
+  // timer runs. Run is cleared near the cycle in which the timeout expires, a cycle later in each
+  // round. Layer k is then finished at the stop (JOIN_DROP) or closed by the timeout (TIMEOUT),
+  // and both when the two meet in one cycle, which the sweep must reach. The join drops flag the
+  // next event, a plain one.
+  int stop_expiries = 0;
+  int timer_start = -1;
+  bit timer_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_event.expire &&
+        ((dut.u_event.stop_ready & dut.u_event.active_reg & ~dut.u_event.finished_reg) != '0))
+      stop_expiries++;
+    if (rst_n && dut.u_event.timer_on_reg && !timer_seen) timer_start = now();
+    timer_seen = dut.u_event.timer_on_reg;
+  end
+
+  task automatic scenario_stop_timeout(); /*verilator no_inline_task*/
+    int first;
+    int met;
+    timeout = 16'd40;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    next_idx = 0;
+    first = 0;
+    met = 0;
+    for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
+    for (int offset = -6; offset <= 6; offset++) begin
+      Event ev;
+      Event plain;
+      int k;
+      int joined;
+      int expiries;
+      k = $urandom_range(LAYERS - 1);
+      @(negedge clk);
+      run_next = 1'b0;
+      repeat (5) @(negedge clk);
+      ev = stop_event(first, 3);
+      send_words(ev, k, 0, 1);
+      wait_sources_empty();
+      repeat (5) @(negedge clk);
+      run_next = 1'b1;
+      repeat (2) @(negedge clk);
+      for (int l = 0; l < LAYERS; l++) if (l != k) send_words(ev, l);
+      timer_start = -1;
+      while (timer_start < 0) @(negedge clk);
+      send_words(ev, k, 1);
+      joined = ev.words[k].size() - 1;
+      ev.words[k].delete();
+      ev.stop_finished[k] = 1'b1;
+      compute(ev);
+      ev.flags[F_JOIN] = 1'b0;
+      ev.loose_flags = (1 << F_JOIN) | (1 << F_TIMEOUT);
+      expected[first] = ev;
+      expiries = stop_expiries;
+      while (now() < timer_start + int'(timeout) + offset - 2) @(negedge clk);
+      run_next = 1'b0;
+      edge_idle_drops($sformatf("offset %0d", offset), 1);
+      check_tag(0, "once forgotten after the stop");
+      if (!flags_seen.exists(first)) begin
+        fail($sformatf("offset %0d: no event", offset));
+      end else begin
+        bit [7:0] flags;
+        bit both;
+        flags = flags_seen[first];
+        both  = stop_expiries != expiries;
+        $display("offset %0d: layer %0d, flags %02h, %0s", offset, k, flags,
+                 both ? "stop finish and expiry in one cycle" : "apart");
+        if (both && !(flags[F_JOIN] && flags[F_TIMEOUT]))
+          fail($sformatf("offset %0d: flags %02h at a stop finish in the expiry cycle", offset,
+                         flags));
+        if (!both && (flags[F_JOIN] == flags[F_TIMEOUT]))
+          fail($sformatf("offset %0d: flags %02h, JOIN_DROP or TIMEOUT expected", offset, flags));
+        met += both;
+      end
+
+      // The join drops of layer k go to the next event
+      @(negedge clk);
+      run_next = 1'b1;
+      @(negedge clk);
+      plain = stop_event(first + 1, 3);
+      plain.flags[F_JOIN] = 1'b1;
+      plain.dropped += joined;
+      expected[first+1] = plain;
+      for (int l = 0; l < LAYERS; l++) send_words(plain, l);
+      stop_clear();
+      edge_idle_drops($sformatf("plain event after offset %0d", offset), 0);
+      first += 2;
+    end
+    $display("rounds with a stop finish in the expiry cycle: %0d", met);
+    if (met == 0) fail("no stop finish met the expiry of the timeout");
+  endtask
+
   // Stops after restarts 128 to 255 tags after the stop tag of the traffic before. Every layer
   // is held at a word boundary somewhere in the six events of a round when run is cleared, and
   // the next event on every layer is dropped.
-  task automatic scenario_restart_far();
+  task automatic scenario_restart_far(); /*verilator no_inline_task*/
     int first;
     int lead[4];
     lead = '{0, 128, 255, $urandom_range(129, 254)};
@@ -1906,6 +2188,135 @@ module tb_tak_ingress;
     stop_jump(first, 8'($urandom_range(30, 220)));
     plain_events(first, 3, 3);
     edge_idle_drops("resumed", 0);
+  endtask
+
+  // A mode commit for the next event started, or for the event of one tag
+  task automatic commit_mode(bit by_tag, bit [7:0] tag, bit [31:0] mode0);
+    @(negedge clk);
+    gen_counter = (gen_counter + 1) % 256;
+    pend_valid = 1'b1;
+    pend_by_tag = by_tag;
+    pend_tag = tag;
+    pend_mode0 = mode0;
+    pend_mode1 = `TAK_M1_RESET;
+    pend_gen = 8'(gen_counter);
+    fork
+      begin
+        @(posedge clk);
+        while (!pend_taken) @(posedge clk);
+        @(negedge clk);
+        pend_valid = 1'b0;
+      end
+    join_none
+  endtask
+
+  // Run cleared, the stop drained and the expected tag forgotten, then set again with the next
+  // events at an unrelated tag
+  task automatic stop_and_forget(string name, int first);
+    stop_clear();
+    edge_idle_drops(name, 0);
+    check_tag(0, $sformatf("once forgotten after %s", name));
+    @(negedge clk);
+    run_next = 1'b1;
+    @(negedge clk);
+    stop_jump(first, 8'($urandom_range(30, 220)));
+  endtask
+
+  // Every layer but k sends n events, and the timeout closes each of them on layer k. Once run
+  // is cleared and the expected tag forgotten, traffic restarts at the last cut tag or one or
+  // two before it, and layer k's words of the cut tag are new traffic, no late words.
+  task automatic scenario_forget_cut(); /*verilator no_inline_task*/
+    int first;
+    timeout = 16'd300;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    next_idx = 0;
+    first = 0;
+    for (int n = 1; n <= 3; n++) begin
+      for (int back = 0; back <= 2; back++) begin
+        int k;
+        k = $urandom_range(LAYERS - 1);
+        $display("forget_cut: %0d events from tag %0d cut on layer %0d, restart at tag %0d", n,
+                 tag_of(first), k, tag_of(first + n - 1) - 8'(back));
+        for (int i = first; i < first + n; i++) begin
+          Event ev;
+          ev = make_event(i, tag_of(i), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 3);
+          ev.words[k].delete();
+          compute(ev);
+          // closed by the timeout, not ahead
+          ev.flags[F_AHEAD]   = 1'b0;
+          ev.flags[F_TIMEOUT] = 1'b1;
+          enqueue(ev);
+        end
+        wait_idle(5000);
+        stop_clear();
+        edge_idle_drops("cut events", 0);
+        check_tag(0, "once forgotten after the cut events");
+        @(negedge clk);
+        run_next = 1'b1;
+        @(negedge clk);
+        stop_jump(first + n, 8'(-1 - back));
+        plain_events(first + n, 4, 3);
+        wait_idle(5000);
+        stop_and_forget("restart at the cut tag", first + n + 4);
+        first += n + 4;
+      end
+    end
+  endtask
+
+  // Layers 6 and 7 send nothing of n 6-layer events, which therefore end without them. Once run
+  // is cleared and the expected tag forgotten, layers 6 and 7 send their words of those events,
+  // which the ports drop, and traffic restarts with eight layers at one of those tags. The words
+  // of layers 6 and 7 are new traffic, no leftovers.
+  task automatic scenario_forget_six(); /*verilator no_inline_task*/
+    int first;
+    bit [31:0] six_mode0;
+    timeout = 16'd0;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    next_idx = 0;
+    first = 0;
+    six_mode0 = `TAK_M0_RESET;
+    six_mode0[`TAK_M0_EIGHT] = 1'b0;
+    for (int n = 2; n <= 5; n++) begin
+      for (int at = 0; at < n; at++) begin
+        word_t held[LAYERS][$];
+        int drops;
+        $display("forget_six: %0d 6-layer events from tag %0d, restart at tag %0d", n,
+                 tag_of(first), tag_of(first + at));
+        commit_mode(0, 0, six_mode0);
+        for (int i = first; i < first + n; i++) begin
+          Event ev;
+          ev = make_event(i, tag_of(i), six_mode0, `TAK_M1_RESET, 0, 0, 0, 3);
+          for (int l = 6; l < LAYERS; l++) begin
+            foreach (ev.words[l][w]) held[l].push_back(ev.words[l][w]);
+            ev.words[l].delete();
+          end
+          compute(ev);
+          enqueue(ev);
+        end
+        wait_idle(5000);
+        stop_clear();
+        edge_idle_drops("6-layer events", 0);
+        check_tag(0, "once forgotten after the 6-layer events");
+        drops = 0;
+        for (int l = 6; l < LAYERS; l++) begin
+          foreach (held[l][w]) source[l].push_back(held[l][w]);
+          words_queued += held[l].size();
+          drops += held[l].size();
+        end
+        edge_idle_drops("words of layers 6 and 7 after the stop", drops);
+        stop_jump(first + n, 8'(at - n));
+        commit_mode(1, tag_of(first + n), `TAK_M0_RESET);
+        @(negedge clk);
+        run_next = 1'b1;
+        @(negedge clk);
+        plain_events(first + n, 4, 3);
+        wait_idle(5000);
+        stop_and_forget("restart with eight layers", first + n + 4);
+        first += n + 4;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1976,6 +2387,18 @@ module tb_tak_ingress;
       "stop_flush": scenario_stop("flush");
       "stop_pulse": scenario_stop("pulse");
       "stop_badtag": scenario_stop("badtag");
+      "stop_badtag_last": scenario_stop("badtag_last");
+      "stop_late_tlast": scenario_stop("late_tlast");
+      "stop_mid_gap": scenario_stop("mid_gap");
+      "stop_dropped": scenario_stop("dropped");
+      "stop_dropped_quiet": scenario_stop("dropped_quiet");
+      "stop_dropped_flush": scenario_stop("dropped_flush");
+      "stop_early_tlast": scenario_stop("early_tlast");
+      "stop_run_later": scenario_stop("run_later");
+      "stop_stale_end": scenario_stop("stale_end");
+      "stop_timeout": scenario_stop_timeout();
+      "forget_cut": scenario_forget_cut();
+      "forget_six": scenario_forget_six();
       "restart_far": scenario_restart_far();
       "reset": scenario_reset(4);
       "flush": scenario_flush(6);
