@@ -1,4 +1,5 @@
-// Stops with a layer that has not joined, and restarts far from the last run's tags
+// Stops with a layer that has not joined, restarts far from the last run's tags, and layers
+// that meet a stop with a later word or with their words dropped at the port
 
   bit [31:0] mon_end_log[$];
 
@@ -358,11 +359,328 @@
     restart_round(offsets.size(), urange(1, 255), newest, 0, newest);
   endtask
 
+  // Every round of the two tests below starts from a port reset, with the
+  // tables loaded and an eight-layer set committed for the round's first tag
+  task automatic stop_setup(bit [7:0] tag, int timeout, bit run);
+    port_reset(8);
+    load_tables(PATTERNS);
+    reg_write(`TAK_R_TIMEOUT, timeout);
+    commit(mode0(7, 8'h0, 1, 1, 1, 1, 16, 0), mode1(16'h0, 256), 1, tag);
+    if (run) set_run(1);
+  endtask
+
+  task automatic read_idle_drops(output bit [31:0] value);
+    reg_read(12'(`TAK_R_COUNTER0 + 4 * 9), value);
+  endtask
+
+  function automatic int layer_words(tak_event ev, int layer);
+    return ev.hits[layer].size() + 1;
+  endfunction
+
+  // Words first to last - 1 of a layer's event, where word hits.size() is its tlast
+  function automatic void queue_words(tak_event ev, int layer, int first, int last, longint not_before);
+    for (int h = first; h < last; h++) begin
+      hit_item_t item;
+      item.tag = ev.tag;
+      item.last = h == ev.hits[layer].size();
+      item.data = item.last ? ev.end_word(layer) : ev.hits[layer][h];
+      item.gap = (h > first && chance(10)) ? urange(1, 3) : 0;
+      item.not_before = h == first ? not_before : 0;
+      hit_queue[layer].push_back(item);
+    end
+  endfunction
+
+  task automatic expect_hit_idle_drops(bit [31:0] start, int words, string what);
+    bit [31:0] now;
+    read_idle_drops(now);
+    if (now - start != 32'(words))
+      sb.error($sformatf("%s: IDLE_DROPS went from %0d to %0d, expected %0d more", what, start, now, words));
+  endtask
+
+  // ------------------------------------------------------------------
+  // Later word at a stop. Every layer sends T and every layer but k sends
+  // T+1, so k is in push mode at its boundary after the tlast of T when
+  // run is cleared, and S is T+1. Five cycles after the clear took effect k
+  // sends one word whose tag is S + d, a hit word or an end-event word, and
+  // then its words of T+1. That word is an idle drop, k stays in push mode,
+  // and T+1 comes out whole before the block goes idle.
+  // ------------------------------------------------------------------
+  task automatic later_word_round(int round, int layer, int distance, bit as_end, int timeout);
+    tak_event first;
+    tak_event second;
+    hit_item_t stray;
+    bit [31:0] idle_before;
+    bit [7:0] start = 8'(urange(0, 255));
+    int mark = end_log.size();
+    int mon_mark = mon_end_log.size();
+    int limit = 20000 + 3 * timeout;
+    longint effect;
+    int errors = sb.errors;
+    string kind = "hit";
+    string what;
+
+    if (as_end) kind = "end-event";
+    what = $sformatf("round %0d, layer %0d, %s word %0d after S", round, layer, kind, distance);
+
+    stop_setup(start, timeout, 1);
+    read_idle_drops(idle_before);
+    first = unjoined_event(start, layer);
+    second = unjoined_event(start + 8'd1, layer);
+    clear_tag(first.tag);
+    clear_tag(second.tag);
+
+    // T everywhere, T+1 on every layer but k
+    send(first, cycle + 5);
+    only_layer(second, layer, 0);
+    send(second);
+    stop_wait_sent(what);
+    clocks(5);
+    set_run(0);
+    effect = response_cycle;
+
+    // The stray word, then k's T+1
+    stray.tag = second.tag + 8'(distance);
+    stray.last = as_end;
+    stray.data = as_end ? with_parity({24'h0, 8'($urandom)}) : with_parity({8'h0, 8'(urange(0, 13)), 16'($urandom)});
+    stray.gap = 0;
+    stray.not_before = effect + 5;
+    hit_queue[layer].push_back(stray);
+    only_layer(second, layer, 1);
+    send(second, effect + 5);
+    stop_wait_sent(what);
+    stop_wait_ends(mark, mon_mark, first.tag, 2, limit, what);
+
+    expect_whole(mark, mon_mark, first, what);
+    expect_whole(mark, mon_mark, second, what);
+    expect_hit_idle_drops(idle_before, 1, what);
+    drain_or_end(what);
+    check_counters(what);
+    expect_stopped(what);
+    $display("%s: T %0d, stray tag %0d, run cleared at %0d", what, first.tag, stray.tag, effect);
+    if (sb.errors > errors) finish_test();
+  endtask
+
+  task automatic test_stop_later(); /*verilator no_inline_task*/
+    int timeout = 0;
+    int distances[$] = '{1, 127, 2, 5, 4, 126, 3, 64};
+    string sweep = "edges";
+    void'($value$plusargs("timeout=%d", timeout));
+    void'($value$plusargs("distances=%s", sweep));
+    if (sweep == "all") begin
+      distances.delete();
+      for (int d = 1; d < 128; d++) distances.push_back(d);
+    end else
+      repeat (8) distances.push_back(urange(6, 125));
+    max_cycles = 100000 + distances.size() * (30000 + 4 * timeout);
+    gen.bad_module_percent = 0;
+    gen.out_of_range_percent = 0;
+    random_tables();
+    foreach (distances[r]) later_word_round(r, r % 8, distances[r], (r / 8 + r) % 2 == 1, timeout);
+
+    // Ordinary traffic after the last stop
+    set_run(1);
+    next_tag = 8'(urange(0, 255));
+    random_events(4, 4, 0, 20);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Close at a stop. With run clear, k sends its first hit word of T, an
+  // idle drop. Run is set and k sends the rest of T, dropped as a join
+  // drop of T since k is still inside the event at the port. The other
+  // layers then push T, and run is cleared five cycles after their last
+  // word, so S is T and k has taken the tlast of S. Layer k is finished at
+  // once, T ends with JOIN_DROP and without k's hits, and every word of
+  // T+1 is an idle drop.
+  //
+  // The variants:
+  //   plain        as above
+  //   silent       k sends nothing after its dropped tlast
+  //   flush        run is set from the start, and a flush cuts k inside T
+  //                before the others send T. k sends the rest of T after
+  //                the others, so its drops go to the next event started.
+  //   rerun        run is set again right after the clear, and every layer
+  //                pushes T+1. T keeps JOIN_DROP from k's drops, and may
+  //                also show TAG_AHEAD when k's T+1 word found T open.
+  //   flush_rerun  flush, then the rerun. T ends with JOIN_DROP or
+  //                TAG_AHEAD, and T+1 takes k's drops.
+  // ------------------------------------------------------------------
+  int dropped_outcomes[string];
+
+  // Ingress flags of an end-event word against the flags that must and may be set
+  function automatic void expect_ingress_flags(int mark, bit [7:0] tag, bit [8:0] must, bit [8:0] may, int hits,
+                                               int dropped, string what, output bit [8:0] flags);
+    bit [255:0] word;
+    flags = 0;
+    if (!find_end(mark, tag, word)) begin
+      sb.error($sformatf("%s: no end-event word of event %0d", what, tag));
+      return;
+    end
+    flags = word[16 +: 9];
+    if ((flags & must) != must || (flags & ~(must | may)) != 0)
+      sb.error($sformatf("%s: event %0d has flags %03x, expected %03x and at most %03x more", what, tag, flags, must,
+                         may));
+    if (int'(word[96 +: 12]) != hits)
+      sb.error($sformatf("%s: event %0d has HITS %0d, expected %0d", what, tag, word[96 +: 12], hits));
+    if (dropped >= 0 && int'(word[80 +: 16]) != dropped)
+      sb.error($sformatf("%s: event %0d has DROPPED %0d, expected %0d", what, tag, word[80 +: 16], dropped));
+  endfunction
+
+  task automatic dropped_close_round(int round, int layer, string variant);
+    tak_event first;
+    tak_event second;
+    bit cut = variant == "flush" || variant == "flush_rerun";
+    bit rerun = variant == "rerun" || variant == "flush_rerun";
+    bit [7:0] start = 8'(urange(0, 255));
+    bit [31:0] idle_before;
+    bit [31:0] status;
+    bit [31:0] commit_value;
+    bit [8:0] join_drop = 9'h1 << `TAK_F_JOIN_DROP;
+    bit [8:0] ahead = 9'h1 << `TAK_F_TAG_AHEAD;
+    bit [8:0] flags;
+    bit [255:0] word;
+    int head;
+    int idle_words = 0;
+    int others = 0;
+    int mark = end_log.size();
+    int mon_mark = mon_end_log.size();
+    int set_delay = chance(50) ? urange(0, 4) : urange(5, 40);
+    int errors = sb.errors;
+    longint effect;
+    longint resume;
+    string outcome;
+    string what = $sformatf("round %0d, layer %0d, %s", round, layer, variant);
+
+    stop_setup(start, 0, cut);
+    read_idle_drops(idle_before);
+    first = unjoined_event(start, layer);
+    second = unjoined_event(start + 8'd1, layer);
+    clear_tag(first.tag);
+    clear_tag(second.tag);
+    for (int l = 0; l < 8; l++) if (l != layer) others += first.hits[l].size();
+
+    // Head of k's T, an idle drop or cut by the flush
+    head = cut ? urange(1, first.hits[layer].size()) : 1;
+    queue_words(first, layer, 0, head, cycle + 5);
+    stop_wait_sent(what);
+    if (!cut) idle_words++;
+    clocks(5);
+    if (cut) begin
+      clocks(20);
+      flush_exact = 1;
+      reg_write(`TAK_R_CTRL, 32'h3);
+      flush_exact = 0;
+      wait_flush_done();
+      reg_read(`TAK_R_STATUS, status);
+      reg_read(`TAK_R_COMMIT, commit_value);
+      sb.flush_sync(status[15:8], commit_value);
+    end else begin
+      set_run(1);
+
+      // Rest of k's T ahead of the others, so that its drops go to T
+      queue_words(first, layer, head, layer_words(first, layer), cycle + 5);
+      stop_wait_sent(what);
+      clocks(20);
+    end
+
+    // The others push T. After a flush k finishes T behind them.
+    only_layer(first, layer, 0);
+    send(first, cycle + 5);
+    stop_wait_sent(what);
+    if (cut) begin
+      clocks(20);
+      queue_words(first, layer, head, layer_words(first, layer), cycle + 5);
+      stop_wait_sent(what);
+    end
+
+    // Clear, and set again for the reruns
+    clocks(5);
+    if (rerun) begin
+      int clear_id = axi_submit(1, `TAK_R_CTRL, 32'h0);
+      int set_id;
+      if (set_delay > 0) begin
+        axi_wait(clear_id);
+        clocks(set_delay - 1);
+      end
+      set_id = axi_submit(1, `TAK_R_CTRL, 32'h1);
+      axi_wait(clear_id);
+      effect = response_cycle;
+      axi_wait(set_id);
+      resume = response_cycle + 5;
+    end else begin
+      set_run(0);
+      effect = response_cycle;
+      resume = effect + 5;
+    end
+
+    // T+1, idle drops unless run was set again
+    if (variant == "silent") only_layer(second, layer, 0);
+    send(second, resume);
+    if (!rerun)
+      for (int l = 0; l < 8; l++) if (!second.skip[l]) idle_words += layer_words(second, l);
+    stop_wait_sent(what);
+    stop_wait_ends(mark, mon_mark, first.tag, rerun ? 2 : 1, 20000, what);
+
+    // T without k, and T+1 after a rerun
+    if (variant == "flush_rerun")
+      expect_ingress_flags(mark, first.tag, 0, join_drop | ahead, others, 0, what, flags);
+    else if (cut) expect_ingress_flags(mark, first.tag, join_drop, 0, others, 0, what, flags);
+    else
+      expect_ingress_flags(mark, first.tag, join_drop, rerun ? ahead : 9'h0, others,
+                           first.hits[layer].size(), what, flags);
+    if (variant == "flush_rerun" && flags[`TAK_F_JOIN_DROP] == flags[`TAK_F_TAG_AHEAD])
+      sb.error($sformatf("%s: event %0d has flags %03x, expected either JOIN_DROP or TAG_AHEAD", what, first.tag,
+                         flags));
+    outcome = flags[`TAK_F_TAG_AHEAD] ? "TAG_AHEAD" : "JOIN_DROP";
+    if (variant == "rerun") expect_whole(mark, mon_mark, second, what);
+    if (variant == "flush_rerun")
+      expect_ingress_flags(mark, second.tag, join_drop, 0, second.hit_count(),
+                           layer_words(first, layer) - head, what, flags);
+    expect_hit_idle_drops(idle_before, idle_words, what);
+    drain_or_end(what);
+    if (!rerun && find_end(mark, second.tag, word))
+      sb.error($sformatf("%s: event %0d came out after the stop at %0d", what, second.tag, first.tag));
+    check_counters(what);
+    if (rerun) begin
+      clocks(5);
+      set_run(0);
+    end
+    expect_stopped(what);
+    if (rerun) dropped_outcomes[outcome] = dropped_outcomes.exists(outcome) ? dropped_outcomes[outcome] + 1 : 1;
+    $display("%s: T %0d ended with %s, run cleared at %0d%s", what, first.tag, outcome, effect,
+             rerun ? $sformatf(", set again %0d cycles after the response", set_delay) : "");
+    if (sb.errors > errors) finish_test();
+  endtask
+
+  task automatic test_stop_dropped(); /*verilator no_inline_task*/
+    int rounds = 8;
+    string variant = "plain";
+    string variants[5] = '{"plain", "flush", "rerun", "silent", "flush_rerun"};
+    bit mixed = $test$plusargs("mixed");
+    void'($value$plusargs("variant=%s", variant));
+    void'($value$plusargs("rounds=%d", rounds));
+    max_cycles = 100000 + rounds * 40000;
+    gen.bad_module_percent = 0;
+    gen.out_of_range_percent = 0;
+    random_tables();
+    if (variant == "rerun" || variant == "flush_rerun" || mixed) tak_model_fork_at_run(1);
+    for (int round = 0; round < rounds; round++)
+      dropped_close_round(round, round % 8, mixed ? variants[(round + round / 8) % 5] : variant);
+    tak_model_fork_at_run(0);
+    foreach (dropped_outcomes[name]) $display("reruns: T ended with %s in %0d rounds", name, dropped_outcomes[name]);
+
+    // Ordinary traffic after the last stop
+    set_run(1);
+    next_tag = 8'(urange(0, 255));
+    random_events(4, 4, 0, 20);
+  endtask
+
   function automatic bit stop_test(string name);
-    return name == "stop_unjoined" || name == "stop_restart";
+    return name == "stop_unjoined" || name == "stop_restart" || name == "stop_later" || name == "stop_dropped";
   endfunction
 
   task automatic run_stop_test(string name);
     if (name == "stop_unjoined") test_stop_unjoined();
+    else if (name == "stop_later") test_stop_later();
+    else if (name == "stop_dropped") test_stop_dropped();
     else test_stop_restart();
   endtask
