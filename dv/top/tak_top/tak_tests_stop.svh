@@ -360,7 +360,10 @@
   endtask
 
   // Every round of the two tests below starts from a port reset, with the
-  // tables loaded and an eight-layer set committed for the round's first tag
+  // tables loaded and an eight-layer set committed for the round's first
+  // tag. The model takes that by-tag commit at once rather than holding the
+  // event until the block's end-event word gives its generation, because a
+  // held event would meet the stop only after the fact.
   task automatic stop_setup(bit [7:0] tag, int timeout, bit run);
     port_reset(8);
     load_tables(PATTERNS);
@@ -475,6 +478,7 @@
     gen.bad_module_percent = 0;
     gen.out_of_range_percent = 0;
     random_tables();
+    tak_model_resolve_external(0);
     foreach (distances[r]) later_word_round(r, r % 8, distances[r], (r / 8 + r) % 2 == 1, timeout);
 
     // Ordinary traffic after the last stop
@@ -662,6 +666,7 @@
     gen.bad_module_percent = 0;
     gen.out_of_range_percent = 0;
     random_tables();
+    tak_model_resolve_external(0);
     if (variant == "rerun" || variant == "flush_rerun" || mixed) tak_model_fork_at_run(1);
     for (int round = 0; round < rounds; round++)
       dropped_close_round(round, round % 8, mixed ? variants[(round + round / 8) % 5] : variant);
