@@ -110,7 +110,7 @@
     stop_wait_ends(mark, mon_mark, first, count, 20000, what);
     drain_or_end(what);
     foreach (events[i])
-      if (find_end(mark, events[i].tag, word) && !word[16+`TAK_F_TIMEOUT])
+      if (find_end(mark, events[i].tag, word) && !word[16 + `TAK_F_TIMEOUT])
         sb.error($sformatf("%s: event %0d ended without TIMEOUT: %s", what, events[i].tag, sb.end_fields(word)));
     expect_stopped(what);
 
