@@ -16,10 +16,6 @@
     return ev;
   endfunction
 
-  task automatic read_idle_drops(output bit [31:0] value);
-    reg_read(12'(`TAK_R_COUNTER0 + 4 * 9), value);
-  endtask
-
   // Port reset, tables, timeout and a by-tag commit for the first event
   task automatic forget_setup(bit eight, int timeout, bit [7:0] first); /*verilator no_inline_task*/
     port_reset(8);
