@@ -1478,12 +1478,14 @@ module tb_tak_ingress;
       // Every layer is ready in the first cycle after the reset. run takes effect in the next,
       // and the first word of the next traffic is on the bus then.
       restart_model(1);
-      for (int i = first; i < first + n; i++) if (expected.exists(i)) expected[i].optional = 1;
+
+      // The reset discards the cut events, so the next one out must be the first of the new
+      // traffic. A search by tag could take a cut event whose tag repeats the new base.
+      for (int i = first; i < first + n; i++) expected.delete(i);
       first += n;
+      next_idx = first;
       base_tag = bases[(r+1)%4];
       base_tag_idx = first;
-      resync = 1;
-      resync_limit = first;
       source_hold = '1;
       plain_events(first, 4);
       rst_n = 1'b1;
