@@ -272,6 +272,23 @@ module tb_tak_ingress;
   int accept_cycle[LAYERS];
   int words_queued = 0;
 
+  // Catch-up points of the random traffic. Layers 0 to 5 wait at the first word of each event
+  // in catch_up until layers 6 and 7 have taken every word before the event ahead of it.
+  // words_before holds, per layer and event index, the words sent before that event.
+  int catch_up[$];
+  longint words_before[LAYERS][$];
+
+  function automatic bit caught_up(int l);
+    if (l >= 6) return 1;
+    foreach (catch_up[k]) begin
+      int idx;
+      idx = catch_up[k];
+      if (accepted[l] != words_before[l][idx]) continue;
+      for (int m = 6; m < LAYERS; m++) if (accepted[m] < words_before[m][idx-1]) return 0;
+    end
+    return 1;
+  endfunction
+
   task automatic enqueue(Event ev, bit register = 1); /*verilator no_inline_task*/
     if (register) expected[ev.idx] = ev;
     for (int l = 0; l < LAYERS; l++) begin
@@ -295,7 +312,7 @@ module tb_tak_ingress;
     for (int l = 0; l < LAYERS; l++) begin
       if (!(s_hit_tvalid[l] && !took[l])) begin
         s_hit_tvalid[l] = 1'b0;
-        if (source[l].size() > 0 && !source_hold[l]) begin
+        if (source[l].size() > 0 && !source_hold[l] && caught_up(l)) begin
           if (source[l][0].pause > 0) begin
             source[l][0].pause--;
           end else if ($urandom_range(99) < valid_pct[l]) begin
@@ -707,11 +724,13 @@ module tb_tak_ingress;
   // Random traffic with tag-targeted and next-event commits
   task automatic scenario_random(int cap_kind); /*verilator no_inline_task*/
     int target;
+    bit eight_before;
     base_tag = $urandom();
     base_tag_idx = 0;
     next_idx = 0;
     mode0_now = `TAK_M0_RESET;
     mode1_now = `TAK_M1_RESET;
+    eight_before = mode0_now[`TAK_M0_EIGHT];
     // Commit schedule
     target = $urandom_range(1, 8);
     while (target < events) begin
@@ -749,6 +768,13 @@ module tb_tak_ingress;
         if ($urandom_range(99) < late_pct) ev.words[l][0].pause = $urandom_range(50, 300);
       end
       compute(ev);
+
+      // Layers 6 and 7 can fall behind by many events while six layers are active, and the
+      // next 8-layer event then waits for their backlog, which can run past the timeout. No
+      // timeout is expected here, so the first 8-layer event waits for them at the source.
+      for (int l = 0; l < LAYERS; l++) words_before[l].push_back(accepted[l] + source[l].size());
+      if (ev.mode0[`TAK_M0_EIGHT] && !eight_before) catch_up.push_back(i);
+      eight_before = ev.mode0[`TAK_M0_EIGHT];
       enqueue(ev);
     end
   endtask
