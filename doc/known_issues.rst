@@ -3,7 +3,7 @@ Known issues
 
 Each entry is an open item of this tree with its reason, its best figure and the make target that
 measured it. A failing run stays in the suite and is listed in dv/known_failures as well as here,
-and no run fails today.
+under Failing runs.
 The full figures and the history behind each entry are in the release notes (Tacking-AM release
 1.0), and the details of the tests under Test notes there.
 
@@ -195,6 +195,13 @@ Road chaining
   runs that count upstream roads (``make mutants``).
 * The whole design was synthesized on the tree before the chain's local event count in tak_top and
   the ingress's queued-word output, which are a few gates (``make synth``).
+
+Failing runs
+------------
+
+* tak_ingress/stop_stale_clear: a layer whose newest pushed word is the tlast of the stop tag pushes
+  a stale word taken in the first cycle of the stop and stays in push mode, so the event that word
+  opens never ends and the expected tag is never forgotten (``make test-unit UNIT=tak_ingress``).
 
 Design weaknesses
 -----------------

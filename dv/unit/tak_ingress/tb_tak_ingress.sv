@@ -2030,6 +2030,42 @@ module tb_tak_ingress;
           drops += ev[1].words[l].size();
         end
       end
+      // Every layer has pushed events 0 and 1, so its newest pushed word is the tlast of the stop
+      // tag when run is cleared, and layer k takes a stale hit word three tags before the stop tag
+      // in the first cycle in which run is clear. Layer k left push mode at the clear and has
+      // passed the stop tag, so the word is an idle drop, and the expected tag is forgotten.
+      "stale_clear": begin
+        word_t w;
+        int change;
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          send_words(ev[1], l);
+        end
+        wait_idle(5000);
+        repeat (10) @(negedge clk);
+        valid_pct[k] = 100;
+        taken_at[k].delete();
+        w.last  = 1'b0;
+        w.data  = hit_word($urandom(), $urandom(), 0);
+        w.tag   = tag_of(1) - 8'd3;
+        w.pause = 0;
+        // After the source has driven this edge, so that the word goes on the bus at the next
+        @(negedge clk);
+        #0.1;
+        run_next = 1'b0;
+        change   = now() + 1;
+        source[k].push_back(w);
+        while (taken_at[k].size() == 0) @(negedge clk);
+        if (taken_at[k][0] != change)
+          fail($sformatf("stale word taken in cycle %0d, run cleared in cycle %0d", taken_at[k][0],
+                         change));
+        $display("layer %0d, stop tag %0d, stale tag %0d taken in the cycle of the clear", k,
+                 tag_of(1), w.tag);
+        drops = 1;
+      end
       default: $fatal(1, "unknown stop case %s", name);
     endcase
     edge_idle_drops(name, drops);
@@ -2396,6 +2432,7 @@ module tb_tak_ingress;
       "stop_early_tlast": scenario_stop("early_tlast");
       "stop_run_later": scenario_stop("run_later");
       "stop_stale_end": scenario_stop("stale_end");
+      "stop_stale_clear": scenario_stop("stale_clear");
       "stop_timeout": scenario_stop_timeout();
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
