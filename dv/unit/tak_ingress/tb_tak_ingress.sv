@@ -2066,6 +2066,25 @@ module tb_tak_ingress;
                  tag_of(1), w.tag);
         drops = 1;
       end
+      // Every layer has pushed events 0 and 1 and everything has drained when run is cleared for
+      // one cycle. Every layer's newest pushed word is the tlast of the stop tag, so every layer
+      // leaves push mode at the clear, and the expected tag is forgotten then.
+      "blip": begin
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          send_words(ev[1], l);
+        end
+        wait_idle(5000);
+        repeat (10) @(negedge clk);
+        run_next = 1'b0;
+        @(negedge clk);
+        run_next = 1'b1;
+        repeat (10) @(negedge clk);
+        check_tag(0, "after run was clear for one cycle");
+      end
       default: $fatal(1, "unknown stop case %s", name);
     endcase
     edge_idle_drops(name, drops);
@@ -2433,6 +2452,7 @@ module tb_tak_ingress;
       "stop_run_later": scenario_stop("run_later");
       "stop_stale_end": scenario_stop("stale_end");
       "stop_stale_clear": scenario_stop("stale_clear");
+      "stop_blip": scenario_stop("blip");
       "stop_timeout": scenario_stop_timeout();
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
