@@ -2120,12 +2120,14 @@ module tb_tak_ingress;
   task automatic scenario_stop_timeout(); /*verilator no_inline_task*/
     int first;
     int met;
+    int meets;
     timeout = 16'd40;
     base_tag = $urandom();
     base_tag_idx = 0;
     next_idx = 0;
     first = 0;
     met = 0;
+    meets = 0;
     for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
     for (int offset = -6; offset <= 6; offset++) begin
       Event ev;
@@ -2174,6 +2176,7 @@ module tb_tak_ingress;
         if (!both && (flags[F_JOIN] == flags[F_TIMEOUT]))
           fail($sformatf("offset %0d: flags %02h, JOIN_DROP or TIMEOUT expected", offset, flags));
         met += both;
+        meets += flags[F_JOIN] && flags[F_TIMEOUT];
       end
 
       // The join drops of layer k go to the next event
@@ -2191,6 +2194,10 @@ module tb_tak_ingress;
     end
     $display("rounds with a stop finish in the expiry cycle: %0d", met);
     if (met == 0) fail("no stop finish met the expiry of the timeout");
+    // The clear moves a cycle per round and the expiry does not, so a layer finished at once
+    // meets the expiry in one round only
+    if ($test$plusargs("meet_once") && meets != 1)
+      fail($sformatf("%0d rounds flagged both JOIN_DROP and TIMEOUT, expected 1", meets));
   endtask
 
   // Stops after restarts 128 to 255 tags after the stop tag of the traffic before. Every layer
