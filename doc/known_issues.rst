@@ -212,6 +212,10 @@ Failing runs
   TIMEOUT as well when its conditions held a cycle before the expiry
   (``make test-unit UNIT=tak_ingress``).
 
+* tak_ingress/stop_stream: the expected tag is not forgotten while a layer that has passed the stop
+  tag streams dropped words back to back, because the test for it counts a word in a port's input
+  register as a word in the FIFO (``make test-unit UNIT=tak_ingress``).
+
 Design weaknesses
 -----------------
 

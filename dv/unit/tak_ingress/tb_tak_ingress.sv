@@ -2085,6 +2085,33 @@ module tb_tak_ingress;
         repeat (10) @(negedge clk);
         check_tag(0, "after run was clear for one cycle");
       end
+      // Layer k has pushed event 0 only when run is cleared, with event 1 as the stop tag. It then
+      // sends event 1 and, back to back, 40 later events, which are dropped at its port. Once event
+      // 1 has ended, no layer is in push mode and every FIFO is empty while those words still
+      // stream in, so the expected tag is forgotten.
+      "stream": begin
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          if (l != k) send_words(ev[1], l);
+        end
+        stop_clear();
+        valid_pct[k] = 100;
+        send_words(ev[1], k);
+        for (int i = 2; i < 42; i++) begin
+          Event later;
+          later = stop_event(i, 1);
+          send_words(later, k);
+          drops += later.words[k].size();
+        end
+        while (!tag_seen.exists(1)) @(negedge clk);
+        repeat (20) @(negedge clk);
+        if (source[k].size() < 10) fail("the dropped words of layer k ended too early");
+        $display("layer %0d streams dropped words, %0d still queued", k, source[k].size());
+        check_tag(0, "while dropped words stream in");
+      end
       default: $fatal(1, "unknown stop case %s", name);
     endcase
     edge_idle_drops(name, drops);
@@ -2460,6 +2487,7 @@ module tb_tak_ingress;
       "stop_stale_end": scenario_stop("stale_end");
       "stop_stale_clear": scenario_stop("stale_clear");
       "stop_blip": scenario_stop("blip");
+      "stop_stream": scenario_stop("stream");
       "stop_timeout": scenario_stop_timeout();
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
