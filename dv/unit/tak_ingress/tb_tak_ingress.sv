@@ -2058,6 +2058,88 @@ module tb_tak_ingress;
           drops += ev[1].words[l].size();
         end
       end
+      // Every layer has pushed events 0 and 1, so its newest pushed word is the tlast of the stop
+      // tag when run is cleared, and layer k takes a stale hit word three tags before the stop tag
+      // in the first cycle in which run is clear. Layer k left push mode at the clear and has
+      // passed the stop tag, so the word is an idle drop, and the expected tag is forgotten.
+      "stale_clear": begin
+        word_t w;
+        int change;
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          send_words(ev[1], l);
+        end
+        wait_idle(5000);
+        repeat (10) @(negedge clk);
+        valid_pct[k] = 100;
+        taken_at[k].delete();
+        w.last  = 1'b0;
+        w.data  = hit_word($urandom(), $urandom(), 0);
+        w.tag   = tag_of(1) - 8'd3;
+        w.pause = 0;
+        // After the source has driven this edge, so that the word goes on the bus at the next
+        @(negedge clk);
+        #0.1;
+        run_next = 1'b0;
+        change   = now() + 1;
+        source[k].push_back(w);
+        while (taken_at[k].size() == 0) @(negedge clk);
+        if (taken_at[k][0] != change)
+          fail($sformatf("stale word taken in cycle %0d, run cleared in cycle %0d", taken_at[k][0],
+                         change));
+        $display("layer %0d, stop tag %0d, stale tag %0d taken in the cycle of the clear", k,
+                 tag_of(1), w.tag);
+        drops = 1;
+      end
+      // Every layer has pushed events 0 and 1 and everything has drained when run is cleared for
+      // one cycle. Every layer's newest pushed word is the tlast of the stop tag, so every layer
+      // leaves push mode at the clear, and the expected tag is forgotten then.
+      "blip": begin
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          send_words(ev[1], l);
+        end
+        wait_idle(5000);
+        repeat (10) @(negedge clk);
+        run_next = 1'b0;
+        @(negedge clk);
+        run_next = 1'b1;
+        repeat (10) @(negedge clk);
+        check_tag(0, "after run was clear for one cycle");
+      end
+      // Layer k has pushed event 0 only when run is cleared, with event 1 as the stop tag. It then
+      // sends event 1 and, back to back, 40 later events, which are dropped at its port. Once event
+      // 1 has ended, no layer is in push mode and every FIFO is empty while those words still
+      // stream in, so the expected tag is forgotten.
+      "stream": begin
+        for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          if (l != k) send_words(ev[1], l);
+        end
+        stop_clear();
+        valid_pct[k] = 100;
+        send_words(ev[1], k);
+        for (int i = 2; i < 42; i++) begin
+          Event later;
+          later = stop_event(i, 1);
+          send_words(later, k);
+          drops += later.words[k].size();
+        end
+        while (!tag_seen.exists(1)) @(negedge clk);
+        repeat (20) @(negedge clk);
+        if (source[k].size() < 10) fail("the dropped words of layer k ended too early");
+        $display("layer %0d streams dropped words, %0d still queued", k, source[k].size());
+        check_tag(0, "while dropped words stream in");
+      end
       default: $fatal(1, "unknown stop case %s", name);
     endcase
     edge_idle_drops(name, drops);
@@ -2093,12 +2175,14 @@ module tb_tak_ingress;
   task automatic scenario_stop_timeout(); /*verilator no_inline_task*/
     int first;
     int met;
+    int meets;
     timeout = 16'd40;
     base_tag = $urandom();
     base_tag_idx = 0;
     next_idx = 0;
     first = 0;
     met = 0;
+    meets = 0;
     for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
     for (int offset = -6; offset <= 6; offset++) begin
       Event ev;
@@ -2147,6 +2231,7 @@ module tb_tak_ingress;
         if (!both && (flags[F_JOIN] == flags[F_TIMEOUT]))
           fail($sformatf("offset %0d: flags %02h, JOIN_DROP or TIMEOUT expected", offset, flags));
         met += both;
+        meets += flags[F_JOIN] && flags[F_TIMEOUT];
       end
 
       // The join drops of layer k go to the next event
@@ -2164,6 +2249,10 @@ module tb_tak_ingress;
     end
     $display("rounds with a stop finish in the expiry cycle: %0d", met);
     if (met == 0) fail("no stop finish met the expiry of the timeout");
+    // The clear moves a cycle per round and the expiry does not, so a layer finished at once
+    // meets the expiry in one round only
+    if ($test$plusargs("meet_once") && meets != 1)
+      fail($sformatf("%0d rounds flagged both JOIN_DROP and TIMEOUT, expected 1", meets));
   endtask
 
   // Stops after restarts 128 to 255 tags after the stop tag of the traffic before. Every layer
@@ -2424,6 +2513,9 @@ module tb_tak_ingress;
       "stop_early_tlast": scenario_stop("early_tlast");
       "stop_run_later": scenario_stop("run_later");
       "stop_stale_end": scenario_stop("stale_end");
+      "stop_stale_clear": scenario_stop("stale_clear");
+      "stop_blip": scenario_stop("blip");
+      "stop_stream": scenario_stop("stream");
       "stop_timeout": scenario_stop_timeout();
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
