@@ -341,30 +341,32 @@ remembers the tag of the event that the newest end-event word it has taken ends,
 the tag of that event's first word. It takes that tag only while run is set or a word has been
 pushed since the port reset, the last flush or the last time the expected tag was forgotten, so idle
 traffic after a stop leaves nothing behind. At the port reset, at a flush and when the expected tag
-is forgotten it holds no tag. An unfinished active layer of the current event E is finished at once,
-and the event is flagged JOIN_DROP, when run is clear, the layer is not in push mode, no word of it
-is in its FIFO or waiting to be judged, and it holds a tag that is at or after E (``(tag - E) mod
-256`` below 128). The layer contributes no further hits, and no word is counted for it. Such a layer
-is never closed by the timeout. When the timeout expires in the same cycle, the other unfinished
-layers are closed and the event is flagged TIMEOUT as well. For example, a layer whose event T was
-cut by a flush drops the rest of T while run is set, the other layers then push T, and run is
-cleared before that layer sends T+1. S is T, and the layer has taken the tlast of T, so event T ends
-without it, with JOIN_DROP, and nothing waits for the timeout. If run is set again first, the
-layer's next word is pushed and is ahead, and T ends with JOIN_DROP and TAG_AHEAD, so TAG_AHEAD
-depends on when run is cleared. A remembered tag that lies 129 or more tags before E reads as at or
-after it, so a layer that has sent no end-event word while the others sent 129 events can be
-finished this way too early.
+is forgotten it holds no tag. An unfinished active layer of the current event E is finished, and the
+event is flagged JOIN_DROP, in the cycle after one in which run is clear, the layer is not in push
+mode, no word of it is in its FIFO or waiting to be judged, and it holds a tag that is at or after E
+(``(tag - E) mod 256`` below 128). The layer contributes no further hits, and no word is counted for
+it. Such a layer is never closed by the timeout. When the timeout expires in either of those two
+cycles, the other unfinished layers are closed and the event is flagged TIMEOUT as well. For
+example, a layer whose event T was cut by a flush drops the rest of T while run is set, the other
+layers then push T, and run is cleared before that layer sends T+1. S is T, and the layer has taken
+the tlast of T, so event T ends without it, with JOIN_DROP, and nothing waits for the timeout. If
+run is set again first, the layer's next word is pushed and is ahead, and T ends with JOIN_DROP and
+TAG_AHEAD, so TAG_AHEAD depends on when run is cleared. A remembered tag that lies 129 or more tags
+before E reads as at or after it, so a layer that has sent no end-event word while the others sent
+129 events can be finished this way too early.
 
 After the port reset and after a flush the expected tag is taken from the first event started. It is
 the head tag of the lowest-numbered active layer whose FIFO holds a word. From then on E is
 incremented by one per event started. The expected tag is also forgotten, and taken again from the
-next event started, once run is clear, no layer is in push mode, every FIFO is empty and no event is
-open, so traffic may resume at any tag after a stop. The cut tags of the timeout (see `Timeout`_)
-and the remembered 6-layer events of layers 6 and 7 (see `Active layers`_) are forgotten with it, so
-words that arrive later with those tags are judged as new traffic. No delay is given from an
-accepted word to that state, so when run is set again after the last word of the stop tag S was
-accepted, E may be kept or forgotten. STATUS[31:24] shows E, the tag of the open event if there is
-one, and 0 while E is not known.
+next event started, once run is clear, no layer is in push mode or about to push, every FIFO is
+empty and no event is open, so traffic may resume at any tag after a stop. The cut tags of the
+timeout (see `Timeout`_) and the remembered 6-layer events of layers 6 and 7 (see `Active layers`_)
+are forgotten with it, so words that arrive later with those tags are judged as new traffic. No
+delay is given from an accepted word to that state, so when run is set again after the last word of
+the stop tag S was accepted, E may be kept or forgotten. A layer that leaves push mode when run is
+cleared counts as out of push mode from the first cycle of the clear, and a word that is being
+dropped does not hold the forget back, so a clear of one cycle after the traffic has drained forgets
+E. STATUS[31:24] shows E, the tag of the open event if there is one, and 0 while E is not known.
 
 Note that a layer whose tlast of the stop tag S never arrives stays in push mode, even after the
 timeout has closed event S, so E is not forgotten. Traffic that then resumes at an unrelated tag is
