@@ -642,9 +642,9 @@ leaves out setup time and clock skew. ``make pnr`` prints beside it the period t
    "hitrest", "tak_hitbuf with its eight layers cut out as ports, a die sized for its 2,817 port
    bits", "6,358", "0", "1.3%", "+233/0", "+393/0", "+69/0", "+32/0", "362 ps", "0", "23.2
    GB", "equivalent (dprove)"
-   "csrload", "tak_csr with check-pattern and
-   tak_load", "29,174", "0", "41.4%", "+296/0", "+436/0", "+69/0", "+33/0", "1,386 ps", "0", "10.2
-   GB", "equivalent (dprove, 198 s)"
+   "csrload", "tak_csr with check-pattern, the bank self-test and its copies of run and the flush,
+   and tak_load", "39,568", "0", "41.4%", "+302/0", "+437/0", "+62/0", "+27/0", "1,658 ps", "0",
+   "13.3 GB", "equivalent (dprove, 714 s), netlist-sim 0 mismatches"
    "ssmap", "tak_ssmap", "36,870", "16", "41.1%", "+596/0", "+1,136/0", "+59/0", "+28/0", "992
    ps", "0", "14.9 GB", "equivalent (dprove, 68 s)"
    "fitprodhit", "one hit place of the fitter's product front end (tak_fit_prod_hit): column select,
@@ -698,9 +698,8 @@ as the last gate ahead of its flop. fitprodhit was laid out with the first versi
 whose gates ABC did not see, and spy with the final one (see Synthesis and layout in the design
 document). Some layouts are also older than a change to their own RTL. pencmon is possibly older
 than the reset of tlast in tak_mon, because it was first laid out before that change and the
-sources of the run in the table were not recorded. csrload and its netlist check predate the
-IDLE_DROPS fix of tak_csr, which discards the idle drops still on their way for two cycles after a
-counter clear. The ingress and its netlist simulation predate the IDLE_DROPS fixes of
+sources of the run in the table were not recorded. csrload was laid out again on the RTL of this tree, so it has every mend of tak_csr, tak_csr_check and
+tak_load. The ingress and its netlist simulation predate the IDLE_DROPS fixes of
 tak_ingress_port and tak_ingress and the port's judging of each word with run as it was when taken.
 rw was laid out with the road-window parameter at ``WINDOW=4``, and fitprodhit is the hit place as
 the cut made it a module.
@@ -728,6 +727,16 @@ of hold at BC. The worst setup path at WC ends at the pend_taken output (+64 ps)
 ingress's own synthesis had missed by 70 ps, and the longest
 register-to-register path, 2,653 ps, from a port's pushed tag to the newest-tag register. The
 netlist was not checked against the RTL.
+
+The csrload row is its layout on the RTL of this tree, with the check-pattern, load and AXI4-Lite
+mends and the next values of run and the flush (``make pnr PART=csrload``, five threads). It meets
+sign-off with the reset paths timed (+350 ps of setup at WC and +149 ps of hold at BC), and ``make
+netlist-check`` proved its netlist equal to the RTL (dprove, 714 s), while ``make netlist-sim``
+compared 15,473,312 output bits over 20,000 random cycles with no mismatch. The run was killed
+once by the kernel for lack of memory in the first iteration of detail routing, at 12.7 GB beside a
+testbench compile of 9.8 GB, and went on from global routing in 28 minutes. The release 1.1 layout
+of csrload, which missed setup at WC by 73 ps on a reset path when the false path from rst_n still kept every
+reset path out of the flow's repair, is replaced by it.
 
 syn/constraint.sdc sets a false path from rst_n, because the reset reaches every flop unbuffered
 until placement builds its tree, and every layout of the table but fitback, which has no reset, was
