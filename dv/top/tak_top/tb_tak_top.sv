@@ -1251,6 +1251,7 @@ module tb_tak_top;
 `include "tak_tests_selftest.svh"
 `include "tak_tests_chain.svh"
 `include "tak_tests_stop.svh"
+`include "tak_tests_stoprand.svh"
 `include "tak_tests_ports.svh"
 `include "tak_tests_forget.svh"
 
@@ -1287,6 +1288,7 @@ module tb_tak_top;
     else if (selftest_test(test_name)) run_selftest_test(test_name);
     else if (chain_test(test_name)) run_chain_test(test_name);
     else if (stop_test(test_name)) run_stop_test(test_name);
+    else if (stoprand_test(test_name)) test_stop_random();
     else if (ports_test(test_name)) run_ports_test(test_name);
     else if (forget_test(test_name)) run_forget_test(test_name);
     else run_test(test_name);
