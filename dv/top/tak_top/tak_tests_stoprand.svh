@@ -56,6 +56,21 @@
           if (sr_trace) $display("cycle %0d: layer %0d takes tag %0d%s", cycle, l, hit_tag[l], hit_last[l] ? " tlast" : "");
         end
 
+  int sr_seen_state = -1;
+  always @(posedge clk)
+    if (rst_n && sr_trace) begin
+      int state;
+      state = tak_model_instances() * 10000 + tak_model_track_avail() * 10 + tak_model_idle();
+      if (state != sr_seen_state)
+        $display("cycle %0d: model outcomes %0d, m_track words %0d, idle %0d", cycle, tak_model_instances(),
+                 tak_model_track_avail(), tak_model_idle());
+      sr_seen_state = state;
+    end
+
+  always @(posedge clk)
+    if (rst_n && sr_trace && m_track_tvalid && track_ready && m_track_tlast)
+      $display("cycle %0d: m_track end-event word %s", cycle, sb.end_fields(m_track_tdata));
+
   // The round's events, their slots and the words each lane sends of them
   tak_event  sr_events[$];
   longint    sr_slots[$];
@@ -70,6 +85,7 @@
   bit        sr_open_restart = 0;
   int        sr_pause_limit = 0;
   int        sr_odd_percent = 5;
+  bit        sr_no_behind = 0;
 
   // Layers held back after events they skip, until the block has closed
   // those events by the timeout
@@ -206,10 +222,12 @@
     foreach (hit_queue[lane][i])
       if (hit_queue[lane][i].not_before == CUT_HELD)
         hit_queue[lane][i].not_before = sr_hold_slot[index] > cycle ? sr_hold_slot[index] : cycle;
-    // A cut the block made is used up in the model, so this takes back only
-    // the cuts of events that never ran
-    for (int i = 0; i < sr_hold_count[index]; i++) void'(tak_model_timeout_cancel(int'(sr_hold_first[index] + 8'(i))));
-    if (fallback) sr_fallbacks++;
+    // The model may still wait to run the cut events, for a commit, so
+    // only the cuts of events that never ran are taken back
+    if (fallback) begin
+      for (int i = 0; i < sr_hold_count[index]; i++) void'(tak_model_timeout_cancel(int'(sr_hold_first[index] + 8'(i))));
+      sr_fallbacks++;
+    end
     if (verbose)
       $display("cycle %0d: layer %0d released after events %0d to %0d%s", cycle, lane, sr_hold_first[index],
                sr_hold_first[index] + 8'(sr_hold_count[index] - 1), fallback ? ", which never ran" : "");
@@ -290,6 +308,22 @@
     sr_wait_lanes(what, 40000);
   endtask
 
+  // Every word the model expects seen, and nothing more for a while. While
+  // the model keeps several outcomes, one of them may have nothing left
+  // until the block's next word drops it, so the quiet interval starts
+  // over whenever an outcome still owes words.
+  task automatic sr_drain(string what);
+    longint deadline = cycle + 40000;
+    int quiet = 0;
+    while (quiet < 400 && cycle < deadline) begin
+      @(posedge clk);
+      quiet = sb.drained() ? quiet + 1 : 0;
+    end
+    if (quiet < 400)
+      stop_fail($sformatf("%s: %0d m_track and %0d m_mon words expected by the model were not sent", what,
+                          tak_model_track_avail(), tak_model_mon_avail()));
+  endtask
+
   // ------------------------------------------------------------------
   // Points in the traffic
   // ------------------------------------------------------------------
@@ -315,13 +349,19 @@
     endcase
   endtask
 
-  // Run set again while the model may have drained the stop: the model
-  // keeps an outcome with E kept and one with E forgotten
+  // Run set again soon after the clear. From the clear to the set the
+  // model keeps, next to its own outcome, one with E kept where it has
+  // drained the stop, and one with a layer not yet finished where it has
+  // finished a layer whose words the port dropped, because the block may
+  // not have reached either state by the time run is set.
   task automatic sr_set_again(int delay);
+    longint deadline;
     clocks(delay);
-    tak_model_fork_at_run(1);
+    // The model holds at most four outcomes, and its copies of finished
+    // layers go 16 cycles after the finish
+    deadline = cycle + 40;
+    while (tak_model_instances() > 2 && cycle < deadline) @(posedge clk);
     set_run(1);
-    tak_model_fork_at_run(0);
     sr_quick_sets++;
   endtask
 
@@ -497,6 +537,8 @@
     end
     if (restart == SR_UNRELATED && (sr_need_flush || sr_model_knows_tag()) && tak_model_instances() > 1)
       restart = SR_NEXT;
+    // With +no_behind a run never restarts behind a tag it may still know
+    if (sr_no_behind && restart == SR_BEHIND && (tb_run || sr_model_knows_tag())) restart = SR_NEXT;
     case (restart)
       SR_AHEAD: start_tag = sr_last_tag + 8'(urange(2, 4));
       SR_BEHIND: start_tag = sr_last_tag - 8'(urange(0, 3));
@@ -544,7 +586,7 @@
     end
     if (sr_class == SR_TIGHT && (action == SR_STOP_MEDIUM || action == SR_FLICKER)) action = SR_STOP_QUICK;
     if (sr_class == SR_TIGHT && action == SR_FLUSH_STOP) action = SR_FLUSH;
-    if (tak_model_instances() > 1 && (action == SR_FLUSH || action == SR_FLUSH_STOP)) action = SR_STOP_LONG;
+    if (tak_model_instances() > 1 && action != SR_PLAIN) action = SR_STOP_LONG;
     // A quick run set forks the model, whose outcomes must then meet no event
     // that may take a pending commit. A commit whose event was dropped stays
     // pending, and its tag is far from this round's.
@@ -671,26 +713,34 @@
       SR_STOP_LONG: begin
         sr_wait_point(point, point_index, point_lane, what);
         set_run(0);
-        if (sr_class == SR_ZERO && chance(40)) sr_cut_tail();
+        if (sr_class == SR_ZERO && chance(40) && tak_model_blocked() < 0 &&
+            !tak_model_reg_read({20'h0, `TAK_R_STATUS})[1])
+          sr_cut_tail();
       end
       SR_STOP_QUICK: begin
         sr_wait_point(point, point_index, point_lane, what);
+        tak_model_fork_at_run(1);
         set_run(0);
         sr_set_again(urange(0, 4));
+        tak_model_fork_at_run(0);
         if (point == SR_AT_END) sr_open_restart = 1;
       end
       SR_STOP_MEDIUM: begin
         sr_wait_point(point, point_index, point_lane, what);
+        tak_model_fork_at_run(1);
         set_run(0);
         sr_set_again(urange(20, 600));
+        tak_model_fork_at_run(0);
         if (point == SR_AT_END) sr_open_restart = 1;
       end
       SR_FLICKER: begin
         sr_wait_point(point, point_index, point_lane, what);
-        repeat (urange(1, 3)) begin
+        tak_model_fork_at_run(1);
+        repeat (urange(1, 2)) begin
           set_run(0);
           sr_set_again(urange(0, 3));
         end
+        tak_model_fork_at_run(0);
       end
       SR_FLUSH: begin
         bit run_after = chance(75);
@@ -707,8 +757,10 @@
         end
       end
       SR_START_MID: begin
+        tak_model_fork_at_run(1);
         sr_wait_point(point, point_index, point_lane, what);
         set_run(1);
+        tak_model_fork_at_run(0);
       end
       default: ;
     endcase
@@ -716,11 +768,7 @@
     sr_finish_traffic(what);
     while (sr_watchers > 0) @(posedge clk);
     clocks(20);
-    drain_or_end(what);
-    if (tak_model_instances() > 1) begin
-      clocks(300);
-      drain_or_end(what);
-    end
+    sr_drain(what);
     check_counters(what);
     clocks(200);
     check_reg(`TAK_R_STATUS, 32'hFF00_FF02, {what, ": STATUS"});
@@ -740,6 +788,7 @@
     void'($value$plusargs("rounds=%d", rounds));
     sr_trace = $test$plusargs("trace_words");
     void'($value$plusargs("odd_percent=%d", sr_odd_percent));
+    sr_no_behind = $test$plusargs("no_behind");
     max_cycles = 100000 + 30000 * rounds;
     random_tables();
     gen.noise_max = 6;
@@ -762,7 +811,7 @@
     next_tag = sr_last_tag + 8'd1;
     random_events(3, 3, 0, 20);
     wait_sent();
-    drain_or_end("end");
+    sr_drain("end");
     reg_read(`TAK_R_STATUS, status);
 
     $display("stop_random: actions %p", sr_action_count);
