@@ -86,6 +86,7 @@
   int        sr_pause_limit = 0;
   int        sr_odd_percent = 5;
   bit        sr_no_behind = 0;
+  bit        sr_no_cut_tail = 0;
 
   // Layers held back after events they skip, until the block has closed
   // those events by the timeout
@@ -349,14 +350,40 @@
     endcase
   endtask
 
+  // Slot of the latest event begun by now
+  function automatic int sr_slot_now();
+    int index = -1;
+    foreach (sr_slots[e]) if (sr_slots[e] <= cycle) index = e;
+    return index;
+  endfunction
+
+  // Every lane between two events, and no slot about to begin. A run set
+  // that finds some layers pushing the rest of an event that others drop
+  // while they join would leave the event that counts the dropped words to
+  // the block's start timing, so once the slot after the clear has begun a
+  // run set waits for this.
+  task automatic sr_wait_between();
+    longint deadline = cycle + 20000;
+    forever begin
+      bit busy = 0;
+      bit soon = 0;
+      for (int l = 0; l < 8; l++) if (lane_in_event[l] || (hit_valid[l] && !hit_last[l])) busy = 1;
+      foreach (sr_slots[e]) if (sr_slots[e] > cycle - 2 && sr_slots[e] <= cycle + 12) soon = 1;
+      if ((!busy && !soon) || cycle >= deadline) break;
+      @(posedge clk);
+    end
+    if (cycle >= deadline) stop_fail("no lane quiet between events within 20000 cycles");
+  endtask
+
   // Run set again soon after the clear. From the clear to the set the
   // model keeps, next to its own outcome, one with E kept where it has
   // drained the stop, and one with a layer not yet finished where it has
   // finished a layer whose words the port dropped, because the block may
   // not have reached either state by the time run is set.
-  task automatic sr_set_again(int delay);
+  task automatic sr_set_again(int delay, int clear_slot);
     longint deadline;
     clocks(delay);
+    if (clear_slot + 1 < sr_slots.size() && cycle + 8 >= sr_slots[clear_slot + 1]) sr_wait_between();
     // The model holds at most four outcomes, and its copies of finished
     // layers go 16 cycles after the finish
     deadline = cycle + 40;
@@ -387,6 +414,24 @@
       if (verbose) $display("cycle %0d: layer %0d never sends the rest of its event", cycle, lane);
     end
   endfunction
+
+  task automatic sr_close_lanes(string what);
+    bit any = 0;
+    for (int l = 0; l < 8; l++)
+      if (lane_in_event[l] && !hit_valid[l] && hit_queue[l].size() == 0) begin
+        hit_item_t item;
+        item.data = with_parity(32'h0);
+        item.tag = hit_tag[l];
+        item.last = 1;
+        item.gap = 0;
+        item.not_before = cycle;
+        hit_queue[l].push_back(item);
+        any = 1;
+      end
+    if (!any) return;
+    sr_wait_lanes(what, 2000);
+    clocks(30);
+  endtask
 
   // ------------------------------------------------------------------
   // Flushes
@@ -524,6 +569,7 @@
     bit flushed_first = 0;
     bit stale = 0;
     bit fresh;
+    int clear_slot;
 
     sr_round_id = round + 1;
     sr_forget_holds();
@@ -561,6 +607,10 @@
       fresh = 1;
     end
     if (tak_model_instances() > 1) fresh = 0;
+
+    // A lane whose tail was never sent ends that event with a lone tlast,
+    // which the port pushes or drops before any word of the round
+    sr_close_lanes(what);
 
     // A new timeout only with the block idle, so that no open event sees it change
     reg_read(`TAK_R_STATUS, status);
@@ -713,7 +763,7 @@
       SR_STOP_LONG: begin
         sr_wait_point(point, point_index, point_lane, what);
         set_run(0);
-        if (sr_class == SR_ZERO && chance(40) && tak_model_blocked() < 0 &&
+        if (sr_class == SR_ZERO && !sr_no_cut_tail && chance(40) && tak_model_blocked() < 0 &&
             !tak_model_reg_read({20'h0, `TAK_R_STATUS})[1])
           sr_cut_tail();
       end
@@ -721,7 +771,8 @@
         sr_wait_point(point, point_index, point_lane, what);
         tak_model_fork_at_run(1);
         set_run(0);
-        sr_set_again(urange(0, 4));
+        clear_slot = sr_slot_now();
+        sr_set_again(urange(0, 4), clear_slot);
         tak_model_fork_at_run(0);
         if (point == SR_AT_END) sr_open_restart = 1;
       end
@@ -729,7 +780,8 @@
         sr_wait_point(point, point_index, point_lane, what);
         tak_model_fork_at_run(1);
         set_run(0);
-        sr_set_again(urange(20, 600));
+        clear_slot = sr_slot_now();
+        sr_set_again(urange(20, 600), clear_slot);
         tak_model_fork_at_run(0);
         if (point == SR_AT_END) sr_open_restart = 1;
       end
@@ -738,7 +790,8 @@
         tak_model_fork_at_run(1);
         repeat (urange(1, 2)) begin
           set_run(0);
-          sr_set_again(urange(0, 3));
+          clear_slot = sr_slot_now();
+          sr_set_again(urange(0, 3), clear_slot);
         end
         tak_model_fork_at_run(0);
       end
@@ -759,6 +812,9 @@
       SR_START_MID: begin
         tak_model_fork_at_run(1);
         sr_wait_point(point, point_index, point_lane, what);
+        // A layer that the last stop left in push mode pushes its words of
+        // the event while the others drop theirs
+        if (sr_model_knows_tag()) sr_wait_between();
         set_run(1);
         tak_model_fork_at_run(0);
       end
@@ -789,6 +845,7 @@
     sr_trace = $test$plusargs("trace_words");
     void'($value$plusargs("odd_percent=%d", sr_odd_percent));
     sr_no_behind = $test$plusargs("no_behind");
+    sr_no_cut_tail = $test$plusargs("no_cut_tail");
     max_cycles = 100000 + 30000 * rounds;
     random_tables();
     gen.noise_max = 6;
