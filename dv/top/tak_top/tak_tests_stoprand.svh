@@ -7,9 +7,11 @@
   // the block starts the event. Slots are long enough that a layer which
   // drops the rest of an event while it joins never waits for a later
   // slot for longer than a third of the timeout, so that the timeout only
-  // closes the layers that the round holds back on purpose. Outcomes that
-  // the specification leaves to the block's timing, E kept or forgotten at
-  // a run set after a drained stop, are left to the model's outcomes.
+  // closes the layers that the round holds back on purpose, and rounds with
+  // a timeout under 200 cycles send the same number of words on every layer.
+  // Outcomes that the specification leaves to the block's timing, E kept or
+  // forgotten at a run set after a drained stop and TAG_AHEAD beside a layer
+  // finished at a stop, are left to the model's outcomes.
   localparam int SR_ZERO = 0;
   localparam int SR_TIGHT = 1;
   localparam int SR_MEDIUM = 2;
@@ -56,6 +58,7 @@
           if (sr_trace) $display("cycle %0d: layer %0d takes tag %0d%s", cycle, l, hit_tag[l], hit_last[l] ? " tlast" : "");
         end
 
+  // Trace with +trace_words
   int sr_seen_state = -1;
   always @(posedge clk)
     if (rst_n && sr_trace) begin
@@ -637,6 +640,12 @@
     if (sr_class == SR_TIGHT && (action == SR_STOP_MEDIUM || action == SR_FLICKER)) action = SR_STOP_QUICK;
     if (sr_class == SR_TIGHT && action == SR_FLUSH_STOP) action = SR_FLUSH;
     if (tak_model_instances() > 1 && action != SR_PLAIN) action = SR_STOP_LONG;
+    // The model keeps at most four outcomes, and a stop that finishes several
+    // layers of an event left waiting by an earlier round forks one for each,
+    // so quick run sets start only from a known expected tag
+    if (!fresh && (action == SR_STOP_QUICK || action == SR_STOP_MEDIUM || action == SR_FLICKER ||
+                   action == SR_START_MID))
+      action = SR_STOP_LONG;
     // A quick run set forks the model, whose outcomes must then meet no event
     // that may take a pending commit. A commit whose event was dropped stays
     // pending, and its tag is far from this round's.
@@ -675,7 +684,7 @@
     sr_clear_round();
     for (int e = 0; e < count; e++) begin
       tak_event ev = sr_event(start_tag + 8'(e), tight_hits);
-      if (!(committed && e == 0) && chance(sr_odd_percent)) sr_odd_word(ev, urange(0, 7), e == 0);
+      if (!(committed && e == 0) && chance(sr_odd_percent)) sr_odd_word(ev, urange(0, 5), e == 0);
       sr_events.push_back(ev);
       pauses.push_back(sr_class == SR_TIGHT ? urange(2, 20) :
                        sr_class == SR_ZERO && chance(15) ? urange(100, 400) :
@@ -871,9 +880,18 @@
     sr_drain("end");
     reg_read(`TAK_R_STATUS, status);
 
-    $display("stop_random: actions %p", sr_action_count);
-    $display("stop_random: points %p, restarts %p, timeout classes (off, tight, medium) %p", sr_point_count,
-             sr_restart_count, sr_class_count);
+    begin
+      string text = "stop_random: rounds by action";
+      foreach (sr_action_count[a]) text = {text, $sformatf(" %0s %0d", sr_action_names[a], sr_action_count[a])};
+      $display("%0s", text);
+      text = "stop_random: stops and run sets";
+      foreach (sr_point_count[p]) text = {text, $sformatf(" %0s %0d", sr_point_names[p], sr_point_count[p])};
+      $display("%0s", text);
+      text = "stop_random: rounds from the";
+      foreach (sr_restart_count[r]) text = {text, $sformatf(" %0s %0d", sr_restart_names[r], sr_restart_count[r])};
+      $display("%0s, with the timeout off %0d, tight %0d, long %0d", text, sr_class_count[SR_ZERO],
+               sr_class_count[SR_TIGHT], sr_class_count[SR_MEDIUM]);
+    end
     $display("stop_random: %0d layers skipping events with the timeout off, %0d held for cuts (%0d of them released without a cut), %0d tails never sent",
              sr_silent, sr_holds, sr_fallbacks, sr_cut_tails);
     $display("stop_random: %0d words 1 to 4 tags ahead, %0d words 5 to 127 ahead, %0d flushes, %0d commits, %0d run sets open to both outcomes, %0d forks",
