@@ -216,17 +216,16 @@ Failing runs
   tag streams dropped words back to back, because the test for it counts a word in a port's input
   register as a word in the FIFO (``make test-unit UNIT=tak_ingress``).
 
+* tak_top/stop_random, stop_random_seed2 and stop_random_seed3: the C model takes the stop tag S as the newest of the tags that each layer pushed last, where the
+  specification takes the newest tag pushed since the port reset, the last flush or the forgetting
+  of the expected tag, and the RTL follows the specification. A pushed word with a corrupted later
+  tag, or older tags pushed again after a restart behind a kept expected tag, then give the RTL a
+  later S than the model, and the random stop runs that send such words fail on it
+  (``make test-top``, tak_top/stop_random, stop_random_seed2, stop_random_seed3).
+
 Design weaknesses
 -----------------
 
-* The C model departs from the specification in four stop cases that the RTL follows. It takes a
-  later word at an event boundary as the end of a pushing layer's stop, it knows the tlast of the
-  stop tag by its own tag only and not by the first tag of its event, it does not finish a layer
-  whose words of the current event were dropped at its port while run is clear (so neither the
-  remembered end tag nor the timeout beside such a finish is modelled), and it keeps the cut tags
-  and 6-layer ranges when the expected tag is forgotten. A top-level run that meets one of these
-  cases disagrees with the model. The top-level runs have not been run on this RTL
-  (``make test-top``).
 * selftest_clear reaches the bank slices and groups as an ordinary port with the 40% budget, ORed
   there with the local copy of the flush, as tak_penc has always taken it. It is not registered at
   each partition top as run and the flush are.
