@@ -344,7 +344,7 @@ pnr: $(PNR_SOURCES)
 	rm -f $(PNR_WORK)/reports/asap7/$(PART)/base/pnr_ports_final.txt
 	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta \
 	  PNR_PORTS=$(if $(PNR_FIT),1,0) >/dev/null
-	HOLD_SLACK_MARGIN=$$($(call PNR_PRINT,HOLD_SLACK_MARGIN)) FIT_PERIOD=$(FIT_PERIOD) \
+	HOLD_SLACK_MARGIN=$$($(call PNR_PRINT,SIGNOFF_HOLD_MARGIN)) FIT_PERIOD=$(FIT_PERIOD) \
 	  python3 syn/pnr_report.py $(PNR_WORK) $(PART)
 
 # Synthesis and floorplan of a partition, and its pins placed on the floorplan, without placing or
