@@ -199,10 +199,6 @@ Road chaining
 Failing runs
 ------------
 
-* tak_ingress/stop_stale_clear: a layer whose newest pushed word is the tlast of the stop tag pushes
-  a stale word taken in the first cycle of the stop and stays in push mode, so the event that word
-  opens never ends and the expected tag is never forgotten (``make test-unit UNIT=tak_ingress``).
-
 * tak_ingress/stop_blip: run clear for one cycle with every layer drained does not forget the
   expected tag, because the test for it sees each layer's push mode before that layer leaves at
   the clear (``make test-unit UNIT=tak_ingress``).

@@ -131,6 +131,7 @@ module tak_ingress_port #(
   wire last_stop_tlast = last_end_reg &&
       ((last_tag_reg == stop_tag) || (last_first_reg == stop_tag));
   wire stopped_either = !word_run && !in_event_reg && (!stop_valid || last_stop_tlast);
+  wire leaving = push_mode_reg && stopped_at_boundary;
   wire live_push_mode = push_mode_reg && !stopped_at_boundary;
 
   wire [`TAK_TAG_W-1:0] first_lead = first_tag_reg - in_tag_reg;
@@ -141,9 +142,11 @@ module tak_ingress_port #(
   // at its next boundary unless it has already passed that tlast. The passed bit is kept rather
   // than judged from the tag, because the tags of the dropped traffic come round to at or before
   // the stop tag again after 128 events. It is cleared only when the stop tag moves, so that a
-  // run set that pushes nothing leaves a passed layer passed.
-  wire stop_join = !word_run && stop_valid && !stop_passed_reg && !flush_busy && !in_event_reg &&
-      at_or_before_stop;
+  // run set that pushes nothing leaves a passed layer passed. A layer leaving push mode at this
+  // boundary has passed the stop tag too, although its passed bit is set only in the next cycle,
+  // so a stale word judged in the first cycle of the stop must not take it back into push mode.
+  wire stop_join = !word_run && stop_valid && !stop_passed_reg && !leaving && !flush_busy &&
+      !in_event_reg && at_or_before_stop;
 
   // At the tlast of the stop tag a pushing layer leaves push mode, and pushes it only if its own
   // tag is at or before the stop tag

@@ -203,6 +203,12 @@ module tak_ingress_chk (
     a_stop_leaves :
     assert property (disable iff (!rst_n)
         stopping && stop_last && (push_mode[l] || push[l]) |=> !push_mode[l]);
+    // A pushing layer whose newest pushed word is the stop tag's tlast has passed the stop tag
+    // from the first cycle of the stop, so a word judged then does not take it back
+    a_stop_gone :
+    assert property (disable iff (!rst_n)
+        !run_seen_reg && stop_valid && push_mode[l] && stop_pushed && !inside_reg[l]
+        |-> !push[l] ##1 !push_mode[l]);
     // Any other later word costs a pushing layer that word alone
     a_stop_stays :
     assert property (disable iff (!rst_n)

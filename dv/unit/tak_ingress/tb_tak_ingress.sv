@@ -2061,9 +2061,12 @@ module tb_tak_ingress;
       // Every layer has pushed events 0 and 1, so its newest pushed word is the tlast of the stop
       // tag when run is cleared, and layer k takes a stale hit word three tags before the stop tag
       // in the first cycle in which run is clear. Layer k left push mode at the clear and has
-      // passed the stop tag, so the word is an idle drop, and the expected tag is forgotten.
+      // passed the stop tag, so the word is an idle drop, and the expected tag is forgotten. The
+      // stale event's tlast follows, also dropped, so that layer k is at a boundary when traffic
+      // resumes.
       "stale_clear": begin
         word_t w;
+        word_t w_last;
         int change;
         for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
         expected[0] = ev[0];
@@ -2080,19 +2083,24 @@ module tb_tak_ingress;
         w.data  = hit_word($urandom(), $urandom(), 0);
         w.tag   = tag_of(1) - 8'd3;
         w.pause = 0;
+        w_last.last  = 1'b1;
+        w_last.data  = end_word(0, 0);
+        w_last.tag   = w.tag;
+        w_last.pause = 0;
         // After the source has driven this edge, so that the word goes on the bus at the next
         @(negedge clk);
         #0.1;
         run_next = 1'b0;
         change   = now() + 1;
         source[k].push_back(w);
+        source[k].push_back(w_last);
         while (taken_at[k].size() == 0) @(negedge clk);
         if (taken_at[k][0] != change)
           fail($sformatf("stale word taken in cycle %0d, run cleared in cycle %0d", taken_at[k][0],
                          change));
         $display("layer %0d, stop tag %0d, stale tag %0d taken in the cycle of the clear", k,
                  tag_of(1), w.tag);
-        drops = 1;
+        drops = 2;
       end
       // Every layer has pushed events 0 and 1 and everything has drained when run is cleared for
       // one cycle. Every layer's newest pushed word is the tlast of the stop tag, so every layer
