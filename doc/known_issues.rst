@@ -199,10 +199,6 @@ Road chaining
 Failing runs
 ------------
 
-* tak_ingress/stop_blip: run clear for one cycle with every layer drained does not forget the
-  expected tag, because the test for it sees each layer's push mode before that layer leaves at
-  the clear (``make test-unit UNIT=tak_ingress``).
-
 * tak_ingress/stop_timeout_once: the finish of a layer at a stop is registered, so it meets the
   expiry of the timeout in two rounds of a one-cycle sweep instead of one, and the event is flagged
   TIMEOUT as well when its conditions held a cycle before the expiry

@@ -91,6 +91,7 @@ module tak_ingress #(
   wire [           LAYERS-1:0] join_drop;
   wire [           LAYERS-1:0] idle_drop;
   wire [           LAYERS-1:0] push_mode;
+  wire [           LAYERS-1:0] push_live;
   wire [           LAYERS-1:0] end_valid;
   wire [LAYERS*`TAK_TAG_W-1:0] end_tags;
   wire [           LAYERS-1:0] head_valid;
@@ -135,6 +136,7 @@ module tak_ingress #(
           .join_drop (join_drop[g]),
           .idle_drop (idle_drop[g]),
           .push_mode (push_mode[g]),
+          .push_live (push_live[g]),
           .end_valid (end_valid[g]),
           .end_tag   (end_tags[`TAK_TAG_W*g+:`TAK_TAG_W]),
           .head_valid(head_valid[g]),
@@ -190,7 +192,8 @@ module tak_ingress #(
   // Once run is clear, every layer has stopped and everything pushed is gone, the
   // next traffic may start at any tag. The ports see run a cycle late, and so
   // must this, or a clear followed two cycles later by a set would never meet
-  // the stopped layers and the tag would be kept.
+  // the stopped layers and the tag would be kept. A layer leaving push mode at
+  // the clear counts as stopped already, so that a clear of one cycle forgets.
   reg port_run_reg;
 
   always @(posedge clk) begin
@@ -201,7 +204,7 @@ module tak_ingress #(
     end
   end
 
-  wire tag_forget = !port_run_reg && (push_mode == {LAYERS{1'b0}}) && (&port_empty);
+  wire tag_forget = !port_run_reg && (push_live == {LAYERS{1'b0}}) && (&port_empty);
 
   tak_ingress_event #(
       .WORD_W(WORD_W)

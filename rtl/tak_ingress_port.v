@@ -35,6 +35,7 @@ module tak_ingress_port #(
     output wire                  join_drop,
     output wire                  idle_drop,
     output wire                  push_mode,
+    output wire                  push_live,
     output wire                  end_valid,
     output wire [`TAK_TAG_W-1:0] end_tag,
     output wire                  head_valid,
@@ -291,6 +292,8 @@ module tak_ingress_port #(
   assign queued    = !fifo_empty || push_word;
   assign popped    = pop_taken;
   assign push_mode = push_mode_reg;
+  // less a layer that leaves push mode at this boundary
+  assign push_live = push_mode_reg && !stopped_either;
   assign end_valid = end_valid_reg;
   assign end_tag   = end_tag_reg;
 

@@ -151,6 +151,8 @@ module tak_ingress_chk (
   end
 
   wire stop_changed = (stop_tag != stop_tag_seen_reg) || (stop_valid != stop_valid_seen_reg);
+  // Out of push mode, or leaving it at this boundary
+  logic [`TAK_LAYERS-1:0] stopped;
 
   for (genvar l = 0; l < `TAK_LAYERS; l++) begin : g_stop
     wire [`TAK_TAG_W-1:0] tag = judged_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W];
@@ -164,6 +166,7 @@ module tak_ingress_chk (
         (pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag ||
          pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag);
     wire done = stop_pushed || (taken_done && !push_mode[l]);
+    assign stopped[l] = !push_mode[l] || (!run_seen_reg && stop_pushed && !inside_reg[l]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -223,6 +226,27 @@ module tak_ingress_chk (
         end_valid[l] == kept_valid_reg[l] && (!end_valid[l] ||
         end_tags[l*`TAK_TAG_W+:`TAK_TAG_W] == kept_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W]));
   end
+
+  // Words in each FIFO
+  int fifo_words[`TAK_LAYERS];
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < `TAK_LAYERS; l++) begin
+      if (!rst_n || dp_flush) fifo_words[l] <= 0;
+      else fifo_words[l] <= fifo_words[l] + int'(push[l]) - int'(tap_valid[l]);
+    end
+  end
+
+  logic fifos_empty;
+  always_comb begin
+    fifos_empty = 1'b1;
+    for (int l = 0; l < `TAK_LAYERS; l++) if (fifo_words[l] != 0) fifos_empty = 1'b0;
+  end
+
+  // The expected tag is forgotten in exactly the cycles in which run is clear, no event is open,
+  // every layer is out of push mode or leaving it, and no word is in a FIFO or waiting to be judged
+  wire forget_state = !run_seen_reg && !frame_open && (&stopped) && fifos_empty && judged_reg == '0;
+  a_forget :
+  assert property (disable iff (!rst_n) forgetting == forget_state);
 
   // Push mode only with a stop tag
   a_push_mode_tag :
