@@ -193,8 +193,10 @@ Road chaining
   tak_top/saturate (CHAIN and CHAIN_TIMEOUT read against the model), and m217 is undecided: 70
   tak_top runs passed on it before its run was stopped at a 50-minute limit, ahead of the chain
   runs that count upstream roads (``make mutants``).
-* The whole design was synthesized on the tree before the chain's local event count in tak_top and
-  the ingress's queued-word output, which are a few gates (``make synth``).
+* The whole design was synthesized on the tree before the chain's local event count in tak_top,
+  the ingress's queued-word output and the forget of the expected tag that now reads it, which are
+  a few gates (``make synth``). The forget follows the push decision of every port and ends in
+  registers only, and it was not timed.
 
 Failing runs
 ------------
@@ -203,10 +205,6 @@ Failing runs
   expiry of the timeout in two rounds of a one-cycle sweep instead of one, and the event is flagged
   TIMEOUT as well when its conditions held a cycle before the expiry
   (``make test-unit UNIT=tak_ingress``).
-
-* tak_ingress/stop_stream: the expected tag is not forgotten while a layer that has passed the stop
-  tag streams dropped words back to back, because the test for it counts a word in a port's input
-  register as a word in the FIFO (``make test-unit UNIT=tak_ingress``).
 
 Design weaknesses
 -----------------

@@ -194,6 +194,8 @@ module tak_ingress #(
   // must this, or a clear followed two cycles later by a set would never meet
   // the stopped layers and the tag would be kept. A layer leaving push mode at
   // the clear counts as stopped already, so that a clear of one cycle forgets.
+  // A word that is being dropped does not hold the forget back, so this reads
+  // the queued words and not the empty ports.
   reg port_run_reg;
 
   always @(posedge clk) begin
@@ -204,7 +206,7 @@ module tak_ingress #(
     end
   end
 
-  wire tag_forget = !port_run_reg && (push_live == {LAYERS{1'b0}}) && (&port_empty);
+  wire tag_forget = !port_run_reg && (push_live == {LAYERS{1'b0}}) && !(|port_queued);
 
   tak_ingress_event #(
       .WORD_W(WORD_W)

@@ -243,8 +243,9 @@ module tak_ingress_chk (
   end
 
   // The expected tag is forgotten in exactly the cycles in which run is clear, no event is open,
-  // every layer is out of push mode or leaving it, and no word is in a FIFO or waiting to be judged
-  wire forget_state = !run_seen_reg && !frame_open && (&stopped) && fifos_empty && judged_reg == '0;
+  // every layer is out of push mode or leaving it, and no word is in a FIFO or being pushed. A
+  // word that is being dropped does not hold it back.
+  wire forget_state = !run_seen_reg && !frame_open && (&stopped) && fifos_empty && push == '0;
   a_forget :
   assert property (disable iff (!rst_n) forgetting == forget_state);
 
