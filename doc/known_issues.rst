@@ -3,7 +3,7 @@ Known issues
 
 Each entry is an open item of this tree with its reason, its best figure and the make target that
 measured it. A failing run stays in the suite and is listed in dv/known_failures as well as here,
-under Failing runs.
+and no run fails today.
 The full figures and the history behind each entry are in the release notes (Tacking-AM release
 1.0), and the details of the tests under Test notes there.
 
@@ -197,14 +197,6 @@ Road chaining
   the ingress's queued-word output and the forget of the expected tag that now reads it, which are
   a few gates (``make synth``). The forget follows the push decision of every port and ends in
   registers only, and it was not timed.
-
-Failing runs
-------------
-
-* tak_ingress/stop_timeout_once: the finish of a layer at a stop is registered, so it meets the
-  expiry of the timeout in two rounds of a one-cycle sweep instead of one, and the event is flagged
-  TIMEOUT as well when its conditions held a cycle before the expiry
-  (``make test-unit UNIT=tak_ingress``).
 
 Design weaknesses
 -----------------

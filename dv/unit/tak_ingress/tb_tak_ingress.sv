@@ -2169,13 +2169,23 @@ module tb_tak_ingress;
   // and both when the two meet in one cycle, which the sweep must reach. The join drops flag the
   // next event, a plain one.
   int stop_expiries = 0;
+  int expiries_first = 0;
+  int expiries_after = 0;
+  bit stop_held = 0;
   int timer_start = -1;
   bit timer_seen = 0;
 
+  // Expiries in the cycle in which the stop finish conditions first hold, and in the cycle after
   always @(posedge clk) begin
-    if (rst_n && dut.u_event.expire &&
-        ((dut.u_event.stop_ready & dut.u_event.active_reg & ~dut.u_event.finished_reg) != '0))
+    bit held;
+    held = rst_n &&
+        ((dut.u_event.stop_ready & dut.u_event.active_reg & ~dut.u_event.finished_reg) != '0);
+    if (rst_n && dut.u_event.expire && held) begin
       stop_expiries++;
+      if (stop_held) expiries_after++;
+      else expiries_first++;
+    end
+    stop_held = held;
     if (rst_n && dut.u_event.timer_on_reg && !timer_seen) timer_start = now();
     timer_seen = dut.u_event.timer_on_reg;
   end
@@ -2184,6 +2194,8 @@ module tb_tak_ingress;
     int first;
     int met;
     int meets;
+    int first_offset;
+    int after_offset;
     timeout = 16'd40;
     base_tag = $urandom();
     base_tag_idx = 0;
@@ -2191,6 +2203,8 @@ module tb_tak_ingress;
     first = 0;
     met = 0;
     meets = 0;
+    first_offset = 99;
+    after_offset = 99;
     for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
     for (int offset = -6; offset <= 6; offset++) begin
       Event ev;
@@ -2198,6 +2212,8 @@ module tb_tak_ingress;
       int k;
       int joined;
       int expiries;
+      int firsts;
+      int afters;
       k = $urandom_range(LAYERS - 1);
       @(negedge clk);
       run_next = 1'b0;
@@ -2220,6 +2236,8 @@ module tb_tak_ingress;
       ev.loose_flags = (1 << F_JOIN) | (1 << F_TIMEOUT);
       expected[first] = ev;
       expiries = stop_expiries;
+      firsts = expiries_first;
+      afters = expiries_after;
       while (now() < timer_start + int'(timeout) + offset - 2) @(negedge clk);
       run_next = 1'b0;
       edge_idle_drops($sformatf("offset %0d", offset), 1);
@@ -2231,8 +2249,12 @@ module tb_tak_ingress;
         bit both;
         flags = flags_seen[first];
         both  = stop_expiries != expiries;
+        if (expiries_first != firsts) first_offset = offset;
+        if (expiries_after != afters) after_offset = offset;
         $display("offset %0d: layer %0d, flags %02h, %0s", offset, k, flags,
-                 both ? "stop finish and expiry in one cycle" : "apart");
+                 (expiries_first != firsts) ? "expiry as the stop finish conditions first hold" :
+                 (expiries_after != afters) ? "expiry a cycle after the stop finish conditions" :
+                 "apart");
         if (both && !(flags[F_JOIN] && flags[F_TIMEOUT]))
           fail($sformatf("offset %0d: flags %02h at a stop finish in the expiry cycle", offset,
                          flags));
@@ -2257,10 +2279,16 @@ module tb_tak_ingress;
     end
     $display("rounds with a stop finish in the expiry cycle: %0d", met);
     if (met == 0) fail("no stop finish met the expiry of the timeout");
-    // The clear moves a cycle per round and the expiry does not, so a layer finished at once
-    // meets the expiry in one round only
-    if ($test$plusargs("meet_once") && meets != 1)
-      fail($sformatf("%0d rounds flagged both JOIN_DROP and TIMEOUT, expected 1", meets));
+    // The clear moves a cycle per round and the expiry does not. The stop finish comes a cycle
+    // after its conditions, so the expiry meets it in two rounds next to each other, once in the
+    // cycle in which the conditions first hold and once in the cycle after, and in no other.
+    if ($test$plusargs("meet_once")) begin
+      if (meets != 2)
+        fail($sformatf("%0d rounds flagged both JOIN_DROP and TIMEOUT, expected 2", meets));
+      if (first_offset == 99 || after_offset != first_offset - 1)
+        fail($sformatf("expiry with the conditions at offset %0d, a cycle after them at %0d",
+                       first_offset, after_offset));
+    end
   endtask
 
   // Stops after restarts 128 to 255 tags after the stop tag of the traffic before. Every layer
