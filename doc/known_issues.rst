@@ -226,6 +226,12 @@ Design weaknesses
   Inside tak_csr that path ends at the sticky register, and no path from copy_rd_data has less
   than +520 ps (``make synth SYNTH_TOP=tak_csr``).
 
+* A pushing layer that drops the first word of an event at a stop, because its tag is later than
+  the stop tag S, and then pushes that event's tlast with S as its own tag after run is set again,
+  does not leave push mode when run is cleared again with S still the stop tag. The port keeps the
+  newer of the tlast's two tags, here the first word's, so it does not see the tlast of S, pushes
+  stale words up to S and keeps the expected tag. The ingress checker flags this (a_forget), but no
+  run of the suite sets it up (``make test-unit UNIT=tak_ingress``).
 * After a stop whose tlast never arrives on one layer, traffic that resumes at an unrelated tag is
   dropped for up to about 250 events. The specification asks software to flush before such a restart
   (Tacking-AM design review), and diag_stop_lost_tlast shows both sides (``make ci``).
