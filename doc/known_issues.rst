@@ -193,35 +193,21 @@ Road chaining
   tak_top/saturate (CHAIN and CHAIN_TIMEOUT read against the model), and m217 is undecided: 70
   tak_top runs passed on it before its run was stopped at a 50-minute limit, ahead of the chain
   runs that count upstream roads (``make mutants``).
-* The whole design was synthesized on the tree before the chain's local event count in tak_top and
-  the ingress's queued-word output, which are a few gates (``make synth``).
+* The whole design was synthesized on the tree before the chain's local event count in tak_top,
+  the ingress's queued-word output and the forget of the expected tag that now reads it, which are
+  a few gates (``make synth``). The forget follows the push decision of every port and ends in
+  registers only, and it was not timed.
 
 Failing runs
 ------------
 
-* tak_ingress/stop_stale_clear: a layer whose newest pushed word is the tlast of the stop tag pushes
-  a stale word taken in the first cycle of the stop and stays in push mode, so the event that word
-  opens never ends and the expected tag is never forgotten (``make test-unit UNIT=tak_ingress``).
-
-* tak_ingress/stop_blip: run clear for one cycle with every layer drained does not forget the
-  expected tag, because the test for it sees each layer's push mode before that layer leaves at
-  the clear (``make test-unit UNIT=tak_ingress``).
-
-* tak_ingress/stop_timeout_once: the finish of a layer at a stop is registered, so it meets the
-  expiry of the timeout in two rounds of a one-cycle sweep instead of one, and the event is flagged
-  TIMEOUT as well when its conditions held a cycle before the expiry
-  (``make test-unit UNIT=tak_ingress``).
-
-* tak_ingress/stop_stream: the expected tag is not forgotten while a layer that has passed the stop
-  tag streams dropped words back to back, because the test for it counts a word in a port's input
-  register as a word in the FIFO (``make test-unit UNIT=tak_ingress``).
-
-* tak_top/stop_random, stop_random_seed2 and stop_random_seed3: the C model takes the stop tag S as the newest of the tags that each layer pushed last, where the
-  specification takes the newest tag pushed since the port reset, the last flush or the forgetting
-  of the expected tag, and the RTL follows the specification. A pushed word with a corrupted later
-  tag, or older tags pushed again after a restart behind a kept expected tag, then give the RTL a
-  later S than the model, and the random stop runs that send such words fail on it
-  (``make test-top``, tak_top/stop_random, stop_random_seed2, stop_random_seed3).
+* tak_top/stop_random, stop_random_seed2 and stop_random_seed3: the C model takes the stop tag S as
+  the newest of the tags that each layer pushed last, where the specification takes the newest tag
+  pushed since the port reset, the last flush or the forgetting of the expected tag, and the RTL
+  follows the specification. A pushed word with a corrupted later tag, or older tags pushed again
+  after a restart behind a kept expected tag, then give the RTL a later S than the model, and the
+  random stop runs that send such words fail on it (``make test-top``, tak_top/stop_random,
+  stop_random_seed2, stop_random_seed3).
 
 Design weaknesses
 -----------------
@@ -243,6 +229,12 @@ Design weaknesses
   Inside tak_csr that path ends at the sticky register, and no path from copy_rd_data has less
   than +520 ps (``make synth SYNTH_TOP=tak_csr``).
 
+* A pushing layer that drops the first word of an event at a stop, because its tag is later than
+  the stop tag S, and then pushes that event's tlast with S as its own tag after run is set again,
+  does not leave push mode when run is cleared again with S still the stop tag. The port keeps the
+  newer of the tlast's two tags, here the first word's, so it does not see the tlast of S, pushes
+  stale words up to S and keeps the expected tag. The ingress checker flags this (a_forget), but no
+  run of the suite sets it up (``make test-unit UNIT=tak_ingress``).
 * After a stop whose tlast never arrives on one layer, traffic that resumes at an unrelated tag is
   dropped for up to about 250 events. The specification asks software to flush before such a restart
   (Tacking-AM design review), and diag_stop_lost_tlast shows both sides (``make ci``).

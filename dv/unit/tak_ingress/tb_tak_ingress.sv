@@ -2061,9 +2061,12 @@ module tb_tak_ingress;
       // Every layer has pushed events 0 and 1, so its newest pushed word is the tlast of the stop
       // tag when run is cleared, and layer k takes a stale hit word three tags before the stop tag
       // in the first cycle in which run is clear. Layer k left push mode at the clear and has
-      // passed the stop tag, so the word is an idle drop, and the expected tag is forgotten.
+      // passed the stop tag, so the word is an idle drop, and the expected tag is forgotten. The
+      // stale event's tlast follows, also dropped, so that layer k is at a boundary when traffic
+      // resumes.
       "stale_clear": begin
         word_t w;
+        word_t w_last;
         int change;
         for (int i = 0; i < 2; i++) ev.push_back(stop_event(i));
         expected[0] = ev[0];
@@ -2080,19 +2083,24 @@ module tb_tak_ingress;
         w.data  = hit_word($urandom(), $urandom(), 0);
         w.tag   = tag_of(1) - 8'd3;
         w.pause = 0;
+        w_last.last  = 1'b1;
+        w_last.data  = end_word(0, 0);
+        w_last.tag   = w.tag;
+        w_last.pause = 0;
         // After the source has driven this edge, so that the word goes on the bus at the next
         @(negedge clk);
         #0.1;
         run_next = 1'b0;
         change   = now() + 1;
         source[k].push_back(w);
+        source[k].push_back(w_last);
         while (taken_at[k].size() == 0) @(negedge clk);
         if (taken_at[k][0] != change)
           fail($sformatf("stale word taken in cycle %0d, run cleared in cycle %0d", taken_at[k][0],
                          change));
         $display("layer %0d, stop tag %0d, stale tag %0d taken in the cycle of the clear", k,
                  tag_of(1), w.tag);
-        drops = 1;
+        drops = 2;
       end
       // Every layer has pushed events 0 and 1 and everything has drained when run is cleared for
       // one cycle. Every layer's newest pushed word is the tlast of the stop tag, so every layer
@@ -2161,13 +2169,23 @@ module tb_tak_ingress;
   // and both when the two meet in one cycle, which the sweep must reach. The join drops flag the
   // next event, a plain one.
   int stop_expiries = 0;
+  int expiries_first = 0;
+  int expiries_after = 0;
+  bit stop_held = 0;
   int timer_start = -1;
   bit timer_seen = 0;
 
+  // Expiries in the cycle in which the stop finish conditions first hold, and in the cycle after
   always @(posedge clk) begin
-    if (rst_n && dut.u_event.expire &&
-        ((dut.u_event.stop_ready & dut.u_event.active_reg & ~dut.u_event.finished_reg) != '0))
+    bit held;
+    held = rst_n &&
+        ((dut.u_event.stop_ready & dut.u_event.active_reg & ~dut.u_event.finished_reg) != '0);
+    if (rst_n && dut.u_event.expire && held) begin
       stop_expiries++;
+      if (stop_held) expiries_after++;
+      else expiries_first++;
+    end
+    stop_held = held;
     if (rst_n && dut.u_event.timer_on_reg && !timer_seen) timer_start = now();
     timer_seen = dut.u_event.timer_on_reg;
   end
@@ -2176,6 +2194,8 @@ module tb_tak_ingress;
     int first;
     int met;
     int meets;
+    int first_offset;
+    int after_offset;
     timeout = 16'd40;
     base_tag = $urandom();
     base_tag_idx = 0;
@@ -2183,6 +2203,8 @@ module tb_tak_ingress;
     first = 0;
     met = 0;
     meets = 0;
+    first_offset = 99;
+    after_offset = 99;
     for (int l = 0; l < LAYERS; l++) valid_pct[l] = 100;
     for (int offset = -6; offset <= 6; offset++) begin
       Event ev;
@@ -2190,6 +2212,8 @@ module tb_tak_ingress;
       int k;
       int joined;
       int expiries;
+      int firsts;
+      int afters;
       k = $urandom_range(LAYERS - 1);
       @(negedge clk);
       run_next = 1'b0;
@@ -2212,6 +2236,8 @@ module tb_tak_ingress;
       ev.loose_flags = (1 << F_JOIN) | (1 << F_TIMEOUT);
       expected[first] = ev;
       expiries = stop_expiries;
+      firsts = expiries_first;
+      afters = expiries_after;
       while (now() < timer_start + int'(timeout) + offset - 2) @(negedge clk);
       run_next = 1'b0;
       edge_idle_drops($sformatf("offset %0d", offset), 1);
@@ -2223,8 +2249,12 @@ module tb_tak_ingress;
         bit both;
         flags = flags_seen[first];
         both  = stop_expiries != expiries;
+        if (expiries_first != firsts) first_offset = offset;
+        if (expiries_after != afters) after_offset = offset;
         $display("offset %0d: layer %0d, flags %02h, %0s", offset, k, flags,
-                 both ? "stop finish and expiry in one cycle" : "apart");
+                 (expiries_first != firsts) ? "expiry as the stop finish conditions first hold" :
+                 (expiries_after != afters) ? "expiry a cycle after the stop finish conditions" :
+                 "apart");
         if (both && !(flags[F_JOIN] && flags[F_TIMEOUT]))
           fail($sformatf("offset %0d: flags %02h at a stop finish in the expiry cycle", offset,
                          flags));
@@ -2249,10 +2279,16 @@ module tb_tak_ingress;
     end
     $display("rounds with a stop finish in the expiry cycle: %0d", met);
     if (met == 0) fail("no stop finish met the expiry of the timeout");
-    // The clear moves a cycle per round and the expiry does not, so a layer finished at once
-    // meets the expiry in one round only
-    if ($test$plusargs("meet_once") && meets != 1)
-      fail($sformatf("%0d rounds flagged both JOIN_DROP and TIMEOUT, expected 1", meets));
+    // The clear moves a cycle per round and the expiry does not. The stop finish comes a cycle
+    // after its conditions, so the expiry meets it in two rounds next to each other, once in the
+    // cycle in which the conditions first hold and once in the cycle after, and in no other.
+    if ($test$plusargs("meet_once")) begin
+      if (meets != 2)
+        fail($sformatf("%0d rounds flagged both JOIN_DROP and TIMEOUT, expected 2", meets));
+      if (first_offset == 99 || after_offset != first_offset - 1)
+        fail($sformatf("expiry with the conditions at offset %0d, a cycle after them at %0d",
+                       first_offset, after_offset));
+    end
   endtask
 
   // Stops after restarts 128 to 255 tags after the stop tag of the traffic before. Every layer
