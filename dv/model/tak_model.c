@@ -162,7 +162,7 @@ typedef struct {
   int push;
   int passed;     /* took the tlast of S or a later word while run was clear */
   int pushed_any;
-  int last_tag;   /* newest pushed word, and the first tag of its event */
+  int last_tag;   /* last pushed word, and the first tag of its event */
   int last_end;
   int last_first;
   int late;       /* closed by the timeout, late words of late_tag follow */
@@ -381,6 +381,7 @@ typedef struct {
   /* ingress */
   layer_state layer[LAYERS];
   int expected_valid, expected_tag;
+  int newest_valid, newest_tag;  /* newest pushed tag since the reset, flush or forget */
   int stop_valid, stop_tag;
   uint32_t join_drops;
   uint32_t late_drops;
@@ -1170,15 +1171,12 @@ static int stop_drained(void)
   return 1;
 }
 
-/* Run clear stops at the newest pushed tag relative to the expected tag */
+/* Run clear stops at the newest tag pushed since the reset, the flush or the forget */
 static void stop_run(void)
 {
-  int l, reference = -1, best = -1000, stop;
+  int l, stop;
 
-  for (l = 0; l < LAYERS; l++)
-    if (m->layer[l].pushed_any && reference < 0)
-      reference = m->expected_valid ? m->expected_tag : m->layer[l].last_tag;
-  if (reference < 0) {
+  if (!m->newest_valid) {
     for (l = 0; l < LAYERS; l++) {
       m->layer[l].push = 0;
       m->layer[l].passed = 0;
@@ -1186,13 +1184,7 @@ static void stop_run(void)
     m->stop_valid = 0;
     return;
   }
-  for (l = 0; l < LAYERS; l++)
-    if (m->layer[l].pushed_any) {
-      int d = (int)(int8_t)(uint8_t)((m->layer[l].last_tag - reference) & 0xFF);
-      if (d > best)
-        best = d;
-    }
-  stop = (reference + best) & 0xFF;
+  stop = m->newest_tag;
 
   /* passing counts until S moves, so a run pulse that pushes nothing keeps it */
   if (!m->stop_valid || stop != m->stop_tag)
@@ -2964,6 +2956,7 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
           m->kept_tags++;
         } else {
           m->expected_valid = 0;
+          m->newest_valid = 0;
           for (l = 0; l < LAYERS; l++) {
             layer_state *ls = &m->layer[l];
             ls->pushed_any = 0;
@@ -3127,6 +3120,11 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   w.last = last;
   w.cycle = now;
   QUEUE_PUSH(&ls->fifo, in_word, w);
+  /* The newest tag moves only forward, so a restart behind a kept E leaves it in place */
+  if (!m->newest_valid || (((tag - m->newest_tag) & 0xFF) >= 1 && ((tag - m->newest_tag) & 0xFF) < 128)) {
+    m->newest_valid = 1;
+    m->newest_tag = tag;
+  }
   ls->pushed_any = 1;
   ls->last_tag = tag;
   ls->last_end = last;
@@ -3214,6 +3212,7 @@ static void flush_ingress(int track_held, int mon_held)
   m->provisional = 0;
   m->held = 0;
   m->expected_valid = 0;
+  m->newest_valid = 0;
   m->stop_valid = 0;
   m->join_drops = 0;
   m->late_drops = 0;
