@@ -1832,6 +1832,146 @@ static void test_resume_outcomes(void)
   tak_model_init(1, 512);
 }
 
+/* The stop tag is the newest tag pushed since the reset, the flush or the forget, not the newest of
+   each layer's last word. In event 97 layer 0 pushes a hit corrupted to 98 and its tlast, and run is
+   cleared while the other layers still owe their tlasts of 97, so S = 98 and event 98 is pushed
+   whole. The corrupted hit is ahead in event 97 and current in event 98, where layer 0's tlast of
+   97 is behind. */
+static void test_stop_newest_corrupted(void)
+{
+  const char *name = "stop, newest corrupted tag";
+  static const int one[1] = {10};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_stop[8] = {1, 9, 0, 0, 0, 0, 0, 0};
+  const uint32_t ahead = 1u << 1, behind = 1u << 3;
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 96, one, NULL, 1, 0);
+  tak_model_hit(0, hit_word(10, 0), 97, 0);
+  tak_model_hit(0, hit_word(11, 0), 98, 0);
+  tak_model_hit(0, end_word(0), 97, 1);
+  for (l = 1; l < 8; l++)
+    tak_model_hit(l, hit_word(10, 0), 97, 0);
+  tak_model_reg_write(0x008, 0);
+  for (l = 1; l < 8; l++)
+    tak_model_hit(l, end_word(0), 97, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 98, one, NULL, 1, 0);
+
+  expect_end(name, 96, 1, 0, 0, counts_full);
+  expect_end(name, 97, 1, ahead, ahead, counts_full);
+  expect_end(name, 98, 1, behind, ahead | behind, counts_stop);
+  expect_idle(name);
+  expect_reg(name, 0x124, 0);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+
+  /* the next words are later than S */
+  for (l = 0; l < 8; l++)
+    send_layer(l, 99, one, NULL, 1, 0);
+  expect_idle(name);
+  expect_reg(name, 0x124, 16);
+}
+
+/* A pushed hit corrupted to a far later tag (166 in event 157, a bad tag) makes it S, so every layer
+   stays in push mode after its tlast of 157 and E = 158 is kept. Event 158 is pushed with run clear,
+   and only the flush forgets E. */
+static void test_stop_newest_far(void)
+{
+  const char *name = "stop, newest far tag";
+  static const int one[1] = {10};
+  static const int counts_bad[8] = {1, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  const uint32_t bad = 1u << 2;
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  tak_model_hit(0, hit_word(11, 0), 157, 0);
+  tak_model_hit(0, hit_word(12, 0), 166, 0);
+  tak_model_hit(0, end_word(0), 157, 1);
+  for (l = 1; l < 8; l++)
+    send_layer(l, 157, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 0);
+  expect_end(name, 157, 1, bad, bad, counts_bad);
+  expect_idle(name);
+  expect_reg(name, 0x00C, (158u << 24) | (1u << 16) | (1u << 8));
+
+  for (l = 0; l < 8; l++)
+    send_layer(l, 158, one, NULL, 1, 0);
+  expect_end(name, 158, 1, 0, bad, counts_full);
+  expect_idle(name);
+  expect_reg(name, 0x124, 0);
+
+  /* a run pulse finds the layers in push mode, so E stays */
+  tak_model_reg_write(0x008, 1);
+  tak_model_reg_write(0x008, 0);
+  expect_reg(name, 0x00C, (159u << 24) | (1u << 16) | (1u << 8));
+
+  tak_model_flush();
+  for (l = 0; l < 8; l++)
+    send_layer(l, 159, one, NULL, 1, 0);
+  expect_idle(name);
+  expect_reg(name, 0x124, 16);
+  expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+}
+
+/* Events 60 to 63 end a run, and run is set again at once. The block that still held the stop's
+   words keeps E = 64 and the newest tag 63, and a restart at 61 does not move it. Run cleared after
+   event 61 then stops at S = 63, so the layers push 62 and 63 behind E, and event 64 drops all
+   three events and is finished at the stop by the dropped tlasts of 64. The block that forgot E
+   takes 61 as E and S. */
+static void newest_restart_stimulus(void)
+{
+  static const int one[1] = {10};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  int l, tag;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (tag = 60; tag <= 63; tag++)
+    for (l = 0; l < 8; l++)
+      send_layer(l, tag, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 0);
+  for (tag = 60; tag <= 63; tag++)
+    expect_end("stop, restart behind a kept tag", tag, 1, 0, 0, counts_full);
+
+  tak_model_fork_at_run(1);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 61, one, NULL, 1, 0);
+  tak_model_reg_write(0x008, 0);
+  for (tag = 62; tag <= 64; tag++)
+    for (l = 0; l < 8; l++)
+      send_layer(l, tag, one, NULL, 1, 0);
+  tak_model_fork_at_run(0);
+}
+
+static void test_stop_newest_restart(void)
+{
+  const char *name = "stop, restart behind a kept tag";
+  const uint32_t behind = 1u << 3, join = 1u << 7;
+
+  newest_restart_stimulus();
+  check(name, tak_model_instances() >= 2, "run set after a drained stop forks");
+  check(name, offer_end(64, join | behind, join | behind, 48, 0) == 1,
+        "kept E drops 61 to 63 in event 64");
+  check(name, tak_model_instances() == 1 && tak_model_kept_tags() == 1, "event 64 selects the kept outcome");
+  check(name, offer_reg(0x124, 16) == 1, "only the words of 64 are idle drops");
+  expect_idle(name);
+
+  newest_restart_stimulus();
+  check(name, offer_end(61, 0, 0, 0, 8) == 1 && tak_model_kept_tags() == 0, "forgotten E runs event 61");
+  check(name, offer_reg(0x124, 48) == 1, "62 to 64 are idle drops");
+  expect_idle(name);
+  tak_model_init(1, 512);
+}
+
 /* Run set again within a few cycles of the clear that finished a dropped layer may find the block
    without that finish, so the model forks at the finish. The copy goes when the window passes with
    run clear, and stays for a run set in the window, when the layer's next word gives TAG_AHEAD. */
@@ -1986,6 +2126,9 @@ int main(void)
   test_commit_resolution();
   test_resume_outcomes();
   test_stop_dropped_outcomes();
+  test_stop_newest_corrupted();
+  test_stop_newest_far();
+  test_stop_newest_restart();
   test_selftest_outcomes();
   printf("whole-block events: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
