@@ -216,13 +216,6 @@ Failing runs
   tag streams dropped words back to back, because the test for it counts a word in a port's input
   register as a word in the FIFO (``make test-unit UNIT=tak_ingress``).
 
-* tak_top/stop_random, stop_random_seed2 and stop_random_seed3: the C model takes the stop tag S as the newest of the tags that each layer pushed last, where the
-  specification takes the newest tag pushed since the port reset, the last flush or the forgetting
-  of the expected tag, and the RTL follows the specification. A pushed word with a corrupted later
-  tag, or older tags pushed again after a restart behind a kept expected tag, then give the RTL a
-  later S than the model, and the random stop runs that send such words fail on it
-  (``make test-top``, tak_top/stop_random, stop_random_seed2, stop_random_seed3).
-
 Design weaknesses
 -----------------
 
