@@ -382,6 +382,7 @@ typedef struct {
   layer_state layer[LAYERS];
   int expected_valid, expected_tag;
   int newest_valid, newest_tag;  /* newest pushed tag since the reset, flush or forget */
+  int newest_base;  /* the same before the pushes of this cycle */
   int stop_valid, stop_tag;
   uint32_t join_drops;
   uint32_t late_drops;
@@ -432,6 +433,11 @@ typedef struct {
 
   /* s_chain words and flushes by cycle, and a word accepted in the cycle a flush took effect */
   int64_t chain_word_cycle, flush_cycle, flush_word_cycle;
+
+  /* s_hit words of one cycle come in layer order, once tak_model_cycle is called */
+  int cycled;
+  int64_t hit_cycle;
+  int hit_layer;
 } chip_state;
 
 static chip_state chips[CHIPS];
@@ -3048,7 +3054,7 @@ static int pushed_since_forget(void)
   return 0;
 }
 
-static void take_hit(int layer, uint32_t data, int tag, int last)
+static void take_hit(int layer, uint32_t data, int tag, int last, int new_cycle)
 {
   layer_state *ls = &m->layer[layer & 7];
   int boundary = !ls->in_event;
@@ -3060,6 +3066,8 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   tag &= 0xFF;
   if (boundary)
     ls->first_tag = tag;
+  if (new_cycle)
+    m->newest_base = m->newest_tag;
 
   /* Idle traffic after a stop leaves no end tag. The model forgets E only at the next run set, and
      the end tags taken in between go with it. */
@@ -3120,10 +3128,17 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   w.last = last;
   w.cycle = now;
   QUEUE_PUSH(&ls->fifo, in_word, w);
-  /* The newest tag moves only forward, so a restart behind a kept E leaves it in place */
-  if (!m->newest_valid || (((tag - m->newest_tag) & 0xFF) >= 1 && ((tag - m->newest_tag) & 0xFF) < 128)) {
+  /* The newest tag moves only forward, so a restart behind a kept E leaves it in place. Every push
+     of a cycle is measured from the newest tag before that cycle, or in the first cycle after a
+     reset, flush or forget from the lowest pushing layer's tag, and the one furthest ahead wins. */
+  if (!m->newest_valid) {
     m->newest_valid = 1;
     m->newest_tag = tag;
+    m->newest_base = tag;
+  } else {
+    int lead = (tag - m->newest_base) & 0xFF;
+    if (lead >= 1 && lead < 128 && lead > ((m->newest_tag - m->newest_base) & 0xFF))
+      m->newest_tag = tag;
   }
   ls->pushed_any = 1;
   ls->last_tag = tag;
@@ -3577,6 +3592,8 @@ void tak_model_init(int num_banks, int bank_patterns)
   chip->chain_word_cycle = NEVER;
   chip->flush_cycle = NEVER;
   chip->flush_word_cycle = NEVER;
+  chip->cycled = 0;
+  chip->hit_cycle = NEVER;
 }
 
 void tak_model_resolve_external(int mode)
@@ -3640,7 +3657,10 @@ void tak_model_counter_clear(void)
 
 void tak_model_hit(int layer, uint32_t data, int tag, int last)
 {
-  EVERY_INSTANCE(take_hit(layer, data, tag, last));
+  int new_cycle = !(chip->cycled && chip->hit_cycle == now && layer > chip->hit_layer);
+  chip->hit_cycle = now;
+  chip->hit_layer = layer;
+  EVERY_INSTANCE(take_hit(layer, data, tag, last, new_cycle));
 }
 
 void tak_model_timeout_layer(int layer)
@@ -4110,6 +4130,7 @@ void tak_model_cycle(int64_t cycle)
   now = cycle;
   for (index = 0; index < CHIPS; index++)
     if (chips[index].initialised) {
+      chips[index].cycled = 1;
       tak_model_chip(index);
       settle_stops();
     }

@@ -30,7 +30,9 @@ void tak_model_reg_write(uint32_t addr, uint32_t data);
 /* CTRL[2] alone. A driver that hands CTRL writes over at the handshake can strip the bit there
    and call this in the cycle the write takes effect, ahead of the words taken in that cycle. */
 void tak_model_counter_clear(void);
-/* Every word accepted on s_hit, with run set or clear. The model applies the joining rules. */
+/* Every word accepted on s_hit, with run set or clear. The model applies the joining rules. Once
+   tak_model_cycle is called, the words of one cycle must come in layer order, because the newest
+   pushed tag takes them as pushed together. */
 void tak_model_hit(int layer, uint32_t data, int tag, int last);
 void tak_model_timeout_layer(int layer);
 /* The layer is closed by the timeout in the event with this tag after that many of its words of
