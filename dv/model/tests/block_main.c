@@ -1972,6 +1972,126 @@ static void test_stop_newest_restart(void)
   tak_model_init(1, 512);
 }
 
+/* Pushes of one cycle are each measured from the newest tag before that cycle. Layer 4's first word
+   of event 47 is corrupted to 174, 128 after the newest tag 46 but 127 after the tag 47 pushed by
+   the other layers in the same cycle, so it is not taken and the stop after event 48 drains. One
+   cycle later it is 127 after the newest tag 47 and becomes S, so the layers stay in push mode. */
+static void test_stop_newest_cycle(void)
+{
+  const char *name = "stop, newest tag by cycle";
+  static const int counts_bad[8] = {1, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  const uint32_t bad = 1u << 2;
+  int64_t cycle = 100;
+  int l, tag, late;
+
+  for (late = 0; late < 2; late++) {
+    setup();
+    commit(0x00101008, 0x01000000, 0, 0);
+    tak_model_reg_write(0x008, 1);
+    for (tag = 46; tag <= 48; tag++) {
+      tak_model_cycle(cycle++);
+      for (l = 0; l < 8; l++)
+        tak_model_hit(l, hit_word(10, 0), l == 4 && tag == 47 && !late ? 174 : tag, 0);
+      tak_model_cycle(cycle++);
+      for (l = 0; l < 8; l++)
+        if (l == 4 && tag == 47 && late)
+          tak_model_hit(l, hit_word(11, 0), 174, 0);
+        else
+          tak_model_hit(l, end_word(0), tag, 1);
+      if (tag == 47 && late) {
+        tak_model_cycle(cycle++);
+        tak_model_hit(4, end_word(0), 47, 1);
+      }
+    }
+    tak_model_cycle(cycle++);
+    tak_model_reg_write(0x008, 0);
+    expect_end(name, 46, 1, 0, 0, counts_full);
+    expect_end(name, 47, 1, bad, bad, late ? counts_bad : (const int[8]){1, 7, 0, 0, 0, 0, 0, 0});
+    expect_end(name, 48, 1, 0, bad, counts_full);
+    expect_idle(name);
+
+    tak_model_cycle(cycle++);
+    for (l = 0; l < 8; l++)
+      tak_model_hit(l, end_word(0), 49, 1);
+    if (late) {
+      expect_end(name, 49, 1, 0, bad, (const int[8]){0});
+      expect_reg(name, 0x124, 0);
+      expect_reg(name, 0x00C, (50u << 24) | (1u << 16) | (1u << 8));
+    } else {
+      expect_reg(name, 0x124, 8);
+      expect_reg(name, 0x00C, (1u << 16) | (1u << 8));
+    }
+    expect_idle(name);
+  }
+
+  /* In the first cycle after the reset the pushes are measured from the lowest pushing layer's tag,
+     so layer 2's word corrupted to 59 is 110 after 205 and becomes S. Event 207 is then at or
+     before S and is pushed with run clear. */
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (tag = 205; tag <= 206; tag++) {
+    tak_model_cycle(cycle++);
+    for (l = 0; l < 8; l++)
+      tak_model_hit(l, hit_word(10, 0), l == 2 && tag == 205 ? 59 : tag, 0);
+    tak_model_cycle(cycle++);
+    for (l = 0; l < 8; l++)
+      tak_model_hit(l, end_word(0), tag, 1);
+  }
+  tak_model_cycle(cycle++);
+  tak_model_reg_write(0x008, 0);
+  tak_model_cycle(cycle++);
+  for (l = 0; l < 8; l++)
+    tak_model_hit(l, end_word(0), 207, 1);
+  expect_end(name, 205, 1, bad, bad, (const int[8]){1, 7, 0, 0, 0, 0, 0, 0});
+  expect_end(name, 206, 1, 0, bad, counts_full);
+  expect_end(name, 207, 1, 0, bad, (const int[8]){0});
+  expect_idle(name);
+  expect_reg(name, 0x124, 0);
+  expect_reg(name, 0x00C, (208u << 24) | (1u << 16) | (1u << 8));
+  tak_model_cycle(0);
+}
+
+/* S taken from a corrupted first word. Layer 5 starts event 181 with a hit tagged 185 and ends it
+   with its tlast of 181, which ends an event whose first word had tag S, so it is the tlast of S.
+   Run cleared in the cycle in which the layers take their tlasts of 182 sends layer 5 out of push
+   mode, and its tlast of 182 is an idle drop. The other layers push 182 and stay in push mode. The
+   185 hit is ahead in events 181 and 182. */
+static void test_stop_newest_first_word(void)
+{
+  const char *name = "stop, newest tag on a first word";
+  static const int one[1] = {10};
+  static const int counts_full[8] = {0, 8, 0, 0, 0, 0, 0, 0};
+  static const int counts_ahead[8] = {0, 7, 0, 0, 0, 0, 0, 0};
+  static const int counts_empty[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  const uint32_t ahead = 1u << 1;
+  int l;
+
+  setup();
+  commit(0x00101008, 0x01000000, 0, 0);
+  tak_model_reg_write(0x008, 1);
+  for (l = 0; l < 8; l++)
+    send_layer(l, 180, one, NULL, 1, 0);
+  for (l = 0; l < 8; l++)
+    if (l == 5) {
+      tak_model_hit(l, hit_word(10, 0), 185, 0);
+      tak_model_hit(l, end_word(0), 181, 1);
+    } else {
+      send_layer(l, 181, one, NULL, 1, 0);
+    }
+  tak_model_reg_write(0x008, 0);
+  for (l = 0; l < 8; l++)
+    tak_model_hit(l, end_word(0), 182, 1);
+
+  expect_end(name, 180, 1, 0, 0, counts_full);
+  expect_end(name, 181, 1, ahead, ahead, counts_ahead);
+  expect_end(name, 182, 1, ahead, ahead, counts_empty);
+  expect_idle(name);
+  expect_reg(name, 0x124, 1);
+  expect_reg(name, 0x00C, (183u << 24) | (1u << 16) | (1u << 8));
+}
+
 /* Run set again within a few cycles of the clear that finished a dropped layer may find the block
    without that finish, so the model forks at the finish. The copy goes when the window passes with
    run clear, and stays for a run set in the window, when the layer's next word gives TAG_AHEAD. */
@@ -2129,6 +2249,8 @@ int main(void)
   test_stop_newest_corrupted();
   test_stop_newest_far();
   test_stop_newest_restart();
+  test_stop_newest_cycle();
+  test_stop_newest_first_word();
   test_selftest_outcomes();
   printf("whole-block events: %d checks passed, %d failed\n", passes, failures);
   return failures != 0;
