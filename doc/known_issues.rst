@@ -3,7 +3,7 @@ Known issues
 
 Each entry is an open item of this tree with its reason, its best figure and the make target that
 measured it. A failing run stays in the suite and is listed in dv/known_failures as well as here,
-under Failing runs.
+and no run fails today.
 The full figures and the history behind each entry are in the release notes (Tacking-AM release
 1.0), and the details of the tests under Test notes there.
 
@@ -197,17 +197,6 @@ Road chaining
   the ingress's queued-word output and the forget of the expected tag that now reads it, which are
   a few gates (``make synth``). The forget follows the push decision of every port and ends in
   registers only, and it was not timed.
-
-Failing runs
-------------
-
-* tak_top/stop_random, stop_random_seed2 and stop_random_seed3: the C model takes the stop tag S as
-  the newest of the tags that each layer pushed last, where the specification takes the newest tag
-  pushed since the port reset, the last flush or the forgetting of the expected tag, and the RTL
-  follows the specification. A pushed word with a corrupted later tag, or older tags pushed again
-  after a restart behind a kept expected tag, then give the RTL a later S than the model, and the
-  random stop runs that send such words fail on it (``make test-top``, tak_top/stop_random,
-  stop_random_seed2, stop_random_seed3).
 
 Design weaknesses
 -----------------

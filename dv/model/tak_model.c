@@ -162,7 +162,7 @@ typedef struct {
   int push;
   int passed;     /* took the tlast of S or a later word while run was clear */
   int pushed_any;
-  int last_tag;   /* newest pushed word, and the first tag of its event */
+  int last_tag;   /* last pushed word, and the first tag of its event */
   int last_end;
   int last_first;
   int late;       /* closed by the timeout, late words of late_tag follow */
@@ -381,6 +381,8 @@ typedef struct {
   /* ingress */
   layer_state layer[LAYERS];
   int expected_valid, expected_tag;
+  int newest_valid, newest_tag;  /* newest pushed tag since the reset, flush or forget */
+  int newest_base;  /* the same before the pushes of this cycle */
   int stop_valid, stop_tag;
   uint32_t join_drops;
   uint32_t late_drops;
@@ -431,6 +433,11 @@ typedef struct {
 
   /* s_chain words and flushes by cycle, and a word accepted in the cycle a flush took effect */
   int64_t chain_word_cycle, flush_cycle, flush_word_cycle;
+
+  /* s_hit words of one cycle come in layer order, once tak_model_cycle is called */
+  int cycled;
+  int64_t hit_cycle;
+  int hit_layer;
 } chip_state;
 
 static chip_state chips[CHIPS];
@@ -1170,15 +1177,12 @@ static int stop_drained(void)
   return 1;
 }
 
-/* Run clear stops at the newest pushed tag relative to the expected tag */
+/* Run clear stops at the newest tag pushed since the reset, the flush or the forget */
 static void stop_run(void)
 {
-  int l, reference = -1, best = -1000, stop;
+  int l, stop;
 
-  for (l = 0; l < LAYERS; l++)
-    if (m->layer[l].pushed_any && reference < 0)
-      reference = m->expected_valid ? m->expected_tag : m->layer[l].last_tag;
-  if (reference < 0) {
+  if (!m->newest_valid) {
     for (l = 0; l < LAYERS; l++) {
       m->layer[l].push = 0;
       m->layer[l].passed = 0;
@@ -1186,13 +1190,7 @@ static void stop_run(void)
     m->stop_valid = 0;
     return;
   }
-  for (l = 0; l < LAYERS; l++)
-    if (m->layer[l].pushed_any) {
-      int d = (int)(int8_t)(uint8_t)((m->layer[l].last_tag - reference) & 0xFF);
-      if (d > best)
-        best = d;
-    }
-  stop = (reference + best) & 0xFF;
+  stop = m->newest_tag;
 
   /* passing counts until S moves, so a run pulse that pushes nothing keeps it */
   if (!m->stop_valid || stop != m->stop_tag)
@@ -2964,6 +2962,7 @@ static void write_register(uint32_t addr, uint32_t data, int keep_tag)
           m->kept_tags++;
         } else {
           m->expected_valid = 0;
+          m->newest_valid = 0;
           for (l = 0; l < LAYERS; l++) {
             layer_state *ls = &m->layer[l];
             ls->pushed_any = 0;
@@ -3055,7 +3054,7 @@ static int pushed_since_forget(void)
   return 0;
 }
 
-static void take_hit(int layer, uint32_t data, int tag, int last)
+static void take_hit(int layer, uint32_t data, int tag, int last, int new_cycle)
 {
   layer_state *ls = &m->layer[layer & 7];
   int boundary = !ls->in_event;
@@ -3067,6 +3066,8 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   tag &= 0xFF;
   if (boundary)
     ls->first_tag = tag;
+  if (new_cycle)
+    m->newest_base = m->newest_tag;
 
   /* Idle traffic after a stop leaves no end tag. The model forgets E only at the next run set, and
      the end tags taken in between go with it. */
@@ -3127,6 +3128,18 @@ static void take_hit(int layer, uint32_t data, int tag, int last)
   w.last = last;
   w.cycle = now;
   QUEUE_PUSH(&ls->fifo, in_word, w);
+  /* The newest tag moves only forward, so a restart behind a kept E leaves it in place. Every push
+     of a cycle is measured from the newest tag before that cycle, or in the first cycle after a
+     reset, flush or forget from the lowest pushing layer's tag, and the one furthest ahead wins. */
+  if (!m->newest_valid) {
+    m->newest_valid = 1;
+    m->newest_tag = tag;
+    m->newest_base = tag;
+  } else {
+    int lead = (tag - m->newest_base) & 0xFF;
+    if (lead >= 1 && lead < 128 && lead > ((m->newest_tag - m->newest_base) & 0xFF))
+      m->newest_tag = tag;
+  }
   ls->pushed_any = 1;
   ls->last_tag = tag;
   ls->last_end = last;
@@ -3214,6 +3227,7 @@ static void flush_ingress(int track_held, int mon_held)
   m->provisional = 0;
   m->held = 0;
   m->expected_valid = 0;
+  m->newest_valid = 0;
   m->stop_valid = 0;
   m->join_drops = 0;
   m->late_drops = 0;
@@ -3578,6 +3592,8 @@ void tak_model_init(int num_banks, int bank_patterns)
   chip->chain_word_cycle = NEVER;
   chip->flush_cycle = NEVER;
   chip->flush_word_cycle = NEVER;
+  chip->cycled = 0;
+  chip->hit_cycle = NEVER;
 }
 
 void tak_model_resolve_external(int mode)
@@ -3641,7 +3657,10 @@ void tak_model_counter_clear(void)
 
 void tak_model_hit(int layer, uint32_t data, int tag, int last)
 {
-  EVERY_INSTANCE(take_hit(layer, data, tag, last));
+  int new_cycle = !(chip->cycled && chip->hit_cycle == now && layer > chip->hit_layer);
+  chip->hit_cycle = now;
+  chip->hit_layer = layer;
+  EVERY_INSTANCE(take_hit(layer, data, tag, last, new_cycle));
 }
 
 void tak_model_timeout_layer(int layer)
@@ -4111,6 +4130,7 @@ void tak_model_cycle(int64_t cycle)
   now = cycle;
   for (index = 0; index < CHIPS; index++)
     if (chips[index].initialised) {
+      chips[index].cycled = 1;
       tak_model_chip(index);
       settle_stops();
     }
