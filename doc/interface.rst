@@ -310,10 +310,12 @@ that word is pushed. A word accepted while the layer is not in push mode is drop
 Every accepted word is judged with run as it was in the cycle in which the word was accepted.
 Clearing run takes effect at a common event boundary. When run goes from 1 to 0 the stop tag S is
 the newest tag for which any layer has pushed a word since the port reset, the last flush or the
-last time the expected tag was forgotten, newest relative to the expected tag. The port side of each
-layer also keeps the tag of the first word of its current event, and a flush does not change it
-either. The tlast of S is an end-event word with tag S, or one that ends an event whose first word
-had tag S, so one corrupted tag on either word does not hide it.
+last time the expected tag was forgotten. A pushed tag becomes the newest when it lies 1 to 127 tags
+after the newest so far, and of the tags pushed in one cycle the one furthest ahead of it counts.
+The first push after those points measures from the tag of the lowest-numbered layer that pushes in
+that cycle. The port side of each layer also keeps the tag of the first word of its current event,
+and a flush does not change it either. The tlast of S is an end-event word with tag S, or one that
+ends an event whose first word had tag S, so one corrupted tag on either word does not hide it.
 
 A layer in push mode whose newest pushed word is the tlast of S leaves push mode when run is
 cleared. Every other layer in push mode goes on pushing words whose tag is at or before S (``(tag -
