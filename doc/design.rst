@@ -167,9 +167,9 @@ registered, so a layer found ready in the cycle in which the timeout expires is 
 timeout's close and flags JOIN_DROP beside TIMEOUT. Deciding a push
 compares a single kept tag with the stop tag, the newer of the last pushed tlast's own tag and its
 event's, so that the second compare stays off the path from the pushed tag to the newest tag.
-The expected tag is forgotten only when no port is in push mode, every input register and FIFO is
-empty and no event is open, so the last words of a stop must first pass the FIFO and close their
-event. For example, in run_resume_at the tag was still kept when run was set again 8 cycles after
+The expected tag is forgotten only when no port is in push mode or leaving it at this boundary, no
+FIFO holds a word or is being pushed, and no event is open, so the last words of a stop must first
+pass the FIFO and close their event, while a word that is being dropped does not hold it back. For example, in run_resume_at the tag was still kept when run was set again 8 cycles after
 the last word of the stop tag was taken, and forgotten from 9 cycles on.
 The reference model drains a stop as soon as its last word is taken, so a set after that word
 leaves it two outcomes. In run_resume_at it runs one instance that keeps the tag and one that

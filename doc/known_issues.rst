@@ -38,20 +38,12 @@ Layouts
 * spy (+7 ps), fitfront (+16 ps) and hitlayer (+16 ps) end under the 20 ps hold margin at BC that
   repair aims at (``HOLD_SLACK_MARGIN``). The slack is not negative, which is what the requirements
   ask, and none of the three has been laid out again (``make pnr``).
-* Only dedup has its reset paths timed at sign-off (+300 ps setup at WC, +178 ps hold at BC). Every
-  other layout with a reset was made with the false path from rst_n that sign-off now removes
-  (``make pnr``).
-* The csrload layout of release 1.1 routed to 0 DRC violations (37,596 cells, 2 h 45 min, 12.1 GB)
-  but has -73 ps of setup at WC on a reset path, so ``make pnr PART=csrload`` fails at sign-off.
-  Its netlist check was started after it and has no result yet.
-* The ingress, combrest, fitprodrest and bankrest layouts of release 1.1 were not run again,
-  because csrload took 2 h 45 min of the working time and one layout runs at a time.
+* Only dedup, the ingress and csrload have their reset paths timed at sign-off. Every other layout
+  with a reset was made with the false path from rst_n that sign-off now removes (``make pnr``).
+* The combrest, fitprodrest and bankrest layouts of release 1.1 were not run again, because one
+  layout runs at a time and the working time went to the ingress and csrload (``make pnr``).
 * The chain layout (``make pnr PART=chain``, tak_chain whole) was ended with the session that
   started it in detail routing, and has not been run again, so road chaining has no layout figure.
-* csrload was not laid out again with the check-pattern, load and AXI4-Lite mends and the next
-  values of run and the flush, because the two ingress layouts took the working time and one
-  layout runs at a time. tak_csr alone has +1,139 ps at its next-value outputs before placement
-  (``make synth SYNTH_TOP=tak_csr``, ``make pnr PART=csrload``).
 * pencmon is possibly older than the reset of tlast in tak_mon, because the sources of its run were not
   recorded (``make pnr``, ``make netlist-check``).
 * Every layout but fitprodhit and spy was synthesized before synthesis kept each synchronous reset
@@ -59,9 +51,9 @@ Layouts
   (``make pnr``).
 * The group tile was laid out under an older SDC with the port delays on the ideal clock edge, and
   timed for setup at WC and hold at BC only (``make pnr``).
-* Every layout but the ingress predates the copies of run and the flush that each unit now
-  registers at its top from the next values of tak_csr, one to three flops per partition, and
-  csrload predates the check-pattern, load and AXI4-Lite mends as well (``make pnr``).
+* Every layout but the ingress and csrload predates the copies of run and the flush that each unit
+  now registers at its top from the next values of tak_csr, one to three flops per partition
+  (``make pnr``).
 * The next values of run and the flush reach the hit-buffer layers, the fetch units, the product
   front end and the track FIFO through the rest partitions (hitrest, combrest, fitrest) as port to
   port wires, so that route crosses one more partition boundary, and no run times it end to end,
@@ -224,6 +216,18 @@ Design weaknesses
   newer of the tlast's two tags, here the first word's, so it does not see the tlast of S, pushes
   stale words up to S and keeps the expected tag. The ingress checker flags this (a_forget), but no
   run of the suite sets it up (``make test-unit UNIT=tak_ingress``).
+* A layer outside push mode at a stop takes one word with a corrupted later tag at its event
+  boundary as having passed the stop tag S, as the specification states, so its words of S are
+  dropped and event S ends without them, flagged JOIN_DROP (``make test-unit UNIT=tak_ingress``).
+* A word with a corrupted tag up to 127 tags ahead, pushed while run is set, becomes the newest tag,
+  as the specification states. A stop then keeps every layer pushing up to that tag's tlast, so
+  events are still taken with run clear, or keeps the expected tag when that tag never comes
+  (``make test-top``, tak_top/stop_random_seed3).
+* A corrupted tag on the lone end-event word of an empty event S hides the tlast of S, because the
+  event has no other word, so a pushing layer stays in push mode as for a tlast that never arrives.
+* A layer's remembered end-event tag that lies 129 or more tags before the expected tag reads as at
+  or after it, so a layer that sent no end-event word while the others sent 129 events can be
+  finished at a stop too early, as the specification states.
 * After a stop whose tlast never arrives on one layer, traffic that resumes at an unrelated tag is
   dropped for up to about 250 events. The specification asks software to flush before such a restart
   (Tacking-AM design review), and diag_stop_lost_tlast shows both sides (``make ci``).
@@ -243,6 +247,16 @@ Design weaknesses
 Test weaknesses
 ---------------
 
+* The top-level stop runs accept JOIN_DROP with or without TAG_AHEAD when run is set again before a
+  layer is finished at a stop, but every round saw the finish first, because the block finishes the
+  layer sooner than a second AXI4-Lite write can set run. The C model accepts TAG_AHEAD for a run
+  set within 16 cycles of the finish, a window of its own that the specification does not give
+  (``make ci``, tak_top/stop_dropped_rerun, stop_dropped_flush_rerun).
+* The random stop runs start every layer's event in the same cycle and set run again only while
+  every layer is between events once the next event has begun, so a stop racing layers at different
+  places in their events is drawn only at the clear. Their plan for a held layer can also tell the
+  model of a timeout cut that the block ends as ahead instead, which one seed showed on an earlier
+  build (``make ci``, tak_top/stop_random).
 * The expected tag (STATUS[31:24]) is compared in tb_tak_ingress only, and only from the cycle after
   a header to the cycle before the trailer. No run reads STATUS in the middle of an event, so the
   path through tak_csr is not checked then, and m102 was not run against tak_top
