@@ -116,6 +116,48 @@ below failed on the RTL before its mend, and passes now.
    a_setting_still fired after a port reset of one edge, comparing with the state from before the
    reset", "tak_csr_chk"
 
+Three more defects of the stop and restart of the hit inputs were found after those mends, and
+the specification was changed for them (Tacking-AM interface, Joining, run and the expected tag).
+Two reviews of the change, one of the text and one of the RTL, and a random stop run found further
+cases of the same causes, which are mended too. Each run below failed before its mend and passes
+now. Where a run's first form followed an earlier wording of the rule, it was corrected to the
+text as it stands (stop_mid_drop, stop_late_tlast, stop_timeout_once).
+
+.. csv-table::
+   :header: "Run", "Defect", "Mended in"
+   :widths: 28 48 24
+
+   "tak_top/stop_later, stop_later_timeout, stop_later_sweep, tak_ingress/stop_badtag,
+   stop_badtag_last", "a word with a later tag taken by a pushing layer at its boundary during a
+   stop made the layer leave push mode, so its words of the stop tag were lost and the event hung
+   or was closed by the timeout without them", "tak_ingress_port, the C model"
+   "tak_top/forget_cut, forget_cut_late, forget_six, tak_ingress/forget_cut, forget_six", "timeout
+   cut tags and the remembered 6-layer events outlived the forgetting of the expected tag, so a
+   restart at those tags lost a layer's words or hung", "tak_ingress_event, the C model"
+   "tak_top/stop_dropped, stop_dropped_silent, stop_dropped_flush, stop_dropped_rerun,
+   stop_dropped_flush_rerun, stop_dropped_mixed, tak_ingress/stop_dropped, stop_dropped_quiet,
+   stop_dropped_flush, stop_mid_gap", "with run clear, an event waited for ever for a layer whose
+   words of it the port had already dropped (cut by a flush, or joined inside the event). Such a
+   layer is now finished, with JOIN_DROP", "tak_ingress_port, tak_ingress, tak_ingress_event, the C
+   model"
+   "tak_ingress/stop_late_tlast, stop_early_tlast", "a corrupted tag on the tlast of the stop tag
+   kept a pushing layer in push mode, or with the first form of the mend left it there until the
+   tags came round", "tak_ingress_port, the C model"
+   "tak_ingress/stop_run_later, stop_stale_end, stop_timeout", "a later word taken while run was set
+   counted as passing the stop tag, an end-event word of idle traffic after a forget finished a
+   layer of the next run, and a layer finished at a stop could also be closed by the timeout",
+   "tak_ingress_port, tak_ingress_event, the C model"
+   "tak_ingress/stop_stale_clear, tak_top/stop_random_seed4", "a layer leaving push mode at the
+   clear joined again on a stale word judged in the first cycle of the stop, and the event that word
+   opened never ended", "tak_ingress_port"
+   "tak_ingress/stop_blip, stop_stream", "a clear of run for one cycle after the traffic had
+   drained, or a stream of words being dropped, kept the expected tag", "tak_ingress_port,
+   tak_ingress"
+   "tak_top/stop_random, stop_random_seed2, stop_random_seed3", "the C model took the stop tag from
+   each layer's last pushed word instead of every word pushed, so it disagreed with the
+   specification and the RTL after a corrupted tag or a restart behind a kept expected
+   tag", "the C model"
+
 Two timing budgets were also mended. run, flush_busy and dp_flush reached every unit from tak_csr
 and were given 20% of the period as input delay, a budget that nothing on the driving side kept.
 tak_csr now drives their next values, each unit registers its own copy at its top, and every input
@@ -658,8 +700,9 @@ leaves out setup time and clock skew. ``make pnr`` prints beside it the period t
    GB", "equivalent (dprove, 27 s)"
    "dedup", "tak_dedup", "48,655", "12", "25.7%", "+300/0", "+436/0", "+94/0", "+10/0", "1,722
    ps", "0", "18.4 GB", "see below"
-   "ingress", "tak_ingress with its copies of run and the flush", "35,910", "32", "32.3%",
-   "+64/0", "+336/0", "+98/0", "+27/0", "2,653 ps", "0", "16.3 GB", "not run"
+   "ingress", "tak_ingress with its copies of run and the flush and the stop
+   mends", "36,614", "32", "32.1%", "+18/0", "+298/0", "+100/0", "+47/0", "2,499 ps", "0", "16.6
+   GB", "INGRESS_CHECK"
 
 The period of 1,373 ps for fitback was given as the fitter's stage figure, but it covers
 register-to-register paths only and is a lower bound. The fitter partitions are cut through
@@ -699,8 +742,7 @@ whose gates ABC did not see, and spy with the final one (see Synthesis and layou
 document). Some layouts are also older than a change to their own RTL. pencmon is possibly older
 than the reset of tlast in tak_mon, because it was first laid out before that change and the
 sources of the run in the table were not recorded. csrload was laid out again on the RTL of this tree, so it has every mend of tak_csr, tak_csr_check and
-tak_load. The ingress and its netlist simulation predate the IDLE_DROPS fixes of
-tak_ingress_port and tak_ingress and the port's judging of each word with run as it was when taken.
+tak_load. The ingress was laid out again on the RTL of this tree.
 rw was laid out with the road-window parameter at ``WINDOW=4``, and fitprodhit is the hit place as
 the cut made it a module.
 
@@ -720,13 +762,22 @@ false path from rst_n in the SDC kept them out of the flow's repair along with t
 registers, so they hung on the reset tree and only sign-off timed them. syn/constraint.sdc now
 excludes only the reset paths to registers.
 
-The ingress row is the fifth attempt, on this tree (1 h 13 min on four threads). It meets
+The fifth attempt, on the tree before the stop mends (1 h 13 min on four threads), met
 sign-off: every net routed with no DRC violation, and no negative setup or hold slack at WC or
 BC, with hold at BC above the 20 ps margin. The reset paths have +161 ps of setup at WC and +201 ps
 of hold at BC. The worst setup path at WC ends at the pend_taken output (+64 ps), where the
-ingress's own synthesis had missed by 70 ps, and the longest
-register-to-register path, 2,653 ps, from a port's pushed tag to the newest-tag register. The
-netlist was not checked against the RTL.
+ingress's own synthesis had missed by 70 ps, and the longest register-to-register path, 2,653 ps,
+from a port's pushed tag to the newest-tag register. Its netlist was not checked against the RTL.
+
+The ingress row is its seventh attempt, on the RTL of this tree with the stop mends (``make pnr
+PART=ingress``, 35 minutes on five threads). It meets sign-off, with the reset paths at +171 ps of
+setup at WC and +203 ps of hold at BC. The worst setup path at WC is the port-to-port path from
+pend_tag[2] to pend_taken (+18 ps), which is charged both 40% port budgets, and the longest
+register-to-register path, 2,499 ps, runs from the newest-tag register to a port's passed bit. The
+sixth attempt, on the second form of the stop mends before the last four, routed clean with every
+figure met but hold at BC, +17 ps under the 20 ps margin, so hold repair of the ingress now aims
+at 40 ps (PART_HOLD_REPAIR_ingress in syn/config.mk) while sign-off still asks for 20 ps. The fifth
+attempt, described above, is the one of the tree before the stop mends.
 
 The csrload row is its layout on the RTL of this tree, with the check-pattern, load and AXI4-Lite
 mends and the next values of run and the flush (``make pnr PART=csrload``, five threads). It meets
