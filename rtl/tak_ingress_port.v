@@ -29,6 +29,7 @@ module tak_ingress_port #(
     input  wire [`TAK_TAG_W-1:0] stop_tag,
     input  wire                  stop_valid,
     input  wire                  stop_moved,
+    input  wire                  stop_settled,
     input  wire                  forget,
     output wire                  push,
     output wire [`TAK_TAG_W-1:0] push_tag,
@@ -66,11 +67,14 @@ module tak_ingress_port #(
   reg                   push_mode_next;
   reg                   last_end_reg;
   reg  [`TAK_TAG_W-1:0] last_tag_reg;
+  reg  [`TAK_TAG_W-1:0] last_own_reg;
   reg  [`TAK_TAG_W-1:0] last_first_reg;
+  reg                   last_stop_reg;
   reg                   stop_passed_reg;
 
-  // Tag of the word taken at the event boundary
+  // Word taken at the event boundary
   reg  [`TAK_TAG_W-1:0] first_tag_reg;
+  reg                   first_pushed_reg;
 
   // Event of the newest end-event word taken
   reg                   end_valid_reg;
@@ -123,17 +127,23 @@ module tak_ingress_port #(
 
   // A layer that pushed the tlast of the stop tag before the stop leaves at once. Only a pushed
   // tlast counts here, because a later tlast dropped at the stop also clears the in-event bit.
-  // The push decision compares one kept tag only, to keep a second compare off the path to the
-  // newest tag. It is the newer of the tlast's own tag and its event's, and the stop tag is at
-  // or after both when the layer pushed both, so it can match only that one. The leaving itself
-  // compares both, for an event whose first word a pushing layer dropped at an earlier stop.
-  wire stopped_at_boundary = !word_run && !in_event_reg &&
-      (!stop_valid || (last_end_reg && (last_tag_reg == stop_tag)));
+  // The leaving compares both tags of that tlast with the stop tag.
   wire last_stop_tlast = last_end_reg &&
-      ((last_tag_reg == stop_tag) || (last_first_reg == stop_tag));
-  wire stopped_either = !word_run && !in_event_reg && (!stop_valid || last_stop_tlast);
+      ((last_own_reg == stop_tag) || (last_first_reg == stop_tag));
+  wire stopped_at_boundary = !word_run && !in_event_reg && (!stop_valid || last_stop_tlast);
   wire leaving = push_mode_reg && stopped_at_boundary;
-  wire live_push_mode = push_mode_reg && !stopped_at_boundary;
+
+  // The push decision takes both compares from last_stop_reg instead, to keep them off the path
+  // from the newest tag through the push. That register lags the stop tag by a cycle, so it is
+  // used only when no layer pushed in the cycle before (stop_settled). Otherwise one kept tag
+  // decides. It is the newer of the two tags that the layer pushed, and the stop tag is at or
+  // after both, so it can match only that one. It misses a stop tag equal to the first tag of an
+  // event whose first word the layer dropped at an earlier stop, and then a word judged in the
+  // first cycle of the stop is pushed as the layer leaves.
+  wire push_stop_tlast = (last_end_reg && (last_tag_reg == stop_tag)) ||
+      (last_stop_reg && stop_settled);
+  wire push_stopped = !word_run && !in_event_reg && (!stop_valid || push_stop_tlast);
+  wire live_push_mode = push_mode_reg && !push_stopped;
 
   wire [`TAK_TAG_W-1:0] first_lead = first_tag_reg - in_tag_reg;
   wire first_newer = in_event_reg && (first_lead != {`TAK_TAG_W{1'b0}}) &&
@@ -146,7 +156,7 @@ module tak_ingress_port #(
   // run set that pushes nothing leaves a passed layer passed. A layer leaving push mode at this
   // boundary has passed the stop tag too, although its passed bit is set only in the next cycle,
   // so a stale word judged in the first cycle of the stop must not take it back into push mode.
-  wire stop_join = !word_run && stop_valid && !stop_passed_reg && !leaving && !flush_busy &&
+  wire stop_join = !word_run && stop_valid && !stop_passed_reg && !push_mode_reg && !flush_busy &&
       !in_event_reg && at_or_before_stop;
 
   // At the tlast of the stop tag a pushing layer leaves push mode, and pushes it only if its own
@@ -154,7 +164,7 @@ module tak_ingress_port #(
   always @(*) begin
     push_word      = 1'b0;
     drop_word      = 1'b0;
-    push_mode_next = push_mode_reg && !stopped_either;
+    push_mode_next = push_mode_reg && !stopped_at_boundary;
     if (in_valid_reg) begin
       if (live_push_mode) begin
         if (word_run) begin
@@ -192,28 +202,40 @@ module tak_ingress_port #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_event_reg   <= 1'b0;
-      push_mode_reg  <= 1'b0;
-      last_end_reg   <= 1'b0;
-      last_tag_reg   <= {`TAK_TAG_W{1'b0}};
-      last_first_reg <= {`TAK_TAG_W{1'b0}};
-      first_tag_reg  <= {`TAK_TAG_W{1'b0}};
-      end_valid_reg  <= 1'b0;
-      end_tag_reg    <= {`TAK_TAG_W{1'b0}};
+      in_event_reg     <= 1'b0;
+      push_mode_reg    <= 1'b0;
+      last_end_reg     <= 1'b0;
+      last_tag_reg     <= {`TAK_TAG_W{1'b0}};
+      last_own_reg     <= {`TAK_TAG_W{1'b0}};
+      last_first_reg   <= {`TAK_TAG_W{1'b0}};
+      last_stop_reg    <= 1'b0;
+      first_tag_reg    <= {`TAK_TAG_W{1'b0}};
+      first_pushed_reg <= 1'b0;
+      end_valid_reg    <= 1'b0;
+      end_tag_reg      <= {`TAK_TAG_W{1'b0}};
     end else begin
       if (in_valid_reg) begin
         in_event_reg <= !in_last_reg;
       end
       if (in_valid_reg && !in_event_reg) begin
-        first_tag_reg <= in_tag_reg;
+        first_tag_reg    <= in_tag_reg;
+        first_pushed_reg <= push_word;
       end
       push_mode_reg <= push_mode_next;
+
+      // Newest pushed word
       if (dp_flush || forget) begin
-        last_end_reg <= 1'b0;
+        last_end_reg  <= 1'b0;
+        last_stop_reg <= 1'b0;
       end else if (push_word) begin
         last_end_reg   <= in_last_reg;
-        last_tag_reg   <= first_newer ? first_tag_reg : in_tag_reg;
+        last_tag_reg   <= (first_newer && first_pushed_reg) ? first_tag_reg : in_tag_reg;
+        last_own_reg   <= in_tag_reg;
         last_first_reg <= event_tag;
+        last_stop_reg  <= stop_tlast;
+      end else begin
+        last_stop_reg <= last_end_reg &&
+            ((last_own_reg == stop_tag) || (last_first_reg == stop_tag));
       end
 
       // Idle traffic after a stop leaves no tag
@@ -234,7 +256,7 @@ module tak_ingress_port #(
   always @(posedge clk) begin
     if (!rst_n || stop_moved) begin
       stop_passed_reg <= 1'b0;
-    end else if (passing || (push_mode_reg && stopped_either)) begin
+    end else if (passing || leaving) begin
       stop_passed_reg <= 1'b1;
     end
   end
@@ -293,7 +315,7 @@ module tak_ingress_port #(
   assign popped    = pop_taken;
   assign push_mode = push_mode_reg;
   // less a layer that leaves push mode at this boundary
-  assign push_live = push_mode_reg && !stopped_either;
+  assign push_live = push_mode_reg && !stopped_at_boundary;
   assign end_valid = end_valid_reg;
   assign end_tag   = end_tag_reg;
 
