@@ -2148,6 +2148,83 @@ module tb_tak_ingress;
         $display("layer %0d streams dropped words, %0d still queued", k, source[k].size());
         check_tag(0, "while dropped words stream in");
       end
+      // Layer k has pushed event 0 only when run is cleared, with event 1 as the stop tag. Its next
+      // word is a hit word with a later tag, dropped while the layer stays in push mode, so that
+      // it opens the layer's next event. Run is set, and layer k pushes event 1, whose tlast ends
+      // that event. Run is cleared again, and layer k's newest pushed word is the tlast of the
+      // stop tag S, so the layer leaves push mode at the clear and drops its later stale event
+      // three tags before S. In first_dropped the hit word is tagged 20 after event 1 and S is
+      // event 1, the tlast's own tag. In first_ahead it carries event 2's tag, and the other
+      // layers push event 2 while run is set, so S is event 2, the first word's tag. Event 2
+      // waits for layer k, which is then finished at the stop. With clear, the stale hit word is
+      // taken in the first cycle in which run is clear. The stale tlast comes 20 cycles later, as
+      // it would replace the end tag that finishes layer k.
+      "first_dropped", "first_dropped_clear", "first_ahead", "first_ahead_clear": begin
+        word_t w;
+        word_t stale;
+        word_t stale_last;
+        bit ahead;
+        bit [7:0] stop;
+        int change;
+        ahead = (name == "first_ahead" || name == "first_ahead_clear");
+        for (int i = 0; i < 3; i++) ev.push_back(stop_event(i));
+        ev[2].words[k].delete();
+        ev[2].stop_finished[k] = 1'b1;
+        compute(ev[2]);
+        expected[0] = ev[0];
+        expected[1] = ev[1];
+        if (ahead) expected[2] = ev[2];
+        stop = ahead ? tag_of(2) : tag_of(1);
+        for (int l = 0; l < LAYERS; l++) begin
+          send_words(ev[0], l);
+          if (l != k) send_words(ev[1], l);
+        end
+        stop_clear();
+        w.last  = 1'b0;
+        w.data  = hit_word($urandom(), $urandom(), 0);
+        w.tag   = ahead ? tag_of(2) : tag_of(1) + 8'd20;
+        w.pause = 0;
+        source[k].push_back(w);
+        wait_sources_empty();
+        repeat (5) @(negedge clk);
+        run_next = 1'b1;
+        @(negedge clk);
+        if (ahead) for (int l = 0; l < LAYERS; l++) if (l != k) send_words(ev[2], l);
+        wait_sources_empty();
+        repeat (10) @(negedge clk);
+        send_words(ev[1], k);
+        while (!tag_seen.exists(1)) @(negedge clk);
+        repeat (20) @(negedge clk);
+        stale.last  = 1'b0;
+        stale.data  = hit_word($urandom(), $urandom(), 0);
+        stale.tag   = stop - 8'd3;
+        stale.pause = 0;
+        stale_last.last  = 1'b1;
+        stale_last.data  = end_word(0, 0);
+        stale_last.tag   = stale.tag;
+        stale_last.pause = 20;
+        $display("layer %0d, first word tagged %0d dropped, stop tag %0d, stale tag %0d", k, w.tag,
+                 stop, stale.tag);
+        if (name == "first_dropped_clear" || name == "first_ahead_clear") begin
+          valid_pct[k] = 100;
+          taken_at[k].delete();
+          @(negedge clk);
+          #0.1;
+          run_next = 1'b0;
+          change   = now() + 1;
+          source[k].push_back(stale);
+          source[k].push_back(stale_last);
+          while (taken_at[k].size() == 0) @(negedge clk);
+          if (taken_at[k][0] != change)
+            fail($sformatf("stale word taken in cycle %0d, run cleared in cycle %0d",
+                           taken_at[k][0], change));
+        end else begin
+          stop_clear();
+          source[k].push_back(stale);
+          source[k].push_back(stale_last);
+        end
+        drops = 3;
+      end
       default: $fatal(1, "unknown stop case %s", name);
     endcase
     edge_idle_drops(name, drops);
@@ -2552,6 +2629,10 @@ module tb_tak_ingress;
       "stop_stale_clear": scenario_stop("stale_clear");
       "stop_blip": scenario_stop("blip");
       "stop_stream": scenario_stop("stream");
+      "stop_first_dropped": scenario_stop("first_dropped");
+      "stop_first_dropped_clear": scenario_stop("first_dropped_clear");
+      "stop_first_ahead": scenario_stop("first_ahead");
+      "stop_first_ahead_clear": scenario_stop("first_ahead_clear");
       "stop_timeout": scenario_stop_timeout();
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
