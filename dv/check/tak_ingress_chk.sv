@@ -212,6 +212,20 @@ module tak_ingress_chk (
     assert property (disable iff (!rst_n)
         !run_seen_reg && stop_valid && push_mode[l] && stop_pushed && !inside_reg[l]
         |-> !push[l] ##1 !push_mode[l]);
+    // The same at a stop tag that only one of the tlast's two tags carries, as when a pushing
+    // layer dropped the event's first word at an earlier stop
+    wire one_tag = pushed_end_reg[l] &&
+        ((pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag) !=
+         (pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag));
+    c_stop_one_tag :
+    cover property (!run_seen_reg && stop_valid && push_mode[l] && one_tag && !inside_reg[l]);
+    c_stop_one_tag_word :
+    cover property (!run_seen_reg && stop_valid && push_mode[l] && one_tag && !inside_reg[l] &&
+                    judged_reg[l]);
+    a_stop_one_tag :
+    assert property (disable iff (!rst_n)
+        !run_seen_reg && stop_valid && push_mode[l] && one_tag && !inside_reg[l] |->
+        !push[l] ##1 !push_mode[l]);
     // Any other later word costs a pushing layer that word alone
     a_stop_stays :
     assert property (disable iff (!rst_n)
