@@ -164,9 +164,13 @@ tag is corrupted still ends the stop when its event began with the stop tag. The
 of the newest end-event word is kept too, taken only while run is set or a word has been pushed
 since the last forgetting, and the read side finishes a layer at a stop with it. That finish is
 registered, so a layer found ready in the cycle in which the timeout expires is left out of the
-timeout's close and flags JOIN_DROP beside TIMEOUT. Deciding a push
-compares a single kept tag with the stop tag, the newer of the last pushed tlast's own tag and its
-event's, so that the second compare stays off the path from the pushed tag to the newest tag.
+timeout's close and flags JOIN_DROP beside TIMEOUT.
+A port leaves push mode when either tag of its last pushed tlast, its own or its event's first,
+matches the stop tag. Deciding a push compares only a single kept tag with the stop tag, the newer
+of the two that the layer pushed, and takes the compare of both from a register written a cycle
+earlier (last_stop_reg). That register is used only when no layer pushed in the cycle before, so
+that the stop tag cannot have moved since. This keeps the second compare off the path from the
+pushed tag to the newest tag.
 The expected tag is forgotten only when no port is in push mode or leaving it at this boundary, no
 FIFO holds a word or is being pushed, and no event is open, so the last words of a stop must first
 pass the FIFO and close their event, while a word that is being dropped does not hold it back. For example, in run_resume_at the tag was still kept when run was set again 8 cycles after
