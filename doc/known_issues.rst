@@ -21,8 +21,9 @@ Layouts
 * The rest of the product front end (fitprodrest) has not been started, because one layout runs at
   a time and the dedup layout took the working time. It can only be laid out at 2 of its 16 hits per buffer (60,648 cells after synthesis),
   which leaves out most of the fan-out of the constant block (``make pnr PART=fitprodrest``).
-* The ingress layout of this tree meets sign-off, but its netlist was neither proved nor simulated
-  against the RTL (``make netlist-check PART=ingress``, ``make netlist-sim PART=ingress``).
+* The ingress layout of this tree meets sign-off, but dprove left its netlist undecided after 519 s,
+  so it rests on ``make netlist-sim`` (no mismatch in 20,000 random cycles), which reaches little of
+  the stop logic (``make netlist-check PART=ingress``, ``make netlist-sim PART=ingress``).
 * The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are
   defined as the partitions bankrest (2,661 port bits on a 190 um die), fitrest (12,775 port bits,
   900 um) and toprest (12,242 port bits, 860 um), and floorplanned with their pins placed
@@ -147,11 +148,8 @@ Targets not met
 Continuous integration
 ----------------------
 
-* CI takes 156.4 core-minutes of CPU, over our budget of 150. The ingress unit testbench now
-  takes 361 s of gcc for the one C++ file of its inlined initial block, up from 73 s, with the
-  stop runs, and Verilator refuses to leave its scenario tasks out of line because they use
-  variables of the module (``.ci/run``). CI was not run on a machine of two cores, where it would
-  take about 80 minutes.
+* CI was not run on a machine of two cores, where its 84.0 core-minutes of CPU would take about 45
+  minutes (``.ci/run``).
 * The mutant rows on tak_csr (m196 to m198) need tb_tak_top, whose build costs about 18
   core-minutes, so they run in ``make mutants`` only, and the whole table was not run on this tree
   (``make mutants``).

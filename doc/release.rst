@@ -701,8 +701,8 @@ leaves out setup time and clock skew. ``make pnr`` prints beside it the period t
    "dedup", "tak_dedup", "48,655", "12", "25.7%", "+300/0", "+436/0", "+94/0", "+10/0", "1,722
    ps", "0", "18.4 GB", "see below"
    "ingress", "tak_ingress with its copies of run and the flush and the stop
-   mends", "36,614", "32", "32.1%", "+18/0", "+298/0", "+100/0", "+47/0", "2,499 ps", "0", "16.6
-   GB", "INGRESS_CHECK"
+   mends", "38,225", "32", "32.2%", "+71/0", "+358/0", "+100/0", "+38/0", "2,579 ps", "0", "17.1
+   GB", "dprove undecided after 519 s, netlist-sim 0 mismatches"
 
 The period of 1,373 ps for fitback was given as the fitter's stage figure, but it covers
 register-to-register paths only and is a lower bound. The fitter partitions are cut through
@@ -769,15 +769,19 @@ of hold at BC. The worst setup path at WC ends at the pend_taken output (+64 ps)
 ingress's own synthesis had missed by 70 ps, and the longest register-to-register path, 2,653 ps,
 from a port's pushed tag to the newest-tag register. Its netlist was not checked against the RTL.
 
-The ingress row is its seventh attempt, on the RTL of this tree with the stop mends (``make pnr
-PART=ingress``, 35 minutes on five threads). It meets sign-off, with the reset paths at +171 ps of
-setup at WC and +203 ps of hold at BC. The worst setup path at WC is the port-to-port path from
-pend_tag[2] to pend_taken (+18 ps), which is charged both 40% port budgets, and the longest
-register-to-register path, 2,499 ps, runs from the newest-tag register to a port's passed bit. The
-sixth attempt, on the second form of the stop mends before the last four, routed clean with every
-figure met but hold at BC, +17 ps under the 20 ps margin, so hold repair of the ingress now aims
-at 40 ps (PART_HOLD_REPAIR_ingress in syn/config.mk) while sign-off still asks for 20 ps. The fifth
-attempt, described above, is the one of the tree before the stop mends.
+The ingress row is its eighth attempt, on the RTL of this tree with every stop mend (``make pnr
+PART=ingress``, 40 minutes on five threads, hold repair aimed at 40 ps). It meets sign-off, with the
+reset paths at +191 ps of setup at WC and +187 ps of hold at BC. The worst setup path at WC ends at
+the pend_taken output (+71 ps), and the longest register-to-register path, 2,579 ps, runs from the
+newest-tag register to a port's passed bit. dprove left its netlist undecided after 519 s, and
+``make netlist-sim`` compared 14,282,240 output bits over 20,000 random cycles with no mismatch. Two
+attempts came before it on earlier forms of the stop mends. The sixth routed clean with every figure
+met but hold at BC, +17 ps under the 20 ps margin, so hold repair of the ingress now aims at 40 ps
+(PART_HOLD_REPAIR_ingress in syn/config.mk) while sign-off still asks for 20 ps. The seventh, on the
+tree before the last mend of the port, met sign-off (setup +18 ps at WC on pend_tag[2] to
+pend_taken, hold +47 ps at BC), dprove left its netlist undecided after 612 s, and ``make
+netlist-sim`` found no mismatch in 20,000 cycles. The fifth attempt, described above, is the one of
+the tree before the stop mends.
 
 The csrload row is its layout on the RTL of this tree, with the check-pattern, load and AXI4-Lite
 mends and the next values of run and the flush (``make pnr PART=csrload``, five threads). It meets
@@ -793,8 +797,8 @@ syn/constraint.sdc sets a false path from rst_n, because the reset reaches every
 until placement builds its tree, and every layout of the table but fitback, which has no reset, was
 timed with that exception still in place. Sign-off in ``make pnr`` (syn/pnr_sta.tcl) now removes
 the exception, times the reset paths with every other path, reports their worst setup and hold
-slack on their own, and fails on hold under the margin at BC, and dedup is the one partition with a reset laid out since. Its reset paths have +300 ps of
-setup slack at WC and +178 ps of hold slack at BC.
+slack on their own, and fails on hold under the margin at BC. dedup, the ingress and csrload were laid out since. The reset
+paths of dedup have +300 ps of setup slack at WC and +178 ps of hold slack at BC.
 
 The dedup layout routed at 25% utilization with no violation left after eight iterations of detail
 routing, in 3 h 0 min on six threads beside a synthesis run and builds, at 18.4 GB. Two earlier
@@ -1296,12 +1300,9 @@ its figure and make target are.
 * The rest of tak_comb and the rest of the product front end have no layout. bankrest,
   fitrest and toprest are defined and floorplanned but not laid out, and the wires between
   partitions are in no layout (Layouts).
-* The ingress layout has negative setup slack, and the group tile was laid out under an older SDC
-  and not timed at every corner (Layouts).
+* The group tile was laid out under an older SDC and not timed at every corner (Layouts).
 * spy, fitfront and hitlayer end under the 20 ps hold margin at BC (Layouts).
-* The csrload and ingress layouts, and their netlist checks, were made from the RTL before the last
-  changes of tak_csr, tak_ingress and tak_ingress_port (Layouts).
-* Only the dedup layout has its reset paths timed at sign-off (Layouts).
+* Only the dedup, ingress and csrload layouts have their reset paths timed at sign-off (Layouts).
 * ``make pnr`` uses 512 patterns in no partition. The slice is laid out at 4 patterns and the group
   tile at 32 (Layouts).
 * The netlist ran one top-level test, and the 16-cycle reset was not run on it (Gate-level runs).

@@ -108,7 +108,7 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | whole design at 2,778 ps, slow corner before placement | no negative slack | +461 ps (tak_chain), no failing endpoint, 4,647,712 cells, 253 macros, on the tree before the chain's event count in tak_top and the copies of run and the flush | yes, before placement | `make synth` |
 | tak_fit at 1,500 ps, slow corner before placement | every stage under 1.5 ns | +183 ps | yes, before placement | `make synth` (its tak_fit part, as `make synth-fit` runs it) |
 | fitter stages over every path, the stages cut by partition ports included, slow corner before placement | every stage under 1.5 ns | 1,289 ps (fitback), 1,246 ps (fitfront), 1,178 ps (fitprodhit); not measured after routing | yes, before placement | `make pnr-stage PART=<name>` after `make pnr-floorplan` of fitfront, fitback, fitprodhit, fitprodrest, fitrest and trkfifo |
-| layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 15 of the 22 partitions of syn/config.mk (16 routed), the ingress on this tree and the others on older RTL, dedup with hold at BC under the 20 ps margin of sign-off | no | `make pnr PART=<name>` |
+| layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 16 of the 22 partitions of syn/config.mk, the ingress and csrload on this tree and the others on older RTL, dedup with hold at BC under the 20 ps margin of sign-off | no | `make pnr PART=<name>` |
 | top-level test on the one-bank netlist of release 1.1 | the test passes | passed: diag_version (134 m_track and 86 m_mon words against the C model, ID and SIZES as specified) and selftest_lost (9 self-test runs with copy upsets, records against the model) | yes | `make gls GLS_STEPS=test`, `GLS_TEST=selftest_lost` |
 | reset from X on the one-bank netlist in Icarus | no X on any control output | release 1.0 only: no X in 1,000 cycles after a one-cycle reset; not run on release 1.1 (memory beside a layout) | no | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
 | chain rate: two one-bank chips with bitmaps, 300 events | second chip's m_track p99 under 6 us, no backpressure on s_hit or s_chain | 993 cycles, 2.76 us, no backpressure, queue peaks 1,404 (local) and 1,402 (upstream) words | yes | `make ci` (tak_pair chain_rate) |
@@ -116,21 +116,21 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | tak_chain proof at queues of 4 words | nothing lost, duplicated or moved, order kept, end word only after both sides | proved unbounded by k-induction (bitwuzla, 67 s), 11 covers by step 13 | yes | `make formal` (tak_chain prove, cover) |
 | tak_chain alone at 2,778 ps | no negative slack | +320 ps, 8,227 cells, 16 macros | yes, before placement | `make synth SYNTH_TOP=tak_chain` |
 | chain layout | routed clean | no figure: the run was ended with its session | no | `make pnr PART=chain` |
-| ingress layout of this tree | routed clean at sign-off | 0 DRC, 35,910 cells, 32 macros, setup +64 ps (WC) and +336 ps (BC), hold +98 ps (WC) and +27 ps (BC), reset paths +161 ps setup and +201 ps hold, netlist not checked | yes | `make pnr PART=ingress` |
-| csrload layout (release 1.1) | routed clean at sign-off | 0 DRC, 37,596 cells, -73 ps setup at WC on a reset path, hold +26 ps at BC | no | `make pnr PART=csrload` |
-| line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,857 lines and 1,333 branches (22 points waived), 197 of 197 bins | yes | `make coverage`, `make ci` |
+| ingress layout of this tree | routed clean at sign-off | 0 DRC, 38,225 cells, 32 macros, setup +71 ps (WC) and +358 ps (BC), hold +100 ps (WC) and +38 ps (BC), reset paths +191 ps setup and +187 ps hold; dprove undecided, netlist-sim 0 mismatches in 20,000 cycles | yes | `make pnr PART=ingress`, `make netlist-check`, `make netlist-sim` |
+| csrload layout of this tree | routed clean at sign-off | 0 DRC, 39,568 cells, setup +302 ps (WC) and +437 ps (BC), hold +62 ps (WC) and +27 ps (BC), reset paths +350 ps setup and +149 ps hold, netlist proved equal to the RTL (dprove, 714 s) | yes | `make pnr PART=csrload`, `make netlist-check PART=csrload` |
+| line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,895 lines and 1,348 branches (22 points waived), 197 of 197 bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
 | self-test proof at 16 patterns: no record from a bank that agrees with its copy, every upset reported | proved | proved unbounded for the engine against an abstract readout (k-induction), with the real bank and penc bounded at depth 23 (one check) | yes for the engine, bounded for the bank | `make formal` (tak_selftest prove), `make formal-deep` (tak_selftest wired) |
 | deliberate test bugs (206 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none surviving. Rows m199 to m221 on the chain: 21 killed, m213 waived as equivalent, m217 undecided (stopped at a 50-minute limit). CI's share on this tree: 141 killed, 16 equivalent, 1 waived of 158. Older rows as before | no | `make mutants`, `make mutants-eqy`, `make ci` |
-| CPU time of the closing CI run | 150 core-minutes (our budget) | 156.4 core-minutes, 26 min 29 s on 8 slots beside a layout | no | `.ci/run` (`make ci`) |
-| port and stop defects of releases 1.0 and 1.1 | each new run fails before its mend and passes after it | 16 top-level runs (stop_*, check_ovf_prefix*, load_wrap*, axil_reset_valid*, reset_one_edge*), 11 ingress unit runs, 6 new unit runs of tak_csr_check and tak_load, all passing but tak_ingress/stop_badtag | no | `make ci` |
+| CPU time of the closing CI run | 150 core-minutes (our budget) | 84.0 core-minutes, 15 min 29 s on 8 slots beside a layout | yes | `.ci/run` (`make ci`) |
+| port and stop defects of releases 1.0 and 1.1 | each new run fails before its mend and passes after it | 33 top-level runs (stop_*, forget_*, check_ovf_prefix*, load_wrap*, axil_reset_valid*, reset_one_edge*), 31 ingress unit runs, 6 unit runs of tak_csr_check and tak_load, all passing. stop_random_clean, stop_first_ahead and stop_first_ahead_clear also passed before the mends | yes | `make ci` |
 
-`.ci/run` on a clean clone of this tree with an empty HOME passed (`make ci`: 375 jobs passed, the
-one listed failure, 141 mutant rows killed, 16 proved equivalent and one waived of 158 in CI's
-share) in 26 min 29 s on 8 slots beside a layout, with 156.4 core-minutes of CPU, over our budget
-of 150 because the ingress unit testbench now takes 361 s of gcc. The commits after that run change
-only README.md and doc/*.rst. It was not run on a machine of two cores, where that CPU time would
-take about 80 minutes.
+`.ci/run` on a clean clone of this tree with an empty HOME passed (`make ci`: 413 jobs passed, no
+listed failure, 141 mutant rows killed, 16 proved equivalent and one waived of 158 in CI's share) in
+15 min 29 s on 8 slots beside a layout, with 84.0 core-minutes of CPU. The ingress unit testbench
+keeps its scenarios out of line, which took its build from 361 s of gcc to 20 s of CPU. The
+commits after that run change only README.md and doc/*.rst. It was not run on a machine of two
+cores, where that CPU time would take about 45 minutes.
 
 ## Documents
 
@@ -141,15 +141,16 @@ and the gate-level flow are in `doc/release.rst`, and every open item is in `doc
 ## Release
 
 This tree is release 1.1 with road chaining added, and its ID reads 0x5441_4B12. Release 1.1 (the
-bank self-test, ID 0x5441_4B11) is stated with its sign-off misses in `doc/release.rst`. Six
+bank self-test, ID 0x5441_4B11) is stated with its sign-off misses in `doc/release.rst`. Nine
 defects at the ports of releases 1.0 and 1.1 are mended in this tree (`doc/release.rst`, Defects
-mended after release 1.1): a stop with a layer that had not joined lost that layer's words, a
-restart 128 to 255 tags after a stop could never stop again, check-pattern stored addresses after
-an overflow, load addresses did not wrap at 0xFFFF, bvalid and rvalid were not low in the first
-cycle of a reset, and a checker fired after a one-edge reset. Each unit now registers its own copy
-of run and the flush, and every partition input has the same port budget. Road chaining has not
-been signed off, as its layout has no result. Every run of this tree that was run passes but
-tak_ingress/stop_badtag, a listed failure: a word with a corrupted tag at an event boundary during
-a stop makes the ingress drop the stop tag's event from that layer, which then waits for the
-timeout, or for a flush with the timeout off. A layer cut by a flush inside the stop tag's event
-makes that event wait in the same way. No other data corruption or hang is known.
+mended after release 1.1). Five of them lost a layer's words or hung the block at a stop or a
+restart: a layer that had not joined at a stop, a restart 128 to 255 tags away, a word with a later
+tag during a stop, timeout cuts and 6-layer events that outlived a forgotten tag, and an event that
+waited for words the port had already dropped. The others were check-pattern after an overflow, the
+load address wrap, bvalid and rvalid in the first cycle of a reset, and a checker that fired after
+a one-edge reset. The ingress and csrload,
+which hold those mends, are laid out on this tree and meet sign-off. Road chaining has not been
+signed off, as its layout has no result. Every run of this tree passes. No data corruption or hang
+is known on traffic that follows the specification. With corrupted tags, one narrow case at a stop
+can still leave a stale word that opens an event that never ends with the timeout off, and a few
+lose one layer's words of an event with its flag (`doc/known_issues.rst`, Design weaknesses).
