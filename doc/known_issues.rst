@@ -215,8 +215,8 @@ Design weaknesses
   tlast's own tag alone. It pushes that word if it is at or before S while the layer leaves push
   mode, so a stale word can open an event that never ends with TIMEOUT 0. The port keeps the
   second compare in a register to keep it off the path from the newest tag through the push. The
-  ingress checker flags this (a_stop_one_tag), but no run of the suite sets it up
-  (``make test-unit UNIT=tak_ingress``, stop_first_ahead_clear has no push in that cycle).
+  ingress checker flags this (a_stop_one_tag), and so does the testbench
+  (``make test-unit UNIT=tak_ingress``, tak_ingress/stop_first_ahead_push).
 * A layer outside push mode at a stop takes one word with a corrupted later tag at its event
   boundary as having passed the stop tag S, as the specification states, so its words of S are
   dropped and event S ends without them, flagged JOIN_DROP (``make test-unit UNIT=tak_ingress``).

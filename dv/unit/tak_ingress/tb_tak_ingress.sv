@@ -1357,6 +1357,13 @@ module tb_tak_ingress;
     if (rst_n && s_hit_tvalid[l] && s_hit_tready[l]) taken_at[l].push_back(now());
   end
 
+  // Cycle of each layer's newest push
+  int push_at[LAYERS];
+
+  always @(posedge clk) begin
+    for (int l = 0; l < LAYERS; l++) if (rst_n && dut.push[l]) push_at[l] = now();
+  end
+
   // Events of hits + 1 words on every layer, queued so that every layer takes them in lock-step.
   // Only the events in keep are expected. A lag holds the last layer back by that many cycles
   // ahead of the second event, and a lead holds every layer back ahead of the first.
@@ -2158,15 +2165,25 @@ module tb_tak_ingress;
       // layers push event 2 while run is set, so S is event 2, the first word's tag. Event 2
       // waits for layer k, which is then finished at the stop. With clear, the stale hit word is
       // taken in the first cycle in which run is clear. The stale tlast comes 20 cycles later, as
-      // it would replace the end tag that finishes layer k.
-      "first_dropped", "first_dropped_clear", "first_ahead", "first_ahead_clear": begin
+      // it would replace the end tag that finishes layer k. With push, layer j holds back its tlast
+      // of event 2 and takes it in the last cycle in which run is set, so that a push is judged in
+      // the cycle before the stale hit word.
+      "first_dropped", "first_dropped_clear", "first_ahead", "first_ahead_clear",
+      "first_ahead_push": begin
         word_t w;
         word_t stale;
         word_t stale_last;
         bit ahead;
+        bit push_before;
+        bit clear_now;
         bit [7:0] stop;
         int change;
-        ahead = (name == "first_ahead" || name == "first_ahead_clear");
+        int j;
+        ahead = (name == "first_ahead" || name == "first_ahead_clear" ||
+                 name == "first_ahead_push");
+        push_before = (name == "first_ahead_push");
+        clear_now = (name == "first_dropped_clear" || name == "first_ahead_clear" || push_before);
+        j = push_before ? (k + 1 + $urandom_range(LAYERS - 2)) % LAYERS : k;
         for (int i = 0; i < 3; i++) ev.push_back(stop_event(i));
         ev[2].words[k].delete();
         ev[2].stop_finished[k] = 1'b1;
@@ -2189,7 +2206,13 @@ module tb_tak_ingress;
         repeat (5) @(negedge clk);
         run_next = 1'b1;
         @(negedge clk);
-        if (ahead) for (int l = 0; l < LAYERS; l++) if (l != k) send_words(ev[2], l);
+        if (ahead) begin
+          for (int l = 0; l < LAYERS; l++) begin
+            if (l == k) continue;
+            if (push_before && l == j) send_words(ev[2], l, 0, ev[2].words[l].size() - 1);
+            else send_words(ev[2], l);
+          end
+        end
         wait_sources_empty();
         repeat (10) @(negedge clk);
         send_words(ev[1], k);
@@ -2205,9 +2228,16 @@ module tb_tak_ingress;
         stale_last.pause = 20;
         $display("layer %0d, first word tagged %0d dropped, stop tag %0d, stale tag %0d", k, w.tag,
                  stop, stale.tag);
-        if (name == "first_dropped_clear" || name == "first_ahead_clear") begin
+        if (clear_now) begin
           valid_pct[k] = 100;
           taken_at[k].delete();
+          if (push_before) begin
+            valid_pct[j] = 100;
+            taken_at[j].delete();
+            @(negedge clk);
+            #0.1;
+            source[j].push_back(ev[2].words[j][$]);
+          end
           @(negedge clk);
           #0.1;
           run_next = 1'b0;
@@ -2218,6 +2248,12 @@ module tb_tak_ingress;
           if (taken_at[k][0] != change)
             fail($sformatf("stale word taken in cycle %0d, run cleared in cycle %0d",
                            taken_at[k][0], change));
+          if (push_before) begin
+            if (taken_at[j].size() == 0 || taken_at[j][0] != change - 1 || push_at[j] != change)
+              fail($sformatf("layer %0d pushed its tlast in cycle %0d, run cleared in cycle %0d",
+                             j, push_at[j], change));
+            $display("layer %0d pushed in cycle %0d, before the stale word", j, push_at[j]);
+          end
         end else begin
           stop_clear();
           source[k].push_back(stale);
@@ -2633,6 +2669,7 @@ module tb_tak_ingress;
       "stop_first_dropped_clear": scenario_stop("first_dropped_clear");
       "stop_first_ahead": scenario_stop("first_ahead");
       "stop_first_ahead_clear": scenario_stop("first_ahead_clear");
+      "stop_first_ahead_push": scenario_stop("first_ahead_push");
       "stop_timeout": scenario_stop_timeout();
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
