@@ -166,11 +166,11 @@ since the last forgetting, and the read side finishes a layer at a stop with it.
 registered, so a layer found ready in the cycle in which the timeout expires is left out of the
 timeout's close and flags JOIN_DROP beside TIMEOUT.
 A port leaves push mode when either tag of its last pushed tlast, its own or its event's first,
-matches the stop tag. Deciding a push compares only a single kept tag with the stop tag, the newer
-of the two that the layer pushed, and takes the compare of both from a register written a cycle
-earlier (last_stop_reg). That register is used only when no layer pushed in the cycle before, so
-that the stop tag cannot have moved since. This keeps the second compare off the path from the
-pushed tag to the newest tag.
+matches the stop tag, and the push decision for a word judged in that cycle uses the same two
+compares. The first tag matters when the layer dropped an event's first word at an earlier stop
+and pushed its tlast after run was set again. Both compares lie on the path from the newest tag
+through the push back into the newest-tag register. They run in parallel, so the second one
+costs an OR gate on that path.
 The expected tag is forgotten only when no port is in push mode or leaving it at this boundary, no
 FIFO holds a word or is being pushed, and no event is open, so the last words of a stop must first
 pass the FIFO and close their event, while a word that is being dropped does not hold it back. For example, in run_resume_at the tag was still kept when run was set again 8 cycles after

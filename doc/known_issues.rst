@@ -208,15 +208,6 @@ Design weaknesses
   Inside tak_csr that path ends at the sticky register, and no path from copy_rd_data has less
   than +520 ps (``make synth SYNTH_TOP=tak_csr``).
 
-* A pushing layer can drop the first word of an event at a stop, because its tag is later than the
-  stop tag, and push the event's tlast after run is set again. When the first word's tag, not the
-  tlast's own, is the stop tag S at the next clear, and some layer pushed in the last cycle judged
-  with run set, the port decides on a word the layer takes in the first cycle of the clear by the
-  tlast's own tag alone. It pushes that word if it is at or before S while the layer leaves push
-  mode, so a stale word can open an event that never ends with TIMEOUT 0. The port keeps the
-  second compare in a register to keep it off the path from the newest tag through the push. The
-  ingress checker flags this (a_stop_one_tag), and so does the testbench
-  (``make test-unit UNIT=tak_ingress``, tak_ingress/stop_first_ahead_push).
 * A layer outside push mode at a stop takes one word with a corrupted later tag at its event
   boundary as having passed the stop tag S, as the specification states, so its words of S are
   dropped and event S ends without them, flagged JOIN_DROP (``make test-unit UNIT=tak_ingress``).

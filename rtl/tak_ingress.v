@@ -102,7 +102,6 @@ module tak_ingress #(
   wire [       `TAK_TAG_W-1:0] stop_tag;
   wire                         stop_valid;
   wire                         stop_moved;
-  wire                         stop_settled;
   wire                         forgetting;
   wire                         event_idle;
 
@@ -118,35 +117,34 @@ module tak_ingress #(
           .COUNT_W   (COUNT_W),
           .WORD_W    (WORD_W)
       ) u_port (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .dp_flush    (dp_flush),
-          .flush_busy  (flush_busy),
-          .run         (run),
-          .s_tdata     (s_hit_tdata[32*g+:32]),
-          .s_tuser     (s_hit_tuser[`TAK_TAG_W*g+:`TAK_TAG_W]),
-          .s_tlast     (s_hit_tlast[g]),
-          .s_tvalid    (s_hit_tvalid[g]),
-          .s_tready    (s_hit_tready[g]),
-          .stop_tag    (stop_tag),
-          .stop_valid  (stop_valid),
-          .stop_moved  (stop_moved),
-          .stop_settled(stop_settled),
-          .forget      (forgetting),
-          .push        (push[g]),
-          .push_tag    (push_tags[`TAK_TAG_W*g+:`TAK_TAG_W]),
-          .join_drop   (join_drop[g]),
-          .idle_drop   (idle_drop[g]),
-          .push_mode   (push_mode[g]),
-          .push_live   (push_live[g]),
-          .end_valid   (end_valid[g]),
-          .end_tag     (end_tags[`TAK_TAG_W*g+:`TAK_TAG_W]),
-          .head_valid  (head_valid[g]),
-          .head_word   (head_word[WORD_W*g+:WORD_W]),
-          .pop         (pop[g]),
-          .popped      (tap_valid[g]),
-          .empty       (port_empty[g]),
-          .queued      (port_queued[g])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .dp_flush  (dp_flush),
+          .flush_busy(flush_busy),
+          .run       (run),
+          .s_tdata   (s_hit_tdata[32*g+:32]),
+          .s_tuser   (s_hit_tuser[`TAK_TAG_W*g+:`TAK_TAG_W]),
+          .s_tlast   (s_hit_tlast[g]),
+          .s_tvalid  (s_hit_tvalid[g]),
+          .s_tready  (s_hit_tready[g]),
+          .stop_tag  (stop_tag),
+          .stop_valid(stop_valid),
+          .stop_moved(stop_moved),
+          .forget    (forgetting),
+          .push      (push[g]),
+          .push_tag  (push_tags[`TAK_TAG_W*g+:`TAK_TAG_W]),
+          .join_drop (join_drop[g]),
+          .idle_drop (idle_drop[g]),
+          .push_mode (push_mode[g]),
+          .push_live (push_live[g]),
+          .end_valid (end_valid[g]),
+          .end_tag   (end_tags[`TAK_TAG_W*g+:`TAK_TAG_W]),
+          .head_valid(head_valid[g]),
+          .head_word (head_word[WORD_W*g+:WORD_W]),
+          .pop       (pop[g]),
+          .popped    (tap_valid[g]),
+          .empty     (port_empty[g]),
+          .queued    (port_queued[g])
       );
 
       wire [WORD_W-1:0] word = head_word[WORD_W*g+:WORD_W];
@@ -168,19 +166,6 @@ module tak_ingress #(
       .newest_valid(stop_valid),
       .moved       (stop_moved)
   );
-
-  // No layer pushed in the last cycle, so the stop tag has not moved
-  reg pushed_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pushed_reg <= 1'b0;
-    end else begin
-      pushed_reg <= |push;
-    end
-  end
-
-  assign stop_settled = !pushed_reg;
 
   // Drop bits for the counters. tak_csr discards two cycles of idle drops at
   // a counter clear to cover this register and the port's, so a stage added

@@ -29,7 +29,6 @@ module tak_ingress_port #(
     input  wire [`TAK_TAG_W-1:0] stop_tag,
     input  wire                  stop_valid,
     input  wire                  stop_moved,
-    input  wire                  stop_settled,
     input  wire                  forget,
     output wire                  push,
     output wire [`TAK_TAG_W-1:0] push_tag,
@@ -66,15 +65,12 @@ module tak_ingress_port #(
   reg                   push_mode_reg;
   reg                   push_mode_next;
   reg                   last_end_reg;
-  reg  [`TAK_TAG_W-1:0] last_tag_reg;
   reg  [`TAK_TAG_W-1:0] last_own_reg;
   reg  [`TAK_TAG_W-1:0] last_first_reg;
-  reg                   last_stop_reg;
   reg                   stop_passed_reg;
 
   // Word taken at the event boundary
   reg  [`TAK_TAG_W-1:0] first_tag_reg;
-  reg                   first_pushed_reg;
 
   // Event of the newest end-event word taken
   reg                   end_valid_reg;
@@ -125,29 +121,16 @@ module tak_ingress_port #(
   wire stop_tlast = in_last_reg &&
       ((in_tag_reg == stop_tag) || (in_event_reg && (first_tag_reg == stop_tag)));
 
-  // A layer that pushed the tlast of the stop tag before the stop leaves at once. Only a pushed
-  // tlast counts here, because a later tlast dropped at the stop also clears the in-event bit.
-  // The leaving compares both tags of that tlast with the stop tag.
+  // A layer that pushed the tlast of the stop tag before the stop leaves at once, and pushes no
+  // word judged in that cycle. Only a pushed tlast counts here, because a later tlast dropped at
+  // the stop also clears the in-event bit. Both tags of that tlast are compared with the stop tag,
+  // as the layer may have dropped the event's first word at an earlier stop. Both compares lie on
+  // the path from the newest tag through the push into the newest-tag lead tree.
   wire last_stop_tlast = last_end_reg &&
       ((last_own_reg == stop_tag) || (last_first_reg == stop_tag));
   wire stopped_at_boundary = !word_run && !in_event_reg && (!stop_valid || last_stop_tlast);
   wire leaving = push_mode_reg && stopped_at_boundary;
-
-  // The push decision takes both compares from last_stop_reg instead, to keep them off the path
-  // from the newest tag through the push. That register lags the stop tag by a cycle, so it is
-  // used only when no layer pushed in the cycle before (stop_settled). Otherwise one kept tag
-  // decides. It is the newer of the two tags that the layer pushed, and the stop tag is at or
-  // after both, so it can match only that one. It misses a stop tag equal to the first tag of an
-  // event whose first word the layer dropped at an earlier stop, and then a word judged in the
-  // first cycle of the stop is pushed as the layer leaves.
-  wire push_stop_tlast = (last_end_reg && (last_tag_reg == stop_tag)) ||
-      (last_stop_reg && stop_settled);
-  wire push_stopped = !word_run && !in_event_reg && (!stop_valid || push_stop_tlast);
-  wire live_push_mode = push_mode_reg && !push_stopped;
-
-  wire [`TAK_TAG_W-1:0] first_lead = first_tag_reg - in_tag_reg;
-  wire first_newer = in_event_reg && (first_lead != {`TAK_TAG_W{1'b0}}) &&
-      !first_lead[`TAK_TAG_W-1];
+  wire live_push_mode = push_mode_reg && !stopped_at_boundary;
 
   // A layer outside push mode still owes its words up to the tlast of the stop tag, so it joins
   // at its next boundary unless it has already passed that tlast. The passed bit is kept rather
@@ -164,7 +147,7 @@ module tak_ingress_port #(
   always @(*) begin
     push_word      = 1'b0;
     drop_word      = 1'b0;
-    push_mode_next = push_mode_reg && !stopped_at_boundary;
+    push_mode_next = live_push_mode;
     if (in_valid_reg) begin
       if (live_push_mode) begin
         if (word_run) begin
@@ -202,40 +185,30 @@ module tak_ingress_port #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_event_reg     <= 1'b0;
-      push_mode_reg    <= 1'b0;
-      last_end_reg     <= 1'b0;
-      last_tag_reg     <= {`TAK_TAG_W{1'b0}};
-      last_own_reg     <= {`TAK_TAG_W{1'b0}};
-      last_first_reg   <= {`TAK_TAG_W{1'b0}};
-      last_stop_reg    <= 1'b0;
-      first_tag_reg    <= {`TAK_TAG_W{1'b0}};
-      first_pushed_reg <= 1'b0;
-      end_valid_reg    <= 1'b0;
-      end_tag_reg      <= {`TAK_TAG_W{1'b0}};
+      in_event_reg   <= 1'b0;
+      push_mode_reg  <= 1'b0;
+      last_end_reg   <= 1'b0;
+      last_own_reg   <= {`TAK_TAG_W{1'b0}};
+      last_first_reg <= {`TAK_TAG_W{1'b0}};
+      first_tag_reg  <= {`TAK_TAG_W{1'b0}};
+      end_valid_reg  <= 1'b0;
+      end_tag_reg    <= {`TAK_TAG_W{1'b0}};
     end else begin
       if (in_valid_reg) begin
         in_event_reg <= !in_last_reg;
       end
       if (in_valid_reg && !in_event_reg) begin
-        first_tag_reg    <= in_tag_reg;
-        first_pushed_reg <= push_word;
+        first_tag_reg <= in_tag_reg;
       end
       push_mode_reg <= push_mode_next;
 
       // Newest pushed word
       if (dp_flush || forget) begin
-        last_end_reg  <= 1'b0;
-        last_stop_reg <= 1'b0;
+        last_end_reg <= 1'b0;
       end else if (push_word) begin
         last_end_reg   <= in_last_reg;
-        last_tag_reg   <= (first_newer && first_pushed_reg) ? first_tag_reg : in_tag_reg;
         last_own_reg   <= in_tag_reg;
         last_first_reg <= event_tag;
-        last_stop_reg  <= stop_tlast;
-      end else begin
-        last_stop_reg <= last_end_reg &&
-            ((last_own_reg == stop_tag) || (last_first_reg == stop_tag));
       end
 
       // Idle traffic after a stop leaves no tag
@@ -315,7 +288,7 @@ module tak_ingress_port #(
   assign popped    = pop_taken;
   assign push_mode = push_mode_reg;
   // less a layer that leaves push mode at this boundary
-  assign push_live = push_mode_reg && !stopped_at_boundary;
+  assign push_live = live_push_mode;
   assign end_valid = end_valid_reg;
   assign end_tag   = end_tag_reg;
 

@@ -151,6 +151,5 @@ load address wrap, bvalid and rvalid in the first cycle of a reset, and a checke
 a one-edge reset. The ingress and csrload,
 which hold those mends, are laid out on this tree and meet sign-off. Road chaining has not been
 signed off, as its layout has no result. Every run of this tree passes. No data corruption or hang
-is known on traffic that follows the specification. With corrupted tags, one narrow case at a stop
-can still leave a stale word that opens an event that never ends with the timeout off, and a few
-lose one layer's words of an event with its flag (`doc/known_issues.rst`, Design weaknesses).
+is known on traffic that follows the specification. With corrupted tags, a few cases lose one
+layer's words of an event with its flag (`doc/known_issues.rst`, Design weaknesses).
