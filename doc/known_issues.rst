@@ -21,7 +21,7 @@ Layouts
 * The rest of the product front end (fitprodrest) has not been started, because one layout runs at
   a time and the dedup layout took the working time. It can only be laid out at 2 of its 16 hits per buffer (60,648 cells after synthesis),
   which leaves out most of the fan-out of the constant block (``make pnr PART=fitprodrest``).
-* The ingress layout of this tree meets sign-off, but dprove left its netlist undecided after 519 s,
+* The ingress layout of this tree meets sign-off, but dprove left its netlist undecided after 412 s,
   so it rests on ``make netlist-sim`` (no mismatch in 20,000 random cycles), which reaches little of
   the stop logic (``make netlist-check PART=ingress``, ``make netlist-sim PART=ingress``).
 * The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are
@@ -148,7 +148,7 @@ Targets not met
 Continuous integration
 ----------------------
 
-* CI was not run on a machine of two cores, where its 84.0 core-minutes of CPU would take about 45
+* CI was not run on a machine of two cores, where its 78.7 core-minutes of CPU would take about 40
   minutes (``.ci/run``).
 * The mutant rows on tak_csr (m196 to m198) need tb_tak_top, whose build costs about 18
   core-minutes, so they run in ``make mutants`` only, and the whole table was not run on this tree

@@ -150,6 +150,10 @@ text as it stands (stop_mid_drop, stop_late_tlast, stop_timeout_once).
    "tak_ingress/stop_stale_clear, tak_top/stop_random_seed4", "a layer leaving push mode at the
    clear joined again on a stale word judged in the first cycle of the stop, and the event that word
    opened never ended", "tak_ingress_port"
+   "tak_ingress/stop_first_dropped, stop_first_dropped_clear, stop_first_ahead_push", "a layer
+   that dropped an event's first word at a stop and pushed its tlast after run was set again was
+   judged by one of the tlast's two tags, so at the next stop it kept pushing, or pushed a stale
+   word in the first cycle of the stop that opened an event that never ended", "tak_ingress_port"
    "tak_ingress/stop_blip, stop_stream", "a clear of run for one cycle after the traffic had
    drained, or a stream of words being dropped, kept the expected tag", "tak_ingress_port,
    tak_ingress"
@@ -701,8 +705,8 @@ leaves out setup time and clock skew. ``make pnr`` prints beside it the period t
    "dedup", "tak_dedup", "48,655", "12", "25.7%", "+300/0", "+436/0", "+94/0", "+10/0", "1,722
    ps", "0", "18.4 GB", "see below"
    "ingress", "tak_ingress with its copies of run and the flush and the stop
-   mends", "38,225", "32", "32.2%", "+71/0", "+358/0", "+100/0", "+38/0", "2,579 ps", "0", "17.1
-   GB", "dprove undecided after 519 s, netlist-sim 0 mismatches"
+   mends", "38,202", "32", "32.4%", "+80/0", "+330/0", "+105/0", "+47/0", "2,503 ps", "0", "16.6
+   GB", "dprove undecided after 412 s, netlist-sim 0 mismatches"
 
 The period of 1,373 ps for fitback was given as the fitter's stage figure, but it covers
 register-to-register paths only and is a lower bound. The fitter partitions are cut through
@@ -769,19 +773,22 @@ of hold at BC. The worst setup path at WC ends at the pend_taken output (+64 ps)
 ingress's own synthesis had missed by 70 ps, and the longest register-to-register path, 2,653 ps,
 from a port's pushed tag to the newest-tag register. Its netlist was not checked against the RTL.
 
-The ingress row is its eighth attempt, on the RTL of this tree with every stop mend (``make pnr
-PART=ingress``, 40 minutes on five threads, hold repair aimed at 40 ps). It meets sign-off, with the
-reset paths at +191 ps of setup at WC and +187 ps of hold at BC. The worst setup path at WC ends at
-the pend_taken output (+71 ps), and the longest register-to-register path, 2,579 ps, runs from the
-newest-tag register to a port's passed bit. dprove left its netlist undecided after 519 s, and
-``make netlist-sim`` compared 14,282,240 output bits over 20,000 random cycles with no mismatch. Two
-attempts came before it on earlier forms of the stop mends. The sixth routed clean with every figure
-met but hold at BC, +17 ps under the 20 ps margin, so hold repair of the ingress now aims at 40 ps
-(PART_HOLD_REPAIR_ingress in syn/config.mk) while sign-off still asks for 20 ps. The seventh, on the
-tree before the last mend of the port, met sign-off (setup +18 ps at WC on pend_tag[2] to
-pend_taken, hold +47 ps at BC), dprove left its netlist undecided after 612 s, and ``make
-netlist-sim`` found no mismatch in 20,000 cycles. The fifth attempt, described above, is the one of
-the tree before the stop mends.
+The ingress row is its ninth attempt, on the RTL of this tree with every stop mend (``make pnr
+PART=ingress``, 35 minutes on five threads, hold repair aimed at 40 ps). It meets sign-off, with the
+reset paths at +161 ps of setup at WC and +176 ps of hold at BC. The worst setup path at WC ends at
+the pend_taken output (+80 ps), and the longest register-to-register path, 2,503 ps, runs within the
+newest-tag register. dprove left its netlist undecided after 412 s, and ``make netlist-sim``
+compared 14,282,240 output bits over 20,000 random cycles with no mismatch. Three attempts came
+before it on earlier forms of the stop mends. The sixth routed clean with every figure met but hold
+at BC, +17 ps under the 20 ps margin, so hold repair of the ingress now aims at 40 ps
+(PART_HOLD_REPAIR_ingress in syn/config.mk) while sign-off still asks for 20 ps. The seventh (setup
++18 ps at WC on pend_tag[2] to pend_taken, hold +47 ps at BC) and the eighth (setup +71 ps, hold +38
+ps, longest register-to-register path 2,579 ps from the newest-tag register to a port's passed bit)
+met sign-off, dprove left their netlists undecided after 612 s and 519 s, and ``make netlist-sim``
+found no mismatch in 20,000 cycles on either. The eighth decided a push at the stop by one kept tag
+and the second compare from a register, and the ninth makes both compares on the push path, with +80
+ps of setup left at WC. The fifth attempt, described above, is the one of the tree before the stop
+mends.
 
 The csrload row is its layout on the RTL of this tree, with the check-pattern, load and AXI4-Lite
 mends and the next values of run and the flush (``make pnr PART=csrload``, five threads). It meets
