@@ -343,7 +343,11 @@ remembers the tag of the event that the newest end-event word it has taken ends,
 the tag of that event's first word. It takes that tag only while run is set or a word has been
 pushed since the port reset, the last flush or the last time the expected tag was forgotten, so idle
 traffic after a stop leaves nothing behind. At the port reset, at a flush and when the expected tag
-is forgotten it holds no tag. An unfinished active layer of the current event E is finished, and the
+is forgotten it holds no tag. While E is known, the port drops its tag in the cycle after one in
+which the tag lies before E (``(tag - E) mod 256`` of 128 or more), where E is the tag of the open
+event or, between events, the tag of the next one, and only a newer end-event word gives it a tag
+again. E moves one tag per event, so a tag is dropped as soon as E passes it and never comes round
+to read as at or after E again. An unfinished active layer of the current event E is finished, and the
 event is flagged JOIN_DROP, in the cycle after one in which run is clear, the layer is not in push
 mode, no word of it is in its FIFO or waiting to be judged, and it holds a tag that is at or after E
 (``(tag - E) mod 256`` below 128). The layer contributes no further hits, and no word is counted for
@@ -353,9 +357,7 @@ example, a layer whose event T was cut by a flush drops the rest of T while run 
 layers then push T, and run is cleared before that layer sends T+1. S is T, and the layer has taken
 the tlast of T, so event T ends without it, with JOIN_DROP, and nothing waits for the timeout. If
 run is set again first, the layer's next word is pushed and is ahead, and T ends with JOIN_DROP and
-TAG_AHEAD, so TAG_AHEAD depends on when run is cleared. A remembered tag that lies 129 or more tags
-before E reads as at or after it, so a layer that has sent no end-event word while the others sent
-129 events can be finished this way too early.
+TAG_AHEAD, so TAG_AHEAD depends on when run is cleared.
 
 After the port reset and after a flush the expected tag is taken from the first event started. It is
 the head tag of the lowest-numbered active layer whose FIFO holds a word. From then on E is

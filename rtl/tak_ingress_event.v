@@ -40,6 +40,7 @@ module tak_ingress_event #(
     output wire [                      31:0] act_mode1,
     output wire [            `TAK_GEN_W-1:0] act_gen,
     output wire [            `TAK_TAG_W-1:0] expected_tag,
+    output wire                              expected_known,
     input  wire [             `TAK_CH_W-1:0] chain_setting,
     // context and page status
     input  wire [                       1:0] ctx_release,
@@ -576,17 +577,18 @@ module tak_ingress_event #(
     end
   end
 
-  assign act_mode0     = act_mode0_reg;
-  assign act_mode1     = act_mode1_reg;
-  assign act_gen       = act_gen_reg;
-  assign expected_tag  = expected_tag_reg;
-  assign next_ctx      = evnum_reg;
-  assign ig_valid      = out_valid_reg;
-  assign ig_kind       = out_kind_reg;
-  assign ig_lane_valid = out_lane_valid_reg;
-  assign ig_data       = out_data_reg;
-  assign event_idle    = !ev_open_reg && !out_valid_reg;
-  assign forgetting    = !ev_open_reg && tag_forget;
+  assign act_mode0      = act_mode0_reg;
+  assign act_mode1      = act_mode1_reg;
+  assign act_gen        = act_gen_reg;
+  assign expected_tag   = expected_tag_reg;
+  assign expected_known = tag_known_reg;
+  assign next_ctx       = evnum_reg;
+  assign ig_valid       = out_valid_reg;
+  assign ig_kind        = out_kind_reg;
+  assign ig_lane_valid  = out_lane_valid_reg;
+  assign ig_data        = out_data_reg;
+  assign event_idle     = !ev_open_reg && !out_valid_reg;
+  assign forgetting     = !ev_open_reg && tag_forget;
 
   // A pop belongs to the current event, or to the event of its own tag when none is current
   genvar g;

@@ -30,6 +30,8 @@ module tak_ingress_port #(
     input  wire                  stop_valid,
     input  wire                  stop_moved,
     input  wire                  forget,
+    input  wire [`TAK_TAG_W-1:0] expected_tag,
+    input  wire                  expected_known,
     output wire                  push,
     output wire [`TAK_TAG_W-1:0] push_tag,
     output wire                  join_drop,
@@ -178,6 +180,11 @@ module tak_ingress_port #(
     end
   end
 
+  // A tag that the expected tag has passed goes. The expected tag moves one tag per event, so an
+  // old tag is gone long before it could come round to read as at or after it again.
+  wire [`TAK_TAG_W-1:0] end_distance = end_tag_reg - expected_tag;
+  wire end_behind = end_valid_reg && expected_known && (end_distance >= 8'd128);
+
   assign push      = push_word;
   assign push_tag  = in_tag_reg;
   assign join_drop = drop_word && word_run && !dp_flush;
@@ -217,6 +224,8 @@ module tak_ingress_port #(
       end else if (in_valid_reg && in_last_reg && (word_run || stop_valid)) begin
         end_valid_reg <= 1'b1;
         end_tag_reg   <= event_tag;
+      end else if (end_behind) begin
+        end_valid_reg <= 1'b0;
       end
     end
   end
