@@ -169,7 +169,8 @@ typedef struct {
   int late_tag;
   int quiet_count;  /* six-layer events in a row, up to quiet_newest, that ended before its tlast */
   int quiet_newest;
-  /* first tag of the event that the newest end-event word ended, pushed or dropped */
+  /* first tag of the event that the newest end-event word ended, pushed or dropped, until E
+     passes it */
   int end_seen;
   int end_tag;
   in_queue fifo;
@@ -881,6 +882,23 @@ static int take_commit(void)
   return 1;
 }
 
+/* A remembered end tag that lies before E is dropped. The block does so a cycle later, and E moves
+   one tag per event, so a tag is gone before E moves on and never reads as at or after E again. A
+   tag 128 before E must go at once for the same reason. */
+static void age_end_tags(void)
+{
+  int l;
+  if (!m->expected_valid)
+    return;
+  for (l = 0; l < LAYERS; l++) {
+    layer_state *ls = &m->layer[l];
+    if (ls->end_seen && ((ls->end_tag - m->expected_tag) & 0xFF) >= 128) {
+      ls->end_seen = 0;
+      ls->end_tag = 0;
+    }
+  }
+}
+
 static int try_start(void)
 {
   unsigned active = active_layers(m->active.mode0);
@@ -899,6 +917,7 @@ static int try_start(void)
   if (!m->expected_valid) {
     m->expected_valid = 1;
     m->expected_tag = tag;
+    age_end_tags();
   }
 
   if (!take_commit())
@@ -1161,6 +1180,7 @@ static void advance(void)
       }
     m->event.started = 0;
     m->expected_tag = (m->expected_tag + 1) & 0xFF;
+    age_end_tags();
     process_event(&m->event);
   }
 }
@@ -3074,6 +3094,7 @@ static void take_hit(int layer, uint32_t data, int tag, int last, int new_cycle)
   if (last && (m->run || pushed_since_forget())) {
     ls->end_seen = 1;
     ls->end_tag = ls->first_tag;
+    age_end_tags();
   }
 
   if (m->run) {

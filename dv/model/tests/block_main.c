@@ -1213,8 +1213,8 @@ static void test_stop_stale_end_tag(void)
   }
 }
 
-/* A remembered tag 129 tags before E reads as at or after it, and one 128 before does not. Layer 2
-   takes its tlast of tag 0 while run is set, as a join drop, so that the tag is remembered. */
+/* Layer 2 takes its tlast of tag 0 while run is set, as a join drop, so that the tag is remembered.
+   E passes it at event 1, so 128 or 129 tags later the tag is gone and does not finish the layer. */
 static void test_stop_dropped_wrap(void)
 {
   const char *name = "stop, dropped layer wrap";
@@ -1237,16 +1237,55 @@ static void test_stop_dropped_wrap(void)
         tak_model_timeout_layer(2);
     }
     tak_model_reg_write(0x008, 0);
-    if (distance == 128) {
-      check(name, tak_model_track_avail() == distance - 1, "128 tags back is behind E, so the event waits");
-      tak_model_timeout_layer(2);
-    }
+    check(name, tak_model_track_avail() == distance - 1, "layer 2 holds no tag, so the event waits");
+    tak_model_timeout_layer(2);
     expect_end(name, 1, 1, timeout | join, timeout | join, counts_join);
-    for (tag = 2; tag < distance; tag++)
+    for (tag = 2; tag <= distance; tag++)
       expect_end(name, tag, 1, timeout, timeout | join, counts_cut);
-    expect_end(name, distance, 1, distance == 129 ? join : timeout, timeout | join, counts_cut);
     expect_idle(name);
   }
+}
+
+/* Layer 6 takes its tlast of T-1 as a join drop while E is not yet known, then sends nothing while
+   the 6-layer events T to T+129 run. The tag is dropped once E has passed it, so at the stop it
+   does not come round to read as at or after T+130, and the event waits for layer 6's words. */
+static void test_stop_aged_end_tag(void)
+{
+  const char *name = "stop, aged end tag";
+  static const int counts_first[8] = {2, 6, 0, 0, 0, 0, 0, 0};
+  static const int counts_six[8] = {0, 6, 0, 0, 0, 0, 0, 0};
+  static const int counts_full[8] = {0, 8, 0, 1, 1, 0, 1, 1};
+  const uint32_t join = 1u << 7;
+  const int first = 200;
+  track_fields t;
+  int tag, last = (first + 130) & 0xFF;
+
+  setup();
+  load_pattern(5, straight);
+  load_sector(5, 3);
+  tak_model_hit(6, hit_word(straight[6], 0), first - 1, 0);
+  commit(0x00100008, 0x01000000, 1, first);
+  tak_model_reg_write(0x008, 1);
+  tak_model_hit(6, hit_word(straight[6], 0), first - 1, 0);
+  tak_model_hit(6, end_word(0), first - 1, 1);
+
+  for (tag = first; tag < first + 130; tag++)
+    send_simple(tag & 0xFF, straight, 0x3F);
+  commit(0x00101008, 0x01000000, 1, last);
+  send_simple(last, straight, 0xBF);
+  tak_model_reg_write(0x008, 0);
+  check(name, tak_model_track_avail() == 130, "event T+130 waits for layer 6");
+  send_layer(6, last, &straight[6], NULL, 1, 0);
+
+  expect_end(name, first, 1, join, join, counts_first);
+  for (tag = first + 1; tag < first + 130; tag++)
+    expect_end(name, tag & 0xFF, 1, 0, join, counts_six);
+  memset(&t, 0, sizeof t);
+  t.road = 5; t.sector = 3; t.p[0] = 108; t.p[1] = 10; t.chi2 = 289; t.bitmap = 0xFF; t.tag = last;
+  expect_track(name, &t);
+  expect_end(name, last, 2, 0, join, counts_full);
+  expect_idle(name);
+  expect_reg(name, 0x124, 1);
 }
 
 /* Timeout closes a layer; its late words are dropped and counted in the next event */
@@ -2233,6 +2272,7 @@ int main(void)
   test_stop_dropped_forgotten();
   test_stop_stale_end_tag();
   test_stop_dropped_wrap();
+  test_stop_aged_end_tag();
   test_timeout();
   test_timeout_cut();
   test_six_leftovers();
