@@ -18,6 +18,9 @@ module tak_ingress_chk (
     input logic                              forgetting,
     input logic [           `TAK_LAYERS-1:0] end_valid,
     input logic [`TAK_LAYERS*`TAK_TAG_W-1:0] end_tags,
+    input logic [            `TAK_TAG_W-1:0] expected_tag,
+    input logic                              expected_known,
+    input logic [           `TAK_LAYERS-1:0] stop_finish,
     input logic                              pend_valid,
     input logic                              pend_taken,
     input logic [                       3:0] idle_drops,
@@ -117,6 +120,25 @@ module tak_ingress_chk (
         last_valid_reg[l] |-> last_first_reg[l] == (pop_current && !popped_reg[l]));
   end
 
+  // Expected tag from the IG framing. The header leaves in the cycle in which its tag becomes E,
+  // and the trailer in the cycle in which E moves on to the next tag. E is known from the first
+  // header after the reset, a flush or a forget, and reads 0 while it is not known.
+  logic e_known_reg;
+  logic [`TAK_TAG_W-1:0] e_tag_reg;
+  wire e_known = ig_hdr || e_known_reg;
+  wire [`TAK_TAG_W-1:0] e_tag = ig_hdr ? ig_data[`TAK_D_TAG] :
+      ig_trl ? frame_tag_reg + 1'b1 : e_tag_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dp_flush || forgetting) e_known_reg <= 1'b0;
+    else e_known_reg <= e_known;
+    e_tag_reg <= e_tag;
+  end
+
+  a_expected_tag :
+  assert property (disable iff (!rst_n)
+      expected_known == e_known && expected_tag == (e_known ? e_tag : '0));
+
   // Stop at the common boundary. Each word is judged in the cycle after it is taken, with run as
   // it was when it was taken. The tlast of the stop tag is an end-event word with that tag, or
   // one that ends an event whose first word had it. A pushing layer leaves push mode at that
@@ -137,6 +159,8 @@ module tak_ingress_chk (
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_tag_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_first_reg;
   logic [`TAK_LAYERS-1:0] kept_valid_reg;
+  logic [`TAK_LAYERS-1:0] aged_due_reg;
+  logic [`TAK_LAYERS-1:0] kept_ahead_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] kept_tag_reg;
   logic [`TAK_TAG_W-1:0] stop_tag_seen_reg;
   logic stop_valid_seen_reg;
@@ -167,6 +191,11 @@ module tak_ingress_chk (
          pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag);
     wire done = stop_pushed || (taken_done && !push_mode[l]);
     assign stopped[l] = !push_mode[l] || (!run_seen_reg && stop_pushed && !inside_reg[l]);
+    wire taking = judged_reg[l] && judged_last_reg[l] && (run_seen_reg || stop_valid);
+    wire [`TAK_TAG_W-1:0] kept_lead = kept_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] - e_tag;
+    wire kept_behind = kept_valid_reg[l] && e_known && kept_lead[`TAK_TAG_W-1];
+    wire [`TAK_TAG_W-1:0] end_lead = end_tags[l*`TAK_TAG_W+:`TAK_TAG_W] - e_tag;
+    wire end_behind = end_valid[l] && e_known && end_lead[`TAK_TAG_W-1];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -185,12 +214,15 @@ module tak_ingress_chk (
         pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= tag;
         pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= first;
       end
-      // The remembered end tag, the event's, taken only from live traffic
+      // The remembered end tag, the event's, taken only from live traffic and dropped once E has
+      // passed it
       if (!rst_n || dp_flush || forgetting) begin
         kept_valid_reg[l] <= 1'b0;
-      end else if (judged_reg[l] && judged_last_reg[l] && (run_seen_reg || stop_valid)) begin
+      end else if (taking) begin
         kept_valid_reg[l] <= 1'b1;
         kept_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= first;
+      end else if (kept_behind) begin
+        kept_valid_reg[l] <= 1'b0;
       end
     end
 
@@ -239,6 +271,19 @@ module tak_ingress_chk (
     assert property (disable iff (!rst_n)
         end_valid[l] == kept_valid_reg[l] && (!end_valid[l] ||
         end_tags[l*`TAK_TAG_W+:`TAK_TAG_W] == kept_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W]));
+    // A remembered tag that reads before a known E is gone in the next cycle, unless a newer
+    // end-event word gives the port a tag in between. The cycle before is registered here,
+    // because the same check written with |=> failed in cycles whose antecedent was false.
+    always_ff @(posedge clk) aged_due_reg[l] <= rst_n && end_behind && !taking;
+    a_end_aged :
+    assert property (disable iff (!rst_n) aged_due_reg[l] |-> !end_valid[l]);
+    // A stop finishes a layer, a cycle after it finds it ready, only on a tag that E has not
+    // passed. The kept tag ages by the rule, so a tag that has come round to read as at or after
+    // E again does not count.
+    always_ff @(posedge clk)
+      kept_ahead_reg[l] <= kept_valid_reg[l] && e_known && !kept_lead[`TAK_TAG_W-1];
+    a_stop_end_tag :
+    assert property (disable iff (!rst_n || dp_flush) stop_finish[l] |-> kept_ahead_reg[l]);
   end
 
   // Words in each FIFO
@@ -275,4 +320,7 @@ module tak_ingress_chk (
 
 endmodule
 
-bind tak_ingress tak_ingress_chk u_chk (.*);
+bind tak_ingress tak_ingress_chk u_chk (
+    .*,
+    .stop_finish(u_event.stop_finish)
+);
