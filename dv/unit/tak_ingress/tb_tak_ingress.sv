@@ -2585,6 +2585,89 @@ module tb_tak_ingress;
     end
   endtask
 
+  // Layer 6 remembers tag X and then sends nothing while E moves on. Each round starts with run
+  // clear and the expected tag forgotten: layer 6 takes the first word of event X, an idle drop,
+  // run is set, and it drops the rest of X while it joins, so its port remembers X and stays out
+  // of push mode. No other layer sends X. Events X+1 to X+lead-1 run with six layers, and layers
+  // 6 and 7 send nothing of them. Event X+lead runs with eight layers, and run is cleared once
+  // every layer but 6 has sent it. Layer 6 sends its words of X+lead 20 cycles after the clear,
+  // and they join for the stop tag. The remembered tag went when E passed it, so the event waits
+  // for them and keeps them, without JOIN_DROP. The join drops of X flag the first event.
+  task automatic scenario_stale_end(int leads[$]); /*verilator no_inline_task*/
+    bit [31:0] six_mode0;
+    int first;
+    timeout = 16'd0;
+    release_min = 1;
+    release_max = 3;
+    base_tag = $urandom();
+    base_tag_idx = 0;
+    next_idx = 0;
+    first = 0;
+    six_mode0 = `TAK_M0_RESET;
+    six_mode0[`TAK_M0_EIGHT] = 1'b0;
+    valid_pct[6] = 100;
+    @(negedge clk);
+    run_next = 1'b0;
+    repeat (5) @(negedge clk);
+    foreach (leads[r]) begin
+      Event cut;
+      Event stop;
+      int lead;
+      int joined;
+      lead = leads[r];
+      $display("round %0d: layer 6 remembers tag %0d, stop at tag %0d, %0d tags later", r,
+               tag_of(first), tag_of(first + lead), lead);
+
+      // Layer 6 cut at the run set
+      cut = make_event(first, tag_of(first), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0, 0, 4);
+      send_words(cut, 6, 0, 1);
+      wait_sources_empty();
+      repeat (5) @(negedge clk);
+      run_next = 1'b1;
+      repeat (2) @(negedge clk);
+      send_words(cut, 6, 1);
+      joined = cut.words[6].size() - 1;
+      wait_sources_empty();
+      repeat (5) @(negedge clk);
+
+      // Six layers up to the stop event, eight for it
+      next_idx = first + 1;
+      commit_mode(1, tag_of(first + 1), six_mode0);
+      for (int i = first + 1; i < first + lead; i++) begin
+        Event ev;
+        ev = make_event(i, tag_of(i), six_mode0, `TAK_M1_RESET, 0, 0, 0, 1);
+        ev.words[6].delete();
+        ev.words[7].delete();
+        compute(ev);
+        if (i == first + 1) begin
+          ev.flags[F_JOIN] = 1'b1;
+          ev.dropped += joined;
+        end
+        enqueue(ev);
+      end
+      @(negedge clk);
+      while (pend_valid) @(negedge clk);
+      commit_mode(1, tag_of(first + lead), `TAK_M0_RESET);
+      while (!tag_seen.exists(first + lead - 1)) @(negedge clk);
+
+      // The stop event, layer 6 last
+      stop = make_event(first + lead, tag_of(first + lead), `TAK_M0_RESET, `TAK_M1_RESET, 0, 0,
+                        0, 3);
+      compute(stop);
+      expected[first+lead] = stop;
+      for (int l = 0; l < LAYERS; l++) if (l != 6) send_words(stop, l);
+      wait_sources_empty();
+      repeat (5) @(negedge clk);
+      run_next = 1'b0;
+      repeat (20) @(negedge clk);
+      send_words(stop, 6);
+      edge_idle_drops($sformatf("round %0d", r), 1);
+      check_tag(0, $sformatf("once forgotten after round %0d", r));
+      first += lead + 1;
+      stop_jump(first, 8'($urandom_range(30, 220)));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -2674,6 +2757,8 @@ module tb_tak_ingress;
       "forget_cut": scenario_forget_cut();
       "forget_six": scenario_forget_six();
       "restart_far": scenario_restart_far();
+      "stale_end_six": scenario_stale_end('{131});
+      "stale_end_boundary": scenario_stale_end('{128, 129, 255});
       "reset": scenario_reset(4);
       "flush": scenario_flush(6);
       // Every hit word with bad parity, 8,200 per layer, so DROPPED saturates
