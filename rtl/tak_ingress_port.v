@@ -77,6 +77,7 @@ module tak_ingress_port #(
   // Event of the newest end-event word taken
   reg                   end_valid_reg;
   reg  [`TAK_TAG_W-1:0] end_tag_reg;
+  reg                   end_early_reg;
 
   // Occupancy
   reg  [   COUNT_W-1:0] count_reg;
@@ -180,10 +181,26 @@ module tak_ingress_port #(
     end
   end
 
-  // A tag that the expected tag has passed goes. The expected tag moves one tag per event, so an
-  // old tag is gone long before it could come round to read as at or after it again.
+  // The remembered tag goes once the expected tag has passed it, and a tag that reads as before the
+  // expected tag is not taken. E moves one tag per event, so an old tag goes before it could come
+  // round, and a port that runs 128 events ahead of a waiting event keeps a tag that still reads
+  // as at or after it. A tag taken while E is not known counts only within the ahead limit of the
+  // first E, as the relation between the two is unknown beyond it. It is masked at the output
+  // too, because the read side judges it in the very cycle in which E becomes known.
   wire [`TAK_TAG_W-1:0] end_distance = end_tag_reg - expected_tag;
+  wire [`TAK_TAG_W-1:0] take_distance = event_tag - expected_tag;
   wire end_behind = end_valid_reg && expected_known && (end_distance >= 8'd128);
+  wire end_far = end_early_reg && expected_known && (end_distance > `TAK_TAG_AHEAD_LIMIT);
+  wire take_end = in_valid_reg && in_last_reg && (word_run || stop_valid) &&
+      !(expected_known && (take_distance >= 8'd128));
+
+  // A pushed tlast that the stop tag has passed is not the tlast of a later stop tag, even when
+  // that tag comes round to it. The stop tag moves at most 127 tags at a time, so it is seen
+  // before it.
+  wire [`TAK_TAG_W-1:0] last_own_distance = last_own_reg - stop_tag;
+  wire [`TAK_TAG_W-1:0] last_first_distance = last_first_reg - stop_tag;
+  wire last_behind = last_end_reg && stop_valid && (last_own_distance >= 8'd128) &&
+      (last_first_distance >= 8'd128);
 
   assign push      = push_word;
   assign push_tag  = in_tag_reg;
@@ -200,6 +217,7 @@ module tak_ingress_port #(
       first_tag_reg  <= {`TAK_TAG_W{1'b0}};
       end_valid_reg  <= 1'b0;
       end_tag_reg    <= {`TAK_TAG_W{1'b0}};
+      end_early_reg  <= 1'b0;
     end else begin
       if (in_valid_reg) begin
         in_event_reg <= !in_last_reg;
@@ -216,16 +234,23 @@ module tak_ingress_port #(
         last_end_reg   <= in_last_reg;
         last_own_reg   <= in_tag_reg;
         last_first_reg <= event_tag;
+      end else if (last_behind) begin
+        last_end_reg <= 1'b0;
       end
 
       // Idle traffic after a stop leaves no tag
       if (dp_flush || forget) begin
         end_valid_reg <= 1'b0;
-      end else if (in_valid_reg && in_last_reg && (word_run || stop_valid)) begin
+      end else if (take_end) begin
         end_valid_reg <= 1'b1;
         end_tag_reg   <= event_tag;
-      end else if (end_behind) begin
+      end else if (end_behind || end_far) begin
         end_valid_reg <= 1'b0;
+      end
+      if (take_end) begin
+        end_early_reg <= !expected_known;
+      end else if (expected_known) begin
+        end_early_reg <= 1'b0;
       end
     end
   end
@@ -298,7 +323,7 @@ module tak_ingress_port #(
   assign push_mode = push_mode_reg;
   // less a layer that leaves push mode at this boundary
   assign push_live = live_push_mode;
-  assign end_valid = end_valid_reg;
+  assign end_valid = end_valid_reg && !end_far;
   assign end_tag   = end_tag_reg;
 
 endmodule

@@ -159,6 +159,7 @@ module tak_ingress_chk (
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_tag_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_first_reg;
   logic [`TAK_LAYERS-1:0] kept_valid_reg;
+  logic [`TAK_LAYERS-1:0] kept_early_reg;
   logic [`TAK_LAYERS-1:0] aged_due_reg;
   logic [`TAK_LAYERS-1:0] kept_ahead_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] kept_tag_reg;
@@ -191,9 +192,18 @@ module tak_ingress_chk (
          pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag);
     wire done = stop_pushed || (taken_done && !push_mode[l]);
     assign stopped[l] = !push_mode[l] || (!run_seen_reg && stop_pushed && !inside_reg[l]);
-    wire taking = judged_reg[l] && judged_last_reg[l] && (run_seen_reg || stop_valid);
+    wire [`TAK_TAG_W-1:0] first_lead = first - e_tag;
+    wire taking = judged_reg[l] && judged_last_reg[l] && (run_seen_reg || stop_valid) &&
+        !(e_known && first_lead[`TAK_TAG_W-1]);
     wire [`TAK_TAG_W-1:0] kept_lead = kept_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] - e_tag;
     wire kept_behind = kept_valid_reg[l] && e_known && kept_lead[`TAK_TAG_W-1];
+    // A tag taken while E was not known counts only up to the ahead limit of the first E
+    wire kept_far = kept_early_reg[l] && e_known && kept_lead > `TAK_TAG_AHEAD_LIMIT;
+    wire kept_live = kept_valid_reg[l] && !kept_far;
+    // A pushed tlast that the stop tag has passed by both of its tags
+    wire pushed_behind = pushed_end_reg[l] && stop_valid &&
+        pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] - stop_tag >= 8'd128 &&
+        pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] - stop_tag >= 8'd128;
     wire [`TAK_TAG_W-1:0] end_lead = end_tags[l*`TAK_TAG_W+:`TAK_TAG_W] - e_tag;
     wire end_behind = end_valid[l] && e_known && end_lead[`TAK_TAG_W-1];
 
@@ -213,17 +223,22 @@ module tak_ingress_chk (
         pushed_end_reg[l] <= judged_last_reg[l];
         pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= tag;
         pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= first;
+      end else if (pushed_behind) begin
+        pushed_end_reg[l] <= 1'b0;
       end
-      // The remembered end tag, the event's, taken only from live traffic and dropped once E has
-      // passed it
+      // The remembered end tag, the event's, taken only from live traffic and at or after E, and
+      // dropped once E has passed it
       if (!rst_n || dp_flush || forgetting) begin
         kept_valid_reg[l] <= 1'b0;
       end else if (taking) begin
         kept_valid_reg[l] <= 1'b1;
         kept_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= first;
-      end else if (kept_behind) begin
+      end else if (kept_behind || kept_far) begin
         kept_valid_reg[l] <= 1'b0;
       end
+      if (!rst_n) kept_early_reg[l] <= 1'b0;
+      else if (taking) kept_early_reg[l] <= !e_known;
+      else if (e_known) kept_early_reg[l] <= 1'b0;
     end
 
     a_stop_owed :
@@ -269,7 +284,7 @@ module tak_ingress_chk (
     assert property (disable iff (!rst_n) push[l] && !stop_valid |-> run_seen_reg);
     a_end_tag :
     assert property (disable iff (!rst_n)
-        end_valid[l] == kept_valid_reg[l] && (!end_valid[l] ||
+        end_valid[l] == kept_live && (!end_valid[l] ||
         end_tags[l*`TAK_TAG_W+:`TAK_TAG_W] == kept_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W]));
     // A remembered tag that reads before a known E is gone in the next cycle, unless a newer
     // end-event word gives the port a tag in between. The cycle before is registered here,
@@ -281,7 +296,7 @@ module tak_ingress_chk (
     // passed. The kept tag ages by the rule, so a tag that has come round to read as at or after
     // E again does not count.
     always_ff @(posedge clk)
-      kept_ahead_reg[l] <= kept_valid_reg[l] && e_known && !kept_lead[`TAK_TAG_W-1];
+      kept_ahead_reg[l] <= kept_live && e_known && !kept_lead[`TAK_TAG_W-1];
     a_stop_end_tag :
     assert property (disable iff (!rst_n || dp_flush) stop_finish[l] |-> kept_ahead_reg[l]);
   end
