@@ -173,6 +173,7 @@ typedef struct {
      passes it */
   int end_seen;
   int end_tag;
+  int end_early;  /* taken while E was not known */
   in_queue fifo;
 } layer_state;
 
@@ -892,10 +893,27 @@ static void age_end_tags(void)
     return;
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
-    if (ls->end_seen && ((ls->end_tag - m->expected_tag) & 0xFF) >= 128) {
+    int lead = (ls->end_tag - m->expected_tag) & 0xFF;
+    if (ls->end_seen && (lead >= 128 || (ls->end_early && lead > TAG_AHEAD_LIMIT))) {
       ls->end_seen = 0;
       ls->end_tag = 0;
     }
+    ls->end_early = 0;
+  }
+}
+
+/* A pushed tlast whose two tags both lie before the newest tag is not the tlast of a later stop
+   tag that comes round to it. The newest tag moves at most 127 tags at a time, so this is seen. */
+static void age_last_ends(void)
+{
+  int l;
+  if (!m->newest_valid)
+    return;
+  for (l = 0; l < LAYERS; l++) {
+    layer_state *ls = &m->layer[l];
+    if (ls->last_end && ((ls->last_tag - m->newest_tag) & 0xFF) >= 128 &&
+        ((ls->last_first - m->newest_tag) & 0xFF) >= 128)
+      ls->last_end = 0;
   }
 }
 
@@ -3090,10 +3108,13 @@ static void take_hit(int layer, uint32_t data, int tag, int last, int new_cycle)
     m->newest_base = m->newest_tag;
 
   /* Idle traffic after a stop leaves no end tag. The model forgets E only at the next run set, and
-     the end tags taken in between go with it. */
-  if (last && (m->run || pushed_since_forget())) {
+     the end tags taken in between go with it. A tag that reads as before a known E is not taken,
+     so a port far ahead of a waiting event keeps a tag at or after it. */
+  if (last && (m->run || pushed_since_forget()) &&
+      !(m->expected_valid && ((ls->first_tag - m->expected_tag) & 0xFF) >= 128)) {
     ls->end_seen = 1;
     ls->end_tag = ls->first_tag;
+    ls->end_early = !m->expected_valid;
     age_end_tags();
   }
 
@@ -3165,6 +3186,7 @@ static void take_hit(int layer, uint32_t data, int tag, int last, int new_cycle)
   ls->last_tag = tag;
   ls->last_end = last;
   ls->last_first = ls->first_tag;
+  age_last_ends();
   advance();
 }
 
