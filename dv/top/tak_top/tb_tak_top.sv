@@ -1255,6 +1255,7 @@ module tb_tak_top;
 `include "tak_tests_ports.svh"
 `include "tak_tests_forget.svh"
 `include "tak_tests_stale.svh"
+`include "tak_tests_stale_paths.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1293,6 +1294,7 @@ module tb_tak_top;
     else if (ports_test(test_name)) run_ports_test(test_name);
     else if (forget_test(test_name)) run_forget_test(test_name);
     else if (stale_test(test_name)) run_stale_test(test_name);
+    else if (path_test(test_name)) run_path_test(test_name);
     else run_test(test_name);
     end_checks();
     finish_test();
