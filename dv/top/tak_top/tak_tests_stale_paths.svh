@@ -159,6 +159,8 @@
   //   forget   after a stop has forgotten E, k sends the head of R while run
   //            is clear and the rest as join drops once run is set, and the
   //            other layers restart at E - 3
+  // In the last two, R is taken while E is not known. Where it lies 0 to 4
+  // tags after the first E it counts, and the stop finishes k in E.
   //
   // While k is silent the events have six layers with 6 and 7 silent, or
   // eight layers with k closed by the timeout.
@@ -177,6 +179,7 @@
     bit [7:0] held_tag;
     bit [7:0] final_tag;
     bit [7:0] quiet_first;
+    bit early_kept;
     bit cut_way = way == "flush" || way == "restart" || way == "forget";
     bit early_six = six_stop || (six && way != "rerun" && way != "idle");
     int hold = layer == 0 ? 1 : 0;
@@ -196,6 +199,7 @@
     if (way == "restart" || way == "forget") quiet_first = final_tag - 8'd3;
     else if (way == "rerun" || way == "late") quiet_first = held_tag + 8'd1;
     else quiet_first = held_tag;
+    early_kept = (way == "restart" || way == "forget") && 8'(held_tag - quiet_first) <= 8'd4;
     what = $sformatf("round %0d, %s, layer %0d holds %0d, E %0d, %0d tags on, %0s", round, way, layer, held_tag,
                      final_tag, distance, six ? "six layers" : "timeout");
     path_tags.delete();
@@ -308,7 +312,12 @@
     only_layer(last_event, layer, 1);
     send(last_event, effect + 20);
     for (int l = 0; l < 8; l++) last_event.skip[l] = 0;
-    path_expect(last_event, 1, -1, 0, 0);
+    // A tag taken while E was not known counts when it lies 0 to 4 tags after the first E, so the
+    // stop then finishes k, and k's words of E are idle drops after the forget
+    if (early_kept) begin
+      path_expect(last_event, 1, layer, join_drop, 0);
+      idle_words += layer_words(last_event, layer);
+    end else path_expect(last_event, 1, -1, 0, 0);
     stop_wait_sent(what);
     path_wait_ends(mark, mon_mark, limit, what);
     path_check(mark, mon_mark, what);

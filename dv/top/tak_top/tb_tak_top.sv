@@ -1256,6 +1256,7 @@ module tb_tak_top;
 `include "tak_tests_forget.svh"
 `include "tak_tests_stale.svh"
 `include "tak_tests_stale_paths.svh"
+`include "tak_tests_stale_probe.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1295,6 +1296,7 @@ module tb_tak_top;
     else if (forget_test(test_name)) run_forget_test(test_name);
     else if (stale_test(test_name)) run_stale_test(test_name);
     else if (path_test(test_name)) run_path_test(test_name);
+    else if (test_name == "stale_stream") test_stale_stream();
     else run_test(test_name);
     end_checks();
     finish_test();
