@@ -66,7 +66,8 @@ module tak_ingress_port #(
   reg                   in_event_reg;
   reg                   push_mode_reg;
   reg                   push_mode_next;
-  reg                   last_end_reg;
+  reg                   last_own_end_reg;
+  reg                   last_first_end_reg;
   reg  [`TAK_TAG_W-1:0] last_own_reg;
   reg  [`TAK_TAG_W-1:0] last_first_reg;
   reg                   stop_passed_reg;
@@ -129,8 +130,8 @@ module tak_ingress_port #(
   // the stop also clears the in-event bit. Both tags of that tlast are compared with the stop tag,
   // as the layer may have dropped the event's first word at an earlier stop. Both compares lie on
   // the path from the newest tag through the push into the newest-tag lead tree.
-  wire last_stop_tlast = last_end_reg &&
-      ((last_own_reg == stop_tag) || (last_first_reg == stop_tag));
+  wire last_stop_tlast = (last_own_end_reg && (last_own_reg == stop_tag)) ||
+      (last_first_end_reg && (last_first_reg == stop_tag));
   wire stopped_at_boundary = !word_run && !in_event_reg && (!stop_valid || last_stop_tlast);
   wire leaving = push_mode_reg && stopped_at_boundary;
   wire live_push_mode = push_mode_reg && !stopped_at_boundary;
@@ -194,13 +195,14 @@ module tak_ingress_port #(
   wire take_end = in_valid_reg && in_last_reg && (word_run || stop_valid) &&
       !(expected_known && (take_distance >= 8'd128));
 
-  // A pushed tlast that the stop tag has passed is not the tlast of a later stop tag, even when
-  // that tag comes round to it. The stop tag moves at most 127 tags at a time, so it is seen
-  // before it.
+  // Each tag of a pushed tlast stops counting once the stop tag has passed it, so a tlast of an
+  // event 256 tags back is not taken for the tlast of a later stop tag. The stop tag moves at most
+  // 127 tags at a time, so it is seen before it. The two tags go apart, because one corrupted tag
+  // may lie 128 from the other.
   wire [`TAK_TAG_W-1:0] last_own_distance = last_own_reg - stop_tag;
   wire [`TAK_TAG_W-1:0] last_first_distance = last_first_reg - stop_tag;
-  wire last_behind = last_end_reg && stop_valid && (last_own_distance >= 8'd128) &&
-      (last_first_distance >= 8'd128);
+  wire last_own_behind = stop_valid && (last_own_distance >= 8'd128);
+  wire last_first_behind = stop_valid && (last_first_distance >= 8'd128);
 
   assign push      = push_word;
   assign push_tag  = in_tag_reg;
@@ -211,7 +213,8 @@ module tak_ingress_port #(
     if (!rst_n) begin
       in_event_reg   <= 1'b0;
       push_mode_reg  <= 1'b0;
-      last_end_reg   <= 1'b0;
+      last_own_end_reg   <= 1'b0;
+      last_first_end_reg <= 1'b0;
       last_own_reg   <= {`TAK_TAG_W{1'b0}};
       last_first_reg <= {`TAK_TAG_W{1'b0}};
       first_tag_reg  <= {`TAK_TAG_W{1'b0}};
@@ -229,13 +232,20 @@ module tak_ingress_port #(
 
       // Newest pushed word
       if (dp_flush || forget) begin
-        last_end_reg <= 1'b0;
+        last_own_end_reg   <= 1'b0;
+        last_first_end_reg <= 1'b0;
       end else if (push_word) begin
-        last_end_reg   <= in_last_reg;
-        last_own_reg   <= in_tag_reg;
-        last_first_reg <= event_tag;
-      end else if (last_behind) begin
-        last_end_reg <= 1'b0;
+        last_own_end_reg   <= in_last_reg;
+        last_first_end_reg <= in_last_reg;
+        last_own_reg       <= in_tag_reg;
+        last_first_reg     <= event_tag;
+      end else begin
+        if (last_own_behind) begin
+          last_own_end_reg <= 1'b0;
+        end
+        if (last_first_behind) begin
+          last_first_end_reg <= 1'b0;
+        end
       end
 
       // Idle traffic after a stop leaves no tag

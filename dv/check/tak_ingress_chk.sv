@@ -155,7 +155,8 @@ module tak_ingress_chk (
   logic [`TAK_LAYERS-1:0] inside_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] first_reg;
   logic [`TAK_LAYERS-1:0] stop_done_reg;
-  logic [`TAK_LAYERS-1:0] pushed_end_reg;
+  logic [`TAK_LAYERS-1:0] pushed_own_end_reg;
+  logic [`TAK_LAYERS-1:0] pushed_first_end_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_tag_reg;
   logic [`TAK_LAYERS*`TAK_TAG_W-1:0] pushed_first_reg;
   logic [`TAK_LAYERS-1:0] kept_valid_reg;
@@ -187,9 +188,10 @@ module tak_ingress_chk (
     wire stopping = judged_reg[l] && !run_seen_reg && stop_valid;
     wire stop_last = judged_last_reg[l] && (tag == stop_tag || first == stop_tag);
     wire taken_done = stop_done_reg[l] && !stop_changed;
-    wire stop_pushed = pushed_end_reg[l] &&
-        (pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag ||
-         pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag);
+    wire own_pushed = pushed_own_end_reg[l] && pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag;
+    wire first_pushed = pushed_first_end_reg[l] &&
+        pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag;
+    wire stop_pushed = own_pushed || first_pushed;
     wire done = stop_pushed || (taken_done && !push_mode[l]);
     assign stopped[l] = !push_mode[l] || (!run_seen_reg && stop_pushed && !inside_reg[l]);
     wire [`TAK_TAG_W-1:0] first_lead = first - e_tag;
@@ -200,10 +202,9 @@ module tak_ingress_chk (
     // A tag taken while E was not known counts only up to the ahead limit of the first E
     wire kept_far = kept_early_reg[l] && e_known && kept_lead > `TAK_TAG_AHEAD_LIMIT;
     wire kept_live = kept_valid_reg[l] && !kept_far;
-    // A pushed tlast that the stop tag has passed by both of its tags
-    wire pushed_behind = pushed_end_reg[l] && stop_valid &&
-        pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] - stop_tag >= 8'd128 &&
-        pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] - stop_tag >= 8'd128;
+    // Each tag of a pushed tlast stops counting once the stop tag has passed it
+    wire own_behind = stop_valid && pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] - stop_tag >= 8'd128;
+    wire first_behind = stop_valid && pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] - stop_tag >= 8'd128;
     wire [`TAK_TAG_W-1:0] end_lead = end_tags[l*`TAK_TAG_W+:`TAK_TAG_W] - e_tag;
     wire end_behind = end_valid[l] && e_known && end_lead[`TAK_TAG_W-1];
 
@@ -218,13 +219,16 @@ module tak_ingress_chk (
             (stopping && (stop_last || (!at_or_before && !push_mode[l])));
       end
       if (!rst_n || dp_flush || forgetting) begin
-        pushed_end_reg[l] <= 1'b0;
+        pushed_own_end_reg[l]   <= 1'b0;
+        pushed_first_end_reg[l] <= 1'b0;
       end else if (push[l]) begin
-        pushed_end_reg[l] <= judged_last_reg[l];
+        pushed_own_end_reg[l]   <= judged_last_reg[l];
+        pushed_first_end_reg[l] <= judged_last_reg[l];
         pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= tag;
         pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] <= first;
-      end else if (pushed_behind) begin
-        pushed_end_reg[l] <= 1'b0;
+      end else begin
+        if (own_behind) pushed_own_end_reg[l] <= 1'b0;
+        if (first_behind) pushed_first_end_reg[l] <= 1'b0;
       end
       // The remembered end tag, the event's, taken only from live traffic and at or after E, and
       // dropped once E has passed it
@@ -261,9 +265,7 @@ module tak_ingress_chk (
         |-> !push[l] ##1 !push_mode[l]);
     // The same at a stop tag that only one of the tlast's two tags carries, as when a pushing
     // layer dropped the event's first word at an earlier stop
-    wire one_tag = pushed_end_reg[l] &&
-        ((pushed_tag_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag) !=
-         (pushed_first_reg[l*`TAK_TAG_W+:`TAK_TAG_W] == stop_tag));
+    wire one_tag = own_pushed != first_pushed;
     c_stop_one_tag :
     cover property (!run_seen_reg && stop_valid && push_mode[l] && one_tag && !inside_reg[l]);
     c_stop_one_tag_word :

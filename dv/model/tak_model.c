@@ -163,7 +163,8 @@ typedef struct {
   int passed;     /* took the tlast of S or a later word while run was clear */
   int pushed_any;
   int last_tag;   /* last pushed word, and the first tag of its event */
-  int last_end;
+  int last_own_end;  /* the newest pushed word is a tlast, by its own tag */
+  int last_first_end;  /* and by its first tag */
   int last_first;
   int late;       /* closed by the timeout, late words of late_tag follow */
   int late_tag;
@@ -902,8 +903,9 @@ static void age_end_tags(void)
   }
 }
 
-/* A pushed tlast whose two tags both lie before the newest tag is not the tlast of a later stop
-   tag that comes round to it. The newest tag moves at most 127 tags at a time, so this is seen. */
+/* Each tag of a pushed tlast stops counting once it lies before the newest tag, so it is not taken
+   for the tlast of a later stop tag that comes round to it. The newest tag moves at most 127 tags
+   at a time, so this is seen. The two go apart, as one corrupted tag may lie 128 from the other. */
 static void age_last_ends(void)
 {
   int l;
@@ -911,9 +913,10 @@ static void age_last_ends(void)
     return;
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
-    if (ls->last_end && ((ls->last_tag - m->newest_tag) & 0xFF) >= 128 &&
-        ((ls->last_first - m->newest_tag) & 0xFF) >= 128)
-      ls->last_end = 0;
+    if (((ls->last_tag - m->newest_tag) & 0xFF) >= 128)
+      ls->last_own_end = 0;
+    if (((ls->last_first - m->newest_tag) & 0xFF) >= 128)
+      ls->last_first_end = 0;
   }
 }
 
@@ -1241,7 +1244,8 @@ static void stop_run(void)
      to that tlast, and those out of it may still join (see take_hit). */
   for (l = 0; l < LAYERS; l++) {
     layer_state *ls = &m->layer[l];
-    if (ls->push && ls->last_end && (ls->last_tag == stop || ls->last_first == stop)) {
+    if (ls->push && ((ls->last_own_end && ls->last_tag == stop) ||
+                     (ls->last_first_end && ls->last_first == stop))) {
       ls->push = 0;
       ls->passed = 1;
     }
@@ -3184,7 +3188,8 @@ static void take_hit(int layer, uint32_t data, int tag, int last, int new_cycle)
   }
   ls->pushed_any = 1;
   ls->last_tag = tag;
-  ls->last_end = last;
+  ls->last_own_end = last;
+  ls->last_first_end = last;
   ls->last_first = ls->first_tag;
   age_last_ends();
   advance();
