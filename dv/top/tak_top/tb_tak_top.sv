@@ -1257,6 +1257,7 @@ module tb_tak_top;
 `include "tak_tests_stale.svh"
 `include "tak_tests_stale_paths.svh"
 `include "tak_tests_stale_probe.svh"
+`include "tak_tests_review2.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1297,6 +1298,7 @@ module tb_tak_top;
     else if (stale_test(test_name)) run_stale_test(test_name);
     else if (path_test(test_name)) run_path_test(test_name);
     else if (test_name == "stale_stream") test_stale_stream();
+    else if (split_test(test_name)) test_stale_tlast_split();
     else run_test(test_name);
     end_checks();
     finish_test();
