@@ -318,9 +318,9 @@ and a flush does not change it either. The tlast of S is an end-event word with 
 ends an event whose first word had tag S, so one corrupted tag on either word does not hide it.
 
 A layer in push mode whose newest pushed word is the tlast of S leaves push mode when run is
-cleared. A pushed tlast stops counting as the newest pushed word once the newest tag has passed both
-of its tags (each lies before it, ``(tag - newest) mod 256`` of 128 or more), so a tlast of an
-event 256 tags back is not taken for the tlast of S. Every other layer in push mode goes on pushing words whose tag is at or before S (``(tag -
+cleared. Each of the two tags of a pushed tlast stops counting for this once the newest tag has
+passed it (the tag lies before the newest, ``(tag - newest) mod 256`` of 128 or more), so a tlast
+of an event 256 tags back is not taken for the tlast of S. Every other layer in push mode goes on pushing words whose tag is at or before S (``(tag -
 S) mod 256`` is 0 or at least 128) up to and including the tlast of S, and then leaves push mode. A
 tlast of S with a later tag is dropped and counted in IDLE_DROPS. Any other word with a later tag
 that such a layer takes is dropped and counted in IDLE_DROPS only, not in the event and with no
@@ -351,12 +351,12 @@ events, the tag of the next one, the port takes no tag that lies before E (``(ta
 end-event word taken in that cycle replaces the tag instead. E moves one tag per event, so a tag is
 dropped as soon as E passes it, and a port that takes 128 or more events after E while E is open
 keeps a tag that reads as at or after E. A tag taken while E is not known counts, once E is known,
-only if it lies 0 to 4 tags after E, the ahead class of the tag rule, and is dropped otherwise. A tag
-is read modulo 256 like any other, so one taken when it already lies 129 or more tags before a known
-E, from a layer that far behind the others, reads as at or after E, as a word of it would under the
-tag rule. An unfinished active layer of the current event
-E is finished, and the event is flagged JOIN_DROP, in the cycle after one in which run is clear, the
-layer is not in push mode, no word of it is in its FIFO or waiting to be judged, and it holds a tag that is at or after E
+only if it lies 0 to 4 tags after E, the current and ahead classes of the tag rule, and is dropped
+otherwise. A tag is read modulo 256 like any other, so one taken when it already lies 129 or more
+tags before a known E, from a layer that far behind the others, reads as at or after E, as a word of
+it would under the tag rule. An unfinished active layer of the current event E is finished, and the
+event is flagged JOIN_DROP, in the cycle after one in which run is clear, the layer is not in push
+mode, no word of it is in its FIFO or waiting to be judged, and it holds a tag that is at or after E
 (``(tag - E) mod 256`` below 128). The layer contributes no further hits, and no word is counted for
 it. Such a layer is never closed by the timeout. When the timeout expires in either of those two
 cycles, the other unfinished layers are closed and the event is flagged TIMEOUT as well. For
