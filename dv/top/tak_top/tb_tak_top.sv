@@ -1258,6 +1258,7 @@ module tb_tak_top;
 `include "tak_tests_stale_paths.svh"
 `include "tak_tests_stale_probe.svh"
 `include "tak_tests_review2.svh"
+`include "tak_tests_push256.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1299,6 +1300,7 @@ module tb_tak_top;
     else if (path_test(test_name)) run_path_test(test_name);
     else if (test_name == "stale_stream") test_stale_stream();
     else if (split_test(test_name)) test_stale_tlast_split();
+    else if (push256_test(test_name)) test_stale_push(test_name);
     else run_test(test_name);
     end_checks();
     finish_test();
