@@ -217,9 +217,14 @@ Design weaknesses
   (``make test-top``, tak_top/stop_random_seed3).
 * A corrupted tag on the lone end-event word of an empty event S hides the tlast of S, because the
   event has no other word, so a pushing layer stays in push mode as for a tlast that never arrives.
-* A layer's remembered end-event tag that lies 129 or more tags before the expected tag reads as at
-  or after it, so a layer that sent no end-event word while the others sent 129 events can be
-  finished at a stop too early, as the specification states.
+* A port's end-event tag taken while the expected tag is not known (after a flush or a forget)
+  counts when it lies 0 to 4 tags after the first E, as the specification gives, so a layer whose
+  last event before the restart lies 1 to 4 tags after the restart's first tag is finished at a
+  stop with JOIN_DROP and its words of that event are lost (``make ci``, tak_top/stale_end_restart,
+  rounds 4 and 5).
+* A layer 129 or more events behind the others whose port takes an end-event word holds a tag that
+  reads as at or after E, as that layer's words do under the tag rule, so a stop can finish it with
+  JOIN_DROP. This was found by reasoning, and no run drives it.
 * After a stop whose tlast never arrives on one layer, traffic that resumes at an unrelated tag is
   dropped for up to about 250 events. The specification asks software to flush before such a restart
   (Tacking-AM design review), and diag_stop_lost_tlast shows both sides (``make ci``).

@@ -162,6 +162,35 @@ text as it stands (stop_mid_drop, stop_late_tlast, stop_timeout_once).
    specification and the RTL after a corrupted tag or a restart behind a kept expected
    tag", "the C model"
 
+A port's remembered end-event tag, which the stop finish reads, was then found to be kept for ever,
+so after 129 events without an end-event word on a layer it read as at or after E modulo 256 again,
+and a stop finished that layer in an event whose words it still owed. Its hits were lost and its
+tracks came out as majority fits with wrong parameters. The port now drops the tag once E has
+passed it. A review and the new runs found three more paths to an old tag, mended in the same
+way: a tag that reads as before E is not taken, a tag taken while E is not known counts only
+within the ahead limit of the first E, and a pushed tlast stops counting as the tlast of the stop
+tag once the stop tag has passed it. Each run below failed on the RTL before its mend and passes
+now (Tacking-AM interface, Joining, run and the expected tag).
+
+.. csv-table::
+   :header: "Run", "Defect", "Mended in"
+   :widths: 28 48 24
+
+   "tak_top/stale_end_six, stale_end_six_timeout, stale_end_six_sweep, stale_end_rerun,
+   stale_end_timeout, stale_end_sweep, stale_end_flush, stale_end_idle, stale_end_late,
+   tak_ingress/stale_end_six,
+   stale_end_boundary", "a remembered end-event tag 129 or more events old finished a layer at a
+   stop, after a cut, a stop with run set again, six-layer events or timeout closes", "tak_ingress_port,
+   tak_ingress, tak_ingress_event, the C model, the ingress checker"
+   "tak_top/stale_stream", "with the first form of the ageing, a port that dropped 128 end-event
+   words back to back at a stop dropped its tag, so each event it owed waited for the timeout",
+   "tak_ingress_port, the C model"
+   "tak_top/stale_end_restart", "a tag taken while E was not known finished a layer after a restart
+   up to 127 tags before it", "tak_ingress_port, the C model, the ingress checker"
+   "tak_top/stale_push_six, stale_push_sweep, stale_tlast_split", "a pushed tlast 256 events back,
+   or 128 back with one of its tags corrupted, was taken for the tlast of the stop tag",
+   "tak_ingress_port, the C model, the ingress checker"
+
 Two timing budgets were also mended. run, flush_busy and dp_flush reached every unit from tak_csr
 and were given 20% of the period as input delay, a budget that nothing on the driving side kept.
 tak_csr now drives their next values, each unit registers its own copy at its top, and every input
