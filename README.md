@@ -124,6 +124,7 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | deliberate test bugs (206 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none surviving. Rows m199 to m221 on the chain: 21 killed, m213 waived as equivalent, m217 undecided (stopped at a 50-minute limit). CI's share on this tree: 141 killed, 16 equivalent, 1 waived of 158. Older rows as before | no | `make mutants`, `make mutants-eqy`, `make ci` |
 | CPU time of the closing CI run | 150 core-minutes (our budget) | 78.7 core-minutes, 14 min 9 s on 8 slots beside a layout | yes | `.ci/run` (`make ci`) |
 | port and stop defects of releases 1.0 and 1.1 | each new run fails before its mend and passes after it | 33 top-level runs (stop_*, forget_*, check_ovf_prefix*, load_wrap*, axil_reset_valid*, reset_one_edge*), 32 ingress unit runs, 6 unit runs of tak_csr_check and tak_load, all passing. stop_random_clean, stop_first_ahead and stop_first_ahead_clear also passed before the mends | yes | `make ci` |
+| old remembered end-event tags and pushed tlasts | each new run fails before its mend and passes after it | 14 top-level runs (stale_*) and 2 ingress unit runs (stale_end_six, stale_end_boundary), all passing; stale_tlast_plain, a control, passes before and after | yes | `make ci` |
 
 `.ci/run` on a clean clone of this tree with an empty HOME passed (`make ci`: 414 jobs passed, no
 listed failure, 141 mutant rows killed, 16 proved equivalent and one waived of 158 in CI's share) in
@@ -148,8 +149,11 @@ restart: a layer that had not joined at a stop, a restart 128 to 255 tags away, 
 tag during a stop, timeout cuts and 6-layer events that outlived a forgotten tag, and an event that
 waited for words the port had already dropped. The others were check-pattern after an overflow, the
 load address wrap, bvalid and rvalid in the first cycle of a reset, and a checker that fired after
-a one-edge reset. The ingress and csrload,
-which hold those mends, are laid out on this tree and meet sign-off. Road chaining has not been
+a one-edge reset. A port's remembered end-event tag and its newest pushed tlast were also kept
+for ever, so after 129 or 256 events without traffic on a layer a stop could finish that layer
+early or take an old tlast for the stop tag's and lose its words. Both now go once the expected or
+the stop tag has passed them. The ingress, which holds these mends, is laid out on this tree, and
+csrload on the tree before the last of them, and both meet sign-off. Road chaining has not been
 signed off, as its layout has no result. Every run of this tree passes. No data corruption or hang
 is known on traffic that follows the specification. With corrupted tags, a few cases lose one
 layer's words of an event with its flag, and a corrupted tag on the only word of an empty event
