@@ -137,10 +137,12 @@ Targets not met
 * The fitter's row accumulators are 37 bits wide where the requirements give 42. Every sum of eight
   34-bit products fits 37 bits and the corrected sums are 42 bits, so the fit is the same bit for
   bit (``make ci``, dv/unit/tak_fit).
-* Nine of the 16 mutant rows proved equivalent are proved by Yosys equiv scripts (m59, m64, m65,
-  m90) or SymbiYosys miters (m49, m50, m80, m139, m140), where the requirements name eqy or mcy. eqy
-  does not decide the first four within a CI budget, and it cannot relate the two memories of m139
-  and m140 word by word (``make mutants-eqy``).
+* Ten of the 17 mutant rows proved equivalent are proved by Yosys equiv scripts (m59, m64, m65,
+  m90) or SymbiYosys miters (m49, m50, m80, m139, m140, m223), where the requirements name eqy or
+  mcy. eqy does not decide the first four within a CI budget, and it cannot relate the two memories
+  of m139 and m140 word by word. m223 is equivalent only because tak_ingress_event moves the
+  expected tag one tag per event, which eqy cannot see in the port, where that tag is a free input
+  (``make mutants-eqy``).
 * The mutant rows on tak_bank and tak_top run in ``make mutants`` only and not in CI, although the
   requirements put each unit's share in CI, because a build of either testbench costs minutes of CPU
   (301 s per tak_bank row against 25 to 31 s on the other testbenches, ``make mutants``).
@@ -351,9 +353,15 @@ Test weaknesses
   coverage points was not checked. rtl/lib/tak_ram_1p_model.v is not in the one-bank build, so it
   has no figure (``make coverage``).
 * The eqy proofs of m22, m28 and m58 start both copies from the all-zero power-up state only, and
-  the miters of m49, m50 and m80 hold at sizes smaller than the shipped ones
-  (``make mutants-eqy``).
-* m167 is the same fault on the same line as m113, so the 170 mutant rows hold 169 distinct faults.
+  the miters of m49, m50 and m80 hold at sizes smaller than the shipped ones. The miter of m223
+  drives the expected tag from a model of the rule in tak_ingress_event, not from the module
+  itself, and cuts the layer FIFO out of both ports (``make mutants-eqy``).
+* Mutant row m227, which never lets a pushed tlast go once the stop tag has passed both of its
+  tags, survives tb_tak_ingress and the top-level stale, stop and forget runs. It only matters for a
+  layer in push mode that sends nothing while the stop tag goes round 256 tags and is then stopped
+  at a tag that one of its tlast's two tags carries, and none of those runs fails on it. The row is
+  listed in dv/mutants/survivors (``make mutants``).
+* m167 is the same fault on the same line as m113, so the 210 mutant rows hold 209 distinct faults.
   Rows are only added, so both stay (``make mutants``).
 * The self-test cover points are counts printed by each run, not bins of ``make coverage``, and no
   run fails on a point it misses (Tacking-AM design, section Functional coverage).
