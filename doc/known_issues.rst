@@ -356,11 +356,8 @@ Test weaknesses
   the miters of m49, m50 and m80 hold at sizes smaller than the shipped ones. The miter of m223
   drives the expected tag from a model of the rule in tak_ingress_event, not from the module
   itself, and cuts the layer FIFO out of both ports (``make mutants-eqy``).
-* Mutant row m227, which never lets a pushed tlast go once the stop tag has passed both of its
-  tags, survives tb_tak_ingress and the top-level stale, stop and forget runs. It only matters for a
-  layer in push mode that sends nothing while the stop tag goes round 256 tags and is then stopped
-  at a tag that one of its tlast's two tags carries, and none of those runs fails on it. The row is
-  listed in dv/mutants/survivors (``make mutants``).
+* Mutant rows m227 and m228, which keep one tag of a pushed tlast after the stop tag has passed it,
+  run on tak_top/stale_push_six in ``make mutants`` only, and were not run on this tree.
 * m167 is the same fault on the same line as m113, so the 210 mutant rows hold 209 distinct faults.
   Rows are only added, so both stay (``make mutants``).
 * The self-test cover points are counts printed by each run, not bins of ``make coverage``, and no

@@ -45,7 +45,7 @@ module tak_ingress_port_miter (
   end
 
   wire [68:0] gold_outputs;
-  wire [91:0] gold_state;
+  wire [92:0] gold_state;
   wire        gold_end_valid_reg;
   wire [ 7:0] gold_end_tag_reg;
   wire        gold_end_early_reg;
@@ -53,7 +53,7 @@ module tak_ingress_port_miter (
   wire [43:0] gold_fifo_out;
 
   wire [68:0] gate_outputs;
-  wire [91:0] gate_state;
+  wire [92:0] gate_state;
   wire        gate_end_valid_reg;
   wire [ 7:0] gate_end_tag_reg;
   wire        gate_end_early_reg;
