@@ -21,7 +21,7 @@ Layouts
 * The rest of the product front end (fitprodrest) has not been started, because one layout runs at
   a time and the dedup layout took the working time. It can only be laid out at 2 of its 16 hits per buffer (60,648 cells after synthesis),
   which leaves out most of the fan-out of the constant block (``make pnr PART=fitprodrest``).
-* The ingress layout of this tree meets sign-off, but dprove left its netlist undecided after 412 s,
+* The ingress layout of this tree meets sign-off, but dprove left its netlist undecided after 577 s,
   so it rests on ``make netlist-sim`` (no mismatch in 20,000 random cycles), which reaches little of
   the stop logic (``make netlist-check PART=ingress``, ``make netlist-sim PART=ingress``).
 * The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are

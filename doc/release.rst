@@ -733,9 +733,9 @@ leaves out setup time and clock skew. ``make pnr`` prints beside it the period t
    GB", "equivalent (dprove, 27 s)"
    "dedup", "tak_dedup", "48,655", "12", "25.7%", "+300/0", "+436/0", "+94/0", "+10/0", "1,722
    ps", "0", "18.4 GB", "see below"
-   "ingress", "tak_ingress with its copies of run and the flush and the stop
-   mends", "38,202", "32", "32.4%", "+80/0", "+330/0", "+105/0", "+47/0", "2,503 ps", "0", "16.6
-   GB", "dprove undecided after 412 s, netlist-sim 0 mismatches"
+   "ingress", "tak_ingress with its copies of run and the flush, the stop mends and the ageing of
+   the remembered tags", "38,308", "32", "32.2%", "+30/0", "+322/0", "+104/0", "+46/0", "2,438 ps",
+   "0", "17.0 GB", "dprove undecided after 577 s, netlist-sim 0 mismatches"
 
 The period of 1,373 ps for fitback was given as the fitter's stage figure, but it covers
 register-to-register paths only and is a lower bound. The fitter partitions are cut through
@@ -802,12 +802,17 @@ of hold at BC. The worst setup path at WC ends at the pend_taken output (+64 ps)
 ingress's own synthesis had missed by 70 ps, and the longest register-to-register path, 2,653 ps,
 from a port's pushed tag to the newest-tag register. Its netlist was not checked against the RTL.
 
-The ingress row is its ninth attempt, on the RTL of this tree with every stop mend (``make pnr
-PART=ingress``, 35 minutes on five threads, hold repair aimed at 40 ps). It meets sign-off, with the
-reset paths at +161 ps of setup at WC and +176 ps of hold at BC. The worst setup path at WC ends at
-the pend_taken output (+80 ps), and the longest register-to-register path, 2,503 ps, runs within the
-newest-tag register. dprove left its netlist undecided after 412 s, and ``make netlist-sim``
-compared 14,282,240 output bits over 20,000 random cycles with no mismatch. Three attempts came
+The ingress row is its twelfth attempt, on the RTL of this tree with the remembered end-event tag
+and the pushed tlast aged (``make pnr PART=ingress``, 43 minutes on five threads, hold repair aimed
+at 40 ps). It meets sign-off, with the reset paths at +180 ps of setup at WC and +165 ps of hold at
+BC. The worst setup path at WC ends at the pend_taken output (+30 ps), and the longest
+register-to-register path, 2,438 ps, runs from the newest-tag register to a port's passed bit.
+dprove left its netlist undecided after 577 s, and ``make netlist-sim`` compared 14,282,240 output bits over 20,000 random
+cycles with no mismatch. The tenth and eleventh attempts, on the first two forms of the ageing, met sign-off as
+well (setup +48 and +39 ps at WC, hold +42 and +41 ps at BC), and their netlists were not checked.
+The ninth, on the tree before the ageing, met sign-off with setup +80 ps at WC and hold +47 ps at
+BC, dprove left its netlist undecided after 412 s, and ``make netlist-sim`` found no mismatch in
+20,000 cycles. Three attempts came
 before it on earlier forms of the stop mends. The sixth routed clean with every figure met but hold
 at BC, +17 ps under the 20 ps margin, so hold repair of the ingress now aims at 40 ps
 (PART_HOLD_REPAIR_ingress in syn/config.mk) while sign-off still asks for 20 ps. The seventh (setup

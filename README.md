@@ -116,22 +116,21 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | tak_chain proof at queues of 4 words | nothing lost, duplicated or moved, order kept, end word only after both sides | proved unbounded by k-induction (bitwuzla, 67 s), 11 covers by step 13 | yes | `make formal` (tak_chain prove, cover) |
 | tak_chain alone at 2,778 ps | no negative slack | +320 ps, 8,227 cells, 16 macros | yes, before placement | `make synth SYNTH_TOP=tak_chain` |
 | chain layout | routed clean | no figure: the run was ended with its session | no | `make pnr PART=chain` |
-| ingress layout of this tree | routed clean at sign-off | 0 DRC, 38,202 cells, 32 macros, setup +80 ps (WC) and +330 ps (BC), hold +105 ps (WC) and +47 ps (BC), reset paths +161 ps setup and +176 ps hold; dprove undecided, netlist-sim 0 mismatches in 20,000 cycles | yes | `make pnr PART=ingress`, `make netlist-check`, `make netlist-sim` |
+| ingress layout of this tree | routed clean at sign-off | 0 DRC, 38,308 cells, 32 macros, setup +30 ps (WC) and +322 ps (BC), hold +104 ps (WC) and +46 ps (BC), reset paths +180 ps setup and +165 ps hold; dprove undecided after 577 s, netlist-sim 0 mismatches in 20,000 cycles | yes | `make pnr PART=ingress`, `make netlist-check`, `make netlist-sim` |
 | csrload layout of this tree | routed clean at sign-off | 0 DRC, 39,568 cells, setup +302 ps (WC) and +437 ps (BC), hold +62 ps (WC) and +27 ps (BC), reset paths +350 ps setup and +149 ps hold, netlist proved equal to the RTL (dprove, 714 s) | yes | `make pnr PART=csrload`, `make netlist-check PART=csrload` |
-| line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,881 lines and 1,344 branches (22 points waived), 197 of 197 bins | yes | `make coverage`, `make ci` |
+| line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,896 lines and 1,352 branches (22 points waived), 197 of 197 bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
 | self-test proof at 16 patterns: no record from a bank that agrees with its copy, every upset reported | proved | proved unbounded for the engine against an abstract readout (k-induction), with the real bank and penc bounded at depth 23 (one check) | yes for the engine, bounded for the bank | `make formal` (tak_selftest prove), `make formal-deep` (tak_selftest wired) |
-| deliberate test bugs (206 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none surviving. Rows m199 to m221 on the chain: 21 killed, m213 waived as equivalent, m217 undecided (stopped at a 50-minute limit). CI's share on this tree: 141 killed, 16 equivalent, 1 waived of 158. Older rows as before | no | `make mutants`, `make mutants-eqy`, `make ci` |
-| CPU time of the closing CI run | 150 core-minutes (our budget) | 78.7 core-minutes, 14 min 9 s on 8 slots beside a layout | yes | `.ci/run` (`make ci`) |
+| deliberate test bugs (210 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none surviving. Rows m199 to m221 on the chain: 21 killed, m213 waived as equivalent, m217 undecided (stopped at a 50-minute limit). Rows m222 to m228 on the ageing of the ingress tags: m222 and m224 to m226 killed, m223 proved equivalent, m227 and m228 (tak_top rows) not run. CI's share on this tree: 145 killed, 17 equivalent, 1 waived of 163. Older rows as before | no | `make mutants`, `make mutants-eqy`, `make ci` |
+| CPU time of the closing CI run | 150 core-minutes (our budget) | 94.0 core-minutes, 15 min 59 s on 8 slots beside a netlist check | yes | `.ci/run` (`make ci`) |
 | port and stop defects of releases 1.0 and 1.1 | each new run fails before its mend and passes after it | 33 top-level runs (stop_*, forget_*, check_ovf_prefix*, load_wrap*, axil_reset_valid*, reset_one_edge*), 32 ingress unit runs, 6 unit runs of tak_csr_check and tak_load, all passing. stop_random_clean, stop_first_ahead and stop_first_ahead_clear also passed before the mends | yes | `make ci` |
 | old remembered end-event tags and pushed tlasts | each new run fails before its mend and passes after it | 14 top-level runs (stale_*) and 2 ingress unit runs (stale_end_six, stale_end_boundary), all passing; stale_tlast_plain, a control, passes before and after | yes | `make ci` |
 
-`.ci/run` on a clean clone of this tree with an empty HOME passed (`make ci`: 414 jobs passed, no
-listed failure, 141 mutant rows killed, 16 proved equivalent and one waived of 158 in CI's share) in
-14 min 9 s on 8 slots beside a layout, with 78.7 core-minutes of CPU. The ingress unit testbench
-keeps its scenarios out of line, which took its build from 361 s of gcc to 20 s of CPU. The
-commits after that run change only README.md and doc/*.rst. It was not run on a machine of two
-cores, where that CPU time would take about 40 minutes.
+`.ci/run` on a clean clone of this tree with an empty HOME passed (`make ci`: 431 jobs passed, no
+listed failure, 145 mutant rows killed, 17 proved equivalent and one waived of 163 in CI's share) in
+15 min 59 s on 8 slots beside a netlist check, with 94.0 core-minutes of CPU. The commits after
+that run change only README.md and doc/*.rst. It was not run on a machine of two cores, where that
+CPU time would take about 47 minutes.
 
 ## Documents
 
@@ -152,10 +151,12 @@ load address wrap, bvalid and rvalid in the first cycle of a reset, and a checke
 a one-edge reset. A port's remembered end-event tag and its newest pushed tlast were also kept
 for ever, so after 129 or 256 events without traffic on a layer a stop could finish that layer
 early or take an old tlast for the stop tag's and lose its words. Both now go once the expected or
-the stop tag has passed them. The ingress, which holds these mends, is laid out on this tree, and
-csrload on the tree before the last of them, and both meet sign-off. Road chaining has not been
+the stop tag has passed them. The ingress, which holds these mends, is laid out again on this tree,
+and with csrload, whose RTL they do not touch, it meets sign-off. Road chaining has not been
 signed off, as its layout has no result. Every run of this tree passes. No data corruption or hang
-is known on traffic that follows the specification. With corrupted tags, a few cases lose one
-layer's words of an event with its flag, and a corrupted tag on the only word of an empty event
+is known on traffic that follows the specification. Where the 8-bit tag cannot tell old from new,
+a restart 1 to 4 tags before a layer's last event, or a layer 129 or more events behind the others,
+the specified stop rule loses that layer's words of an event and flags it JOIN_DROP. With corrupted
+tags, a few cases lose one layer's words of an event with its flag, and a corrupted tag on the only word of an empty event
 acts as a lost tlast, which only the timeout or a flush ends (`doc/known_issues.rst`, Design
 weaknesses).
