@@ -311,14 +311,23 @@ gls:
 	[ $$r = 0 ] || { tail -n 20 $(BUILD_DIR)/gls_synth.log; exit 1; }
 	dv/gls/run.sh $(GLS_WORK) $(BUILD_DIR)/gls $(GLS_PARTS)
 
-# Layout of one partition with the ORFS flow (outside CI): make pnr PART=<name>, with the names in
-# syn/config.mk. Setup and hold are timed at WC and BC on the extracted parasitics of the routed
-# block, and the report fails on unrouted nets, router DRC or negative slack.
+# Layout with the ORFS flow (outside CI). make pnr lays out every partition of PNR_PARTS, which
+# together hold every unit of the design, and make pnr PART=<name> one of them. Setup and hold are
+# timed at WC and BC on the extracted parasitics of the routed block, and the report fails on
+# unrouted nets, router DRC or negative slack. The partitions run one at a time (PNR_JOBS), because
+# the larger ones take up to 18 GB, and a failed one does not stop the others. A partition whose
+# layout and timing are up to date is not run again.
 PNR_WORK = $(BUILD_DIR)/pnr
 PNR_CORES ?= 4
+PNR_JOBS ?= 1
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PART)/base
 PNR_ORFS = env TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK) PART=$(PART)
+
+# The product front end whole (fitprod) is not among them, because it is laid out as its hit
+# place and its rest.
+PNR_PARTS = pencmon csrload ingress ssmap slice group bankrest rw hitlayer hitrest fetch combrest \
+  dedup spy chain fitprodhit fitprodrest fitfront fitback trkfifo fitrest toprest
 
 PNR_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(PNR_WORK)/split/tak_fit_slot_split.v)
 PNR_CUT = $(addprefix $(PNR_WORK)/cut/,$(if $(filter hitrest,$(PART)),tak_hitbuf_rest.v) \
@@ -335,17 +344,49 @@ PNR_SOURCES = $(PNR_SPLIT) $(PNR_CUT)
 FIT_PARTS = fitfront fitback fitprodhit fitprodrest fitprod trkfifo fitrest
 PNR_FIT = $(filter $(FIT_PARTS),$(PART))
 PNR_PRINT = $(PNR_ORFS) --no-print-directory print-$(1) | sed -n 's/^$(1): //p'
+PNR_SLACK = $(PNR_WORK)/reports/asap7/$(PART)/base/pnr_slack.txt
 
-.PHONY: pnr pnr-floorplan pnr-stage netlist-check netlist-sim lint-syn
-pnr: $(PNR_SOURCES)
-	@test -n "$(PART)" || { echo "pnr: give PART=<name>"; exit 1; }
-	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v \
-	  $(PNR_RESULTS)/6_final.sdc
-	rm -f $(PNR_WORK)/reports/asap7/$(PART)/base/pnr_ports_final.txt
-	$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta \
-	  PNR_PORTS=$(if $(PNR_FIT),1,0) >/dev/null
+.PHONY: pnr pnr-part pnr-floorplan pnr-stage netlist-check netlist-sim lint-syn
+PNR_ALL_SOURCES = $(PNR_WORK)/split/tak_fit_slot_split.v $(addprefix $(PNR_WORK)/cut/,tak_hitbuf_rest.v \
+  tak_comb_rest.v tak_fit_prod_rest.v tak_bank_rest.v tak_fit_rest.v tak_top_rest.v)
+ifeq ($(PART),)
+pnr: $(PNR_ALL_SOURCES)
+	mkdir -p $(PNR_WORK)
+	@start=$$(date +%s); \
+	$(MAKE) -k -j$(PNR_JOBS) --no-print-directory $(addprefix pnr-part-,$(PNR_PARTS)); \
+	echo "pnr: layouts ended in $$(( $$(date +%s) - start )) s"
+	HOLD_SLACK_MARGIN=$$($(MAKE) --no-print-directory pnr-print-margin PART=pencmon) \
+	  FIT_PERIOD=$(FIT_PERIOD) python3 syn/pnr_report.py $(PNR_WORK) $(PNR_PARTS)
+
+# Each layout's output goes to its own log beside the work folders.
+pnr-part-%:
+	@echo "pnr: $* started"; \
+	if $(MAKE) --no-print-directory pnr-part PART=$* >$(PNR_WORK)/pnr_$*.log 2>&1; \
+	then echo "pnr: $* laid out and timed"; \
+	else echo "pnr: $* failed, see $(PNR_WORK)/pnr_$*.log"; tail -n 5 $(PNR_WORK)/pnr_$*.log; exit 1; fi
+else
+pnr: pnr-part
 	HOLD_SLACK_MARGIN=$$($(call PNR_PRINT,SIGNOFF_HOLD_MARGIN)) FIT_PERIOD=$(FIT_PERIOD) \
 	  python3 syn/pnr_report.py $(PNR_WORK) $(PART)
+endif
+
+.PHONY: pnr-print-margin
+pnr-print-margin:
+	@$(call PNR_PRINT,SIGNOFF_HOLD_MARGIN)
+
+# The flow up to its final report, and sign-off timing of the routed partition
+pnr-part: $(PNR_SOURCES)
+	@test -n "$(PART)" || { echo "pnr-part: give PART=<name>"; exit 1; }
+	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v \
+	  $(PNR_RESULTS)/6_final.sdc
+	@if [ ! -s $(PNR_SLACK) ] || [ $(PNR_SLACK) -ot $(PNR_RESULTS)/6_final.odb ] || \
+	  [ $(PNR_SLACK) -ot $(PNR_RESULTS)/6_final.spef ] || [ $(PNR_SLACK) -ot syn/pnr_sta.tcl ] || \
+	  [ $(PNR_SLACK) -ot syn/pnr_ports.tcl ] || [ $(PNR_SLACK) -ot syn/constraint.sdc ]; then \
+	  rm -f $(PNR_SLACK) $(PNR_WORK)/reports/asap7/$(PART)/base/pnr_ports_final.txt; \
+	  echo "$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl"; \
+	  $(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta \
+	    PNR_PORTS=$(if $(PNR_FIT),1,0) >/dev/null; \
+	fi
 
 # Synthesis and floorplan of a partition, and its pins placed on the floorplan, without placing or
 # routing any cell (outside CI). The time and peak memory of each step are at the end of its log.

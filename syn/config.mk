@@ -55,8 +55,6 @@ PART_PARAMS_rw = WINDOW 4
 # wider halo around each macro.
 PART_UTIL_ingress = 30
 PART_HALO_ingress = 5 5
-# Its layout of the stop mends routed with +17 ps of hold at BC after repair to 20 ps
-PART_HOLD_REPAIR_ingress = 40
 
 # Detailed routing of dedup at 40% was still clearing thousands of violations around the window
 # compare in its second iteration, so it is floorplanned at 25%.
@@ -143,15 +141,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and repair of a partition. Sign-off asks for 20 ps of hold at the fast corner, and
-# repair aims at that margin, or higher where routing took more than the margin away.
+# Floorplan and repair of a partition. Sign-off asks for 20 ps of hold at the fast corner. Repair
+# aims at 40 ps, because detailed routing took up to 13 ps of hold from the repaired paths (dedup,
+# spy, the ingress).
 ifneq ($(PART),)
 export SYNTH_HIERARCHICAL = 0
 export CORE_UTILIZATION ?= $(or $(PART_UTIL_$(PART)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 SIGNOFF_HOLD_MARGIN = 20
-export HOLD_SLACK_MARGIN = $(or $(PART_HOLD_REPAIR_$(PART)),$(SIGNOFF_HOLD_MARGIN))
+export HOLD_SLACK_MARGIN = 40
 
 # The netlist check compares both sides from the zero state, which is only the same state when
 # the netlist keeps the register encoding of the RTL, so state machines are not recoded.

@@ -19,15 +19,19 @@ def fail(message):
     sys.exit(f"pnr report: {message}")
 
 
+class Missing(Exception):
+    pass
+
+
 def read(path):
     if not path.is_file():
-        fail(f"missing {path}")
+        raise Missing(f"missing {path}")
     return path.read_text()
 
 
 def metric(data, key, path):
     if key not in data:
-        fail(f"no {key} in {path}")
+        raise Missing(f"no {key} in {path}")
     return data[key]
 
 
@@ -41,7 +45,7 @@ print(f"{'partition':<10} {'cells':>8} {'macros':>6} {'area um2':>10} {'util %':
       + " ".join(f"{f'{check} {corner} ws/tns':>18}" for check, corner in CHECKS)
       + f" {'reg2reg ps':>10} {'period ps':>9} {'DRC':>5} {'wall':>9} {'peak GB':>7}")
 failures = []
-for part in parts:
+def partition(part):
     logs = work / "logs/asap7" / part / "base"
     reports = work / "reports/asap7" / part / "base"
 
@@ -74,21 +78,21 @@ for part in parts:
             else:
                 raise ValueError
         except (ValueError, IndexError):
-            fail(f"unparsed line in pnr_slack.txt of {part}: {line}")
+            raise Missing(f"unparsed line in pnr_slack.txt of {part}: {line}")
     for check, corner in CHECKS:
         if (check, corner) not in slack:
-            fail(f"no {check} slack at {corner} for {part}")
+            raise Missing(f"no {check} slack at {corner} for {part}")
     if stage is None or routed is None:
-        fail(f"no register-to-register path or routing state for {part}")
+        raise Missing(f"no register-to-register path or routing state for {part}")
     # An empty record means the partition has no rst_n port
     if reset is None or (reset and set(reset) != {("setup", "WC"), ("hold", "BC")}):
-        fail(f"no reset timing for {part}")
+        raise Missing(f"no reset timing for {part}")
 
     # Run time and peak memory over the steps of the flow
     seconds, peak = 0.0, 0
     steps = sorted(logs.glob("[1-6]_*.log"))
     if not steps:
-        fail(f"no step logs for {part}")
+        raise Missing(f"no step logs for {part}")
     for log in steps:
         for wall, memory in re.findall(r"Elapsed time: (\S+)\[h:\]min:sec.*?Peak memory: (\d+)KB",
                                        log.read_text()):
@@ -127,5 +131,14 @@ for part in parts:
     if slack["hold", "BC"][0] < HOLD_MARGIN:
         failures.append(f"{part} has hold slack under the {HOLD_MARGIN} ps margin at BC")
 
+
+for part in parts:
+    try:
+        partition(part)
+    except (Missing, json.JSONDecodeError) as error:
+        failures.append(f"{part} has no complete layout or timing: {error}")
+
 if failures:
-    fail("; ".join(failures))
+    print("\n".join(f"pnr report: {failure}" for failure in failures))
+    fail(f"{len(failures)} failures in {len(parts)} partitions")
+print(f"pnr report: {len(parts)} partitions meet sign-off")

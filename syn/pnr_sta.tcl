@@ -3,7 +3,8 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
-set file [open $::env(REPORTS_DIR)/pnr_slack.txt w]
+set slack_file $::env(REPORTS_DIR)/pnr_slack.txt
+set file [open $slack_file.part w]
 puts $file "routed [expr {[design_is_routed] ? 1 : 0}]"
 
 # The flow leaves the reset paths out until the reset tree is built. The routed partition has its
@@ -66,3 +67,6 @@ if {$::env(PNR_PORTS)} {
   set port_step final
   source [file dirname [info script]]/pnr_ports.tcl
 }
+
+# The slack file goes in place last, so that make takes a partition as timed only after a whole run
+file rename -force $slack_file.part $slack_file
