@@ -428,11 +428,11 @@ CUT_BOXES_tak_top = tak_csr tak_load tak_ingress tak_ssmap tak_hitbuf tak_bank t
 # synthesis at 16, 90,753 at 4 and 60,648 at 2, nearly all of it the store and its 16 read ports.
 # Below 8 hits only the first SLOTS hit places feed the store, so the others drop out of the rest.
 CUT_PARAMS_tak_fit_prod = SLOTS=2
-$(PNR_WORK)/cut/%_rest.v: syn/pnr_cut.tcl $(filter %.v,$(shell cat rtl/tak_full.f))
+$(PNR_WORK)/cut/%_rest.v: syn/pnr_cut.tcl syn/pnr_wires.py $(filter %.v,$(shell cat rtl/tak_full.f))
 	mkdir -p $(@D)
-	grep -v '^-G' rtl/tak_full.f >$(@D)/rtl.f
-	$(if $(CUT_PARAMS_$*),printf -- '-G%s\n' $(CUT_PARAMS_$*) >>$(@D)/rtl.f)
-	CUT_TOP=$* CUT_BOXES="$(CUT_BOXES_$*)" CUT_OUT=$(@D) CUT_FILES=$(@D)/rtl.f TMPDIR=/tmp \
+	grep -v '^-G' rtl/tak_full.f >$(@D)/$*.f
+	$(if $(CUT_PARAMS_$*),printf -- '-G%s\n' $(CUT_PARAMS_$*) >>$(@D)/$*.f)
+	CUT_TOP=$* CUT_BOXES="$(CUT_BOXES_$*)" CUT_OUT=$(@D) CUT_FILES=$(@D)/$*.f TMPDIR=/tmp \
 	  yosys -q -l $(@D)/$*.log -c syn/pnr_cut.tcl
 
 # Sequential equivalence of a routed partition with its RTL (outside CI). Yosys builds a miter on

@@ -159,35 +159,19 @@ endif
 
 # A rest is mostly wiring to its cut sub-units, so its square die is sized for the port bits
 # instead of the cells, at about 3.6 port bits per micron of core edge, with the core 2 um inside
-# the die. hitrest has 2,817 port bits on 200 um and combrest 4,573 on 280 um.
-PART_DIE_hitrest = 200
-PART_DIE_combrest = 280
+# the die. The wires that pass straight from an input of a rest to an output are not in it
+# (syn/pnr_wires.py), because they join sub-units or ports of the unit and belong with the wires
+# between partitions, which no layout holds.
+PART_DIE_hitrest = 56
+PART_DIE_toprest = 80
+PART_DIE_bankrest = 170
+PART_DIE_combrest = 180
+PART_DIE_fitrest = 180
 
-# The rest of the product front end has 8,007 port bits at its reduced store.
+# The rest of the product front end has 8,007 port bits at its reduced store, 4,352 of them the
+# products to the slots and 2,304 the constants to its two hit places, and none is a straight wire.
 PART_DIE_fitprodrest = 560
 
-# The top of the bank has 2,661 port bits, 1,512 of them outputs to the eight slices, which mostly
-# take the same top stage and firing rule. It has 3,641 cells after synthesis. 190 um gives it the
-# pin density of hitrest. Synthesis and floorplan took 65 s and 334 MB at most, and every pin found
-# a slot on the floorplan (2,661 of 7,852).
-PART_DIE_bankrest = 190
-
-# The logic of the fitter around its sub-units has 12,775 port bits. 5,296 of its output bits are
-# wired straight from an input, most of them the 4,352 product bits on their way from the front
-# end to the two slots. It has 38,013 cells after synthesis, with 9,373 buffers and 7,035 flops
-# (5,328 of them in the two delay lines small enough to stay in flops), and 4 register-file
-# macros. 900 um gives it the pin density of hitrest. Synthesis and floorplan took 353 s and
-# 691 MB at most, and every pin found a slot (12,775 of 37,436).
-PART_DIE_fitrest = 900
-
-# The glue of the top has 12,242 port bits, and 6,080 of its 6,352 output bits are wired straight
-# from an input. Synthesis puts a buffer on each of those, so only 600 of its 6,680 cells are
-# anything else. 860 um gives it the pin density of hitrest. Synthesis and floorplan took 152 s
-# and 615 MB at most, and every pin found a slot (12,242 of 35,772).
-PART_DIE_toprest = 860
-
-# We do not expect fitrest or toprest to route on this machine. Their dies have 10.3 and 9.4 times
-# the area of combrest, whose detail routing on six threads went past 24 GB with 4,573 port bits.
 ifneq ($(PART_CUT),)
 PART_DIE := $(PART_DIE_$(PART))
 PART_CORE := $(shell expr $(PART_DIE) - 2)
@@ -196,9 +180,9 @@ export DIE_AREA = 0 0 $(PART_DIE) $(PART_DIE)
 export CORE_AREA = 2 2 $(PART_CORE) $(PART_CORE)
 endif
 
-# Detailed routing of the rest of the comb on six threads went past the machine's 24 GB at 60% of
-# its first pass, with most of it held by the workers, so the rests that are sized for their
-# pins route on two threads, apart from hitrest, which routed on six.
-ifneq ($(filter-out hitrest,$(filter $(PART_RESTS),$(PART))),)
-export NUM_CORES = 2
+# Detailed routing of the rest of the comb on a 280 um die for all of its port bits went past the
+# machine's 24 GB on six threads, with most of it held by the workers, so the rest of the product
+# front end, the one rest still sized for several thousand port bits, routes on three threads.
+ifeq ($(PART),fitprodrest)
+export NUM_CORES = 3
 endif

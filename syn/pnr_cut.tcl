@@ -28,5 +28,13 @@ yosys cd
 yosys rename $top ${top}_rest
 hierarchy -top ${top}_rest
 
+# Wires from an input straight to an output are left to the wiring between partitions, and
+# syn/pnr_stage.py reads them from the wires file
+write_json $out/${top}_cut.json
+exec python3 [file dirname [info script]]/pnr_wires.py $out/${top}_cut.json ${top}_rest \
+  $out/${top}_wires.ys $out/${top}_wires.txt >@ stdout
+script $out/${top}_wires.ys
+opt_clean
+
 tee -o $out/${top}_stat.txt stat
 write_verilog -noattr $out/${top}_rest.v
