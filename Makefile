@@ -354,16 +354,21 @@ pnr: $(PNR_ALL_SOURCES)
 	mkdir -p $(PNR_WORK)
 	@start=$$(date +%s); \
 	$(MAKE) -k -j$(PNR_JOBS) --no-print-directory $(addprefix pnr-part-,$(PNR_PARTS)); \
-	echo "pnr: layouts ended in $$(( $$(date +%s) - start )) s"
+	layouts=$$?; \
+	echo "pnr: layouts ended in $$(( $$(date +%s) - start )) s"; \
 	HOLD_SLACK_MARGIN=$$($(MAKE) --no-print-directory pnr-print-margin PART=pencmon) \
-	  FIT_PERIOD=$(FIT_PERIOD) python3 syn/pnr_report.py $(PNR_WORK) $(PNR_PARTS)
+	  FIT_PERIOD=$(FIT_PERIOD) python3 syn/pnr_report.py $(PNR_WORK) $(PNR_PARTS) || exit 1; \
+	[ $$layouts = 0 ] || { echo "pnr: a layout failed"; exit 1; }
 
-# Each layout's output goes to its own log beside the work folders.
+# Each layout's output goes to its own log beside the work folders. A failed layout loses its
+# timing, so that the report cannot read an older one.
 pnr-part-%:
 	@echo "pnr: $* started"; \
 	if $(MAKE) --no-print-directory pnr-part PART=$* >$(PNR_WORK)/pnr_$*.log 2>&1; \
 	then echo "pnr: $* laid out and timed"; \
-	else echo "pnr: $* failed, see $(PNR_WORK)/pnr_$*.log"; tail -n 5 $(PNR_WORK)/pnr_$*.log; exit 1; fi
+	else echo "pnr: $* failed, see $(PNR_WORK)/pnr_$*.log"; tail -n 5 $(PNR_WORK)/pnr_$*.log; \
+	  rm -f $(PNR_WORK)/reports/asap7/$*/base/pnr_slack.txt $(PNR_WORK)/reports/asap7/$*/base/pnr_ports_final.txt; \
+	  exit 1; fi
 else
 pnr: pnr-part
 	HOLD_SLACK_MARGIN=$$($(call PNR_PRINT,SIGNOFF_HOLD_MARGIN)) FIT_PERIOD=$(FIT_PERIOD) \
@@ -374,14 +379,26 @@ endif
 pnr-print-margin:
 	@$(call PNR_PRINT,SIGNOFF_HOLD_MARGIN)
 
-# The flow up to its final report, and sign-off timing of the routed partition
+# The flow up to its final report, and sign-off timing of the routed partition. The flow follows
+# its sources but not the settings of syn/config.mk, so a partition whose settings or headers
+# changed since its last run is started again from synthesis.
+PNR_SETTINGS = DESIGN_NAME VERILOG_TOP_PARAMS CORE_UTILIZATION DIE_AREA CORE_AREA MACRO_PLACE_HALO \
+  HOLD_SLACK_MARGIN SIGNOFF_HOLD_MARGIN PLACE_DENSITY
 pnr-part: $(PNR_SOURCES)
 	@test -n "$(PART)" || { echo "pnr-part: give PART=<name>"; exit 1; }
+	@mkdir -p $(PNR_WORK)/settings; \
+	settings=$$($(PNR_ORFS) --no-print-directory $(addprefix print-,$(PNR_SETTINGS)); cat rtl/*.vh | md5sum); \
+	if ! echo "$$settings" | cmp -s - $(PNR_WORK)/settings/$(PART).txt; then \
+	  echo "pnr-part: settings of $(PART) changed, its layout starts again"; \
+	  rm -rf $(addprefix $(PNR_WORK)/,$(addsuffix /asap7/$(PART),results logs reports objects)); \
+	  echo "$$settings" >$(PNR_WORK)/settings/$(PART).txt; \
+	fi
 	$(PNR_ORFS) $(PNR_WORK)/logs/asap7/$(PART)/base/6_report.log $(PNR_RESULTS)/6_final.v \
 	  $(PNR_RESULTS)/6_final.sdc
-	@if [ ! -s $(PNR_SLACK) ] || [ $(PNR_SLACK) -ot $(PNR_RESULTS)/6_final.odb ] || \
-	  [ $(PNR_SLACK) -ot $(PNR_RESULTS)/6_final.spef ] || [ $(PNR_SLACK) -ot syn/pnr_sta.tcl ] || \
-	  [ $(PNR_SLACK) -ot syn/pnr_ports.tcl ] || [ $(PNR_SLACK) -ot syn/constraint.sdc ]; then \
+	@if [ ! -s $(PNR_SLACK) ] || [ ! -f $(PNR_RESULTS)/6_final.spef ] || \
+	  [ $(PNR_SLACK) -ot $(PNR_RESULTS)/6_final.odb ] || [ $(PNR_SLACK) -ot $(PNR_RESULTS)/6_final.spef ] || \
+	  [ $(PNR_SLACK) -ot syn/pnr_sta.tcl ] || [ $(PNR_SLACK) -ot syn/pnr_ports.tcl ] || \
+	  [ $(PNR_SLACK) -ot syn/constraint.sdc ]; then \
 	  rm -f $(PNR_SLACK) $(PNR_WORK)/reports/asap7/$(PART)/base/pnr_ports_final.txt; \
 	  echo "$(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl"; \
 	  $(PNR_ORFS) run RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta \
@@ -408,7 +425,8 @@ pnr-stage:
 	FIT_PERIOD=$(FIT_PERIOD) python3 syn/pnr_stage.py $(PNR_WORK) floorplan $(PART)
 
 # The two halves of a fitter slot, cut from the RTL by Yosys
-$(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell cat rtl/tak_full.f))
+$(PNR_WORK)/split/tak_fit_slot_split.v: syn/pnr_split.tcl $(filter %.v,$(shell cat rtl/tak_full.f)) \
+  $(wildcard rtl/*.vh)
 	mkdir -p $(@D)
 	grep -v '^-G' rtl/tak_full.f >$(@D)/rtl.f
 	SPLIT_OUT=$(@D) SPLIT_FILES=$(@D)/rtl.f TMPDIR=/tmp yosys -q -l $(@D)/split.log -c syn/pnr_split.tcl
@@ -423,12 +441,22 @@ CUT_BOXES_tak_fit_prod = tak_fit_prod_hit
 CUT_BOXES_tak_bank = tak_bank_slice
 CUT_BOXES_tak_fit = tak_fit_prod tak_fit_slot tak_fit_trkfifo
 CUT_BOXES_tak_top = tak_csr tak_load tak_ingress tak_ssmap tak_hitbuf tak_bank tak_penc tak_rw \
-  tak_mon tak_comb tak_fit tak_dedup tak_spy
+  tak_mon tak_chain tak_comb tak_fit tak_dedup tak_spy
 # The product store is cut at 2 hits per buffer instead of 16. The rest is 292,270 cells after
 # synthesis at 16, 90,753 at 4 and 60,648 at 2, nearly all of it the store and its 16 read ports.
 # Below 8 hits only the first SLOTS hit places feed the store, so the others drop out of the rest.
 CUT_PARAMS_tak_fit_prod = SLOTS=2
-$(PNR_WORK)/cut/%_rest.v: syn/pnr_cut.tcl syn/pnr_wires.py $(filter %.v,$(shell cat rtl/tak_full.f))
+# The boxes and parameters of each cut, kept in a file that changes only when they do
+$(PNR_WORK)/cut/%.settings: FORCE
+	@mkdir -p $(@D)
+	@echo "$(CUT_BOXES_$*) $(CUT_PARAMS_$*)" | cmp -s - $@ || echo "$(CUT_BOXES_$*) $(CUT_PARAMS_$*)" >$@
+
+.PHONY: FORCE
+.PRECIOUS: $(PNR_WORK)/cut/%.settings
+FORCE:
+
+$(PNR_WORK)/cut/%_rest.v: syn/pnr_cut.tcl syn/pnr_wires.py $(PNR_WORK)/cut/%.settings \
+  $(filter %.v,$(shell cat rtl/tak_full.f)) $(wildcard rtl/*.vh)
 	mkdir -p $(@D)
 	grep -v '^-G' rtl/tak_full.f >$(@D)/$*.f
 	$(if $(CUT_PARAMS_$*),printf -- '-G%s\n' $(CUT_PARAMS_$*) >>$(@D)/$*.f)

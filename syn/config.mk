@@ -163,7 +163,7 @@ endif
 # (syn/pnr_wires.py), because they join sub-units or ports of the unit and belong with the wires
 # between partitions, which no layout holds.
 PART_DIE_hitrest = 56
-PART_DIE_toprest = 80
+PART_DIE_toprest = 62
 PART_DIE_bankrest = 170
 PART_DIE_combrest = 180
 PART_DIE_fitrest = 180

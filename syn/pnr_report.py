@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Cells, area, utilization, slack, stage delay and DRC count of routed partitions."""
 import json
+import math
 import os
 import re
 import sys
@@ -30,9 +31,17 @@ def read(path):
 
 
 def metric(data, key, path):
-    if key not in data:
+    if not isinstance(data.get(key), (int, float)):
         raise Missing(f"no {key} in {path}")
     return data[key]
+
+
+def number(text):
+    """A slack or delay in ps. OpenSTA gives 1e30 where a corner has no path, which is no figure."""
+    value = float(text)
+    if not math.isfinite(value) or abs(value) >= 1e29:
+        raise ValueError
+    return value
 
 
 # The hold margin of syn/config.mk, which sign-off asks for at BC
@@ -64,17 +73,17 @@ def partition(part):
     for line in read(reports / "pnr_slack.txt").splitlines():
         fields = line.split()
         try:
-            if fields[0] == "routed" and len(fields) == 2:
+            if fields[0] == "routed" and len(fields) == 2 and routed is None:
                 routed = fields[1] == "1"
-            elif fields[0] in ("setup", "hold") and len(fields) == 4:
-                slack[fields[0], fields[1]] = (float(fields[2]), float(fields[3]))
-            elif fields[0] == "reset" and fields[1:] == ["none"]:
+            elif fields[0] in ("setup", "hold") and len(fields) == 4 and (fields[0], fields[1]) not in slack:
+                slack[fields[0], fields[1]] = (number(fields[2]), number(fields[3]))
+            elif fields[0] == "reset" and fields[1:] == ["none"] and reset is None:
                 reset = {}
-            elif fields[0] == "reset" and len(fields) == 4:
+            elif fields[0] == "reset" and len(fields) == 4 and (fields[1], fields[2]) not in (reset or {}):
                 reset = reset or {}
-                reset[fields[1], fields[2]] = float(fields[3])
-            elif fields[0] == "reg2reg" and len(fields) == 6:
-                stage = (float(fields[2]), float(fields[3]))
+                reset[fields[1], fields[2]] = number(fields[3])
+            elif fields[0] == "reg2reg" and len(fields) == 6 and stage is None:
+                stage = (number(fields[2]), number(fields[3]))
             else:
                 raise ValueError
         except (ValueError, IndexError):
@@ -94,8 +103,10 @@ def partition(part):
     if not steps:
         raise Missing(f"no step logs for {part}")
     for log in steps:
-        for wall, memory in re.findall(r"Elapsed time: (\S+)\[h:\]min:sec.*?Peak memory: (\d+)KB",
-                                       log.read_text()):
+        found = re.findall(r"Elapsed time: (\S+)\[h:\]min:sec.*?Peak memory: (\d+)KB", log.read_text())
+        if not found:
+            raise Missing(f"no run time in {log}")
+        for wall, memory in found:
             fields = [float(f) for f in wall.split(":")]
             seconds += sum(f * 60 ** i for i, f in enumerate(reversed(fields)))
             peak = max(peak, int(memory))
@@ -130,12 +141,16 @@ def partition(part):
             failures.append(f"{part} has negative {check} slack at {corner}")
     if slack["hold", "BC"][0] < HOLD_MARGIN:
         failures.append(f"{part} has hold slack under the {HOLD_MARGIN} ps margin at BC")
+    if reset and reset["setup", "WC"] < 0:
+        failures.append(f"{part} has negative setup slack on its reset paths at WC")
+    if reset and reset["hold", "BC"] < HOLD_MARGIN:
+        failures.append(f"{part} has reset hold slack under the {HOLD_MARGIN} ps margin at BC")
 
 
 for part in parts:
     try:
         partition(part)
-    except (Missing, json.JSONDecodeError) as error:
+    except (Missing, ValueError, TypeError) as error:
         failures.append(f"{part} has no complete layout or timing: {error}")
 
 if failures:
