@@ -20,6 +20,11 @@ def fitter_tree(part):
 
 
 PARTS = {"fitrest", "fitprod", "fitprodrest", "fitprodhit", "fitfront", "fitback", "trkfifo"}
+
+# The cut leaves out of a rest the wires from an input straight to an output, and we read them back
+# from the unit's wires file as ports joined by a thru of no delay.
+CUTS = {"fitrest": "tak_fit", "fitprodrest": "tak_fit_prod"}
+
 STEPS = {"floorplan": "make pnr-floorplan", "final": "make pnr"}
 
 
@@ -54,10 +59,29 @@ class Figures:
                 raise Fail(f"unparsed line in {path}: {line}")
         if self.internal is None:
             raise Fail(f"no register-to-register path in {path}")
+        if part in CUTS:
+            self.wires(work / "cut" / f"{CUTS[part]}_wires.txt", path)
         self.fanout = {}
         for out, (_, sources) in self.thrus.items():
             for source in sources:
                 self.fanout.setdefault(source, []).append(out)
+
+    def wires(self, path, report):
+        """Straight wires that the cut took out of a rest, put back as ports with a zero thru"""
+        if not path.is_file():
+            raise Fail(f"no wires file of {self.part} ({path}), run make pnr-floorplan"
+                       f" PART={self.part}")
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) != 3 or fields[0] != "wire":
+                raise Fail(f"unparsed line in {path}: {line}")
+            out, source = fields[1:]
+            if out in self.outs:
+                raise Fail(f"wire {out} of {path} is still a port in {report},"
+                           " which is older than the cut")
+            self.ins.setdefault(source, None)
+            self.outs[out] = None
+            self.thrus[out] = (0.0, [source])
 
 
 def contains(node, part):
