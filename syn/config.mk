@@ -60,6 +60,10 @@ PART_HALO_ingress = 5 5
 # compare in its second iteration, so it is floorplanned at 25%.
 PART_UTIL_dedup = 25
 
+# At 40% the macro placer left an M2 channel beside the track FIFO's twelve register files that the
+# power grid could not repair (PDN-0179), so it is floorplanned at 30%.
+PART_UTIL_trkfifo = 30
+
 PART_SPLIT = $(if $(filter fitfront fitback,$(PART)),$(WORK_HOME)/split/tak_fit_slot_split.v)
 PART_RESTS = hitrest combrest fitprodrest bankrest fitrest toprest
 PART_CUT = $(if $(filter $(PART_RESTS),$(PART)),$(WORK_HOME)/cut/$(PART_TOP_$(PART)).v)
