@@ -2104,8 +2104,10 @@ Those are the paths of the slice and group runs and the paths of the top's run t
 in tak_bank, because the array stages need that margin for the wire delay a figure before
 placement does not show. The script fails on a missing report or section.
 
-Layout runs one partition at a time (``make pnr PART=<name>``), with the same syn/config.mk and
-syn/constraint.sdc as synthesis and the chip clock of 2,778 ps for every partition. A unit of up to
+``make pnr`` lays out every partition of PNR_PARTS in the Makefile one at a time, and ``make pnr
+PART=<name>`` one of them, with the same syn/config.mk and syn/constraint.sdc as synthesis and the
+chip clock of 2,778 ps for every partition. PNR_PARTS is every partition below but fitprod, which
+its hit place and its rest cover. A unit of up to
 about 60,000 cells after synthesis is laid out whole. A larger unit is laid out as its repeated
 sub-unit and the rest, or at reduced parameters:
 
@@ -2133,6 +2135,9 @@ sub-unit and the rest, or at reduced parameters:
    * - dedup
      - tak_dedup
      - the whole unit, 12 macros
+   * - chain
+     - tak_chain
+     - the whole unit, 16 register-file macros
    * - fitfront
      - tak_fit_slot_front
      - stages 2 to 15 of one combination slot of the fitter, with the row-sum delay line
@@ -2180,14 +2185,18 @@ sub-unit and the rest, or at reduced parameters:
      - tak_fit with its product front end, both slots and the track FIFO cut out
    * - toprest
      - tak_top_rest
-     - tak_top with its thirteen units cut out
+     - tak_top with its fourteen units cut out
 
 The two wrappers (syn/tak_part_*.v) connect their units as tak_top does and bring every other
 signal out as a port. ``make lint-syn`` lints them. syn/pnr_cut.tcl writes the rest of a unit (the
 hit buffer, comb, product front end, bank, fitter or top): Yosys reads the unit with its sub-units as black boxes and turns every
 sub-unit instance into ports (its inputs become outputs of the rest and its outputs inputs), except
-the clock. These partitions are mostly wiring with thousands of port bits, so their die is
-sized for the pins, at about 3.6 port bits per micron of core edge. The bank slice runs at ``BANK_PATTERNS=4`` and ``GROUP_PATTERNS=2``, which
+the clock. syn/pnr_wires.py then takes out every output that is wired straight from an input
+(5,159 bits of the fitter's rest and 6,231 of the top's), with the inputs that then drive nothing.
+Such a wire joins two sub-units or ports of the unit, so it belongs with the wires between
+partitions, and syn/pnr_stage.py reads it back from the cut as a path of no delay. The rests are
+still mostly wiring with hundreds to thousands of port bits, so their die is sized for the pins, at
+about 3.6 port bits per micron of core edge. The bank slice runs at ``BANK_PATTERNS=4`` and ``GROUP_PATTERNS=2``, which
 keeps every stage of the slice, but its group pick chooses between two groups instead of sixteen.
 The road warrior runs at ``WINDOW=4``, the fewest roads at which a new road meets three older ones
 and the pointers and tags keep more than one bit. Its compare network and the OR and mux trees
@@ -2218,13 +2227,15 @@ outputs, after the repair had put up to four hold buffers on each of them. The r
 the spread of the tree between registers, about half of it at most for a port.
 
 Inputs and outputs carry 40% of the period as maximum delay, inputs 5% and outputs zero as
-minimum delay. Macros are placed with a 2 um halo, and repair keeps a hold margin of 20 ps.
+minimum delay. Macros are placed with a 2 um halo. Sign-off asks for 20 ps of hold at BC, and
+repair aims at 40 ps, because detailed routing takes some of the repaired margin away.
 State machines are not recoded in a partition's synthesis, for the netlist check below.
 syn/pnr_sta.tcl times the routed block at WC and BC on the extracted parasitics, and
 syn/pnr_report.py prints cells, area, utilization, worst and total negative setup and hold slack
 at both corners, the worst register-to-register path at WC, DRC count, run time and peak memory.
-It fails on a missing or unparsed figure, an unrouted net, a router DRC violation or negative
-slack. The register-to-register figure gives the data delay and the clock period that path needs
+It fails on a missing, unparsed or repeated figure, an unrouted net, a router DRC violation,
+negative slack, hold under the 20 ps margin at BC (reset paths included) and, for a fitter
+partition, a stage of 1.5 ns or more over every path. The register-to-register figure gives the data delay and the clock period that path needs
 (period less slack).
 
 The fitter must keep each stage under 1.5 ns (FIT_PERIOD in the Makefile), and ``make synth-fit``

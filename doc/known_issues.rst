@@ -10,58 +10,40 @@ The full figures and the history behind each entry are in the release notes (Tac
 Layouts
 -------
 
-* The dedup layout ends at +10 ps of hold at BC, under the 20 ps margin that sign-off asks, so
-  ``make pnr PART=dedup`` fails on it. Every other figure is met, the reset paths included. The
-  worst hold path ends on a data pin of a register-file macro of the track store, which hold repair
-  did not pad further.
-* The rest of tak_comb (combrest) has no routed layout. Its first attempt was killed for lack of
-  memory at 24.3 GB in the first pass of detail routing, and the second, now on two threads, was
-  not run, because the dedup layout took 3 hours of the working time and one layout runs at a time
-  (``make pnr PART=combrest``).
-* The rest of the product front end (fitprodrest) has not been started, because one layout runs at
-  a time and the dedup layout took the working time. It can only be laid out at 2 of its 16 hits per buffer (60,648 cells after synthesis),
-  which leaves out most of the fan-out of the constant block (``make pnr PART=fitprodrest``).
-* The ingress layout of this tree meets sign-off, but dprove left its netlist undecided after 577 s,
-  so it rests on ``make netlist-sim`` (no mismatch in 20,000 random cycles), which reaches little of
-  the stop logic (``make netlist-check PART=ingress``, ``make netlist-sim PART=ingress``).
-* The top of tak_bank, the logic of tak_fit around its sub-units and the glue of tak_top are
-  defined as the partitions bankrest (2,661 port bits on a 190 um die), fitrest (12,775 port bits,
-  900 um) and toprest (12,242 port bits, 860 um), and floorplanned with their pins placed
-  (``make pnr-floorplan PART=<name>``), but none of them is laid out, for lack of working time
-  after the dedup layout, and the wires between
-  partitions are in no layout. fitrest and toprest have over 12,000 port bits each and are not
-  expected to route in the 24 GB of this machine, because their dies have 10.3 and 9.4 times the
-  area of combrest, whose detail routing went past 24 GB (``make pnr``).
+* ``make pnr`` fails on this tree. The entries below give each reason, and the release notes
+  (Layouts) give every figure.
+* dedup ends at +19 ps of hold at BC and fitrest at +7 ps, under the 20 ps margin of sign-off,
+  after repair to 40 ps. Every other figure of both is met, the reset paths included
+  (``make pnr PART=dedup``, ``make pnr PART=fitrest``).
+* fitprodrest (the product front end without its hit places, 61,199 cells at 2 of its 16 hits per
+  buffer on a 560 um die) stopped in global routing with 216 overflowing edges, 166 of them on M6,
+  around its product store. A lower placement density for it is the next attempt and was not run
+  (``make pnr PART=fitprodrest``).
+* ingress, csrload, fitfront, fitback, spy, ssmap, rw, group and combrest were not laid out on this
+  tree, for lack of working time with one or two layouts at a time. The ingress's last layout met
+  sign-off on the RTL and settings of this tree, csrload's on its RTL with hold repaired to 20 ps.
+  The other seven have only layouts of older RTL or settings, or none, and the run of combrest was
+  stopped in placement to free memory for the closing CI run (``make pnr``).
+* The fitter's stage figure over every path after routing needs the final port figures of fitback
+  and fitprodrest, so trkfifo, fitprodhit and fitrest fail ``make pnr`` on it. Before placement it
+  is 1,289 ps at worst (fitback and fitrest), under the 1,500 ps of the stage rule
+  (``make pnr-stage PART=<name>``).
 * No partition holds 512 patterns, where the requirements (Build order) ask that ``make pnr`` use
   512. A 512-pattern slice is about 450,000 cells after synthesis, so the slice is laid out at 4
   patterns and the group tile at 32, and the reduced slice and rw (a window of 4 roads) do not
   stand for the timing of the full-size units (``make pnr PART=slice``, ``make pnr PART=group``).
-* spy (+7 ps), fitfront (+16 ps) and hitlayer (+16 ps) end under the 20 ps hold margin at BC that
-  repair aims at (``HOLD_SLACK_MARGIN``). The slack is not negative, which is what the requirements
-  ask, and none of the three has been laid out again (``make pnr``).
-* Only dedup, the ingress and csrload have their reset paths timed at sign-off. Every other layout
-  with a reset was made with the false path from rst_n that sign-off now removes (``make pnr``).
-* The combrest, fitprodrest and bankrest layouts of release 1.1 were not run again, because one
-  layout runs at a time and the working time went to the ingress and csrload (``make pnr``).
-* The chain layout (``make pnr PART=chain``, tak_chain whole) was ended with the session that
-  started it in detail routing, and has not been run again, so road chaining has no layout figure.
-* pencmon is possibly older than the reset of tlast in tak_mon, because the sources of its run were not
-  recorded (``make pnr``, ``make netlist-check``).
-* Every layout but fitprodhit and spy was synthesized before synthesis kept each synchronous reset
-  as the last gate ahead of its flop, and fitprodhit with the first version of that map
-  (``make pnr``).
-* The group tile was laid out under an older SDC with the port delays on the ideal clock edge, and
-  timed for setup at WC and hold at BC only (``make pnr``).
-* Every layout but the ingress and csrload predates the copies of run and the flush that each unit
-  now registers at its top from the next values of tak_csr, one to three flops per partition
-  (``make pnr``).
+* The wires between partitions are in no layout. Those that pass straight through a rest (5,159
+  bits of fitrest and 6,231 of toprest, most of them the products on their way to the slots) are
+  taken out of the rest as well, and each has only the 20% of the period that the port budgets of
+  its two ends leave (``make pnr``).
+* A partition's layout is started again when any RTL file changes, because the flow follows every
+  source of the design, not only those of the partition (``make pnr``).
+* No netlist of this tree's layouts was checked against its RTL (``make netlist-check``,
+  ``make netlist-sim``).
 * The next values of run and the flush reach the hit-buffer layers, the fetch units, the product
   front end and the track FIFO through the rest partitions (hitrest, combrest, fitrest) as port to
   port wires, so that route crosses one more partition boundary, and no run times it end to end,
   as no run times any wire between partitions (``make pnr``).
-* ``make netlist-check`` left fitfront, the ingress, fitprodhit and fitback undecided (400 s to
-  1,200 s). For those, ``make netlist-sim`` found no mismatch in 20,000 random cycles, but that is
-  a simulation, not a proof, and random inputs reach little of the ingress's event logic.
 * The netlist check cuts the RAM macros out of both sides, so their behaviour rests on the models in
   rtl/lib. For a fitter half or hitrest it compares the netlist with what syn/pnr_split.tcl or
   syn/pnr_cut.tcl cut from the RTL, so the cut itself is not checked (``make netlist-check``).
@@ -73,14 +55,8 @@ Timing
   ps at 2,778 ps (``make synth``). The linked parts enter the top's run as timing models, so a path
   across a part's boundary is timed on the model's arcs.
 * The fitter meets its 1.5 ns stage rule only before placement, with +183 ps at 1,500 ps
-  (``make synth``, its tak_fit part). The routed figure of 1,373 ps for fitback (``make pnr
-  PART=fitback``) covers register-to-register paths only, so it is a lower bound. The stages cut
-  by the partition ports were timed only against the 40% port budgets. Over every path, the stages
-  across the cuts included, the worst stage before placement is 1,289 ps in fitback, 1,246 ps in
-  fitfront and 1,178 ps in fitprodhit (``make pnr-stage PART=<name>``). The figure over every
-  path after routing is not measured until the fitter partitions are laid out again, and ``make
-  pnr`` of a fitter partition fails until every partition across its cuts is routed, which
-  includes fitprodrest and fitrest. Neither has a layout.
+  (``make synth``, its tak_fit part), and over every path across the partition cuts with 1,289 ps
+  at worst (``make pnr-stage PART=<name>``). No routed figure over every path is complete (Layouts).
 * tak_comb alone misses by 32 ps from the hb_hit_rd_data port to the hb_hit_rd_page port under the
   40% port budgets (``make synth SYNTH_TOP=tak_comb``). Linked with the tak_hitbuf netlist as in
   tak_top the walk has +1,751 ps, so the RTL was left unchanged, but that link was made by hand.

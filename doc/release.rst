@@ -493,11 +493,11 @@ Sign-off
    :widths: 30 40 20 10
 
    "Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast
-   corners, for the whole block or its partitions", "16 of the 22 partitions of syn/config.mk routed
-   with no DRC violation, 14 of them with no negative slack at WC and BC. The ingress has negative
-   setup slack and the group tile was not timed at every corner, six partitions have no layout,
-   and only dedup has its reset paths timed at sign-off (see Layouts)", "``make pnr PART=<name>``,
-   ``make netlist-check PART=<name>``", "no"
+   corners, for the whole block or its partitions", "12 of the 22 partitions of ``make pnr`` laid
+   out on this tree with every net routed, no DRC violation and no negative slack, dedup and fitrest
+   among them with hold at BC under the 20 ps margin of sign-off. fitprodrest stopped in global
+   routing, nine partitions were not laid out on this tree, and the fitter's routed stage figure is
+   not complete (see Layouts)", "``make pnr``", "no"
    "``make pnr`` uses 512 patterns", "no partition holds 512 patterns. The slice is laid out at 4
    and the group tile at 32", "``make pnr PART=slice``, ``make pnr PART=group``", "no"
    "The synthesized netlist passes one top-level test", "diag_version passed on the one-bank
@@ -673,235 +673,135 @@ mux are not in these figures. In an earlier whole-design run every endpoint of t
 Layouts
 -------
 
-Each partition is laid out by ``make pnr PART=<name>`` at the chip clock of 2,778 ps, from the one
-syn/config.mk and syn/constraint.sdc, with setup and hold timed at WC and BC on the routed
-parasitics, and then checked against its RTL by ``make netlist-check PART=<name>`` (ABC dprove) or,
-where dprove does not decide, by ``make netlist-sim PART=<name>`` (the routed netlist beside the RTL
-in Icarus from unknown state, 20,000 random cycles). Hold repair aims at a margin of 20 ps.
-Layout runs one partition at a time, because of memory.
+``make pnr`` lays out every partition of PNR_PARTS in the Makefile, one after another, and then
+reports them together. Each runs the OpenROAD flow at the chip clock of 2,778 ps from the one
+syn/config.mk and syn/constraint.sdc, with setup and hold timed at WC and BC on the extracted
+parasitics of the routed block (syn/pnr_sta.tcl). The report (syn/pnr_report.py) fails a partition
+with an unrouted net, a router DRC violation, negative setup or hold slack at either corner, hold
+under the 20 ps margin of sign-off at BC (reset paths included), or, for a fitter partition, a stage
+over 1,500 ps over every path. ``make pnr`` fails when any partition fails or has no complete
+layout. ``make pnr PART=<name>`` runs one partition. A partition whose layout and timing are up to
+date is not run again, and one whose settings or headers changed starts again from synthesis.
+Repair aims at 40 ps of hold, because detailed routing takes some of the repaired margin away.
 
-In the table, slack is worst and total negative slack in ps. Register to register gives the data
-delay of the longest path at WC, from the launching clock pin to the capturing data pin, so it
-leaves out setup time and clock skew. ``make pnr`` prints beside it the period that path needs
-(period less slack), 1,373 ps for fitback.
-
-.. csv-table::
-   :header: "PART", "contents", "cells", "macros", "util", "setup WC", "setup BC", "hold WC",
-            "hold BC", "reg to reg", "DRC", "peak", "netlist check"
-
-   "pencmon", "tak_penc and
-   tak_mon", "4,308", "0", "44.6%", "+138/0", "+366/0", "+104/0", "+51/0", "1,141 ps", "0", "3.0
-   GB", "equivalent (dprove)"
-   "fitback", "the back half of one combination slot of the fitter, from its stage 15 registers to
-   the slot's outputs", "37,552", "0", "41.0%", "+171/0", "+906/0", "+61/0", "+29/0", "1,346
-   ps", "0", "11.9 GB", "dprove undecided after 1,200 s, netlist-sim 0 mismatches"
-   "fitfront", "stages 2 to 15 of one combination slot of the
-   fitter", "29,916", "7", "43.2%", "+377/0", "+1,057/0", "+66/0", "+16/0", "1,361 ps", "0", "10.2
-   GB", "dprove undecided after 400 s, netlist-sim 0 mismatches"
-   "hitlayer", "one layer of
-   tak_hitbuf", "10,056", "12", "40.8%", "+653/0", "+1,172/0", "+82/0", "+16/0", "1,637
-   ps", "0", "6.4 GB", "equivalent (dprove)"
-   "fetch", "one fetch unit of
-   tak_comb", "4,647", "0", "42.4%", "+20/0", "+308/0", "+91/0", "+45/0", "968 ps", "0", "3.5
-   GB", "equivalent (dprove)"
-   "slice", "tak_bank_slice at two groups of two patterns (16 groups of 32 in the product): bank
-   stage, candidate queue and group
-   pick", "4,424", "0", "42.0%", "+1,451/0", "+1,573/0", "+58/0", "+32/0", "897 ps", "0", "4.4
-   GB", "equivalent (dprove)"
-   "trkfifo", "tak_fit_trkfifo, the fitter's track FIFO, 64 entries of 258 bits in two register-file
-   banks", "10,084", "12", "42.2%", "+688/0", "+1,189/0", "+94/0", "+20/0", "1,079 ps", "0", "7.1
-   GB", "equivalent (dprove)"
-   "rw", "tak_rw at a window of 4 roads (64 in the
-   product)", "22,379", "8", "40.4%", "+723/0", "+1,236/0", "+88/0", "+21/0", "1,253 ps", "0", "17.5
-   GB", "equivalent (dprove)"
-   "hitrest", "tak_hitbuf with its eight layers cut out as ports, a die sized for its 2,817 port
-   bits", "6,358", "0", "1.3%", "+233/0", "+393/0", "+69/0", "+32/0", "362 ps", "0", "23.2
-   GB", "equivalent (dprove)"
-   "csrload", "tak_csr with check-pattern, the bank self-test and its copies of run and the flush,
-   and tak_load", "39,568", "0", "41.4%", "+302/0", "+437/0", "+62/0", "+27/0", "1,658 ps", "0",
-   "13.3 GB", "equivalent (dprove, 714 s), netlist-sim 0 mismatches"
-   "ssmap", "tak_ssmap", "36,870", "16", "41.1%", "+596/0", "+1,136/0", "+59/0", "+28/0", "992
-   ps", "0", "14.9 GB", "equivalent (dprove, 68 s)"
-   "fitprodhit", "one hit place of the fitter's product front end (tak_fit_prod_hit): column select,
-   row copies of the coordinate, 16 partial products and the eight row
-   sums", "22,181", "0", "41.8%", "+430/0", "+1,079/0", "+101/0", "+50/0", "1,356 ps", "0", "7.3
-   GB", "dprove undecided after 838 s, netlist-sim 0 mismatches"
-   "spy", "tak_spy", "25,330", "14", "41.2%", "+948/0", "+1,312/0", "+83/0", "+7/0", "1,114
-   ps", "0", "14.5 GB", "equivalent (dprove, 94 s)"
-   "group", "tak_bank_group, 32 patterns (the tile of the bank, 128 per
-   build)", "29,871", "0", "42%", "+964", "not timed", "not timed", "+51", "not timed", "0", "11.1
-   GB", "equivalent (dprove, 27 s)"
-   "dedup", "tak_dedup", "48,655", "12", "25.7%", "+300/0", "+436/0", "+94/0", "+10/0", "1,722
-   ps", "0", "18.4 GB", "see below"
-   "ingress", "tak_ingress with its copies of run and the flush, the stop mends and the ageing of
-   the remembered tags", "38,308", "32", "32.2%", "+30/0", "+322/0", "+104/0", "+46/0", "2,438 ps",
-   "0", "17.0 GB", "dprove undecided after 577 s, netlist-sim 0 mismatches"
-
-The period of 1,373 ps for fitback was given as the fitter's stage figure, but it covers
-register-to-register paths only and is a lower bound. The fitter partitions are cut through
-pipeline stages, so each stage across a cut is a port path on both sides, and those paths were
-timed only against the 40% port budgets. The table below gives the stage figures over every path,
-with both sides of each cut added up, before placement (``make pnr-stage PART=<name>`` on the
-floorplans that ``make pnr-floorplan`` made of fitfront, fitback, fitprodhit, fitprodrest, fitrest
-and trkfifo). They are timed at WC without wires. The figure over every path after routing is not
-measured until the fitter partitions are laid out again.
+The partitions hold every unit of the design. A unit of up to about 60,000 cells is laid out whole.
+A larger unit is laid out as one of its repeated sub-units and the rest of the unit with the
+sub-units cut out as ports (syn/pnr_cut.tcl), or at reduced parameters, as the requirements allow
+past 40,000 cells. The fitter's combination slot is cut at its stage 15 registers into two halves
+(syn/pnr_split.tcl). The product front end whole (fitprod) is defined in syn/config.mk but is not in
+PNR_PARTS, because its hit place and its rest cover it.
 
 .. csv-table::
-   :header: "PART", "every path", "register to register", "stage that sets it"
+   :header: "Unit", "Partitions"
+   :widths: 30 70
 
-   "fitback", "1,289 ps", "1,228 ps", "from the register of fitrest that drives column_s15 (the
-   column delay line) through that port to cx_part_s16_reg (partial products of the correction)"
-   "fitfront", "1,246 ps", "1,190 ps", "from x_rest_s15_reg through its port to cx_hh_s16_reg of
-   fitback"
-   "fitprodhit", "1,178 ps", "1,178 ps", "from f3_coord_reg to f4_high_reg (partial products). The
-   row sum from f4_high_reg through the products port into the store of fitprodrest needs 1,141 ps"
+   "tak_penc, tak_mon", "pencmon, both whole"
+   "tak_csr (with check-pattern, self-test and the chain registers), tak_load", "csrload, both whole"
+   "tak_ingress", "ingress, whole"
+   "tak_ssmap, tak_spy, tak_dedup, tak_chain", "ssmap, spy, dedup and chain, each whole"
+   "tak_bank", "slice (one bank slice at two groups of two patterns instead of 16 of 32), group (one
+   group tile of 32 patterns, whole) and bankrest (the top of the bank without its slices)"
+   "tak_rw", "rw, at a road window of 4 instead of 64"
+   "tak_hitbuf", "hitlayer (one of eight layers) and hitrest"
+   "tak_comb", "fetch (one of eight fetch units) and combrest"
+   "tak_fit", "fitprodhit (one of 16 hit places of the product front end), fitprodrest (the front end
+   without its hit places, at 2 hits per buffer instead of 16), fitfront and fitback (the two halves
+   of one of the two combination slots), trkfifo (the track FIFO) and fitrest (the fitter without
+   those)"
+   "tak_top", "toprest, the glue of the top without its units"
 
-The layouts made before fitback took 4 to 36 minutes each on 6 cores, and fitback, laid out last,
-routed in 1 h 48 min on six threads. Peak memory reached 17.5 GB for rw and 23.2 GB for hitrest,
-which leaves no room for a second job. Two starts of the spy were killed by the kernel for lack of
-memory while other builds ran beside them, which we do not count as attempts.
+A rest is mostly wiring, so its die is square and sized for its port bits at about 3.6 per micron
+of core edge rather than for its cells. Wires that pass from an input of a rest straight to an
+output join sub-units or ports of the unit, so the cut leaves them out (syn/pnr_wires.py) and they
+belong with the wires between partitions, which no layout holds. Each side of such a wire keeps its
+40% port budget, so the wire has the remaining 20% of the period, and syn/pnr_stage.py reads the
+fitter's straight wires back from the cut as paths of no delay. This takes 5,159 bits out of fitrest
+and 6,231 out of toprest, and leaves the two with 2,467 and 842 port bits.
 
-The group tile was laid out in an earlier run, under the SDC of that time, which put the port
-delays on the ideal clock edge, and was timed at WC for setup and BC for hold only. pencmon,
-fitfront and hitlayer were laid out before the SDC gave run, flush_busy and dp_flush 20% of the
-period as input delay, so their figures hold those inputs to 40%. The slice and rw run at reduced
-sizes, whose compare and pick networks are much smaller than in the product. spy, fitfront and
-hitlayer end under the hold margin at BC, though not below zero, and none of the three has been
-laid out again.
-
-Every layout but fitprodhit and spy was synthesized before synthesis kept each synchronous reset
-as the last gate ahead of its flop. fitprodhit was laid out with the first version of that map,
-whose gates ABC did not see, and spy with the final one (see Synthesis and layout in the design
-document). Some layouts are also older than a change to their own RTL. pencmon is possibly older
-than the reset of tlast in tak_mon, because it was first laid out before that change and the
-sources of the run in the table were not recorded. csrload was laid out again on the RTL of this tree, so it has every mend of tak_csr, tak_csr_check and
-tak_load. The ingress was laid out again on the RTL of this tree.
-rw was laid out with the road-window parameter at ``WINDOW=4``, and fitprodhit is the hit place as
-the cut made it a module.
-
-The first ingress layout had -245 ps of setup at WC from the inputs run, flush_busy and dp_flush,
-which reached the newest-tag register through about 40 levels under the 40% input budget. The SDC
-then gave these three inputs 20% of the period in every unit, a budget that the driving partition
-did not keep. The second attempt stopped in global routing, where four repeaters could not be
-placed between the 32 register-file macros at 42% utilization, and the third, at 30% with a 5 um
-macro halo, was stopped in detail routing to free the machine.
-
-The fourth attempt was made on the RTL in which each unit registers its own copy of run and the
-flush, with every input at 40%, before the fix of the stop's passed bit (``make pnr
-PART=ingress``, 1 h 31 min on four threads, 35,383 cells). It routed to 0 DRC violations, and every
-figure was met but setup at WC, where two port-to-port paths from rst_n to s_hit_tready[7] and [3]
-missed by 232 and 174 ps (total -406 ps). Those are the gates that hold tready low in reset. The
-false path from rst_n in the SDC kept them out of the flow's repair along with the paths to
-registers, so they hung on the reset tree and only sign-off timed them. syn/constraint.sdc now
-excludes only the reset paths to registers.
-
-The fifth attempt, on the tree before the stop mends (1 h 13 min on four threads), met
-sign-off: every net routed with no DRC violation, and no negative setup or hold slack at WC or
-BC, with hold at BC above the 20 ps margin. The reset paths have +161 ps of setup at WC and +201 ps
-of hold at BC. The worst setup path at WC ends at the pend_taken output (+64 ps), where the
-ingress's own synthesis had missed by 70 ps, and the longest register-to-register path, 2,653 ps,
-from a port's pushed tag to the newest-tag register. Its netlist was not checked against the RTL.
-
-The ingress row is its twelfth attempt, on the RTL of this tree with the remembered end-event tag
-and the pushed tlast aged (``make pnr PART=ingress``, 43 minutes on five threads, hold repair aimed
-at 40 ps). It meets sign-off, with the reset paths at +180 ps of setup at WC and +165 ps of hold at
-BC. The worst setup path at WC ends at the pend_taken output (+30 ps), and the longest
-register-to-register path, 2,438 ps, runs from the newest-tag register to a port's passed bit.
-dprove left its netlist undecided after 577 s, and ``make netlist-sim`` compared 14,282,240 output bits over 20,000 random
-cycles with no mismatch. The tenth and eleventh attempts, on the first two forms of the ageing, met sign-off as
-well (setup +48 and +39 ps at WC, hold +42 and +41 ps at BC), and their netlists were not checked.
-The ninth, on the tree before the ageing, met sign-off with setup +80 ps at WC and hold +47 ps at
-BC, dprove left its netlist undecided after 412 s, and ``make netlist-sim`` found no mismatch in
-20,000 cycles. Three attempts came
-before it on earlier forms of the stop mends. The sixth routed clean with every figure met but hold
-at BC, +17 ps under the 20 ps margin, so hold repair of the ingress now aims at 40 ps
-(PART_HOLD_REPAIR_ingress in syn/config.mk) while sign-off still asks for 20 ps. The seventh (setup
-+18 ps at WC on pend_tag[2] to pend_taken, hold +47 ps at BC) and the eighth (setup +71 ps, hold +38
-ps, longest register-to-register path 2,579 ps from the newest-tag register to a port's passed bit)
-met sign-off, dprove left their netlists undecided after 612 s and 519 s, and ``make netlist-sim``
-found no mismatch in 20,000 cycles on either. The eighth decided a push at the stop by one kept tag
-and the second compare from a register, and the ninth makes both compares on the push path, with +80
-ps of setup left at WC. The fifth attempt, described above, is the one of the tree before the stop
-mends.
-
-The csrload row is its layout on the RTL of this tree, with the check-pattern, load and AXI4-Lite
-mends and the next values of run and the flush (``make pnr PART=csrload``, five threads). It meets
-sign-off with the reset paths timed (+350 ps of setup at WC and +149 ps of hold at BC), and ``make
-netlist-check`` proved its netlist equal to the RTL (dprove, 714 s), while ``make netlist-sim``
-compared 15,473,312 output bits over 20,000 random cycles with no mismatch. The run was killed
-once by the kernel for lack of memory in the first iteration of detail routing, at 12.7 GB beside a
-testbench compile of 9.8 GB, and went on from global routing in 28 minutes. The release 1.1 layout
-of csrload, which missed setup at WC by 73 ps on a reset path when the false path from rst_n still kept every
-reset path out of the flow's repair, is replaced by it.
-
-syn/constraint.sdc sets a false path from rst_n, because the reset reaches every flop unbuffered
-until placement builds its tree, and every layout of the table but fitback, which has no reset, was
-timed with that exception still in place. Sign-off in ``make pnr`` (syn/pnr_sta.tcl) now removes
-the exception, times the reset paths with every other path, reports their worst setup and hold
-slack on their own, and fails on hold under the margin at BC. dedup, the ingress and csrload were laid out since. The reset
-paths of dedup have +300 ps of setup slack at WC and +178 ps of hold slack at BC.
-
-The dedup layout routed at 25% utilization with no violation left after eight iterations of detail
-routing, in 3 h 0 min on six threads beside a synthesis run and builds, at 18.4 GB. Two earlier
-runs at 40% were stopped by hand in the second iteration of detail routing when the time ran out,
-with 4,987 and 14,765 violations left, and are not counted as attempts. At 25% the first iteration
-still left 14,360 violations, mostly end-of-line keep-out on M2, and the second 2,236. Setup and
-hold are met at both corners, but the hold slack at BC is +10 ps, under the 20 ps margin, on the
-data pin of a register-file macro of the track store, so ``make pnr PART=dedup`` reports the
-partition as failing sign-off. The longest register-to-register path (1,722 ps at WC) runs from
-the pair register of the window compare to the dropped flags. ``make netlist-check PART=dedup``
-was started after the layout and its result is given under Sign-off below if it finished.
-
-For the four partitions that dprove left undecided, ``make netlist-sim`` compared every output bit
-that the RTL gives as 0 or 1 on 20,000 random cycles, with no mismatch (6,371,936 bits for
-fitfront, 5,439,184 for fitprodhit and 2,739,041 for fitback). That is a simulation, not a proof,
-and random inputs reach little of the ingress's event logic.
-
-Partitions without a layout
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-syn/config.mk defines 22 partitions, and six of them have no layout. fitprod, the product front
-end defined whole, is laid out instead as fitprodhit and fitprodrest.
-
-The first attempt at combrest, the rest of tak_comb on a die of 280 um sized for its 4,573 port
-bits, was killed for lack of memory at 24.3 GB in the first pass of detail routing, 60% through it
-on six threads, with most of the memory in the router's workers. syn/config.mk now routes every
-rest but hitrest on two threads, and the second attempt at combrest has not run. fitprodrest, the
-rest of the product front end with its hit places cut out, is defined at 2 of its 16 hits per
-buffer (60,648 cells after synthesis) on a 560 um die for its 8,007 port bits. It has not been
-started, because one layout runs at a time. At the product's 16 hits it would be 292,270 cells
-after synthesis, so its layout leaves out most of the fan-out of the constant block to the eight
-hit places.
-
-The glue around the units is cut by syn/pnr_cut.tcl into three partitions, each on a square die
-sized for its port bits at the pin density of hitrest. ``make pnr-floorplan PART=<name>`` runs
-synthesis and floorplan of each and places its pins without placing or routing any cell. None of
-the three has been laid out.
+The table gives the layouts of this tree (``make pnr PART=<name>``, run one or two at a time beside
+each other on eight cores, each on three to five threads). Slack is worst and total negative slack
+in ps. Reset gives the worst setup slack at WC and hold slack at BC of the paths from rst_n.
+Register to register is the data delay of the longest path at WC.
 
 .. csv-table::
-   :header: "PART", "contents", "port bits", "cells", "die", "floorplan run", "pin slots used"
+   :header: "PART", "cells", "macros", "util", "setup WC", "setup BC", "hold WC", "hold BC", "reset",
+            "reg to reg", "DRC", "time", "peak", "sign-off"
 
-   "bankrest", "the top of tak_bank without its slices (context records, the top stage of the
-   fan-out tree and the end marker)", "2,661, of them 1,512 outputs to the eight
-   slices", "3,641", "190 um", "65 s, 334 MB", "2,661 of 7,852"
-   "fitrest", "tak_fit without its product front end, slots and track FIFO (credits, stage registers
-   and three delay lines)", "12,775, of them 5,296 output bits wired straight from an input, most of
-   them the 4,352 product bits", "38,013, with 9,373 buffers, 7,035 flops (5,328 in the two delay
-   lines small enough to stay in flops) and 4 register-file macros", "900 um", "353 s, 691
-   MB", "12,775 of 37,436"
-   "toprest", "the glue of tak_top without its units", "12,242, of them 6,080 of the 6,352 output
-   bits wired straight from an input", "6,680, of them 600 that are not the buffers synthesis puts
-   on those wires", "860 um", "152 s, 615 MB", "12,242 of 35,772"
+   "pencmon", "4,516", "0", "44.8%", "+130/0", "+364/0", "+99/0", "+50/0", "+1,386 / +160", "947 ps",
+   "0", "0:09", "2.3 GB", "met"
+   "fetch", "4,638", "0", "42.2%", "+23/0", "+301/0", "+104/0", "+51/0", "+1,448 / +157", "1,023 ps",
+   "0", "0:11", "2.6 GB", "met"
+   "slice", "4,521", "0", "42.9%", "+1,314/0", "+1,511/0", "+73/0", "+38/0", "+1,314 / +166", "850
+   ps", "0", "0:13", "2.7 GB", "met"
+   "hitlayer", "10,004", "12", "40.9%", "+717/0", "+1,191/0", "+103/0", "+34/0", "+1,014 / +145",
+   "1,544 ps", "0", "0:42", "5.6 GB", "met"
+   "hitrest", "2,634", "0", "12.6%", "+277/0", "+431/0", "+79/0", "+39/0", "+1,119 / +162", "611
+   ps", "0", "0:08", "2.5 GB", "met"
+   "toprest", "2,081", "0", "4.0%", "+185/0", "+378/0", "+126/0", "+58/0", "+1,501 / +159", "287 ps",
+   "0", "0:06", "2.5 GB", "met"
+   "bankrest", "7,636", "0", "2.4%", "+196/0", "+379/0", "+95/0", "+48/0", "+1,296 / +224", "691 ps",
+   "0", "0:41", "14.4 GB", "met"
+   "chain", "11,278", "16", "41.5%", "+284/0", "+435/0", "+104/0", "+36/0", "+284 / +201", "1,790
+   ps", "0", "0:46", "6.2 GB", "met"
+   "trkfifo", "10,390", "12", "32.0%", "+698/0", "+1,191/0", "+104/0", "+47/0", "+1,402 / +164",
+   "1,304 ps", "0", "0:33", "5.3 GB", "met, stage figure not complete"
+   "fitprodhit", "22,181", "0", "41.8%", "+430/0", "+1,079/0", "+101/0", "+50/0", "no reset", "1,356
+   ps", "0", "0:33", "6.4 GB", "met, stage figure not complete"
+   "dedup", "48,994", "12", "25.9%", "+330/0", "+459/0", "+95/0", "+19/0", "+330 / +172", "1,697 ps",
+   "0", "2:11", "17.8 GB", "hold at BC 1 ps under the margin"
+   "fitrest", "37,364", "4", "17.9%", "+220/0", "+406/0", "+73/0", "+7/0", "+1,268 / +163", "1,327
+   ps", "0", "1:18", "16.7 GB", "hold at BC 13 ps under the margin, stage figure not complete"
+   "fitprodrest", "61,199 after synthesis", "0", "8% (560 um die)", "", "", "", "", "", "", "", "1:03
+   to global routing", "4.2 GB", "global routing ended with 216 overflows, 166 of them on M6"
 
-We do not expect fitrest or toprest to route on this machine. Their dies have 10.3 and 9.4 times
-the area of combrest, whose detail routing on six threads went past 24 GB with 4,573 port bits.
-The wires between partitions are in no layout.
+A fitter partition's stage figure over every path needs the final port figures of every fitter
+partition it shares a stage with, and fitback and fitprodrest have none, so trkfifo, fitprodhit and
+fitrest fail ``make pnr`` on it as well. Before placement the figure is 1,289 ps for fitback and
+fitrest, 1,246 ps for fitfront, 1,205 ps for fitprodrest, 1,178 ps for fitprodhit and 707 ps for
+trkfifo (``make pnr-stage PART=<name>`` after ``make pnr-floorplan`` of the six), the same as before
+the straight wires left fitrest. The worst stage across those wires, 1,205 ps, runs from the
+products of fitprodrest to the first sum registers of fitfront.
+
+fitprodrest is placed at 8% of its 560 um die, but the placer packs the product store to the
+default density of 0.60, and global routing could not clear 216 overflowing edges around it. A
+lower placement density for this partition is the next attempt and has not been run. The routed
+hold of dedup and fitrest at BC fell from the repair target of 40 ps to +19 and +7 ps.
+
+Partitions not laid out on this tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These were not run again since the last change to their RTL or settings, because one or two
+layouts run at a time on this machine and the time went to the partitions above. Their last figures
+are for reference only and do not count for this tree.
+
+.. csv-table::
+   :header: "PART", "last layout", "what changed since"
+
+   "ingress", "met sign-off on the RTL and settings of this tree (setup +30 ps at WC, hold +46 ps at
+   BC, reset paths +180 / +165 ps, 38,308 cells, 0 DRC)", "nothing, but ``make pnr`` has not rerun it"
+   "csrload", "met sign-off on the RTL of this tree (setup +302 ps at WC, hold +27 ps at BC, 0
+   DRC)", "hold repair aims at 40 ps instead of 20"
+   "fitfront", "an older RTL and SDC, hold +16 ps at BC", "the copies of run and the flush, the reset
+   timing of sign-off, hold repair. A run was in detailed routing when this tree was closed"
+   "fitback", "an older RTL, met", "the reset timing of sign-off, hold repair"
+   "spy", "an older RTL, hold +7 ps at BC", "the copies of run and the flush, the reset timing of
+   sign-off, hold repair"
+   "ssmap", "an older RTL, met", "the copies of run and the flush, the reset timing of sign-off,
+   hold repair"
+   "rw", "an older RTL at a window of 4, met", "the copies of run and the flush, the reset timing of
+   sign-off, hold repair"
+   "group", "an older SDC, timed for setup at WC and hold at BC only", "the port delays, the reset
+   timing of sign-off, hold repair"
+   "combrest", "none", "its run on this tree was stopped in placement to free memory for the closing
+   CI run"
 
 No partition holds 512 patterns, where the requirements (Build order) ask that ``make pnr`` use
-512. A slice of 512 patterns (16 groups of 32) is about 450,000 cells after synthesis, far beyond
-the 60,000 cells that one layout can take here, so the slice is laid out at two groups of two
-patterns and the group tile at 32. The pick among 16 groups and the bank stage that feeds 16 groups
-are therefore in no layout at their product size.
+512. A slice of 512 patterns (16 groups of 32) is about 450,000 cells after synthesis, so the slice
+is laid out at two groups of two patterns and the group tile at 32, and the pick among 16 groups and
+the bank stage that feeds 16 groups are in no layout at their product size.
+
+No netlist of this tree's layouts was checked against its RTL (``make netlist-check``, ``make
+netlist-sim``).
 
 Gate-level runs
 ---------------
@@ -1337,13 +1237,9 @@ its figure and make target are.
 * The whole design and the fitter's 1.5 ns stage rule are met before placement only (Timing).
 * The unit runs of tak_comb and tak_ingress have negative setup slack before placement under the
   port budgets of their own runs (Timing).
-* The dedup layout has hold slack at BC of +10 ps, under the 20 ps margin (Layouts).
-* The rest of tak_comb and the rest of the product front end have no layout. bankrest,
-  fitrest and toprest are defined and floorplanned but not laid out, and the wires between
-  partitions are in no layout (Layouts).
-* The group tile was laid out under an older SDC and not timed at every corner (Layouts).
-* spy, fitfront and hitlayer end under the 20 ps hold margin at BC (Layouts).
-* Only the dedup, ingress and csrload layouts have their reset paths timed at sign-off (Layouts).
+* ``make pnr`` fails. dedup and fitrest end with hold at BC under the 20 ps margin, fitprodrest
+  stops in global routing, nine partitions were not laid out on this tree, and the fitter's routed
+  stage figure is not complete. The wires between partitions are in no layout (Layouts).
 * ``make pnr`` uses 512 patterns in no partition. The slice is laid out at 4 patterns and the group
   tile at 32 (Layouts).
 * The netlist ran one top-level test, and the 16-cycle reset was not run on it (Gate-level runs).

@@ -82,6 +82,7 @@ make formal-fitsplit-planted  # the same proof on a planted bug, which must fail
 make synth         # full-size synthesis and OpenSTA at the slow corner (outside CI)
 make synth-fit     # tak_fit alone at 1,500 ps (outside CI)
 make synth-fit-chip  # that netlist timed at the chip clock (outside CI)
+make pnr           # layout of every partition, one at a time, and their sign-off report (outside CI)
 make pnr PART=x    # layout of one partition of syn/config.mk (outside CI)
 make pnr-floorplan PART=x  # synthesis, floorplan and pin placement of a partition (outside CI)
 make pnr-stage PART=x      # stage figure of a fitter partition over every path, on the floorplans (outside CI)
@@ -90,10 +91,14 @@ make netlist-sim PART=x    # routed netlist beside the RTL in Icarus (outside CI
 make gls           # one-bank netlist under tb_tak_top and the reset testbench (outside CI)
 ```
 
-`make pnr` lays out a unit of up to about 60,000 cells whole, the bank as its group tile (32
-patterns) and a slice at 4 patterns, the hit buffer and comb as one layer or fetch unit and the
-rest, the fitter as slot halves, one hit place, the rest of the front end and the track FIFO, and rw
-at a window of 4 roads (`doc/release.rst`, Layouts).
+`make pnr` lays out the 22 partitions of the Makefile's PNR_PARTS one at a time and fails if any
+misses sign-off. A unit of up to about 60,000 cells is laid out whole (tak_penc with tak_mon,
+tak_csr with tak_load, the ingress, ssmap, spy, dedup and chain). Larger units are laid out as
+their repeated sub-unit and the rest of the unit (the bank's slice and group tile and its top, the
+hit buffer's layer, comb's fetch unit, the fitter's hit place, slot halves and track FIFO, and the
+top's glue), with the slice at 4 patterns, rw at a window of 4 roads and the rest of the product
+front end at 2 hits per buffer. Wires straight through a rest are left to the wiring between
+partitions, which no layout holds (`doc/release.rst`, Layouts).
 
 ## Results
 
@@ -107,17 +112,14 @@ at a window of 4 roads (`doc/release.rst`, Layouts).
 | self-test cycles per checked address, clean whole range | 16 on average (design budget) | 9.03 over 512 addresses (one bank), 9.00 over 4,096 (full build) | yes | `make ci` (selftest_cycles), `make test-selftest-full` (selftest_cycles_full) |
 | whole design at 2,778 ps, slow corner before placement | no negative slack | +461 ps (tak_chain), no failing endpoint, 4,647,712 cells, 253 macros, on the tree before the chain's event count in tak_top and the copies of run and the flush | yes, before placement | `make synth` |
 | tak_fit at 1,500 ps, slow corner before placement | every stage under 1.5 ns | +183 ps | yes, before placement | `make synth` (its tak_fit part, as `make synth-fit` runs it) |
-| fitter stages over every path, the stages cut by partition ports included, slow corner before placement | every stage under 1.5 ns | 1,289 ps (fitback), 1,246 ps (fitfront), 1,178 ps (fitprodhit); not measured after routing | yes, before placement | `make pnr-stage PART=<name>` after `make pnr-floorplan` of fitfront, fitback, fitprodhit, fitprodrest, fitrest and trkfifo |
-| layouts routed clean (see `doc/release.rst`) | every net routed, no DRC violation, no negative slack at WC and BC | 16 of the 22 partitions of syn/config.mk, the ingress and csrload on this tree and the others on older RTL, dedup with hold at BC under the 20 ps margin of sign-off | no | `make pnr PART=<name>` |
+| fitter stages over every path, the stages cut by partition ports included, slow corner before placement | every stage under 1.5 ns | 1,289 ps (fitback, fitrest), 1,246 ps (fitfront), 1,205 ps (fitprodrest), 1,178 ps (fitprodhit); the routed figure is not complete | yes, before placement | `make pnr-stage PART=<name>` after `make pnr-floorplan` of the six fitter partitions |
+| layouts routed clean at sign-off (see `doc/release.rst`, Layouts) | every net routed, no DRC violation, no negative slack at WC and BC, 20 ps of hold at BC | 13 of the 22 partitions laid out on this tree: 8 met sign-off (pencmon, fetch, slice, hitlayer, hitrest, toprest, bankrest, chain), trkfifo and fitprodhit every figure but their routed stage figure, which is not complete, dedup and fitrest routed clean with hold at BC of +19 and +7 ps, fitprodrest stopped in global routing; 9 not laid out on this tree; `make pnr` fails | no | `make pnr PART=<name>` |
 | top-level test on the one-bank netlist of release 1.1 | the test passes | passed: diag_version (134 m_track and 86 m_mon words against the C model, ID and SIZES as specified) and selftest_lost (9 self-test runs with copy upsets, records against the model) | yes | `make gls GLS_STEPS=test`, `GLS_TEST=selftest_lost` |
 | reset from X on the one-bank netlist in Icarus | no X on any control output | release 1.0 only: no X in 1,000 cycles after a one-cycle reset; not run on release 1.1 (memory beside a layout) | no | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
 | chain rate: two one-bank chips with bitmaps, 300 events | second chip's m_track p99 under 6 us, no backpressure on s_hit or s_chain | 993 cycles, 2.76 us, no backpressure, queue peaks 1,404 (local) and 1,402 (upstream) words | yes | `make ci` (tak_pair chain_rate) |
 | road-chaining runs | every run passes | 17 one-chip runs (tak_top chain_*) and 11 two-chip runs (tak_pair), one per design-review row and fault kind | yes | `make ci` |
 | tak_chain proof at queues of 4 words | nothing lost, duplicated or moved, order kept, end word only after both sides | proved unbounded by k-induction (bitwuzla, 67 s), 11 covers by step 13 | yes | `make formal` (tak_chain prove, cover) |
 | tak_chain alone at 2,778 ps | no negative slack | +320 ps, 8,227 cells, 16 macros | yes, before placement | `make synth SYNTH_TOP=tak_chain` |
-| chain layout | routed clean | no figure: the run was ended with its session | no | `make pnr PART=chain` |
-| ingress layout of this tree | routed clean at sign-off | 0 DRC, 38,308 cells, 32 macros, setup +30 ps (WC) and +322 ps (BC), hold +104 ps (WC) and +46 ps (BC), reset paths +180 ps setup and +165 ps hold; dprove undecided after 577 s, netlist-sim 0 mismatches in 20,000 cycles | yes | `make pnr PART=ingress`, `make netlist-check`, `make netlist-sim` |
-| csrload layout of this tree | routed clean at sign-off | 0 DRC, 39,568 cells, setup +302 ps (WC) and +437 ps (BC), hold +62 ps (WC) and +27 ps (BC), reset paths +350 ps setup and +149 ps hold, netlist proved equal to the RTL (dprove, 714 s) | yes | `make pnr PART=csrload`, `make netlist-check PART=csrload` |
 | line and branch coverage per unit, functional bins | 90% and 90% | 100% and 100% of 2,896 lines and 1,352 branches (22 points waived), 197 of 197 bins | yes | `make coverage`, `make ci` |
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
 | self-test proof at 16 patterns: no record from a bank that agrees with its copy, every upset reported | proved | proved unbounded for the engine against an abstract readout (k-induction), with the real bank and penc bounded at depth 23 (one check) | yes for the engine, bounded for the bank | `make formal` (tak_selftest prove), `make formal-deep` (tak_selftest wired) |
@@ -151,9 +153,9 @@ load address wrap, bvalid and rvalid in the first cycle of a reset, and a checke
 a one-edge reset. A port's remembered end-event tag and its newest pushed tlast were also kept
 for ever, so after 129 or 256 events without traffic on a layer a stop could finish that layer
 early or take an old tlast for the stop tag's and lose its words. Both now go once the expected or
-the stop tag has passed them. The ingress, which holds these mends, is laid out again on this tree,
-and with csrload, whose RTL they do not touch, it meets sign-off. Road chaining has not been
-signed off, as its layout has no result. Every run of this tree passes. No data corruption or hang
+the stop tag has passed them. The ingress, which holds these mends, met sign-off on the RTL and
+settings of this tree, and the chain layout of this tree meets sign-off, but `make pnr` as a whole
+fails (`doc/known_issues.rst`, Layouts). Every run of this tree passes. No data corruption or hang
 is known on traffic that follows the specification. Where the 8-bit tag cannot tell old from new,
 a restart 1 to 4 tags before a layer's last event, or a layer 129 or more events behind the others,
 the specified stop rule loses that layer's words of an event and flags it JOIN_DROP. With corrupted
