@@ -19,13 +19,13 @@ Layouts
   buffer on a 560 um die) stopped in global routing with 216 overflowing edges, 166 of them on M6,
   around its product store. A lower placement density for it is the next attempt and was not run
   (``make pnr PART=fitprodrest``).
-* ingress, csrload, fitfront, fitback, spy, ssmap, rw, group and combrest were not laid out on this
+* ingress, csrload, fitback, spy, ssmap, rw, group and combrest were not laid out on this
   tree, for lack of working time with one or two layouts at a time. The ingress's last layout met
   sign-off on the RTL and settings of this tree, csrload's on its RTL with hold repaired to 20 ps.
-  The other seven have only layouts of older RTL or settings, or none, and the run of combrest was
+  The other six have only layouts of older RTL or settings, or none, and the run of combrest was
   stopped in placement to free memory for the closing CI run (``make pnr``).
 * The fitter's stage figure over every path after routing needs the final port figures of fitback
-  and fitprodrest, so trkfifo, fitprodhit and fitrest fail ``make pnr`` on it. Before placement it
+  and fitprodrest, so trkfifo, fitprodhit, fitfront and fitrest fail ``make pnr`` on it. Before placement it
   is 1,289 ps at worst (fitback and fitrest), under the 1,500 ps of the stage rule
   (``make pnr-stage PART=<name>``).
 * No partition holds 512 patterns, where the requirements (Build order) ask that ``make pnr`` use

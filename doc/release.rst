@@ -424,11 +424,11 @@ Continuous integration
    passed in ``make test-full`` before the self-test and were not run again, and the 15 full-build
    self-test runs passed in ``make test-selftest-full``", "``make ci``, ``make test-full``,
    ``make test-selftest-full``", "yes"
-   "CI within half an hour", "22 min 13 s on 8 slots beside a layout on four threads, not run on a
+   "CI within half an hour", "20 min 50 s on 8 slots beside a layout on four threads, not run on a
    machine of two cores", "``make ci`` (``.ci/run``)", "yes"
    "150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores (our
-   budget)", "114.9 core-minutes, user plus system (160.5 before the build changes under Builds and runs). The
-   mutant step killed 125 rows and proved 16 equivalent", "``make ci`` (``.ci/run``)", "yes"
+   budget)", "112.3 core-minutes, user plus system, 431 jobs passed. The mutant step
+   killed 145 rows, proved 17 equivalent and waived one of 163", "``make ci`` (``.ci/run``)", "yes"
    "Reset from X on the RTL in Icarus, one-bank and formal builds, every control output 0 or 1 on
    every cycle for 1,000 cycles after a reset of 1 cycle and after one of 16 cycles", "no X in the
    four runs. In each, the same 82 m_track and 51 m_mon words as the C model gives, the flush cut
@@ -493,10 +493,10 @@ Sign-off
    :widths: 30 40 20 10
 
    "Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast
-   corners, for the whole block or its partitions", "12 of the 22 partitions of ``make pnr`` laid
+   corners, for the whole block or its partitions", "13 of the 22 partitions of ``make pnr`` laid
    out on this tree with every net routed, no DRC violation and no negative slack, dedup and fitrest
    among them with hold at BC under the 20 ps margin of sign-off. fitprodrest stopped in global
-   routing, nine partitions were not laid out on this tree, and the fitter's routed stage figure is
+   routing, eight partitions were not laid out on this tree, and the fitter's routed stage figure is
    not complete (see Layouts)", "``make pnr``", "no"
    "``make pnr`` uses 512 patterns", "no partition holds 512 patterns. The slice is laid out at 4
    and the group tile at 32", "``make pnr PART=slice``, ``make pnr PART=group``", "no"
@@ -745,6 +745,8 @@ Register to register is the data delay of the longest path at WC.
    ps", "0", "0:46", "6.2 GB", "met"
    "trkfifo", "10,390", "12", "32.0%", "+698/0", "+1,191/0", "+104/0", "+47/0", "+1,402 / +164",
    "1,304 ps", "0", "0:33", "5.3 GB", "met, stage figure not complete"
+   "fitfront", "31,194", "7", "43.9%", "+363/0", "+1,061/0", "+77/0", "+39/0", "+1,554 / +150",
+   "1,342 ps", "0", "0:53", "9.9 GB", "met, stage figure not complete"
    "fitprodhit", "22,181", "0", "41.8%", "+430/0", "+1,079/0", "+101/0", "+50/0", "no reset", "1,356
    ps", "0", "0:33", "6.4 GB", "met, stage figure not complete"
    "dedup", "48,994", "12", "25.9%", "+330/0", "+459/0", "+95/0", "+19/0", "+330 / +172", "1,697 ps",
@@ -755,8 +757,8 @@ Register to register is the data delay of the longest path at WC.
    to global routing", "4.2 GB", "global routing ended with 216 overflows, 166 of them on M6"
 
 A fitter partition's stage figure over every path needs the final port figures of every fitter
-partition it shares a stage with, and fitback and fitprodrest have none, so trkfifo, fitprodhit and
-fitrest fail ``make pnr`` on it as well. Before placement the figure is 1,289 ps for fitback and
+partition it shares a stage with, and fitback and fitprodrest have none, so trkfifo, fitprodhit,
+fitfront and fitrest fail ``make pnr`` on it as well. Before placement the figure is 1,289 ps for fitback and
 fitrest, 1,246 ps for fitfront, 1,205 ps for fitprodrest, 1,178 ps for fitprodhit and 707 ps for
 trkfifo (``make pnr-stage PART=<name>`` after ``make pnr-floorplan`` of the six), the same as before
 the straight wires left fitrest. The worst stage across those wires, 1,205 ps, runs from the
@@ -770,7 +772,7 @@ hold of dedup and fitrest at BC fell from the repair target of 40 ps to +19 and 
 Partitions not laid out on this tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These were not run again since the last change to their RTL or settings, because one or two
+These eight were not run again since the last change to their RTL or settings, because one or two
 layouts run at a time on this machine and the time went to the partitions above. Their last figures
 are for reference only and do not count for this tree.
 
@@ -781,8 +783,6 @@ are for reference only and do not count for this tree.
    BC, reset paths +180 / +165 ps, 38,308 cells, 0 DRC)", "nothing, but ``make pnr`` has not rerun it"
    "csrload", "met sign-off on the RTL of this tree (setup +302 ps at WC, hold +27 ps at BC, 0
    DRC)", "hold repair aims at 40 ps instead of 20"
-   "fitfront", "an older RTL and SDC, hold +16 ps at BC", "the copies of run and the flush, the reset
-   timing of sign-off, hold repair. A run was in detailed routing when this tree was closed"
    "fitback", "an older RTL, met", "the reset timing of sign-off, hold repair"
    "spy", "an older RTL, hold +7 ps at BC", "the copies of run and the flush, the reset timing of
    sign-off, hold repair"
@@ -1238,7 +1238,7 @@ its figure and make target are.
 * The unit runs of tak_comb and tak_ingress have negative setup slack before placement under the
   port budgets of their own runs (Timing).
 * ``make pnr`` fails. dedup and fitrest end with hold at BC under the 20 ps margin, fitprodrest
-  stops in global routing, nine partitions were not laid out on this tree, and the fitter's routed
+  stops in global routing, eight partitions were not laid out on this tree, and the fitter's routed
   stage figure is not complete. The wires between partitions are in no layout (Layouts).
 * ``make pnr`` uses 512 patterns in no partition. The slice is laid out at 4 patterns and the group
   tile at 32 (Layouts).
@@ -1253,5 +1253,4 @@ its figure and make target are.
   requirements put each unit's share in CI (Targets not met).
 * Comb, the fitter and dedup each miss their rate budget slightly. These budgets are the design's
   own, and the rate case meets its latency target (Targets not met).
-* CI was not run on a machine of two cores, and its closing run took 160.5 core-minutes of CPU,
-  more than our budget of 150 (Continuous integration).
+* CI was not run on a machine of two cores (Continuous integration).

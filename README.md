@@ -113,7 +113,7 @@ partitions, which no layout holds (`doc/release.rst`, Layouts).
 | whole design at 2,778 ps, slow corner before placement | no negative slack | +461 ps (tak_chain), no failing endpoint, 4,647,712 cells, 253 macros, on the tree before the chain's event count in tak_top and the copies of run and the flush | yes, before placement | `make synth` |
 | tak_fit at 1,500 ps, slow corner before placement | every stage under 1.5 ns | +183 ps | yes, before placement | `make synth` (its tak_fit part, as `make synth-fit` runs it) |
 | fitter stages over every path, the stages cut by partition ports included, slow corner before placement | every stage under 1.5 ns | 1,289 ps (fitback, fitrest), 1,246 ps (fitfront), 1,205 ps (fitprodrest), 1,178 ps (fitprodhit); the routed figure is not complete | yes, before placement | `make pnr-stage PART=<name>` after `make pnr-floorplan` of the six fitter partitions |
-| layouts routed clean at sign-off (see `doc/release.rst`, Layouts) | every net routed, no DRC violation, no negative slack at WC and BC, 20 ps of hold at BC | 13 of the 22 partitions laid out on this tree: 8 met sign-off (pencmon, fetch, slice, hitlayer, hitrest, toprest, bankrest, chain), trkfifo and fitprodhit every figure but their routed stage figure, which is not complete, dedup and fitrest routed clean with hold at BC of +19 and +7 ps, fitprodrest stopped in global routing; 9 not laid out on this tree; `make pnr` fails | no | `make pnr PART=<name>` |
+| layouts routed clean at sign-off (see `doc/release.rst`, Layouts) | every net routed, no DRC violation, no negative slack at WC and BC, 20 ps of hold at BC | 14 of the 22 partitions laid out on this tree: 8 met sign-off (pencmon, fetch, slice, hitlayer, hitrest, toprest, bankrest, chain), trkfifo, fitprodhit and fitfront every figure but their routed stage figure, which is not complete, dedup and fitrest routed clean with hold at BC of +19 and +7 ps, fitprodrest stopped in global routing; 8 not laid out on this tree; `make pnr` fails | no | `make pnr PART=<name>` |
 | top-level test on the one-bank netlist of release 1.1 | the test passes | passed: diag_version (134 m_track and 86 m_mon words against the C model, ID and SIZES as specified) and selftest_lost (9 self-test runs with copy upsets, records against the model) | yes | `make gls GLS_STEPS=test`, `GLS_TEST=selftest_lost` |
 | reset from X on the one-bank netlist in Icarus | no X on any control output | release 1.0 only: no X in 1,000 cycles after a one-cycle reset; not run on release 1.1 (memory beside a layout) | no | `make gls GLS_STEPS=reset_x GLS_PROCESS_GB=12` |
 | chain rate: two one-bank chips with bitmaps, 300 events | second chip's m_track p99 under 6 us, no backpressure on s_hit or s_chain | 993 cycles, 2.76 us, no backpressure, queue peaks 1,404 (local) and 1,402 (upstream) words | yes | `make ci` (tak_pair chain_rate) |
@@ -124,15 +124,15 @@ partitions, which no layout holds (`doc/release.rst`, Layouts).
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
 | self-test proof at 16 patterns: no record from a bank that agrees with its copy, every upset reported | proved | proved unbounded for the engine against an abstract readout (k-induction), with the real bank and penc bounded at depth 23 (one check) | yes for the engine, bounded for the bank | `make formal` (tak_selftest prove), `make formal-deep` (tak_selftest wired) |
 | deliberate test bugs (210 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none surviving. Rows m199 to m221 on the chain: 21 killed, m213 waived as equivalent, m217 undecided (stopped at a 50-minute limit). Rows m222 to m228 on the ageing of the ingress tags: m222 and m224 to m226 killed, m223 proved equivalent, m227 and m228 (tak_top rows) not run. CI's share on this tree: 145 killed, 17 equivalent, 1 waived of 163. Older rows as before | no | `make mutants`, `make mutants-eqy`, `make ci` |
-| CPU time of the closing CI run | 150 core-minutes (our budget) | 94.0 core-minutes, 15 min 59 s on 8 slots beside a netlist check | yes | `.ci/run` (`make ci`) |
+| CPU time of the closing CI run | 150 core-minutes (our budget) | 112.3 core-minutes, 20 min 50 s on 8 slots beside a layout | yes | `.ci/run` (`make ci`) |
 | port and stop defects of releases 1.0 and 1.1 | each new run fails before its mend and passes after it | 33 top-level runs (stop_*, forget_*, check_ovf_prefix*, load_wrap*, axil_reset_valid*, reset_one_edge*), 32 ingress unit runs, 6 unit runs of tak_csr_check and tak_load, all passing. stop_random_clean, stop_first_ahead and stop_first_ahead_clear also passed before the mends | yes | `make ci` |
 | old remembered end-event tags and pushed tlasts | each new run fails before its mend and passes after it | 14 top-level runs (stale_*) and 2 ingress unit runs (stale_end_six, stale_end_boundary), all passing; stale_tlast_plain, a control, passes before and after | yes | `make ci` |
 
 `.ci/run` on a clean clone of this tree with an empty HOME passed (`make ci`: 431 jobs passed, no
 listed failure, 145 mutant rows killed, 17 proved equivalent and one waived of 163 in CI's share) in
-15 min 59 s on 8 slots beside a netlist check, with 94.0 core-minutes of CPU. The commits after
-that run change only README.md and doc/*.rst. It was not run on a machine of two cores, where that
-CPU time would take about 47 minutes.
+20 min 50 s on 8 slots beside a layout, with 112.3 core-minutes of CPU. The commits after that run
+change only README.md and doc/*.rst. It was not run on a machine of two cores, where that CPU time
+would take about 56 minutes.
 
 ## Documents
 
