@@ -704,7 +704,7 @@ PNR_PARTS, because its hit place and its rest cover it.
    "tak_rw", "rw, at a road window of 4 instead of 64"
    "tak_hitbuf", "hitlayer (one of eight layers) and hitrest"
    "tak_comb", "fetch (one of eight fetch units) and combrest"
-   "tak_fit", "fitprodhit (one of 16 hit places of the product front end), fitprodrest (the front end
+   "tak_fit", "fitprodhit (one of eight hit places of the product front end), fitprodrest (the front end
    without its hit places, at 2 hits per buffer instead of 16), fitfront and fitback (the two halves
    of one of the two combination slots), trkfifo (the track FIFO) and fitrest (the fitter without
    those)"
