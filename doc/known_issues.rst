@@ -32,18 +32,20 @@ Layouts
   512. A 512-pattern slice is about 450,000 cells after synthesis, so the slice is laid out at 4
   patterns and the group tile at 32, and the reduced slice and rw (a window of 4 roads) do not
   stand for the timing of the full-size units (``make pnr PART=slice``, ``make pnr PART=group``).
-* The wires between partitions are in no layout. Those that pass straight through a rest (5,159
-  bits of fitrest and 6,231 of toprest, most of them the products on their way to the slots) are
-  taken out of the rest as well, and each has only the 20% of the period that the port budgets of
-  its two ends leave (``make pnr``).
+* The wires between partitions are in no layout, and those that pass straight through a rest
+  (5,159 bits of fitrest and 6,231 of toprest, most of them the products on their way to the slots)
+  are taken out of the rest as well. The port budgets leave no time for a wire between partitions,
+  because each end may use 60% of the period, so a path across partitions is timed from end to end
+  only before placement (``make synth``). After routing, only the fitter's stage figure adds the
+  two ends of such a path, without the wire (``make pnr``).
 * A partition's layout is started again when any RTL file changes, because the flow follows every
   source of the design, not only those of the partition (``make pnr``).
 * No netlist of this tree's layouts was checked against its RTL (``make netlist-check``,
   ``make netlist-sim``).
 * The next values of run and the flush reach the hit-buffer layers, the fetch units, the product
   front end and the track FIFO through the rest partitions (hitrest, combrest, fitrest) as port to
-  port wires, so that route crosses one more partition boundary, and no run times it end to end,
-  as no run times any wire between partitions (``make pnr``).
+  port wires, so that route crosses one more partition boundary, under port budgets that leave
+  its wires no time (``make pnr``).
 * The netlist check cuts the RAM macros out of both sides, so their behaviour rests on the models in
   rtl/lib. For a fitter half or hitrest it compares the netlist with what syn/pnr_split.tcl or
   syn/pnr_cut.tcl cut from the RTL, so the cut itself is not checked (``make netlist-check``).
@@ -51,9 +53,9 @@ Layouts
 Timing
 ------
 
-* The whole design is timed only before placement, with ideal clocks and without wires, with +429
-  ps at 2,778 ps (``make synth``). The linked parts enter the top's run as timing models, so a path
-  across a part's boundary is timed on the model's arcs.
+* The whole design is timed only before placement, with ideal clocks and without wires, with +461
+  ps at 2,778 ps on an older tree (``make synth``). The linked parts enter the top's run as timing
+  models, so a path across a part's boundary is timed on the model's arcs.
 * The fitter meets its 1.5 ns stage rule only before placement, with +183 ps at 1,500 ps
   (``make synth``, its tak_fit part), and over every path across the partition cuts with 1,289 ps
   at worst (``make pnr-stage PART=<name>``). No routed figure over every path is complete (Layouts).

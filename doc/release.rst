@@ -713,10 +713,15 @@ PNR_PARTS, because its hit place and its rest cover it.
 A rest is mostly wiring, so its die is square and sized for its port bits at about 3.6 per micron
 of core edge rather than for its cells. Wires that pass from an input of a rest straight to an
 output join sub-units or ports of the unit, so the cut leaves them out (syn/pnr_wires.py) and they
-belong with the wires between partitions, which no layout holds. Each side of such a wire keeps its
-40% port budget, so the wire has the remaining 20% of the period, and syn/pnr_stage.py reads the
-fitter's straight wires back from the cut as paths of no delay. This takes 5,159 bits out of fitrest
-and 6,231 out of toprest, and leaves the two with 2,467 and 842 port bits.
+belong with the wires between partitions, which no layout holds. This takes 5,159 bits out of
+fitrest and 6,231 out of toprest, and leaves the two with 2,467 and 842 port bits. syn/pnr_stage.py
+reads the fitter's straight wires back from the cut as paths of no delay.
+
+The port budgets leave no time for a wire between partitions. syn/constraint.sdc gives each input
+and output port 40% of the period as maximum delay, so each end of a wire may use 60% of the period
+and the two ends together 120%. A path across partitions is therefore timed from end to end only
+before placement (``make synth``). After routing, only the fitter's stage figure adds the two ends
+of such a path, and it adds no wire between them (``make pnr``).
 
 The table gives the layouts of this tree (``make pnr PART=<name>``, run one or two at a time beside
 each other on eight cores, each on three to five threads). Slack is worst and total negative slack
@@ -1239,7 +1244,8 @@ its figure and make target are.
   port budgets of their own runs (Timing).
 * ``make pnr`` fails. dedup and fitrest end with hold at BC under the 20 ps margin, fitprodrest
   stops in global routing, eight partitions were not laid out on this tree, and the fitter's routed
-  stage figure is not complete. The wires between partitions are in no layout (Layouts).
+  stage figure is not complete. The wires between partitions are in no layout, and the port budgets
+  leave them no time (Layouts).
 * ``make pnr`` uses 512 patterns in no partition. The slice is laid out at 4 patterns and the group
   tile at 32 (Layouts).
 * The netlist ran one top-level test, and the 16-cycle reset was not run on it (Gate-level runs).

@@ -98,7 +98,8 @@ their repeated sub-unit and the rest of the unit (the bank's slice and group til
 hit buffer's layer, comb's fetch unit, the fitter's hit place, slot halves and track FIFO, and the
 top's glue), with the slice at 4 patterns, rw at a window of 4 roads and the rest of the product
 front end at 2 hits per buffer. Wires straight through a rest are left to the wiring between
-partitions, which no layout holds (`doc/release.rst`, Layouts).
+partitions, which no layout holds, and the port budgets leave those wires no time
+(`doc/known_issues.rst`, Layouts).
 
 ## Results
 
