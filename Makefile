@@ -315,11 +315,10 @@ gls:
 # together hold every unit of the design, and make pnr PART=<name> one of them. Setup and hold are
 # timed at WC and BC on the extracted parasitics of the routed block. The report fails on a failed
 # layout, a missing or unparsed figure, unrouted nets, router DRC, negative setup or hold slack,
-# hold under the 20 ps margin at BC, negative setup slack at WC or hold under that margin at BC on
-# the paths from rst_n and, for a fitter partition, a stage of 1.5 ns or more over every path. The
-# partitions run one at a time (PNR_JOBS), because the larger ones take up to 18 GB, and a failed
-# one does not stop the others. A partition whose layout and timing are up to date is not run
-# again.
+# hold under the 20 ps margin at BC (rst_n paths included) and, for a fitter partition, a stage of
+# 1.5 ns or more over every path. The partitions run one at a time (PNR_JOBS), because the larger
+# ones take up to 18 GB, and a failed one does not stop the others. A partition whose layout and
+# timing are up to date is not run again.
 PNR_WORK = $(BUILD_DIR)/pnr
 PNR_CORES ?= 4
 PNR_JOBS ?= 1

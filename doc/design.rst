@@ -602,7 +602,7 @@ formed from its own flops only. Every unit registers them at its top into ``run_
 ``dp_flush_reg`` and ``flush_busy_reg`` (only those it uses), and so do the bank slices and groups,
 which are laid out as partitions of their own, and the glue of tak_top. Each copy equals the
 register in tak_csr in every cycle, so the units behave as if they took the register directly. We
-do this for timing. The wire from tak_csr to a unit in another partition gets the whole cycle, and
+do this for timing. Only tak_csr's next-value logic and the wire lie ahead of a unit's copy, and
 the unit's own logic starts at its own flop. The ingress, for example, feeds run and the flush into
 the newest-tag logic through about 40 levels, and the first ingress layout failed on them.
 
@@ -2268,7 +2268,8 @@ PART=<name>`` prints it from the floorplans of ``make pnr-floorplan``. Either fa
 partition on the far side of a cut has no run at that step, and names the run it needs.
 
 The sum assumes that the clock reaches the clk port of every partition at the same time, and the
-driving cell and load of the SDC stand in for the cells on the far side of a port. On the
+driving cell and load of the SDC stand in for the cells on the far side of a port. No wire between
+the partitions is in the sum. On the
 floorplans of fitprodhit and fitprodrest, linked by hand in OpenSTA, the same stages came out 11 ps
 (products) and 47 ps (advance) below the sums. Paths through the ports of tak_fit itself, and
 from rst_n, are shared with the units around the fitter and stay on the port budgets. fitprodrest

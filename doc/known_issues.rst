@@ -34,18 +34,20 @@ Layouts
   stand for the timing of the full-size units (``make pnr PART=slice``, ``make pnr PART=group``).
 * The wires between partitions are in no layout, and those that pass straight through a rest
   (5,159 bits of fitrest and 6,231 of toprest, most of them the products on their way to the slots)
-  are taken out of the rest as well. The port budgets leave no time for a wire between partitions,
-  because each end may use 60% of the period, so a path across partitions is timed from end to end
-  only before placement (``make synth``). After routing, only the fitter's stage figure adds the
-  two ends of such a path, without the wire (``make pnr``).
+  are taken out of the rest as well. The port budgets leave such a wire no time, because each end
+  may use 60% of the period. A path across partitions is timed from end to end only before
+  placement (``make synth``, see Timing), and after routing only where the fitter's stage figure
+  adds the two ends of a path between fitter partitions, without the wire (``make pnr``).
+* Hold across a cut is timed by no run. An input counts on 5% of the period (139 ps) of minimum
+  delay from its driver, while sign-off holds the driving partition's output only to the 20 ps
+  margin, and ``make synth`` times setup alone (``make pnr``).
 * A partition's layout is started again when any RTL file changes, because the flow follows every
   source of the design, not only those of the partition (``make pnr``).
 * No netlist of this tree's layouts was checked against its RTL (``make netlist-check``,
   ``make netlist-sim``).
 * The next values of run and the flush reach the hit-buffer layers, the fetch units, the product
   front end and the track FIFO through the rest partitions (hitrest, combrest, fitrest) as port to
-  port wires, so that route crosses one more partition boundary, under port budgets that leave
-  its wires no time (``make pnr``).
+  port wires, so that route has two wires between partitions instead of one (``make pnr``).
 * The netlist check cuts the RAM macros out of both sides, so their behaviour rests on the models in
   rtl/lib. For a fitter half or hitrest it compares the netlist with what syn/pnr_split.tcl or
   syn/pnr_cut.tcl cut from the RTL, so the cut itself is not checked (``make netlist-check``).

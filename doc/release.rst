@@ -193,8 +193,9 @@ now (Tacking-AM interface, Joining, run and the expected tag).
 
 Two timing budgets were also mended. run, flush_busy and dp_flush reached every unit from tak_csr
 and were given 20% of the period as input delay, a budget that nothing on the driving side kept.
-tak_csr now drives their next values, each unit registers its own copy at its top, and every input
-has the same 40% budget (Tacking-AM design, Flush). The flush is busy for one cycle longer than
+tak_csr now drives their next values and each unit registers its own copy at its top, so only
+tak_csr's next-value logic and the wire lie ahead of that flop. These inputs now have the 40% input
+delay of every other port (Tacking-AM design, Flush). The flush is busy for one cycle longer than
 before. The fitter's stage figure after routing covered register-to-register paths only, and
 ``make pnr`` now adds the stages cut by the partition ports (Layouts). The ingress, laid out again
 on this tree, meets sign-off (Layouts).
@@ -679,7 +680,7 @@ syn/config.mk and syn/constraint.sdc, with setup and hold timed at WC and BC on 
 parasitics of the routed block (syn/pnr_sta.tcl). The report (syn/pnr_report.py) fails a partition
 with an unrouted net, a router DRC violation, negative setup or hold slack at either corner, hold
 under the 20 ps margin of sign-off at BC (reset paths included), or, for a fitter partition, a stage
-over 1,500 ps over every path. ``make pnr`` fails when any partition fails or has no complete
+of 1,500 ps or more over every path. ``make pnr`` fails when any partition fails or has no complete
 layout. ``make pnr PART=<name>`` runs one partition. A partition whose layout and timing are up to
 date is not run again, and one whose settings or headers changed starts again from synthesis.
 Repair aims at 40 ps of hold, because detailed routing takes some of the repaired margin away.
@@ -719,9 +720,11 @@ reads the fitter's straight wires back from the cut as paths of no delay.
 
 The port budgets leave no time for a wire between partitions. syn/constraint.sdc gives each input
 and output port 40% of the period as maximum delay, so each end of a wire may use 60% of the period
-and the two ends together 120%. A path across partitions is therefore timed from end to end only
-before placement (``make synth``). After routing, only the fitter's stage figure adds the two ends
-of such a path, and it adds no wire between them (``make pnr``).
+and the two ends together 120%. A path across partitions is timed from end to end only before
+placement (``make synth``). After routing, only the fitter's stage figure adds the two ends of a
+path between fitter partitions, and it adds no wire between them (``make pnr``). Hold across a cut is timed by no
+run, because an input counts on 5% of the period of minimum delay from its driver, while sign-off
+holds an output only to the 20 ps hold margin.
 
 The table gives the layouts of this tree (``make pnr PART=<name>``, run one or two at a time beside
 each other on eight cores, each on three to five threads). Slack is worst and total negative slack
@@ -1244,8 +1247,8 @@ its figure and make target are.
   port budgets of their own runs (Timing).
 * ``make pnr`` fails. dedup and fitrest end with hold at BC under the 20 ps margin, fitprodrest
   stops in global routing, eight partitions were not laid out on this tree, and the fitter's routed
-  stage figure is not complete. The wires between partitions are in no layout, and the port budgets
-  leave them no time (Layouts).
+  stage figure is not complete. The wires between partitions are in no layout, the port budgets
+  leave them no time, and hold across a cut is timed by no run (Layouts).
 * ``make pnr`` uses 512 patterns in no partition. The slice is laid out at 4 patterns and the group
   tile at 32 (Layouts).
 * The netlist ran one top-level test, and the 16-cycle reset was not run on it (Gate-level runs).

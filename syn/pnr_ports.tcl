@@ -6,9 +6,9 @@ if {![info exists port_step]} {
 }
 
 # Every port is put on the ideal clock edge with zero delay, so each figure is the part of the
-# period that the partition's side of the stage needs. The two sides of a cut then add up to the
-# period the whole stage needs when both partitions see the clock at their clk port at the same
-# time. rst_n comes from outside the fitter and keeps its own timing.
+# period that the partition's side of the stage needs. The two sides of a cut then add up to what
+# the whole stage needs without the wire between them, when both partitions see the clock at their
+# clk port at the same time. rst_n comes from outside the fitter and keeps its own timing.
 set period [get_property [get_clocks clk] period]
 set inputs [delete_from_list [all_inputs] [get_ports -quiet {clk rst_n}]]
 set outputs [all_outputs]
