@@ -2269,9 +2269,8 @@ partition on the far side of a cut has no run at that step, and names the run it
 
 The sum assumes that the clock reaches the clk port of every partition at the same time, and the
 driving cell and load of the SDC stand in for the cells on the far side of a port. No wire between
-the partitions is in the sum. On the
-floorplans of fitprodhit and fitprodrest, linked by hand in OpenSTA, the same stages came out 11 ps
-(products) and 47 ps (advance) below the sums. Paths through the ports of tak_fit itself, and
+the partitions is in the sum. On the floorplans of fitprodhit and fitprodrest, linked by hand in
+OpenSTA, the same stages came out 11 ps (products) and 47 ps (advance) below the sums. Paths through the ports of tak_fit itself, and
 from rst_n, are shared with the units around the fitter and stay on the port budgets. fitprodrest
 keeps two hit places at its reduced store, and those two stand for all eight.
 
