@@ -425,10 +425,9 @@ Continuous integration
    passed in ``make test-full`` before the self-test and were not run again, and the 15 full-build
    self-test runs passed in ``make test-selftest-full``", "``make ci``, ``make test-full``,
    ``make test-selftest-full``", "yes"
-   "CI within half an hour", "20 min 50 s on 8 slots beside a layout on four threads, not run on a
-   machine of two cores", "``make ci`` (``.ci/run``)", "yes"
+   "CI within half an hour", "20 min 16 s on 8 slots, not run on a machine of two cores", "``make ci`` (``.ci/run``)", "yes"
    "150 core-minutes of CPU, so that CI ends within its 120 minutes on two cores (our
-   budget)", "112.3 core-minutes, user plus system, 431 jobs passed. The mutant step
+   budget)", "123.8 core-minutes, user plus system, 431 jobs passed. The mutant step
    killed 145 rows, proved 17 equivalent and waived one of 163", "``make ci`` (``.ci/run``)", "yes"
    "Reset from X on the RTL in Icarus, one-bank and formal builds, every control output 0 or 1 on
    every cycle for 1,000 cycles after a reset of 1 cycle and after one of 16 cycles", "no X in the

@@ -125,15 +125,15 @@ partitions, which no layout holds, and the port budgets leave those wires no tim
 | proofs | context swap and kill proved | proved unbounded at 16 patterns, whole bank bounded at depth 18 | yes | `make formal`, `make ci` |
 | self-test proof at 16 patterns: no record from a bank that agrees with its copy, every upset reported | proved | proved unbounded for the engine against an abstract readout (k-induction), with the real bank and penc bounded at depth 23 (one check) | yes for the engine, bounded for the bank | `make formal` (tak_selftest prove), `make formal-deep` (tak_selftest wired) |
 | deliberate test bugs (210 rows) | every row killed or proved equivalent by eqy or mcy, at most two waived | 167 killed, 16 proved equivalent (7 by eqy), none surviving. Rows m199 to m221 on the chain: 21 killed, m213 waived as equivalent, m217 undecided (stopped at a 50-minute limit). Rows m222 to m228 on the ageing of the ingress tags: m222 and m224 to m226 killed, m223 proved equivalent, m227 and m228 (tak_top rows) not run. CI's share on this tree: 145 killed, 17 equivalent, 1 waived of 163. Older rows as before | no | `make mutants`, `make mutants-eqy`, `make ci` |
-| CPU time of the closing CI run | 150 core-minutes (our budget) | 112.3 core-minutes, 20 min 50 s on 8 slots beside a layout | yes | `.ci/run` (`make ci`) |
+| CPU time of the closing CI run | 150 core-minutes (our budget) | 123.8 core-minutes, 20 min 16 s on 8 slots | yes | `.ci/run` (`make ci`) |
 | port and stop defects of releases 1.0 and 1.1 | each new run fails before its mend and passes after it | 33 top-level runs (stop_*, forget_*, check_ovf_prefix*, load_wrap*, axil_reset_valid*, reset_one_edge*), 32 ingress unit runs, 6 unit runs of tak_csr_check and tak_load, all passing. stop_random_clean, stop_first_ahead and stop_first_ahead_clear also passed before the mends | yes | `make ci` |
 | old remembered end-event tags and pushed tlasts | each new run fails before its mend and passes after it | 14 top-level runs (stale_*) and 2 ingress unit runs (stale_end_six, stale_end_boundary), all passing; stale_tlast_plain, a control, passes before and after | yes | `make ci` |
 
 `.ci/run` on a clean clone of this tree with an empty HOME passed (`make ci`: 431 jobs passed, no
 listed failure, 145 mutant rows killed, 17 proved equivalent and one waived of 163 in CI's share) in
-20 min 50 s on 8 slots beside a layout, with 112.3 core-minutes of CPU. The commits after that run
-change only README.md and doc/*.rst. It was not run on a machine of two cores, where that CPU time
-would take about 56 minutes.
+20 min 16 s on 8 slots, with 123.8 core-minutes of CPU. The commits after that run change only
+README.md and doc/*.rst. It was not run on a machine of two cores, where that CPU time would take
+about 62 minutes.
 
 ## Documents
 
